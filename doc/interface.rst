@@ -1,0 +1,194 @@
+Interface specification
+=======================
+
+mz_dsp is the top level. It has one clock, clk_i, at 360 MHz, and every port is
+synchronous to it. This note gives what is seen at the ports: the signals, the
+address map, the host and core-local registers, the reset domains, and the
+outcome wherever two requests meet on one address or resource. The instruction
+set is in the instruction set specification, and the mailbox commands in the
+mailbox protocol.
+
+Ports
+-----
+
+Every bus port is a request struct and a response struct, passed to mz_dsp as
+type parameters. The defaults are in mz_pkg.
+
+===============  =====  ==================  ===========================================
+Port             Dir    Type                Use
+===============  =====  ==================  ===========================================
+clk_i            in     logic               the clock
+rst_ni           in     logic               system reset, active low, asynchronous
+dbg_presetn_i    in     logic               debug reset (APB PRESETn), active low
+host_req_i       in     mz_axi64_req_t      64-bit AXI4 slave, AP side
+host_rsp_o       out    mz_axi64_rsp_t
+cache_req_o      out    mz_axi128_req_t     128-bit AXI4 master of the caches
+cache_rsp_i      in     mz_axi128_rsp_t
+dma_req_o        out    mz_axi128_req_t     128-bit AXI4 master of the DMA
+dma_rsp_i        in     mz_axi128_rsp_t
+apb_req_i        in     mz_apb_req_t        APB debug port, 4 KB
+apb_rsp_o        out    mz_apb_rsp_t
+irq_i[31:0]      in     logic               level interrupts, sources 32 to 63
+ap_irq_o         out    logic               DSP-to-AP doorbell interrupt, level
+trace_o          out    mz_trace_t          retire record and system-port DTCM writes
+===============  =====  ==================  ===========================================
+
+trace_o carries one retire record per committed or trapped bundle and every
+system-port write into the DTCM in the cycle it reaches the bank. It is there
+for the testbench and for a later trace encoder.
+
+Address map
+-----------
+
+The core, the host port and the DMA share one 32-bit map.
+
+=============  ========  ===========================  ===========  ===========  ==================
+Base           Size      Target                       Core fetch   Core data    Host port
+=============  ========  ===========================  ===========  ===========  ==================
+0x0000_0000    128 KB    ITCM regions 0 to 3, 32 KB   LIVE only    fault        see below
+0x0002_0000    0-24 KB   ITCM region 4 (cache ways)   LIVE only    fault        see below
+0x0010_0000    128 KB    DTCM                         fault        yes          yes
+0x0020_0000    64 KB     registers                    fault        core-local   host registers
+0x8000_0000    2 GB      DRAM                         I-cache      D-cache      DECERR
+other                                                 fault        fault        DECERR
+=============  ========  ===========================  ===========  ===========  ==================
+
+Region 4 covers 8 KB for each converted I-cache way. Host and DMA accesses past
+the converted size get DECERR.
+
+Host port
+---------
+
+The slave takes INCR, WRAP and FIXED bursts of 1 to 8 bytes per beat, with reads
+and writes in parallel. Every beat is decoded on its own address and performed
+on its own. A read beat carries its own response. A write burst gets one B
+response, DECERR if any beat was DECERR, otherwise SLVERR if any beat was
+SLVERR, otherwise OKAY. A beat that gets an error writes nothing. Exclusive
+accesses are performed as normal ones and answered OKAY, so an exclusive
+sequence always reports failure to the master.
+
+========================================  ============  ============
+Access                                    Read          Write
+========================================  ============  ============
+ITCM region, LOADING                      OKAY          OKAY
+ITCM region, SEALED or LIVE               OKAY          SLVERR
+ITCM region 4 past the converted size     DECERR        DECERR
+DTCM                                      OKAY          OKAY
+host register                             OKAY          OKAY
+reserved register offset                  SLVERR        SLVERR
+register lane with a partial strobe       --            SLVERR
+unmapped                                  DECERR        DECERR
+========================================  ============  ============
+
+A register is 32 bits. A 64-bit beat to the register block reaches the two
+registers of its two lanes, and a lane whose strobes are all zero is left alone.
+
+Two writes to one ITCM row (16 bytes) from the two halves of an aligned beat
+pair in one INCR or WRAP burst are merged into one row write. Any other write
+narrower than a row is a read-modify-write of the row, done atomically.
+
+Host registers
+--------------
+
+The host register block sits at 0x0020_0000 on the slave port. The core sees
+its own registers at the same offsets, and the mailbox words appear on both
+sides. W1S and W1C bits are set or cleared by writing ones.
+
+======  =============  =====  ========  ==============================================
+Offset  Name           Host   Core      Contents
+======  =============  =====  ========  ==============================================
+0x000   CORE_CTRL      RW     --        bit 0 RUN, bit 1 RESET
+0x004   CORE_STATUS    R      --        bit 0 RUNNING, 1 RESETTING, 2 WFI, 3 HALTED
+0x008   BOOT_PC        RW     --        first PC after RUN, bits 1:0 zero, reset 0
+0x00C   OVL_CH         RW     --        DMA channel used by OVL_LOAD, reset 7
+0x010   CMD            RW     --        command code, a write starts it
+0x014   ARG0           RW     --        first argument
+0x018   ARG1           RW     --        second argument
+0x01C   ARG2           RW     --        third argument
+0x020   CMD_STATUS     R      --        bit 0 BUSY, 1 DONE, 2 REFUSED, 15:8 ERR
+0x024   REGION_STATE   R      R         bits 2r+1:2r the state of region r, r = 0..4
+0x028   ITCM_WAYS      R      R         converted I-cache ways, 0 to 3
+0x040   A2D_SET        W1S    --        raises AP-to-DSP doorbells 15:0
+0x044   A2D_PENDING    R      W1C       AP-to-DSP doorbells 15:0, IRQ sources 0-15
+0x048   D2A_SET        --     W1S       raises DSP-to-AP doorbells 15:0
+0x04C   D2A_PENDING    W1C    R         DSP-to-AP doorbells 15:0
+0x050   D2A_IRQ_EN     RW     --        ap_irq_o enables, reset 0
+0x080   A2D_MSG[n]     RW     R         message word n = 0..15, at 0x080 + 4n
+0x0C0   D2A_MSG[n]     R      RW        message word n = 0..15, at 0x0C0 + 4n
+======  =============  =====  ========  ==============================================
+
+Region states are 0 LOADING, 1 SEALED and 2 LIVE. ``ap_irq_o`` is high while
+``D2A_PENDING & D2A_IRQ_EN`` is not zero. Every other offset below 0x1000 is
+reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
+control) and 0x4000 (DMA channels) are given with their units.
+
+Core control
+~~~~~~~~~~~~
+
+After the system reset the core is held, with every ITCM region LOADING. Boot is
+host writes into region 0, ``OVL_COMMIT region=0``, and a write of RUN. RUN
+starts the core at BOOT_PC when it is held and is ignored otherwise. It reads 1
+while the core runs.
+
+Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core is
+held again. The sequence blocks fetch, prefetch and new cache requests, lets the
+store buffer drain, cleans the D-cache, waits for every outstanding transaction
+on the cache master and then resets the core domain for one cycle. RUN then
+starts it again.
+
+CMD_STATUS
+~~~~~~~~~~
+
+A write to CMD while BUSY is clear starts a command, sets BUSY and clears DONE,
+REFUSED and ERR. The command ends by clearing BUSY and setting DONE, with ERR zero
+for success or an error code. A write to CMD while BUSY is set is refused. It
+sets REFUSED and leaves the running command, ERR and DONE alone. The codes and
+commands are in the mailbox protocol.
+
+Reset domains
+-------------
+
+====================  ==============================  ================================  ==============================
+Domain                Asserted by                     Resets                            Keeps
+====================  ==============================  ================================  ==============================
+system                rst_ni low                      everything                        nothing
+core                  the core-reset sequence         fetch, issue, execute, LSU, MPU,  TCM contents, region states,
+                                                      interrupt state, cache tags and   way map, host, DMA, debug,
+                                                      control of the ways that are      mailbox
+                                                      still cache
+debug                 dbg_presetn_i low               mz_debug registers and requests   everything else
+====================  ==============================  ================================  ==============================
+
+Every reset is asserted and released synchronously to clk_i inside the block.
+rst_ni and dbg_presetn_i may change at any time, and each is first passed
+through mz_reset_sync. For the debug reset the block holds PREADY low, stops new
+debug requests and lets an accepted system-port access finish before the
+internal reset asserts, so the rest of the block never sees a partly reset
+request.
+
+No port accepts a transfer while the logic behind it is in reset. During the
+system reset the slave holds AWREADY, WREADY and ARREADY low and the masters drive
+no valid. During the debug reset PREADY is low. A transfer offered in the first
+cycle after a reset ends is accepted normally.
+
+Where requests meet
+-------------------
+
+============================================  ===================================================
+Case                                          Outcome
+============================================  ===================================================
+two loads of one bundle on one DTCM bank      slot 1 is served, slot 2 a cycle later
+two stores of one bundle on one byte          slot 2's byte is written
+core port and system port on one DTCM bank    the core is served, unless the system request has
+                                              waited 4 cycles, which then wins and the core
+                                              access is replayed
+host and core writes to one DTCM word         each write is atomic, and bytes written by only
+                                              one of them keep its value. Where both write one
+                                              byte, the order is free
+host, DMA and debug on the system port        round robin
+fetch and a host read on one ITCM region      fetch is served unless the read has waited 4
+                                              cycles
+OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
+                                              only the new contents
+a command written while another runs          refused, REFUSED set
+============================================  ===================================================
