@@ -37,6 +37,27 @@ trace_o carries one retire record per committed or trapped bundle and every
 system-port write into the DTCM in the cycle it reaches the bank. It is there
 for the testbench and for a later trace encoder.
 
+Retire record
+~~~~~~~~~~~~~
+
+The record (mz_retire_t) is valid for one cycle per bundle that commits or traps.
+
+- pc, len and next_pc give the bundle's address, its length in words and the
+  address of the next bundle to run, after loop back edges. word holds the
+  bundle's raw words.
+- A trapped bundle has every write enable clear, trap set, cause and faddr as
+  the trap sets them, and next_pc equal to ``VBASE + 0x400``.
+- slot[s] gives the data register write of slot s. A 32-bit write has rd_pair
+  clear and bits 63:32 of rd_data zero. A pair write names the even register and
+  carries the 64-bit value. CALL and CALLR write r31 through slot 2. imm_we,
+  imm_idx and imm_data give the immediate register write of the slot.
+- store[m] gives the store of memory slot m (0 for slot 1, 1 for slot 2), with
+  the data masked to the access size.
+- ag[m] gives the new INDEX of the generator that memory slot m used.
+- cr_we, cr_idx and cr_data give an MTC write, after bits shown as zero are
+  dropped. loop[n] is set when a LOOP or a back edge changes loop n, and
+  carries all three loop registers after the bundle.
+
 Address map
 -----------
 
@@ -117,7 +138,9 @@ Offset  Name           Host   Core      Contents
 0x0C0   D2A_MSG[n]     R      RW        message word n = 0..15, at 0x0C0 + 4n
 ======  =============  =====  ========  ==============================================
 
-Region states are 0 LOADING, 1 SEALED and 2 LIVE. ``ap_irq_o`` is high while
+Region states are 0 LOADING, 1 SEALED and 2 LIVE. On the core side an offset
+marked -- is reserved and traps LOAD_UNMAPPED or STORE_UNMAPPED, a core write to
+a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is high while
 ``D2A_PENDING & D2A_IRQ_EN`` is not zero. Every other offset below 0x1000 is
 reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
 control) and 0x4000 (DMA channels) are given with their units.

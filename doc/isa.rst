@@ -241,7 +241,7 @@ For a signed amount s in -32 to 31:
   the exact product.
 - s < 0 shifts right arithmetically by n = -s with rounding to nearest, ties up:
   the result is ``(ra + 2^(n-1)) >>> n`` computed in 33 bits, which cannot
-  overflow. For n = 32 the result is ``(ra + 2^31) >>> 32``, which is 0 or -1.
+  overflow. For n = 32 this gives 0 for every ra.
 
 Multiplies
 ----------
@@ -396,7 +396,7 @@ refused by the MPU                    LOAD/STORE_MPU
 D-cache fill returned an AXI error    LOAD_BUS
 ====================================  ==============================
 
-Misalignment is checked first, then the target, then the MPU.
+Misalignment is checked first, then the target, then privilege, then the MPU.
 
 Immediate registers
 -------------------
@@ -447,7 +447,8 @@ fn   Name        Effect
 12   MFI         ``rd = i[imm5[1:0]]``, imm5[4:2] zero
 ===  ======  ==  ==============================================================
 
-MTC to a read-only register and any reserved cr make the bundle illegal. A
+MTC to a read-only register, and MTC or MFC naming a reserved cr, make the
+bundle illegal. A
 bundle holding MTC commits, and the bundles after it are fetched again, so the
 new value is seen by everything after it. MFC reads the value after every older
 bundle has committed.
@@ -536,7 +537,8 @@ Code  Name              Event                                      FADDR
 
 Fetch causes come first, because the bundle's bits cannot be trusted. They
 report the first word of the bundle, in address order, that faults, and words
-after the E word are not part of the bundle. ILLEGAL comes next. Among the
+after the E word are not part of the bundle. The length of such a bundle counts
+its words up to and including the faulting word. ILLEGAL comes next. Among the
 operation causes the lowest slot wins.
 
 Interrupts
@@ -545,8 +547,8 @@ Interrupts
 An interrupt is taken between two bundles, never inside one. mz_irq keeps a
 stack of running priorities, and entry pushes the interrupted PC, which is the
 address of the next bundle to run after loop back edges, and STATUS. Entry sets
-``STATUS.USER = 0`` and jumps to ``VBASE + 16 * source``. RETI pops one level
-and restores PC and STATUS from it. STATUS.IE masks every interrupt. WFI commits
+``STATUS.USER = 0``, leaves IE alone and jumps to ``VBASE + 16 * source``. RETI
+pops one level and restores PC, STATUS and the running priority from it. STATUS.IE masks every interrupt. WFI commits
 and then the core fetches nothing until an enabled interrupt of higher priority
 than the running one is pending, or the debugger halts it.
 
@@ -576,7 +578,9 @@ cr    Name      RW   Contents
 35+4g AGg.IDX   RW   index in bytes
 ====  ========  ===  ==============================================================
 
-Writes to bits shown as zero are dropped. Numbers 14 to 31 are reserved. ILEVEL
+Writes to bits shown as zero are dropped, so CAUSE keeps bits 12:8 and 6:0.
+AGBREV is not a register of an address generator for the bundle rules.
+Numbers 14 to 31 are reserved. ILEVEL
 resets to 8. All others reset to zero.
 
 Assembly syntax

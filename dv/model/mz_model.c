@@ -1,0 +1,1205 @@
+#include "mz_model.h"
+
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ADDRESS MAP */
+#define ITCM_REGION_SIZE 0x8000u
+#define ITCM_FIXED_SIZE 0x20000u
+#define ITCM_WAY_SIZE 0x2000u
+#define ITCM_MAX_SIZE (ITCM_FIXED_SIZE + 3u * ITCM_WAY_SIZE)
+#define DTCM_BASE 0x00100000u
+#define DTCM_SIZE 0x20000u
+#define CREG_BASE 0x00200000u
+#define CREG_SIZE 0x10000u
+#define DRAM_BASE 0x80000000u
+#define DRAM_PAGE_BITS 16
+#define DRAM_PAGE_SIZE (1u << DRAM_PAGE_BITS)
+#define DRAM_PAGES (0x80000000u >> DRAM_PAGE_BITS)
+
+/* HOST REGISTER OFFSETS */
+#define REG_REGION_STATE 0x024u
+#define REG_ITCM_WAYS 0x028u
+#define REG_A2D_SET 0x040u
+#define REG_A2D_PENDING 0x044u
+#define REG_D2A_SET 0x048u
+#define REG_D2A_PENDING 0x04Cu
+#define REG_D2A_IRQ_EN 0x050u
+#define REG_A2D_MSG 0x080u
+#define REG_D2A_MSG 0x0C0u
+#define HOST_BLOCK_SIZE 0x1000u
+
+#define STATUS_IE 0x1u
+#define STATUS_USER 0x2u
+#define ILEVEL_NONE 8u
+#define IRQ_STACK_DEPTH 16
+#define TRAP_VECTOR_OFFSET 0x400u
+
+/* MAJOR OPCODES */
+enum {
+  OP_NOP = 0, OP_ALU = 1, OP_ADDI = 2, OP_ANDI = 3, OP_ORI = 4, OP_XORI = 5,
+  OP_SLTI = 6, OP_SLTIU = 7, OP_MOVI = 8, OP_MUL = 9, OP_DMAC = 10, OP_DMUL = 11,
+  OP_XSH = 12, OP_LB = 13, OP_LBU = 14, OP_LH = 15, OP_LHU = 16, OP_LW = 17,
+  OP_LD = 18, OP_SB = 19, OP_SH = 20, OP_SW = 21, OP_SD = 22, OP_AGM = 23,
+  OP_LIH = 24, OP_BR = 25, OP_J = 26, OP_CALL = 27, OP_SYS = 28, OP_LOOP = 29
+};
+
+/* SYS FUNCTIONS */
+enum {
+  SYS_JR = 0, SYS_CALLR = 1, SYS_RET = 2, SYS_RETI = 3, SYS_RTE = 4, SYS_TRAP = 5,
+  SYS_ISYNC = 6, SYS_WFI = 7, SYS_BKPT = 8, SYS_MTC = 9, SYS_MFC = 10, SYS_MTI = 11,
+  SYS_MFI = 12
+};
+
+/* SLOT UNITS */
+#define SLOTS_ANY 0x7u
+#define SLOTS_XU 0x3u
+#define SLOTS_MEM 0x6u
+#define SLOTS_CTL 0x4u
+
+typedef struct {
+  uint32_t pc, status, level;
+} irq_frame_t;
+
+typedef struct {
+  uint32_t pc, len, next_pc, trap, cause, faddr;
+  uint32_t rd_we[3], rd_pair[3], rd[3], rd_lo[3], rd_hi[3];
+  uint32_t imm_we[3], imm_idx[3], imm_data[3];
+  uint32_t st_valid[2], st_addr[2], st_size[2], st_lo[2], st_hi[2];
+  uint32_t ag_we[2], ag_idx[2], ag_val[2];
+  uint32_t cr_we, cr_idx, cr_data;
+  uint32_t loop_we[2], loop_start[2], loop_end[2], loop_count[2];
+  uint32_t word[3];
+} record_t;
+
+/* what one operation of a bundle writes, for the bundle-wide rules */
+typedef struct {
+  uint32_t data_mask;
+  int imm;
+  int ag;
+  int mtc_cr;
+  int loop;
+} writes_t;
+
+typedef struct {
+  int rd_we, rd_pair, rd;
+  uint64_t rd_val;
+  int imm_we, imm_idx;
+  uint32_t imm_val;
+  int st_valid, st_size;
+  uint32_t st_addr;
+  uint64_t st_data;
+  int ag_we, ag_idx;
+  uint32_t ag_val;
+  int cr_we, cr_idx;
+  uint32_t cr_val;
+  int taken;
+  uint32_t target;
+  int loop_set, loop_n;
+  uint32_t loop_start, loop_end, loop_count;
+  int trap;
+  uint32_t trap_code, trap_faddr, trap_tcode;
+  int wfi, reti, rte;
+} result_t;
+
+static struct {
+  uint32_t r[32];
+  uint32_t imm[4];
+  uint32_t cr[64];
+  uint32_t pc;
+  irq_frame_t irq_stack[IRQ_STACK_DEPTH];
+  int irq_depth;
+  uint32_t irq_level[64];
+  int waiting;
+  int error;
+
+  uint8_t itcm[ITCM_MAX_SIZE];
+  uint8_t dtcm[DTCM_SIZE];
+  uint8_t *dram[DRAM_PAGES];
+  int region_state[5];
+  int itcm_ways;
+
+  uint32_t a2d_pending, d2a_pending, d2a_irq_en;
+  uint32_t a2d_msg[16], d2a_msg[16];
+  uint32_t host_reg[HOST_BLOCK_SIZE / 4];
+
+  record_t rec;
+} m;
+
+/* ARITHMETIC HELPERS */
+static int64_t asr64(int64_t x, unsigned n) {
+  if (n > 63) n = 63;
+  return x >= 0 ? (int64_t)((uint64_t)x >> n) : (int64_t)~(~(uint64_t)x >> n);
+}
+
+static uint32_t sat32(int64_t x) {
+  if (x > INT32_MAX) return 0x7FFFFFFFu;
+  if (x < INT32_MIN) return 0x80000000u;
+  return (uint32_t)x;
+}
+
+static int64_t sx32(uint32_t x) { return (int64_t)(int32_t)x; }
+
+static int64_t sx16(uint32_t x) { return (int64_t)(int16_t)(uint16_t)x; }
+
+static uint32_t sext(uint32_t x, unsigned bits) {
+  uint32_t sign = 1u << (bits - 1);
+  x &= (bits == 32) ? 0xFFFFFFFFu : ((1u << bits) - 1u);
+  return (x ^ sign) - sign;
+}
+
+static uint32_t rev32(uint32_t x) {
+  uint32_t y = 0;
+  for (int i = 0; i < 32; i++) y |= ((x >> i) & 1u) << (31 - i);
+  return y;
+}
+
+static uint32_t field_mask(unsigned len) { return len >= 32 ? 0xFFFFFFFFu : ((1u << len) - 1u); }
+
+/* MEMORY */
+static uint8_t *dram_byte(uint32_t addr, int allocate) {
+  uint32_t offset = addr - DRAM_BASE;
+  uint32_t page = offset >> DRAM_PAGE_BITS;
+  if (!m.dram[page]) {
+    if (!allocate) return NULL;
+    m.dram[page] = (uint8_t *)calloc(DRAM_PAGE_SIZE, 1);
+    if (!m.dram[page]) {
+      m.error = MZM_ERR_NO_MEMORY;
+      return NULL;
+    }
+  }
+  return &m.dram[page][offset & (DRAM_PAGE_SIZE - 1u)];
+}
+
+static uint32_t itcm_size(void) { return ITCM_FIXED_SIZE + (uint32_t)m.itcm_ways * ITCM_WAY_SIZE; }
+
+static int in_itcm(uint32_t a) { return a < itcm_size(); }
+static int in_dtcm(uint32_t a) { return a >= DTCM_BASE && a - DTCM_BASE < DTCM_SIZE; }
+static int in_creg(uint32_t a) { return a >= CREG_BASE && a - CREG_BASE < CREG_SIZE; }
+static int in_dram(uint32_t a) { return a >= DRAM_BASE; }
+
+static int itcm_region(uint32_t a) { return a < ITCM_FIXED_SIZE ? (int)(a / ITCM_REGION_SIZE) : 4; }
+
+/* plain byte access to the memories, no core-local registers */
+static uint8_t mem_get(uint32_t a) {
+  if (in_itcm(a)) return m.itcm[a];
+  if (in_dtcm(a)) return m.dtcm[a - DTCM_BASE];
+  if (in_dram(a)) {
+    uint8_t *p = dram_byte(a, 0);
+    return p ? *p : 0;
+  }
+  return 0;
+}
+
+static void mem_put(uint32_t a, uint8_t v) {
+  if (in_itcm(a)) {
+    m.itcm[a] = v;
+  } else if (in_dtcm(a)) {
+    m.dtcm[a - DTCM_BASE] = v;
+  } else if (in_dram(a)) {
+    uint8_t *p = dram_byte(a, 1);
+    if (p) *p = v;
+  }
+}
+
+static uint64_t mem_get_n(uint32_t a, int size) {
+  uint64_t v = 0;
+  for (int i = size - 1; i >= 0; i--) v = (v << 8) | mem_get(a + (uint32_t)i);
+  return v;
+}
+
+static void mem_put_n(uint32_t a, int size, uint64_t v) {
+  for (int i = 0; i < size; i++) mem_put(a + (uint32_t)i, (uint8_t)(v >> (8 * i)));
+}
+
+/* CORE-LOCAL REGISTERS */
+static uint32_t region_state_word(void) {
+  uint32_t v = 0;
+  for (int r = 0; r < 5; r++) v |= ((uint32_t)m.region_state[r] & 3u) << (2 * r);
+  return v;
+}
+
+static int creg_core_exists(uint32_t off) {
+  if (off == REG_REGION_STATE || off == REG_ITCM_WAYS) return 1;
+  if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
+  if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
+  if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return 1;
+  return 0;
+}
+
+static uint32_t creg_core_read(uint32_t off) {
+  if (off == REG_REGION_STATE) return region_state_word();
+  if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
+  if (off == REG_A2D_PENDING) return m.a2d_pending;
+  if (off == REG_D2A_PENDING) return m.d2a_pending;
+  if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return m.a2d_msg[(off - REG_A2D_MSG) / 4];
+  if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return m.d2a_msg[(off - REG_D2A_MSG) / 4];
+  return 0;
+}
+
+static void creg_core_write(uint32_t off, uint32_t v) {
+  if (off == REG_A2D_PENDING) {
+    m.a2d_pending &= ~(v & 0xFFFFu);
+  } else if (off == REG_D2A_SET) {
+    m.d2a_pending |= v & 0xFFFFu;
+  } else if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) {
+    m.d2a_msg[(off - REG_D2A_MSG) / 4] = v;
+  }
+}
+
+static uint32_t *host_word(uint32_t off) {
+  if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return &m.a2d_msg[(off - REG_A2D_MSG) / 4];
+  if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return &m.d2a_msg[(off - REG_D2A_MSG) / 4];
+  if (off == REG_D2A_IRQ_EN) return &m.d2a_irq_en;
+  if (off < HOST_BLOCK_SIZE) return &m.host_reg[off / 4];
+  return NULL;
+}
+
+static uint32_t host_read_word(uint32_t off) {
+  if (off == REG_REGION_STATE) return region_state_word();
+  if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
+  if (off == REG_A2D_PENDING) return m.a2d_pending;
+  if (off == REG_D2A_PENDING) return m.d2a_pending;
+  if (off == REG_A2D_SET) return 0;
+  uint32_t *p = host_word(off);
+  return p ? *p : 0;
+}
+
+/* a host write of one byte lane, with the W1S and W1C rules applied to its bits */
+static void host_write_byte(uint32_t off, uint8_t data) {
+  uint32_t word = off & ~3u;
+  unsigned shift = 8u * (off & 3u);
+  uint32_t bits = (uint32_t)data << shift;
+  if (word == REG_A2D_SET) {
+    m.a2d_pending |= bits & 0xFFFFu;
+  } else if (word == REG_D2A_PENDING) {
+    m.d2a_pending &= ~(bits & 0xFFFFu);
+  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING) {
+    /* read-only on the host side */
+  } else {
+    uint32_t *p = host_word(word);
+    if (p) *p = (*p & ~(0xFFu << shift)) | bits;
+  }
+}
+
+/* ACCESS CHECKS */
+static uint32_t fetch_fault(uint32_t a) {
+  if (a < ITCM_FIXED_SIZE || in_itcm(a))
+    return m.region_state[itcm_region(a)] == MZM_LIVE ? 0 : MZM_CAUSE_FETCH_REGION;
+  if (in_dram(a)) return 0;
+  return MZM_CAUSE_FETCH_UNMAPPED;
+}
+
+static uint32_t data_fault(uint32_t a, int size, int store) {
+  if (a & (uint32_t)(size - 1))
+    return store ? MZM_CAUSE_STORE_MISALIGNED : MZM_CAUSE_LOAD_MISALIGNED;
+  if (in_dtcm(a) || in_dram(a)) return 0;
+  if (in_creg(a)) {
+    if (size != 4 || !creg_core_exists(a - CREG_BASE))
+      return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
+    if (m.cr[MZM_CR_STATUS] & STATUS_USER) return MZM_CAUSE_PRIVILEGE;
+    return 0;
+  }
+  return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
+}
+
+static uint64_t data_read(uint32_t a, int size) {
+  if (in_creg(a)) return creg_core_read(a - CREG_BASE);
+  return mem_get_n(a, size);
+}
+
+static void data_write(uint32_t a, int size, uint64_t v) {
+  if (in_creg(a)) {
+    creg_core_write(a - CREG_BASE, (uint32_t)v);
+    return;
+  }
+  mem_put_n(a, size, v);
+}
+
+/* CONTROL REGISTERS */
+static int cr_exists(unsigned cr) { return cr <= MZM_CR_ILEVEL || (cr >= 32 && cr < 64); }
+
+static uint32_t cr_write_mask(unsigned cr) {
+  switch (cr) {
+    case MZM_CR_STATUS:
+    case MZM_CR_TSTATUS: return STATUS_IE | STATUS_USER;
+    case MZM_CR_EPC:
+    case MZM_CR_LS0:
+    case MZM_CR_LE0:
+    case MZM_CR_LS1:
+    case MZM_CR_LE1: return ~3u;
+    case MZM_CR_CAUSE: return 0x1F7Fu;
+    case MZM_CR_VBASE: return ~0x7FFu;
+    case MZM_CR_AGBREV: return 0xFFu;
+    default: return 0xFFFFFFFFu;
+  }
+}
+
+static int cr_loop(unsigned cr) {
+  if (cr >= MZM_CR_LS0 && cr <= MZM_CR_LC0) return 0;
+  if (cr >= MZM_CR_LS1 && cr <= MZM_CR_LC1) return 1;
+  return -1;
+}
+
+/* DECODE AND LEGALITY */
+static uint32_t f_rd(uint32_t w) { return (w >> 20) & 31u; }
+static uint32_t f_ra(uint32_t w) { return (w >> 15) & 31u; }
+static uint32_t f_rb(uint32_t w) { return (w >> 10) & 31u; }
+static uint32_t f_fn(uint32_t w) { return w & 0x3FFu; }
+static uint32_t f_fz(uint32_t w) { return (w >> 12) & 7u; }
+
+static unsigned slots_of(uint32_t major) {
+  if (major <= OP_MOVI || major == OP_LIH) return SLOTS_ANY;
+  if (major <= OP_XSH) return SLOTS_XU;
+  if (major <= OP_AGM) return SLOTS_MEM;
+  if (major <= OP_LOOP) return SLOTS_CTL;
+  return 0;
+}
+
+static int alu_fn_valid(uint32_t fn) { return fn <= 22 || (fn >= 32 && fn <= 36) || fn == 99; }
+
+static int agm_size(uint32_t mop) {
+  static const int size[12] = {1, 1, 2, 2, 4, 8, 0, 0, 1, 2, 4, 8};
+  return mop < 12 ? size[mop] : 0;
+}
+
+static uint32_t pair_bits(uint32_t reg) { return 3u << reg; }
+
+/* returns 1 when the operation alone makes the bundle illegal */
+static int check_op(uint32_t w, int slot, writes_t *wr) {
+  uint32_t major = (w >> 25) & 31u;
+  uint32_t rd = f_rd(w), ra = f_ra(w), rb = f_rb(w), fn = f_fn(w);
+  wr->data_mask = 0;
+  wr->imm = -1;
+  wr->ag = -1;
+  wr->mtc_cr = -1;
+  wr->loop = -1;
+
+  if (!(slots_of(major) & (1u << slot))) return 1;
+
+  switch (major) {
+    case OP_NOP: return (w & 0x1FFFFFFu) != 0;
+
+    case OP_ALU:
+      if (!alu_fn_valid(fn)) return 1;
+      if (fn == 22 && rb != 0) return 1;
+      wr->data_mask = 1u << rd;
+      return 0;
+
+    case OP_ADDI: case OP_ANDI: case OP_ORI: case OP_XORI: case OP_SLTI: case OP_SLTIU:
+      if (f_fz(w) == 2 || f_fz(w) == 3) return 1;
+      wr->data_mask = 1u << rd;
+      return 0;
+
+    case OP_MOVI:
+      if (f_fz(w) == 2 || f_fz(w) == 3 || ra != 0) return 1;
+      wr->data_mask = 1u << rd;
+      return 0;
+
+    case OP_MUL:
+      if (fn > 5) return 1;
+      if (fn >= 4) {
+        if (rd & 1u) return 1;
+        wr->data_mask = pair_bits(rd);
+      } else {
+        wr->data_mask = 1u << rd;
+      }
+      return 0;
+
+    case OP_DMAC:
+      if ((fn >> 6) > 1 || (ra & 1u)) return 1;
+      wr->data_mask = 1u << rd;
+      return 0;
+
+    case OP_DMUL:
+      wr->data_mask = 1u << rd;
+      return 0;
+
+    case OP_XSH: {
+      uint32_t op = fn >> 7;
+      switch (op) {
+        case 0: case 1:
+          if ((fn & 0x7Fu) || (ra & 1u)) return 1;
+          break;
+        case 2: case 3:
+          if (rb || (fn & 0x60u) || (ra & 1u)) return 1;
+          break;
+        case 4:
+          if (rb || (fn & 0x7Fu)) return 1;
+          break;
+        default:
+          if ((fn & 0x60u) || rb + (fn & 31u) + 1u > 32u) return 1;
+          break;
+      }
+      wr->data_mask = 1u << rd;
+      return 0;
+    }
+
+    case OP_LB: case OP_LBU: case OP_LH: case OP_LHU: case OP_LW: case OP_LD:
+      if (f_fz(w) == 2 || f_fz(w) == 3) return 1;
+      if (major == OP_LD) {
+        if (rd & 1u) return 1;
+        wr->data_mask = pair_bits(rd);
+      } else {
+        wr->data_mask = 1u << rd;
+      }
+      return 0;
+
+    case OP_SB: case OP_SH: case OP_SW: case OP_SD:
+      if (f_fz(w) == 2 || f_fz(w) == 3) return 1;
+      if (major == OP_SD && (rd & 1u)) return 1;
+      return 0;
+
+    case OP_AGM: {
+      uint32_t mop = (w >> 13) & 15u;
+      if ((w & 0x1FFFu) || !agm_size(mop)) return 1;
+      if ((mop == 5 || mop == 11) && (rd & 1u)) return 1;
+      if (mop < 8) wr->data_mask = (mop == 5) ? pair_bits(rd) : (1u << rd);
+      wr->ag = (int)((w >> 17) & 7u);
+      return 0;
+    }
+
+    case OP_LIH:
+      if (w & 0x01C00000u) return 1;
+      wr->imm = (int)((w >> 20) & 3u);
+      return 0;
+
+    case OP_BR: return ((w >> 22) & 7u) > 5;
+
+    case OP_J: return 0;
+
+    case OP_CALL:
+      wr->data_mask = 1u << 31;
+      return 0;
+
+    case OP_SYS: {
+      uint32_t sfn = (w >> 11) & 15u, cr = (w >> 5) & 63u;
+      uint32_t allowed;
+      switch (sfn) {
+        case SYS_JR: case SYS_CALLR: allowed = 0x000F8000u; break;
+        case SYS_RET: case SYS_RETI: case SYS_RTE: case SYS_ISYNC: case SYS_WFI: case SYS_BKPT: allowed = 0; break;
+        case SYS_TRAP: allowed = 0x1Fu; break;
+        case SYS_MTC: allowed = 0x000F87E0u; break;
+        case SYS_MFC: allowed = 0x01F007E0u; break;
+        case SYS_MTI: allowed = 0x000F8003u; break;
+        case SYS_MFI: allowed = 0x01F00003u; break;
+        default: return 1;
+      }
+      if (w & 0x01FF87FFu & ~allowed) return 1;
+      if (sfn == SYS_CALLR) wr->data_mask = 1u << 31;
+      if (sfn == SYS_MFC || sfn == SYS_MFI) wr->data_mask = 1u << rd;
+      if (sfn == SYS_MTI) wr->imm = (int)(w & 3u);
+      if (sfn == SYS_MTC || sfn == SYS_MFC) {
+        if (!cr_exists(cr)) return 1;
+      }
+      if (sfn == SYS_MTC) {
+        if (cr == MZM_CR_ILEVEL) return 1;
+        wr->mtc_cr = (int)cr;
+        wr->loop = cr_loop(cr);
+      }
+      return 0;
+    }
+
+    case OP_LOOP:
+      if (!((w >> 23) & 1u) && ((w >> 13) & 31u)) return 1;
+      if ((w & 0x1FFFu) == 0) return 1;
+      wr->loop = (int)((w >> 24) & 1u);
+      return 0;
+
+    default: return 1;
+  }
+}
+
+static int bundle_illegal(const uint32_t *slot_word, const int *slot_used) {
+  writes_t wr[3];
+  for (int s = 0; s < 3; s++) {
+    if (!slot_used[s]) {
+      memset(&wr[s], 0, sizeof wr[s]);
+      wr[s].imm = wr[s].ag = wr[s].mtc_cr = wr[s].loop = -1;
+      continue;
+    }
+    if (check_op(slot_word[s], s, &wr[s])) return 1;
+  }
+  for (int a = 0; a < 3; a++) {
+    for (int b = a + 1; b < 3; b++) {
+      if (wr[a].data_mask & wr[b].data_mask) return 1;
+      if (wr[a].imm >= 0 && wr[a].imm == wr[b].imm) return 1;
+      if (wr[a].ag >= 0 && wr[a].ag == wr[b].ag) return 1;
+      if (wr[a].mtc_cr >= 0 && wr[a].mtc_cr == wr[b].mtc_cr) return 1;
+      if (wr[a].loop >= 0 && wr[a].loop == wr[b].loop) return 1;
+    }
+  }
+  for (int a = 0; a < 3; a++) {
+    int cr = wr[a].mtc_cr;
+    if (cr < 32) continue;
+    for (int b = 0; b < 3; b++)
+      if (b != a && wr[b].ag == (cr - 32) / 4) return 1;
+  }
+  return 0;
+}
+
+/* EXECUTION */
+static uint32_t imm_k(uint32_t w) {
+  uint32_t imm12 = w & 0xFFFu, fz = f_fz(w);
+  if (fz == 0) return sext(imm12, 12);
+  if (fz == 1) return imm12;
+  return (m.imm[fz - 4] & 0xFFFFF000u) | imm12;
+}
+
+static uint32_t shb(uint32_t a, int s) {
+  if (s >= 0) return sat32(sx32(a) * ((int64_t)1 << s));
+  unsigned n = (unsigned)(-s);
+  return (uint32_t)asr64(sx32(a) + ((int64_t)1 << (n - 1)), n);
+}
+
+static uint32_t alu(uint32_t fn, uint32_t a, uint32_t b, uint32_t rb_field) {
+  unsigned sh = b & 31u;
+  switch (fn) {
+    case 0: return a + b;
+    case 1: return a - b;
+    case 2: return a & b;
+    case 3: return a | b;
+    case 4: return a ^ b;
+    case 5: return a & ~b;
+    case 6: return a << sh;
+    case 7: return a >> sh;
+    case 8: return (uint32_t)asr64(sx32(a), sh);
+    case 9: return (int32_t)a < (int32_t)b ? a : b;
+    case 10: return (int32_t)a > (int32_t)b ? a : b;
+    case 11: return a < b ? a : b;
+    case 12: return a > b ? a : b;
+    case 13: return sat32(sx32(a) + sx32(b));
+    case 14: return sat32(sx32(a) - sx32(b));
+    case 15: return a == b;
+    case 16: return a != b;
+    case 17: return (int32_t)a < (int32_t)b;
+    case 18: return a < b;
+    case 19: return (int32_t)a >= (int32_t)b;
+    case 20: return a >= b;
+    case 21: return shb(a, (int)(int32_t)sext(b & 63u, 6));
+    case 22: return sat32(sx32(a) < 0 ? -sx32(a) : sx32(a));
+    case 32: return a << rb_field;
+    case 33: return a >> rb_field;
+    case 34: return (uint32_t)asr64(sx32(a), rb_field);
+    case 35: return shb(a, (int)rb_field);
+    case 99: return shb(a, (int)rb_field - 32);
+    case 36: {
+      int64_t hi = ((int64_t)1 << rb_field) - 1, lo = -((int64_t)1 << rb_field);
+      int64_t x = sx32(a);
+      return (uint32_t)(x > hi ? hi : x < lo ? lo : x);
+    }
+    default: return 0;
+  }
+}
+
+static uint64_t mul(uint32_t fn, uint32_t a, uint32_t b) {
+  int64_t sp = sx32(a) * sx32(b);
+  uint64_t up = (uint64_t)a * (uint64_t)b;
+  switch (fn) {
+    case 0: return (uint32_t)up;
+    case 1: return (uint32_t)((uint64_t)sp >> 32);
+    case 2: return (uint32_t)(up >> 32);
+    case 3: return sat32(asr64(sp + ((int64_t)1 << 30), 31));
+    case 4: return (uint64_t)sp;
+    default: return up;
+  }
+}
+
+static int64_t dual_sum(uint32_t x0, uint32_t x1, uint32_t coeff) {
+  return sx32(x0) * sx16(coeff & 0xFFFFu) + sx32(x1) * sx16(coeff >> 16);
+}
+
+static uint32_t xsh(uint32_t w, uint32_t rd_val) {
+  uint32_t fn = f_fn(w), ra = f_ra(w), rb = f_rb(w);
+  uint32_t a = m.r[ra];
+  uint64_t pair = ((uint64_t)m.r[(ra + 1u) & 31u] << 32) | a;
+  unsigned pos = rb, len = (fn & 31u) + 1u;
+  switch (fn >> 7) {
+    case 0: return (uint32_t)(pair >> (m.r[rb] & 31u));
+    case 1: return (uint32_t)((pair << (m.r[rb] & 31u)) >> 32);
+    case 2: return (uint32_t)(pair >> (fn & 31u));
+    case 3: return (uint32_t)((pair << (fn & 31u)) >> 32);
+    case 4: {
+      uint32_t count = 0, sign = a >> 31;
+      for (int i = 30; i >= 0 && ((a >> i) & 1u) == sign; i--) count++;
+      return count;
+    }
+    case 5: return sext((a >> pos) & field_mask(len), len);
+    case 6: return (a >> pos) & field_mask(len);
+    default: {
+      uint32_t mask = field_mask(len) << pos;
+      return (rd_val & ~mask) | ((a << pos) & mask);
+    }
+  }
+}
+
+static uint32_t ag_next(int g, int size) {
+  uint32_t base = 32u + 4u * (uint32_t)g;
+  uint32_t len = m.cr[base + 1], s = m.cr[base + 2], index = m.cr[base + 3];
+  if ((m.cr[MZM_CR_AGBREV] >> g) & 1u) {
+    uint32_t mask = ~((uint32_t)size - 1u);
+    return rev32(rev32(index & mask) + rev32(s & mask)) & mask;
+  }
+  uint32_t t = index + s;
+  if (len == 0) return t;
+  if ((int32_t)s >= 0 && t >= len) return t - len;
+  if ((int32_t)s < 0 && (int32_t)t < 0) return t + len;
+  return t;
+}
+
+static void set_trap(result_t *res, uint32_t code, uint32_t faddr) {
+  res->trap = 1;
+  res->trap_code = code;
+  res->trap_faddr = faddr;
+}
+
+static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uint32_t addr) {
+  uint32_t code = data_fault(addr, size, !load);
+  if (code) {
+    set_trap(res, code, addr);
+    return;
+  }
+  if (load) {
+    uint64_t v = data_read(addr, size);
+    res->rd_we = 1;
+    res->rd = (int)rd;
+    if (size == 8) {
+      res->rd_pair = 1;
+      res->rd_val = v;
+    } else {
+      res->rd_val = sign ? sext((uint32_t)v, 8u * (unsigned)size) : (uint32_t)v;
+    }
+  } else {
+    res->st_valid = 1;
+    res->st_addr = addr;
+    res->st_size = size;
+    if (size == 8)
+      res->st_data = ((uint64_t)m.r[rd + 1u] << 32) | m.r[rd];
+    else
+      res->st_data = m.r[rd] & field_mask(8u * (unsigned)size);
+  }
+}
+
+static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
+  uint32_t major = (w >> 25) & 31u;
+  uint32_t rd = f_rd(w), ra = f_ra(w), rb = f_rb(w), fn = f_fn(w);
+  uint32_t a = m.r[ra], b = m.r[rb];
+  int user = (m.cr[MZM_CR_STATUS] & STATUS_USER) != 0;
+
+  switch (major) {
+    case OP_NOP: return;
+
+    case OP_ALU:
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_val = alu(fn, a, b, rb);
+      return;
+
+    case OP_ADDI: case OP_ANDI: case OP_ORI: case OP_XORI: case OP_SLTI: case OP_SLTIU: case OP_MOVI: {
+      uint32_t k = imm_k(w), v;
+      switch (major) {
+        case OP_ADDI: v = a + k; break;
+        case OP_ANDI: v = a & k; break;
+        case OP_ORI: v = a | k; break;
+        case OP_XORI: v = a ^ k; break;
+        case OP_SLTI: v = (int32_t)a < (int32_t)k; break;
+        case OP_SLTIU: v = a < k; break;
+        default: v = k; break;
+      }
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_val = v;
+      return;
+    }
+
+    case OP_MUL:
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_pair = fn >= 4;
+      res->rd_val = mul(fn, a, b);
+      return;
+
+    case OP_DMAC: {
+      int64_t acc = asr64(dual_sum(m.r[ra], m.r[ra + 1u], b), fn & 63u);
+      uint32_t old = m.r[rd];
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_val = (fn >> 6) ? sat32(sx32(old) + acc) : (uint32_t)((uint64_t)old + (uint64_t)acc);
+      return;
+    }
+
+    case OP_DMUL: {
+      uint32_t rc = (w >> 5) & 31u;
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_val = sat32(asr64(dual_sum(a, b, m.r[rc]), w & 31u));
+      return;
+    }
+
+    case OP_XSH:
+      res->rd_we = 1;
+      res->rd = (int)rd;
+      res->rd_val = xsh(w, m.r[rd]);
+      return;
+
+    case OP_LB: case OP_LBU: case OP_LH: case OP_LHU: case OP_LW: case OP_LD: {
+      static const int size[6] = {1, 1, 2, 2, 4, 8};
+      static const int sign[6] = {1, 0, 1, 0, 0, 0};
+      unsigned i = major - OP_LB;
+      mem_op(res, rd, 1, size[i], sign[i], a + imm_k(w));
+      return;
+    }
+
+    case OP_SB: case OP_SH: case OP_SW: case OP_SD: {
+      int size = 1 << (major - OP_SB);
+      mem_op(res, rd, 0, size, 0, a + imm_k(w));
+      return;
+    }
+
+    case OP_AGM: {
+      uint32_t mop = (w >> 13) & 15u;
+      int g = (int)((w >> 17) & 7u), size = agm_size(mop);
+      uint32_t addr = m.cr[32u + 4u * (uint32_t)g] + m.cr[35u + 4u * (uint32_t)g];
+      mem_op(res, rd, mop < 8, size, mop == 0 || mop == 2, addr);
+      if (!res->trap) {
+        res->ag_we = 1;
+        res->ag_idx = g;
+        res->ag_val = ag_next(g, size);
+      }
+      return;
+    }
+
+    case OP_LIH:
+      res->imm_we = 1;
+      res->imm_idx = (int)((w >> 20) & 3u);
+      res->imm_val = (w & 0xFFFFFu) << 12;
+      return;
+
+    case OP_BR: {
+      uint32_t x = m.r[(w >> 17) & 31u], y = m.r[(w >> 12) & 31u];
+      int take;
+      switch ((w >> 22) & 7u) {
+        case 0: take = x == y; break;
+        case 1: take = x != y; break;
+        case 2: take = (int32_t)x < (int32_t)y; break;
+        case 3: take = (int32_t)x >= (int32_t)y; break;
+        case 4: take = x < y; break;
+        default: take = x >= y; break;
+      }
+      if (take) {
+        res->taken = 1;
+        res->target = pc + 4u * sext(w & 0xFFFu, 12);
+      }
+      return;
+    }
+
+    case OP_J: case OP_CALL:
+      res->taken = 1;
+      res->target = pc + 4u * sext(w & 0x1FFFFFFu, 25);
+      if (major == OP_CALL) {
+        res->rd_we = 1;
+        res->rd = 31;
+        res->rd_val = fall;
+      }
+      return;
+
+    case OP_SYS: {
+      uint32_t sfn = (w >> 11) & 15u, cr = (w >> 5) & 63u, imm5 = w & 31u;
+      int supervisor = sfn == SYS_RETI || sfn == SYS_RTE || sfn == SYS_WFI || sfn == SYS_MTC || sfn == SYS_MFC;
+      if (supervisor && user) {
+        set_trap(res, MZM_CAUSE_PRIVILEGE, pc);
+        return;
+      }
+      switch (sfn) {
+        case SYS_JR:
+        case SYS_CALLR:
+          res->taken = 1;
+          res->target = a & ~3u;
+          if (sfn == SYS_CALLR) {
+            res->rd_we = 1;
+            res->rd = 31;
+            res->rd_val = fall;
+          }
+          return;
+        case SYS_RET:
+          res->taken = 1;
+          res->target = m.r[31] & ~3u;
+          return;
+        case SYS_RETI:
+          res->taken = 1;
+          res->reti = 1;
+          return;
+        case SYS_RTE:
+          res->taken = 1;
+          res->rte = 1;
+          res->target = m.cr[MZM_CR_EPC] & ~3u;
+          return;
+        case SYS_TRAP:
+          set_trap(res, MZM_CAUSE_TRAP, pc);
+          res->trap_tcode = imm5;
+          return;
+        case SYS_ISYNC: return;
+        case SYS_WFI: res->wfi = 1; return;
+        case SYS_BKPT: set_trap(res, MZM_CAUSE_BREAKPOINT, pc); return;
+        case SYS_MTC:
+          res->cr_we = 1;
+          res->cr_idx = (int)cr;
+          res->cr_val = a & cr_write_mask(cr);
+          return;
+        case SYS_MFC:
+          res->rd_we = 1;
+          res->rd = (int)rd;
+          res->rd_val = m.cr[cr];
+          return;
+        case SYS_MTI:
+          res->imm_we = 1;
+          res->imm_idx = (int)(imm5 & 3u);
+          res->imm_val = a & 0xFFFFF000u;
+          return;
+        default:
+          res->rd_we = 1;
+          res->rd = (int)rd;
+          res->rd_val = m.imm[imm5 & 3u];
+          return;
+      }
+    }
+
+    default: {
+      uint32_t n = (w >> 24) & 1u;
+      uint32_t count = ((w >> 23) & 1u) ? (w >> 13) & 0x3FFu : m.r[(w >> 18) & 31u];
+      res->loop_set = 1;
+      res->loop_n = (int)n;
+      res->loop_start = fall;
+      res->loop_end = fall + 4u * (w & 0x1FFFu);
+      res->loop_count = count;
+      if (count == 0) {
+        res->taken = 1;
+        res->target = res->loop_end;
+      }
+      return;
+    }
+  }
+}
+
+/* TRAP ENTRY */
+static void enter_trap(uint32_t code, int slot, uint32_t tcode, uint32_t faddr, uint32_t epc) {
+  uint32_t cause = code | ((uint32_t)slot << 5) | (tcode << 8);
+  m.cr[MZM_CR_EPC] = epc & ~3u;
+  m.cr[MZM_CR_CAUSE] = cause;
+  m.cr[MZM_CR_FADDR] = faddr;
+  m.cr[MZM_CR_TSTATUS] = m.cr[MZM_CR_STATUS];
+  m.cr[MZM_CR_STATUS] &= ~(STATUS_USER | STATUS_IE);
+  m.pc = m.cr[MZM_CR_VBASE] + TRAP_VECTOR_OFFSET;
+  m.rec.trap = 1;
+  m.rec.cause = cause;
+  m.rec.faddr = faddr;
+  m.rec.next_pc = m.pc;
+}
+
+/* STEP */
+int mzm_step(void) {
+  uint32_t pc = m.pc;
+  uint32_t words[3] = {0, 0, 0};
+  uint32_t slot_word[3] = {0, 0, 0};
+  int slot_used[3] = {0, 0, 0};
+  int len = 0, ended = 0;
+
+  memset(&m.rec, 0, sizeof m.rec);
+  if (m.error) return m.error;
+  if (m.waiting) return MZM_STEP_WAIT;
+  m.rec.pc = pc;
+
+  /* fetch */
+  while (len < 3 && !ended) {
+    uint32_t addr = pc + 4u * (uint32_t)len;
+    uint32_t code = fetch_fault(addr);
+    if (code) {
+      m.rec.len = (uint32_t)len + 1u;
+      enter_trap(code, 0, 0, addr, pc);
+      return MZM_STEP_TRAP;
+    }
+    words[len] = (uint32_t)mem_get_n(addr, 4);
+    m.rec.word[len] = words[len];
+    ended = (words[len] >> 30) & 1u;
+    len++;
+  }
+  m.rec.len = (uint32_t)len;
+  uint32_t fall = pc + 4u * (uint32_t)len;
+
+  /* slot assignment */
+  int illegal = !ended;
+  int counter = 0;
+  for (int i = 0; i < len && !illegal; i++) {
+    counter += (int)(words[i] >> 31);
+    if (counter >= 3) {
+      illegal = 1;
+      break;
+    }
+    slot_word[counter] = words[i];
+    slot_used[counter] = 1;
+    counter++;
+  }
+  if (!illegal) illegal = bundle_illegal(slot_word, slot_used);
+  if (illegal) {
+    enter_trap(MZM_CAUSE_ILLEGAL, 0, 0, pc, pc);
+    return MZM_STEP_TRAP;
+  }
+
+  /* execute, every read sees the state before the bundle */
+  result_t res[3];
+  memset(res, 0, sizeof res);
+  for (int s = 0; s < 3; s++) {
+    if (!slot_used[s]) continue;
+    exec_op(slot_word[s], pc, fall, &res[s]);
+    if (res[s].trap) {
+      uint32_t epc = res[s].trap_code == MZM_CAUSE_TRAP ? fall : pc;
+      enter_trap(res[s].trap_code, s, res[s].trap_tcode, res[s].trap_faddr, epc);
+      return MZM_STEP_TRAP;
+    }
+  }
+  if (res[2].reti && m.irq_depth == 0) {
+    m.error = MZM_ERR_RETI_EMPTY;
+    return MZM_ERR_RETI_EMPTY;
+  }
+
+  /* loop state before the bundle */
+  uint32_t ls[2] = {m.cr[MZM_CR_LS0], m.cr[MZM_CR_LS1]};
+  uint32_t le[2] = {m.cr[MZM_CR_LE0], m.cr[MZM_CR_LE1]};
+  uint32_t lc[2] = {m.cr[MZM_CR_LC0], m.cr[MZM_CR_LC1]};
+  int loop_written[2] = {0, 0};
+  int taken = 0;
+  uint32_t next = fall;
+  uint32_t epc_before = m.cr[MZM_CR_EPC], tstatus_before = m.cr[MZM_CR_TSTATUS];
+
+  /* commit registers */
+  for (int s = 0; s < 3; s++) {
+    result_t *r = &res[s];
+    if (r->rd_we) {
+      m.rec.rd_we[s] = 1;
+      m.rec.rd[s] = (uint32_t)r->rd;
+      m.rec.rd_pair[s] = (uint32_t)r->rd_pair;
+      m.rec.rd_lo[s] = (uint32_t)r->rd_val;
+      if (r->rd_pair) {
+        m.rec.rd_hi[s] = (uint32_t)(r->rd_val >> 32);
+        m.r[r->rd] = (uint32_t)r->rd_val;
+        m.r[r->rd + 1] = (uint32_t)(r->rd_val >> 32);
+      } else {
+        m.r[r->rd] = (uint32_t)r->rd_val;
+      }
+    }
+    if (r->imm_we) {
+      m.rec.imm_we[s] = 1;
+      m.rec.imm_idx[s] = (uint32_t)r->imm_idx;
+      m.rec.imm_data[s] = r->imm_val;
+      m.imm[r->imm_idx] = r->imm_val;
+    }
+    if (r->taken) {
+      taken = 1;
+      next = r->target;
+    }
+  }
+
+  /* commit memory in slot order, so slot 2 wins on a shared byte */
+  for (int s = 1; s < 3; s++) {
+    result_t *r = &res[s];
+    if (r->st_valid) {
+      m.rec.st_valid[s - 1] = 1;
+      m.rec.st_addr[s - 1] = r->st_addr;
+      m.rec.st_size[s - 1] = (uint32_t)(r->st_size == 8 ? 3 : r->st_size == 4 ? 2 : r->st_size == 2 ? 1 : 0);
+      m.rec.st_lo[s - 1] = (uint32_t)r->st_data;
+      m.rec.st_hi[s - 1] = (uint32_t)(r->st_data >> 32);
+      data_write(r->st_addr, r->st_size, r->st_data);
+    }
+    if (r->ag_we) {
+      m.rec.ag_we[s - 1] = 1;
+      m.rec.ag_idx[s - 1] = (uint32_t)r->ag_idx;
+      m.rec.ag_val[s - 1] = r->ag_val;
+      m.cr[35 + 4 * r->ag_idx] = r->ag_val;
+    }
+  }
+
+  /* commit control */
+  result_t *c = &res[2];
+  if (c->cr_we) {
+    m.rec.cr_we = 1;
+    m.rec.cr_idx = (uint32_t)c->cr_idx;
+    m.rec.cr_data = c->cr_val;
+    m.cr[c->cr_idx] = c->cr_val;
+    int n = cr_loop((unsigned)c->cr_idx);
+    if (n >= 0) loop_written[n] = 1;
+  }
+  if (c->loop_set) {
+    int n = c->loop_n;
+    loop_written[n] = 1;
+    m.cr[MZM_CR_LS0 + 3 * n] = c->loop_start;
+    m.cr[MZM_CR_LE0 + 3 * n] = c->loop_end;
+    m.cr[MZM_CR_LC0 + 3 * n] = c->loop_count;
+  }
+  if (c->rte) {
+    next = epc_before & ~3u;
+    m.cr[MZM_CR_STATUS] = tstatus_before;
+  }
+  if (c->reti) {
+    irq_frame_t *f = &m.irq_stack[--m.irq_depth];
+    next = f->pc;
+    m.cr[MZM_CR_STATUS] = f->status;
+    m.cr[MZM_CR_ILEVEL] = f->level;
+  }
+
+  /* loop back edges */
+  if (!taken) {
+    int done = 0;
+    for (int n = 0; n < 2 && !done; n++) {
+      if (loop_written[n] || lc[n] == 0 || fall != le[n]) continue;
+      uint32_t count = lc[n] - 1u;
+      m.cr[MZM_CR_LC0 + 3 * n] = count;
+      if (count != 0) {
+        next = ls[n];
+        done = 1;
+      }
+      m.rec.loop_we[n] = 1;
+    }
+  }
+  for (int n = 0; n < 2; n++) {
+    if (c->loop_set && c->loop_n == n) m.rec.loop_we[n] = 1;
+    if (m.rec.loop_we[n]) {
+      m.rec.loop_start[n] = m.cr[MZM_CR_LS0 + 3 * n];
+      m.rec.loop_end[n] = m.cr[MZM_CR_LE0 + 3 * n];
+      m.rec.loop_count[n] = m.cr[MZM_CR_LC0 + 3 * n];
+    }
+  }
+
+  m.pc = next;
+  m.rec.next_pc = next;
+  if (c->wfi) m.waiting = 1;
+  return MZM_STEP_OK;
+}
+
+/* DPI ACCESSORS */
+void mzm_reset(unsigned int boot_pc) {
+  memset(m.r, 0, sizeof m.r);
+  memset(m.imm, 0, sizeof m.imm);
+  memset(m.cr, 0, sizeof m.cr);
+  memset(&m.rec, 0, sizeof m.rec);
+  m.cr[MZM_CR_ILEVEL] = ILEVEL_NONE;
+  m.pc = boot_pc & ~3u;
+  m.irq_depth = 0;
+  m.waiting = 0;
+  m.error = 0;
+}
+
+void mzm_clear_memory(void) {
+  memset(m.itcm, 0, sizeof m.itcm);
+  memset(m.dtcm, 0, sizeof m.dtcm);
+  for (uint32_t p = 0; p < DRAM_PAGES; p++) {
+    free(m.dram[p]);
+    m.dram[p] = NULL;
+  }
+  memset(m.region_state, 0, sizeof m.region_state);
+  m.itcm_ways = 0;
+  m.a2d_pending = m.d2a_pending = m.d2a_irq_en = 0;
+  memset(m.a2d_msg, 0, sizeof m.a2d_msg);
+  memset(m.d2a_msg, 0, sizeof m.d2a_msg);
+  memset(m.host_reg, 0, sizeof m.host_reg);
+  memset(m.irq_level, 0, sizeof m.irq_level);
+}
+
+void mzm_write8(unsigned int addr, unsigned char data) {
+  if (in_creg(addr)) {
+    host_write_byte(addr - CREG_BASE, data);
+    return;
+  }
+  mem_put(addr, data);
+}
+
+unsigned char mzm_read8(unsigned int addr) {
+  if (in_creg(addr)) {
+    uint32_t off = addr - CREG_BASE;
+    return (unsigned char)(host_read_word(off & ~3u) >> (8u * (off & 3u)));
+  }
+  return mem_get(addr);
+}
+
+void mzm_set_region_state(int region, int state) {
+  if (region >= 0 && region < 5) m.region_state[region] = state & 3;
+}
+
+void mzm_set_itcm_ways(int ways) {
+  if (ways >= 0 && ways <= 3) m.itcm_ways = ways;
+}
+
+void mzm_set_irq_level(int source, int level) {
+  if (source >= 0 && source < 64) m.irq_level[source] = (uint32_t)level;
+}
+
+unsigned int mzm_last(int field, int index) {
+  const record_t *r = &m.rec;
+  unsigned s = (unsigned)index;
+  if (s > 2) return 0;
+  int two = s < 2;
+  switch (field) {
+    case MZM_PC: return r->pc;
+    case MZM_LEN: return r->len;
+    case MZM_NEXT_PC: return r->next_pc;
+    case MZM_TRAP: return r->trap;
+    case MZM_CAUSE: return r->cause;
+    case MZM_FADDR: return r->faddr;
+    case MZM_RD_WE: return r->rd_we[s];
+    case MZM_RD_PAIR: return r->rd_pair[s];
+    case MZM_RD: return r->rd[s];
+    case MZM_RD_LO: return r->rd_lo[s];
+    case MZM_RD_HI: return r->rd_hi[s];
+    case MZM_IMM_WE: return r->imm_we[s];
+    case MZM_IMM_IDX: return r->imm_idx[s];
+    case MZM_IMM_DATA: return r->imm_data[s];
+    case MZM_ST_VALID: return two ? r->st_valid[s] : 0;
+    case MZM_ST_ADDR: return two ? r->st_addr[s] : 0;
+    case MZM_ST_SIZE: return two ? r->st_size[s] : 0;
+    case MZM_ST_LO: return two ? r->st_lo[s] : 0;
+    case MZM_ST_HI: return two ? r->st_hi[s] : 0;
+    case MZM_AG_WE: return two ? r->ag_we[s] : 0;
+    case MZM_AG_IDX: return two ? r->ag_idx[s] : 0;
+    case MZM_AG_VAL: return two ? r->ag_val[s] : 0;
+    case MZM_CR_WE: return r->cr_we;
+    case MZM_CR_IDX: return r->cr_idx;
+    case MZM_CR_DATA: return r->cr_data;
+    case MZM_LOOP_WE: return two ? r->loop_we[s] : 0;
+    case MZM_LOOP_START: return two ? r->loop_start[s] : 0;
+    case MZM_LOOP_END: return two ? r->loop_end[s] : 0;
+    case MZM_LOOP_COUNT: return two ? r->loop_count[s] : 0;
+    case MZM_WORD: return r->word[s];
+    default: return 0;
+  }
+}
+
+unsigned int mzm_get_reg(int r) { return (r >= 0 && r < 32) ? m.r[r] : 0; }
+
+unsigned int mzm_get_imm(int k) { return (k >= 0 && k < 4) ? m.imm[k] : 0; }
+
+unsigned int mzm_get_cr(int cr) { return (cr >= 0 && cr < 64) ? m.cr[cr] : 0; }
+
+unsigned int mzm_get_pc(void) { return m.pc; }
+
+int mzm_waiting(void) { return m.waiting; }
+
+int mzm_irq_depth(void) { return m.irq_depth; }
+
+void mzm_irq(int source) {
+  if (source < 0 || source >= 64) {
+    m.error = MZM_ERR_IRQ_SOURCE;
+    return;
+  }
+  if (m.irq_depth >= IRQ_STACK_DEPTH) {
+    m.error = MZM_ERR_IRQ_STACK;
+    return;
+  }
+  irq_frame_t *f = &m.irq_stack[m.irq_depth++];
+  f->pc = m.pc;
+  f->status = m.cr[MZM_CR_STATUS];
+  f->level = m.cr[MZM_CR_ILEVEL];
+  m.cr[MZM_CR_STATUS] &= ~STATUS_USER;
+  m.cr[MZM_CR_ILEVEL] = m.irq_level[source];
+  m.pc = m.cr[MZM_CR_VBASE] + 16u * (uint32_t)source;
+  m.waiting = 0;
+}

@@ -1,0 +1,119 @@
+#ifndef MZ_MODEL_H
+#define MZ_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* RECORD FIELDS */
+enum mzm_field {
+  MZM_PC = 0,
+  MZM_LEN = 1,
+  MZM_NEXT_PC = 2,
+  MZM_TRAP = 3,
+  MZM_CAUSE = 4,
+  MZM_FADDR = 5,
+  MZM_RD_WE = 6,
+  MZM_RD_PAIR = 7,
+  MZM_RD = 8,
+  MZM_RD_LO = 9,
+  MZM_RD_HI = 10,
+  MZM_IMM_WE = 11,
+  MZM_IMM_IDX = 12,
+  MZM_IMM_DATA = 13,
+  MZM_ST_VALID = 14,
+  MZM_ST_ADDR = 15,
+  MZM_ST_SIZE = 16,
+  MZM_ST_LO = 17,
+  MZM_ST_HI = 18,
+  MZM_AG_WE = 19,
+  MZM_AG_IDX = 20,
+  MZM_AG_VAL = 21,
+  MZM_CR_WE = 22,
+  MZM_CR_IDX = 23,
+  MZM_CR_DATA = 24,
+  MZM_LOOP_WE = 25,
+  MZM_LOOP_START = 26,
+  MZM_LOOP_END = 27,
+  MZM_LOOP_COUNT = 28,
+  MZM_WORD = 29,
+  MZM_FIELD_COUNT = 30
+};
+
+/* STEP RESULTS */
+enum mzm_status {
+  MZM_STEP_OK = 0,
+  MZM_STEP_TRAP = 1,
+  MZM_STEP_WAIT = 2,
+  MZM_ERR_NO_MEMORY = -1,  /* DRAM backing store could not grow */
+  MZM_ERR_IRQ_STACK = -2,  /* interrupt entry past the stack depth */
+  MZM_ERR_RETI_EMPTY = -3, /* RETI with no interrupt level to return to */
+  MZM_ERR_IRQ_SOURCE = -4  /* mzm_irq with a source outside 0 to 63 */
+};
+
+/* REGION STATES */
+enum mzm_region_state { MZM_LOADING = 0, MZM_SEALED = 1, MZM_LIVE = 2 };
+
+/* TRAP CODES */
+enum mzm_cause {
+  MZM_CAUSE_ILLEGAL = 1,
+  MZM_CAUSE_FETCH_REGION = 2,
+  MZM_CAUSE_FETCH_UNMAPPED = 3,
+  MZM_CAUSE_FETCH_MPU = 4,
+  MZM_CAUSE_FETCH_BUS = 5,
+  MZM_CAUSE_LOAD_MISALIGNED = 6,
+  MZM_CAUSE_STORE_MISALIGNED = 7,
+  MZM_CAUSE_LOAD_UNMAPPED = 8,
+  MZM_CAUSE_STORE_UNMAPPED = 9,
+  MZM_CAUSE_LOAD_MPU = 10,
+  MZM_CAUSE_STORE_MPU = 11,
+  MZM_CAUSE_LOAD_BUS = 12,
+  MZM_CAUSE_PRIVILEGE = 13,
+  MZM_CAUSE_TRAP = 14,
+  MZM_CAUSE_BREAKPOINT = 15
+};
+
+/* CONTROL REGISTER NUMBERS */
+enum mzm_cr {
+  MZM_CR_STATUS = 0,
+  MZM_CR_EPC = 1,
+  MZM_CR_CAUSE = 2,
+  MZM_CR_FADDR = 3,
+  MZM_CR_TSTATUS = 4,
+  MZM_CR_VBASE = 5,
+  MZM_CR_LS0 = 6,
+  MZM_CR_LE0 = 7,
+  MZM_CR_LC0 = 8,
+  MZM_CR_LS1 = 9,
+  MZM_CR_LE1 = 10,
+  MZM_CR_LC1 = 11,
+  MZM_CR_AGBREV = 12,
+  MZM_CR_ILEVEL = 13,
+  MZM_CR_AG_BASE = 32 /* AGg.BASE, LEN, STRD and IDX at 32 + 4g + 0..3 */
+};
+
+/* BINDING DPI API */
+void mzm_reset(unsigned int boot_pc);
+void mzm_write8(unsigned int addr, unsigned char data);
+unsigned char mzm_read8(unsigned int addr);
+void mzm_set_region_state(int region, int state);
+int mzm_step(void);
+unsigned int mzm_last(int field, int index);
+unsigned int mzm_get_reg(int r);
+unsigned int mzm_get_imm(int k);
+unsigned int mzm_get_cr(int cr);
+unsigned int mzm_get_pc(void);
+void mzm_irq(int source);
+
+/* EXTRA CONTROLS */
+void mzm_clear_memory(void);                   /* system reset of every memory and the mailbox */
+void mzm_set_itcm_ways(int ways);              /* converted I-cache ways, 0 to 3 */
+void mzm_set_irq_level(int source, int level); /* running priority that entry of source sets */
+int mzm_waiting(void);                         /* 1 while a WFI waits */
+int mzm_irq_depth(void);                       /* interrupt levels on the stack */
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,24 @@
+`ifndef MZ_MODEL_DPI_SVH
+`define MZ_MODEL_DPI_SVH
+
+// BINDING API
+import "DPI-C" function void mzm_reset(input int unsigned boot_pc);
+import "DPI-C" function void mzm_write8(input int unsigned addr, input byte unsigned data);
+import "DPI-C" function byte unsigned mzm_read8(input int unsigned addr);
+import "DPI-C" function void mzm_set_region_state(input int region, input int state);
+import "DPI-C" function int mzm_step();
+import "DPI-C" function int unsigned mzm_last(input int field, input int index);
+import "DPI-C" function int unsigned mzm_get_reg(input int r);
+import "DPI-C" function int unsigned mzm_get_imm(input int k);
+import "DPI-C" function int unsigned mzm_get_cr(input int cr);
+import "DPI-C" function int unsigned mzm_get_pc();
+import "DPI-C" function void mzm_irq(input int source);
+
+// EXTRA CONTROLS
+import "DPI-C" function void mzm_clear_memory();
+import "DPI-C" function void mzm_set_itcm_ways(input int ways);
+import "DPI-C" function void mzm_set_irq_level(input int source, input int level);
+import "DPI-C" function int mzm_waiting();
+import "DPI-C" function int mzm_irq_depth();
+
+`endif
