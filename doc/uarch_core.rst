@@ -1,0 +1,274 @@
+Core pipeline
+=============
+
+The core issues one bundle of up to three operations per cycle and keeps it
+whole from decode to write-back. mz_issue decodes the bundle, reads the register
+files and decides whether it issues. mz_exu carries the operands of the three
+slots through EX1 to EX3 and owns the bypass network. The bundle commits or traps
+at the end of EX2, and its register writes land at the end of EX3. mz_core
+connects mz_fetch, mz_issue, mz_exu and mz_lsu by name.
+
+Stages
+------
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+DE     decode of three slots, immediate fusion, bundle rules, register read,
+       scoreboard, bypass into the operand registers, issue of the whole
+       bundle or nothing
+EX1    ALU, shifter and immediate results, branch resolution, memory
+       operations to the LSU, multiplier and DMAC stage 1
+EX2    load data, 32x32 product, MFC read, commit point at the end
+EX3    DMAC result, write-back of every result, retire record out
+=====  ===================================================================
+
+Control (valid bits, decoded operations, bundle fields) lives in mz_issue and
+data lives in mz_exu. mz_exu has no valid bits of its own. It registers operands,
+results, the branch outcome and the tags of late accumulators, and it reads the
+stage control of mz_issue.
+
+Decode
+------
+
+Each slot has its own mz_decode, which applies the slot-unit table, the reserved
+encodings, the zero fields and the pair rules of the instruction set
+specification. mz_issue adds the bundle rules: double data and immediate writes,
+one address generator named twice, and an MTC into an address generator that a
+memory operation of the bundle names. The aligner's overflow flag and the fetch
+cause come with the bundle.
+
+We let a bundle with a fetch cause or an illegal flag issue, but with every
+operation cleared. It therefore writes nothing, forwards nothing and sends
+nothing to the LSU, and its cause is raised at commit. This also keeps the
+bypass selects one-hot, because only legal bundles have writers in flight.
+
+Fused immediates read i0 to i3 through a small bypass from the LIH and MTI
+operations in EX1 and EX2. The immediate registers are written at commit, so no
+older write can be further away than EX2.
+
+Register file and read ports
+----------------------------
+
+The data register file is 32 flops of 32 bits with nine read ports and three
+write ports. A port reads or writes one register or an aligned pair. Each slot
+owns ports A, B and C.
+
+===========================  ==============  ===========  ==============
+Operation                    Port A          Port B       Port C
+===========================  ==============  ===========  ==============
+ALU, shifts, compares        ra              rb           --
+immediate ALU, loads         ra              (K)          --
+stores, base plus K          ra              (K)          rd or pair rd
+AGM store                    --              --           rd or pair rd
+MUL                          ra              rb           --
+DMAC                         pair ra         rb           rd (accumulator)
+DMUL                         ra              rb           rc
+FSR, FSL                     pair ra         rb           --
+FSRI, FSLI                   pair ra         --           --
+CLS, EXTS, EXTU              ra              --           --
+INS                          ra              --           rd
+BR                           ra              rb           --
+JR, CALLR, MTC, MTI, LOOP r  ra              --           --
+RET                          r31             --           --
+MOVI, MFI, CALL, CALLR link  --              (value)      --
+===========================  ==============  ===========  ==============
+
+Operand B takes the immediate in place of a register where the operation has
+one. MOVI, MFI and the link value of CALL and CALLR travel in operand B and come
+out unchanged in EX1, so they forward like an ALU result.
+
+Bypass and scoreboard
+---------------------
+
+The operand registers at the start of EX1 are loaded from the register file or
+from any of the nine writers in EX1, EX2 and EX3. Each 32-bit half of a port
+chooses its own writer, so the two halves of a pair can come from different
+bundles. The youngest writer wins, and when no writer matches the register file
+provides the value. The selects are computed from registered state only, so the
+late data passes an AND-OR and one 2:1 multiplexer.
+
+=================================  =========================  =======
+Result                             Forwarded from             Latency
+=================================  =========================  =======
+ALU, complex shift, MOVI, MFI,     EX1                        1
+link
+load, MUL, MFC                     EX2                        2
+DMAC, DMUL                         EX3                        3
+DMAC accumulator of a DMAC         late catch-up, see below   1
+=================================  =========================  =======
+
+DE stalls only while a used half has its youngest writer in a stage that cannot
+supply it yet. Every issued bundle gets a two-bit tag. Where a DMAC reads its
+accumulator and the youngest writer is a DMAC in EX1 or EX2, the bundle issues
+with the producer's tag and slot instead of stalling. When the producer passes
+EX3, its result is copied into the waiting accumulator register, in EX1 or EX2,
+held or not. The producer is always at least one stage ahead, so the copy always
+happens before the consumer enters EX3, and an assertion checks this.
+
+Stalls, holds and flushes
+-------------------------
+
+==========================  ===================================================
+Event                       Effect
+==========================  ===================================================
+operand not ready           DE waits, EX1 gets a bubble
+LSU ex2_hold_o              EX2, EX1 and DE keep their bundles, EX3 gets a
+                            bubble
+WFI committed               DE issues nothing until irq_pending_i
+quiesce_i                   DE issues nothing, the pipeline drains
+branch mispredict in EX1    DE and fetch are cleared, EX1 and EX2 continue
+commit-stage redirect       DE and EX1 are cleared, the LSU gets flush_i
+==========================  ===================================================
+
+Every hold comes from a register: ex2_hold_o is a flop in the LSU, and the stall
+is computed from the DE and stage registers. bundle_ready_o to fetch does not
+include the flushes of the same cycle, because fetch drops everything it holds
+then anyway.
+
+Branches
+--------
+
+BR, J, CALL, JR, CALLR and RET are resolved in EX1 of slot 2. The bundle is
+correctly predicted when the outcome equals pred_taken and, where taken, the
+target equals pred_target. Otherwise a RedirBranch redirect goes out with the
+target or the fall-through address, and DE is cleared. A bundle that fetch
+predicted taken but that holds no control transfer is corrected the same way.
+Resolution and the mz_bp_update_t record are produced in the first cycle the
+bundle spends in EX1, so a bundle held in EX1 reports once.
+
+Commit
+------
+
+The commit decision uses the EX2 stage registers and the LSU causes. Fetch causes
+come first, then ILLEGAL, then slot 1 and slot 2 in order. Slot 0 cannot fault.
+In slot 2 a memory cause and a system cause (PRIVILEGE, TRAP, BREAKPOINT) cannot
+meet, because the slot holds one operation.
+
+A trapping bundle writes nothing, sets EPC, CAUSE, FADDR, TSTATUS and STATUS,
+and redirects to VBASE + 0x400. A committing bundle moves to EX3, writes the
+immediate registers and control registers, tells the LSU (commit_i) and may
+redirect:
+
+=======================  ==========================  =========================
+Operation                Next PC                     Why a redirect
+=======================  ==========================  =========================
+RTE                      EPC                         transfer at commit
+LOOP with count 0        LEn                         body skipped
+loop back edge           LSn                         taken at commit
+MTC, ISYNC               fall-through                younger bundles refetched
+WFI                      fall-through                refetch, then issue waits
+RETI                     fall-through                see known issues
+=======================  ==========================  =========================
+
+We read the control registers for MFC in EX2. Every older bundle has committed
+by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
+address generator registers come from the LSU's committed copies.
+
+The loop check follows the instruction set specification with the values before
+the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn or LCn) skips
+the check of loop n, including its decrement.
+
+Control registers
+-----------------
+
+=========================  =========================================
+Register                   Bits kept on MTC
+=========================  =========================================
+STATUS, TSTATUS            1:0
+EPC, LS0, LE0, LS1, LE1    31:2
+CAUSE                      12:8, 6:0
+VBASE                      31:11
+AGBREV                     7:0 (held in the LSU)
+FADDR, LC0, LC1, AG        31:0
+ILEVEL                     read only, reads 8
+=========================  =========================================
+
+Retire record
+-------------
+
+The record of a bundle leaves one cycle after its commit decision, while a
+committed bundle sits in EX3, so that DMAC results are in it. A trapped bundle's
+record leaves in the same position with every write enable clear. The raw words
+are rebuilt from the expanded slots with the P and E bits, and a bundle with a
+fetch cause reports zero words.
+
+Ports of mz_core
+----------------
+
+==================  =====  ================================================
+Port                Dir    Use
+==================  =====  ================================================
+boot_i, boot_pc_i   in     RedirBoot to boot_pc_i, sets running_o
+quiesce_i           in     stop issue for the core-reset sequence
+idle_o              out    EX1 to EX3 empty, no record pending, store buffer
+                           empty, and quiescing or not started
+running_o, wfi_o    out    CORE_STATUS bits
+committed_pc_o      out    next PC after the last committed or trapped bundle
+irq_pending_i       in     ends a WFI wait, tied low by the top
+retire_o            out    one mz_retire_t per committed or trapped bundle
+==================  =====  ================================================
+
+The fetch, DTCM and register ports pass through to mz_fetch and mz_lsu, and their
+types are parameters of mz_core.
+
+Known issues
+------------
+
+- We take loop back edges as commit-stage redirects, so each one costs a
+  refill of about five cycles. The loop buffers in fetch will remove this. They
+  must then be refilled after every loop-state write at commit. An MTC to LSn,
+  LEn or LCn already refetches, but a LOOP set-up commits without a redirect.
+- There is no interrupt controller. RETI commits as a refetch of the
+  fall-through address, and WFI waits for irq_pending_i, which the top ties low.
+- The bundle record carries expanded slots only. For a bundle that overflows
+  its slots, the word pushed past slot 2 is lost and the record's WORD field
+  differs from the model. A raw word field in mz_bundle_t would fix this.
+
+Verification
+------------
+
+We ran the lockstep suite of the repository with assertions on, together with
+55 further seeds of the random programs. Fetch predicted every branch not taken
+in these runs, so EX1 resolved every taken branch as a mispredict. One extra case of pipeline corners was
+also run (DMAC accumulators at distance 1 to 3, pairs from two writers, MTI and
+fusion, MFC after MTC, nested loops with a shared end, a mispredicted branch
+beside an address generator update). It is not yet part of the suite.
+
+=====================  =====================================================
+Case                   Result
+=====================  =====================================================
+isa_alu, isa_mul,      pass
+isa_xsh, isa_ldst,
+isa_ctrl, isa_sys,
+isa_loop
+isa_dmac               core records match, the run stops on a host-port read
+                       check
+isa_traps              fails on the overflowing bundle (see known issues),
+                       passes with that bundle removed
+dr6_store_load,        pass
+dr7_ag_branch
+straight               1.0 bundle per cycle, seeds 1 and 2
+random                 pass, seeds 1 to 60
+fir64                  seed 1: 19,771 cycles for 65,536 MACs (3.31 MACs per
+                       cycle); seed 2 stops on a host-port read check
+imdct                  seed 1 pass, seed 2 stops on a host-port read check
+=====================  =====================================================
+
+The failures not listed against the core come from the host port and are
+outside these units.
+
+mz_core was synthesized alone with the project flow (ASAP7, slow corner, ports
+at 30% of the period). Setup and hold are met, and no latch is inferred.
+
+=========================  ==============================================
+Item                       Result
+=========================  ==============================================
+cells, area                126,316 cells, 15,112 um2
+flops                      8,289
+worst register to register 880 ps slack, from the DE bundle register
+                           through the stall and bundle_ready_o into the
+                           fetch address
+worst register to output   190 ps slack, DMAC result of EX3 to retire_o
+worst hold                 39 ps slack
+=========================  ==============================================

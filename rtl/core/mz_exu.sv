@@ -1,0 +1,440 @@
+// Three execute slots from EX1 to EX3, with the bypass network and branch resolution.
+module mz_exu
+  import mz_pkg::*;
+  import mz_issue_pkg::*;
+#(
+    parameter mz_cfg_t Cfg = MzDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic hold_i,
+
+    // DE operands
+    input mz_slot_op_t  [   NumSlots-1:0]                    de_op_i,
+    input dword_t       [   NumSlots-1:0][NumPorts-1:0]      rf_data_i,
+    input mz_byp_sel_t  [   NumSlots-1:0][NumPorts-1:0][1:0] byp_sel_i,
+    input mz_acc_late_t [NumMulSlots-1:0]                    acc_late_i,
+
+    // Stage control from issue
+    input logic           [NumStages-1:0]               ex_valid_i,
+    input mz_slot_op_t    [NumStages-1:0][NumSlots-1:0] ex_op_i,
+    input tag_t           [NumStages-1:0]               ex_tag_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input mz_issue_info_t                               ex1_info_i,  // tag unused
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Branch resolution
+    output mz_redirect_t  ex1_redirect_o,
+    output mz_bp_update_t bp_update_o,
+
+    // LSU
+    output mz_mem_op_t  [NumMemSlots-1:0] mem_op_o,
+    input  mz_mem_res_t [NumMemSlots-1:0] mem_res_i,
+
+    // Results for issue
+    output word_t  [   NumSlots-1:0] ex1_imm_data_o,
+    output word_t  [   NumSlots-1:0] ex2_imm_data_o,
+    output word_t                    ex2_ctrl_data_o,
+    output logic                     ex2_taken_o,
+    output addr_t                    ex2_target_o,
+    output dword_t [NumMemSlots-1:0] ex2_store_data_o,
+    input  word_t                    mfc_data_i,
+    output dword_t [   NumSlots-1:0] wb_data_o
+);
+
+  localparam int unsigned Ex1 = 0;
+  localparam int unsigned Ex2 = 1;
+  localparam int unsigned Ex3 = 2;
+  localparam int unsigned CtrlSlot = NumSlots - 1;
+  localparam word_t ImmRegMask = 32'hFFFF_F000;
+
+  // STAGE RESULTS
+  dword_t [NumSlots-1:0] ex1_result;
+  dword_t [NumSlots-1:0] ex2_result;
+  dword_t [NumSlots-1:0] ex3_result;
+  dword_t [NumWriters-1:0] writer_data;
+  word_t [NumMulSlots-1:0] dmac_result;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      writer_data[Ex1*NumSlots+s] = ex1_result[s];
+      writer_data[Ex2*NumSlots+s] = ex2_result[s];
+      writer_data[Ex3*NumSlots+s] = ex3_result[s];
+    end
+  end
+
+  // DE OPERANDS
+  dword_t [NumSlots-1:0][NumPorts-1:0] de_operand;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_de_slot
+    for (genvar p = 0; p < NumPorts; p++) begin : g_de_port
+      dword_t bypassed;
+
+      mz_exu_operand #(
+          .Cfg(Cfg)
+      ) u_operand (
+          .sel_i        (byp_sel_i[s][p]),
+          .rf_data_i    (rf_data_i[s][p]),
+          .writer_data_i(writer_data),
+          .data_o       (bypassed)
+      );
+
+      if (p == PortB) begin : g_imm
+        assign de_operand[s][p] = de_op_i[s].b_imm ? {32'b0, de_op_i[s].imm} : bypassed;
+      end else begin : g_reg
+        assign de_operand[s][p] = bypassed;
+      end
+    end
+  end
+
+  // LATE ACCUMULATOR CATCH-UP
+  // A DMAC whose accumulator comes from an older DMAC still in flight takes that result when
+  // the older bundle passes EX3, in whichever of EX1 or EX2 it waits then.
+  mz_acc_late_t [NumMulSlots-1:0] ex1_late_q;
+  mz_acc_late_t [NumMulSlots-1:0] ex2_late_q;
+  logic [NumMulSlots-1:0] ex1_catch;
+  logic [NumMulSlots-1:0] ex2_catch;
+
+  function automatic logic late_hit(input mz_acc_late_t late, input logic ex3_valid,
+                                    input tag_t ex3_tag, input mz_slot_op_t [NumSlots-1:0] ex3_op);
+    return late.pending && ex3_valid && (ex3_tag == late.tag)
+        && (late.slot < SlotIdxWidth'(NumMulSlots)) && (ex3_op[late.slot].result == ResDmac);
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumMulSlots; s++) begin
+      ex1_catch[s] = late_hit(ex1_late_q[s], ex_valid_i[Ex3], ex_tag_i[Ex3], ex_op_i[Ex3]);
+      ex2_catch[s] = late_hit(ex2_late_q[s], ex_valid_i[Ex3], ex_tag_i[Ex3], ex_op_i[Ex3]);
+    end
+  end
+
+  // EX1 REGISTERS
+  dword_t [NumSlots-1:0][NumPorts-1:0] ex1_operand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_operand_q <= '0;
+      ex1_late_q <= '0;
+    end else if (!hold_i) begin
+      ex1_operand_q <= de_operand;
+      ex1_late_q <= acc_late_i;
+    end else begin
+      for (int s = 0; s < NumMulSlots; s++) begin
+        if (ex1_catch[s]) begin
+          ex1_operand_q[s][PortC] <= {32'b0, dmac_result[ex1_late_q[s].slot[0]]};
+          ex1_late_q[s].pending   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // EX1 WORK
+  word_t [NumSlots-1:0] ex1_a;
+  word_t [NumSlots-1:0] ex1_b;
+  word_t [NumSlots-1:0] alu_result;
+  word_t [NumMulSlots-1:0] xsh_result;
+  dword_t [NumMulSlots-1:0] mul_result;
+  word_t [NumMulSlots-1:0] ex1_acc;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_ex1_slot
+    // verilator lint_off UNUSEDSIGNAL
+    mz_slot_op_t op;  // each unit takes its own fields
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign op = ex_op_i[Ex1][s];
+    assign ex1_a[s] = ex1_operand_q[s][PortA][31:0];
+    assign ex1_b[s] = ex1_operand_q[s][PortB][31:0];
+
+    mz_alu #(
+        .Cfg(Cfg)
+    ) u_alu (
+        .fn_i    (op.alu_fn),
+        .a_i     (ex1_a[s]),
+        .b_i     (ex1_b[s]),
+        .result_o(alu_result[s])
+    );
+
+    if (s < NumMulSlots) begin : g_mul
+      mz_xshift #(
+          .Cfg(Cfg)
+      ) u_xshift (
+          .op_i    (op.xsh_op),
+          .lo_i    (ex1_a[s]),
+          .hi_i    (ex1_operand_q[s][PortA][63:32]),
+          .amount_i(op.xsh_amount_imm ? op.xsh_amount : ex1_b[s][4:0]),
+          .pos_i   (op.xsh_pos),
+          .len_i   (op.xsh_len),
+          .old_i   (ex1_operand_q[s][PortC][31:0]),
+          .result_o(xsh_result[s])
+      );
+
+      mz_mul32 #(
+          .Cfg(Cfg)
+      ) u_mul32 (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .advance_i(!hold_i),
+          .valid_i  (ex_valid_i[Ex1] && (op.result == ResMul)),
+          .fn_i     (op.mul_fn),
+          .a_i      (ex1_a[s]),
+          .b_i      (ex1_b[s]),
+          .result_o (mul_result[s])
+      );
+
+      assign ex1_acc[s] = ex1_catch[s] ? dmac_result[ex1_late_q[s].slot[0]]
+                                       : ex1_operand_q[s][PortC][31:0];
+
+      always_comb begin
+        unique case (op.result)
+          ResXsh:  ex1_result[s] = {32'b0, xsh_result[s]};
+          ResImm:  ex1_result[s] = {32'b0, ex1_b[s]};
+          default: ex1_result[s] = {32'b0, alu_result[s]};
+        endcase
+      end
+    end else begin : g_no_mul
+      assign ex1_result[s] = (op.result == ResImm) ? {32'b0, ex1_b[s]} : {32'b0, alu_result[s]};
+    end
+
+    assign ex1_imm_data_o[s] = (op.imm_from_a ? ex1_a[s] : ex1_b[s]) & ImmRegMask;
+  end
+
+  // MEMORY OPERATIONS
+  for (genvar m = 0; m < NumMemSlots; m++) begin : g_mem_op
+    // verilator lint_off UNUSEDSIGNAL
+    mz_slot_op_t op;  // memory fields only
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign op = ex_op_i[Ex1][m+1];
+
+    always_comb begin
+      mem_op_o[m].valid = ex_valid_i[Ex1] && op.mem;
+      mem_op_o[m].store = op.store;
+      mem_op_o[m].size = op.size;
+      mem_op_o[m].sign = op.sign;
+      mem_op_o[m].use_ag = op.use_ag;
+      mem_op_o[m].ag = op.ag;
+      mem_op_o[m].base = ex1_a[m+1];
+      mem_op_o[m].offset = op.imm;
+      mem_op_o[m].wdata = ex1_operand_q[m+1][PortC];
+      mem_op_o[m].rd = op.rd;
+    end
+  end
+
+  // BRANCH RESOLUTION
+  // verilator lint_off UNUSEDSIGNAL
+  mz_slot_op_t ctrl_op;  // branch fields only
+  // verilator lint_on UNUSEDSIGNAL
+  word_t branch_a;
+  word_t branch_b;
+  logic cond_true;
+  logic taken;
+  addr_t target;
+  logic held_q;
+  logic first_cycle;
+  logic mispredict;
+
+  assign ctrl_op  = ex_op_i[Ex1][CtrlSlot];
+  assign branch_a = ex1_a[CtrlSlot];
+  assign branch_b = ex1_b[CtrlSlot];
+
+  always_comb begin
+    unique case (ctrl_op.cond)
+      CondEq:  cond_true = (branch_a == branch_b);
+      CondNe:  cond_true = (branch_a != branch_b);
+      CondLt:  cond_true = ($signed(branch_a) < $signed(branch_b));
+      CondGe:  cond_true = ($signed(branch_a) >= $signed(branch_b));
+      CondLtu: cond_true = (branch_a < branch_b);
+      default: cond_true = (branch_a >= branch_b);
+    endcase
+  end
+
+  always_comb begin
+    taken  = 1'b0;
+    target = ctrl_op.target;
+    unique case (ctrl_op.branch)
+      BrCond: taken = cond_true;
+      BrJump, BrCall: taken = 1'b1;
+      BrJr, BrCallr, BrRet: begin
+        taken  = 1'b1;
+        target = {branch_a[31:2], 2'b00};
+      end
+      default: taken = 1'b0;
+    endcase
+  end
+
+  // A bundle held in EX1 was resolved in its first cycle there
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= hold_i;
+    end
+  end
+
+  assign first_cycle = ex_valid_i[Ex1] && !held_q;
+  assign mispredict = first_cycle && ((taken != ex1_info_i.pred_taken)
+      || (taken && (target != ex1_info_i.pred_target)));
+
+  always_comb begin
+    ex1_redirect_o = '0;
+    ex1_redirect_o.valid = mispredict;
+    ex1_redirect_o.kind = RedirBranch;
+    ex1_redirect_o.pc = taken ? target : ex1_info_i.fallthrough;
+  end
+
+  always_comb begin
+    bp_update_o.valid = first_cycle && ((ctrl_op.branch != BrNone) || ex1_info_i.pred_taken);
+    bp_update_o.pc = ex1_info_i.pc;
+    bp_update_o.last_word = ex1_info_i.pc + {28'b0, ex1_info_i.len - 2'd1, 2'b00};
+    bp_update_o.taken = taken;
+    bp_update_o.target = target;
+    bp_update_o.is_call = (ctrl_op.branch == BrCall) || (ctrl_op.branch == BrCallr);
+    bp_update_o.is_return = (ctrl_op.branch == BrRet);
+  end
+
+  // EX2 REGISTERS
+  dword_t [NumSlots-1:0] ex2_result_q;
+  word_t [NumSlots-1:0] ex2_imm_data_q;
+  word_t ex2_ctrl_data_q;
+  logic ex2_taken_q;
+  addr_t ex2_target_q;
+  dword_t [NumMemSlots-1:0] ex2_store_data_q;
+  word_t [NumMulSlots-1:0] ex2_acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_result_q <= '0;
+      ex2_imm_data_q <= '0;
+      ex2_ctrl_data_q <= '0;
+      ex2_taken_q <= 1'b0;
+      ex2_target_q <= '0;
+      ex2_store_data_q <= '0;
+      ex2_acc_q <= '0;
+      ex2_late_q <= '0;
+    end else if (!hold_i) begin
+      ex2_result_q <= ex1_result;
+      ex2_imm_data_q <= ex1_imm_data_o;
+      ex2_ctrl_data_q <= ex1_a[CtrlSlot];
+      ex2_taken_q <= taken;
+      ex2_target_q <= target;
+      for (int m = 0; m < NumMemSlots; m++) begin
+        ex2_store_data_q[m] <= ex1_operand_q[m+1][PortC];
+      end
+      for (int s = 0; s < NumMulSlots; s++) begin
+        ex2_acc_q[s] <= ex1_acc[s];
+        ex2_late_q[s] <= ex1_late_q[s];
+        ex2_late_q[s].pending <= ex1_late_q[s].pending && !ex1_catch[s];
+      end
+    end else begin
+      for (int s = 0; s < NumMulSlots; s++) begin
+        if (ex2_catch[s]) begin
+          ex2_acc_q[s] <= dmac_result[ex2_late_q[s].slot[0]];
+          ex2_late_q[s].pending <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ex2_imm_data_o = ex2_imm_data_q;
+  assign ex2_ctrl_data_o = ex2_ctrl_data_q;
+  assign ex2_taken_o = ex2_taken_q;
+  assign ex2_target_o = ex2_target_q;
+  assign ex2_store_data_o = ex2_store_data_q;
+
+  // EX2 WORK
+  word_t [NumMulSlots-1:0] ex2_acc;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_ex2_slot
+    mz_result_e result;
+
+    assign result = ex_op_i[Ex2][s].result;
+
+    always_comb begin
+      ex2_result[s] = ex2_result_q[s];
+      if ((s > 0) && (result == ResLoad)) ex2_result[s] = mem_res_i[(s>0)?s-1 : 0].rdata;
+      if ((s < NumMulSlots) && (result == ResMul))
+        ex2_result[s] = mul_result[(s<NumMulSlots)?s : 0];
+      if ((s == CtrlSlot) && (result == ResMfc)) ex2_result[s] = {32'b0, mfc_data_i};
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumMulSlots; s++) begin
+      ex2_acc[s] = ex2_catch[s] ? dmac_result[ex2_late_q[s].slot[0]] : ex2_acc_q[s];
+    end
+  end
+
+  // EX3 REGISTERS
+  dword_t [NumSlots-1:0] ex3_result_q;
+  word_t [NumMulSlots-1:0] ex3_acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex3_result_q <= '0;
+      ex3_acc_q <= '0;
+    end else begin
+      ex3_result_q <= ex2_result;
+      ex3_acc_q <= ex2_acc;
+    end
+  end
+
+  // EX3 WORK
+  for (genvar s = 0; s < NumSlots; s++) begin : g_ex3_slot
+    if (s < NumMulSlots) begin : g_dmac
+      // verilator lint_off UNUSEDSIGNAL
+      mz_slot_op_t op1;  // DMAC fields only
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign op1 = ex_op_i[Ex1][s];
+
+      mz_dmac #(
+          .Cfg(Cfg)
+      ) u_dmac (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .advance_i  (!hold_i),
+          .valid_i    (ex_valid_i[Ex1] && (op1.result == ResDmac)),
+          .form_i     (op1.dmac_form),
+          .three_reg_i(op1.dmac_three),
+          .sh_i       (op1.dmac_shift),
+          .x0_i       (ex1_a[s]),
+          .x1_i       (op1.dmac_three ? ex1_b[s] : ex1_operand_q[s][PortA][63:32]),
+          .t_i        (op1.dmac_three ? ex1_operand_q[s][PortC][31:0] : ex1_b[s]),
+          .acc_i      (ex3_acc_q[s]),
+          .result_o   (dmac_result[s])
+      );
+
+      assign ex3_result[s] = (ex_op_i[Ex3][s].result == ResDmac) ? {32'b0, dmac_result[s]} : ex3_result_q[s];
+    end else begin : g_plain
+      assign ex3_result[s] = ex3_result_q[s];
+    end
+  end
+
+  assign wb_data_o = ex3_result;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The older DMAC always reaches EX3 before the waiting one leaves EX2
+  for (genvar s = 0; s < NumMulSlots; s++) begin : g_late_check
+    late_caught_before_ex3 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ex_valid_i[Ex2] && !hold_i && ex2_late_q[s].pending |-> ex2_catch[s]);
+
+    late_only_for_dmac :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ex_valid_i[Ex1] && ex1_late_q[s].pending |-> ex_op_i[Ex1][s].acc_read);
+  end
+
+  redirect_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex1_redirect_o.valid |-> ex1_redirect_o.pc[1:0] == 2'b00);
+
+  branch_in_slot2_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i[Ex1] |-> (ex_op_i[Ex1][0].branch == BrNone) && (ex_op_i[Ex1][1].branch == BrNone));
+
+  no_load_in_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i[Ex1] |-> !ex_op_i[Ex1][0].mem);
+`endif
+
+endmodule
