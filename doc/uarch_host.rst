@@ -1,0 +1,239 @@
+Host port microarchitecture
+===========================
+
+mz_host is the AP's way into the DSP. It contains the 64-bit AXI4 slave, the
+host register block with the mailbox, core control and the command sequencer.
+TCM traffic leaves through the 128-bit system port to mz_sys_arb, and region
+state changes go to mz_tcm.
+
+==================  ================================================================
+Module              Contents
+==================  ================================================================
+mz_host             write and read sides, system-port queue, registers, sequencer
+mz_host_axi_wr      AW and W queues, beat walk, decode stage, ITCM pair merge, B
+mz_host_axi_rd      AR queue, beat walk, decode stage, R
+mz_host_beat        address of each beat of an INCR, WRAP or FIXED burst
+mz_host_decode      target and ITCM region of one address
+mz_host_fifo        small flop FIFO with a registered ready
+mz_host_regs        host registers, doorbells, message words, core-side view
+mz_host_seq         core control and the command state machine
+==================  ================================================================
+
+Ports
+-----
+
+================== ===== ============================ ====================================
+Port               Dir   Type                         Use
+================== ===== ============================ ====================================
+host_req_i         in    axi_req_t                    AXI4 slave requests
+host_rsp_o         out   axi_rsp_t                    AXI4 slave responses
+sys_req_o          out   sys_req_t                    system port, requester 0 of mz_sys_arb
+sys_rsp_i          in    sys_rsp_t
+creg_req_i         in    creg_req_t                   core-local register bus
+creg_rsp_o         out   creg_rsp_t                   answered in the cycle of the request
+region_set_o       out   logic                        pulse, new state for one region
+region_set_idx_o   out   logic [2:0]
+region_set_state_o out   mz_region_state_e
+region_state_i     in    mz_region_state_e [4:0]      from mz_tcm
+boot_o             out   logic                        pulse, start the core at boot_pc_o
+boot_pc_o          out   addr_t
+quiesce_o          out   logic                        core-reset sequence running
+core_idle_i        in    logic
+core_rst_no        out   logic                        core-domain reset, from a flop
+committed_pc_i     in    addr_t
+core_running_i     in    logic
+core_wfi_i         in    logic
+flush_region_o     out   logic                        pulse, OVL_COMMIT fetch drop
+flush_region_idx_o out   logic [2:0]
+a2d_pending_o      out   logic [15:0]                 interrupt sources 0 to 15
+ap_irq_o           out   logic
+================== ===== ============================ ====================================
+
+The type parameters default to the mz_pkg structs.
+
+Write side
+----------
+
+AW and W are taken into two-entry queues. Their ready outputs are flops that
+reset to 0 and are set when the queue will have room in the next cycle, so no
+transfer is taken while rst_ni is low and one offered in the first cycle after
+release is taken at the first edge after the readies rise. W may run ahead of
+AW.
+
+The beat walker takes the head burst and the head W beat and makes one beat per
+cycle. Only the page offset of the address moves, because a burst never
+crosses 4 KB, and the WRAP container mask is built from the length without an
+adder. The target and region are decoded from the beat address and registered
+with the beat.
+
+The decode stage makes the checks on the live region state:
+
+- no target, or region 4 past the converted size, is DECERR
+- an ITCM region that is not LOADING is SLVERR
+- a register beat is SLVERR when a lane with strobes is reserved or partially
+  strobed, and then no lane is written
+
+A beat that passes goes to the system port (ITCM, DTCM) or writes the
+registers in this cycle. Every beat, or merged pair, enters an eight-entry
+completion ring in burst order. Local results are complete on entry, and
+system-port writes complete when their response returns. The ring head drains
+one entry per cycle and folds the responses of the burst, DECERR over SLVERR
+over OKAY. The last entry of a burst loads the B register. The system-port
+response code is folded in as well, so mz_tcm can add its own errors.
+
+The low half of an aligned 64-bit pair of an INCR or WRAP burst waits in a hold
+register for the next beat, which is always the upper half of the same row.
+The pair leaves as one row write with both strobe bytes, a full-row write when
+both beats are fully strobed. The pair keeps the check made on its low half.
+Every other ITCM beat leaves as a row request with the strobes in its half,
+and mz_tcm does the read-modify-write.
+
+Read side
+---------
+
+AR uses the same queue, walker and decode stage. A register beat reads both
+lanes in the decode stage and is complete on entry. A TCM beat asks for the row
+and keeps which half it wants. Only the lanes that the beat transfers (from its
+address to the end of its size container) are checked against reserved
+offsets. The ring head loads the R register when R is free or taken in the same
+cycle.
+
+Both rings return responses in order across IDs, which AXI allows.
+
+System port
+-----------
+
+The two sides share a two-entry request queue with a registered ready. When
+both have a request in the same cycle they alternate. Each queued request
+pushes a tag (read or write, ring index) into an eight-entry tag queue, popped
+by each response, so at most eight requests are in flight and every response
+finds its ring entry without a search. sys_req_o is driven from the queue
+head and holds until gnt.
+
+With the system port granting every cycle, reads and writes run at one beat
+per cycle each when one of them goes to the registers. TCM reads and writes
+together share the one request per cycle of the system port.
+
+Registers
+---------
+
+The registers are those of the interface specification. A 64-bit beat writes
+the register of each lane that has strobes. The core-side bus is combinational
+and sees only the registers the core column allows.
+
+The following points are not fixed by the specification and are settled here:
+
+- A host write to a register that is read-only for the host is ignored and
+  answered OKAY. D2A_SET is reserved for the host (SLVERR).
+- A2D_SET and D2A_SET read as zero from the side that may write them.
+- The core reads A2D_PENDING. A core access to an offset the core column marks
+  "--" returns err, and a core write to a read-only register is ignored.
+- Offsets 0x1000 and above are SLVERR until the interrupt, MPU, cache and DMA
+  blocks exist.
+- A write lane with no strobes is not checked. A register beat with no strobes
+  is OKAY, while an ITCM beat with no strobes to a SEALED region is still SLVERR.
+- BOOT_PC keeps bits 31:2, OVL_CH keeps bits 2:0 and CMD keeps bits 7:0.
+- A set and a clear of one doorbell in the same cycle leave it set.
+
+Core control
+------------
+
+=========  ===============================================  =======================
+State      Meaning                                          Leaves on
+=========  ===============================================  =======================
+Held       after the system reset or the reset sequence     RUN, RESET
+Running    boot_o was pulsed with BOOT_PC                   RESET
+Quiesce    quiesce_o high, waiting for core_idle_i          core_idle_i
+Reset      core_rst_no low for four cycles                  count done, to Held
+=========  ===============================================  =======================
+
+CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
+outside Held is ignored. When RUN and RESET are written together, RESET wins.
+CORE_STATUS.RUNNING and WFI are the core's own signals, RESETTING is
+Quiesce or Reset, and HALTED reads 1 in Held. The core reset is held for four
+cycles rather than one, which costs nothing and leaves margin for the reset
+tree of the core domain.
+
+Command sequencer
+-----------------
+
+A write to CMD while BUSY is clear latches the code, sets BUSY and clears DONE,
+REFUSED and ERR. The arguments are read in the next cycle, so a beat that
+writes CMD and ARG0 together starts the command with the new ARG0. A write
+while BUSY is set only sets REFUSED.
+
+============  ============================================================
+State         Action
+============  ============================================================
+Idle          wait for a CMD write
+Check         check the arguments and end, or go on with OVL_COMMIT
+Seal          region_set_o to SEALED
+SealWait      wait until mz_tcm shows SEALED
+Flush         flush_region_o
+Invalidate    I-cache range invalidate, empty until the I-cache exists
+Live          region_set_o to LIVE
+LiveWait      wait for LIVE, then end with OK
+============  ============================================================
+
+OVL_COMMIT goes from Check to Seal for a LOADING region and to Flush for a
+SEALED one. A host write that passed its check before the seal can still be on
+its way to mz_tcm. mz_tcm checks the region state again at its grant and
+answers SLVERR, which the write side folds into B, so nothing lands in a SEALED
+region and the commit does not wait for host writes. A LIVE region ends with REGION_STATE. The other commands end in
+Check with BAD_ARG, REGION_IN_USE or NOT_BUILT, in that order of checks. The
+DMA, REPART and MPU steps will be added as states after Check.
+
+- A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
+- REGION_IN_USE is checked only while the core is Running or in Quiesce,
+  because a held core has no committed PC.
+- OVL_LOAD accepts len 0.
+
+Core reset
+----------
+
+Nothing behind the host port is in the core domain. The TCMs, the register
+block and the converted-way count that decodes region 4 are all reset only by
+the system reset, so host accesses go on through the core-reset sequence with
+their normal results.
+
+Verification
+------------
+
+The unit testbench drives random bursts of every type, size and length with
+random strobes, random valid gaps and long ready-low stretches on B and R,
+against a reference model of the interface specification. A behavioural model
+of mz_tcm grants at a random rate and answers in order after a random latency.
+Reads and writes run in parallel, and a burst waits only while it overlaps an
+open burst of the other kind. The TCM contents are compared byte for byte
+after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
+RUN, every command error code, a command refused while another runs, the merge
+rule on ITCM row writes, the mailbox from both sides, a doorbell set while the
+core clears it, the core-reset sequence with traffic running through it, and a
+system reset in mid-traffic with transfers offered in the first cycle after
+release.
+
+``make -f dv/unit/host/host.mk test-host`` runs seeds 1 to 3 with 3,000 random
+bursts per side and phase.
+
+========================================  ===========================================
+Result (seeds 1 to 3)                     Value
+========================================  ===========================================
+write and read bursts checked per seed    about 4,715 and 4,640
+B responses, seed 1                       OKAY 3,292, SLVERR 517, DECERR 906
+R beats, seed 1                           OKAY 26,818, SLVERR 8,034, DECERR 7,046
+system-port errors passed on, per seed    127 to 173 requests
+parallel DTCM writes and register reads   1,024 beats in 520 cycles
+transfers offered at reset release        accepted at the first edge after the
+                                          readies rise
+========================================  ===========================================
+
+The system-port model answers SLVERR for the DTCM rows at 0x0010_0F00 to
+0x0010_0F3F, so the folding of port errors into R and B is checked on both
+sides.
+
+The following are not covered yet:
+
+- host writes into a region while OVL_COMMIT seals it
+- the DMA steps of OVL_COMMIT, OVL_LOAD, REPART, MPU_COMMIT and DMA_ABORT,
+  which end with NOT_BUILT
+- region 4, which stays without ways until REPART exists

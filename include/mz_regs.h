@@ -1,0 +1,97 @@
+#ifndef MZ_REGS_H
+#define MZ_REGS_H
+
+#include <stdint.h>
+
+/* Register block base on the host port */
+#define MZ_REG_BASE 0x00200000u
+
+/* Host and core-local register offsets */
+#define MZ_CORE_CTRL    0x000u
+#define MZ_CORE_STATUS  0x004u
+#define MZ_BOOT_PC      0x008u
+#define MZ_OVL_CH       0x00Cu
+#define MZ_CMD          0x010u
+#define MZ_ARG0         0x014u
+#define MZ_ARG1         0x018u
+#define MZ_ARG2         0x01Cu
+#define MZ_CMD_STATUS   0x020u
+#define MZ_REGION_STATE 0x024u
+#define MZ_ITCM_WAYS    0x028u
+#define MZ_A2D_SET      0x040u
+#define MZ_A2D_PENDING  0x044u
+#define MZ_D2A_SET      0x048u
+#define MZ_D2A_PENDING  0x04Cu
+#define MZ_D2A_IRQ_EN   0x050u
+#define MZ_A2D_MSG(n)   (0x080u + 4u * (uint32_t)(n))
+#define MZ_D2A_MSG(n)   (0x0C0u + 4u * (uint32_t)(n))
+#define MZ_NUM_DOORBELLS 16u
+
+/* Unit blocks in the same window */
+#define MZ_IRQ_BLOCK   0x1000u
+#define MZ_MPU_BLOCK   0x2000u
+#define MZ_CACHE_BLOCK 0x3000u
+#define MZ_DMA_BLOCK   0x4000u
+
+/* CORE_CTRL */
+#define MZ_CORE_CTRL_RUN   (1u << 0)
+#define MZ_CORE_CTRL_RESET (1u << 1)
+
+/* CORE_STATUS */
+#define MZ_CORE_STATUS_RUNNING   (1u << 0)
+#define MZ_CORE_STATUS_RESETTING (1u << 1)
+#define MZ_CORE_STATUS_WFI       (1u << 2)
+#define MZ_CORE_STATUS_HALTED    (1u << 3)
+
+/* BOOT_PC, OVL_CH, CMD */
+#define MZ_BOOT_PC_MASK 0xFFFFFFFCu
+#define MZ_OVL_CH_MASK  0x7u
+#define MZ_CMD_MASK     0xFFu
+
+/* CMD_STATUS */
+#define MZ_CMD_STATUS_BUSY      (1u << 0)
+#define MZ_CMD_STATUS_DONE      (1u << 1)
+#define MZ_CMD_STATUS_REFUSED   (1u << 2)
+#define MZ_CMD_STATUS_ERR_SHIFT 8u
+#define MZ_CMD_STATUS_ERR_MASK  (0xFFu << MZ_CMD_STATUS_ERR_SHIFT)
+#define MZ_CMD_STATUS_ERR(s)    (((s) & MZ_CMD_STATUS_ERR_MASK) >> MZ_CMD_STATUS_ERR_SHIFT)
+
+/* REGION_STATE, two bits per region */
+#define MZ_NUM_REGIONS        5u
+#define MZ_REGION_SHIFT(r)    (2u * (uint32_t)(r))
+#define MZ_REGION_GET(v, r)   (((v) >> MZ_REGION_SHIFT(r)) & 0x3u)
+#define MZ_REGION_LOADING     0u
+#define MZ_REGION_SEALED      1u
+#define MZ_REGION_LIVE        2u
+
+/* ITCM_WAYS */
+#define MZ_ITCM_WAYS_MASK 0x3u
+
+/* Command codes */
+#define MZ_CMD_OVL_LOAD   1u
+#define MZ_CMD_OVL_COMMIT 2u
+#define MZ_CMD_REPART     3u
+#define MZ_CMD_MPU_COMMIT 4u
+#define MZ_CMD_DMA_ABORT  5u
+
+/* Command error codes */
+#define MZ_ERR_OK             0u
+#define MZ_ERR_BAD_COMMAND    1u
+#define MZ_ERR_BAD_ARG        2u
+#define MZ_ERR_REGION_STATE   3u
+#define MZ_ERR_BUSY           4u
+#define MZ_ERR_REGION_IN_USE  5u
+#define MZ_ERR_TRANSFER       6u
+#define MZ_ERR_ABORTED        7u
+#define MZ_ERR_NOT_BUILT      8u
+
+/* Address map */
+#define MZ_ITCM_BASE        0x00000000u
+#define MZ_ITCM_REGION_SIZE 0x00008000u
+#define MZ_REGION4_BASE     0x00020000u
+#define MZ_WAY_SIZE         0x00002000u
+#define MZ_DTCM_BASE        0x00100000u
+#define MZ_DTCM_SIZE        0x00020000u
+#define MZ_DRAM_BASE        0x80000000u
+
+#endif

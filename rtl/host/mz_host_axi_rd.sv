@@ -1,0 +1,287 @@
+// Read side of the host slave: beats, decode and in-order R data.
+module mz_host_axi_rd #(
+    parameter type ax_t = mz_pkg::mz_axi64_ax_t,
+    parameter type r_t = mz_pkg::mz_axi64_r_t,
+    parameter int unsigned RingDepth = 8,
+    localparam int unsigned RingIdxWidth = $clog2(RingDepth)
+) (
+    input  logic                                    clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                    rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  ax_t                                     ar_i,
+    input  logic                                    ar_valid_i,
+    output logic                                    ar_ready_o,
+    output r_t                                      r_o,
+    output logic                                    r_valid_o,
+    input  logic                                    r_ready_i,
+    input  logic                 [             1:0] itcm_ways_i,
+    output logic                 [            15:3] reg_offset_o,
+    output logic                 [             1:0] reg_lanes_o,
+    input  mz_pkg::dword_t                          reg_rdata_i,
+    input  logic                                    reg_err_i,
+    output logic                                    sys_valid_o,
+    output mz_pkg::addr_t                           sys_addr_o,
+    output logic                 [RingIdxWidth-1:0] sys_tag_o,
+    input  logic                                    sys_grant_i,
+    input  logic                                    sys_done_i,
+    input  logic                 [RingIdxWidth-1:0] sys_done_tag_i,
+    input  mz_pkg::block_t                          sys_done_data_i,
+    input  mz_pkg::mz_axi_resp_e                    sys_done_resp_i
+);
+
+  import mz_pkg::*;
+
+  localparam int unsigned RowOffsetBits = $clog2(BlockBytes);
+  localparam int unsigned CountWidth = $clog2(RingDepth + 1);
+
+  // INPUT QUEUE
+  // Lock, cache and prot do not change how a beat is served
+  /* verilator lint_off UNUSEDSIGNAL */
+  ax_t  ar_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ar_head_valid;
+  logic ar_pop;
+
+  mz_host_fifo #(
+      .Depth (2),
+      .data_t(ax_t)
+  ) u_ar_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_valid_i && ar_ready_o),
+      .data_i (ar_i),
+      .ready_o(ar_ready_o),
+      .pop_i  (ar_pop),
+      .data_o (ar_head),
+      .valid_o(ar_head_valid)
+  );
+
+  // BEAT WALK
+  addr_t beat_addr;
+  logic beat_last;
+  logic beat_fire;
+  logic d_ready;
+  mz_target_e beat_target;
+  // Reads never depend on the region state
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RegionIdxWidth-1:0] beat_region;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign beat_fire = ar_head_valid && d_ready;
+  assign ar_pop = beat_fire && beat_last;
+
+  mz_host_beat u_beat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_addr_i(ar_head.addr),
+      .len_i       (ar_head.len),
+      .size_i      (ar_head.size),
+      .burst_i     (ar_head.burst),
+      .advance_i   (beat_fire),
+      .beat_addr_o (beat_addr),
+      .beat_last_o (beat_last)
+  );
+
+  mz_host_decode u_decode (
+      .addr_i     (beat_addr),
+      .itcm_ways_i(itcm_ways_i),
+      .target_o   (beat_target),
+      .region_o   (beat_region)
+  );
+
+  // DECODE STAGE
+  logic d_valid_q;
+  logic [AddrWidth-1:3] d_addr_q;
+  logic [1:0] d_lanes_q;
+  logic [AxiSlvIdWidth-1:0] d_id_q;
+  logic d_last_q;
+  mz_target_e d_target_q;
+  logic d_fire;
+  logic [1:0] beat_lanes;
+
+  // A beat covers its address up to the end of its size container, so an
+  // unaligned 64-bit beat in the upper half reaches only lane 1.
+  assign beat_lanes = beat_addr[2] ? 2'b10 : ((ar_head.size >= 3'd3) ? 2'b11 : 2'b01);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else if (d_ready) begin
+      d_valid_q <= beat_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      d_addr_q <= beat_addr[AddrWidth-1:3];
+      d_lanes_q <= beat_lanes;
+      d_id_q <= ar_head.id;
+      d_last_q <= beat_last;
+      d_target_q <= beat_target;
+    end
+  end
+
+  // BEAT CHECKS
+  mz_axi_resp_e local_resp;
+  logic needs_sys;
+  logic ring_space;
+
+  always_comb begin
+    local_resp = AxiRespOkay;
+    unique case (d_target_q)
+      TgtItcm, TgtDtcm: local_resp = AxiRespOkay;
+      TgtCreg: if (reg_err_i) local_resp = AxiRespSlverr;
+      default: local_resp = AxiRespDecerr;
+    endcase
+  end
+
+  assign needs_sys = d_target_q inside {TgtItcm, TgtDtcm};
+  assign d_fire = d_valid_q && ring_space && (!needs_sys || sys_grant_i);
+  assign d_ready = !d_valid_q || d_fire;
+
+  assign reg_offset_o = d_addr_q[15:3];
+  assign reg_lanes_o = (d_target_q == TgtCreg) ? d_lanes_q : 2'b00;
+
+  // SYSTEM PORT REQUEST
+  logic [RingIdxWidth-1:0] write_ptr_q;
+
+  assign sys_valid_o = d_valid_q && needs_sys && ring_space;
+  assign sys_addr_o  = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
+  assign sys_tag_o   = write_ptr_q;
+
+  // COMPLETION RING
+  logic [RingDepth-1:0] entry_valid_q;
+  logic [RingDepth-1:0] entry_done_q;
+  logic [RingDepth-1:0] entry_last_q;
+  logic [RingDepth-1:0] entry_upper_q;
+  mz_axi_resp_e entry_resp_q[RingDepth];
+  logic [AxiSlvIdWidth-1:0] entry_id_q[RingDepth];
+  dword_t entry_data_q[RingDepth];
+  logic [RingIdxWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] count_q;
+  logic ring_push;
+  logic ring_pop;
+  logic r_valid_q;
+  r_t r_q;
+
+  assign ring_space = count_q < CountWidth'(RingDepth);
+  assign ring_push = d_fire;
+  assign ring_pop = entry_valid_q[read_ptr_q] && entry_done_q[read_ptr_q] &&
+      (!r_valid_q || r_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_done_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (ring_push) begin
+        entry_valid_q[write_ptr_q] <= 1'b1;
+        entry_done_q[write_ptr_q] <= !needs_sys;
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (sys_done_i) begin
+        entry_done_q[sys_done_tag_i] <= 1'b1;
+      end
+      if (ring_pop) begin
+        entry_valid_q[read_ptr_q] <= 1'b0;
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + CountWidth'(ring_push) - CountWidth'(ring_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_push) begin
+      entry_last_q[write_ptr_q] <= d_last_q;
+      entry_upper_q[write_ptr_q] <= d_addr_q[3];
+      entry_id_q[write_ptr_q] <= d_id_q;
+      entry_resp_q[write_ptr_q] <= local_resp;
+      entry_data_q[write_ptr_q] <= (d_target_q == TgtCreg) ? reg_rdata_i : '0;
+    end
+    if (sys_done_i) begin
+      entry_resp_q[sys_done_tag_i] <= sys_done_resp_i;
+      entry_data_q[sys_done_tag_i] <= entry_upper_q[sys_done_tag_i] ?
+          sys_done_data_i[BlockWidth-1:DwordWidth] : sys_done_data_i[DwordWidth-1:0];
+    end
+  end
+
+  // R OUTPUT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (ring_pop) begin
+      r_valid_q <= 1'b1;
+    end else if (r_ready_i) begin
+      r_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_pop) begin
+      r_q.id   <= entry_id_q[read_ptr_q];
+      r_q.data <= entry_data_q[read_ptr_q];
+      r_q.resp <= entry_resp_q[read_ptr_q];
+      r_q.last <= entry_last_q[read_ptr_q];
+    end
+  end
+
+  assign r_o = r_q;
+  assign r_valid_o = r_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_i && !ar_ready_o |=> ar_valid_i && $stable(
+      ar_i
+  ));
+
+  r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_o && !r_ready_i |=> r_valid_o && $stable(
+      r_o
+  ));
+
+  done_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_done_i |-> entry_valid_q[sys_done_tag_i] && !entry_done_q[sys_done_tag_i]);
+
+  ring_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_push |-> !entry_valid_q[write_ptr_q]);
+
+  // RLAST exactly on the last beat of each burst, bursts answered in order
+  int unsigned len_queue  [$];
+  int unsigned beats_sent;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_queue.delete();
+      beats_sent <= 0;
+    end else begin
+      if (ar_valid_i && ar_ready_o) begin
+        len_queue.push_back(int'(ar_i.len));
+      end
+      if (r_valid_o && r_ready_i) begin
+        if (len_queue.size() == 0) begin
+          $error("mz_host_axi_rd: R beat without an open burst");
+        end else if (r_o.last != (beats_sent == len_queue[0])) begin
+          $error("mz_host_axi_rd: RLAST on beat %0d of a %0d-beat burst", beats_sent + 1,
+                 len_queue[0] + 1);
+        end
+        if (r_o.last) begin
+          beats_sent <= 0;
+          if (len_queue.size() != 0) void'(len_queue.pop_front());
+        end else begin
+          beats_sent <= beats_sent + 1;
+        end
+      end
+    end
+  end
+`endif
+
+endmodule

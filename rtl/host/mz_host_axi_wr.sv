@@ -1,0 +1,381 @@
+// Write side of the host slave: beats, decode, ITCM pair merge and B responses.
+module mz_host_axi_wr #(
+    parameter type ax_t = mz_pkg::mz_axi64_ax_t,
+    parameter type w_t = mz_pkg::mz_axi64_w_t,
+    parameter type b_t = mz_pkg::mz_axi64_b_t,
+    parameter int unsigned RingDepth = 8,
+    localparam int unsigned RingIdxWidth = $clog2(RingDepth)
+) (
+    input logic clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input ax_t aw_i,
+    input logic aw_valid_i,
+    output logic aw_ready_o,
+    input w_t w_i,
+    input logic w_valid_i,
+    output logic w_ready_o,
+    output b_t b_o,
+    output logic b_valid_o,
+    input logic b_ready_i,
+    input mz_pkg::mz_region_state_e [mz_pkg::NumRegions-1:0] region_state_i,
+    input logic [1:0] itcm_ways_i,
+    output logic reg_valid_o,
+    output logic [15:3] reg_offset_o,
+    output mz_pkg::dword_t reg_wdata_o,
+    output logic [7:0] reg_strb_o,
+    input logic reg_err_i,
+    output logic sys_valid_o,
+    output mz_pkg::addr_t sys_addr_o,
+    output mz_pkg::block_t sys_wdata_o,
+    output logic [mz_pkg::BlockBytes-1:0] sys_be_o,
+    output logic [RingIdxWidth-1:0] sys_tag_o,
+    input logic sys_grant_i,
+    input logic sys_done_i,
+    input logic [RingIdxWidth-1:0] sys_done_tag_i,
+    input mz_pkg::mz_axi_resp_e sys_done_resp_i
+);
+
+  import mz_pkg::*;
+
+  localparam int unsigned RowOffsetBits = $clog2(BlockBytes);
+  localparam int unsigned CountWidth = $clog2(RingDepth + 1);
+
+  // INPUT QUEUES
+  // Lock, cache and prot do not change how a beat is served
+  /* verilator lint_off UNUSEDSIGNAL */
+  ax_t  aw_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic aw_head_valid;
+  logic aw_pop;
+  w_t   w_head;
+  logic w_head_valid;
+  logic w_pop;
+
+  mz_host_fifo #(
+      .Depth (2),
+      .data_t(ax_t)
+  ) u_aw_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_valid_i && aw_ready_o),
+      .data_i (aw_i),
+      .ready_o(aw_ready_o),
+      .pop_i  (aw_pop),
+      .data_o (aw_head),
+      .valid_o(aw_head_valid)
+  );
+
+  mz_host_fifo #(
+      .Depth (2),
+      .data_t(w_t)
+  ) u_w_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (w_valid_i && w_ready_o),
+      .data_i (w_i),
+      .ready_o(w_ready_o),
+      .pop_i  (w_pop),
+      .data_o (w_head),
+      .valid_o(w_head_valid)
+  );
+
+  // BEAT WALK
+  addr_t beat_addr;
+  logic beat_last;
+  logic beat_fire;
+  logic d_ready;
+  mz_target_e beat_target;
+  logic [RegionIdxWidth-1:0] beat_region;
+
+  assign beat_fire = aw_head_valid && w_head_valid && d_ready;
+  assign w_pop = beat_fire;
+  assign aw_pop = beat_fire && beat_last;
+
+  mz_host_beat u_beat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_addr_i(aw_head.addr),
+      .len_i       (aw_head.len),
+      .size_i      (aw_head.size),
+      .burst_i     (aw_head.burst),
+      .advance_i   (beat_fire),
+      .beat_addr_o (beat_addr),
+      .beat_last_o (beat_last)
+  );
+
+  mz_host_decode u_decode (
+      .addr_i     (beat_addr),
+      .itcm_ways_i(itcm_ways_i),
+      .target_o   (beat_target),
+      .region_o   (beat_region)
+  );
+
+  // DECODE STAGE
+  logic d_valid_q;
+  logic [AddrWidth-1:3] d_addr_q;
+  logic [2:0] d_size_q;
+  mz_axi_burst_e d_burst_q;
+  logic [AxiSlvIdWidth-1:0] d_id_q;
+  logic d_last_q;
+  dword_t d_data_q;
+  logic [7:0] d_strb_q;
+  mz_target_e d_target_q;
+  logic [RegionIdxWidth-1:0] d_region_q;
+  logic d_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else if (d_ready) begin
+      d_valid_q <= beat_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      d_addr_q <= beat_addr[AddrWidth-1:3];
+      d_size_q <= aw_head.size;
+      d_burst_q <= aw_head.burst;
+      d_id_q <= aw_head.id;
+      d_last_q <= beat_last;
+      d_data_q <= w_head.data;
+      d_strb_q <= w_head.strb;
+      d_target_q <= beat_target;
+      d_region_q <= beat_region;
+    end
+  end
+
+  // BEAT CHECKS
+  mz_region_state_e d_region_state;
+  mz_axi_resp_e local_resp;
+  logic needs_sys;
+  logic lower_half;
+  logic sys_request;
+  logic ring_space;
+
+  assign d_region_state = (d_region_q < RegionIdxWidth'(NumRegions)) ?
+      region_state_i[d_region_q] : RegionLoading;
+
+  always_comb begin
+    local_resp = AxiRespOkay;
+    unique case (d_target_q)
+      TgtItcm: if (d_region_state != RegionLoading) local_resp = AxiRespSlverr;
+      TgtDtcm: local_resp = AxiRespOkay;
+      TgtCreg: if (reg_err_i) local_resp = AxiRespSlverr;
+      default: local_resp = AxiRespDecerr;
+    endcase
+  end
+
+  assign needs_sys = (d_target_q inside {TgtItcm, TgtDtcm}) && (local_resp == AxiRespOkay);
+
+  // ITCM PAIR MERGE
+  // The low half of an aligned 64-bit pair waits here for its upper beat,
+  // which the burst order guarantees to be the next one. The pair keeps the
+  // check made on the low half.
+  logic hold_valid_q;
+  dword_t hold_data_q;
+  logic [7:0] hold_strb_q;
+
+  assign lower_half = !hold_valid_q && needs_sys && (d_target_q == TgtItcm) &&
+      (d_size_q == 3'd3) && (d_burst_q != AxiBurstFixed) && !d_last_q && !d_addr_q[3];
+  assign sys_request = hold_valid_q || (needs_sys && !lower_half);
+
+  assign d_fire = d_valid_q && (lower_half || (ring_space && (!sys_request || sys_grant_i)));
+  assign d_ready = !d_valid_q || d_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (d_fire) begin
+      hold_valid_q <= lower_half;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d_fire && lower_half) begin
+      hold_data_q <= d_data_q;
+      hold_strb_q <= d_strb_q;
+    end
+  end
+
+  // SYSTEM PORT REQUEST
+  logic [RingIdxWidth-1:0] write_ptr_q;
+
+  assign sys_valid_o = d_valid_q && sys_request && ring_space;
+  assign sys_addr_o  = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
+  assign sys_tag_o   = write_ptr_q;
+
+  always_comb begin
+    if (hold_valid_q) begin
+      sys_wdata_o = {d_data_q, hold_data_q};
+      sys_be_o = {d_strb_q, hold_strb_q};
+    end else begin
+      sys_wdata_o = {d_data_q, d_data_q};
+      sys_be_o = d_addr_q[3] ? {d_strb_q, 8'h00} : {8'h00, d_strb_q};
+    end
+  end
+
+  // REGISTER WRITE
+  assign reg_offset_o = d_addr_q[15:3];
+  assign reg_wdata_o  = d_data_q;
+  assign reg_strb_o   = d_strb_q;
+  assign reg_valid_o  = d_fire && (d_target_q == TgtCreg) && !reg_err_i;
+
+  // COMPLETION RING
+  // One entry per beat or merged pair, in burst order. Local results are done
+  // on entry and system-port writes when their response returns.
+  logic [RingDepth-1:0] entry_valid_q;
+  logic [RingDepth-1:0] entry_done_q;
+  logic [RingDepth-1:0] entry_last_q;
+  mz_axi_resp_e entry_resp_q[RingDepth];
+  logic [AxiSlvIdWidth-1:0] entry_id_q[RingDepth];
+  logic [RingIdxWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] count_q;
+  logic ring_push;
+  logic ring_pop;
+  logic head_done;
+  logic head_last;
+  logic b_free;
+
+  assign ring_space = count_q < CountWidth'(RingDepth);
+  assign ring_push  = d_fire && !lower_half;
+  assign head_done  = entry_valid_q[read_ptr_q] && entry_done_q[read_ptr_q];
+  assign head_last  = entry_last_q[read_ptr_q];
+  assign ring_pop   = head_done && (!head_last || b_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_done_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (ring_push) begin
+        entry_valid_q[write_ptr_q] <= 1'b1;
+        entry_done_q[write_ptr_q] <= !sys_request;
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (sys_done_i) begin
+        entry_done_q[sys_done_tag_i] <= 1'b1;
+      end
+      if (ring_pop) begin
+        entry_valid_q[read_ptr_q] <= 1'b0;
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      count_q <= count_q + CountWidth'(ring_push) - CountWidth'(ring_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_push) begin
+      entry_last_q[write_ptr_q] <= d_last_q;
+      entry_id_q[write_ptr_q]   <= d_id_q;
+      entry_resp_q[write_ptr_q] <= sys_request ? AxiRespOkay : local_resp;
+    end
+    if (sys_done_i) begin
+      entry_resp_q[sys_done_tag_i] <= sys_done_resp_i;
+    end
+  end
+
+  // B RESPONSE
+  // DECERR beats SLVERR beats OKAY, which is the numeric order of the codes.
+  mz_axi_resp_e burst_resp_q;
+  mz_axi_resp_e merged_resp;
+  logic b_valid_q;
+  b_t b_q;
+
+  assign merged_resp = (entry_resp_q[read_ptr_q] > burst_resp_q) ?
+      entry_resp_q[read_ptr_q] : burst_resp_q;
+  assign b_free = !b_valid_q || b_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_resp_q <= AxiRespOkay;
+      b_valid_q <= 1'b0;
+    end else begin
+      if (ring_pop) begin
+        burst_resp_q <= head_last ? AxiRespOkay : merged_resp;
+      end
+      if (ring_pop && head_last) begin
+        b_valid_q <= 1'b1;
+      end else if (b_ready_i) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_pop && head_last) begin
+      b_q.id   <= entry_id_q[read_ptr_q];
+      b_q.resp <= merged_resp;
+    end
+  end
+
+  assign b_o = b_q;
+  assign b_valid_o = b_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_i && !aw_ready_o |=> aw_valid_i && $stable(
+      aw_i
+  ));
+
+  w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_i && !w_ready_o |=> w_valid_i && $stable(
+      w_i
+  ));
+
+  b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_o && !b_ready_i |=> b_valid_o && $stable(
+      b_o
+  ));
+
+  wlast_on_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> w_head.last == beat_last);
+
+  logic [AddrWidth-1:4] pair_row_q;
+  always_ff @(posedge clk_i) begin
+    if (d_fire && lower_half) pair_row_q <= d_addr_q[AddrWidth-1:4];
+  end
+
+  pair_upper_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_valid_q && hold_valid_q |-> d_addr_q[3] && d_addr_q[AddrWidth-1:4] == pair_row_q);
+
+  done_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sys_done_i |-> entry_valid_q[sys_done_tag_i] && !entry_done_q[sys_done_tag_i]);
+
+  ring_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_push |-> !entry_valid_q[write_ptr_q]);
+
+  // One B per burst, never ahead of its AW and its last W
+  int unsigned aw_open;
+  int unsigned w_open;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open <= 0;
+      w_open  <= 0;
+    end else begin
+      aw_open <= aw_open + ((aw_valid_i && aw_ready_o) ? 1 : 0) -
+          ((b_valid_o && b_ready_i) ? 1 : 0);
+      w_open <= w_open + ((w_valid_i && w_ready_o && w_i.last) ? 1 : 0) -
+          ((b_valid_o && b_ready_i) ? 1 : 0);
+    end
+  end
+
+  b_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_o |-> aw_open > 0 && w_open > 0);
+
+`endif
+
+endmodule
