@@ -1,0 +1,505 @@
+#!/usr/bin/env python3
+import argparse
+import random
+import sys
+
+ALU3 = ["add", "sub", "and", "or", "xor", "andn", "sll", "srl", "sra", "min", "max", "minu", "maxu",
+        "adds", "subs", "seq", "sne", "slt", "sltu", "sge", "sgeu", "shb"]
+ALU_IMM = ["addi", "andi", "ori", "xori", "slti", "sltiu"]
+MULS = ["mul", "mulh", "mulhu", "mulq"]
+LOAD_SIZES = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4, "ld": 8}
+STORE_SIZES = {"sb": 1, "sh": 2, "sw": 4, "sd": 8}
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+
+DTCM = 0x0010_0000
+WINDOW = 0x800            # bytes reachable from the data base register
+
+# REGISTER USE OF RANDOM PROGRAMS
+# r0 to r19 carry random data, r20 to r23 hold pairs for wide results, and the rest are reserved.
+DATA_REGS = list(range(20))
+BASE = 24                 # DTCM window base
+ZERO = 25                 # always zero
+RESUME = 26               # trap handler resume address
+COUNTER = 27              # backward loop count
+TRAP_NAMES = 28           # handler copies of CAUSE
+
+
+def header(lines, handler=True):
+    lines += [
+        "        .org 0",
+        "        .entry start",
+        "start:  j main",
+    ]
+    if handler:
+        lines += [
+            "        .org 0x400",
+            "handler:",
+            f"        mfc r{TRAP_NAMES}, cause",
+            f"        mfc r29, faddr",
+            f"        mtc epc, r{RESUME}",
+            "        rte",
+        ]
+    else:
+        lines += ["        .org 0x400", "halt:   j halt"]
+    lines += ["        .org 0x500", "main:"]
+
+
+def constant(lines, reg, value, imm="i3"):
+    value &= 0xFFFF_FFFF
+    if value < 0x800 or value >= 0xFFFF_F800:
+        signed = value - (1 << 32) if value & 0x8000_0000 else value
+        lines.append(f"        movi r{reg}, {signed}")
+    else:
+        lines.append(f"        lih {imm}, 0x{value >> 12:05x}")
+        lines.append(f"        movi r{reg}, {imm}:0x{value & 0xFFF:03x}")
+
+
+def interesting(rng):
+    return rng.choice([0, 1, 0xFFFF_FFFF, 0x8000_0000, 0x7FFF_FFFF, 0xFFFF, 0x8000, 31, 32, 0xFFFF_FFE0,
+                       rng.getrandbits(32), rng.getrandbits(32), rng.getrandbits(16), rng.getrandbits(6)])
+
+
+# STRAIGHT-LINE COMPRESSED CODE
+def straight(rng, bundles):
+    """Independent ALU bundles in every slot pattern, so issue never has to wait on a result."""
+    lines = []
+    header(lines, handler=False)
+    for r in range(24):
+        constant(lines, r, interesting(rng))
+    lines.append("kernel:")
+    patterns = [(0,), (1,), (2,), (0, 1), (0, 2), (1, 2), (0, 1, 2)]
+    # Each bundle reads r0 to r11 and writes r12 to r23, so nothing depends on the bundle before.
+    for index in range(bundles):
+        pattern = rng.choice(patterns)
+        written = rng.sample(range(12, 24), len(pattern))
+        ops = []
+        for slot in range(3):
+            if slot not in pattern:
+                ops.append(".")
+                continue
+            rd = written.pop()
+            ra, rb = rng.randrange(12), rng.randrange(12)
+            kind = rng.randrange(3)
+            if kind == 0:
+                ops.append(f"{rng.choice(ALU3)} r{rd}, r{ra}, r{rb}")
+            elif kind == 1:
+                ops.append(f"{rng.choice(ALU_IMM)} r{rd}, r{ra}, {rng.randrange(-2048, 2048)}")
+            else:
+                ops.append(f"slli r{rd}, r{ra}, {rng.randrange(32)}")
+        while ops and ops[-1] == ".":
+            ops.pop()
+        label = "kernel_end:\n" if index == bundles - 1 else ""
+        lines.append(label + "        " + " | ".join(ops))
+    lines.append("        trap 31")
+    return lines
+
+
+# CONSTRAINED RANDOM PROGRAMS
+class RandomProgram:
+    def __init__(self, rng, blocks):
+        self.rng = rng
+        self.blocks = blocks
+        self.lines = []
+        self.labels = 0
+        self.functions = []
+
+    def label(self, stem):
+        self.labels += 1
+        return f"{stem}{self.labels}"
+
+    def reg(self, exclude=()):
+        return self.rng.choice([r for r in DATA_REGS if r not in exclude])
+
+    def operation(self, slot, written, stores):
+        """One legal operation for a slot, or None. written holds registers the bundle already writes."""
+        rng = self.rng
+        kinds = ["alu", "alu", "imm", "lih"]
+        if slot < 2:
+            kinds += ["mul", "dmac", "xsh"]
+        if slot > 0:
+            kinds += ["load", "load", "store"]
+        kind = rng.choice(kinds)
+
+        def dest(pair=False):
+            choices = [r for r in (range(20, 24, 2) if pair else DATA_REGS)
+                       if r not in written and not (pair and r + 1 in written)]
+            if not choices:
+                return None
+            rd = rng.choice(choices)
+            written.add(rd)
+            if pair:
+                written.add(rd + 1)
+            return rd
+
+        if kind == "lih":
+            k = rng.randrange(3)
+            if f"i{k}" in written:
+                return None
+            written.add(f"i{k}")
+            return f"lih i{k}, 0x{rng.getrandbits(20):05x}"
+        if kind == "alu":
+            rd = dest()
+            if rd is None:
+                return None
+            return f"{rng.choice(ALU3)} r{rd}, r{self.reg()}, r{self.reg()}"
+        if kind == "imm":
+            rd = dest()
+            if rd is None:
+                return None
+            k = rng.choice([str(rng.randrange(-2048, 2048)), f"zx:0x{rng.randrange(4096):03x}",
+                            f"i{rng.randrange(3)}:0x{rng.randrange(4096):03x}"])
+            if rng.random() < 0.2:
+                return f"movi r{rd}, {k}"
+            return f"{rng.choice(ALU_IMM)} r{rd}, r{self.reg()}, {k}"
+        if kind == "mul":
+            if rng.random() < 0.3:
+                rd = dest(pair=True)
+                if rd is None:
+                    return None
+                return f"{rng.choice(['mulw', 'mulwu'])} r{rd}, r{self.reg()}, r{self.reg()}"
+            rd = dest()
+            if rd is None:
+                return None
+            return f"{rng.choice(MULS)} r{rd}, r{self.reg()}, r{self.reg()}"
+        if kind == "dmac":
+            rd = dest()
+            if rd is None:
+                return None
+            pair = rng.randrange(0, 20, 2)
+            if rng.random() < 0.3:
+                return f"dmul r{rd}, r{self.reg()}, r{self.reg()}, r{self.reg()}, {rng.randrange(32)}"
+            return f"{rng.choice(['dmac', 'dmacs'])} r{rd}, r{pair}, r{self.reg()}, {rng.randrange(64)}"
+        if kind == "xsh":
+            rd = dest()
+            if rd is None:
+                return None
+            choice = rng.randrange(5)
+            pair = rng.randrange(0, 20, 2)
+            if choice == 0:
+                return f"{rng.choice(['fsr', 'fsl'])} r{rd}, r{pair}, r{self.reg()}"
+            if choice == 1:
+                return f"{rng.choice(['fsri', 'fsli'])} r{rd}, r{pair}, {rng.randrange(32)}"
+            if choice == 2:
+                return f"cls r{rd}, r{self.reg()}"
+            pos = rng.randrange(32)
+            length = rng.randrange(1, 33 - pos)
+            return f"{rng.choice(['exts', 'extu', 'ins'])} r{rd}, r{self.reg()}, {pos}, {length}"
+        if kind == "load":
+            name = rng.choice(list(LOAD_SIZES))
+            size = LOAD_SIZES[name]
+            rd = dest(pair=size == 8)
+            if rd is None:
+                return None
+            if rng.random() < 0.3:
+                return f"{name} r{rd}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
+            return f"{name} r{rd}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
+        name = rng.choice(list(STORE_SIZES))
+        size = STORE_SIZES[name]
+        source = rng.randrange(0, 20, 2) if size == 8 else self.reg()
+        if rng.random() < 0.3:
+            return f"{name} r{source}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
+        return f"{name} r{source}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
+
+    def ag_free(self, size, used):
+        ag = size.bit_length() - 1
+        if ag in used:
+            return False
+        used.add(ag)
+        return True
+
+    def system_operation(self, written, ags):
+        """A slot-2 move that reads or writes state the data path does not touch."""
+        rng = self.rng
+        choice = rng.randrange(5)
+        rd = self.reg(exclude=written)
+        if choice == 0:
+            written.add(rd)
+            name = rng.choice(["status", "epc", "cause", "faddr", "tstatus", "lc0", "lc1", "agbrev",
+                               "ilevel", f"ag{rng.randrange(4)}.idx", f"ag{rng.randrange(4)}.strd"])
+            return f"mfc r{rd}, {name}"
+        if choice == 1:
+            written.add(rd)
+            return f"mfi r{rd}, i{rng.randrange(4)}"
+        if choice == 2 and "i2" not in written:
+            written.add("i2")
+            return f"mti i2, r{self.reg()}"
+        if choice == 3:
+            ag = rng.randrange(4)
+            if ag in ags:
+                return None
+            ags.add(ag)
+            return f"mtc ag{ag}.idx, r{ZERO}"
+        return "isync"
+
+    def bundle(self, control=None):
+        written, ags = set(), set()
+        ops = []
+        if control is None and self.rng.random() < 0.06:
+            control = self.system_operation(written, ags)
+        for slot in range(3):
+            if slot == 2 and control:
+                ops.append(control)
+                break
+            if self.rng.random() < 0.35:
+                ops.append(".")
+                continue
+            op = None
+            for _ in range(4):
+                op = self.operation(slot, written, ags)
+                if op:
+                    break
+            ops.append(op or ".")
+        while ops and ops[-1] == ".":
+            ops.pop()
+        if not ops:
+            ops = ["nop"]
+        return "        " + " | ".join(ops)
+
+    def trap_case(self):
+        """A faulting bundle, resumed after by the handler through the resume register."""
+        rng = self.rng
+        resume = self.label("resume")
+        self.lines.append(f"        lih i3, hi({resume})")
+        self.lines.append(f"        movi r{RESUME}, i3:lo({resume})")
+        case = rng.randrange(5)
+        if case == 0:
+            self.lines.append(f"        trap {rng.randrange(31)}")
+        elif case == 1:
+            self.lines.append(f"        . | lw r{self.reg()}, [r{BASE}+{rng.randrange(1, 4) + 4 * rng.randrange(8)}]")
+        elif case == 2:
+            self.lines.append(f"        . | . | sd r0, [r{BASE}+{4 + 8 * rng.randrange(8)}]")
+        elif case == 3:
+            self.lines.append(f"        . | lw r{self.reg()}, [r{ZERO}+{4 * rng.randrange(256)}]")
+        else:
+            self.lines.append(f"        add r{self.reg(exclude=(4,))}, r1, r2 | sh r3, [r{ZERO}+0x100] | lb r4, [r{BASE}+0]")
+        self.lines.append(f"{resume}:")
+
+    def zero_overhead_loop(self):
+        """LOOP0 over a short body, sometimes inside a LOOP1 that sets it up again on every pass."""
+        rng = self.rng
+        lines = self.lines
+        outer = rng.random() < 0.3
+        if outer:
+            outer_end = self.label("outer_end")
+            lines.append(self.bundle(f"loop1 {rng.randrange(1, 4)}, {outer_end}"))
+            lines.append(self.bundle())
+        inner_end = self.label("inner_end")
+        if rng.random() < 0.3:
+            lines.append(f"        movi r{COUNTER}, {rng.choice([0, 1, 3])}")
+            lines.append(self.bundle(f"loop0 r{COUNTER}, {inner_end}"))
+        else:
+            lines.append(self.bundle(f"loop0 {rng.choice([0, 1, 2, 4, 7])}, {inner_end}"))
+        for _ in range(rng.randrange(1, 5)):
+            lines.append(self.bundle())
+        lines.append(f"{inner_end}:")
+        if outer:
+            lines.append(self.bundle())
+            lines.append(f"{outer_end}:")
+
+    def emit(self):
+        rng = self.rng
+        lines = self.lines
+        header(lines)
+        for r in DATA_REGS + [20, 21, 22, 23]:
+            constant(lines, r, interesting(rng))
+        constant(lines, BASE, DTCM)
+        lines.append(f"        movi r{ZERO}, 0")
+        for k in range(3):
+            lines.append(f"        lih i{k}, 0x{rng.getrandbits(20):05x}")
+
+        # Address generators: ag0 bytes, ag1 halves, ag2 words, ag3 pairs, each on its own buffer
+        for ag, size in enumerate((1, 2, 4, 8)):
+            length = size * rng.choice([0, 4, 8, 16, 32]) if ag != 1 else 0
+            stride = size * rng.choice([1, -1, 2, 3]) if length == 0 or size * 3 <= length else size
+            constant(lines, 29, DTCM + 0x1000 + 0x400 * ag + (0x200 if stride < 0 and length == 0 else 0))
+            lines.append(f"        mtc ag{ag}.base, r29")
+            constant(lines, 29, length)
+            lines.append(f"        mtc ag{ag}.len, r29")
+            constant(lines, 29, stride)
+            lines.append(f"        mtc ag{ag}.strd, r29")
+        if rng.random() < 0.5:
+            # Bit-reversed halves through ag1 over a 64-byte buffer
+            lines.append("        movi r29, 32")
+            lines.append("        mtc ag1.strd, r29")
+            lines.append("        movi r29, 2")
+            lines.append("        mtc agbrev, r29")
+
+        for _ in range(self.blocks):
+            choice = rng.random()
+            if choice < 0.08:
+                self.zero_overhead_loop()
+                continue
+            if choice < 0.55:
+                for _ in range(rng.randrange(1, 6)):
+                    lines.append(self.bundle())
+            elif choice < 0.7:
+                skip = self.label("skip")
+                a, b = self.reg(), self.reg()
+                lines.append(self.bundle(f"{rng.choice(BRANCHES)} r{a}, r{b}, {skip}"))
+                for _ in range(rng.randrange(1, 4)):
+                    lines.append(self.bundle())
+                lines.append(f"{skip}:")
+            elif choice < 0.8:
+                top = self.label("back")
+                lines.append(f"        movi r{COUNTER}, {rng.randrange(1, 5)}")
+                lines.append(f"{top}:")
+                for _ in range(rng.randrange(1, 4)):
+                    lines.append(self.bundle())
+                lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+                lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
+            elif choice < 0.88:
+                function = self.label("leaf")
+                self.functions.append(function)
+                lines.append(self.bundle(f"call {function}"))
+            else:
+                self.trap_case()
+        lines.append("        trap 31")
+
+        for function in self.functions:
+            lines.append(f"{function}:")
+            for _ in range(rng.randrange(0, 3)):
+                lines.append(self.bundle())
+            lines.append(self.bundle("ret"))
+        return lines
+
+
+# DIRECTED: STORE THEN LOAD IN CONSECUTIVE BUNDLES
+def store_load(rng):
+    """Every store size against every load size at the same, overlapping and adjacent addresses."""
+    lines = []
+    header(lines, handler=False)
+    constant(lines, BASE, DTCM + 0x2000)
+    for r in range(12):
+        constant(lines, r, rng.getrandbits(32))
+    names = list(STORE_SIZES)
+    loads = list(LOAD_SIZES)
+    offset = 0
+    for store in names:
+        size = STORE_SIZES[store]
+        for load in loads:
+            load_size = LOAD_SIZES[load]
+            span = max(size, load_size)
+            block = offset + 16
+            for delta in sorted({0, size, -load_size, size // 2 // load_size * load_size, span}):
+                address = block + delta
+                if address % load_size or delta % load_size:
+                    continue
+                destination = 20 if load_size == 8 else 12 + rng.randrange(8)
+                source = 2 * rng.randrange(6) if size == 8 else rng.randrange(12)
+                for gap in (0, 1):
+                    lines.append(f"        . | {store} r{source}, [r{BASE}+{block}]")
+                    if gap:
+                        lines.append("        nop")
+                    lines.append(f"        . | {load} r{destination}, [r{BASE}+{address}]")
+                # Both in one bundle: the load sees memory before the store
+                lines.append(f"        . | {store} r{source}, [r{BASE}+{block}] | {load} r{destination}, [r{BASE}+{address}]")
+                # A store in the bundle before a store and load pair
+                lines.append(f"        . | {store} r{(source + 2) % 12}, [r{BASE}+{block}]")
+                lines.append(f"        . | {store} r{source}, [r{BASE}+{block + span}] | {load} r{destination}, [r{BASE}+{address}]")
+            offset += 48
+    lines.append("        trap 31")
+    return lines
+
+
+# DIRECTED: STORE SIZES AT EVERY BYTE OFFSET
+def store_offsets(rng):
+    """Every store size at every aligned offset of a 16-byte row, with the whole row read back."""
+    lines = []
+    header(lines, handler=False)
+    constant(lines, BASE, DTCM + 0x3000)
+    for r in range(12):
+        constant(lines, r, rng.getrandbits(32))
+    lines.append("        movi r14, -1 | movi r15, -1")
+    row = 0
+    for store, size in STORE_SIZES.items():
+        for offset in range(0, 16, size):
+            base = row * 16
+            lines.append(f"        . | sd r14, [r{BASE}+{base}] | sd r14, [r{BASE}+{base + 8}]")
+            source = 2 * rng.randrange(6) if size == 8 else rng.randrange(12)
+            lines.append(f"        . | {store} r{source}, [r{BASE}+{base + offset}]")
+            lines.append(f"        . | ld r16, [r{BASE}+{base}] | ld r18, [r{BASE}+{base + 8}]")
+            row += 1
+    lines.append("        trap 31")
+    return lines
+
+
+# DIRECTED: AG POST-MODIFY WITH MISPREDICTED BRANCHES
+def ag_branch(rng):
+    """Bundles that update an AG and branch, taken and not taken in turn, then the AG is read back."""
+    lines = []
+    header(lines, handler=False)
+    constant(lines, 29, DTCM + 0x4000)
+    lines.append("        mtc ag0.base, r29")
+    lines.append("        movi r29, 8")
+    lines.append("        mtc ag0.strd, r29")
+    lines.append("        movi r29, 64")
+    lines.append("        mtc ag0.len, r29")
+    constant(lines, 29, DTCM + 0x4100)
+    lines.append("        mtc ag1.base, r29")
+    lines.append("        movi r29, 4")
+    lines.append("        mtc ag1.strd, r29")
+    lines.append(f"        movi r{ZERO}, 0 | movi r1, 1 | movi r2, 0")
+    for index in range(24):
+        taken = rng.random() < 0.5
+        target = f"ag_next{index}"
+        condition = "beq" if taken else "bne"
+        pattern = rng.randrange(3)
+        if pattern == 0:
+            lines.append(f"        addi r2, r2, 1 | ld r4, ag0 | {condition} r{ZERO}, r{ZERO}, {target}")
+        elif pattern == 1:
+            lines.append(f"        . | sw r2, ag1 | {condition} r1, r1, {target}")
+        else:
+            lines.append(f"        . | ld r4, ag0 | sw r2, ag1")
+            lines.append(f"        . | . | {condition} r{ZERO}, r{ZERO}, {target}")
+        lines.append("        addi r3, r3, 1")
+        lines.append(f"{target}:")
+        lines.append("        . | lw r5, ag1")
+    # A loop whose last bundle updates an AG and branches out on the fourth pass
+    lines.append("        movi r10, 4 | movi r8, 0")
+    lines.append("        loop0 6, loop_body_end")
+    lines.append("        addi r8, r8, 1 | lw r5, ag1")
+    lines.append("        seq r9, r8, r10")
+    lines.append(f"        addi r3, r3, 1 | ld r4, ag0 | bne r9, r{ZERO}, loop_exit")
+    lines.append("loop_body_end:")
+    lines.append("        addi r12, r12, 1")
+    lines.append("loop_exit:")
+    lines.append("        mfc r11, lc0")
+    lines.append(f"        mtc lc0, r{ZERO}")
+    lines.append("        mfc r6, ag0.idx")
+    lines.append("        mfc r7, ag1.idx")
+    lines.append("        trap 31")
+    return lines
+
+
+GENERATORS = {
+    "straight": lambda rng, size: straight(rng, size or 2000),
+    "random": lambda rng, size: RandomProgram(rng, size or 250).emit(),
+    "store_load": lambda rng, size: store_load(rng),
+    "store_offsets": lambda rng, size: store_offsets(rng),
+    "ag_branch": lambda rng, size: ag_branch(rng),
+}
+
+
+def generate(kind, seed, size=None):
+    rng = random.Random(f"{kind}:{seed}")
+    return "\n".join(GENERATORS[kind](rng, size)) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="test program generator")
+    parser.add_argument("kind", choices=sorted(GENERATORS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--size", type=int)
+    parser.add_argument("-o", "--output")
+    args = parser.parse_args()
+    text = generate(args.kind, args.seed, args.size)
+    if args.output:
+        with open(args.output, "w") as f:
+            f.write(text)
+    else:
+        sys.stdout.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

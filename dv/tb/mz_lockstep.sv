@@ -1,0 +1,298 @@
+// Retire-record comparison against the reference model, one bundle at a time.
+module mz_lockstep
+  import mz_pkg::*;
+  import mz_tb_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input mz_trace_t trace_i
+);
+
+  // CONTROL
+  bit enabled = 0;                    // the model runs the program
+  bit end_seen = 0;                   // trap 31 retired
+  bit quiet_ok = 0;                   // the core is being quiesced
+  int unsigned stall_limit = 20000;
+
+  // STATISTICS
+  longint unsigned bundles = 0;
+  longint unsigned first_cycle = 0;
+  longint unsigned last_cycle = 0;
+  longint unsigned end_cycle = 0;
+  int unsigned quiet_cycles = 0;
+
+  // Kernel window, from the first bundle at measure_start to the last at measure_end
+  bit measure_on = 0;
+  int unsigned measure_start = 0;
+  int unsigned measure_end = 0;
+  int unsigned measure_skip = 0;      // passes through measure_start left out of the window
+  int unsigned measure_seen = 0;
+  bit measure_running = 0;
+  longint unsigned measure_first = 0;
+  longint unsigned measure_last = 0;
+  longint unsigned measure_bundles = 0;
+  longint unsigned measure_bundles_at_last = 0;
+
+  // Starts a program run on the model from its own reset state.
+  function automatic void start(int unsigned boot_pc);
+    mzm_reset(boot_pc);
+    enabled = 1;
+    end_seen = 0;
+    bundles = 0;
+    quiet_cycles = 0;
+    quiet_ok = 0;
+    measure_running = 0;
+    measure_seen = 0;
+    measure_bundles = 0;
+    measure_first = 0;
+    measure_last = 0;
+  endfunction
+
+  function automatic void stop();
+    enabled = 0;
+  endfunction
+
+  // COMPARISON
+  int unsigned mismatches;
+  int unsigned record_pc;
+
+  function automatic void check(string field, int index, longint unsigned expected, longint unsigned seen);
+    string name = index < 0 ? field : $sformatf("%s[%0d]", field, index);
+    if (expected != seen) begin
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=%s expected=%0h seen=%0h", test_name, seed,
+               cycle, record_pc, name, expected, seen);
+      mismatches++;
+    end
+  endfunction
+
+  function automatic longint unsigned size_mask(int unsigned size);
+    return size >= 3 ? 64'hffff_ffff_ffff_ffff : (64'h1 << (8 << size)) - 1;
+  endfunction
+
+  function automatic longint unsigned model_pair(int field_lo, int field_hi, int index);
+    return {32'(mzm_last(field_hi, index)), 32'(mzm_last(field_lo, index))};
+  endfunction
+
+  function automatic void compare(mz_retire_t r);
+    int status;
+    bit trapped;
+    mismatches = 0;
+    record_pc = r.pc;
+    status = mzm_step();
+    if (status < 0) begin
+      fail($sformatf("pc=%08h field=MODEL expected=step seen=model error %0d", r.pc, status));
+      $finish;
+      return;
+    end
+    if (status == MzmStepWait) begin
+      fail($sformatf("pc=%08h field=RETIRE expected=none (model waits in WFI) seen=bundle", r.pc));
+      $finish;
+      return;
+    end
+
+    // Bundle
+    check("PC", -1, mzm_last(MZM_PC, 0), r.pc);
+    check("LEN", -1, mzm_last(MZM_LEN, 0), r.len);
+    for (int i = 0; i < int'(r.len) && i < 3; i++) check("WORD", i, mzm_last(MZM_WORD, i), r.word[i]);
+    check("NEXT_PC", -1, mzm_last(MZM_NEXT_PC, 0), r.next_pc);
+    trapped = mzm_last(MZM_TRAP, 0) != 0;
+    check("TRAP", -1, trapped, r.trap);
+    if (trapped) begin
+      check("CAUSE", -1, mzm_last(MZM_CAUSE, 0), r.cause);
+      check("FADDR", -1, mzm_last(MZM_FADDR, 0), r.faddr);
+    end
+
+    // Register and immediate writes
+    for (int s = 0; s < 3; s++) begin
+      bit we = mzm_last(MZM_RD_WE, s) != 0;
+      check("RD_WE", s, we, r.slot[s].rd_we);
+      if (we && r.slot[s].rd_we) begin
+        check("RD_PAIR", s, mzm_last(MZM_RD_PAIR, s), r.slot[s].rd_pair);
+        check("RD", s, mzm_last(MZM_RD, s), r.slot[s].rd);
+        check("RD_DATA", s, model_pair(MZM_RD_LO, MZM_RD_HI, s), r.slot[s].rd_data);
+      end
+      we = mzm_last(MZM_IMM_WE, s) != 0;
+      check("IMM_WE", s, we, r.slot[s].imm_we);
+      if (we && r.slot[s].imm_we) begin
+        check("IMM_IDX", s, mzm_last(MZM_IMM_IDX, s), r.slot[s].imm_idx);
+        check("IMM_DATA", s, mzm_last(MZM_IMM_DATA, s), r.slot[s].imm_data);
+      end
+    end
+
+    // Stores and address generators, index 0 for slot 1
+    for (int m = 0; m < 2; m++) begin
+      bit valid = mzm_last(MZM_ST_VALID, m) != 0;
+      check("ST_VALID", m, valid, r.store[m].valid);
+      if (valid && r.store[m].valid) begin
+        int unsigned size = mzm_last(MZM_ST_SIZE, m);
+        check("ST_ADDR", m, mzm_last(MZM_ST_ADDR, m), r.store[m].addr);
+        check("ST_SIZE", m, size, r.store[m].size);
+        check("ST_DATA", m, model_pair(MZM_ST_LO, MZM_ST_HI, m) & size_mask(size),
+              r.store[m].data & size_mask(size));
+        shadow_forget(r.store[m].addr, 1 << size);
+      end
+      valid = mzm_last(MZM_AG_WE, m) != 0;
+      check("AG_WE", m, valid, r.ag[m].we);
+      if (valid && r.ag[m].we) begin
+        check("AG_IDX", m, mzm_last(MZM_AG_IDX, m), r.ag[m].ag);
+        check("AG_VAL", m, mzm_last(MZM_AG_VAL, m), r.ag[m].index);
+      end
+    end
+
+    // Control registers and loops
+    check("CR_WE", -1, mzm_last(MZM_CR_WE, 0), r.cr_we);
+    if (r.cr_we && mzm_last(MZM_CR_WE, 0) != 0) begin
+      check("CR_IDX", -1, mzm_last(MZM_CR_IDX, 0), r.cr_idx);
+      check("CR_DATA", -1, mzm_last(MZM_CR_DATA, 0), r.cr_data);
+    end
+    for (int n = 0; n < 2; n++) begin
+      bit we = mzm_last(MZM_LOOP_WE, n) != 0;
+      check("LOOP_WE", n, we, r.loop[n].we);
+      if (we && r.loop[n].we) begin
+        check("LOOP_START", n, mzm_last(MZM_LOOP_START, n), r.loop[n].start);
+        check("LOOP_END", n, mzm_last(MZM_LOOP_END, n), r.loop[n].end_addr);
+        check("LOOP_COUNT", n, mzm_last(MZM_LOOP_COUNT, n), r.loop[n].count);
+      end
+    end
+
+    if (r.irq) mzm_irq(int'(r.irq_source));
+
+    if (mismatches != 0) begin
+      errors += mismatches;
+      $finish;
+    end
+  endfunction
+
+  // COVERAGE
+  logic [4:0] last_dmac_rd[2];
+  logic last_dmac_valid[2] = '{0, 0};
+
+  function automatic void sample(mz_retire_t r);
+    logic [2:0] slots = '0;
+    int unsigned counter = 0;
+    bit dmac_now[2] = '{0, 0};
+    logic [4:0] dmac_rd[2];
+    int unsigned first_block = r.pc >> 4;
+    int unsigned last_word = r.pc + 4 * (r.len - 1);
+    cover_hit($sformatf("bundle_len_%0d", r.len));
+    if ((last_word >> 4) != first_block) cover_hit("bundle_crosses_block");
+    if ((last_word >> 6) != (r.pc >> 6)) cover_hit("bundle_crosses_line");
+    for (int i = 0; i < int'(r.len) && i < 3; i++) begin
+      counter += r.word[i][31];
+      if (counter < 3 && r.word[i][29:0] != 0) begin
+        slots[counter] = 1'b1;
+        if (r.word[i][29:25] == MajDmac && counter < 2) begin
+          dmac_now[counter] = 1;
+          dmac_rd[counter] = r.word[i][24:20];
+        end
+      end
+      counter++;
+    end
+    if (!r.trap) cover_hit($sformatf("slots_%0d%0d%0d", slots[0], slots[1], slots[2]));
+    if (r.trap) begin
+      case (r.cause[4:0])
+        CauseIllegal: cover_hit("trap_illegal");
+        CauseFetchRegion: cover_hit("trap_fetch_region");
+        CauseFetchUnmapped: cover_hit("trap_fetch_unmapped");
+        CauseLoadMisalign: cover_hit("trap_load_misaligned");
+        CauseStoreMisalign: cover_hit("trap_store_misaligned");
+        CauseLoadUnmapped: cover_hit("trap_load_unmapped");
+        CauseStoreUnmapped: cover_hit("trap_store_unmapped");
+        CausePrivilege: cover_hit("trap_privilege");
+        CauseTrap: cover_hit("trap_trap");
+        CauseBreakpoint: cover_hit("trap_breakpoint");
+        default: cover_hit($sformatf("trap_cause_%0d", r.cause[4:0]));
+      endcase
+      if (r.cause[6:5] != 0) cover_hit($sformatf("trap_slot_%0d", r.cause[6:5]));
+      last_dmac_valid = '{0, 0};
+      return;
+    end
+    if (r.word[r.len-1][29:25] inside {MajBr, MajJ, MajCall, MajSys})
+      cover_hit(r.next_pc != r.pc + 4 * r.len ? "branch_taken" : "branch_not_taken");
+    for (int n = 0; n < 2; n++) begin
+      if (r.loop[n].we && r.word[r.len-1][29:25] != MajLoop) cover_hit("loop_back_edge");
+    end
+    if (r.loop[0].we || r.loop[1].we) cover_hit("loop_setup");
+    for (int s = 0; s < 2; s++) begin
+      if (dmac_now[s] && last_dmac_valid[s] && last_dmac_rd[s] == dmac_rd[s]) cover_hit("dmac_back_to_back");
+    end
+    if (dmac_now[0] && dmac_now[1]) cover_hit("dmac_both_slots");
+    for (int s = 0; s < 2; s++) begin
+      last_dmac_valid[s] = dmac_now[s];
+      last_dmac_rd[s] = dmac_rd[s];
+    end
+    for (int m = 0; m < 2; m++) if (r.store[m].valid) cover_hit($sformatf("store_size_%0d", 1 << r.store[m].size));
+    if (r.store[0].valid && r.store[1].valid) cover_hit("two_stores");
+    if (r.ag[0].we || r.ag[1].we) cover_hit("ag_update");
+    if (r.ag[0].we && r.ag[1].we) cover_hit("two_ag_updates");
+    if (r.cr_we) cover_hit("cr_write");
+    for (int s = 0; s < 3; s++) begin
+      if (r.slot[s].rd_we && r.slot[s].rd_pair) cover_hit("pair_write");
+      if (r.slot[s].imm_we) cover_hit("imm_write");
+    end
+  endfunction
+
+  // End of program: TRAP with code 31
+  function automatic bit is_end(mz_retire_t r);
+    return r.trap && r.cause[4:0] == CauseTrap && r.cause[12:8] == 5'd31;
+  endfunction
+
+  // MONITOR
+  // The trace is sampled at the falling edge, when every record of the cycle is stable.
+  // A retire record goes to the model before the system-port write of the same cycle.
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      enabled = 0;
+      quiet_cycles = 0;
+    end else begin
+      if (trace_i.retire.valid) begin
+        if (!enabled && !end_seen)
+          fail($sformatf("pc=%08h field=RETIRE expected=none (core not started) seen=bundle",
+                         trace_i.retire.pc));
+        else if (enabled) begin
+          compare(trace_i.retire);
+          sample(trace_i.retire);
+          if (bundles == 0) first_cycle = cycle;
+          last_cycle = cycle;
+          bundles++;
+          quiet_cycles = 0;
+
+          if (measure_on && !trace_i.retire.trap) begin
+            if (!measure_running && trace_i.retire.pc == measure_start && measure_seen++ >= measure_skip) begin
+              measure_running = 1;
+              measure_first = cycle;
+            end
+            if (measure_running) begin
+              measure_bundles++;
+              if (trace_i.retire.pc == measure_end) begin
+                measure_last = cycle;
+                measure_bundles_at_last = measure_bundles;
+              end
+            end
+          end
+
+          if (is_end(trace_i.retire)) begin
+            end_seen = 1;
+            end_cycle = cycle;
+            enabled = 0;
+          end
+        end
+      end else if (enabled && !quiet_ok && ++quiet_cycles > stall_limit) begin
+        fail($sformatf("field=RETIRE expected=bundle seen=none for %0d cycles pc=%08h", stall_limit,
+                       mzm_get_pc()));
+        $finish;
+      end
+
+      // System-port DTCM writes
+      if (trace_i.sys_write.valid && enabled) cover_hit("sys_write_during_run");
+      if (trace_i.sys_write.valid) begin
+        for (int unsigned lane = 0; lane < 16; lane++) begin
+          if (trace_i.sys_write.be[lane])
+            mzm_write8(DtcmBase + 32'(trace_i.sys_write.offset) + lane,
+                       trace_i.sys_write.data[8*lane+:8]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,842 @@
+// Top-level testbench: mz_dsp with its bus models, run from an AP command script.
+
+module mz_tb
+  import mz_pkg::*;
+  import mz_tb_pkg::*;
+;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic dbg_rst_n = 1'b1;
+
+  always #1.39 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  mz_axi64_req_t  host_req;
+  mz_axi64_rsp_t  host_rsp;
+  mz_axi128_req_t cache_req;
+  mz_axi128_rsp_t cache_rsp;
+  mz_axi128_req_t dma_req;
+  mz_axi128_rsp_t dma_rsp;
+  mz_apb_req_t    apb_req;
+  mz_apb_rsp_t    apb_rsp;
+  logic [31:0]    irq = '0;
+  logic           ap_irq;
+  mz_trace_t      trace;
+
+  mz_dsp #(
+      .Cfg(MzDefaultCfg),
+      .axi_slv_req_t(mz_axi64_req_t),
+      .axi_slv_rsp_t(mz_axi64_rsp_t),
+      .axi_mst_req_t(mz_axi128_req_t),
+      .axi_mst_rsp_t(mz_axi128_rsp_t),
+      .apb_req_t(mz_apb_req_t),
+      .apb_rsp_t(mz_apb_rsp_t)
+  ) u_dsp (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .dbg_presetn_i(dbg_rst_n),
+      .host_req_i(host_req),
+      .host_rsp_o(host_rsp),
+      .cache_req_o(cache_req),
+      .cache_rsp_i(cache_rsp),
+      .dma_req_o(dma_req),
+      .dma_rsp_i(dma_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .irq_i(irq),
+      .ap_irq_o(ap_irq),
+      .trace_o(trace)
+  );
+
+  // BUS MODELS
+  mz_ap_bfm u_ap (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_o(host_req),
+      .rsp_i(host_rsp)
+  );
+
+  mz_axi_mem_bfm #(
+      .Name("cache")
+  ) u_cache_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_i(cache_req),
+      .rsp_o(cache_rsp)
+  );
+
+  mz_axi_mem_bfm #(
+      .Name("dma")
+  ) u_dma_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .req_i(dma_req),
+      .rsp_o(dma_rsp)
+  );
+
+  mz_apb_bfm u_apb (
+      .clk_i(clk),
+      .dbg_rst_ni(dbg_rst_n),
+      .req_o(apb_req),
+      .rsp_i(apb_rsp)
+  );
+
+  mz_lockstep u_lockstep (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .trace_i(trace)
+  );
+
+  // SLAVE READY DURING SYSTEM RESET
+  // The reset reaches the slave through a synchronizer, so the first three
+  // cycles after rst_n falls are not checked.
+  int unsigned reset_low_cycles = 0;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_low_cycles++;
+      if (reset_low_cycles > 3 && (host_rsp.aw_ready || host_rsp.w_ready || host_rsp.ar_ready))
+        fail($sformatf("port=host field=READY expected=0 seen=aw%0d w%0d ar%0d during system reset",
+                       host_rsp.aw_ready, host_rsp.w_ready, host_rsp.ar_ready));
+    end else reset_low_cycles = 0;
+  end
+
+  // SHARED SCRIPT STATE
+  mz_region_state_e region_state[NumRegions];
+  bit traffic_on = 0;
+  int unsigned traffic_base = 32'h0011_f000;
+  int unsigned traffic_bytes = 32'h1000;
+  longint unsigned traffic_bursts = 0;
+
+  // SCRIPT PARSING
+  string words[$];
+  string options[string];
+
+  function automatic void split(string line);
+    string token = "";
+    words.delete();
+    options.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      byte c = i < line.len() ? line[i] : " ";
+      if (c == "#") break;
+      if (c == " " || c == "\t" || c == "\n" || c == "\r") begin
+        if (token.len() != 0) words.push_back(token);
+        token = "";
+      end else token = {token, string'(c)};
+    end
+    if (token.len() != 0) words.push_back(token);
+    for (int i = words.size() - 1; i >= 1; i--) begin
+      for (int j = 0; j < words[i].len(); j++) begin
+        if (words[i][j] == "=") begin
+          options[words[i].substr(0, j - 1)] = words[i].substr(j + 1, words[i].len() - 1);
+          words.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic longint unsigned number(string text);
+    string digits = "";
+    longint unsigned value = 0;
+    for (int i = 0; i < text.len(); i++) if (text[i] != "_") digits = {digits, string'(text[i])};
+    if (digits.len() > 2 && digits[0] == "0" && (digits[1] == "x" || digits[1] == "X")) begin
+      for (int i = 2; i < digits.len(); i++) begin
+        byte c = digits[i];
+        value = value << 4;
+        if (c >= "0" && c <= "9") value |= longint'(c - "0");
+        else if (c >= "a" && c <= "f") value |= longint'(c - "a" + 10);
+        else if (c >= "A" && c <= "F") value |= longint'(c - "A" + 10);
+        else fail($sformatf("script: bad number %s", text));
+      end
+      return value;
+    end
+    for (int i = 0; i < digits.len(); i++) begin
+      if (digits[i] < "0" || digits[i] > "9") fail($sformatf("script: bad number %s", text));
+      value = value * 10 + longint'(digits[i] - "0");
+    end
+    return value;
+  endfunction
+
+  function automatic longint unsigned option(string name, longint unsigned fallback);
+    return options.exists(name) ? number(options[name]) : fallback;
+  endfunction
+
+  function automatic mz_axi_resp_e resp_code(string name);
+    case (name)
+      "OKAY": return AxiRespOkay;
+      "EXOKAY": return AxiRespExokay;
+      "SLVERR": return AxiRespSlverr;
+      "DECERR": return AxiRespDecerr;
+      default: fail($sformatf("script: bad response %s", name));
+    endcase
+    return AxiRespOkay;
+  endfunction
+
+  function automatic string resp_name(mz_axi_resp_e resp);
+    case (resp)
+      AxiRespOkay: return "OKAY";
+      AxiRespExokay: return "EXOKAY";
+      AxiRespSlverr: return "SLVERR";
+      default: return "DECERR";
+    endcase
+  endfunction
+
+  function automatic mz_axi_burst_e burst_code(string name);
+    case (name)
+      "FIXED": return AxiBurstFixed;
+      "WRAP": return AxiBurstWrap;
+      "INCR": return AxiBurstIncr;
+      default: fail($sformatf("script: bad burst type %s", name));
+    endcase
+    return AxiBurstIncr;
+  endfunction
+
+  // HOST ACCESSES WITH CHECKS
+  string script_line = "";
+
+  task automatic host_write(int unsigned addr, longint unsigned value, int unsigned bytes,
+                            mz_axi_resp_e expected);
+    mz_axi_resp_e resp;
+    bit ok;
+    u_ap.write_single(addr, value, bytes, resp, ok);
+    if (!ok) begin
+      if (rst_n) fail($sformatf("addr=%08h field=B expected=%s seen=none", addr, resp_name(expected)));
+      return;
+    end
+    if (resp != expected)
+      fail($sformatf("addr=%08h field=BRESP expected=%s seen=%s", addr, resp_name(expected),
+                     resp_name(resp)));
+    if (resp == AxiRespOkay) note_write(addr, value, bytes);
+  endtask
+
+  task automatic host_read(int unsigned addr, int unsigned bytes, mz_axi_resp_e expected,
+                           output longint unsigned value);
+    mz_axi_resp_e resp;
+    bit ok;
+    u_ap.read_single(addr, bytes, value, resp, ok);
+    if (!ok) begin
+      if (rst_n) fail($sformatf("addr=%08h field=R expected=%s seen=none", addr, resp_name(expected)));
+      return;
+    end
+    if (resp != expected)
+      fail($sformatf("addr=%08h field=RRESP expected=%s seen=%s", addr, resp_name(expected),
+                     resp_name(resp)));
+  endtask
+
+  // Records an accepted AP write in the shadow and, for ITCM, in the model.
+  // DTCM writes reach the model from the trace port in bank order instead.
+  function automatic void note_write(int unsigned addr, longint unsigned value, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) begin
+      byte unsigned data = 8'(value >> (8 * i));
+      shadow[addr+i] = data;
+      if (is_itcm(addr + i)) mzm_write8(addr + i, data);
+    end
+  endfunction
+
+  function automatic void note_beats(int unsigned addr, int unsigned len, int unsigned size,
+                                     mz_axi_burst_e burst, byte unsigned data[], logic [7:0] strb[],
+                                     mz_axi_resp_e beat_resp[]);
+    for (int unsigned beat = 0; beat <= len; beat++) begin
+      int unsigned beat_base = u_ap.beat_addr(addr, size, len, burst, beat) & ~32'h7;
+      if (beat_resp[beat] != AxiRespOkay || !(is_itcm(beat_base) || is_dtcm(beat_base))) continue;
+      for (int unsigned lane = 0; lane < 8; lane++) begin
+        if (strb[beat][lane]) begin
+          shadow[beat_base+lane] = data[8*beat+lane];
+          if (is_itcm(beat_base + lane)) mzm_write8(beat_base + lane, data[8*beat+lane]);
+        end
+      end
+    end
+  endfunction
+
+  // Response of one beat by the address map and the region states, for memory targets
+  int unsigned converted_ways = 0;
+
+  function automatic mz_axi_resp_e map_resp(int unsigned addr, bit write);
+    if (addr < ItcmBytes)
+      return write && region_state[addr[16:15]] != RegionLoading ? AxiRespSlverr : AxiRespOkay;
+    if (addr < Region4Base + Region4MaxBytes) begin
+      if (addr >= Region4Base + 32'h2000 * converted_ways) return AxiRespDecerr;
+      return write && region_state[4] != RegionLoading ? AxiRespSlverr : AxiRespOkay;
+    end
+    if (is_dtcm(addr)) return AxiRespOkay;
+    if (addr >= CregBase && addr < CregBase + CregBytes) return register_resp(addr - CregBase);
+    return AxiRespDecerr;
+  endfunction
+
+  // Host register offsets below 0x1000 that are not in the register table are reserved.
+  function automatic mz_axi_resp_e register_resp(int unsigned offset);
+    offset &= ~32'h3;
+    if (offset >= 32'h1000) return AxiRespOkay;
+    if (offset <= 32'h028 || offset inside {32'h040, 32'h044, 32'h048, 32'h04c, 32'h050}) return AxiRespOkay;
+    if (offset >= 32'h080 && offset < 32'h100) return AxiRespOkay;
+    return AxiRespSlverr;
+  endfunction
+
+  // A write burst gets the worst beat response, DECERR over SLVERR over OKAY.
+  function automatic mz_axi_resp_e worst(mz_axi_resp_e a, mz_axi_resp_e b);
+    if (a == AxiRespDecerr || b == AxiRespDecerr) return AxiRespDecerr;
+    if (a == AxiRespSlverr || b == AxiRespSlverr) return AxiRespSlverr;
+    return AxiRespOkay;
+  endfunction
+
+  // One write burst, then the same burst read back and checked against the shadow.
+  // Expected responses follow the address map unless the script names them.
+  task automatic burst_check(int unsigned addr, int unsigned len, int unsigned size, mz_axi_burst_e burst,
+                             bit named, mz_axi_resp_e write_named, mz_axi_resp_e read_named, bit read_back,
+                             bit full_strobes = 0);
+    byte unsigned data[] = new[8 * (len + 1)];
+    logic [7:0] strb[] = new[len + 1];
+    mz_axi_resp_e write_beat[] = new[len + 1];
+    mz_axi_resp_e read_beat[] = new[len + 1];
+    mz_axi_resp_e write_expected = AxiRespOkay;
+    byte unsigned seen[];
+    mz_axi_resp_e resps[];
+    mz_axi_resp_e resp;
+    bit ok;
+    for (int unsigned i = 0; i < data.size(); i++) data[i] = 8'($urandom);
+    for (int unsigned beat = 0; beat <= len; beat++) begin
+      int unsigned beat_address = u_ap.beat_addr(addr, size, len, burst, beat);
+      strb[beat] = u_ap.beat_lanes(beat_address, size);
+      if (!full_strobes && $urandom_range(3) == 0) strb[beat] &= 8'($urandom);
+      write_beat[beat] = named ? write_named : map_resp(beat_address, 1);
+      read_beat[beat] = named ? read_named : map_resp(beat_address, 0);
+      write_expected = worst(write_expected, write_beat[beat]);
+    end
+    u_ap.write_burst(addr, len, size, burst, data, strb, resp, ok);
+    if (!ok) begin
+      if (rst_n) fail($sformatf("addr=%08h field=B expected=%s seen=none", addr, resp_name(write_expected)));
+      return;
+    end
+    if (resp != write_expected)
+      fail($sformatf("addr=%08h burst=%s len=%0d size=%0d field=BRESP expected=%s seen=%s", addr,
+                     burst.name(), len, size, resp_name(write_expected), resp_name(resp)));
+    note_beats(addr, len, size, burst, data, strb, write_beat);
+    if (!read_back) return;
+
+    u_ap.read_burst(addr, len, size, burst, seen, resps, ok);
+    if (!ok) begin
+      if (rst_n) fail($sformatf("addr=%08h field=R expected=%s seen=none", addr, resp_name(read_beat[0])));
+      return;
+    end
+    for (int unsigned beat = 0; beat <= len; beat++) begin
+      int unsigned beat_address = u_ap.beat_addr(addr, size, len, burst, beat);
+      logic [7:0] lanes = u_ap.beat_lanes(beat_address, size);
+      if (resps[beat] != read_beat[beat])
+        fail($sformatf("addr=%08h beat=%0d field=RRESP expected=%s seen=%s", beat_address, beat,
+                       resp_name(read_beat[beat]), resp_name(resps[beat])));
+      if (resps[beat] != AxiRespOkay) continue;
+      for (int unsigned lane = 0; lane < 8; lane++) begin
+        int unsigned byte_address = (beat_address & ~32'h7) + lane;
+        if (lanes[lane] && shadow_known(byte_address) && seen[8*beat+lane] != shadow[byte_address])
+          fail($sformatf("addr=%08h beat=%0d field=RDATA expected=%02h seen=%02h", byte_address, beat,
+                         shadow[byte_address], seen[8*beat+lane]));
+      end
+    end
+  endtask
+
+  // IMAGE LOAD
+  // Words go out as INCR bursts of random length and as single beats, so loading also exercises the slave.
+  task automatic load_image(string path);
+    int fd = $fopen(path, "r");
+    int unsigned addresses[$];
+    int unsigned values[$];
+    int unsigned addr;
+    int unsigned value;
+    int unsigned index = 0;
+    if (fd == 0) begin
+      fail($sformatf("script: cannot open image %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      string line;
+      if ($fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%h %h", addr, value) == 2) begin
+        addresses.push_back(addr);
+        values.push_back(value);
+      end
+    end
+    $fclose(fd);
+
+    while (index < addresses.size()) begin
+      int unsigned start = addresses[index];
+      int unsigned run = 1;
+      int unsigned beats;
+      int unsigned limit;
+      byte unsigned data[];
+      logic [7:0] strb[];
+      mz_axi_resp_e resp;
+      bit ok;
+      while (index + run < addresses.size() && addresses[index+run] == start + 4 * run && run < 64) run++;
+
+      // Odd start or tail words go as single 32-bit beats
+      if ((start & 7) != 0 || run == 1 || $urandom_range(7) == 0) begin
+        host_write(start, values[index], 4, AxiRespOkay);
+        index++;
+        continue;
+      end
+      beats = run / 2;
+      limit = 1 + $urandom_range(15);
+      if (beats > limit) beats = limit;
+      if (((start & 32'hfff) + beats * 8) > 32'h1000) beats = (32'h1000 - (start & 32'hfff)) / 8;
+      data = new[8 * beats];
+      strb = new[beats];
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        for (int unsigned lane = 0; lane < 8; lane++)
+          data[8*beat+lane] = 8'(values[index+2*beat+lane/4] >> (8 * (lane % 4)));
+        strb[beat] = 8'hff;
+      end
+      u_ap.write_burst(start, beats - 1, 3, AxiBurstIncr, data, strb, resp, ok);
+      if (!ok || resp != AxiRespOkay)
+        fail($sformatf("addr=%08h field=BRESP expected=OKAY seen=%s (image load)", start,
+                       ok ? resp_name(resp) : "none"));
+      else begin
+        mz_axi_resp_e okay[] = new[beats];
+        foreach (okay[i]) okay[i] = AxiRespOkay;
+        note_beats(start, beats - 1, 3, AxiBurstIncr, data, strb, okay);
+      end
+      index += 2 * beats;
+    end
+  endtask
+
+  // MAILBOX COMMANDS
+  function automatic int unsigned error_code(string name);
+    case (name)
+      "OK": return 0;
+      "BAD_COMMAND": return 1;
+      "BAD_ARG": return 2;
+      "REGION_STATE": return 3;
+      "BUSY": return 4;
+      "REGION_IN_USE": return 5;
+      "TRANSFER": return 6;
+      "ABORTED": return 7;
+      "NOT_BUILT": return 8;
+      default: fail($sformatf("script: bad error name %s", name));
+    endcase
+    return 0;
+  endfunction
+
+  task automatic mailbox(string command);
+    int unsigned code;
+    int unsigned arguments[3] = '{0, 0, 0};
+    int unsigned expected = options.exists("expect_err") ? error_code(options["expect_err"]) : 0;
+    int unsigned polls = 0;
+    longint unsigned status;
+    longint unsigned states;
+    case (command)
+      "OVL_LOAD": begin
+        code = 1;
+        arguments = '{int'(option("region", 0)), int'(option("src", 0)), int'(option("len", 0))};
+      end
+      "OVL_COMMIT": begin
+        code = 2;
+        arguments[0] = int'(option("region", 0));
+      end
+      "REPART": begin
+        code = 3;
+        arguments[0] = int'(option("itcm_ways", 0));
+      end
+      "MPU_COMMIT": begin
+        code = 4;
+        arguments[0] = int'(option("set", 0));
+      end
+      "DMA_ABORT": begin
+        code = 5;
+        arguments[0] = int'(option("ch", 0));
+      end
+      default: code = int'(option("code", 0));
+    endcase
+
+    for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
+    host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
+    do begin
+      host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
+      polls++;
+    end while (status[0] && polls < 1000 && rst_n);
+    if (status[0]) begin
+      fail($sformatf("field=CMD_STATUS.BUSY expected=0 seen=1 after %0d polls (%s)", polls, command));
+      return;
+    end
+    if (!status[1] || status[2] || status[15:8] != expected)
+      fail($sformatf("field=CMD_STATUS expected=DONE ERR=%0d seen=%08h (%s)", expected, status, command));
+
+    // Expected region states follow the mailbox protocol
+    if (status[15:8] == 0) begin
+      case (code)
+        1: set_region(arguments[0], RegionLoading);
+        2: set_region(arguments[0], RegionLive);
+        3: begin
+          mzm_set_itcm_ways(int'(arguments[0]));
+          converted_ways = arguments[0];
+          set_region(4, RegionLoading);
+        end
+        default: ;
+      endcase
+    end
+    host_read(CregBase + 32'(RegRegionState), 4, AxiRespOkay, states);
+    for (int r = 0; r < NumRegions; r++) begin
+      if (states[2*r+:2] != region_state[r])
+        fail($sformatf("field=REGION_STATE[%0d] expected=%0d seen=%0d (after %s)", r, region_state[r],
+                       states[2*r+:2], command));
+    end
+  endtask
+
+  function automatic void set_region(int unsigned region, mz_region_state_e state);
+    if (region >= NumRegions) return;
+    region_state[region] = state;
+    mzm_set_region_state(int'(region), int'(state));
+  endfunction
+
+  // RESETS
+  task automatic system_reset(int unsigned length);
+    @(posedge clk);
+    #1;
+    if (u_ap.writes_open != 0 || u_ap.reads_open != 0) cover_hit("reset_system_with_traffic");
+    rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
+    u_lockstep.stop();
+    shadow.delete();
+    mzm_clear_memory();
+    mzm_reset(0);
+    mzm_set_itcm_ways(0);
+    converted_ways = 0;
+    traffic_on = 0;
+    for (int r = 0; r < NumRegions; r++) set_region(r, RegionLoading);
+    repeat (length) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
+  endtask
+
+  // The core-reset sequence runs in the DSP, so the AP writes RESET and waits for the core to be held.
+  task automatic core_reset();
+    longint unsigned status;
+    int unsigned polls = 0;
+    u_lockstep.quiet_ok = 1;
+    if (u_lockstep.enabled) cover_hit("reset_core_while_running");
+    host_write(CregBase + 32'(RegCoreCtrl), 2, 4, AxiRespOkay);
+    do begin
+      host_read(CregBase + 32'(RegCoreStatus), 4, AxiRespOkay, status);
+      polls++;
+    end while ((status[1] || status[0]) && polls < 2000 && rst_n);
+    u_lockstep.stop();
+    if (status[1] || status[0])
+      fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
+  endtask
+
+  // The APB transfer is offered during the debug reset and must stall until it ends.
+  task automatic debug_reset(int unsigned length);
+    word_t rdata;
+    bit slverr;
+    bit ok;
+    int unsigned wait_cycles;
+    @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    fork
+      begin
+        repeat (length) @(posedge clk);
+        #1;
+        dbg_rst_n = 1'b1;
+      end
+      u_apb.transfer(0, 12'h000, '0, rdata, slverr, ok, wait_cycles);
+    join
+    cover_hit("reset_debug_with_apb");
+    if (!ok) fail("port=apb field=PREADY expected=1 seen=0 after debug reset");
+    else if (wait_cycles + 3 < length)
+      fail($sformatf("port=apb field=PREADY expected=0 seen=1 after %0d of %0d reset cycles", wait_cycles,
+                     length));
+  endtask
+
+  // BACKGROUND TRAFFIC
+  // A writer checks its own window by read-back while a reader checks a second
+  // window, so reads and writes are in flight together.
+
+  task automatic traffic_writer();
+    while (traffic_on && rst_n) begin
+      mz_axi_burst_e burst = mz_axi_burst_e'($urandom_range(2));
+      int unsigned size = $urandom_range(3);
+      int unsigned len = burst == AxiBurstWrap ? (1 << $urandom_range(1, 3)) * 2 - 1 : $urandom_range(7);
+      int unsigned span = (len + 1) << size;
+      int unsigned addr = traffic_base + ($urandom_range(traffic_bytes / 2 - 64) & ~((1 << size) - 1));
+      if (burst == AxiBurstWrap && len != 1 && len != 3 && len != 7 && len != 15) len = 3;
+      if (burst != AxiBurstWrap && ((addr & 32'hfff) + span > 32'h1000)) addr = traffic_base;
+      burst_check(addr, len, size, burst, 0, AxiRespOkay, AxiRespOkay, 1);
+      traffic_bursts++;
+    end
+  endtask
+
+  task automatic traffic_reader();
+    int unsigned half = traffic_bytes / 2;
+    while (traffic_on && rst_n) begin
+      byte unsigned seen[];
+      mz_axi_resp_e resps[];
+      bit ok;
+      int unsigned len = $urandom_range(7);
+      int unsigned addr = traffic_base + half + ($urandom_range(half - 8 * (len + 1)) & ~32'h7);
+      u_ap.read_burst(addr, len, 3, AxiBurstIncr, seen, resps, ok);
+      if (!ok) break;
+      for (int unsigned i = 0; i < seen.size(); i++) begin
+        if (resps[i/8] != AxiRespOkay)
+          fail($sformatf("addr=%08h field=RRESP expected=OKAY seen=%s", addr + i, resp_name(resps[i/8])));
+        else if (shadow_known(addr + i) && shadow[addr+i] != seen[i])
+          fail($sformatf("addr=%08h field=RDATA expected=%02h seen=%02h", addr + i, shadow[addr+i], seen[i]));
+      end
+      traffic_bursts++;
+    end
+  endtask
+
+  task automatic traffic_start();
+    int unsigned half = traffic_bytes / 2;
+    for (int unsigned offset = 0; offset < half; offset += 64)
+      burst_check(traffic_base + half + offset, 7, 3, AxiBurstIncr, 0, AxiRespOkay, AxiRespOkay, 0);
+    traffic_on = 1;
+    fork
+      traffic_writer();
+      traffic_reader();
+    join_none
+  endtask
+
+  // COMPARE AND DUMP
+  // Bytes read over the host port against the model's memory
+  task automatic compare_memory(int unsigned addr, int unsigned bytes);
+    for (int unsigned offset = 0; offset < bytes; offset += 64) begin
+      byte unsigned seen[];
+      mz_axi_resp_e resps[];
+      bit ok;
+      int unsigned count = bytes - offset < 64 ? bytes - offset : 64;
+      u_ap.read_burst(addr + offset, (count + 7) / 8 - 1, 3, AxiBurstIncr, seen, resps, ok);
+      if (!ok) return;
+      for (int unsigned i = 0; i < count; i++) begin
+        byte unsigned expected = mzm_read8(addr + offset + i);
+        if (seen[i] != expected) begin
+          fail($sformatf("addr=%08h field=MEM expected=%02h seen=%02h", addr + offset + i, expected, seen[i]));
+          return;
+        end
+      end
+    end
+  endtask
+
+  task automatic dump_memory(int unsigned addr, int unsigned bytes, string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("script: cannot write %s", path));
+      return;
+    end
+    for (int unsigned offset = 0; offset < bytes; offset += 64) begin
+      byte unsigned seen[];
+      mz_axi_resp_e resps[];
+      bit ok;
+      int unsigned count = bytes - offset < 64 ? bytes - offset : 64;
+      u_ap.read_burst(addr + offset, (count + 7) / 8 - 1, 3, AxiBurstIncr, seen, resps, ok);
+      for (int unsigned i = 0; i + 3 < count; i += 4)
+        $fdisplay(fd, "%08h %02h%02h%02h%02h", addr + offset + i, seen[i+3], seen[i+2], seen[i+1], seen[i]);
+    end
+    $fclose(fd);
+  endtask
+
+  // SCRIPT
+  int unsigned boot_pc = 0;
+  int unsigned latency_baseline = 0;
+  longint unsigned max_cycles = 3_000_000;
+
+  task automatic run_command();
+    string command = words[0];
+    longint unsigned value;
+    case (command)
+      "load": load_image(words[1]);
+      "write": host_write(int'(number(words[1])), number(words[2]), int'(option("size", 4)),
+                          resp_code(options.exists("resp") ? options["resp"] : "OKAY"));
+      "read": begin
+        host_read(int'(number(words[1])), int'(option("size", 4)),
+                  resp_code(options.exists("resp") ? options["resp"] : "OKAY"), value);
+        if (words.size() > 2 && words[2] != "-" &&
+            (value & option("mask", '1)) != (number(words[2]) & option("mask", '1)))
+          fail($sformatf("addr=%08h field=RDATA expected=%0h seen=%0h mask=%0h", number(words[1]),
+                         number(words[2]), value, option("mask", '1)));
+      end
+      "burst": begin
+        mz_axi_burst_e burst = burst_code(options.exists("type") ? options["type"] : "INCR");
+        burst_check(int'(number(words[1])), int'(option("len", 0)), int'(option("size", 3)), burst,
+                    options.exists("wresp"), resp_code(options.exists("wresp") ? options["wresp"] : "OKAY"),
+                    resp_code(options.exists("rresp") ? options["rresp"] : "OKAY"), 1, option("full", 0) != 0);
+      end
+      "OVL_LOAD", "OVL_COMMIT", "REPART", "MPU_COMMIT", "DMA_ABORT", "CMD": mailbox(command);
+      "run": begin
+        boot_pc = int'(option("pc", boot_pc));
+        u_lockstep.start(boot_pc);
+        host_write(CregBase + 32'(RegBootPc), boot_pc, 4, AxiRespOkay);
+        host_write(CregBase + 32'(RegCoreCtrl), 1, 4, AxiRespOkay);
+      end
+      "wait_end": begin
+        longint unsigned limit = cycle + option("cycles", 1_000_000);
+        while (!u_lockstep.end_seen && cycle < limit && errors == 0) @(posedge clk);
+        if (!u_lockstep.end_seen && errors == 0)
+          fail($sformatf("field=END expected=trap 31 seen=none after %0d cycles, %0d bundles",
+                         option("cycles", 1_000_000), u_lockstep.bundles));
+        else if (errors == 0)
+          $display("END bundles=%0d cycles=%0d", u_lockstep.bundles,
+                   u_lockstep.end_cycle - u_lockstep.first_cycle + 1);
+      end
+      "wait": repeat (int'(number(words[1]))) @(posedge clk);
+      "reset": begin
+        case (words[1])
+          "system": system_reset(int'(option("cycles", 8)));
+          "debug": debug_reset(int'(option("cycles", 8)));
+          "core": core_reset();
+          default: fail($sformatf("script: bad reset %s", words[1]));
+        endcase
+      end
+      "fill": begin
+        int unsigned start = int'(number(words[1]));
+        int unsigned bytes = int'(number(words[2]));
+        for (int unsigned offset = 0; offset < bytes; offset += 128)
+          burst_check(start + offset, bytes - offset >= 128 ? 15 : (bytes - offset) / 8 - 1, 3, AxiBurstIncr, 0,
+                      AxiRespOkay, AxiRespOkay, 0, 1);
+      end
+      "bytes": begin
+        int unsigned start = int'(number(words[1]));
+        int unsigned span = int'(number(words[3]));
+        for (int unsigned i = 0; i < number(words[2]); i++)
+          host_write(start + 4 * $urandom_range(span / 4 - 1), $urandom_range(255), 1, AxiRespOkay);
+      end
+      "compare": compare_memory(int'(number(words[1])), int'(number(words[2])));
+      "dump": dump_memory(int'(number(words[1])), int'(number(words[2])), words[3]);
+      "measure": begin
+        u_lockstep.measure_on = 1;
+        u_lockstep.measure_start = int'(number(words[1]));
+        u_lockstep.measure_end = int'(number(words[2]));
+        u_lockstep.measure_skip = int'(option("skip", 0));
+      end
+      "traffic": begin
+        if (words[1] == "on") begin
+          traffic_base = int'(option("base", traffic_base));
+          traffic_bytes = int'(option("bytes", traffic_bytes));
+          traffic_start();
+        end else traffic_on = 0;
+      end
+      "gap": u_ap.gap_percent = int'(number(words[1]));
+      "ready": u_ap.ready_percent = int'(number(words[1]));
+      "latency": begin
+        if (words[1] == "clear") u_ap.clear_latency();
+        else if (words[1] == "baseline") begin
+          latency_baseline = u_ap.read_latency_max;
+          $display("LATENCY baseline min=%0d max=%0d", u_ap.read_latency_min, u_ap.read_latency_max);
+          u_ap.clear_latency();
+        end else if (u_ap.read_latency_max > latency_baseline + option("extra", 0))
+          fail($sformatf("port=host field=READ_LATENCY expected<=%0d seen=%0d (min %0d)",
+                         latency_baseline + option("extra", 0), u_ap.read_latency_max, u_ap.read_latency_min));
+        else
+          $display("LATENCY loaded min=%0d max=%0d", u_ap.read_latency_min, u_ap.read_latency_max);
+      end
+      "ap_irq": begin
+        if (ap_irq !== 1'(number(words[1])))
+          fail($sformatf("field=ap_irq_o expected=%0d seen=%0d", number(words[1]), ap_irq));
+      end
+      "apb": begin
+        word_t rdata;
+        bit slverr;
+        bit ok;
+        int unsigned wait_cycles;
+        u_apb.transfer(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? 32'(number(words[3])) : '0,
+                       rdata, slverr, ok, wait_cycles);
+        if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
+      end
+      "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
+      "irq": irq = 32'(number(words[1]));
+      "expect_model_cr": begin
+        if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
+          fail($sformatf("model CR%0d expected=%0h seen=%0h", number(words[1]), number(words[2]),
+                         mzm_get_cr(int'(number(words[1])))));
+      end
+      default: fail($sformatf("script: unknown command %s", command));
+    endcase
+  endtask
+
+  task automatic run_script(string path);
+    int fd = $fopen(path, "r");
+    int line_number = 0;
+    if (fd == 0) begin
+      fail($sformatf("script: cannot open %s", path));
+      return;
+    end
+    while (!$feof(fd) && errors == 0) begin
+      string line;
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      split(line);
+      if (words.size() == 0) continue;
+      script_line = $sformatf("%s:%0d", path, line_number);
+      run_command();
+    end
+    $fclose(fd);
+  endtask
+
+  // Design assertions start once the power-on reset has passed its synchronizers, because
+  // before that every flop holds a random value.
+  initial begin
+    $assertoff;
+    @(negedge rst_n);
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
+  // MAIN
+  initial begin
+    string script;
+    if (!$value$plusargs("script=%s", script)) script = "test.mbx";
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("ap_gap=%d", u_ap.gap_percent));
+    void'($value$plusargs("ap_ready=%d", u_ap.ready_percent));
+    void'($value$plusargs("stall_limit=%d", u_lockstep.stall_limit));
+
+    cover_register();
+
+    // Power-on reset falls before the first edge, so every flop sees it asynchronously
+    #0.2;
+    rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
+    system_reset(8);
+    repeat (2) @(posedge clk);
+    run_script(script);
+    traffic_on = 0;
+    repeat (4) @(posedge clk);
+
+    if (u_lockstep.measure_on && u_lockstep.measure_last != 0)
+      $display("MEASURE cycles=%0d bundles=%0d", u_lockstep.measure_last - u_lockstep.measure_first + 1,
+               u_lockstep.measure_bundles_at_last);
+    else if (u_lockstep.measure_on) fail("field=MEASURE expected=kernel window seen=none");
+    finish();
+  end
+
+  // Hung runs end here as failures
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      fail($sformatf("field=WATCHDOG expected=script done seen=running at %0d cycles (%s)", max_cycles,
+                     script_line));
+      finish();
+    end
+  end
+
+  bit reported = 0;
+
+  function automatic void finish();
+    reported = 1;
+    if (errors == 0) $display("RESULT PASS test=%s seed=%0d cycles=%0d", test_name, seed, cycle);
+    else $display("RESULT FAIL test=%s seed=%0d errors=%0d", test_name, seed, errors);
+    $finish;
+  endfunction
+
+  final begin
+    foreach (cover_count[name]) $display("COVER %s %0d", name, cover_count[name]);
+    if (!reported) $display("RESULT FAIL test=%s seed=%0d errors=%0d", test_name, seed, errors);
+  end
+
+endmodule

@@ -1,0 +1,65 @@
+// Shared testbench state and the reference model binding.
+package mz_tb_pkg;
+
+  `include "mz_model_dpi.svh"
+  `include "mz_model_fields.svh"
+
+  // RUN IDENTITY
+  string test_name = "unnamed";
+  int unsigned seed = 0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  // Bytes whose value the AP knows, written by the AP BFM and not since by the core
+  byte unsigned shadow[int unsigned];
+
+  // Addresses with a known expected value for the AP
+  function automatic bit shadow_known(int unsigned addr);
+    return shadow.exists(addr);
+  endfunction
+
+  function automatic void shadow_forget(int unsigned addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) begin
+      if (shadow.exists(addr + i)) shadow.delete(addr + i);
+    end
+  endfunction
+
+  // COVER POINTS
+  // Every point is registered at zero, so a point no run reaches still shows up.
+  int unsigned cover_count[string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_count.exists(name)) cover_count[name] = 0;
+    cover_count[name]++;
+  endfunction
+
+  function automatic void cover_register();
+    string names[$] = '{
+        "bundle_len_1", "bundle_len_2", "bundle_len_3", "slots_100", "slots_010", "slots_001", "slots_110",
+        "slots_101", "slots_011", "slots_111", "bundle_crosses_block", "bundle_crosses_line", "branch_taken",
+        "branch_not_taken", "loop_back_edge", "loop_setup", "dmac_back_to_back", "dmac_both_slots",
+        "store_size_1", "store_size_2", "store_size_4", "store_size_8", "two_stores", "ag_update",
+        "two_ag_updates", "cr_write", "pair_write", "imm_write", "trap_illegal", "trap_fetch_region",
+        "trap_fetch_unmapped", "trap_load_misaligned", "trap_store_misaligned", "trap_load_unmapped",
+        "trap_store_unmapped", "trap_privilege", "trap_trap", "trap_breakpoint", "trap_slot_1", "trap_slot_2",
+        "sys_write_during_run", "host_incr", "host_wrap", "host_fixed", "host_narrow", "host_unaligned",
+        "host_long_burst", "host_okay", "host_slverr", "host_decerr", "host_exclusive",
+        "reset_system_with_traffic", "reset_core_while_running", "reset_debug_with_apb"};
+    foreach (names[i]) if (!cover_count.exists(names[i])) cover_count[names[i]] = 0;
+  endfunction
+
+  // One failure line per problem, in the short-case form
+  function automatic void fail(string what);
+    $display("FAIL test=%s seed=%0d cycle=%0d %s", test_name, seed, cycle, what);
+    errors++;
+  endfunction
+
+  function automatic bit is_itcm(int unsigned addr);
+    return addr < 32'h0002_6000;
+  endfunction
+
+  function automatic bit is_dtcm(int unsigned addr);
+    return addr >= 32'h0010_0000 && addr < 32'h0012_0000;
+  endfunction
+
+endpackage

@@ -1,0 +1,10 @@
+        .org 0
+        .entry start
+start:  lih i0, 0x00100
+        movi r1, i0:0
+        . | lw r2, [r1+0x40]
+        trap 31
+
+; Trap vector: spin once the program has ended
+        .org 0x400
+halt:   j halt
