@@ -156,7 +156,7 @@ while the core runs.
 Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core is
 held again. The sequence blocks fetch, prefetch and new cache requests, lets the
 store buffer drain, cleans the D-cache, waits for every outstanding transaction
-on the cache master and then resets the core domain for one cycle. RUN then
+on the cache master and then resets the core domain for four cycles. RUN then
 starts it again.
 
 CMD_STATUS

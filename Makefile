@@ -1,0 +1,71 @@
+# manzanita-dsp build, lint and test entry points.
+
+BUILD    ?= build
+TEST     ?=
+SEED     ?=
+PYTHON   ?= python3
+export TMPDIR ?= /tmp
+
+RTL_F    := rtl/mz_dsp.f
+TOP      := mz_dsp
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
+SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
+
+.PHONY: all lint test test-top test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
+
+all: lint test elab
+
+# LINT
+lint:
+	$(VERILATOR_LINT)
+	$(SLANG_LINT)
+	@echo "lint: verilator and slang clean on $(RTL_F)"
+
+# TESTS
+-include dv/unit/exu/exu.mk
+-include dv/unit/mem.mk
+-include dv/unit/host/host.mk
+-include dv/unit/fetch/fetch.mk
+
+RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+
+ifeq ($(TEST),)
+test: test-unit test-top
+else
+test: test-top
+endif
+
+test-unit: test-model test-exu test-mem test-host test-fetch
+
+test-model:
+	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests
+	$(PYTHON) -m unittest discover -s dv/asm/tests
+
+test-top:
+	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py $(RUN_ARGS)
+
+# ELABORATION CHECK
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# MODEL CHECKING (outside CI)
+-include dv/murphi/model.mk
+
+# SYNTHESIS
+synth:
+	mkdir -p $(BUILD)/synth
+	syn/synth.sh $(BUILD)/synth
+
+# MUTATION
+# mutants-ci runs the rows of the units listed in dv/mutants/ci_units.txt.
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --all --build $(BUILD)/mutants
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

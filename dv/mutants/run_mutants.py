@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Apply each drawn fault to a copy of the tree and run the test that must catch it."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+COPY_ITEMS = ["Makefile", "rtl", "dv", "syn", "include"]
+TIMEOUT = 900
+
+
+def listed(path):
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            key, _, reason = line.partition(" ")
+            entries[key] = reason.strip()
+    return entries
+
+
+def make_copy(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, dest / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        elif src.exists():
+            shutil.copy2(src, dest / item)
+
+
+def run(cmd, cwd, log):
+    with open(log, "w") as handle:
+        try:
+            proc = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT, env=dict(os.environ, TMPDIR="/tmp"))
+            return proc.returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def lint_ok(copy, log):
+    cmd = ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-f", "rtl/mz_dsp.f",
+           "--top-module", "mz_dsp"]
+    return run(cmd, copy, log) == 0
+
+
+def mutate(row, copy):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines):
+        return False
+    text = lines[index]
+    code, sep, comment = text.partition("//")
+    if code.strip() != row["old"]:
+        return False
+    lines[index] = code.replace(row["old"], row["new"], 1) + sep + comment
+    path.write_text("".join(lines))
+    return True
+
+
+def run_row(row, work):
+    copy = work / row["id"]
+    make_copy(copy)
+    if not mutate(row, copy):
+        return row["id"], "line-gone"
+    if not lint_ok(copy, copy / "lint.log"):
+        return row["id"], "no-build"
+    status = run(["make", row["test"], "BUILD=build"], copy, copy / "test.log")
+    if status is None:
+        return row["id"], "timeout"
+    result = "killed" if status != 0 else "survived"
+    if result == "killed":
+        shutil.rmtree(copy / "build", ignore_errors=True)
+    return row["id"], result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    if not TABLE.exists():
+        sys.exit("mutants: no table")
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    units = listed(CI_UNITS)
+    if not args.all:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        sys.exit("mutants: no rows selected")
+    waived = listed(WAIVED)
+
+    work = (ROOT / args.build).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+
+    # Baseline: each test must pass on the unmutated tree first
+    base = work / "baseline"
+    make_copy(base)
+    for test in sorted({row["test"] for row in rows}):
+        if run(["make", test, "BUILD=build"], base, base / f"{test}.log") != 0:
+            sys.exit(f"mutants: baseline {test} fails, see {base}/{test}.log")
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, result in pool.map(lambda r: run_row(r, work), rows):
+            results[ident] = result
+
+    bad = 0
+    for row in rows:
+        result = results[row["id"]]
+        note = ""
+        if result == "survived" and row["id"] in waived:
+            note = f" (waived: {waived[row['id']]})"
+        elif result in ("survived", "timeout", "line-gone"):
+            bad += 1
+        print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {result}{note}")
+    counts = {key: sum(1 for v in results.values() if v == key)
+              for key in ("killed", "survived", "no-build", "timeout", "line-gone")}
+    print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()

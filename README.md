@@ -1,0 +1,71 @@
+# manzanita-dsp
+
+manzanita-dsp is a three-issue VLIW audio DSP subsystem for an always-on audio
+island, written in SystemVerilog for 360 MHz on ASAP7. This repository holds the
+RTL, the reference model and testbench, the specification and the synthesis
+set-up.
+
+```
+                                             64-bit AXI4 slave (AP)
+                                                      |
+                                            +-------------------+
+                                            | mz_host           |
+                                            | registers, mailbox|
+                                            | boot, commands    |
+                                            +-------------------+
+                                                 | system port
+  +-------------------------------------+        v
+  | mz_core                             |   +-----------+
+  |  mz_fetch -> mz_issue -> mz_exu x3  |   | mz_tcm    |
+  |     |                    mz_lsu     |   | ITCM 4x32K|
+  +-----|-----------------------|-------+   | DTCM 8 bk |
+        | fetch                 | 2 ports   +-----------+
+        +------------>----------+---->------^
+```
+
+## Features
+
+What is built and runs in the tests:
+
+- Bundles of one to three 32-bit operations with two compression bits per word,
+  fetched as 16-byte blocks into an 8-word queue and aligned at one bundle per
+  cycle, including bundles that cross blocks and lines.
+- Three issue slots with ALUs in all of them, and in slots 0 and 1 a two-stage
+  32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with a 49-bit
+  sum and a complex shifter. 32 data registers with nine read and three write
+  ports, four immediate registers fused into consumers, full bypass, precise
+  bundle-atomic traps at the end of EX2.
+- Two loads or stores of up to 64 bits per cycle, eight address generators
+  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
+- 128 KB ITCM in four regions with LOADING, SEALED and LIVE states and 128 KB
+  DTCM in eight banks, with bank-conflict replay and a four-cycle starvation
+  bound for the system port.
+- A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers,
+  doorbells, boot and core reset control, and the OVL_COMMIT command.
+
+Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
+interrupt controller, DMA, debug unit, BTB, return stack and zero-overhead loop
+buffers, and the commands that need them.
+
+## Documents
+
+doc/isa.rst (instruction set), doc/interface.rst (ports, address map,
+registers, resets), doc/mailbox.rst (commands), doc/microarchitecture.rst and
+the unit notes, doc/verification.rst (test plan), doc/design_review.rst,
+doc/known_issues.rst. include/mz_regs.h is the C register header.
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys, Python 3 with NumPy and a C
+compiler. The test command is
+
+    make test
+
+`make test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
+`make lint` runs Verilator -Wall and slang, `make elab` checks the elaborated
+design in Yosys, `make model` runs the Murphi models (needs rumur), `make
+synth` synthesizes for ASAP7, and `make mutants` runs the mutation table.
+
+## Results
+
+Measured figures appear here with the make target that produced them.
