@@ -1,0 +1,350 @@
+Memory microarchitecture
+========================
+
+The load/store unit (mz_lsu) turns the two memory operations of a bundle into
+DTCM reads, core-local register accesses and store buffer entries. The TCM block
+(mz_tcm) holds the ITCM regions and the DTCM banks and serves the fetch port, the
+two core data ports and the 128-bit system port in every cycle. mz_sys_arb merges
+the host, DMA and debug requesters onto the system port. This note describes how
+these units work inside. What is seen at the ports is in the interface
+specification.
+
+LSU pipeline
+------------
+
+Slot 1 uses core port 0 and slot 2 uses core port 1. Both slots do the same work
+in the same stages.
+
+EX1
+  The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the new
+  index is computed beside it. The address is classified, checked for alignment
+  and privilege, and a DTCM load is put on its core port in the same cycle, so the
+  macro takes the address at the EX1/EX2 edge. The load is also compared with the
+  store buffer and with the stores of the bundle in EX2. Every reason to hold is
+  known by the end of EX1 and goes into the ``ex2_hold_o`` flop.
+
+EX2
+  The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
+  result is shifted and extended. ``res_o`` carries cause, address and data when
+  ``ex2_hold_o`` is low. The bundle commits at the end of EX2, and its stores then
+  enter the store buffer.
+
+The result of a load narrower than 64 bits is in bits 31:0 of ``res_o.rdata`` with
+bits 63:32 zero.
+
+We classify addresses with ``addr_target`` from mz_pkg, which is the one place a
+D-cache port will later hook in. Causes are decided in this order:
+
+#. misaligned (LOAD/STORE_MISALIGNED)
+#. bad target: ITCM, DRAM while there is no D-cache, unmapped space, or a
+   core-local register access that is not 32 bits (LOAD/STORE_UNMAPPED)
+#. core-local register in user mode (PRIVILEGE)
+#. core-local register at a reserved offset, found by the EX2 probe below
+   (LOAD/STORE_UNMAPPED)
+
+The MPU check will follow the target check when the MPU is built.
+
+Address generators
+------------------
+
+mz_agu holds BASE, LEN, STRIDE, INDEX and the AGBREV bits. INDEX has two copies.
+The speculative copy is read in EX1 and written when a bundle leaves EX1. The
+committed copy is written when the bundle commits. An EX2 flush copies the
+committed indexes, including those of a bundle that commits in the same cycle,
+into the speculative copy. An EX1 flush never reaches the LSU, so a mispredicted
+branch keeps the index updates of its own bundle.
+
+The three candidates of a modulo update (``t``, ``t - L`` and ``t + L``) are
+summed in parallel and one of them is chosen after the compare of ``t`` with
+``L``. This keeps the update within one add, one compare and a mux, so an AG used
+in back-to-back bundles sees its new index in the next cycle. MTC writes at
+commit go to both copies. MFC reads the committed values.
+
+Store buffer
+------------
+
+The store buffer has 8 entries of one 64-bit row each, with a byte mask and a
+flag for core-local registers. Entries are kept oldest first in a shifting queue,
+so the age of an entry is its position.
+
+- Up to two stores enter at commit, slot 1 before slot 2, so slot 2 provides a
+  byte that both write.
+- A bundle leaves EX1 only when its stores will find room. The check counts the
+  entries in use, the stores of the bundle in EX2 and its own stores, without
+  counting drains, so it can hold one cycle more than needed but never overflows.
+- Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
+  first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
+  in different banks, so stores to one address stay in order.
+- A register store drains from entry 0 only, over ``creg_req_o``, so it never
+  passes an older DTCM store.
+- Drains use the core ports that no load of the cycle claims, and never a bank
+  that such a load addresses.
+
+The two entries kept for TCM and register stores matter only once DRAM stores
+can enter the buffer. While there is no D-cache, a DRAM store traps with
+STORE_UNMAPPED and never enters it.
+
+Forwarding and partial overlap
+------------------------------
+
+A DTCM load in EX1 is compared by row address and byte mask with every buffer
+entry and with the stores of the bundle in EX2, which are the youngest. For each
+byte the youngest covering store wins.
+
+============================  ===========================================
+Outcome                       Action
+============================  ===========================================
+no byte covered               the DTCM row is used as read
+every byte covered            the forwarded bytes are used, the read is
+                              not needed even if it was refused
+some bytes covered            EX2 is held until no buffer entry covers
+                              any byte of the load, then the row is read
+                              again
+============================  ===========================================
+
+A load waiting on a partial overlap claims neither a port nor a bank, so the
+stores it waits for can drain. It reads the row in the first cycle in which no
+entry overlaps it. A drain that is a read-modify-write keeps its bank locked in
+the following cycle, so that read is refused and replayed until the write-back
+is done.
+
+Bank conflicts and replay
+-------------------------
+
+A core request is granted in its cycle when its bank is free. A slot whose read
+is refused is replayed from EX2 in the next cycle while EX2 is held, and the
+replay is repeated until it is granted. EX1 presents no request while EX2 is held.
+
+================================  ==========================================
+Refusal                           Cause
+================================  ==========================================
+slot 2 on the bank of slot 1      port 0 wins on one bank
+write-back cycle of a bank        a read-modify-write locks the bank
+bank claimed by the system port   a system request reached its wait bound
+================================  ==========================================
+
+Data of a read that arrives while EX2 is still held is kept in a per-slot
+register until the bundle leaves EX2.
+
+Core-local registers
+--------------------
+
+A register load, and a register store as a probe for a reserved offset, use
+``creg_req_o`` in a held EX2 cycle once the store buffer is empty. At that point
+every older TCM and register store is done. The probe is a read, which has no
+side effect on this bus. The first EX2 cycle of a bundle with a register access
+is always held, so one access costs at least one cycle and two accesses in one
+bundle take one cycle each. Register writes are drained from the store buffer
+later.
+
+Hold causes
+-----------
+
+``ex2_hold_o`` is a flop. It is set at the end of EX1, and again at the end of
+each held EX2 cycle, for any of:
+
+- a DTCM read refused on its port (bank conflict, write-back cycle or system
+  claim)
+- a load partly covered by older stores
+- a core-local register access that is not done yet
+- too few free store buffer entries for the bundle's stores
+
+TCM organization
+----------------
+
+================  ==================================  =================  =====
+Memory            Organization                        Macro              Count
+================  ==================================  =================  =====
+ITCM              4 regions x 2048 rows x 128 bits    fakeram_256x128    32
+DTCM              8 banks x 2 halves x 2048 x 39      fakeram7_2048x39   16
+================  ==================================  =================  =====
+
+Each ITCM region is one mz_ram_sp of 2048 x 128, which maps to 8 macros. A DTCM
+bank is two 32-bit halves, each one mz_ram_sp of 2048 x 39 with the 7 spare bits
+written as zero. Bank b holds the rows at byte offsets with ``offset[5:3] = b``,
+and the row inside the bank is ``offset[16:6]``. A 128-bit system access uses
+banks 2k and 2k+1 with ``k = offset[5:4]``, and only the banks whose byte enables
+are not all zero when it writes.
+
+DTCM arbitration
+----------------
+
+Per bank and cycle, the first of these takes the bank:
+
+#. the write-back of a read-modify-write started in the previous cycle
+#. the system port, when the bank is claimed for this cycle
+#. core port 0
+#. core port 1
+#. the system port
+
+The macros have no write mask. A write whose mask covers a whole 32-bit half
+writes that half at once. A half with a partial mask is read in the grant cycle
+and written back, merged, in the next cycle, and the whole bank is locked for that
+cycle. Nothing can reach the bank between the read and the write-back, so every
+read-modify-write is atomic and a host byte and a core byte of one word both
+survive. The system port takes no new request in the write-back cycle of its own
+read-modify-write, so at most one system write is traced per cycle.
+
+These are the rules that the store path model checks (Model checking of the
+memory protocols, store path rules 11 and 12). The RTL locks the whole bank
+where the model locks one row, and a register store may drain in the
+write-back cycle of an older DTCM read-modify-write. Both take effect at the
+same clock edge and the bank is locked in that cycle, so no reader can see the
+register write before the store.
+
+Starvation bound
+~~~~~~~~~~~~~~~~
+
+The TCM counts the cycles in which the request on the system port is refused. A
+request is never refused once it has waited 4 cycles, so it is granted at the
+latest in the fifth cycle after it appeared. For the DTCM the banks are claimed
+two cycles ahead:
+
+============  =====================================================
+Cycle         Event
+============  =====================================================
+0, 1, 2       request refused, the third refusal sets the claim flop
+3             ``dtcm_sys_claim_o`` shows the banks, a core
+              read-modify-write that would write back in cycle 4 is
+              refused, the request may still be refused
+4             the banks belong to the system, core requests to them
+              are refused, and the request is granted
+============  =====================================================
+
+A claim whose request was granted in cycle 3 is kept for cycle 4 anyway and only
+costs the core a replay. The bound needs a starvation limit of at least 2, which
+the module checks.
+
+ITCM regions
+------------
+
+Each region is LOADING, SEALED or LIVE and resets to LOADING. ``region_set_i``
+writes a state, which takes effect in the next cycle. Only a fetch from a LIVE
+region reads its RAM. Any other fetch is answered in the next cycle with
+``live`` low and data zero, so it never competes with the system port. System
+writes reach only LOADING regions, so fetch and system writes never meet on a
+RAM. A system read of a LIVE region loses to a fetch of the same region until it
+has waited 4 cycles. It then wins, and that fetch gets no response
+(``valid`` low in the next cycle) and must be fetched again.
+
+A system write with a partial mask is a read-modify-write of the 128-bit row,
+atomic in the same way as in the DTCM.
+
+System port
+-----------
+
+Every request is answered exactly one cycle after its grant, so responses are in
+order without a queue.
+
+======================================  ======  ======
+Access                                  Read    Write
+======================================  ======  ======
+ITCM region 0 to 3, LOADING             OKAY    OKAY
+ITCM region 0 to 3, SEALED or LIVE      OKAY    SLVERR
+ITCM region 4                           DECERR  DECERR
+DTCM                                    OKAY    OKAY
+anything else                           DECERR  DECERR
+======================================  ======  ======
+
+Region 4 has no storage until the I-cache is built, so every access there gets
+DECERR whatever ``itcm_ways_i`` says, and a fetch from it returns ``live`` low even
+if its state is LIVE. Errors are granted at once and touch no RAM. The host
+decodes its own registers, so the register space reaches the system port only by
+mistake and gets DECERR.
+
+``sys_write_o`` traces each system write into the DTCM in the cycle it reaches the
+banks. That is the grant cycle for a write of whole halves and the write-back
+cycle for a read-modify-write.
+
+mz_sys_arb chooses among the valid requesters in round-robin order, starting
+after the last one granted. A refused request stays on the port until it is
+granted, because the TCM counts its wait and claims banks for it. A small queue
+remembers the requester of each granted request and routes the responses back in
+order.
+
+Resets
+------
+
+mz_tcm and mz_sys_arb are in the system reset domain. The reset clears the
+region states to LOADING, the wait count, the claims and every pending
+write-back, and it keeps every grant low, so no transfer is taken while it is
+asserted. RAM contents are not reset. A read-modify-write whose write-back falls
+into a system reset is lost, together with the requester that issued it.
+
+mz_lsu is in the core domain. The core-reset sequence lets the store buffer drain
+before it asserts the reset, so no committed store is lost. The reset clears the
+AG registers, the store buffer count and the EX2 state.
+
+Verification
+------------
+
+The unit testbenches are ``make test-mem``. Each runs three fixed seeds with a
+cycle watchdog, from random initial flop and RAM values, and the target exits
+non-zero when any run mismatches.
+
+============  ============================================================
+Testbench     Content
+============  ============================================================
+tb_tcm        golden byte model of both TCMs in which every access takes
+              effect at its grant; random traffic on the fetch port, both
+              core ports and the system port; every store size at every
+              offset with neighbours read back, from the core ports (DTCM)
+              and the system port (DTCM and ITCM); a host byte and a core
+              byte of one word at every offset in time from -6 to +6 cycles,
+              with core loads keeping the system port waiting, and with the
+              host starved; region state rules and region 4; fetch and DTCM
+              starvation with the wait bound and the claim checked every
+              cycle; every refusal must have a cause; system resets in
+              mid-traffic with no grant or response during reset
+tb_lsu        mz_lsu with the real mz_tcm, a pipeline driver that honours
+              the hold, commits, traps and squashes bundles, and a
+              bundle-level golden model of loads, stores, AG updates and
+              MFC; a store then a load to the same, an overlapping and an
+              adjacent address in consecutive bundles at every size and
+              offset; AG modes including values outside the software rule;
+              misaligned, unmapped, privilege and reserved register causes;
+              system traffic on the same banks; a core reset after a drain
+              with bundles in the first cycle after it; final DTCM and
+              register contents compared after the buffer drains
+tb_sys_arb    three random requesters, a slave with random grants and
+              latencies, responses checked per requester and in order, a
+              requester passed over at most twice
+============  ============================================================
+
+``make -f dv/unit/mem.mk lint-mem`` runs Verilator and slang on each unit.
+``synth-mem`` synthesizes mz_tcm, mz_lsu and mz_sys_arb with Yosys, with the
+macros as black boxes from the platform liberty files, and fails on any latch.
+
+Timing
+~~~~~~
+
+We synthesized the units with the project flow (ORFS Yosys, then OpenSTA at the
+WC corner, no placement), with the 30 % port budgets of the project constraints.
+The pair row was run once on a wrapper, not kept in the repository, that
+registers the pipeline inputs and connects mz_lsu to mz_tcm, so the path from the EX1 operands through the address add, the
+grant and the bank select into the macro inputs is timed as a register path.
+
+===================  ==========  =====================  ========================
+Block                Cells       Worst reg2reg slack    Worst slack overall
+===================  ==========  =====================  ========================
+mz_lsu               31,464      1285 ps                -33 ps (op_i to
+                                                        dtcm_req_o valid, port
+                                                        budgets on both ends)
+mz_tcm (48 macros)   23,874      1862 ps                446 ps
+mz_lsu with mz_tcm   41,473      1268 ps                456 ps
+===================  ==========  =====================  ========================
+
+The only failing path is a port-to-port path of mz_lsu alone, where both ends
+take 30 % of the period. In the pair it is a register path with 1268 ps of slack
+at worst.
+
+Limits
+------
+
+- DRAM data accesses trap until the D-cache is built, and the two kept store
+  buffer entries have no effect until then.
+- The MPU check is not in the LSU yet.
+- ``dtcm_sys_claim_i`` is not used by the LSU, because a claimed bank is already
+  refused through the grant and the hold is derived from the grant.
+- The path from the EX1 address through the TCM grant into the hold flop crosses
+  two units and is timed only at the top level.
