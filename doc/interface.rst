@@ -145,6 +145,12 @@ a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is high
 reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
 control) and 0x4000 (DMA channels) are given with their units.
 
+Host writes to a read-only register are ignored and answered OKAY, W1S
+registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
+A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
+only while a debugger halts the core, so a core held after reset reads zero in
+CORE_STATUS.
+
 Core control
 ~~~~~~~~~~~~
 
@@ -153,7 +159,7 @@ host writes into region 0, ``OVL_COMMIT region=0``, and a write of RUN. RUN
 starts the core at BOOT_PC when it is held and is ignored otherwise. It reads 1
 while the core runs.
 
-Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core is
+Where RUN and RESET are written together, RESET wins. Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core is
 held again. The sequence blocks fetch, prefetch and new cache requests, lets the
 store buffer drain, cleans the D-cache, waits for every outstanding transaction
 on the cache master and then resets the core domain for four cycles. RUN then

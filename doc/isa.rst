@@ -397,6 +397,9 @@ D-cache fill returned an AXI error    LOAD_BUS
 ====================================  ==============================
 
 Misalignment is checked first, then the target, then privilege, then the MPU.
+For core-local registers the size is part of the target check, and a reserved
+offset is checked after privilege, so user code cannot probe which offsets
+exist.
 
 Immediate registers
 -------------------

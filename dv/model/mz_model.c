@@ -296,9 +296,10 @@ static uint32_t data_fault(uint32_t a, int size, int store) {
     return store ? MZM_CAUSE_STORE_MISALIGNED : MZM_CAUSE_LOAD_MISALIGNED;
   if (in_dtcm(a) || in_dram(a)) return 0;
   if (in_creg(a)) {
-    if (size != 4 || !creg_core_exists(a - CREG_BASE))
-      return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
+    if (size != 4) return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
     if (m.cr[MZM_CR_STATUS] & STATUS_USER) return MZM_CAUSE_PRIVILEGE;
+    if (!creg_core_exists(a - CREG_BASE))
+      return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
     return 0;
   }
   return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;

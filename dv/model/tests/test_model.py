@@ -792,7 +792,13 @@ class MailboxTest(unittest.TestCase):
         model = Model(source)
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
+        # A reserved offset is checked after privilege, so user mode sees PRIVILEGE
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x004]\n"
+        model = Model(source)
+        self.assertEqual(model.run(stop_on_trap=True), "trap")
+        self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
+        # The size is part of the target check, so it still comes first
+        source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlh r3, [r1+0x080]\n"
         model = Model(source)
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["LOAD_UNMAPPED"] | (1 << 5))
