@@ -159,11 +159,12 @@ host writes into region 0, ``OVL_COMMIT region=0``, and a write of RUN. RUN
 starts the core at BOOT_PC when it is held and is ignored otherwise. It reads 1
 while the core runs.
 
-Where RUN and RESET are written together, RESET wins. Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core is
-held again. The sequence blocks fetch, prefetch and new cache requests, lets the
-store buffer drain, cleans the D-cache, waits for every outstanding transaction
-on the cache master and then resets the core domain for four cycles. RUN then
-starts it again.
+Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core
+is held again. The sequence blocks fetch, prefetch and new cache requests, lets
+the store buffer drain, cleans the D-cache, waits for every outstanding
+transaction on the cache master and then resets the core domain for four
+cycles. RUN then starts it again. Where RUN and RESET are written together,
+RESET wins.
 
 CMD_STATUS
 ~~~~~~~~~~
