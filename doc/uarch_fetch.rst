@@ -4,9 +4,10 @@ Fetch microarchitecture
 mz_fetch brings instruction words into the core a 16-byte block at a time and
 cuts them into bundles for decode. It has two fetch stages (F1 and F2), an
 8-word queue with a one-block register in front of it, and the aligner (AL),
-which reads the head of the queue. The unit is split into three modules:
-mz_fetch (F1, F2, the block register and the control), mz_fetch_queue and
-mz_fetch_align.
+which reads the head of the queue. A branch target buffer and a return stack
+steer F1 along the predicted path. The unit is split into five modules:
+mz_fetch (F1, F2, the block register and the control), mz_fetch_queue,
+mz_fetch_align, mz_btb and mz_return_stack.
 
 Stages
 ------
@@ -15,12 +16,14 @@ Stages
 Stage       Work
 ==========  ==================================================================
 F1          block address from the F1 register, choice of port, credit check,
-            request to the ITCM or the I-cache port
+            request to the ITCM or the I-cache port, BTB lookup and return
+            stack read, next block address
 F2          response of the port, marking of each word with its fetch cause,
-            write into the queue or into the block register
+            check of a predicted branch word, write into the queue or into
+            the block register
 queue       8 words of 32 bits, a ring filled one block per cycle
-AL          length, completion, slot expansion and fetch fault of the bundle
-            at the queue head, combinational from registered state
+AL          length, completion, slot expansion, fetch fault and prediction of
+            the bundle at the queue head, combinational from registered state
 ==========  ==================================================================
 
 A redirect in cycle r is requested in F1 in cycle r+1, and its first bundle
@@ -48,10 +51,13 @@ Queue and block register
 
 We keep the queue as a ring with head and tail pointers and a count. Blocks
 are written at the tail and the aligner reads the three words at the head, so
-neither side depends on a shift. A block enters the queue when the words left
-after this cycle's drain plus four fit in eight::
+neither side depends on a shift. A block writes the words from its entry
+point (the redirect or predicted target address, or word 0) up to the end of
+the block, or up to the last word of a predicted taken branch. Its word count
+``n`` is known from F2 registers. It enters the queue when the words left
+after this cycle's drain plus its own words fit in eight::
 
-   count - drain + 4 <= 8
+   count - drain + n <= 8
 
 ``drain`` is the length of the bundle that decode takes in this cycle. This is
 the one same-cycle path of the pipeline (queue head, aligner, drain, compare,
@@ -60,17 +66,17 @@ logic. A block that arrives in F2 and does not fit is parked in the block
 register, and the block register always enters the queue ahead of a new
 arrival. The queue and the block register together hold twelve words.
 
-F1 never issues a block that could find no place. It counts the words held in
-the queue and four for each block in the block register or in flight in F2,
-and it requests only while that sum is at most eight. The sum is taken from
-registers, so the request does not wait for the aligner. With 3-word bundles
-taken every cycle, F1 issues in three cycles out of four and the queue holds
-three to six words at the start of each cycle, which is enough for one bundle
-per cycle.
+F1 never issues a block that could find no place. It adds the words held in
+the queue, in the block register and in F2, and it requests only while that
+sum is at most eight. The sum is taken from registers, so the request does
+not wait for the aligner. With 3-word bundles taken every cycle, F1 issues in
+three cycles out of four and the queue holds three to six words at the start
+of each cycle, which is enough for one bundle per cycle.
 
-The first block after a redirect writes only the words from the redirect
-address on. The acceptance rule still counts it as four words, which costs
-nothing measurable.
+Counting the real words matters for short loops. A loop of two 3-word
+bundles starting at word 3 fetches one, four and one word per pass, and with
+four words charged per block F1 stalls at the back edge and the branch costs
+two cycles instead of one.
 
 Aligner
 -------
@@ -88,6 +94,11 @@ rule of the instruction set (Instruction set, Slot assignment):
   included.
 - ``illegal`` is set when a word falls into slot 3 or higher, or three words
   have no E. The word that overflows is left out of the slots.
+
+The last word of the bundle may carry a prediction mark (see below). The
+aligner then sets ``pred_taken`` and ``pred_target`` from that word, and the
+bundle PC register loads the target instead of the fall-through address when
+decode takes the bundle.
 
 ``bundle_o`` is held stable while it is not taken. Only a redirect or a region
 flush changes it.
@@ -131,30 +142,111 @@ block register or F2 comes from that region, fetch drops everything it holds
 and starts again at the next bundle that decode has not taken. Every word of a
 block carries its region index for this compare. The bundle PC register keeps
 the address of the queue head, so the restart needs no address from outside.
+The same flush drops the BTB entries of branches that lie in the region.
 
-Prediction
-----------
+Branch target buffer
+--------------------
 
-Fetch follows the sequential path only for now. ``bp_update_i`` is kept at the
-ports and ``pred_taken`` is always low. The predictors slot in as follows.
+The BTB has 64 entries in 32 sets of two ways. It is indexed by the block that
+holds the last word of a branch bundle (address bits 8:4) and tagged with the
+rest of that block address. Each entry also holds the word offset of the last
+word in the block, so a block can predict two branches. The entries are
+flops, because the lookup must be answered in the cycle that reads it.
 
-- The branch target buffer (64 entries, 2-bit counters) is read in F1 with the
-  F1 block address. A hit on a block that holds the last word of a taken
-  branch bundle makes the target the next F1 address, below redirect, restart
-  and replay in the next-address mux. F2 then writes the block only up to that
-  word and marks it, and the aligner sets ``pred_taken`` and ``pred_target`` on
-  the bundle that ends with the marked word and loads the target into the
-  bundle PC register instead of the fall-through address.
-- The return stack (8 entries) supplies the target for a block whose entry is
-  marked as a return. It is updated speculatively in F1 and copied back from a
-  resolved copy trained by ``bp_update_i`` on a redirect.
-- Each loop buffer holds the first 8 words from its start address and feeds
-  the aligner in place of the queue at the back edge, while F1 continues at
-  the start address plus 32 bytes.
+==========  =====  =========================================================
+Field       Bits   Contents
+==========  =====  =========================================================
+valid       1      reset, cleared by a region flush
+tag         23     block address bits 31:9
+offset      2      word of the block that ends the branch bundle
+counter     2      saturating, predict taken at 2 and 3
+call        1      CALL or CALLR, pushes the fall-through address
+ret         1      RET, the target comes from the return stack
+target      30     word address of the last taken target
+region      3      ITCM region of the branch, for the region flush
+==========  =====  =========================================================
 
-The queue then no longer holds consecutive addresses, so the bundle PC will be
-taken from the marked word's target and the continuity assertion below will
-follow the predicted path.
+F1 looks up the F1 address. An entry hits when its tag matches, its counter
+predicts taken and its offset is at or after the word offset of the F1
+address, which is where the path enters the block. When both ways hit, the
+one with the lower offset wins, because that branch is met first. A hit that
+goes out with a request makes the target the next F1 address, below redirect,
+restart and replay in the next-address mux. F2 then writes the block only up
+to the branch word and marks that word with the target and the call and
+return bits.
+
+Training uses ``bp_update_i`` in EX1. The entry is found by the bundle's last
+word. A taken transfer that matches counts up and refreshes the target, and
+one that misses takes an empty way, or else the way whose turn it is (one bit
+per set), with the counter at 2. A not-taken transfer that matches counts
+down. An update in the cycle of a region flush is dropped.
+
+A marked word must end a bundle on every path into the block. A word with E
+(or a faulting word, which F2 replaces by a NOP with E) always does, and
+training only ever names such words. An entry left from code that has since
+changed can name a word without E, so F2 checks the E bit of the marked word.
+When it is clear, F2 drops the block and the request F1 makes in that cycle,
+and F1 fetches the block again without a prediction. This costs two cycles,
+like a dropped response, and keeps the word count of every block in F2 known
+from registers.
+
+Cost of a taken branch
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block with the branch is looked up in F1 in cycle c, the target block is
+requested in cycle c+1 and its words can be offered in cycle c+3, one cycle
+after the branch bundle at the earliest. A correctly predicted taken transfer
+therefore costs nothing when its target bundle lies in the target block. It
+costs one cycle when the target bundle crosses into the next block and the
+queue holds nothing beyond the branch bundle, because that second block
+arrives a cycle later. A mispredicted transfer costs four cycles as before.
+
+Return stack
+------------
+
+The return stack has 8 entries, kept as a ring with a top pointer, and three
+copies of its state.
+
+==============  ==========================  =================================
+Copy            Moved by                    Used for
+==============  ==========================  =================================
+speculative     predicted CALL and RET in   return targets in F1
+                F1
+aligner         marked CALL and RET that    restart after a region flush
+pointer         decode takes
+resolved        taken CALL and RET in       repair on any redirect
+                ``bp_update_i``
+==============  ==========================  =================================
+
+A hit on a call entry pushes the fall-through address (the word after the
+branch word) and a hit on a return entry pops and uses the top. The pointer
+before the update travels with the block into F2. Repair is as follows:
+
+- A redirect copies the whole resolved stack, including the update of that
+  cycle, into the speculative copy and the aligner pointer.
+- A region restart sets the speculative pointer to the aligner pointer.
+- A dropped response or a failed E check sets the speculative pointer to the
+  value carried in F2.
+
+Wrong-path pushes only write above the top, so the last two repairs need the
+pointer alone.
+
+We repair from the resolved copy rather than carry a checkpoint with each
+bundle, because ``mz_bundle_t`` has no field for one and the resolved copy
+also covers every redirect kind. The resolved copy is exact for a mispredict
+in EX1, which includes the update of the mispredicted bundle itself. An update
+in the cycle of an EX2 flush is left out. It is not exact after an EX2 flush,
+since EX1 may already have resolved the flushed bundle and one behind it, and
+a region restart can leave a popped entry overwritten by a later push. Both
+cost only mispredicted returns. Calls nested more than eight deep overwrite
+the oldest entries.
+
+Loop buffers
+------------
+
+The loop buffers are not built yet. Each will hold the first 8 words from its
+start address and feed the aligner in place of the queue at the back edge,
+while F1 continues at the start address plus 32 bytes.
 
 Assertions
 ----------
@@ -167,12 +259,30 @@ no_underflow                the aligner never takes more words than are queued
 issue_has_space             F1 requests only while the twelve words have room
 arrival_lands               a block arriving in F2 always enters the queue or the
                             block register
-push_in_order               each block written continues the address of the last
-queue_matches_stream        the queue holds exactly the words from the bundle PC
-                            to the next address to be written
+push_in_order               each block written continues the predicted path of
+                            the last one
+queue_matches_stream        while no marked word is queued, the queue holds
+                            exactly the words from the bundle PC to the next
+                            address to be written
+mark_ends_push              a marked word is the last word of its block
+marked_words_end_bundles    a marked word that is written has E
+prediction_in_block         the marked word lies at or after the entry word
+predicted_pc_follows        taking a predicted bundle loads its target as the PC
+stack_agrees_when_empty     the speculative and aligner stack pointers agree
+                            whenever fetch holds no word
 bundle_held                 a bundle that is not taken stays unchanged
 idle_until_redirect         no request and no bundle before the first redirect
 fault_word_ends_bundle      a faulting word is always the last of its bundle
+mark_has_end                a predicted bundle ends at its marked word
+hit_on_path, hit_is_first   a BTB hit lies on the path, and the first of two
+one_match, ways_differ      no branch is held in both ways of a set
+region_cleared              no entry of a flushed region survives the flush
+taken_is_trained            every taken update writes an entry that predicts it
+counter_steps               a counter moves by at most one per update
+speculative_step,           each stack pointer moves by one push or pop, or by a
+resolved_step               repair
+redirect_copies             a redirect copies the resolved stack
+pushed_on_top               a push is read back as the top
 ==========================  =====================================================
 
 Together ``push_in_order`` and ``queue_matches_stream`` show that no word is
@@ -185,30 +295,85 @@ The testbench (dv/unit/fetch) places an instruction image in a modelled ITCM
 and DRAM and compares every bundle that decode takes (PC, length, slots,
 ``illegal``, fetch cause and address) with a table from the reference model.
 The model is a Python program written from the instruction set specification.
-It generates random streams of legal bundles, illegal ones (slot overflow,
-three words without E) and random words, and it cuts the bundle at every word
-address by the slot counter rule. The random runs use windows that cross the
-boundaries between ITCM regions, from region 4 into unmapped space, into DTCM
-and DRAM with random bus errors, with regions that are not LIVE chosen per
-seed. They drive random redirects to any word, random drops of ``rsp.valid``
-on both ports, random ``bundle_ready_i``, random region flushes and one reset
-in mid-traffic followed by a redirect in the first cycle after it. A watchdog
-stops the run when no bundle is taken for 200 cycles.
+It cuts the bundle at every word address by the slot counter rule. Every run
+also checks that each bundle starts where the previous one led (its
+fall-through address, or its target when ``pred_taken`` is set).
+
+The random runs generate streams of legal bundles, illegal ones (slot
+overflow, three words without E) and random words. They use windows that
+cross the boundaries between ITCM regions, from region 4 into unmapped space,
+into DTCM and DRAM with random bus errors, with regions that are not LIVE
+chosen per seed. They drive random redirects to any word, random drops of
+``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
+and one reset in mid-traffic followed by a redirect in the first cycle after
+it. Nothing trains the BTB here, so every bundle must come without a
+prediction. A watchdog stops every run when no bundle is taken for 200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and
 count the cycles from the first bundle after each redirect to the last one
-before the next. ``make -C dv/unit/fetch test`` runs eight random seeds and
-three throughput seeds.
+before the next.
+
+The program runs use code with real control transfers in slot 2: counted
+loops, forward branches, direct and indirect calls, returns, jump tables and
+jumps, with main and eight functions in ITCM and four in DRAM. Calls chain up
+to twelve deep. The model executes the program without any predictor and
+writes the bundle stream of the true path, with the outcome of every
+transfer. The testbench plays DE, EX1 and EX2. It resolves each true-path
+bundle two cycles after decode takes it, sends ``bp_update_i`` as EX1 does,
+and redirects to the true next PC when ``pred_taken`` or ``pred_target`` is
+wrong. Bundles taken after a mispredicted one are checked against the table
+only, and are squashed by the redirect. On top of drops, random
+``bundle_ready_i``, region flushes and a reset, the program runs inject EX2
+flushes that replay the oldest bundle in flight, and training updates for
+random words of the image, as an entry left from changed code would be. A
+quiet variant leaves out flushes, the reset and the injected training, and
+then requires every return whose stack entry cannot have been overwritten by
+deeper calls to be predicted to the right address.
+
+The loop runs measure the cost of correctly predicted taken transfers with
+``bundle_ready_i`` always high, as the cycles between the branch bundle and
+its target bundle at the fetch output minus one. They run 96 loops of one to
+six bundles at every start offset in four mixes (all 3-word bundles, 1-word
+bundles with a 2-word branch, two random mixes), 24 passes each, and then 40
+loops that call a short function. Every cost must be at most one cycle, and
+one only when the target bundle crosses into the next block.
+
+``make -C dv/unit/fetch test`` runs eight random seeds, three throughput
+seeds, eight program seeds, two quiet program seeds and three loop seeds.
 
 =====================================  =========================================
 Run                                    Result
 =====================================  =========================================
-random, seeds 1 to 8, 40,000 bundles   every bundle matches the model
-each
+random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, none
+each                                   predicted
 throughput, seeds 1 to 3, 100,000      exactly 1.000 bundles per cycle after
 bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
-yosys, mz_fetch alone                  3,845 generic cells, no latch, no
-                                       undriven net
+program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
+true-path bundles each                 62 to 82 percent of taken transfers
+                                       predicted, 30 to 1,210 hits dropped by
+                                       the E check per seed
+program quiet, seeds 1 and 2           no return predicted to a wrong address
+                                       except after more than eight nested calls
+loops, seeds 1 to 3                    no predicted transfer above the bound
+yosys, mz_fetch alone                  29,862 generic cells (5,456 flops), no
+                                       latch, no undriven net
 =====================================  =========================================
+
+The cost of a predicted back edge for loop seed 1 is given below as the
+number of passes that cost 0 and 1 cycles (88 passes per cell, none cost
+more). Calls, returns and jumps in the same run cost 0 cycles 2,491 times and
+1 cycle 229 times.
+
+=============  ==========  ==========  ==========  ==========
+Loop bundles   offset 0    offset 1    offset 2    offset 3
+=============  ==========  ==========  ==========  ==========
+1              88 / 0      88 / 0      44 / 44     0 / 88
+2              88 / 0      88 / 0      77 / 11     66 / 22
+3 to 6         88 / 0      88 / 0      66 / 22     66 / 22
+=============  ==========  ==========  ==========  ==========
+
+Every 1-cycle case is a target bundle that crosses into the next block. The
+loop runs measure loops in a steady state only. The first passes, which
+mispredict while the BTB learns, are not part of the table.

@@ -1,4 +1,4 @@
-// Instruction fetch: block requests, fetch queue and bundle aligner.
+// Instruction fetch: block requests, branch prediction, fetch queue and bundle aligner.
 module mz_fetch #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     parameter type fetch_req_t = mz_pkg::mz_fetch_req_t,
@@ -10,16 +10,14 @@ module mz_fetch #(
     // verilator lint_off SYNCASYNCNET
     input  logic                                               rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // Every redirect kind drops all of fetch alike.
     input  mz_pkg::mz_redirect_t                               redirect_i,
-    // verilator lint_on UNUSEDSIGNAL
     output fetch_req_t                                         itcm_req_o,
     input  fetch_rsp_t                                         itcm_rsp_i,
     output fetch_req_t                                         icache_req_o,
     input  fetch_rsp_t                                         icache_rsp_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The branch target buffer and return stack are trained from this port.
+    // The bundle address is not needed, because entries are found by the
+    // last word.
     input  mz_pkg::mz_bp_update_t                              bp_update_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                               flush_region_i,
@@ -37,6 +35,9 @@ module mz_fetch #(
   localparam int unsigned PushWidth = $clog2(BlockWords + 1);
   localparam int unsigned BlockIdxWidth = $clog2(BlockWords);
   localparam int unsigned CreditWidth = CountWidth + 2;
+  localparam int unsigned WordAddrWidth = AddrWidth - 2;
+  localparam int unsigned StackPtrWidth = $clog2(Cfg.return_stack_entries);
+  localparam int unsigned BitE = 30;
   localparam word_t FaultWord = 32'h4000_0000;  // NOP with E set
 
   typedef enum logic [1:0] {
@@ -45,10 +46,16 @@ module mz_fetch #(
     PortNone
   } port_e;
 
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+
   typedef struct packed {
     word_t                     data;
     mz_cause_e                 cause;
     logic [RegionIdxWidth-1:0] region;
+    logic                      mark;    // last word of a predicted taken branch
+    logic                      call;
+    logic                      ret;
+    word_addr_t                target;
   } entry_t;
 
   // F1 STATE
@@ -60,6 +67,26 @@ module mz_fetch #(
   port_e f1_port;
   logic [CreditWidth-1:0] credit_words;
   logic f1_issue;
+  logic f1_advance;
+  logic f1_nopred_q;
+  logic f1_pred;
+
+  // PREDICTION STATE
+  logic btb_hit;
+  logic [1:0] btb_offset;
+  word_addr_t btb_target;
+  logic btb_call;
+  logic btb_return;
+  word_addr_t stack_top;
+  logic [StackPtrWidth-1:0] stack_ptr;
+  word_addr_t f1_pred_target;
+  word_addr_t f1_return_addr;
+  logic stack_push;
+  logic stack_pop;
+  logic align_push;
+  logic align_pop;
+  logic resolved_push;
+  logic resolved_pop;
 
   // F2 STATE
   logic f2_valid_q;
@@ -68,9 +95,22 @@ module mz_fetch #(
   logic [RegionIdxWidth-1:0] f2_region_q;
   fetch_rsp_t f2_rsp;
   logic f2_arrive;
+  logic f2_land;
   logic f2_drop;
   entry_t [BlockWords-1:0] f2_entry;
   logic [PushWidth-1:0] f2_count;
+  logic f2_pred_q;
+  logic [1:0] f2_mark_q;
+  word_addr_t f2_target_q;
+  logic f2_call_q;
+  logic f2_return_q;
+  logic [StackPtrWidth-1:0] f2_checkpoint_q;
+  logic [BlockIdxWidth-1:0] f2_mark_index;
+  word_t [BlockWords-1:0] f2_word;
+  mz_cause_e [BlockWords-1:0] f2_cause;
+  logic f2_mark_end;
+  logic f2_unpredict;
+  logic f2_cancel;
 
   // F2 BLOCK REGISTER
   logic hold_valid_q;
@@ -84,12 +124,15 @@ module mz_fetch #(
   entry_t [QueueWords-1:0] queue_entry;
   logic [QueueWords-1:0] queue_valid;
   logic queue_room;
+  logic [PushWidth-1:0] next_push_words;
   logic push_hold;
   logic push_f2;
   logic [PushWidth-1:0] push_count;
   entry_t [BlockWords-1:0] push_entry;
   logic [1:0] align_length;
   logic [1:0] pop_count;
+  logic align_last_call;
+  logic align_last_ret;
   addr_t pc_q;
   addr_t pc_d;
   logic region_match;
@@ -98,7 +141,9 @@ module mz_fetch #(
 
   // F1 REQUEST
   // F1 only issues when the block will find room in the queue or the block
-  // register, counting every block still in flight, so F2 never has to stall.
+  // register, counting the words of every block still in flight, so F2
+  // never has to stall. A block holds the words from its entry point up to
+  // the end of the block or its predicted branch.
   assign f1_block  = {f1_addr_q[AddrWidth-1:4], 4'b0000};
   assign f1_target = addr_target(f1_addr_q);
 
@@ -111,8 +156,8 @@ module mz_fetch #(
   end
 
   assign credit_words = CreditWidth'(queue_count)
-                      + (hold_valid_q ? CreditWidth'(BlockWords) : '0)
-                      + (f2_valid_q ? CreditWidth'(BlockWords) : '0);
+                      + (hold_valid_q ? CreditWidth'(hold_count_q) : '0)
+                      + (f2_valid_q ? CreditWidth'(f2_count) : '0);
   assign f1_issue = f1_active_q && (credit_words <= CreditWidth'(QueueWords));
 
   always_comb begin
@@ -125,17 +170,82 @@ module mz_fetch #(
     icache_req_o.addr = f1_block;
   end
 
+  // BRANCH PREDICTION
+  mz_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_word_addr_i(f1_addr_q[AddrWidth-1:2]),
+      .hit_o             (btb_hit),
+      .hit_offset_o      (btb_offset),
+      .target_o          (btb_target),
+      .call_o            (btb_call),
+      .return_o          (btb_return),
+      .update_i          (bp_update_i),
+      .clear_i           (flush_region_i),
+      .clear_region_i    (flush_region_idx_i)
+  );
+
+  // A prediction takes effect only with a request that goes on to F2. A block
+  // fetched again after a failed prediction check is not predicted.
+  assign f1_advance = f1_issue && !flush && !f2_cancel;
+  assign f1_pred = btb_hit && !f1_nopred_q;
+  assign f1_pred_target = btb_return ? stack_top : btb_target;
+  assign f1_return_addr = {f1_addr_q[AddrWidth-1:4], btb_offset} + word_addr_t'(1);
+  assign stack_push = f1_advance && f1_pred && btb_call;
+  assign stack_pop = f1_advance && f1_pred && btb_return;
+
+  // The bundle that decode takes moves the aligner copy of the stack pointer.
+  always_comb begin
+    unique case (align_length)
+      2'd1: {align_last_call, align_last_ret} = {queue_head[0].call, queue_head[0].ret};
+      2'd2: {align_last_call, align_last_ret} = {queue_head[1].call, queue_head[1].ret};
+      default: {align_last_call, align_last_ret} = {queue_head[2].call, queue_head[2].ret};
+    endcase
+  end
+
+  assign align_push = pop_count != 2'd0 && bundle_o.pred_taken && align_last_call;
+  assign align_pop = pop_count != 2'd0 && bundle_o.pred_taken && align_last_ret;
+
+  // Updates of a bundle squashed by an EX2 flush in the same cycle are left out.
+  assign resolved_push = bp_update_i.valid && bp_update_i.taken && bp_update_i.is_call
+      && !(redirect_i.valid && redirect_i.kind == RedirCommit);
+  assign resolved_pop = bp_update_i.valid && bp_update_i.taken && bp_update_i.is_return
+      && !(redirect_i.valid && redirect_i.kind == RedirCommit);
+
+  mz_return_stack #(
+      .Cfg(Cfg)
+  ) u_return_stack (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .push_i              (stack_push),
+      .pop_i               (stack_pop),
+      .push_value_i        (f1_return_addr),
+      .top_o               (stack_top),
+      .ptr_o               (stack_ptr),
+      .align_push_i        (align_push),
+      .align_pop_i         (align_pop),
+      .resolved_push_i     (resolved_push),
+      .resolved_pop_i      (resolved_pop),
+      .resolved_value_i    (bp_update_i.last_word[AddrWidth-1:2] + word_addr_t'(1)),
+      .restore_resolved_i  (redirect_i.valid),
+      .restore_align_i     (restart),
+      .restore_checkpoint_i(f2_cancel),
+      .checkpoint_i        (f2_checkpoint_q)
+  );
+
   // F1 NEXT ADDRESS
-  // Predicted targets of the branch target buffer, return stack and loop
-  // buffers enter here below the redirect, restart and replay cases.
   always_comb begin
     f1_addr_d = f1_addr_q;
     if (redirect_i.valid) begin
       f1_addr_d = {redirect_i.pc[AddrWidth-1:2], 2'b00};
     end else if (restart) begin
       f1_addr_d = pc_d;
-    end else if (f2_drop) begin
+    end else if (f2_cancel) begin
       f1_addr_d = f2_addr_q;
+    end else if (f1_issue && f1_pred) begin
+      f1_addr_d = {f1_pred_target, 2'b00};
     end else if (f1_issue) begin
       f1_addr_d = f1_block + addr_t'(BlockBytes);
     end
@@ -145,25 +255,45 @@ module mz_fetch #(
     if (!rst_ni) begin
       f1_active_q <= 1'b0;
       f1_addr_q   <= '0;
+      f1_nopred_q <= 1'b0;
     end else begin
       f1_active_q <= f1_active_q || redirect_i.valid;
       f1_addr_q   <= f1_addr_d;
+      if (flush) begin
+        f1_nopred_q <= 1'b0;
+      end else if (f2_unpredict) begin
+        f1_nopred_q <= 1'b1;
+      end else if (f1_advance) begin
+        f1_nopred_q <= 1'b0;
+      end
     end
   end
 
   // F2 STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_valid_q  <= 1'b0;
-      f2_addr_q   <= '0;
-      f2_port_q   <= PortNone;
-      f2_region_q <= '0;
+      f2_valid_q      <= 1'b0;
+      f2_addr_q       <= '0;
+      f2_port_q       <= PortNone;
+      f2_region_q     <= '0;
+      f2_pred_q       <= 1'b0;
+      f2_mark_q       <= '0;
+      f2_target_q     <= '0;
+      f2_call_q       <= 1'b0;
+      f2_return_q     <= 1'b0;
+      f2_checkpoint_q <= '0;
     end else begin
-      f2_valid_q <= f1_issue && !f2_drop && !flush;
+      f2_valid_q <= f1_advance;
       if (f1_issue) begin
-        f2_addr_q   <= f1_addr_q;
-        f2_port_q   <= f1_port;
-        f2_region_q <= itcm_region(f1_addr_q);
+        f2_addr_q       <= f1_addr_q;
+        f2_port_q       <= f1_port;
+        f2_region_q     <= itcm_region(f1_addr_q);
+        f2_pred_q       <= f1_pred;
+        f2_mark_q       <= btb_offset;
+        f2_target_q     <= f1_pred_target;
+        f2_call_q       <= btb_call;
+        f2_return_q     <= btb_return;
+        f2_checkpoint_q <= stack_ptr;
       end
     end
   end
@@ -173,40 +303,69 @@ module mz_fetch #(
   assign f2_rsp = (f2_port_q == PortIcache) ? icache_rsp_i : itcm_rsp_i;
   assign f2_arrive = f2_valid_q && ((f2_port_q == PortNone) || f2_rsp.valid);
   assign f2_drop = f2_valid_q && !f2_arrive;
-  assign f2_count = PushWidth'(BlockWords) - PushWidth'(f2_addr_q[3:2]);
 
   // F2 WORD MARKING
   always_comb begin
     for (int unsigned index = 0; index < BlockWords; index++) begin
       logic [BlockIdxWidth-1:0] source;
-      mz_cause_e cause;
 
       source = BlockIdxWidth'(index) + f2_addr_q[3:2];
 
       unique case (f2_port_q)
-        PortItcm: cause = f2_rsp.live ? CauseNone : CauseFetchRegion;
-        PortIcache: cause = f2_rsp.bus_err[source] ? CauseFetchBus : CauseNone;
-        default: cause = CauseFetchUnmapped;
+        PortItcm: f2_cause[index] = f2_rsp.live ? CauseNone : CauseFetchRegion;
+        PortIcache: f2_cause[index] = f2_rsp.bus_err[source] ? CauseFetchBus : CauseNone;
+        default: f2_cause[index] = CauseFetchUnmapped;
       endcase
 
-      f2_entry[index].cause  = cause;
-      f2_entry[index].region = f2_region_q;
-      f2_entry[index].data   = f2_rsp.data[32*source+:32];
-      if (cause != CauseNone) begin
-        f2_entry[index].data = FaultWord;
+      f2_word[index] = f2_rsp.data[32*source+:32];
+      if (f2_cause[index] != CauseNone) begin
+        f2_word[index] = FaultWord;
       end
+    end
+  end
+
+  // PREDICTION CHECK
+  // A hit is kept only when its word has E, because only then does a bundle
+  // end there on every path. An entry left from code that has since changed
+  // fails this check. The block is then dropped and fetched again without a
+  // prediction, so that its word count stays known from registers.
+  assign f2_mark_index = f2_mark_q - f2_addr_q[3:2];
+  assign f2_mark_end = f2_word[f2_mark_index][BitE];
+  assign f2_unpredict = f2_arrive && f2_pred_q && !f2_mark_end;
+  assign f2_cancel = f2_drop || f2_unpredict;
+  assign f2_land = f2_arrive && !f2_unpredict;
+
+  assign f2_count = f2_pred_q ? PushWidth'(f2_mark_index) + PushWidth'(1)
+                              : PushWidth'(BlockWords) - PushWidth'(f2_addr_q[3:2]);
+
+  always_comb begin
+    for (int unsigned index = 0; index < BlockWords; index++) begin
+      logic mark;
+
+      mark = f2_pred_q && (BlockIdxWidth'(index) == f2_mark_index);
+
+      f2_entry[index].data   = f2_word[index];
+      f2_entry[index].cause  = f2_cause[index];
+      f2_entry[index].region = f2_region_q;
+      f2_entry[index].mark   = mark;
+      f2_entry[index].call   = mark && f2_call_q;
+      f2_entry[index].ret    = mark && f2_return_q;
+      f2_entry[index].target = f2_target_q;
     end
   end
 
   // QUEUE ACCEPTANCE
   // This is the one same-cycle path of the pipeline: a block enters the queue
-  // when the words left after this cycle's drain plus a whole block fit.
+  // when the words left after this cycle's drain plus its own words fit. The
+  // word count comes from registers.
   assign pop_count = (bundle_o.valid && bundle_ready_i) ? align_length : 2'd0;
-  assign queue_room = queue_count <= CountWidth'(QueueWords - BlockWords) + CountWidth'(pop_count);
+  assign next_push_words = hold_valid_q ? hold_count_q : f2_count;
+  assign queue_room = CountWidth'(queue_count) + CountWidth'(next_push_words)
+                      <= CountWidth'(QueueWords) + CountWidth'(pop_count);
 
   assign push_hold = hold_valid_q && queue_room;
-  assign push_f2 = !hold_valid_q && f2_arrive && queue_room;
-  assign hold_load = f2_arrive && (hold_valid_q || !queue_room);
+  assign push_f2 = !hold_valid_q && f2_land && queue_room;
+  assign hold_load = f2_land && (hold_valid_q || !queue_room);
 
   always_comb begin
     push_count = '0;
@@ -258,11 +417,15 @@ module mz_fetch #(
   // ALIGNER
   logic [ReadWords-1:0][XlenWidth-1:0] head_word;
   mz_cause_e [ReadWords-1:0] head_cause;
+  logic [ReadWords-1:0] head_mark;
+  word_addr_t [ReadWords-1:0] head_target;
 
   always_comb begin
     for (int unsigned index = 0; index < ReadWords; index++) begin
-      head_word[index]  = queue_head[index].data;
-      head_cause[index] = queue_head[index].cause;
+      head_word[index]   = queue_head[index].data;
+      head_cause[index]  = queue_head[index].cause;
+      head_mark[index]   = queue_head[index].mark;
+      head_target[index] = queue_head[index].target;
     end
   end
 
@@ -273,6 +436,8 @@ module mz_fetch #(
       .rst_ni  (rst_ni),
       .word_i  (head_word),
       .cause_i (head_cause),
+      .mark_i  (head_mark),
+      .target_i(head_target),
       .count_i (queue_count),
       .pc_i    (pc_q),
       .bundle_o(bundle_o),
@@ -282,7 +447,9 @@ module mz_fetch #(
   // BUNDLE PC
   always_comb begin
     pc_d = pc_q;
-    if (pop_count != 2'd0) begin
+    if (pop_count != 2'd0 && bundle_o.pred_taken) begin
+      pc_d = bundle_o.pred_target;
+    end else if (pop_count != 2'd0) begin
       pc_d = pc_q + {28'd0, pop_count, 2'b00};
     end
   end
@@ -320,13 +487,39 @@ module mz_fetch #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Address of the next word to enter the queue, to check that the queue
-  // holds exactly the words between the bundle PC and that address.
+  // Address of the next word to enter the queue along the predicted path, to
+  // check that the queue holds exactly the words between the bundle PC and
+  // that address while it holds no marked word.
   addr_t stream_addr_q;
   addr_t hold_addr_q;
   addr_t push_addr;
+  logic push_last_mark;
+  word_addr_t push_last_target;
+  logic queue_marked;
 
   assign push_addr = push_hold ? hold_addr_q : f2_addr_q;
+  assign push_last_mark = push_entry[push_count[BlockIdxWidth-1:0]-BlockIdxWidth'(1)].mark;
+  assign push_last_target = push_entry[push_count[BlockIdxWidth-1:0]-BlockIdxWidth'(1)].target;
+
+  logic push_early_mark;
+
+  always_comb begin
+    push_early_mark = 1'b0;
+    for (int unsigned index = 0; index + 1 < BlockWords; index++) begin
+      if (PushWidth'(index + 1) < push_count && push_entry[index].mark) begin
+        push_early_mark = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    queue_marked = 1'b0;
+    for (int unsigned index = 0; index < QueueWords; index++) begin
+      if (queue_valid[index] && queue_entry[index].mark) begin
+        queue_marked = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,6 +530,8 @@ module mz_fetch #(
         stream_addr_q <= {redirect_i.pc[AddrWidth-1:2], 2'b00};
       end else if (restart) begin
         stream_addr_q <= pc_d;
+      end else if (push_count != '0 && push_last_mark) begin
+        stream_addr_q <= {push_last_target, 2'b00};
       end else if (push_count != '0) begin
         stream_addr_q <= stream_addr_q + {27'd0, push_count, 2'b00};
       end
@@ -348,21 +543,40 @@ module mz_fetch #(
 
   queue_matches_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pc_q + {26'd0, queue_count, 2'b00} == stream_addr_q);
+      !queue_marked |-> pc_q + {26'd0, queue_count, 2'b00} == stream_addr_q);
+
+  mark_ends_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push_early_mark);
+
+  marked_words_end_bundles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_land && f2_pred_q |-> f2_word[f2_mark_index][BitE]);
+
+  prediction_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_valid_q && f2_pred_q |-> f2_mark_q >= f2_addr_q[3:2]);
+
+  stack_agrees_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !f2_valid_q && !hold_valid_q && queue_count == '0
+      |-> u_return_stack.ptr_q == u_return_stack.align_ptr_q);
+
+  predicted_pc_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_count != 2'd0 && bundle_o.pred_taken |-> pc_d == bundle_o.pred_target);
 
   push_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_count != '0 && !flush |-> push_addr == stream_addr_q);
 
   arrival_lands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_arrive |-> !hold_valid_q || queue_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_land |-> !hold_valid_q || queue_room);
 
   issue_has_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       itcm_req_o.valid || icache_req_o.valid
-      |-> 32'(queue_count) + (hold_valid_q ? BlockWords : 0) + (f2_valid_q ? BlockWords : 0)
-          + BlockWords <= QueueWords + BlockWords);
+      |-> 32'(queue_count) + (hold_valid_q ? 32'(hold_count_q) : 0)
+          + (f2_valid_q ? 32'(f2_count) : 0) + BlockWords <= QueueWords + BlockWords);
 
   one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,16 +2,19 @@
 module mz_fetch_align #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     localparam int unsigned ReadWords = mz_pkg::NumSlots,
-    localparam int unsigned CountWidth = $clog2(Cfg.fetch_queue_words + 1)
+    localparam int unsigned CountWidth = $clog2(Cfg.fetch_queue_words + 1),
+    localparam int unsigned WordAddrWidth = mz_pkg::AddrWidth - 2
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic               [ ReadWords-1:0][31:0] word_i,    // queue head first
-    input  mz_pkg::mz_cause_e  [ ReadWords-1:0]       cause_i,
-    input  logic               [CountWidth-1:0]       count_i,
-    input  mz_pkg::addr_t                             pc_i,
-    output mz_pkg::mz_bundle_t                        bundle_o,
-    output logic               [           1:0]       length_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [ReadWords-1:0][31:0] word_i,  // queue head first
+    input mz_pkg::mz_cause_e [ReadWords-1:0] cause_i,
+    input logic [ReadWords-1:0] mark_i,  // last word of a predicted branch
+    input logic [ReadWords-1:0][WordAddrWidth-1:0] target_i,
+    input logic [CountWidth-1:0] count_i,
+    input mz_pkg::addr_t pc_i,
+    output mz_pkg::mz_bundle_t bundle_o,
+    output logic [1:0] length_o
 );
 
   import mz_pkg::*;
@@ -27,6 +30,8 @@ module mz_fetch_align #(
   logic complete;
   logic overflow;
   mz_cause_e last_cause;
+  logic last_mark;
+  logic [WordAddrWidth-1:0] last_target;
 
   // WORD FLAGS
   always_comb begin
@@ -63,14 +68,27 @@ module mz_fetch_align #(
     end
   end
 
-  // FETCH FAULT
+  // LAST WORD
   // Only the last word of a bundle can carry a fault, so its address is the
-  // bundle PC plus four per earlier word.
+  // bundle PC plus four per earlier word. A marked word always has E, so it
+  // is the last word of the bundle that holds it.
   always_comb begin
     unique case (length)
-      2'd1: last_cause = cause_i[0];
-      2'd2: last_cause = cause_i[1];
-      default: last_cause = cause_i[2];
+      2'd1: begin
+        last_cause  = cause_i[0];
+        last_mark   = mark_i[0];
+        last_target = target_i[0];
+      end
+      2'd2: begin
+        last_cause  = cause_i[1];
+        last_mark   = mark_i[1];
+        last_target = target_i[1];
+      end
+      default: begin
+        last_cause  = cause_i[2];
+        last_mark   = mark_i[2];
+        last_target = target_i[2];
+      end
     endcase
   end
 
@@ -104,6 +122,11 @@ module mz_fetch_align #(
     if (last_cause != CauseNone) begin
       bundle_o.fetch_faddr = pc_i + {28'd0, length - 2'd1, 2'b00};
     end
+
+    if (complete && last_mark) begin
+      bundle_o.pred_taken  = 1'b1;
+      bundle_o.pred_target = {last_target, 2'b00};
+    end
   end
 
   assign length_o = length;
@@ -113,6 +136,14 @@ module mz_fetch_align #(
   fault_word_ends_bundle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       complete && bundle_o.fetch_cause != CauseNone |-> bit_e[length - 2'd1] && !bit_p[length - 2'd1]);
+
+  mark_has_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && last_mark |-> bit_e[length - 2'd1]);
+
+  earlier_words_unmarked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && length != 2'd1 |-> !mark_i[0] && (length != 2'd3 || !mark_i[1]));
 
   earlier_words_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -48,7 +48,9 @@ module mz_fetch_queue #(
   // Data words are not reset because the count says which ones hold a word.
   for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
     logic [PtrWidth-1:0] offset;
-    assign offset = PtrWidth'(slot) - tail_q;
+    logic [PtrWidth-1:0] distance;  // from the head, kept to the pointer width
+    assign offset   = PtrWidth'(slot) - tail_q;
+    assign distance = PtrWidth'(slot) - head_q;
 
     always_ff @(posedge clk_i) begin
       if (PushWidth'(offset) < push_count_i) begin
@@ -56,7 +58,7 @@ module mz_fetch_queue #(
       end
     end
 
-    assign valid_o[slot] = (PtrWidth'(slot) - head_q) < count_q;
+    assign valid_o[slot] = CountWidth'(distance) < count_q;
   end
 
   // HEAD WORDS

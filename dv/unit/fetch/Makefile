@@ -4,6 +4,8 @@ SEEDS ?= 1 2 3 4 5 6 7 8
 BUNDLES ?= 40000
 
 RTL = $(REPO)/rtl/mz_pkg.sv \
+      $(REPO)/rtl/core/mz_btb.sv \
+      $(REPO)/rtl/core/mz_return_stack.sv \
       $(REPO)/rtl/core/mz_fetch_queue.sv \
       $(REPO)/rtl/core/mz_fetch_align.sv \
       $(REPO)/rtl/core/mz_fetch.sv
@@ -33,6 +35,19 @@ test: $(SIM)
 	set -e; for seed in 1 2 3; do \
 	  python3 $(MODEL) --mode throughput --seed $$seed --out $(BUILD)/throughput_$$seed; \
 	  $(SIM) +dir=$(BUILD)/throughput_$$seed +mode=throughput +seed=$$seed +bundles=100000; \
+	done
+	set -e; for seed in $(SEEDS); do \
+	  python3 $(MODEL) --mode program --seed $$seed --bundles $(BUNDLES) --out $(BUILD)/program_$$seed; \
+	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +bundles=$(BUNDLES) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
+	done
+	set -e; for seed in 1 2; do \
+	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +quiet \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
+	done
+	set -e; for seed in 1 2 3; do \
+	  python3 $(MODEL) --mode loops --seed $$seed --out $(BUILD)/loops_$$seed; \
+	  $(SIM) +dir=$(BUILD)/loops_$$seed +mode=loops +seed=$$seed; \
 	done
 
 synth:

@@ -15,6 +15,25 @@ module tb_fetch;
     addr_t       faddr;
   } expect_t;
 
+  // One bundle of the true path, from the predictor-free model
+  typedef struct {
+    addr_t       pc;
+    int unsigned len;
+    bit          taken;
+    addr_t       target;
+    bit          call;
+    bit          ret;
+    bit          control;
+  } step_t;
+
+  // A bundle taken by decode, as it moves through DE, EX1 and EX2
+  typedef struct {
+    bit          valid;
+    bit          true_path;
+    int unsigned index;
+    mz_bundle_t  bundle;
+  } stage_t;
+
   // DUT PORTS
   logic clk;
   logic rst_n;
@@ -120,6 +139,78 @@ module tb_fetch;
     if (expected.num() == 0 || window_start.size() == 0) $fatal(1, "empty test image");
   endtask
 
+  step_t trace[$];
+  bit return_held[$];  // the return's entry cannot have been overwritten
+  int loop_of_branch[addr_t];
+  int unsigned loop_size[$];
+  int unsigned loop_offset[$];
+  string loop_variant[$];
+
+  task automatic load_trace(input string dir);
+    int fd;
+    step_t step;
+    addr_t addr;
+    int unsigned size;
+    int unsigned offset;
+    string variant;
+
+    fd = $fopen({dir, "/trace.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/trace.txt", dir);
+    while ($fscanf(
+        fd,
+        "%h %d %d %h %d %d %d",
+        step.pc,
+        step.len,
+        step.taken,
+        step.target,
+        step.call,
+        step.ret,
+        step.control
+    ) == 7) begin
+      trace.push_back(step);
+    end
+    $fclose(fd);
+    if (trace.size() < 16) $fatal(1, "trace too short");
+    // A return finds its entry when the depth stayed below the call's depth
+    // plus the stack size in between.
+    begin
+      int unsigned depth;
+      int unsigned frame_depth[$];
+      int unsigned frame_peak [$];
+      depth = 0;
+      foreach (trace[index]) begin
+        return_held.push_back(1'b0);
+        if (trace[index].ret && frame_depth.size() != 0) begin
+          int unsigned peak;
+          peak = frame_peak.pop_back();
+          return_held[index] = peak < frame_depth.pop_back() + Cfg.return_stack_entries;
+          if (frame_peak.size() != 0 && peak > frame_peak[$]) frame_peak[$] = peak;
+          depth--;
+        end
+        if (trace[index].call) begin
+          depth++;
+          frame_depth.push_back(depth);
+          frame_peak.push_back(depth);
+        end
+      end
+    end
+
+    if (mode == "loops") begin
+      fd = $fopen({dir, "/loops.txt"}, "r");
+      if (fd == 0) $fatal(1, "cannot open %s/loops.txt", dir);
+      while ($fscanf(
+          fd, "%h %d %d %s", addr, size, offset, variant
+      ) == 4) begin
+        loop_of_branch[addr] = loop_size.size();
+        loop_size.push_back(size);
+        loop_offset.push_back(offset);
+        loop_variant.push_back(variant);
+      end
+      $fclose(fd);
+      if (loop_size.size() == 0) $fatal(1, "no loops");
+    end
+  endtask
+
   // RANDOM SOURCE
   // A private xorshift keeps a seed giving the same run on every simulator.
   logic [63:0] random_state;
@@ -162,6 +253,9 @@ module tb_fetch;
   // TEST STATE
   string mode;
   bit throughput_mode;
+  bit core_mode;  // the testbench resolves the bundles of a program as EX1
+  int unsigned commit_rate;
+  int unsigned stale_rate;
   int unsigned seed;
   int unsigned target_bundles;
   int unsigned redirect_rate;
@@ -189,6 +283,7 @@ module tb_fetch;
   int unsigned illegal_seen;
   int unsigned length_seen[4];
   int unsigned restarts;
+  int unsigned unpredicts;
   int unsigned hold_loads;
   int unsigned queue_full;
   int unsigned straddles;
@@ -204,6 +299,37 @@ module tb_fetch;
   longint unsigned redirect_cycle;
   int unsigned startup_min;
   int unsigned startup_max;
+
+  // EX1 ROLE
+  stage_t de_stage;
+  stage_t ex1_stage;
+  stage_t ex2_stage;
+  int unsigned take_index;  // next true-path bundle expected from fetch
+  bit wrong_path;  // a mispredicted bundle was taken and is not yet resolved
+  bit trace_done;
+  int unsigned resolved;
+  int unsigned mispredicts;
+  int unsigned commit_flushes;
+  int unsigned stale_updates;
+  int unsigned wrong_path_bundles;
+  int unsigned unknown_bundles;
+  int unsigned taken_seen;
+  int unsigned taken_predicted;
+  int unsigned returns_seen;
+  int unsigned returns_predicted;
+  int unsigned returns_wrong_target;
+  int unsigned returns_wrong_shallow;
+  int unsigned returns_overwritten;
+  bit quiet;  // no flush, reset or stale training, so the return stack is exact
+
+  // Cost of correctly predicted back edges, by loop size and start offset
+  localparam int unsigned MaxCost = 3;
+  bit branch_pending;
+  longint unsigned branch_cycle;
+  int branch_loop;
+  int unsigned cost_count[7][4][MaxCost+1];
+  int unsigned cost_unexplained;
+  int unsigned other_cost[MaxCost+1];  // calls, returns and jumps
 
   task automatic fail(input string message);
     errors++;
@@ -230,6 +356,82 @@ module tb_fetch;
     segment_bundles = 0;
   endtask
 
+  function automatic int unsigned oldest_index();
+    if (ex2_stage.valid && ex2_stage.true_path) return ex2_stage.index;
+    if (ex1_stage.valid && ex1_stage.true_path) return ex1_stage.index;
+    if (de_stage.valid && de_stage.true_path) return de_stage.index;
+    return take_index;
+  endfunction
+
+  // EX1 resolves the bundle taken two cycles ago, and EX2 may flush at random
+  // as a trap or replay would.
+  task automatic drive_core();
+    step_t step;
+    logic  pred_taken;
+    addr_t pred_target;
+
+    if (ex1_stage.valid) begin
+      if (!ex1_stage.true_path) fail("wrong-path bundle reached EX1");
+      step = trace[ex1_stage.index];
+      pred_taken = ex1_stage.bundle.pred_taken;
+      pred_target = ex1_stage.bundle.pred_target;
+      bp_update.valid = step.control || pred_taken;
+      bp_update.pc = step.pc;
+      bp_update.last_word = step.pc + addr_t'(4 * (step.len - 1));
+      bp_update.taken = step.taken;
+      bp_update.target = step.target;
+      bp_update.is_call = step.call;
+      bp_update.is_return = step.ret;
+      if (pred_taken != step.taken || (step.taken && pred_target != step.target)) begin
+        redirect.valid = 1'b1;
+        redirect.kind = RedirBranch;
+        redirect.pc = step.taken ? step.target : step.pc + addr_t'(4 * step.len);
+        mispredicts++;
+        if ($test$plusargs("trace_mispredicts"))
+          $display(
+              "mispredict %08h taken %0d pred %0d target %08h pred %08h",
+              step.pc,
+              step.taken,
+              pred_taken,
+              step.target,
+              pred_target
+          );
+      end
+      resolved++;
+      if (ex1_stage.index + 1 >= trace.size()) trace_done = 1'b1;
+    end
+
+    // Training left from code that has since changed, at any word of the
+    // image, whether or not a bundle ends there.
+    if (!ex1_stage.valid && chance(stale_rate)) begin
+      addr_t word_addr;
+      int unsigned window;
+      window = random_word() % window_start.size();
+      word_addr = window_start[window]
+          + addr_t'(4 * (random_word() % ((window_end[window] - window_start[window]) / 4)));
+      bp_update.valid = 1'b1;
+      bp_update.pc = word_addr;
+      bp_update.last_word = word_addr;
+      bp_update.taken = 1'b1;
+      bp_update.target = trace[random_word()%trace.size()].pc;
+      bp_update.is_call = random_word() % 4 == 0;
+      bp_update.is_return = !bp_update.is_call && random_word() % 4 == 0;
+      stale_updates++;
+    end
+
+    if (force_redirect) begin
+      redirect.valid = 1'b1;
+      redirect.kind = RedirBoot;
+      redirect.pc = trace[oldest_index()].pc;
+      force_redirect = 1'b0;
+    end else if (stream_known && chance(commit_rate)) begin
+      redirect.valid = 1'b1;
+      redirect.kind = RedirCommit;
+      redirect.pc = trace[oldest_index()].pc;
+      commit_flushes++;
+    end
+  endtask
+
   // INPUT DRIVE
   task automatic drive_inputs();
     redirect = '0;
@@ -238,7 +440,10 @@ module tb_fetch;
         RegionIdxWidth'(random_word() % NumRegions);
     bp_update = '0;
 
-    if (force_redirect || chance(redirect_rate)) begin
+    if (core_mode) begin
+      drive_core();
+      if (!redirect.valid && chance(flush_rate)) flush_region = 1'b1;
+    end else if (force_redirect || chance(redirect_rate)) begin
       redirect.valid = 1'b1;
       redirect.kind = (stream_known && !force_redirect) ? RedirBranch : RedirBoot;
       redirect.pc = pick_target();
@@ -274,9 +479,139 @@ module tb_fetch;
     end
   endtask
 
+  // A bundle taken in the cycle of a redirect is squashed in DE.
+  task automatic take_core(input bit squashed);
+    stage_t taken;
+    step_t step;
+    bit mispredicted;
+
+    taken = '{valid: 1'b1, true_path: !wrong_path, index: take_index, bundle: bundle};
+    if (squashed) begin
+      wrong_path_bundles++;
+    end else if (!wrong_path && take_index >= trace.size()) begin
+      // past the end of the trace, while its last bundle is resolved
+      taken.valid = 1'b0;
+    end else if (!wrong_path) begin
+      step = trace[take_index];
+      if (bundle.pc != step.pc || 32'(bundle.len) != step.len) begin
+        fail($sformatf(
+             "true path: bundle pc %08h len %0d, model pc %08h len %0d",
+             bundle.pc,
+             bundle.len,
+             step.pc,
+             step.len
+             ));
+      end
+      mispredicted = bundle.pred_taken != step.taken
+          || (step.taken && bundle.pred_target != step.target);
+      begin
+        if (step.taken) taken_seen++;
+        if (step.taken && !mispredicted) taken_predicted++;
+        if (step.ret) returns_seen++;
+        if (step.ret && !mispredicted) returns_predicted++;
+        if (step.ret && bundle.pred_taken && mispredicted) returns_wrong_target++;
+        if (step.ret && bundle.pred_taken && mispredicted && return_held[take_index])
+          returns_wrong_shallow++;
+        if (step.ret && !return_held[take_index]) returns_overwritten++;
+
+        // Loop cost: cycles from a predicted back edge to its target, minus one
+        // Cost of a predicted taken transfer: cycles to its target, minus one
+        if (branch_pending) begin
+          int unsigned cost;
+          logic [2:0] size;
+          logic [1:0] offset;
+          cost = int'(cycle - branch_cycle - 1);
+          if (branch_loop >= 0) begin
+            size   = 3'(loop_size[branch_loop]);
+            offset = 2'(loop_offset[branch_loop]);
+            cost_count[size][offset][cost>MaxCost?MaxCost : cost]++;
+          end else begin
+            other_cost[cost>MaxCost?MaxCost : cost]++;
+          end
+          if (cost > 1 || (cost == 1 && 32'(bundle.pc[3:2]) + 32'(bundle.len) <= 4)) begin
+            cost_unexplained++;
+            fail($sformatf(
+                 "transfer at %08h to %08h cost %0d cycles", trace[take_index-1].pc, bundle.pc, cost
+                 ));
+          end
+          branch_pending = 1'b0;
+        end
+        if (mode == "loops" && step.taken && !mispredicted) begin
+          branch_pending = 1'b1;
+          branch_cycle = cycle;
+          branch_loop = loop_of_branch.exists(step.pc) ? loop_of_branch[step.pc] : -1;
+        end
+
+        take_index++;
+        if (mispredicted) wrong_path = 1'b1;
+      end
+    end else begin
+      wrong_path_bundles++;
+    end
+
+    if (squashed || !taken.valid) begin
+      de_stage = '{default: '0};
+    end else begin
+      de_stage = taken;
+    end
+  endtask
+
   // OUTPUT CHECK
   task automatic check_outputs();
     expect_t entry;
+    bit squashed;
+
+    if ($test$plusargs("trace_cycles"))
+      $display(
+          "cycle %0d: redirect %0d %0d %08h bundle %0d %08h len %0d pred %0d %08h ready %0d upd %0d f1 %08h f2 %0d %08h q %0d pc %08h stream %08h push %0d marked %0d valid %b head %0d",
+          cycle,
+          redirect.valid,
+          redirect.kind,
+          redirect.pc,
+          bundle.valid,
+          bundle.pc,
+          bundle.len,
+          bundle.pred_taken,
+          bundle.pred_target,
+          bundle_ready,
+          bp_update.valid,
+          u_dut.f1_addr_q,
+          u_dut.f2_valid_q,
+          u_dut.f2_addr_q,
+          u_dut.queue_count,
+          u_dut.pc_q,
+          u_dut.stream_addr_q,
+          u_dut.push_count,
+          u_dut.queue_marked,
+          u_dut.queue_valid,
+          u_dut.u_queue.head_q
+      );
+
+    squashed = redirect.valid;
+    if (core_mode) begin
+      int unsigned restart_index;
+      restart_index = oldest_index();
+      // The EX1 bundle moves on to EX2 unless EX2 flushes, and younger ones
+      // are squashed by any redirect.
+      if (redirect.valid && redirect.kind == RedirCommit) begin
+        ex2_stage = '{default: '0};
+      end else begin
+        ex2_stage = ex1_stage;
+      end
+      if (redirect.valid) begin
+        ex1_stage = '{default: '0};
+        de_stage  = '{default: '0};
+        if (redirect.kind == RedirBranch) begin
+          take_index = ex2_stage.index + 1;
+        end else begin
+          take_index = restart_index;
+        end
+        wrong_path = 1'b0;
+      end else begin
+        ex1_stage = de_stage;
+        de_stage  = '{default: '0};
+      end
+    end
 
     itcm_pending = itcm_req.valid;
     itcm_pending_addr = itcm_req.addr;
@@ -297,6 +632,8 @@ module tb_fetch;
         fail("bundle before any redirect");
       end else if (bundle.pc != stream_pc) begin
         fail($sformatf("bundle pc %08h, expected %08h", bundle.pc, stream_pc));
+      end else if (!expected.exists(bundle.pc) && core_mode && (wrong_path || squashed)) begin
+        unknown_bundles++;
       end else if (!expected.exists(bundle.pc)) begin
         fail($sformatf("bundle pc %08h has no reference entry", bundle.pc));
       end else begin
@@ -304,7 +641,9 @@ module tb_fetch;
         if (bundle.len != 2'(entry.len) || bundle.slot[0] != entry.slot[0]
             || bundle.slot[1] != entry.slot[1] || bundle.slot[2] != entry.slot[2]
             || bundle.illegal != entry.illegal || bundle.fetch_cause != mz_cause_e'(entry.cause)
-            || bundle.fetch_faddr != entry.faddr || bundle.pred_taken || bundle.pred_target != 0) begin
+            || bundle.fetch_faddr != entry.faddr
+            || (!core_mode && (bundle.pred_taken || bundle.pred_target != 0))
+            || (!bundle.pred_taken && bundle.pred_target != 0)) begin
           fail($sformatf(
                "pc %08h: got len %0d slots %08h %08h %08h illegal %0d cause %0d faddr %08h, expected len %0d slots %08h %08h %08h illegal %0d cause %0d faddr %08h",
                bundle.pc,
@@ -329,7 +668,8 @@ module tb_fetch;
         if (bundle.fetch_cause != CauseNone) faults_seen++;
         if (bundle.illegal) illegal_seen++;
       end
-      stream_pc = bundle.pc + addr_t'(4 * bundle.len);
+      if (core_mode) take_core(squashed);
+      stream_pc = bundle.pred_taken ? bundle.pred_target : bundle.pc + addr_t'(4 * bundle.len);
       last_take_cycle = cycle;
 
       if (!segment_started) begin
@@ -344,10 +684,12 @@ module tb_fetch;
       segment_bundles++;
 
       // A faulting bundle traps at commit, which usually redirects soon after.
-      if (stream_pc + addr_t'(4 * EndMarginWords) >= window_end[stream_window]) begin
-        force_redirect = 1'b1;
-      end else if (bundle.fetch_cause != CauseNone && chance(500)) begin
-        force_redirect = 1'b1;
+      if (!core_mode) begin
+        if (stream_pc + addr_t'(4 * EndMarginWords) >= window_end[stream_window]) begin
+          force_redirect = 1'b1;
+        end else if (bundle.fetch_cause != CauseNone && chance(500)) begin
+          force_redirect = 1'b1;
+        end
       end
     end
 
@@ -368,6 +710,7 @@ module tb_fetch;
 
     // Internal events, counted to show the random run reaches them
     if (u_dut.restart) restarts++;
+    if (u_dut.f2_unpredict) unpredicts++;
     if (u_dut.hold_load) hold_loads++;
     if (u_dut.queue_count == 4'(Cfg.fetch_queue_words)) queue_full++;
     if (bundle.valid && bundle_ready && bundle.pc[3:2] + 2'(bundle.len - 1) < bundle.pc[3:2])
@@ -376,6 +719,43 @@ module tb_fetch;
     if (stream_known && cycle - last_take_cycle > longint'(WatchdogCycles)) begin
       $fatal(1, "watchdog: no bundle for %0d cycles at pc %08h", WatchdogCycles, stream_pc);
     end
+  endtask
+
+  // Every loop size and offset must have been measured, so that a predictor
+  // that never hits cannot pass.
+  task automatic report_loops();
+    int unsigned total[MaxCost+1];
+    $display("tb_fetch: predicted back edge cost, cycles 0/1/2+ by loop size and start offset");
+    for (int unsigned size = 1; size <= 6; size++) begin
+      string line;
+      line = $sformatf("tb_fetch:   %0d bundles:", size);
+      for (int unsigned offset = 0; offset < 4; offset++) begin
+        int unsigned samples;
+        samples = 0;
+        for (int unsigned cost = 0; cost <= MaxCost; cost++) begin
+          samples += cost_count[size][offset][cost];
+          total[cost] += cost_count[size][offset][cost];
+        end
+        line = {
+          line,
+          $sformatf(
+              "  +%0d: %0d/%0d/%0d",
+              offset,
+              cost_count[size][offset][0],
+              cost_count[size][offset][1],
+              cost_count[size][offset][2] + cost_count[size][offset][3]
+          )
+        };
+        if (samples < 40)
+          fail($sformatf("loops of %0d at offset %0d: %0d samples", size, offset, samples));
+      end
+      $display("%s", line);
+    end
+    $display("tb_fetch: all loops %0d/%0d/%0d, calls, returns and jumps %0d/%0d/%0d", total[0],
+             total[1], total[2] + total[3], other_cost[0], other_cost[1],
+             other_cost[2] + other_cost[3]);
+    $display("tb_fetch: %0d predicted transfers above the bound", cost_unexplained);
+    if (returns_predicted < 500) fail("too few returns predicted in the call loops");
   endtask
 
   // MAIN
@@ -388,6 +768,7 @@ module tb_fetch;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("bundles=%d", target_bundles)) target_bundles = 20000;
     throughput_mode = mode == "throughput";
+    core_mode = mode == "program" || mode == "loops";
     random_state = {32'h9E37_79B9, seed} ^ 64'h0123_4567_89AB_CDEF;
     if (random_state == 0) random_state = 1;
 
@@ -395,11 +776,40 @@ module tb_fetch;
     drop_rate = throughput_mode ? 0 : 60;
     ready_rate = 700;
     flush_rate = throughput_mode ? 0 : 5;
+    commit_rate = 3;
+    stale_rate = 2;
     startup_min = 1000;
     startup_max = 0;
     reset_at = throughput_mode ? 0 : target_bundles / 2;
+    if (mode == "program") begin
+      // Every region flush clears the branch target buffer, so flushes are
+      // kept rarer here than in the random runs.
+      flush_rate = 1;
+    end
+    if (mode == "loops") begin
+      drop_rate = 0;
+      ready_rate = 1000;
+      flush_rate = 0;
+      commit_rate = 0;
+      stale_rate = 0;
+      reset_at = 0;
+    end
+
+    quiet = $test$plusargs("quiet") || mode == "loops";
+    if (quiet) begin
+      flush_rate = 0;
+      commit_rate = 0;
+      stale_rate = 0;
+      reset_at = 0;
+    end
+    void'($value$plusargs("drop_rate=%d", drop_rate));
+    void'($value$plusargs("flush_rate=%d", flush_rate));
+    void'($value$plusargs("commit_rate=%d", commit_rate));
+    void'($value$plusargs("stale_rate=%d", stale_rate));
+    void'($value$plusargs("ready_rate=%d", ready_rate));
 
     load_image(dir);
+    if (core_mode) load_trace(dir);
     $display("tb_fetch: mode %s seed %0d, %0d reference entries, regions live %0d%0d%0d%0d%0d",
              mode, seed, expected.num(), region_live[0], region_live[1], region_live[2],
              region_live[3], region_live[4]);
@@ -416,7 +826,7 @@ module tb_fetch;
     #1 rst_n = 1'b1;
     force_redirect = 1'b1;
 
-    while (bundles_checked < target_bundles) begin
+    while (core_mode ? !trace_done : bundles_checked < target_bundles) begin
       @(posedge clk);
       #1;
       cycle++;
@@ -448,6 +858,24 @@ module tb_fetch;
     $display(
         "tb_fetch: %0d block register loads, %0d cycles with the queue full, %0d bundles across blocks",
         hold_loads, queue_full, straddles);
+    if (core_mode) begin
+      $display(
+          "tb_fetch: %0d of %0d trace bundles resolved, %0d wrong-path bundles (%0d outside the image)",
+          resolved, trace.size(), wrong_path_bundles, unknown_bundles);
+      $display(
+          "tb_fetch: %0d mispredicts, %0d EX2 flushes, %0d of %0d taken transfers and %0d of %0d returns predicted (%0d to a wrong address)",
+          mispredicts, commit_flushes, taken_predicted, taken_seen, returns_predicted,
+          returns_seen, returns_wrong_target);
+      $display("tb_fetch: %0d stale training updates, %0d hits dropped for a word without E",
+               stale_updates, unpredicts);
+      if (taken_predicted == 0) fail("no taken transfer was predicted");
+      $display(
+          "tb_fetch: %0d returns whose entry was overwritten by deeper calls, %0d others predicted to a wrong address",
+          returns_overwritten, returns_wrong_shallow);
+      if (quiet && returns_wrong_shallow != 0) fail("return stack lost an entry");
+      if (stale_rate != 0 && unpredicts == 0) fail("no hit was dropped for a word without E");
+    end
+    if (mode == "loops") report_loops();
     if (throughput_mode) begin
       $display("tb_fetch: throughput %0d bundles in %0d cycles after start-up = %f per cycle",
                total_bundles, total_cycles, real'(total_bundles) / real'(total_cycles));

@@ -1,0 +1,222 @@
+// Branch target buffer: two ways per set of fetch blocks, trained from EX1.
+module mz_btb #(
+    parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
+    localparam int unsigned Ways = 2,
+    localparam int unsigned Sets = Cfg.btb_entries / Ways,
+    localparam int unsigned IndexWidth = $clog2(Sets),
+    localparam int unsigned TagWidth = mz_pkg::AddrWidth - 4 - IndexWidth,
+    localparam int unsigned WordAddrWidth = mz_pkg::AddrWidth - 2
+) (
+    input logic clk_i,
+    // The assertions sample rst_ni in disable iff, which Verilator counts as a
+    // synchronous use. No flop is built from it.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic [WordAddrWidth-1:0] lookup_word_addr_i,  // F1 entry point
+    output logic hit_o,  // predicted taken on the path
+    output logic [1:0] hit_offset_o,  // last word of the branch bundle
+    output logic [WordAddrWidth-1:0] target_o,
+    output logic call_o,
+    output logic return_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the last word of the bundle locates the entry.
+    input mz_pkg::mz_bp_update_t update_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic clear_i,  // drops one ITCM region
+    input logic [mz_pkg::RegionIdxWidth-1:0] clear_region_i
+);
+
+  import mz_pkg::*;
+
+  localparam logic [1:0] CounterWeakTaken = 2'b10;
+
+  typedef struct packed {
+    logic [TagWidth-1:0]      tag;
+    logic [1:0]               offset;
+    logic [1:0]               counter;
+    logic                     call;
+    logic                     ret;
+    logic [WordAddrWidth-1:0] target;
+  } entry_t;
+
+  logic [Sets-1:0][Ways-1:0] valid_q;
+  entry_t [Sets-1:0][Ways-1:0] entry_q;
+  logic [Sets-1:0][Ways-1:0][RegionIdxWidth-1:0] region_q;  // region of the branch
+  logic [Sets-1:0] victim_q;  // way replaced next
+
+  // LOOKUP
+  // A block can hold two predicted branches. The first one at or after the
+  // entry point that is predicted taken wins, and an entry whose branch lies
+  // before the entry point is not on this path.
+  logic [IndexWidth-1:0] lookup_index;
+  logic [TagWidth-1:0] lookup_tag;
+  entry_t [Ways-1:0] lookup_entry;
+  logic [Ways-1:0] lookup_hit;
+  logic lookup_way;
+
+  assign lookup_index = lookup_word_addr_i[2+:IndexWidth];
+  assign lookup_tag   = lookup_word_addr_i[WordAddrWidth-1-:TagWidth];
+  assign lookup_entry = entry_q[lookup_index];
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      lookup_hit[way] = valid_q[lookup_index][way] && (lookup_entry[way].tag == lookup_tag)
+          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1];
+    end
+  end
+
+  assign lookup_way = lookup_hit[1]
+      && (!lookup_hit[0] || (lookup_entry[1].offset < lookup_entry[0].offset));
+
+  assign hit_o = |lookup_hit;
+  assign hit_offset_o = lookup_entry[lookup_way].offset;
+  assign target_o = lookup_entry[lookup_way].target;
+  assign call_o = lookup_entry[lookup_way].call;
+  assign return_o = lookup_entry[lookup_way].ret;
+
+  // TRAINING
+  logic [IndexWidth-1:0] update_index;
+  logic [TagWidth-1:0] update_tag;
+  entry_t [Ways-1:0] update_entry;
+  logic [Ways-1:0] update_match;
+  logic update_way;
+  logic write;
+  entry_t write_entry;
+
+  assign update_index = update_i.last_word[4+:IndexWidth];
+  assign update_tag   = update_i.last_word[AddrWidth-1-:TagWidth];
+  assign update_entry = entry_q[update_index];
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      update_match[way] = valid_q[update_index][way] && (update_entry[way].tag == update_tag)
+          && (update_entry[way].offset == update_i.last_word[3:2]);
+    end
+  end
+
+  // A taken branch that misses takes an empty way, or else the way whose
+  // turn it is.
+  always_comb begin
+    if (|update_match) begin
+      update_way = update_match[1];
+    end else if (!valid_q[update_index][0]) begin
+      update_way = 1'b0;
+    end else if (!valid_q[update_index][1]) begin
+      update_way = 1'b1;
+    end else begin
+      update_way = victim_q[update_index];
+    end
+  end
+
+  always_comb begin
+    write_entry = update_entry[update_way];
+    write = 1'b0;
+    if (update_i.valid && !clear_i) begin
+      if (update_i.taken) begin
+        write = 1'b1;
+        write_entry.call = update_i.is_call;
+        write_entry.ret = update_i.is_return;
+        write_entry.target = update_i.target[AddrWidth-1:2];
+        if (|update_match) begin
+          if (write_entry.counter != 2'b11) begin
+            write_entry.counter = write_entry.counter + 2'd1;
+          end
+        end else begin
+          write_entry.tag = update_tag;
+          write_entry.offset = update_i.last_word[3:2];
+          write_entry.counter = CounterWeakTaken;
+        end
+      end else if (|update_match) begin
+        write = 1'b1;
+        if (write_entry.counter != 2'b00) begin
+          write_entry.counter = write_entry.counter - 2'd1;
+        end
+      end
+    end
+  end
+
+  // ENTRY STORAGE
+  // A region flush drops the entries of branches in that region and blocks
+  // training in its cycle. Only valid bits and the victim choice are reset,
+  // because the other fields are read only under a valid bit.
+  logic [Sets-1:0][Ways-1:0] clear_match;
+
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        clear_match[set][way] = clear_i && (region_q[set][way] == clear_region_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      victim_q <= '0;
+    end else begin
+      valid_q <= valid_q & ~clear_match;
+      if (write) begin
+        valid_q[update_index][update_way] <= 1'b1;
+      end
+      if (write && !(|update_match)) begin
+        victim_q[update_index] <= !update_way;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      entry_q[update_index][update_way]  <= write_entry;
+      region_q[update_index][update_way] <= itcm_region(update_i.last_word);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (Sets == 2 ** IndexWidth)
+    else $fatal(1, "mz_btb: entries must be a power of two");
+  end
+
+  hit_on_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_o |-> hit_offset_o >= lookup_word_addr_i[1:0]);
+
+  hit_is_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_hit[0] && lookup_hit[1]
+      |-> hit_offset_o <= lookup_entry[0].offset && hit_offset_o <= lookup_entry[1].offset);
+
+  hit_is_one_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> !(call_o && return_o));
+
+  one_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&update_match));
+
+  ways_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &valid_q[lookup_index]
+      |-> lookup_entry[0].tag != lookup_entry[1].tag
+      || lookup_entry[0].offset != lookup_entry[1].offset);
+
+  region_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !(|(valid_q & $past(
+      clear_match
+  ))));
+
+  taken_is_trained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_i.valid && update_i.taken && !clear_i
+      |-> write && write_entry.tag == update_tag && write_entry.offset == update_i.last_word[3:2]
+      && write_entry.counter != 2'b00);
+
+  counter_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write && (|update_match)
+      |-> write_entry.counter == update_entry[update_way].counter
+      || write_entry.counter == update_entry[update_way].counter + 2'd1
+      || write_entry.counter == update_entry[update_way].counter - 2'd1);
+`endif
+
+endmodule
