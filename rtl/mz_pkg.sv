@@ -510,6 +510,7 @@ package mz_pkg;
     addr_t      pc;
     logic [1:0] len;                // words, 1 to 3
     logic [NumSlots-1:0][XlenWidth-1:0] slot;  // expanded slots, NOP where omitted
+    logic [NumSlots-1:0][XlenWidth-1:0] word;  // raw words, zero past the length
     logic       illegal;            // slot overflow found by the aligner
     mz_cause_e  fetch_cause;        // CauseNone or a fetch cause
     addr_t      fetch_faddr;

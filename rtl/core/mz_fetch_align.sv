@@ -100,6 +100,10 @@ module mz_fetch_align #(
     bundle_o.len = length;
     bundle_o.illegal = overflow;
 
+    for (int w = 0; w < NumSlots; w++) begin
+      bundle_o.word[w] = (w < int'(length)) ? word_i[w] : '0;
+    end
+
     bundle_o.slot[0] = bit_p[0] ? NopWord : word_i[0];
 
     if (bit_p[0]) begin

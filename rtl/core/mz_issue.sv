@@ -234,38 +234,6 @@ module mz_issue
   commit_info_t de_commit;
   tag_t tag_q;
 
-  // RAW WORDS
-  // The bundle carries expanded slots, so the retire record rebuilds the words from P and E. A word
-  // with P set in slot s + 1 means slot s was omitted, and slots after the E word are filler.
-  logic [NumSlots-1:0][31:0] raw_word;
-  logic [NumSlots-1:0] slot_real;
-  logic [NumSlots-1:0] slot_end;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      slot_end[s] = de_bundle_q.slot[s][30];
-    end
-    for (int s = 0; s < NumSlots; s++) begin
-      slot_real[s] = 1'b1;
-      for (int e = 0; e < s; e++) begin
-        if (slot_end[e]) slot_real[s] = 1'b0;
-      end
-      if ((s < NumSlots - 1) && !slot_end[s] && de_bundle_q.slot[(s<NumSlots-1)?s+1 : s][31]) begin
-        slot_real[s] = 1'b0;
-      end
-    end
-    raw_word = '0;
-    case (slot_real)
-      3'b001:  raw_word[0] = de_bundle_q.slot[0];
-      3'b010:  raw_word[0] = de_bundle_q.slot[1];
-      3'b100:  raw_word[0] = de_bundle_q.slot[2];
-      3'b011:  raw_word[1:0] = de_bundle_q.slot[1:0];
-      3'b101:  raw_word[1:0] = {de_bundle_q.slot[2], de_bundle_q.slot[0]};
-      3'b110:  raw_word[1:0] = de_bundle_q.slot[2:1];
-      default: raw_word = de_bundle_q.slot;
-    endcase
-  end
-
   always_comb begin
     de_info.pc = de_bundle_q.pc;
     de_info.len = de_bundle_q.len;
@@ -273,7 +241,7 @@ module mz_issue
     de_info.pred_taken = de_bundle_q.pred_taken;
     de_info.pred_target = de_bundle_q.pred_target;
     de_info.tag = tag_q;
-    de_commit.word = fetch_fault ? '0 : raw_word;  // words of a faulting fetch are not reported
+    de_commit.word = fetch_fault ? '0 : de_bundle_q.word;  // words of a faulting fetch are not reported
     de_commit.fetch_cause = de_bundle_q.fetch_cause;
     de_commit.fetch_faddr = de_bundle_q.fetch_faddr;
     de_commit.illegal = bundle_illegal;
