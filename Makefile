@@ -12,7 +12,7 @@ TOP      := mz_dsp
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
-.PHONY: all lint test test-top test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
+.PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ test-model:
 
 test-top:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py $(RUN_ARGS)
+
+# Lockstep subset for the mutants of the core pipeline
+test-core:
+	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --suite dv/tests/core_smoke.txt
 
 # ELABORATION CHECK
 elab:

@@ -27,7 +27,8 @@ D-cache
   ends.
 - A fill that returns an AXI error and holds store data raises the imprecise
   bus-error interrupt (source 26) with the line address and frees the MSHR. The
-  store is reported, not retried.
+  store is reported, not retried, and is no longer owed to DRAM, so a later
+  clean of the line completes without it.
 - A failed fill for a load records the error for the replayed load, which traps
   with LOAD_BUS. Where the bundle is abandoned instead (an interrupt or trap
   flushes it), the MSHR is freed at the flush, so no MSHR waits for a replay

@@ -56,9 +56,12 @@ OVL_LOAD
 ~~~~~~~~
 
 The command checks its arguments, refuses the region that holds the committed PC
-with REGION_IN_USE, and refuses a channel that is busy with BUSY. ``len`` is a
-multiple of 16 bytes and at most the region size, and ``src`` is 16-byte aligned,
-or the command fails with BAD_ARG. It sets the region LOADING, programs channel
+with REGION_IN_USE, and refuses with BUSY while the channel is busy or any
+overlay transfer is open, so two overlay loads never share the channel. ``len``
+is a multiple of 16 bytes and at most the region size, and ``src`` is 16-byte
+aligned, or the command fails with BAD_ARG. The command sets the region LOADING
+and drops the fetch queue, F2 and loop buffer entries that came from the
+region, so no bundle of the old image runs afterwards. It then programs channel
 OVL_CH to copy len bytes from src to the region's base, and ends once the
 channel has started. The region becomes SEALED when the transfer has written
 exactly len bytes without error. A transfer that ends with an error or an abort

@@ -348,3 +348,8 @@ The specification left these open, and the tests take them as follows:
   worst latency without core traffic.
 - After the system reset the contents of the TCMs are unknown, so every test
   writes the memory it reads.
+
+The directed tests derived from the Murphi counterexamples and deliberate bugs
+are listed in the model checking note under "Directed tests for the RTL
+testbench". Those that need the caches, the DMA or the loop buffers join the
+suite with their units. The DTCM flag-byte case runs now as ``dtcm_rmw``.

@@ -46,9 +46,9 @@ class Run:
 
 
 # SUITE AND KNOWN ISSUES
-def read_suite():
+def read_suite(path=SUITE):
     tests = []
-    with open(SUITE) as f:
+    with open(path) as f:
         for line in f:
             line = line.split("#")[0].split()
             if line:
@@ -280,11 +280,12 @@ def main():
     parser.add_argument("--seed", type=int, help="run with this seed only")
     parser.add_argument("--list", action="store_true", help="list the suite and the known issues")
     parser.add_argument("--model", action="store_true", help="run the programs on the standalone model only")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--suite", default=SUITE, help="suite file, dv/tests/suite.txt by default")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--filelist", default=RTL_LIST, help="design file list, rtl/mz_dsp.f by default")
     args = parser.parse_args()
 
-    suite = read_suite()
+    suite = read_suite(args.suite)
     known = read_known()
     if args.list:
         for name, seeds in suite:

@@ -1,0 +1,51 @@
+Known issues
+============
+
+Each line names a feature not built yet, a failing test, a missed target or a
+known weakness, with its reason. Failing tests stay in the suite and are listed
+in ``dv/tests/known_fail.txt`` with the pattern their failure must match, so
+they run on every ``make test`` without failing it.
+
+Features not built yet
+----------------------
+
+- I-cache: a fetch from DRAM returns a bus error from a stand-in in the top
+  level, so it traps with FETCH_BUS instead of fetching.
+- D-cache: data accesses to DRAM trap with LOAD_UNMAPPED or STORE_UNMAPPED,
+  where the reference model performs them. The two store buffer entries kept for
+  TCM and register stores have no use until DRAM stores exist, and are not
+  implemented.
+- MPU: no execute or data permission check, so the MPU causes never occur.
+- Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
+  forever, RETI returns to its fall-through address, and ILEVEL reads 8.
+- DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
+  for a transfer.
+- Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
+- MPU_COMMIT ends with NOT_BUILT.
+- Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
+  always traps.
+- Zero-overhead loop buffers: a loop back edge is taken as a redirect from the
+  commit stage and costs about five cycles.
+- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
+  control, DMA) are reserved until their units land.
+
+Missed or unmeasured targets
+----------------------------
+
+- Interrupt latency cannot be measured until the interrupt controller exists.
+- The slowdown of a playback loop during a 32 KB overlay load cannot be measured
+  until the DMA exists.
+
+Weaknesses
+----------
+
+- The testbench turns the design's assertions on four cycles after the system
+  reset falls, because two of them (an operand range check in mz_xshift and a
+  ready check in mz_host) fire on the random state before the reset reaches the
+  synchronizers.
+- The reference model has no hook for host-side writes into the mailbox
+  registers, so a core read of A2D_PENDING or A2D_MSG is not compared in
+  lockstep.
+- No test checks directly that a core-register store leaves the store buffer
+  after older DTCM stores. The order follows from the buffer's structure and is
+  checked in the Murphi store-path model only.
