@@ -14,13 +14,15 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Unit, its RTL files and the test target that must catch its faults
 UNITS = {
-    "fetch": (["rtl/core/mz_fetch*.sv"], "test-fetch"),
-    "issue": (["rtl/core/mz_issue*.sv", "rtl/core/mz_decode*.sv",
-               "rtl/core/mz_regfile*.sv", "rtl/core/mz_commit*.sv",
-               "rtl/core/mz_scoreboard*.sv", "rtl/core/mz_csr*.sv"], "test-top"),
+    "fetch": (["rtl/core/mz_fetch*.sv", "rtl/core/mz_btb.sv",
+               "rtl/core/mz_return_stack.sv"], "test-fetch"),
+    "issue": (["rtl/core/mz_issue.sv", "rtl/core/mz_decode.sv",
+               "rtl/core/mz_regfile.sv", "rtl/core/mz_commit.sv",
+               "rtl/core/mz_scoreboard.sv", "rtl/core/mz_exu.sv",
+               "rtl/core/mz_exu_operand.sv"], "test-core"),
     "exu": (["rtl/core/exu/*.sv"], "test-exu"),
-    "lsu": (["rtl/core/mz_lsu*.sv", "rtl/core/mz_agu*.sv",
-             "rtl/core/mz_store_buffer*.sv"], "test-mem"),
+    "lsu": (["rtl/core/mz_lsu.sv", "rtl/core/mz_agu.sv",
+             "rtl/core/mz_store_buffer.sv"], "test-mem"),
     "tcm": (["rtl/mem/*.sv"], "test-mem"),
     "host": (["rtl/host/*.sv"], "test-host"),
 }
@@ -56,14 +58,25 @@ def strip_comment(text):
     return text.split("//", 1)[0]
 
 
+DECLARATION = re.compile(r"^\s*(logic|wire|reg|bit|int|integer|genvar|\w+_t|\w+_e)\b[^=]*;")
+
+
+def outside_brackets(text, start):
+    depth = 0
+    for char in text[:start]:
+        depth += char == "["
+        depth -= char == "]"
+    return depth == 0
+
+
 def fault_for(code):
     # Nonblocking assignments keep their "<=" so only the expression changes
     assign = re.match(r"^(\s*[\w\[\]\.:'\s]+<=)(.*)$", code)
     head, body = (assign.group(1), assign.group(2)) if assign else ("", code)
     for pattern, replacement in OPERATORS:
-        new_body, count = re.subn(pattern, replacement, body, count=1)
-        if count and new_body != body:
-            return head + new_body
+        for match in re.finditer(pattern, body):
+            if outside_brackets(body, match.start()):
+                return head + body[:match.start()] + replacement + body[match.end():]
     return None
 
 
@@ -78,7 +91,7 @@ def candidates(files):
             if in_assert:
                 continue
             code = strip_comment(text)
-            if not code.strip() or SKIP.match(code):
+            if not code.strip() or SKIP.match(code) or DECLARATION.match(code):
                 continue
             new = fault_for(code)
             if new is None:
@@ -106,6 +119,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--offset", type=int, default=0,
+                        help="start the control and data alternation here, for a later draw")
     args = parser.parse_args()
 
     rows = []
@@ -115,8 +130,10 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
 
+    # Control and data rows alternate between units so the whole table is half
+    # control logic
     per_unit = max(1, args.count // len(args.units))
-    for unit in args.units:
+    for number, unit in enumerate(args.units):
         patterns, test = UNITS[unit]
         files = sorted({str(p.relative_to(ROOT)) for pat in patterns for p in ROOT.glob(pat)})
         if not files:
@@ -124,14 +141,16 @@ def main():
         control, data = candidates(files)
         control = [e for e in control if tuple(e.split("\t")) not in taken]
         data = [e for e in data if tuple(e.split("\t")) not in taken]
-        half = per_unit // 2
-        picked = shuf(control, per_unit - half, args.seed) + shuf(data, half, args.seed)
-        for (path, number), kind in zip(picked, ["control"] * (per_unit - half) + ["data"] * half):
-            text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+        control_count = (per_unit + 1) // 2 if (number + args.offset) % 2 == 0 else per_unit // 2
+        picked = shuf(control, control_count, args.seed) + \
+            shuf(data, per_unit - control_count, args.seed)
+        kinds = ["control"] * control_count + ["data"] * (per_unit - control_count)
+        for (path, line), kind in zip(picked, kinds):
+            text = (ROOT / path).read_text().splitlines()[int(line) - 1]
             code = strip_comment(text)
-            new = fault_for(code)
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
-                         "line": number, "old": code.strip(), "new": new.strip(), "test": test})
+                         "line": line, "old": code.strip(), "new": fault_for(code).strip(),
+                         "test": test})
             next_id += 1
 
     with TABLE.open("w", newline="") as handle:
