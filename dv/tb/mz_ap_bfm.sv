@@ -83,6 +83,17 @@ module mz_ap_bfm
     #1;
   endtask
 
+  // A task entered at a rising edge, as after a script wait, must not drive in
+  // that time step, or the slave can take the new VALID at that edge and again
+  // at the next one. The first drive waits for the window after an edge.
+  bit drive_window = 0;
+  always @(posedge clk_i) #0.5 drive_window = 1;
+  always @(negedge clk_i) drive_window = 0;
+
+  task automatic enter_window();
+    if (!drive_window) next_cycle();
+  endtask
+
   task automatic random_gap();
     while ($urandom_range(99) < gap_percent) next_cycle();
   endtask
@@ -144,6 +155,7 @@ module mz_ap_bfm
     ok = 0;
     resp = AxiRespOkay;
     while (write_serving != ticket) next_cycle();
+    enter_window();
     writes_open++;
 
     fork
@@ -242,6 +254,7 @@ module mz_ap_bfm
     ticket = read_next++;
     ok = 0;
     while (read_serving != ticket) next_cycle();
+    enter_window();
     reads_open++;
 
     random_gap();
