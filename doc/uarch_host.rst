@@ -149,10 +149,11 @@ Reset      core_rst_no low for four cycles                  count done, to Held
 
 CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
 outside Held is ignored. When RUN and RESET are written together, RESET wins.
-CORE_STATUS.RUNNING and WFI are the core's own signals, RESETTING is
-Quiesce or Reset, and HALTED reads 1 in Held. The core reset is held for four
-cycles rather than one, which costs nothing and leaves margin for the reset
-tree of the core domain.
+CORE_STATUS.RUNNING and WFI are the core's own signals and RESETTING is
+Quiesce or Reset. HALTED means a debugger halt only, so it reads 0 until the
+debug unit exists, and a core held in Held reads 0 in every CORE_STATUS bit.
+The core reset is held for four cycles rather than one, which costs nothing and
+leaves margin for the reset tree of the core domain.
 
 Command sequencer
 -----------------
@@ -212,17 +213,29 @@ core clears it, the core-reset sequence with traffic running through it, and a
 system reset in mid-traffic with transfers offered in the first cycle after
 release.
 
+The master changes its outputs only at clock edges, so every transfer is one
+handshake. Besides the per-ID checks, the testbench keeps its own count of the
+handshakes on every channel. RVALID with no beat owed, or BVALID with no AW
+and last W unanswered, fails in the cycle it is seen, and the counts must
+balance at the end. One directed phase sends single-beat register and DTCM
+reads and writes back to back with BREADY and RREADY low in the cycle after
+every handshake, so new AR and AW requests arrive while a response waits.
+CORE_STATUS is also checked for 0 after power-on, after the system reset and
+after the core-reset sequence.
+
 ``make -f dv/unit/host/host.mk test-host`` runs seeds 1 to 3 with 3,000 random
 bursts per side and phase.
 
 ========================================  ===========================================
 Result (seeds 1 to 3)                     Value
 ========================================  ===========================================
-write and read bursts checked per seed    about 4,715 and 4,640
-B responses, seed 1                       OKAY 3,292, SLVERR 517, DECERR 906
-R beats, seed 1                           OKAY 26,818, SLVERR 8,034, DECERR 7,046
-system-port errors passed on, per seed    127 to 173 requests
+write and read bursts checked per seed    about 4,845 and 4,840
+B responses, seed 1                       OKAY 3,365, SLVERR 557, DECERR 930
+R beats, seed 1                           OKAY 29,565, SLVERR 6,461, DECERR 6,996
+system-port errors passed on, per seed    132 to 214 requests
 parallel DTCM writes and register reads   1,024 beats in 520 cycles
+directed phase, per seed                  308 ready drops after a handshake, 60 to
+                                          64 requests taken while a response waits
 transfers offered at reset release        accepted at the first edge after the
                                           readies rise
 ========================================  ===========================================

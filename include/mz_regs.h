@@ -41,7 +41,7 @@
 #define MZ_CORE_STATUS_RUNNING   (1u << 0)
 #define MZ_CORE_STATUS_RESETTING (1u << 1)
 #define MZ_CORE_STATUS_WFI       (1u << 2)
-#define MZ_CORE_STATUS_HALTED    (1u << 3)
+#define MZ_CORE_STATUS_HALTED    (1u << 3) /* debugger halt only */
 
 /* BOOT_PC, OVL_CH, CMD */
 #define MZ_BOOT_PC_MASK 0xFFFFFFFCu

@@ -107,7 +107,9 @@ module mz_host_seq #(
   assign core_rst_no = core_rst_nq;
 
   assign core_ctrl_o = {30'd0, quiesce_o, core_state_q == CoreRunning};
-  assign core_status_o = {28'd0, core_state_q == CoreHeld, core_wfi_i, quiesce_o, core_running_i};
+  // HALTED is reserved for a debugger halt and reads 0 until the debug unit
+  // drives it. A core held by the sequencer shows RUNNING and RESETTING low.
+  assign core_status_o = {28'd0, 1'b0, core_wfi_i, quiesce_o, core_running_i};
 
   // COMMITTED PC REGION
   mz_target_e pc_target;

@@ -165,7 +165,7 @@ package mz_host_model_pkg;
       if (offset >= 16'h0c0 && offset < 16'h100) return d2a_msg[(offset-16'h0c0)/4];
       case (offset)
         16'h000: return {30'd0, core_resetting, core_runs};
-        16'h004: return {28'd0, core_held, in_wfi, core_resetting, in_running};
+        16'h004: return {28'd0, 1'b0, in_wfi, core_resetting, in_running};  // no debugger halt
         16'h008: return boot_pc;
         16'h00c: return ovl_ch;
         16'h010: return cmd;

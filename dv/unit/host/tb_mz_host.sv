@@ -164,6 +164,7 @@ module tb_mz_host;
   int b_stall = 0;
   int r_stall = 0;
   bit core_control_quiet = 1;  // CORE_CTRL, CORE_STATUS and CMD do not change
+  bit ready_drop = 0;  // BREADY and RREADY low in the cycle after each handshake
 
   // TRAFFIC GENERATION
   function automatic int unsigned size_bytes(int size);
@@ -405,6 +406,8 @@ module tb_mz_host;
   // AXI MASTER
   always @(posedge clk) begin
     bit busy;
+    bit b_drop;
+    bit r_drop;
 
     busy = aw_valid && aw_queue.size() > 0;
     if (aw_valid && host_rsp.aw_ready) begin
@@ -451,10 +454,61 @@ module tb_mz_host;
     // Ready with long low stretches
     if (b_stall > 0) b_stall <= b_stall - 1;
     else if ($urandom_range(99) < stall_rate) b_stall <= 20 + $urandom_range(60);
-    b_ready <= (b_stall == 0) && ($urandom_range(99) < b_rate);
+    b_drop = ready_drop && host_rsp.b_valid && b_ready;
+    b_ready <= (b_stall == 0) && ($urandom_range(99) < b_rate) && !b_drop;
     if (r_stall > 0) r_stall <= r_stall - 1;
     else if ($urandom_range(99) < stall_rate) r_stall <= 20 + $urandom_range(60);
-    r_ready <= (r_stall == 0) && ($urandom_range(99) < r_rate);
+    r_drop = ready_drop && host_rsp.r_valid && r_ready;
+    r_ready <= (r_stall == 0) && ($urandom_range(99) < r_rate) && !r_drop;
+  end
+
+  // HANDSHAKE ACCOUNTING
+  // Counts kept from the channel handshakes alone, independent of the open
+  // burst lists, so a response offered twice or for a request never accepted
+  // is seen even when its ID matches another open burst.
+  int unsigned aw_taken = 0;
+  int unsigned w_last_taken = 0;
+  int unsigned b_taken = 0;
+  int unsigned r_beats_owed = 0;
+  int r_ready_drops = 0;  // RVALID high and RREADY low right after an R handshake
+  int b_ready_drops = 0;
+  int ar_while_r_held = 0;  // AR accepted while an R beat waits for RREADY
+  int aw_while_b_held = 0;
+  int ar_after_r_last = 0;  // AR accepted at the edge after the last beat of a read
+  bit r_taken_q = 0;
+  bit b_taken_q = 0;
+  bit r_last_taken_q = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_taken = 0;
+      w_last_taken = 0;
+      b_taken = 0;
+      r_beats_owed = 0;
+      r_taken_q = 0;
+      b_taken_q = 0;
+      r_last_taken_q = 0;
+    end else begin
+      if (host_rsp.r_valid && r_beats_owed == 0) fail("RVALID with no read open");
+      if (host_rsp.b_valid && (aw_taken == b_taken || w_last_taken == b_taken)) begin
+        fail("BVALID with no write open");
+      end
+
+      if (r_taken_q && host_rsp.r_valid && !r_ready) r_ready_drops++;
+      if (b_taken_q && host_rsp.b_valid && !b_ready) b_ready_drops++;
+      if (ar_valid && host_rsp.ar_ready && host_rsp.r_valid && !r_ready) ar_while_r_held++;
+      if (aw_valid && host_rsp.aw_ready && host_rsp.b_valid && !b_ready) aw_while_b_held++;
+      if (ar_valid && host_rsp.ar_ready && r_last_taken_q) ar_after_r_last++;
+
+      if (ar_valid && host_rsp.ar_ready) r_beats_owed += int'(ar.len) + 1;
+      if (host_rsp.r_valid && r_ready && r_beats_owed != 0) r_beats_owed--;
+      if (aw_valid && host_rsp.aw_ready) aw_taken++;
+      if (w_valid && host_rsp.w_ready && w.last) w_last_taken++;
+      if (host_rsp.b_valid && b_ready) b_taken++;
+      r_taken_q = host_rsp.r_valid && r_ready;
+      b_taken_q = host_rsp.b_valid && b_ready;
+      r_last_taken_q = host_rsp.r_valid && r_ready && host_rsp.r.last;
+    end
   end
 
   // B AND R CHECKS
@@ -1020,6 +1074,9 @@ module tb_mz_host;
     rst_n = 1'b0;
     repeat (8) @(posedge clk);
     release_with_traffic("power-on reset");
+    // HALTED is a debugger halt, so a held core reads 0 in every bit
+    reg_read(16'h004, value);
+    if (value != 0) fail($sformatf("CORE_STATUS after power-on reset reads %h, expected 0", value));
 
     // BOOT
     for (int block = 0; block < 16; block++) begin
@@ -1212,6 +1269,9 @@ module tb_mz_host;
     set_core(1'b0, 1'b1, 32'h0);
     check_reg(16'h000, "CORE_CTRL after reset");
     check_reg(16'h004, "CORE_STATUS after reset");
+    reg_read(16'h004, value);
+    if (value != 0)
+      fail($sformatf("CORE_STATUS after the system reset reads %h, expected 0", value));
     check_reg(16'h024, "REGION_STATE after reset");
 
     // Boot again, then run the second half with every channel busy
@@ -1263,6 +1323,61 @@ module tb_mz_host;
     end
     compare_memories("at the end");
 
+    // RESPONSE HANDSHAKES
+    // Single-beat reads and writes back to back, with BREADY and RREADY low
+    // in the cycle after every handshake and new requests offered while a
+    // response waits.
+    ready_drop = 1;
+    begin
+      automatic int drops_before = r_ready_drops + b_ready_drops;
+      automatic int held_before = ar_while_r_held + aw_while_b_held;
+      automatic int after_last_before = ar_after_r_last;
+      static bit [15:0] read_offsets[4] = '{16'h04c, 16'h0c0, 16'h088, 16'h0fc};
+      for (int n = 0; n < 64; n++) begin
+        data.delete();
+        strb.delete();
+        data.push_back({$urandom(), $urandom()});
+        strb.push_back(8'hff);
+        void'(issue_write(
+            make_ax(mz_host_model_pkg::DtcmBase + 32'h1800 + n * 8, 3, 0, AxiBurstIncr), data, strb
+        ));
+        void'(issue_read(make_ax(RegBase + read_offsets[n%4], 2, 0, AxiBurstIncr), 1'b1));
+        void'(issue_read(
+            make_ax(mz_host_model_pkg::DtcmBase + 32'h1c00 + n * 8, 3, 0, AxiBurstIncr), 1'b1
+        ));
+        if (n % 8 == 7) wait_cycles($urandom_range(3));
+      end
+      wait_idle();
+      r_rate = 60;
+      b_rate = 60;
+      for (int n = 0; n < 64; n++) begin
+        data.delete();
+        strb.delete();
+        data.push_back({$urandom(), $urandom()});
+        strb.push_back(8'hff);
+        void'(issue_write(
+            make_ax(mz_host_model_pkg::DtcmBase + 32'h1800 + n * 8, 3, 0, AxiBurstIncr), data, strb
+        ));
+        void'(issue_read(make_ax(RegBase + read_offsets[n%4], 2, 0, AxiBurstIncr), 1'b1));
+      end
+      wait_idle();
+      $display(
+          "cycle %0d: directed handshakes, %0d ready drops, %0d requests during a held response, %0d AR after RLAST",
+          cycle, r_ready_drops + b_ready_drops - drops_before,
+          ar_while_r_held + aw_while_b_held - held_before, ar_after_r_last - after_last_before);
+    end
+    ready_drop = 0;
+    r_rate = 100;
+    b_rate = 100;
+    $display(
+        "cycle %0d: ready low after a handshake R %0d B %0d, AR during held R %0d, AW during held B %0d, AR after RLAST %0d",
+        cycle, r_ready_drops, b_ready_drops, ar_while_r_held, aw_while_b_held, ar_after_r_last);
+    if (r_ready_drops == 0 || b_ready_drops == 0 || ar_while_r_held == 0 || aw_while_b_held == 0 ||
+        ar_after_r_last == 0) begin
+      fail("a response handshake case was never reached");
+    end
+    compare_memories("after the response handshakes");
+
     // CORE RESET SEQUENCE
     reg_write(16'h000, 32'h1);
     model.write_run();
@@ -1302,6 +1417,8 @@ module tb_mz_host;
     if (!core_rst_n || quiesce) fail("core reset sequence did not end");
     check_reg(16'h000, "CORE_CTRL after the core reset");
     check_reg(16'h004, "CORE_STATUS after the core reset");
+    reg_read(16'h004, value);
+    if (value != 0) fail($sformatf("CORE_STATUS after the core reset reads %h, expected 0", value));
     check_reg(16'h024, "REGION_STATE after the core reset");
     reg_write(16'h000, 32'h1);
     model.write_run();
@@ -1322,6 +1439,15 @@ module tb_mz_host;
                itcm_writes.size(), full_rows);
     end
     $display("tb_mz_host: %0d system-port requests answered SLVERR by the port model", poison_hits);
+    if (r_beats_owed != 0 || aw_taken != b_taken || w_last_taken != b_taken) begin
+      fail($sformatf(
+           "%0d R beats owed, %0d AW and %0d last W against %0d B",
+           r_beats_owed,
+           aw_taken,
+           w_last_taken,
+           b_taken
+           ));
+    end
     if (poison_hits == 0) fail("no system-port error was injected");
     if (errors != 0) $fatal(1, "tb_mz_host: FAILED with %0d errors", errors);
     $display("tb_mz_host: PASSED");
