@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 COPY_ITEMS = ["Makefile", "rtl", "dv", "syn", "include"]
 TIMEOUT = 900
 
@@ -73,7 +74,20 @@ def mutate(row, copy):
     return True
 
 
-def run_row(row, work):
+def prove_row(row, top, work):
+    # A survivor listed as equivalent is proved again on every run, so a change
+    # to the design that breaks the equivalence shows up as a failure
+    log = work / f"{row['id']}.equiv.log"
+    status = run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv_mutant.py"), row["id"],
+                  "--top", top, "--build", str(work / "equiv")], ROOT, log)
+    if status is None:
+        return row["id"], "timeout"
+    return row["id"], "equivalent" if status == 0 else "not-proven"
+
+
+def run_row(row, work, equivalent):
+    if row["id"] in equivalent:
+        return prove_row(row, equivalent[row["id"]].split()[0], work)
     copy = work / row["id"]
     make_copy(copy)
     if not mutate(row, copy):
@@ -106,6 +120,7 @@ def main():
     if not rows:
         sys.exit("mutants: no rows selected")
     waived = listed(WAIVED)
+    equivalent = listed(EQUIVALENT)
 
     work = (ROOT / args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
@@ -113,13 +128,13 @@ def main():
     # Baseline: each test must pass on the unmutated tree first
     base = work / "baseline"
     make_copy(base)
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["test"] for row in rows if row["id"] not in equivalent}):
         if run(["make", test, "BUILD=build"], base, base / f"{test}.log") != 0:
             sys.exit(f"mutants: baseline {test} fails, see {base}/{test}.log")
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, result in pool.map(lambda r: run_row(r, work), rows):
+        for ident, result in pool.map(lambda r: run_row(r, work, equivalent), rows):
             results[ident] = result
 
     bad = 0
@@ -128,11 +143,12 @@ def main():
         note = ""
         if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif result in ("survived", "timeout", "line-gone"):
+        elif result in ("survived", "timeout", "line-gone", "not-proven"):
             bad += 1
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {result}{note}")
     counts = {key: sum(1 for v in results.values() if v == key)
-              for key in ("killed", "survived", "no-build", "timeout", "line-gone")}
+              for key in ("killed", "equivalent", "survived", "no-build", "timeout",
+                          "line-gone", "not-proven")}
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
     sys.exit(1 if bad else 0)
 
