@@ -34,8 +34,9 @@ trace_o          out    mz_trace_t          retire record and system-port DTCM w
 ===============  =====  ==================  ===========================================
 
 trace_o carries one retire record per committed or trapped bundle and every
-system-port write into the DTCM in the cycle it reaches the bank. It is there
-for the testbench and for a later trace encoder.
+system-port write into the DTCM. Both pass through one register, so a record
+appears in the cycle after its bundle commits and a write in the cycle after it
+reaches the bank. It is there for the testbench and for a later trace encoder.
 
 Retire record
 ~~~~~~~~~~~~~

@@ -212,10 +212,16 @@ module mz_dsp
   end
 
   // TRACE
-  always_comb begin
-    trace_o = '0;
-    trace_o.retire = retire;
-    trace_o.sys_write = sys_write;
+  // The trace leaves through a register, so the retire and write logic does
+  // not add to the output budget. Both records are delayed alike, which keeps
+  // their order.
+  always_ff @(posedge clk_i or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      trace_o <= '0;
+    end else begin
+      trace_o.retire <= retire;
+      trace_o.sys_write <= sys_write;
+    end
   end
 
   // ASSERTIONS

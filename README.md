@@ -68,4 +68,18 @@ synth` synthesizes for ASAP7, and `make mutants` runs the mutation table.
 
 ## Results
 
-Measured figures appear here with the make target that produced them.
+Measured with the commands named, on the RTL as it stands.
+
+| Figure | Target | Measured | Command |
+|---|---|---|---|
+| 64-tap FIR, 1,024 samples | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
+| straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
+| correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
+| call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
+| 64-point IMDCT kernel | none | 4,732 cycles | `make test TEST=imdct` |
+| interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
+| playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
+| worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
+
+The lockstep suite, the unit tests and the mutation table are described in
+doc/verification.rst, and the known issues in doc/known_issues.rst.
