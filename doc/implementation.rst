@@ -1,0 +1,231 @@
+Implementation
+==============
+
+We implement mz_dsp with the stock OpenROAD flow scripts on ASAP7. One
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``) serve the whole top and every unit, so a unit is
+synthesized and timed under the same rules as the design it sits in.
+
+Flow
+----
+
+``make synth`` calls ``syn/synth.sh``, which runs the synthesis step of the
+flow and then OpenSTA (``syn/sta.tcl``) on the synthesized netlist at the
+slow corner. The report gives the worst setup slack, the total negative
+slack, the number of failing setup endpoints, the worst path of each path
+group with its logic depth, the twenty worst endpoints, the full reports of
+the worst paths, and the cell count and area. The target fails when
+synthesis or timing analysis fails or gives no result. Negative slack is a
+result and does not fail the target.
+
+To synthesize one unit instead of the top, name its module:
+
+.. code-block:: sh
+
+   make synth UNIT=mz_lsu
+
+The flow keeps its results, logs and reports under the build folder, in
+``results/asap7/<unit>/base`` and the matching ``logs`` and ``reports``
+folders. The timing report is also kept as ``<unit>.sta.log``.
+
+Synthesis reads ``rtl/mz_dsp.f`` with the slang frontend and defines
+``SYNTHESIS`` and ``MZ_ASAP7_MACROS``, so every ``mz_ram_sp`` maps onto the
+fakeram macros of the platform. The design is flattened.
+
+The generic ABC pass of Yosys is switched off (``-noabc``), because the flow
+maps the design against the liberty files with its own ABC run afterwards.
+On mz_dmac, running both passes gave 18 ps more slack and 2% less area for
+nearly five times the run time, so we keep the single pass. The platform's
+adder map is left empty, which leaves the carry chains to ABC.
+
+Libraries and corners
+---------------------
+
+======  ======================  ==========================================
+Corner  Standard cells          Used for
+======  ======================  ==========================================
+WC      RVT, SS, 0.63 V, 100 C  setup, and the ``make synth`` report
+BC      RVT, FF, 0.77 V, 25 C   hold, in the layout flow
+======  ======================  ==========================================
+
+================  ============  ================================
+Macro             Organization  Used for
+================  ============  ================================
+fakeram_256x128   256 x 128     ITCM, I-cache data
+fakeram7_2048x39  2048 x 39     DTCM, two per 64-bit bank
+fakeram7_256x32   256 x 32      D-cache data
+================  ============  ================================
+
+The macro LEF and liberty files are read from the platform folder of the
+flow and are not copied into the repository. The same liberty file of a
+macro serves both corners.
+
+Constraints
+-----------
+
+==========================  ==================================
+Constraint                  Value
+==========================  ==================================
+clock ``clk`` on ``clk_i``  2780 ps (360 MHz)
+input delay, maximum        834 ps (30% of the period)
+input delay, minimum        50 ps
+output delay, maximum       834 ps
+output delay, minimum       50 ps
+==========================  ==================================
+
+Every input except the clock and every output carries both delays, relative
+to ``clk``. The minimum stands for one flop's clock-to-output time outside
+the block. A unit without a clock port (mz_alu, mz_xshift) is timed against a
+virtual clock of the same period with no port delays, so its slack is the
+period minus its own delay.
+
+Before placement the reset nets have no buffer tree, so the report times
+data pins only and leaves recovery and removal checks to the layout flow.
+The reset nets also reach some data logic, and one cell then drives thousands
+of loads. The report therefore gives the driver of every net with more than
+200 loads a delay of 200 ps and an output slew of 50 ps, which is what a
+buffer tree of that size costs, and lists those nets. Clock paths are ideal
+until clock tree synthesis.
+
+Results
+-------
+
+Each row below is one run of ``make synth UNIT=<unit>``, and the last row is
+``make synth`` on the top. All rows come from the same RTL. Slack is the
+worst setup slack at the WC corner over the four path groups (reg2reg,
+in2reg, reg2out, in2out). No run inferred a latch.
+
+===============  =======  ==========  ======  ==========  =======  ============
+Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
+===============  =======  ==========  ======  ==========  =======  ============
+mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3
+mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7
+mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5
+mz_issue         48,149   5,805.4     4,771   254.8       0        1,321.4
+mz_exu           55,562   6,493.9     1,762   274.0       0        1,032.0
+mz_alu           2,835    300.2       0       2,004.9     0        none
+mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8
+mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8
+mz_xshift        1,695    168.6       0       2,184.4     0        none
+mz_lsu           31,464   3,863.3     2,689   -32.8       1        1,285.1
+mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6
+mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5
+mz_core          159,228  19,529.6    13,259  191.1       0        836.6
+mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
+===============  =======  ==========  ======  ==========  =======  ============
+
+The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
+the DTCM). Failing counts setup endpoints with negative slack.
+
+A unit's port delays leave 1112 ps for a path that enters and leaves the
+unit without passing a flop. Most such paths see more than that in the top,
+so a failing in-to-out path of a unit is checked again in the top-level run
+before it is called a finding.
+
+Critical paths
+--------------
+
+The worst path of each unit, with the delay spent inside the unit (arrival
+minus the input delay where the path starts at a port) and the number of
+cells between launch and capture:
+
+===============  =======  =====  ============================================
+Unit             Inside   Cells  Path
+===============  =======  =====  ============================================
+mz_fetch         961 ps   23     ``bp_update_i`` (BTB training from EX1) to
+                                 a BTB entry flop
+mz_btb           807 ps   18     ``lookup_word_addr_i`` to ``target_o``, set
+                                 index, tag compare of both ways and way
+                                 select
+mz_return_stack  363 ps   7      stack pointer to ``top_o``
+mz_issue         857 ps   20     ``ex2_ctrl_data_i`` to ``redirect_o.pc``
+                                 through the loop-end logic of mz_commit
+                                 (``loop_step``, ``loop_skip``,
+                                 ``back_edge``, ``commit_pc``)
+mz_exu           838 ps   19     ``ex1_info_i.pc`` to
+                                 ``bp_update_o.last_word``, the add of the
+                                 bundle length to the PC
+mz_alu           775 ps   17     ``fn_i`` to ``result_o``
+mz_dmac          956 ps   21     ``acc_i`` to ``result_o``, the late
+                                 accumulator bypass into the EX3 add
+mz_mul32         1200 ps  27     ``b_i`` to the first-stage partial product
+                                 register
+mz_xshift        596 ps   14     ``op_i`` to ``result_o``
+mz_lsu           1145 ps  26     ``op_i[0].ag`` to ``dtcm_req_o[0].valid``,
+                                 see below
+mz_tcm           666 ps   16     ``dtcm_req_i`` to ``sys_write_o`` through
+                                 the DTCM bank grant
+mz_host          456 ps   9      ``creg_req_i.offset`` to
+                                 ``creg_rsp_o.rdata``, the register read
+mz_core          1755 ps  38     EX3 shift register of the slot 0 DMAC to
+                                 ``retire_o.slot[0].rd_data``
+mz_dsp           1816 ps  37     the same path, on to ``trace_o``
+===============  =======  =====  ============================================
+
+The longest register-to-register path of a unit is the EX1 operand register
+of mz_exu into the first partial-product register of the slot 0 DMAC, at
+1739 ps and 34 cells.
+
+Findings
+--------
+
+We found one failing path in the units and two thin margins in the top.
+
+* **mz_lsu, EX1 load address to the DTCM request.** The path runs from
+  ``op_i[0].ag`` to ``dtcm_req_o[0].valid`` in 1145 ps and 26 cells. It
+  selects the address generator in mz_agu (``ag_addr``), muxes the address
+  (``g_ex1[0].addr``), decodes the target and cause (``ex1_dtcm_load``),
+  forms ``load_req`` and ``port_claimed``, checks the banks of the two
+  store-buffer heads against both load addresses (``bank_free``,
+  ``drain_req``, ``drain_port_of_head``) and ends in the request mux. The
+  slot 1 copy of the path (``op_i[1].ag`` to ``dtcm_req_o[1].valid``) has
+  63.5 ps of slack. At the top the path goes on through the bank grant of
+  mz_dtcm to the macro pins and meets with 851.9 ps of slack (1878 ps from
+  the EX1 operation register to ``we_in`` of a DTCM macro), so the failure
+  comes from the unit's port budget. It still sets the EX1 budget: the drain choice waits for the
+  EX1 load address, and deciding it from the registered store-buffer heads
+  and the EX1 bank bits alone would shorten the path by the address add.
+* **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
+  which carries the retire record without a register. One starts at the EX3
+  shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
+  u_dmac.ex3_sh_q``) and passes the arithmetic shift of the 49-bit sum, the
+  clamp, the 34-bit accumulate add and the saturation into
+  ``retire_o.slot[0].rd_data`` (130.4 ps of slack, 37 cells). The other
+  starts at the EX1 operation register of slot 2 (``ex_op_q``, field
+  ``ag``), passes the LSU address and port choice above, the core bank grant
+  of mz_dtcm (``core_bank``, ``sys_blocked``, ``sys_gnt_o``) and the system
+  write record ``sys_write_o`` into ``trace_o.sys_write`` (139.6 ps of
+  slack, 38 cells). Both meet before placement, but placement took 736 ps
+  from the worst path of mz_fetch, so these are expected to fail in layout.
+  Registering the retire record at the mz_core boundary and ``sys_write_o``
+  in mz_dtcm would remove both.
+* **Reset used as data.** Every net of the top with more than 200 loads is a
+  reset net (``sys_rst_n``, ``core_rst_n`` and two internal copies, the
+  largest with 8646 loads). The synchronized system reset ``sys_rst_n``
+  (1673 loads on one inverter) reaches data logic as well as reset pins,
+  among it the system write path of mz_dtcm into ``trace_o`` and the
+  write-back row register ``wb_row_q`` of mz_dtcm. Timed with the nets as
+  synthesized, these paths have -7988 ps of slack. They meet with the
+  buffer-tree model above, and the first top-level layout must confirm it.
+
+The top has 201,362 cells, so ``make pnr`` has to run unit by unit.
+
+Layout
+------
+
+We ran the whole flow of the layout with this configuration on mz_fetch
+before the BTB and return stack were added (6229 cells after layout, 40%
+utilization, die of 2051 um2). Every net was routed with no DRC or antenna
+violation, and the final timing after parasitic extraction is:
+
+======  ==========  ==========  ==============  ==============
+Corner  Setup (ps)  Hold (ps)   Recovery (ps)   Removal (ps)
+======  ==========  ==========  ==============  ==============
+WC      827.4       20.0        1727.8          24.4
+BC      1438.1      27.7        1852.0          33.3
+======  ==========  ==========  ==============  ==============
+
+The current mz_fetch (40,836 cells) has been taken through detailed
+placement. There the worst setup slack is 229.1 ps, on the BTB training path
+from ``bp_update_i`` into the BTB entry flops, and the worst hold slack is
+37.1 ps.

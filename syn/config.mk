@@ -1,0 +1,50 @@
+export PLATFORM        = asap7
+export DESIGN_NAME     ?= mz_dsp
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+MZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+MZ_FILE_LIST := $(MZ_ROOT)/rtl/mz_dsp.f
+
+# SOURCES
+# Paths in the file list are relative to the repository root. Without a list,
+# every unit is read, packages first.
+ifneq ($(wildcard $(MZ_FILE_LIST)),)
+  export VERILOG_FILES = $(addprefix $(MZ_ROOT)/,$(filter %.sv %.v, \
+      $(shell sed -e 's://.*$$::' -e 's:#.*$$::' $(MZ_FILE_LIST))))
+else
+  export VERILOG_FILES = $(MZ_ROOT)/rtl/mz_pkg.sv \
+      $(MZ_ROOT)/rtl/core/mz_issue_pkg.sv \
+      $(filter-out %_pkg.sv,$(sort $(wildcard $(MZ_ROOT)/rtl/common/*.sv \
+          $(MZ_ROOT)/rtl/core/*.sv $(MZ_ROOT)/rtl/core/*/*.sv \
+          $(MZ_ROOT)/rtl/mem/*.sv $(MZ_ROOT)/rtl/host/*.sv))) \
+      $(MZ_ROOT)/rtl/mz_dsp.sv
+endif
+
+export VERILOG_DEFINES    = -D SYNTHESIS -D MZ_ASAP7_MACROS
+export SDC_FILE           = $(MZ_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# The platform adder map is switched off to leave carry chains to ABC.
+export ADDER_MAP_FILE     :=
+
+# CORNERS
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM MACROS
+MZ_MACROS = fakeram_256x128 fakeram7_2048x39 fakeram7_256x32
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO  = 2 2

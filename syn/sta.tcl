@@ -1,0 +1,229 @@
+set top      $::env(MZ_TOP)
+set netlist  $::env(MZ_NETLIST)
+set sdc      $::env(MZ_SDC)
+set paths    [expr {[info exists ::env(MZ_PATHS)] ? $::env(MZ_PATHS) : 5}]
+
+# LOAD
+suppress_msg 1212
+foreach lib $::env(MZ_LIBS) {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+read_sdc $sdc
+
+# Reset nets have no buffer tree before placement, so only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+# UNBUFFERED NETS
+# A net with more loads than any buffered net (in practice the reset tree) has
+# no buffer tree before placement. Its driver is given the delay and slew of a
+# buffer tree, so the paths through it are timed as they will be once the
+# layout flow has built one.
+set fanout_limit 200
+set tree_delay   200
+set tree_slew    50
+set clock_nets {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_nets [get_full_name $source]
+  }
+}
+set unbuffered {}
+foreach net [get_nets -hierarchical *] {
+  if { [lsearch -exact $clock_nets [get_full_name $net]] >= 0 } {
+    continue
+  }
+  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  if { [llength $loads] <= $fanout_limit } {
+    continue
+  }
+  lappend unbuffered [list [get_full_name $net] [llength $loads]]
+  foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    set arcs_from [get_pins -of_objects [$driver instance] -filter "direction == input"]
+    set_assigned_delay -cell -from $arcs_from -to $driver $tree_delay
+    set_assigned_transition $tree_slew $driver
+  }
+  set_assigned_delay -net -from [get_pins -quiet -of_objects $net -filter "direction == output"] \
+    -to $loads 0
+  set_assigned_transition $tree_slew $loads
+  set port [get_ports -quiet [get_full_name $net]]
+  if { [llength $port] > 0 } {
+    set_input_transition $tree_slew $port
+  }
+}
+
+# PATH GROUPS
+set registers [all_registers]
+set inputs    [all_inputs -no_clocks]
+set outputs   [all_outputs]
+set groups    {}
+if { [llength $registers] > 0 } {
+  lappend groups reg2reg
+  group_path -name reg2reg -from $registers -to [all_registers]
+  if { [llength $inputs] > 0 } {
+    lappend groups in2reg
+    group_path -name in2reg -from $inputs -to [all_registers]
+  }
+  if { [llength $outputs] > 0 } {
+    lappend groups reg2out
+    group_path -name reg2out -from $registers -to $outputs
+  }
+}
+if { [llength $inputs] > 0 && [llength $outputs] > 0 } {
+  lappend groups in2out
+  group_path -name in2out -from $inputs -to $outputs
+}
+
+proc ps { value } {
+  return [format "%.1f" [expr {$value * 1e12}]]
+}
+
+# Pins run from the endpoint back to the clock source of a launching flop.
+# The depth counts the cells between the launching and the capturing cell.
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+
+proc start_pin { path } {
+  global clock_sources
+  set pins [$path pins]
+  set start [lindex $pins end]
+  if { [lsearch -exact $clock_sources [get_full_name $start]] >= 0 && [llength $pins] > 1 } {
+    set start [lindex $pins end-1]
+  }
+  return $start
+}
+
+proc path_start { path } {
+  return [get_full_name [start_pin $path]]
+}
+
+proc logic_depth { path } {
+  set pins [$path pins]
+  set ends [list [[lindex $pins 0] instance] [[start_pin $path] instance]]
+  set cells {}
+  foreach pin $pins {
+    set inst [$pin instance]
+    if { [get_full_name $inst] eq "" || [lsearch -exact $ends $inst] >= 0 } {
+      continue
+    }
+    if { [lsearch -exact $cells $inst] < 0 } {
+      lappend cells $inst
+    }
+  }
+  return [llength $cells]
+}
+
+# DATA PATH SLACK
+# Worst slack per endpoint over every group.
+set data_groups {}
+foreach group $groups {
+  lappend data_groups $group
+}
+array set endpoint_slack {}
+set setup_slack ""
+foreach group $data_groups {
+  set ends [find_timing_paths -path_delay max -path_group $group -group_path_count 1000000 \
+    -endpoint_path_count 1 -slack_max 0]
+  foreach end $ends {
+    set name [get_full_name [$end pin]]
+    set slack [$end slack]
+    if { ![info exists endpoint_slack($name)] || $slack < $endpoint_slack($name) } {
+      set endpoint_slack($name) $slack
+    }
+  }
+  set worst [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+  if { [llength $worst] > 0 } {
+    set slack [[lindex $worst 0] slack]
+    if { $setup_slack eq "" || $slack < $setup_slack } {
+      set setup_slack $slack
+    }
+  }
+}
+set failing 0
+set tns 0.0
+foreach name [array names endpoint_slack] {
+  if { $endpoint_slack($name) < 0 } {
+    incr failing
+    set tns [expr {$tns + $endpoint_slack($name)}]
+  }
+}
+if { $setup_slack eq "" } {
+  puts "Error: no constrained data path in $top"
+  exit 1
+}
+
+# SUMMARY
+set hold_slack   [sta::worst_slack_cmd min]
+set failing_hold [sta::endpoint_violation_count min]
+set latches      [llength [all_registers -level_sensitive]]
+set flops        [llength [all_registers -edge_triggered]]
+set macros       [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]
+
+puts "SUMMARY $top"
+puts "  worst setup slack (WC)    [ps $setup_slack] ps"
+puts "  setup TNS (WC)            [ps $tns] ps"
+puts "  failing setup endpoints   $failing"
+puts "  worst hold slack (WC)     [ps $hold_slack] ps"
+puts "  failing hold endpoints    $failing_hold"
+puts "  flops                     $flops"
+puts "  latches                   $latches"
+puts "  macros                    $macros"
+puts "  unbuffered nets           [llength $unbuffered] (over $fanout_limit loads, given $tree_delay ps and $tree_slew ps slew)"
+foreach item $unbuffered {
+  puts [format "    %-50s %6d loads" [lindex $item 0] [lindex $item 1]]
+}
+
+# WORST PATH PER GROUP
+puts "GROUPS $top"
+foreach group {reg2reg in2reg reg2out in2out} {
+  if { [lsearch -exact $groups $group] < 0 } {
+    puts [format "  %-8s none" $group]
+    continue
+  }
+  set ends [find_timing_paths -path_delay max -path_group $group -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    puts [format "  %-8s none" $group]
+    continue
+  }
+  set end [lindex $ends 0]
+  puts [format "  %-8s slack %8s ps  arrival %8s ps  depth %3d  %s -> %s" \
+    $group [ps [$end slack]] [ps [$end data_arrival_time]] [logic_depth [$end path]] \
+    [path_start [$end path]] [get_full_name [$end pin]]]
+}
+
+# TOP ENDPOINTS
+# Path ends live only until the next search, so each one is printed to a
+# string at once.
+puts "ENDPOINTS $top"
+set ranked {}
+foreach group $data_groups {
+  foreach end [find_timing_paths -path_delay max -path_group $group \
+                 -group_path_count 20 -endpoint_path_count 1] {
+    lappend ranked [list [$end slack] [format "  slack %8s ps  depth %3d  %s -> %s" \
+      [ps [$end slack]] [logic_depth [$end path]] [path_start [$end path]] \
+      [get_full_name [$end pin]]]]
+  }
+}
+foreach item [lrange [lsort -real -index 0 $ranked] 0 19] {
+  puts [lindex $item 1]
+}
+
+# WORST PATHS
+puts "PATHS $top"
+foreach group $groups {
+  report_checks -path_delay max -path_group $group -group_path_count $paths \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+}
+report_checks -path_delay min -group_path_count 1 -digits 1
+
+if { $latches > 0 } {
+  puts "LATCHES $top"
+  foreach latch [all_registers -level_sensitive -cells] {
+    puts "  [get_full_name $latch]"
+  }
+}
