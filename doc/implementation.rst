@@ -198,7 +198,10 @@ We found one failing path in the units and two thin margins in the top.
   slack, 38 cells). Both meet before placement, but placement took 736 ps
   from the worst path of mz_fetch, so these are expected to fail in layout.
   Registering the retire record at the mz_core boundary and ``sys_write_o``
-  in mz_dtcm would remove both.
+  in mz_dtcm would remove both. The trace port of mz_dsp now leaves through a
+  register, which ends both paths at a flop. The table above was measured
+  before that change and before the loop back-edge work in fetch and commit,
+  so ``make synth`` has to measure the top again.
 * **Reset used as data.** Every net of the top with more than 200 loads is a
   reset net (``sys_rst_n``, ``core_rst_n`` and two internal copies, the
   largest with 8646 loads). The synchronized system reset ``sys_rst_n``
