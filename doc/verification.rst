@@ -295,40 +295,57 @@ reset_debug_with_apb
 Results
 -------
 
-These are the numbers of the RTL as it stood in the last run. The suite runs in
-about 15 seconds of simulation after a build of about 70 seconds on two cores.
+These are the numbers of ``make test`` on the RTL as committed, on the 8-core
+build host. The lockstep suite ends with 40 passed, 0 failed and one listed
+known issue, and every cover point is hit.
 
 ====================================  ===================  ===============================
 Measurement                           Result               Target
 ====================================  ===================  ===============================
 fir64 kernel, seeds 1 and 2           18,755 cycles,       at least 2.5 MACs per cycle,
                                       3.49 MACs per cycle  at most 26,215 cycles
-straight, seeds 1 to 6                1.000 bundles per    1.0
+straight, seeds 1 and 2               1.000 bundles per    1.0
                                       cycle
 branch_cost, after two passes         0.50 extra cycles    at most 1
                                       per taken branch
+call_return, after two passes         0.00 extra cycles    at most 1
+                                      per taken transfer
 imdct kernel, seeds 1 and 2           4,732 cycles         none
-random, seeds 1 to 45                 all in lockstep      none
-cover points                          53 of 55 hit
+random, seeds 1 to 5                  all in lockstep      none
+cover points                          55 of 55 hit
 ====================================  ===================  ===============================
 
-The two points not hit are the fetch traps of isa_traps, which stops earlier
-on a known issue. Failing tests are in the known-issues list, each with the
-pattern its failure must match and the reason. At the last run they were:
-
-- The host B and R channels present an accepted response again in the next
-  cycle (boot, isa_dmac, dr9_store_offsets, dtcm_rmw, host_parallel, the three
-  reset tests, bank_conflict, and the output dumps of fir64 and imdct).
-  Everything these tests checked before the first repeated response passed,
-  but the reset tests stop before their second half.
-- The write path assertion ``wlast_on_last_beat`` fires on legal bursts while
-  reads are in flight (host_backpressure).
-- CORE_STATUS reads HALTED after the system reset (host_reset_values).
-- The retire record of a slot-overflow bundle carries a zero second word
-  (isa_traps).
+The one known issue is ``bank_conflict``. Its check allows a host read 5
+cycles over the latency it has without core traffic, and a read that waits
+behind a host write queued ahead of it on the in-order system port takes 14
+cycles against that budget of 12. The bound of the specification, 4 waiting
+cycles for one system request, is measured directly in the TCM unit test,
+where no request waited longer. Whether the test should allow for the queued
+write or the host should let reads pass writes is not settled.
 
 Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
 not tested.
+
+Mutation
+--------
+
+``dv/mutants/table.csv`` holds 30 one-line faults, drawn with shuf by
+``dv/mutants/draw_mutants.py`` over fetch, issue and execute, the execute leaf
+units, the LSU, the TCMs and the host, 15 of them in control logic. Each names
+the test that must catch it. ``make mutants`` applies each to a copy of the
+tree and runs that test, and ``make mutants-ci`` does the same for the units
+listed in ``dv/mutants/ci_units.txt``, which are all six. A row whose test
+still passes is proved equivalent with ``dv/mutants/equiv_mutant.py`` (a Yosys
+equivalence check of the enclosing module) and listed in
+``dv/mutants/equivalent.txt``, and CI runs the proof again.
+
+The last run gave 27 killed and 3 proved equivalent. The three are loop bounds
+moved one past the end of an array (M04, M05, M18). A write past the end has
+no effect, and a read past the end returns X, which the mutated condition
+treats as false. The proof of M05 depends on that rule for the read. The draw
+first left M09 alive, which makes a CALL look like a jump to the return stack.
+Only prediction changes, so no lockstep test saw it, and ``call_return`` was
+added to time calls and returns from two call sites. It kills M09.
 
 Decisions
 ~~~~~~~~~
