@@ -29,6 +29,14 @@ Features not built yet
 - Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
   control, DMA) are reserved until their units land.
 
+Failing tests
+-------------
+
+- ``bank_conflict``: a host read behind a queued host write takes 14 cycles
+  against the test's budget of 12. The specification's bound of 4 waiting
+  cycles per system request holds in the TCM unit test, and it is not settled
+  whether the test or the host's in-order system-port queue changes.
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -49,3 +57,14 @@ Weaknesses
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.
+- mz_lsu synthesized alone misses by 33 ps under the unit's port budget on the
+  path from the EX1 address generator to the DTCM request, because the store
+  buffer's drain choice waits for the load address. In the top the same path
+  meets with 852 ps (``make synth``).
+- The synchronized system reset also gates data logic in mz_dtcm (the grants
+  that keep ports closed during reset), so its buffer tree is on data paths
+  that the first top-level layout must time.
+- The synthesis results were measured before the trace port was registered,
+  and ``make pnr`` has not been run on any unit other than an early mz_fetch.
+- CI runs the whole mutation table with its tests, which takes about 20
+  minutes on 8 cores and more on fewer, against an aim of ten minutes for CI.
