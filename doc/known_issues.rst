@@ -66,5 +66,6 @@ Weaknesses
   that the first top-level layout must time.
 - The synthesis results were measured before the trace port was registered,
   and ``make pnr`` has not been run on any unit other than an early mz_fetch.
-- CI runs the whole mutation table with its tests, which takes about 20
-  minutes on 8 cores and more on fewer, against an aim of ten minutes for CI.
+- CI runs the whole mutation table with its tests. A run of ``.ci/run`` on a
+  clean clone took 19 minutes on 8 cores, about half of it for the mutants,
+  against an aim of ten minutes, and takes longer on fewer cores.
