@@ -53,11 +53,14 @@ def main():
     work = (ROOT / args.build / args.row).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
+    sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+    from run_mutants import find_line
+
     source = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
+    index = find_line(source, row)
+    if index is None:
+        sys.exit(f"equiv: {row['file']} no longer holds the text of row {row['id']}")
     code, sep, comment = source[index].partition("//")
-    if code.strip() != row["old"]:
-        sys.exit(f"equiv: line {row['line']} of {row['file']} no longer holds the row's text")
     source[index] = code.replace(row["old"], row["new"], 1) + sep + comment
     mutated = work / pathlib.Path(row["file"]).name
     mutated.write_text("".join(source))

@@ -59,16 +59,26 @@ def lint_ok(copy, log):
     return run(cmd, copy, log) == 0
 
 
+def find_line(lines, row):
+    """Index of the row's line: at its number, or else the one line with its text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].partition("//")[0].strip() == row["old"]:
+        return index
+    # Edits above the line move it, so the nearest line with the same text is
+    # taken as the same line
+    matches = [i for i, text in enumerate(lines) if text.partition("//")[0].strip() == row["old"]]
+    return min(matches, key=lambda i: abs(i - index)) if matches else None
+
+
 def mutate(row, copy):
     path = copy / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines):
+    index = find_line(lines, row)
+    if index is None:
         return False
-    text = lines[index]
-    code, sep, comment = text.partition("//")
-    if code.strip() != row["old"]:
-        return False
+    code, sep, comment = lines[index].partition("//")
     lines[index] = code.replace(row["old"], row["new"], 1) + sep + comment
     path.write_text("".join(lines))
     return True
