@@ -133,7 +133,11 @@ BR, J, CALL, JR, CALLR and RET are resolved in EX1 of slot 2. The bundle is
 correctly predicted when the outcome equals pred_taken and, where taken, the
 target equals pred_target. Otherwise a RedirBranch redirect goes out with the
 target or the fall-through address, and DE is cleared. A bundle that fetch
-predicted taken but that holds no control transfer is corrected the same way.
+predicted taken but that takes no transfer may be a loop back edge, which only
+the committed loop registers can confirm. EX1 therefore leaves it to EX2 when
+slot 2 holds no branch or a branch whose target differs from pred_target. A
+not-taken branch whose target equals pred_target was a BTB prediction and is
+corrected in EX1 as before.
 Resolution and the mz_bp_update_t record are produced in the first cycle the
 bundle spends in EX1, so a bundle held in EX1 reports once.
 
@@ -155,7 +159,8 @@ Operation                Next PC                     Why a redirect
 =======================  ==========================  =========================
 RTE                      EPC                         transfer at commit
 LOOP with count 0        LEn                         body skipped
-loop back edge           LSn                         taken at commit
+loop back edge           LSn                         fetch went elsewhere
+loop exit                fall-through                fetch predicted LSn
 MTC, ISYNC               fall-through                younger bundles refetched
 WFI                      fall-through                refetch, then issue waits
 RETI                     fall-through                see known issues
@@ -168,6 +173,14 @@ address generator registers come from the LSU's committed copies.
 The loop check follows the instruction set specification with the values before
 the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn or LCn) skips
 the check of loop n, including its decrement.
+
+Fetch predicts back edges from its own copy of the loops, so the next PC is
+compared with the address fetch went on to. That is the branch target for a
+taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule
+above, and the fall-through address otherwise. A bundle redirects only where
+they differ, so a correctly predicted back edge costs nothing and a wrong one
+is repaired like a mispredict, from EX2. The loop registers and the retire
+record are written exactly as before.
 
 Control registers
 -----------------
@@ -215,10 +228,11 @@ types are parameters of mz_core.
 Known issues
 ------------
 
-- We take loop back edges as commit-stage redirects, so each one costs a
-  refill of about five cycles. The loop buffers in fetch will remove this. They
-  must then be refilled after every loop-state write at commit. An MTC to LSn,
-  LEn or LCn already refetches, but a LOOP set-up commits without a redirect.
+- A back edge that fetch did not predict, and a loop exit that it did, are
+  repaired from EX2 at about five cycles. Fetch cannot know a register count
+  and forgets every count at a redirect, so such loops pay this once at exit.
+  Fetch has no path from the committed loop registers, so after an MTC to LSn
+  or LEn its copy of that loop stays stale until the next set-up.
 - There is no interrupt controller. RETI commits as a refetch of the
   fall-through address, and WFI waits for irq_pending_i, which the top ties low.
 - The bundle record carries expanded slots only. For a bundle that overflows
@@ -253,6 +267,8 @@ random                 pass, seeds 1 to 60
 fir64                  seed 1: 19,771 cycles for 65,536 MACs (3.31 MACs per
                        cycle); seed 2 stops on a host-port read check
 imdct                  seed 1 pass, seed 2 stops on a host-port read check
+loop_cost              no extra cycle at 736 back edges (2,602 bundles in
+                       2,602 cycles)
 =====================  =====================================================
 
 The failures not listed against the core come from the host port and are

@@ -4,10 +4,11 @@ Fetch microarchitecture
 mz_fetch brings instruction words into the core a 16-byte block at a time and
 cuts them into bundles for decode. It has two fetch stages (F1 and F2), an
 8-word queue with a one-block register in front of it, and the aligner (AL),
-which reads the head of the queue. A branch target buffer and a return stack
-steer F1 along the predicted path. The unit is split into five modules:
-mz_fetch (F1, F2, the block register and the control), mz_fetch_queue,
-mz_fetch_align, mz_btb and mz_return_stack.
+which reads the head of the queue. A branch target buffer, a return stack and
+a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
+path. The unit is split into seven modules: mz_fetch (F1, F2, the block
+register and the control), mz_fetch_queue, mz_fetch_align, mz_btb,
+mz_return_stack, mz_loop_predict and mz_loop_buffer.
 
 Stages
 ------
@@ -15,12 +16,12 @@ Stages
 ==========  ==================================================================
 Stage       Work
 ==========  ==================================================================
-F1          block address from the F1 register, choice of port, credit check,
-            request to the ITCM or the I-cache port, BTB lookup and return
-            stack read, next block address
+F1          block address from the F1 register, choice of port (a loop
+            buffer, the ITCM or the I-cache), credit check, request, BTB and
+            loop lookup, return stack read, next block address
 F2          response of the port, marking of each word with its fetch cause,
-            check of a predicted branch word, write into the queue or into
-            the block register
+            check of a predicted branch word, predecode of loop set-up, loop
+            buffer fill, write into the queue or into the block register
 queue       8 words of 32 bits, a ring filled one block per cycle
 AL          length, completion, slot expansion, fetch fault and prediction of
             the bundle at the queue head, combinational from registered state
@@ -241,12 +242,97 @@ a region restart can leave a popped entry overwritten by a later push. Both
 cost only mispredicted returns. Calls nested more than eight deep overwrite
 the oldest entries.
 
-Loop buffers
-------------
+Zero-overhead loops
+-------------------
 
-The loop buffers are not built yet. Each will hold the first 8 words from its
-start address and feed the aligner in place of the queue at the back edge,
-while F1 continues at the start address plus 32 bytes.
+The architectural loop registers stay at commit. Fetch keeps its own copy of
+each loop (start, last body word, count and whether the count is known) in
+mz_loop_predict and predicts the back edge in F1 like a BTB hit: the word
+before LEn is marked, the bundle that ends there leaves the aligner with
+``pred_taken`` set and ``pred_target = LSn``, and F1 continues at LSn. EX2
+confirms the back edge or repairs it (Core microarchitecture, Commit).
+
+Loop set-up is predecoded. A word with E and major opcode 29 is taken as a
+LOOP, because LOOP sits in slot 2 and so ends its bundle. It writes the copy of
+loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the count from
+the immediate. A register count is unknown to fetch. A word that only looks
+like a LOOP costs a wrong prediction and nothing else. Words that come from
+memory are predecoded in F2, and words that F1 reads from a loop buffer are
+predecoded in F1, because they are already in flops.
+
+F1 looks up the loops with the same rule as the instruction set check:
+
+- A loop whose last body word lies in the block at or after the entry word
+  takes its back edge when its count is unknown or above one, and the count is
+  decremented.
+- Loop 0 is checked first. Where its count is one it is left, and loop 1 may
+  take its back edge at the same word.
+- A BTB hit on an earlier word wins, and a BTB hit on the same word wins too,
+  because a taken transfer in the last bundle leaves the count alone.
+
+The copy must describe the path at F1, and a set-up found after F1 has
+looked up the words behind it is handled as follows:
+
+- A set-up predecoded in F1 takes effect at the end of that cycle, so the next
+  group is looked up with it.
+- A set-up that lands in F2 takes effect at the end of that cycle, and the
+  block F1 looks up in the same cycle goes on with the old state. F2 checks
+  that block again in the next cycle. F1 fetches it again only where it reads
+  the buffer that the set-up starts again.
+- Where the first back edge of a new loop lies in the block in F2 (the set-up
+  block itself, or the block checked again), F2 marks that word, cuts the
+  block after it and sends F1 to LSn. A back edge of the other loop that F1
+  had marked further on is undone.
+- The count and valid bit of each loop travel with the block into F2, and a
+  dropped block or a failed E check restores them.
+
+After any redirect every count becomes unknown, because the copy may have run
+ahead of the redirected bundle. A commit redirect to LEn clears loop n (it was
+left) and one to LSn sets it again. So a loop with a register count, or one in
+which a branch mispredicted, costs one repair at its exit.
+
+Loop buffers
+~~~~~~~~~~~~
+
+Each loop has a buffer of 8 words from its start address in mz_loop_buffer,
+used for bodies of at most 8 words. When F1 reaches an address in such a body
+and every word it needs is in the buffer, in the fill stage or in the block now
+in F2, it issues to the buffer instead of memory. The buffer returns up to four
+words from that address, which may cross a 16-byte block, and no BTB lookup is
+made for them. F2 reads the buffer one cycle later. So a 3-word body at byte 8
+of a block runs at one bundle per cycle.
+
+Every landing block is held for one cycle in a fill stage and then written
+into the buffer of each loop whose short body holds its words, so the buffer
+write starts from flops. The F2 read takes a word from the fill stage where
+the buffer does not hold it yet. Each word has a valid bit, and the rules are:
+
+- A set-up of loop n clears its buffer at once. The fill stage then writes
+  the words of the set-up block that lie in the new body, because the write
+  uses the start address of that cycle. An F1 read of that buffer in the
+  cycle the set-up lands in F2 is issued again. F1 does not read the buffer
+  while a group whose set-up F1 predecoded is in F2, and such a group never
+  sets up the loop whose buffer it comes from. So the words held always
+  belong to the start address in the copy.
+- A commit redirect (RTE, RETI, MTC, ISYNC, traps), a region flush of any
+  region and a region restart clear both buffers.
+- Faulting words are never written. When F2 finds a word missing it drops the
+  group, and F1 fetches it from memory.
+
+Cost of a back edge
+~~~~~~~~~~~~~~~~~~~
+
+A back edge costs no cycle for every body that dv/tests/cases/loop_cost
+measures: inner bodies of 1 to 6 bundles at each word offset of the body
+start, inside an outer loop that sets the inner one up again on every pass,
+with separate and with shared ends. The test runs 32 such nests with 736 back
+edges in 2,602 bundles and 2,602 cycles. With every back edge taken as a
+redirect from EX2, the same window took 6,626 cycles (5.47 extra per back
+edge).
+
+A wrong prediction costs about five cycles, as a mispredict found in EX2. It
+happens at the exit of a loop whose count fetch does not know, and at a back
+edge of a loop that fetch holds as left.
 
 Assertions
 ----------
@@ -283,6 +369,15 @@ speculative_step,           each stack pointer moves by one push or pop, or by a
 resolved_step               repair
 redirect_copies             a redirect copies the resolved stack
 pushed_on_top               a push is read back as the top
+hit_is_taken,               a loop hit is a taken back edge and lies before any
+hit_before_btb              BTB hit
+inner_count_above_zero,     a known count of a running loop is never zero
+outer_count_above_zero
+self_mark_ends_bundle,      a self mark lies on a pushed word with E
+self_mark_after_setup
+advance_misses_setup        F1 never advances with a buffer that a landing
+                            set-up starts again
+use_inside_body             a buffer group lies inside the buffer
 ==========================  =====================================================
 
 Together ``push_in_order`` and ``queue_matches_stream`` show that no word is
@@ -307,28 +402,34 @@ chosen per seed. They drive random redirects to any word, random drops of
 ``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
 and one reset in mid-traffic followed by a redirect in the first cycle after
 it. Nothing trains the BTB here, so every bundle must come without a
-prediction. A watchdog stops every run when no bundle is taken for 200 cycles.
+prediction, except a loop back edge. Every LOOP word served is recorded, and a
+predicted bundle must have one at ``pred_target - 4`` whose body ends at the
+bundle's fall-through. A watchdog stops every run when no bundle is taken for
+200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and
 count the cycles from the first bundle after each redirect to the last one
-before the next.
+before the next. Their streams hold no LOOP word, so they stay straight.
 
 The program runs use code with real control transfers in slot 2: counted
-loops, forward branches, direct and indirect calls, returns, jump tables and
-jumps, with main and eight functions in ITCM and four in DRAM. Calls chain up
-to twelve deep. The model executes the program without any predictor and
-writes the bundle stream of the true path, with the outcome of every
-transfer. The testbench plays DE, EX1 and EX2. It resolves each true-path
-bundle two cycles after decode takes it, sends ``bp_update_i`` as EX1 does,
-and redirects to the true next PC when ``pred_taken`` or ``pred_target`` is
-wrong. Bundles taken after a mispredicted one are checked against the table
-only, and are squashed by the redirect. On top of drops, random
-``bundle_ready_i``, region flushes and a reset, the program runs inject EX2
-flushes that replay the oldest bundle in flight, and training updates for
-random words of the image, as an entry left from changed code would be. A
-quiet variant leaves out flushes, the reset and the injected training, and
-then requires every return whose stack entry cannot have been overwritten by
-deeper calls to be predicted to the right address.
+loops, zero-overhead loops (LOOP0 alone or set up again inside LOOP1, with
+separate or shared ends, counts 0 to 8), forward branches, direct and indirect
+calls, returns, jump tables and jumps, with main and eight functions in ITCM
+and four in DRAM. Calls chain up to twelve deep. The model executes the
+program without any predictor and writes the bundle stream of the true path,
+with the outcome of every transfer and loop back edge. The testbench plays DE,
+EX1 and EX2. It resolves each true-path bundle two cycles after decode takes
+it, sends ``bp_update_i`` as EX1 does (a back edge is not a taken transfer
+there), and redirects to the true next PC when ``pred_taken`` or
+``pred_target`` is wrong, which stands for the repair from EX2 as well. Each
+run must predict at least one back edge. Bundles taken after a mispredicted
+one are checked against the table only, and are squashed by the redirect. On
+top of drops, random ``bundle_ready_i``, region flushes and a reset, the
+program runs inject EX2 flushes that replay the oldest bundle in flight, and
+training updates for random words of the image, as an entry left from changed
+code would be. A quiet variant leaves out flushes, the reset and the injected
+training, and then requires every return whose stack entry cannot have been
+overwritten by deeper calls to be predicted to the right address.
 
 The loop runs measure the cost of correctly predicted taken transfers with
 ``bundle_ready_i`` always high, as the cycles between the branch bundle and
@@ -344,20 +445,22 @@ seeds, eight program seeds, two quiet program seeds and three loop seeds.
 =====================================  =========================================
 Run                                    Result
 =====================================  =========================================
-random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, none
-each                                   predicted
+random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, 0 to
+each                                   111 loop back edges predicted per seed,
+                                       each explained by a LOOP word
 throughput, seeds 1 to 3, 100,000      exactly 1.000 bundles per cycle after
 bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 62 to 82 percent of taken transfers
-                                       predicted, 30 to 1,210 hits dropped by
-                                       the E check per seed
+true-path bundles each                 66 to 86 percent of taken transfers and
+                                       38 to 100 percent of back edges and
+                                       skips predicted, 52 to 414 hits dropped
+                                       by the E check per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
                                        except after more than eight nested calls
 loops, seeds 1 to 3                    no predicted transfer above the bound
-yosys, mz_fetch alone                  29,862 generic cells (5,456 flops), no
+yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
 =====================================  =========================================
 

@@ -8,6 +8,8 @@ rtl/core/exu/mz_dmac.sv
 rtl/core/exu/mz_xshift.sv
 rtl/core/mz_btb.sv
 rtl/core/mz_return_stack.sv
+rtl/core/mz_loop_predict.sv
+rtl/core/mz_loop_buffer.sv
 rtl/core/mz_fetch_queue.sv
 rtl/core/mz_fetch_align.sv
 rtl/core/mz_fetch.sv

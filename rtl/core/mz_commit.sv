@@ -15,7 +15,7 @@ module mz_commit
     input logic                                   ex2_valid_i,
     input logic                                   hold_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Prediction fields were used up in EX1.
+    // The tag is not needed here.
     input mz_issue_info_t                         ex2_info_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic           [   NumSlots-1:0][31:0] ex2_word_i,
@@ -187,6 +187,8 @@ module mz_commit
   addr_t trap_vector;
   addr_t next_pc;
   logic  refetch;
+  logic  loop_guess;
+  addr_t fetched_pc;
 
   assign trap_vector = vbase_q + TrapVectorOffset;
   assign refetch = is_mtc || is_isync || is_wfi || is_reti;
@@ -201,8 +203,21 @@ module mz_commit
     else next_pc = fallthrough;
   end
 
+  // Fetch went on from the address that EX1 confirmed or redirected to. A
+  // predicted bundle without a taken transfer was left to this stage by the
+  // same rule as in EX1, and a loop back edge is confirmed when its start is
+  // where fetch went.
+  assign loop_guess = ex2_info_i.pred_taken && !ex2_taken_i
+      && ((ctrl.branch == BrNone) || (ctrl.target != ex2_info_i.pred_target));
+
+  always_comb begin
+    if (ex2_taken_i) fetched_pc = ex2_target_i;
+    else if (loop_guess) fetched_pc = ex2_info_i.pred_target;
+    else fetched_pc = fallthrough;
+  end
+
   assign commit_o = fire && !trap;
-  assign flush_o = fire && (trap || is_rte || loop_skip || (|back_edge) || refetch);
+  assign flush_o = fire && (trap || is_rte || refetch || (next_pc != fetched_pc));
   assign redirect_pc_o = next_pc;
 
   // MTC
@@ -440,6 +455,10 @@ module mz_commit
 
   no_commit_while_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !commit_o && !flush_o);
+
+  taken_needs_no_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire && !trap && ex2_taken_i |-> next_pc == fetched_pc);
 
   pc_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> next_pc[1:0] == 2'b00);

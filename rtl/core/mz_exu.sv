@@ -271,9 +271,17 @@ module mz_exu
     end
   end
 
+  // A predicted bundle without a taken transfer is left to EX2 where it may be
+  // a loop back edge, which only the committed loop registers can confirm.
+  // That holds for every bundle without a branch, and for one whose branch
+  // target differs from the prediction.
+  logic loop_guess;
+
   assign first_cycle = ex_valid_i[Ex1] && !held_q;
-  assign mispredict = first_cycle && ((taken != ex1_info_i.pred_taken)
-      || (taken && (target != ex1_info_i.pred_target)));
+  assign loop_guess = ex1_info_i.pred_taken && !taken
+      && ((ctrl_op.branch == BrNone) || (ctrl_op.target != ex1_info_i.pred_target));
+  assign mispredict = first_cycle && (taken ? (!ex1_info_i.pred_taken
+      || (target != ex1_info_i.pred_target)) : (ex1_info_i.pred_taken && !loop_guess));
 
   always_comb begin
     ex1_redirect_o = '0;

@@ -37,13 +37,15 @@ module mz_fetch #(
   localparam int unsigned CreditWidth = CountWidth + 2;
   localparam int unsigned WordAddrWidth = AddrWidth - 2;
   localparam int unsigned StackPtrWidth = $clog2(Cfg.return_stack_entries);
+  localparam int unsigned LoopCheckpointWidth = 22;
   localparam int unsigned BitE = 30;
   localparam word_t FaultWord = 32'h4000_0000;  // NOP with E set
 
   typedef enum logic [1:0] {
     PortItcm,
     PortIcache,
-    PortNone
+    PortNone,
+    PortBuffer
   } port_e;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
@@ -65,6 +67,12 @@ module mz_fetch #(
   addr_t f1_block;
   mz_target_e f1_target;
   port_e f1_port;
+  logic [PushWidth-1:0] f1_span;
+  logic buffer_use;
+  logic buffer_loop;
+  logic [2:0] buffer_slot;
+  logic [PushWidth-1:0] buffer_span;
+  logic btb_use;
   logic [CreditWidth-1:0] credit_words;
   logic f1_issue;
   logic f1_advance;
@@ -87,6 +95,14 @@ module mz_fetch #(
   logic align_pop;
   logic resolved_push;
   logic resolved_pop;
+  logic loop_hit;
+  logic loop_hit_n;
+  logic [1:0] loop_offset;
+  word_addr_t loop_target;
+  logic [LoopCheckpointWidth-1:0] loop_checkpoint;
+  logic [1:0] f1_pred_offset;
+  logic f1_pred_call;
+  logic f1_pred_return;
 
   // F2 STATE
   logic f2_valid_q;
@@ -104,13 +120,40 @@ module mz_fetch #(
   word_addr_t f2_target_q;
   logic f2_call_q;
   logic f2_return_q;
+  logic f2_loop_q;
+  logic f2_loop_n_q;
+  logic [1:0] f2_stale_q;
+  logic [1:0] loop_stale;
+  logic [1:0] f2_applied_q;
+  logic [1:0] loop_early;
+  logic [1:0] loop_early_write;
+  word_t [BlockWords-1:0] buffer_use_word;
+  logic buffer_held;
+  logic buffer_clear;
+  logic [PushWidth-1:0] f2_span_q;
+  logic f2_buffer_loop_q;
+  logic [2:0] f2_buffer_slot_q;
+  word_t [BlockWords-1:0] buffer_word;
+  logic buffer_ok;
+  logic [1:0] loop_valid;
+  word_addr_t [1:0] loop_start;
+  word_addr_t [1:0] loop_last;
+  logic [1:0] loop_setup_write;
+  logic [BlockWords-1:0] f2_fault;
   logic [StackPtrWidth-1:0] f2_checkpoint_q;
+  logic [LoopCheckpointWidth-1:0] f2_loop_checkpoint_q;
   logic [BlockIdxWidth-1:0] f2_mark_index;
   word_t [BlockWords-1:0] f2_word;
   mz_cause_e [BlockWords-1:0] f2_cause;
   logic f2_mark_end;
   logic f2_unpredict;
   logic f2_cancel;
+  logic f2_retry;
+  logic f2_self_mark;
+  logic [1:0] f2_self_index;
+  word_addr_t f2_self_target;
+  entry_t [BlockWords-1:0] f2_push_entry;
+  logic [PushWidth-1:0] f2_push_count;
 
   // F2 BLOCK REGISTER
   logic hold_valid_q;
@@ -148,12 +191,18 @@ module mz_fetch #(
   assign f1_target = addr_target(f1_addr_q);
 
   always_comb begin
-    unique case (f1_target)
-      TgtItcm: f1_port = PortItcm;
-      TgtDram: f1_port = PortIcache;
-      default: f1_port = PortNone;
-    endcase
+    if (buffer_use) begin
+      f1_port = PortBuffer;
+    end else begin
+      unique case (f1_target)
+        TgtItcm: f1_port = PortItcm;
+        TgtDram: f1_port = PortIcache;
+        default: f1_port = PortNone;
+      endcase
+    end
   end
+
+  assign f1_span = buffer_use ? buffer_span : PushWidth'(BlockWords) - PushWidth'(f1_addr_q[3:2]);
 
   assign credit_words = CreditWidth'(queue_count)
                       + (hold_valid_q ? CreditWidth'(hold_count_q) : '0)
@@ -187,14 +236,107 @@ module mz_fetch #(
       .clear_region_i    (flush_region_idx_i)
   );
 
+  // LOOP BACK EDGES
+  // A back edge is predicted like a BTB hit, and the earlier of the two wins.
+  // A set-up landing in F2 sends the F1 block of that cycle round again, so
+  // that it is looked up with the new loop state.
+  mz_loop_predict #(
+      .Cfg(Cfg)
+  ) u_loop_predict (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lookup_word_addr_i  (f1_addr_q[AddrWidth-1:2]),
+      .lookup_span_i       (f1_span),
+      .enable_i            (!f1_nopred_q),
+      .btb_hit_i           (btb_use),
+      .btb_offset_i        (btb_offset - f1_addr_q[3:2]),
+      .advance_i           (f1_advance),
+      .buffer_busy_i       ({buffer_use && buffer_loop, buffer_use && !buffer_loop}),
+      .hit_o               (loop_hit),
+      .hit_loop_o          (loop_hit_n),
+      .hit_offset_o        (loop_offset),
+      .target_o            (loop_target),
+      .checkpoint_o        (loop_checkpoint),
+      .early_i             (buffer_use && buffer_held),
+      .early_word_i        (buffer_use_word),
+      .early_o             (loop_early),
+      .early_write_o       (loop_early_write),
+      .valid_o             (loop_valid),
+      .start_o             (loop_start),
+      .last_o              (loop_last),
+      .setup_write_o       (loop_setup_write),
+      .land_i              (f2_land),
+      .block_word_addr_i   (f2_addr_q[AddrWidth-1:2]),
+      .word_i              (f2_word),
+      .count_i             (f2_count),
+      .marked_i            (f2_pred_q),
+      .mark_index_i        (f2_mark_index),
+      .mark_loop_i         (f2_loop_q),
+      .mark_loop_n_i       (f2_loop_n_q),
+      .stale_i             (f2_stale_q),
+      .applied_i           (f2_applied_q),
+      .stale_o             (loop_stale),
+      .retry_o             (f2_retry),
+      .self_mark_o         (f2_self_mark),
+      .self_index_o        (f2_self_index),
+      .self_target_o       (f2_self_target),
+      .cancel_i            (f2_cancel),
+      .checkpoint_i        (f2_loop_checkpoint_q),
+      .flush_i             (flush),
+      .commit_redirect_i   (redirect_i.valid && (redirect_i.kind == RedirCommit)),
+      .redirect_word_addr_i(redirect_i.pc[AddrWidth-1:2])
+  );
+
+  // LOOP BUFFERS
+  // A short body is served from its buffer as one group of up to four words,
+  // which need not lie in one block. The BTB is not looked up for it.
+  assign buffer_clear = flush_region_i || restart
+      || (redirect_i.valid && (redirect_i.kind != RedirBranch));
+
+  mz_loop_buffer #(
+      .Cfg(Cfg)
+  ) u_loop_buffer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .loop_valid_i(loop_valid),
+      .loop_start_i(loop_start),
+      .loop_last_i(loop_last),
+      .clear_all_i(buffer_clear),
+      .clear_i(loop_early_write),
+      .setup_i(loop_setup_write & {2{!flush}}),
+      .f1_word_addr_i(f1_addr_q[AddrWidth-1:2]),
+      .f2_valid_i(f2_valid_q),
+      .f2_word_addr_i(f2_addr_q[AddrWidth-1:2]),
+      .f2_count_i(f2_count),
+      .use_o(buffer_use),
+      .use_loop_o(buffer_loop),
+      .use_slot_o(buffer_slot),
+      .use_span_o(buffer_span),
+      .use_word_o(buffer_use_word),
+      .use_held_o(buffer_held),
+      .block_i(f2_applied_q & {2{f2_valid_q}}),
+      .fill_i(f2_land && !flush),
+      .fill_word_i(f2_word),
+      .fill_fault_i(f2_fault),
+      .read_loop_i(f2_buffer_loop_q),
+      .read_slot_i(f2_buffer_slot_q),
+      .read_span_i(f2_span_q),
+      .read_word_o(buffer_word),
+      .read_ok_o(buffer_ok)
+  );
+
   // A prediction takes effect only with a request that goes on to F2. A block
   // fetched again after a failed prediction check is not predicted.
-  assign f1_advance = f1_issue && !flush && !f2_cancel;
-  assign f1_pred = btb_hit && !f1_nopred_q;
-  assign f1_pred_target = btb_return ? stack_top : btb_target;
+  assign btb_use = btb_hit && !buffer_use;
+  assign f1_advance = f1_issue && !flush && !f2_cancel && !f2_retry;
+  assign f1_pred = (btb_use || loop_hit) && !f1_nopred_q;
+  assign f1_pred_target = loop_hit ? loop_target : btb_return ? stack_top : btb_target;
+  assign f1_pred_offset = loop_hit ? loop_offset + f1_addr_q[3:2] : btb_offset;
+  assign f1_pred_call = btb_call && btb_use && !loop_hit;
+  assign f1_pred_return = btb_return && btb_use && !loop_hit;
   assign f1_return_addr = {f1_addr_q[AddrWidth-1:4], btb_offset} + word_addr_t'(1);
-  assign stack_push = f1_advance && f1_pred && btb_call;
-  assign stack_pop = f1_advance && f1_pred && btb_return;
+  assign stack_push = f1_advance && f1_pred && f1_pred_call;
+  assign stack_pop = f1_advance && f1_pred && f1_pred_return;
 
   // The bundle that decode takes moves the aligner copy of the stack pointer.
   always_comb begin
@@ -231,7 +373,7 @@ module mz_fetch #(
       .resolved_value_i    (bp_update_i.last_word[AddrWidth-1:2] + word_addr_t'(1)),
       .restore_resolved_i  (redirect_i.valid),
       .restore_align_i     (restart),
-      .restore_checkpoint_i(f2_cancel),
+      .restore_checkpoint_i(f2_cancel || (f2_self_mark && f2_pred_q)),
       .checkpoint_i        (f2_checkpoint_q)
   );
 
@@ -244,8 +386,14 @@ module mz_fetch #(
       f1_addr_d = pc_d;
     end else if (f2_cancel) begin
       f1_addr_d = f2_addr_q;
+    end else if (f2_retry && f2_self_mark) begin
+      f1_addr_d = {f2_self_target, 2'b00};
+    end else if (f2_retry) begin
+      f1_addr_d = f1_addr_q;
     end else if (f1_issue && f1_pred) begin
       f1_addr_d = {f1_pred_target, 2'b00};
+    end else if (f1_issue && buffer_use) begin
+      f1_addr_d = f1_addr_q + {26'd0, f1_span, 2'b00};
     end else if (f1_issue) begin
       f1_addr_d = f1_block + addr_t'(BlockBytes);
     end
@@ -263,6 +411,8 @@ module mz_fetch #(
         f1_nopred_q <= 1'b0;
       end else if (f2_unpredict) begin
         f1_nopred_q <= 1'b1;
+      end else if (f2_retry && f2_self_mark) begin
+        f1_nopred_q <= 1'b0;
       end else if (f1_advance) begin
         f1_nopred_q <= 1'b0;
       end
@@ -272,28 +422,44 @@ module mz_fetch #(
   // F2 STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_valid_q      <= 1'b0;
-      f2_addr_q       <= '0;
-      f2_port_q       <= PortNone;
-      f2_region_q     <= '0;
-      f2_pred_q       <= 1'b0;
-      f2_mark_q       <= '0;
-      f2_target_q     <= '0;
-      f2_call_q       <= 1'b0;
-      f2_return_q     <= 1'b0;
-      f2_checkpoint_q <= '0;
+      f2_valid_q           <= 1'b0;
+      f2_addr_q            <= '0;
+      f2_port_q            <= PortNone;
+      f2_region_q          <= '0;
+      f2_pred_q            <= 1'b0;
+      f2_mark_q            <= '0;
+      f2_target_q          <= '0;
+      f2_call_q            <= 1'b0;
+      f2_return_q          <= 1'b0;
+      f2_loop_q            <= 1'b0;
+      f2_loop_n_q          <= 1'b0;
+      f2_span_q            <= '0;
+      f2_stale_q           <= '0;
+      f2_applied_q         <= '0;
+      f2_buffer_loop_q     <= 1'b0;
+      f2_buffer_slot_q     <= '0;
+      f2_checkpoint_q      <= '0;
+      f2_loop_checkpoint_q <= '0;
     end else begin
       f2_valid_q <= f1_advance;
       if (f1_issue) begin
-        f2_addr_q       <= f1_addr_q;
-        f2_port_q       <= f1_port;
-        f2_region_q     <= itcm_region(f1_addr_q);
-        f2_pred_q       <= f1_pred;
-        f2_mark_q       <= btb_offset;
-        f2_target_q     <= f1_pred_target;
-        f2_call_q       <= btb_call;
-        f2_return_q     <= btb_return;
-        f2_checkpoint_q <= stack_ptr;
+        f2_addr_q            <= f1_addr_q;
+        f2_port_q            <= f1_port;
+        f2_region_q          <= itcm_region(f1_addr_q);
+        f2_pred_q            <= f1_pred;
+        f2_mark_q            <= f1_pred_offset;
+        f2_target_q          <= f1_pred_target;
+        f2_call_q            <= f1_pred_call;
+        f2_return_q          <= f1_pred_return;
+        f2_loop_q            <= loop_hit;
+        f2_loop_n_q          <= loop_hit_n;
+        f2_span_q            <= f1_span;
+        f2_stale_q           <= loop_stale;
+        f2_applied_q         <= loop_early;
+        f2_buffer_loop_q     <= buffer_loop;
+        f2_buffer_slot_q     <= buffer_slot;
+        f2_checkpoint_q      <= stack_ptr;
+        f2_loop_checkpoint_q <= loop_checkpoint;
       end
     end
   end
@@ -301,7 +467,8 @@ module mz_fetch #(
   // A port that withholds rsp.valid has not read the block, so it is
   // requested again rather than waited for.
   assign f2_rsp = (f2_port_q == PortIcache) ? icache_rsp_i : itcm_rsp_i;
-  assign f2_arrive = f2_valid_q && ((f2_port_q == PortNone) || f2_rsp.valid);
+  assign f2_arrive = f2_valid_q && ((f2_port_q == PortNone) || (f2_port_q == PortBuffer && buffer_ok)
+      || (f2_port_q != PortBuffer && f2_rsp.valid));
   assign f2_drop = f2_valid_q && !f2_arrive;
 
   // F2 WORD MARKING
@@ -314,13 +481,15 @@ module mz_fetch #(
       unique case (f2_port_q)
         PortItcm: f2_cause[index] = f2_rsp.live ? CauseNone : CauseFetchRegion;
         PortIcache: f2_cause[index] = f2_rsp.bus_err[source] ? CauseFetchBus : CauseNone;
+        PortBuffer: f2_cause[index] = CauseNone;
         default: f2_cause[index] = CauseFetchUnmapped;
       endcase
 
-      f2_word[index] = f2_rsp.data[32*source+:32];
+      f2_word[index] = (f2_port_q == PortBuffer) ? buffer_word[index] : f2_rsp.data[32*source+:32];
       if (f2_cause[index] != CauseNone) begin
         f2_word[index] = FaultWord;
       end
+      f2_fault[index] = f2_cause[index] != CauseNone;
     end
   end
 
@@ -335,8 +504,7 @@ module mz_fetch #(
   assign f2_cancel = f2_drop || f2_unpredict;
   assign f2_land = f2_arrive && !f2_unpredict;
 
-  assign f2_count = f2_pred_q ? PushWidth'(f2_mark_index) + PushWidth'(1)
-                              : PushWidth'(BlockWords) - PushWidth'(f2_addr_q[3:2]);
+  assign f2_count = f2_pred_q ? PushWidth'(f2_mark_index) + PushWidth'(1) : f2_span_q;
 
   always_comb begin
     for (int unsigned index = 0; index < BlockWords; index++) begin
@@ -354,10 +522,27 @@ module mz_fetch #(
     end
   end
 
+  // A loop set up in this block whose first back edge lies in it too is
+  // marked here, and the block is cut after that word.
+  always_comb begin
+    f2_push_entry = f2_entry;
+    f2_push_count = f2_count;
+    if (f2_self_mark) begin
+      f2_push_count = PushWidth'(f2_self_index) + PushWidth'(1);
+      for (int unsigned index = 0; index < BlockWords; index++) begin
+        f2_push_entry[index].mark   = BlockIdxWidth'(index) == f2_self_index;
+        f2_push_entry[index].call   = 1'b0;
+        f2_push_entry[index].ret    = 1'b0;
+        f2_push_entry[index].target = f2_self_target;
+      end
+    end
+  end
+
   // QUEUE ACCEPTANCE
   // This is the one same-cycle path of the pipeline: a block enters the queue
   // when the words left after this cycle's drain plus its own words fit. The
-  // word count comes from registers.
+  // word count comes from registers, and a block cut by a self mark is
+  // checked with its full count.
   assign pop_count = (bundle_o.valid && bundle_ready_i) ? align_length : 2'd0;
   assign next_push_words = hold_valid_q ? hold_count_q : f2_count;
   assign queue_room = CountWidth'(queue_count) + CountWidth'(next_push_words)
@@ -369,12 +554,12 @@ module mz_fetch #(
 
   always_comb begin
     push_count = '0;
-    push_entry = f2_entry;
+    push_entry = f2_push_entry;
     if (push_hold) begin
       push_count = hold_count_q;
       push_entry = hold_entry_q;
     end else if (push_f2) begin
-      push_count = f2_count;
+      push_count = f2_push_count;
     end
   end
 
@@ -387,14 +572,14 @@ module mz_fetch #(
     end else begin
       hold_valid_q <= hold_load || (hold_valid_q && !queue_room);
       if (hold_load) begin
-        hold_count_q <= f2_count;
+        hold_count_q <= f2_push_count;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (hold_load) begin
-      hold_entry_q <= f2_entry;
+      hold_entry_q <= f2_push_entry;
     end
   end
 
@@ -554,7 +739,7 @@ module mz_fetch #(
 
   prediction_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_valid_q && f2_pred_q |-> f2_mark_q >= f2_addr_q[3:2]);
+      f2_valid_q && f2_pred_q |-> PushWidth'(f2_mark_index) < f2_span_q);
 
   stack_agrees_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

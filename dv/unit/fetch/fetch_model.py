@@ -86,11 +86,18 @@ class Image:
 
 
 # STREAM GENERATION
-def random_payload(rng):
-    return rng.getrandbits(30)
+MAJOR_LOOP = 29
 
 
-def gen_bundle(rng, mix):
+def random_payload(rng, straight=False):
+    """Straight-line streams hold no LOOP word, which fetch would follow as a back edge."""
+    while True:
+        payload = rng.getrandbits(30)
+        if not straight or (payload >> 25) & 0x1F != MAJOR_LOOP:
+            return payload
+
+
+def gen_bundle(rng, mix, straight=False):
     """Words of one bundle as (P, E) patterns with random payloads."""
     roll = rng.random()
     if mix == "three":
@@ -113,13 +120,13 @@ def gen_bundle(rng, mix):
         ])
     else:
         pattern = [(rng.getrandbits(1), rng.getrandbits(1))]
-    return [(p << 31) | (e << 30) | random_payload(rng) for p, e in pattern]
+    return [(p << 31) | (e << 30) | random_payload(rng, straight) for p, e in pattern]
 
 
-def fill_window(image, rng, start, end, mix, bus_error_rate=0.0):
+def fill_window(image, rng, start, end, mix, bus_error_rate=0.0, straight=False):
     addr = start
     while addr < end:
-        for word in gen_bundle(rng, mix):
+        for word in gen_bundle(rng, mix, straight):
             if addr >= end:
                 break
             image.words[addr] = word
@@ -133,8 +140,8 @@ def build(seed, mode):
     rng = random.Random(seed)
     if mode == "throughput":
         image = Image([True] * 5)
-        fill_window(image, rng, 0x0000_0000, 0x0001_0000, "mix")
-        fill_window(image, rng, 0x0001_0000, 0x0002_0000, "three")
+        fill_window(image, rng, 0x0000_0000, 0x0001_0000, "mix", straight=True)
+        fill_window(image, rng, 0x0001_0000, 0x0002_0000, "three", straight=True)
         return image
 
     live = [True] + [rng.random() < 0.5 for _ in range(4)]
@@ -205,6 +212,10 @@ class Program:
         if kind in ("br", "j", "call"):
             self.fixups.append((pc, last, p, kind, target, rng.getrandbits(13)))
             self.image.words[last] = 0
+        elif kind in ("loop0", "loop1"):
+            # target is the end label and candidates the immediate count
+            self.fixups.append((pc, last, p, kind, target, candidates))
+            self.image.words[last] = 0
         else:
             fn = {"jr": SYS_JR, "callr": SYS_CALLR, "ret": SYS_RET}[kind]
             fields = (rng.getrandbits(5) << 20) | (rng.getrandbits(5) << 15) | (fn << 11)
@@ -221,6 +232,11 @@ class Program:
                 assert -2048 <= offset < 2048
                 fields = ((noise % 6) << 22) | ((noise >> 3) << 12) | (offset & 0xFFF)
                 self.image.words[last] = control_word(p, MAJOR_BR, fields)
+            elif kind in ("loop0", "loop1"):
+                length = (self.labels[target] - last - 4) // 4
+                assert 1 <= length < 8192
+                fields = ((kind == "loop1") << 24) | (1 << 23) | (noise << 13) | length
+                self.image.words[last] = control_word(p, MAJOR_LOOP, fields)
             else:
                 major = MAJOR_J if kind == "j" else MAJOR_CALL
                 self.image.words[last] = control_word(p, major, offset)
@@ -254,12 +270,33 @@ def build_program(image, rng, functions, dram_from):
     def space(level):
         return level >= dram_from
 
+    def zero_overhead_loop():
+        # LOOP0 over plain bundles, sometimes inside a LOOP1 that sets it up
+        # again on every pass, and sometimes with both ending together
+        inner_end = fresh("inner")
+        nested = rng.random() < 0.4
+        shared = nested and rng.random() < 0.3
+        outer_end = inner_end if shared else fresh("outer")
+        if nested:
+            prog.control("loop1", outer_end, rng.randint(1, 3))
+            if rng.random() < 0.5:
+                prog.plain()
+        prog.control("loop0", inner_end, rng.choice([0, 1, 2, 3, 5, 8]))
+        for _ in range(rng.randint(1, 4)):
+            prog.plain()
+        prog.label(inner_end)
+        if nested and not shared:
+            prog.plain()
+            prog.label(outer_end)
+
     def body(level, items):
         for _ in range(items):
             roll = rng.random()
-            if roll < 0.25:
+            if roll < 0.17:
                 for _ in range(rng.randint(1, 3)):
                     prog.plain()
+            elif roll < 0.25:
+                zero_overhead_loop()
             elif roll < 0.45:
                 start = fresh("loop")
                 prog.label(start)
@@ -390,6 +427,9 @@ def run_trace(image, prog, entry, bundles, rng, trip_counts, stop=None):
     stack = []
     remaining = {}
     bias = {}
+    loop_start = [0, 0]
+    loop_end = [0, 0]
+    loop_count = [0, 0]
     while len(trace) < bundles and pc != stop:
         length, slots, illegal, cause, _ = image.bundle(pc)
         assert not illegal and cause == CAUSE_NONE, hex(pc)
@@ -428,6 +468,22 @@ def run_trace(image, prog, entry, bundles, rng, trip_counts, stop=None):
                 if fn == SYS_CALLR:
                     call = 1
                     stack.append(fall)
+        # Zero-overhead loops as the instruction set defines them
+        written = None
+        if major == MAJOR_LOOP:
+            written = (word >> 24) & 1
+            loop_start[written] = fall
+            loop_end[written] = fall + 4 * (word & 0x1FFF)
+            loop_count[written] = (word >> 13) & 0x3FF
+            if loop_count[written] == 0:
+                taken, target = 1, loop_end[written]
+        if not taken:
+            for n in (0, 1):
+                if n != written and loop_count[n] != 0 and fall == loop_end[n]:
+                    loop_count[n] -= 1
+                    if loop_count[n] != 0:
+                        taken, target = 1, loop_start[n]
+                        break
         trace.append((pc, length, taken, target, call, ret, control))
         pc = target if taken else fall
     return trace

@@ -227,13 +227,37 @@ module tb_fetch;
   endfunction
 
   // MEMORY MODELS
+  // Every LOOP set-up word served is remembered with its address and body
+  // length, because words outside the image are random and one of them may
+  // explain a prediction.
+  bit loop_served[longint unsigned];
+
+  function automatic bit looks_like_loop(input word_t word);
+    return word[30] && word[29:25] == 5'd29 && word[12:0] != '0 && (word[23] || word[17:13] == '0);
+  endfunction
+
   function automatic block_t read_block(input addr_t block_addr);
     block_t data;
     for (int index = 0; index < 4; index++) begin
       addr_t addr = block_addr + addr_t'(4 * index);
       data[32*index+:32] = memory.exists(addr) ? memory[addr] : random_word();
+      if (looks_like_loop(data[32*index+:32]))
+        loop_served[{19'd0, data[32*index+:13], addr}] = 1'b1;
     end
     return data;
+  endfunction
+
+  // Without BTB training a prediction must be a loop back edge: the word
+  // before the target is a LOOP set-up whose body ends at the bundle's
+  // fall-through, as the instruction set defines LSn and LEn.
+  function automatic bit loop_explains(input mz_bundle_t taken_bundle);
+    addr_t loop_end;
+    addr_t body_words;
+
+    loop_end   = taken_bundle.pc + addr_t'(4 * taken_bundle.len);
+    body_words = (loop_end - taken_bundle.pred_target) >> 2;
+    if (taken_bundle.pred_target[1:0] != 2'b00 || body_words == 0 || body_words > 8191) return 1'b0;
+    return loop_served.exists({19'd0, body_words[12:0], taken_bundle.pred_target - addr_t'(4)});
   endfunction
 
   function automatic logic [3:0] read_bus_error(input addr_t block_addr);
@@ -284,6 +308,7 @@ module tb_fetch;
   int unsigned length_seen[4];
   int unsigned restarts;
   int unsigned unpredicts;
+  int unsigned loop_predictions;
   int unsigned hold_loads;
   int unsigned queue_full;
   int unsigned straddles;
@@ -314,6 +339,8 @@ module tb_fetch;
   int unsigned wrong_path_bundles;
   int unsigned unknown_bundles;
   int unsigned taken_seen;
+  int unsigned loop_edges_seen;
+  int unsigned loop_edges_predicted;
   int unsigned taken_predicted;
   int unsigned returns_seen;
   int unsigned returns_predicted;
@@ -378,7 +405,8 @@ module tb_fetch;
       bp_update.valid = step.control || pred_taken;
       bp_update.pc = step.pc;
       bp_update.last_word = step.pc + addr_t'(4 * (step.len - 1));
-      bp_update.taken = step.taken;
+      // A loop back edge is confirmed at commit and trains nothing
+      bp_update.taken = step.taken && step.control;
       bp_update.target = step.target;
       bp_update.is_call = step.call;
       bp_update.is_return = step.ret;
@@ -507,6 +535,8 @@ module tb_fetch;
       begin
         if (step.taken) taken_seen++;
         if (step.taken && !mispredicted) taken_predicted++;
+        if (step.taken && !step.control) loop_edges_seen++;
+        if (step.taken && !step.control && !mispredicted) loop_edges_predicted++;
         if (step.ret) returns_seen++;
         if (step.ret && !mispredicted) returns_predicted++;
         if (step.ret && bundle.pred_taken && mispredicted) returns_wrong_target++;
@@ -642,8 +672,9 @@ module tb_fetch;
             || bundle.slot[1] != entry.slot[1] || bundle.slot[2] != entry.slot[2]
             || bundle.illegal != entry.illegal || bundle.fetch_cause != mz_cause_e'(entry.cause)
             || bundle.fetch_faddr != entry.faddr
-            || (!core_mode && (bundle.pred_taken || bundle.pred_target != 0))
-            || (!bundle.pred_taken && bundle.pred_target != 0)) begin
+            || (!core_mode && bundle.pred_taken && !loop_explains(
+                bundle
+            )) || (!bundle.pred_taken && bundle.pred_target != 0)) begin
           fail($sformatf(
                "pc %08h: got len %0d slots %08h %08h %08h illegal %0d cause %0d faddr %08h, expected len %0d slots %08h %08h %08h illegal %0d cause %0d faddr %08h",
                bundle.pc,
@@ -664,6 +695,7 @@ module tb_fetch;
                ));
         end
         bundles_checked++;
+        if (!core_mode && bundle.pred_taken) loop_predictions++;
         length_seen[bundle.len]++;
         if (bundle.fetch_cause != CauseNone) faults_seen++;
         if (bundle.illegal) illegal_seen++;
@@ -855,6 +887,7 @@ module tb_fetch;
         cycle);
     $display("tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes (%0d restarts)",
              redirects, drops, flushes, restarts);
+    if (!core_mode) $display("tb_fetch: %0d loop back edges predicted", loop_predictions);
     $display(
         "tb_fetch: %0d block register loads, %0d cycles with the queue full, %0d bundles across blocks",
         hold_loads, queue_full, straddles);
@@ -869,6 +902,10 @@ module tb_fetch;
       $display("tb_fetch: %0d stale training updates, %0d hits dropped for a word without E",
                stale_updates, unpredicts);
       if (taken_predicted == 0) fail("no taken transfer was predicted");
+      $display("tb_fetch: %0d of %0d loop back edges and skips predicted", loop_edges_predicted,
+               loop_edges_seen);
+      if (loop_edges_seen != 0 && loop_edges_predicted == 0)
+        fail("no loop back edge was predicted");
       $display(
           "tb_fetch: %0d returns whose entry was overwritten by deeper calls, %0d others predicted to a wrong address",
           returns_overwritten, returns_wrong_shallow);

@@ -1,0 +1,383 @@
+// Fetch-side copy of the two zero-overhead loops, which predicts their back edges in F1.
+module mz_loop_predict #(
+    // verilator lint_off UNUSEDPARAM
+    // Every unit takes the configuration, although this one has no option.
+    parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
+    // verilator lint_on UNUSEDPARAM
+    localparam int unsigned BlockWords = mz_pkg::BlockBytes / 4,
+    localparam int unsigned PushWidth = $clog2(BlockWords + 1),
+    localparam int unsigned WordAddrWidth = mz_pkg::AddrWidth - 2,
+    localparam int unsigned NumLoops = 2,
+    localparam int unsigned LoopCountWidth = 10,
+    localparam int unsigned CheckpointWidth = NumLoops * (LoopCountWidth + 1)
+) (
+    input logic clk_i,
+    // The assertions sample rst_ni in disable iff, which Verilator counts as a
+    // synchronous use. No flop is built from it.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // F1 lookup
+    input  logic [  WordAddrWidth-1:0]       lookup_word_addr_i,
+    input  logic [      PushWidth-1:0]       lookup_span_i,       // words from the lookup address
+    input  logic                             enable_i,
+    input  logic                             btb_hit_i,
+    input  logic [                1:0]       btb_offset_i,        // from the lookup address
+    input  logic                             advance_i,
+    input  logic [       NumLoops-1:0]       buffer_busy_i,       // F1 reads that loop's buffer
+    output logic                             hit_o,
+    output logic                             hit_loop_o,
+    output logic [                1:0]       hit_offset_o,        // from the lookup address
+    output logic [  WordAddrWidth-1:0]       target_o,
+    output logic [CheckpointWidth-1:0]       checkpoint_o,
+    input  logic                             early_i,             // F1 reads held buffer words
+    input  logic [     BlockWords-1:0][31:0] early_word_i,
+    output logic [       NumLoops-1:0]       early_o,
+    output logic [       NumLoops-1:0]       early_write_o,
+
+    // State for the loop buffers
+    output logic [NumLoops-1:0]                    valid_o,
+    output logic [NumLoops-1:0][WordAddrWidth-1:0] start_o,
+    output logic [NumLoops-1:0][WordAddrWidth-1:0] last_o,
+    output logic [NumLoops-1:0]                    setup_write_o,
+
+    // F2 predecode
+    input  logic                           land_i,
+    input  logic [WordAddrWidth-1:0]       block_word_addr_i,  // entry word of the block
+    input  logic [   BlockWords-1:0][31:0] word_i,             // from the entry word on
+    input  logic [    PushWidth-1:0]       count_i,
+    input  logic                           marked_i,
+    input  logic [              1:0]       mark_index_i,       // from the entry word
+    input  logic                           mark_loop_i,        // the mark is a back edge
+    input  logic                           mark_loop_n_i,
+    input  logic [     NumLoops-1:0]       stale_i,            // looked up before a set-up
+    input  logic [     NumLoops-1:0]       applied_i,          // set-up taken in F1
+    output logic [     NumLoops-1:0]       stale_o,
+    output logic                           retry_o,
+    output logic                           self_mark_o,
+    output logic [              1:0]       self_index_o,       // from the entry word
+    output logic [WordAddrWidth-1:0]       self_target_o,
+
+    // Repair
+    input logic                       cancel_i,
+    input logic [CheckpointWidth-1:0] checkpoint_i,
+    input logic                       flush_i,
+    input logic                       commit_redirect_i,
+    input logic [  WordAddrWidth-1:0] redirect_word_addr_i
+);
+
+  localparam int unsigned BitE = 30;
+  localparam logic [4:0] MajorLoop = 5'd29;
+  localparam int unsigned LenWidth = 13;
+
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [LoopCountWidth-1:0] count_t;
+
+  // LOOP STATE
+  logic [NumLoops-1:0] defined_q;  // start and last word were set up once
+  logic [NumLoops-1:0] valid_q;  // back edges still to come
+  logic [NumLoops-1:0] known_q;  // count came from an immediate
+  count_t [NumLoops-1:0] count_q;
+  word_addr_t [NumLoops-1:0] start_q;
+  word_addr_t [NumLoops-1:0] last_q;  // last body word, LEn - 4
+
+  // F1 LOOKUP
+  logic [NumLoops-1:0] in_block;
+  word_addr_t [NumLoops-1:0] distance;
+  logic [NumLoops-1:0][1:0] offset;
+  logic [NumLoops-1:0] take;
+  logic pick;
+  logic [1:0] pick_offset;
+  logic [1:0] limit;
+  logic [NumLoops-1:0] passed;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      distance[n] = last_q[n] - lookup_word_addr_i;
+      offset[n] = distance[n][1:0];
+      in_block[n] = enable_i && valid_q[n] && (distance[n] < word_addr_t'(lookup_span_i));
+      take[n] = in_block[n] && (!known_q[n] || (count_q[n] != count_t'(1)));
+    end
+  end
+
+  // Loop 0 wins a tie, because the inner loop is checked first
+  assign pick = !take[0] || (take[1] && (offset[1] < offset[0]));
+  assign pick_offset = offset[pick];
+  assign hit_o = (|take) && (!btb_hit_i || (pick_offset < btb_offset_i));
+  assign hit_loop_o = pick;
+  assign hit_offset_o = pick_offset;
+  assign target_o = start_q[pick];
+
+  always_comb begin
+    if (hit_o) begin
+      limit = pick_offset;
+    end else if (btb_hit_i) begin
+      limit = btb_offset_i;
+    end else begin
+      limit = 2'd3;
+    end
+  end
+
+  // A loop whose last pass ends before the predicted word is left. Loop 0 is
+  // also left at the word where loop 1 takes its back edge.
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      passed[n] = in_block[n] && !take[n] && ((offset[n] < limit)
+          || (offset[n] == limit && !(hit_o || btb_hit_i))
+          || (n == 0 && hit_o && pick && offset[0] == pick_offset));
+    end
+  end
+
+  // F2 PREDECODE
+  // A LOOP word sits in slot 2, so it is the last word of its bundle and the
+  // body starts at the next word. A word that only looks like one costs a
+  // wrong prediction, which EX2 repairs.
+  logic [BlockWords-1:0] is_setup;
+  logic [NumLoops-1:0] found;
+  logic [NumLoops-1:0][1:0] found_index;
+  logic [NumLoops-1:0][31:0] found_word;
+  logic [NumLoops-1:0] new_valid;
+  logic [NumLoops-1:0] new_known;
+  count_t [NumLoops-1:0] new_count;
+  word_addr_t [NumLoops-1:0] new_start;
+  word_addr_t [NumLoops-1:0] new_last;
+  logic [NumLoops-1:0][LenWidth:0] edge_index;
+  logic [NumLoops-1:0] setup_candidate;
+  word_addr_t [NumLoops-1:0] stale_distance;
+  logic [NumLoops-1:0] stale_candidate;
+  logic [NumLoops-1:0] self_candidate;
+  word_addr_t [NumLoops-1:0] self_start;
+  logic self_loop;
+  logic [NumLoops-1:0] write_setup;
+
+  always_comb begin
+    for (int k = 0; k < BlockWords; k++) begin
+      is_setup[k] = land_i && (PushWidth'(k) < count_i) && word_i[k][BitE]
+          && (word_i[k][29:25] == MajorLoop) && (word_i[k][12:0] != '0)
+          && (word_i[k][23] || (word_i[k][17:13] == '0));
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      found[n] = 1'b0;
+      found_index[n] = '0;
+      found_word[n] = '0;
+      for (int k = 0; k < BlockWords; k++) begin
+        if (is_setup[k] && (word_i[k][24] == n[0])) begin
+          found[n] = 1'b1;
+          found_index[n] = 2'(k);
+          found_word[n] = word_i[k];
+        end
+      end
+
+      new_start[n] = block_word_addr_i + word_addr_t'(found_index[n]) + word_addr_t'(1);
+      new_last[n] = block_word_addr_i + word_addr_t'(found_index[n])
+          + word_addr_t'(found_word[n][12:0]);
+      new_known[n] = found_word[n][23];
+      new_count[n] = found_word[n][22:13];
+      new_valid[n] = !(new_known[n] && (new_count[n] == '0));
+
+      // The first back edge may lie in the same block, after the set-up
+      edge_index[n] = {1'b0, found_word[n][12:0]} + (LenWidth + 1)'(found_index[n]);
+      setup_candidate[n] = found[n] && !applied_i[n] && new_valid[n]
+          && (!new_known[n] || (new_count[n] != count_t'(1)));
+
+      // A block that F1 looked up while a set-up of loop n landed is checked
+      // here against the new state, so F1 need not fetch it again.
+      stale_distance[n] = last_q[n] - block_word_addr_i;
+      stale_candidate[n] = stale_i[n] && land_i && valid_q[n]
+          && (!known_q[n] || (count_q[n] != count_t'(1)))
+          && (stale_distance[n] < word_addr_t'(BlockWords))
+          && (!found[n] || applied_i[n] || (stale_distance[n][1:0] < found_index[n]));
+      if (stale_candidate[n]) begin
+        edge_index[n] = (LenWidth + 1)'(stale_distance[n][1:0]);
+      end
+
+      self_start[n] = stale_candidate[n] ? start_q[n] : new_start[n];
+      self_candidate[n] = (setup_candidate[n] || stale_candidate[n])
+          && (edge_index[n] < (LenWidth + 1)'(count_i))
+          && (!marked_i || (edge_index[n] < (LenWidth + 1)'(mark_index_i))
+              || (mark_loop_i && (edge_index[n] == (LenWidth + 1)'(mark_index_i))))
+          && word_i[edge_index[n][1:0]][BitE];
+    end
+  end
+
+  assign self_loop = !self_candidate[0] || (self_candidate[1] && (edge_index[1] < edge_index[0]));
+  assign self_mark_o = |self_candidate;
+  assign self_index_o = edge_index[self_loop][1:0];
+  assign self_target_o = self_start[self_loop];
+
+  // A set-up behind the self mark is not pushed, so it is not taken either.
+  // One that F1 already took still starts its buffer again here.
+  logic [NumLoops-1:0] buffer_setup;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      buffer_setup[n] = found[n]
+          && (!self_mark_o || ((LenWidth + 1)'(found_index[n]) < edge_index[self_loop]));
+      write_setup[n] = buffer_setup[n] && !applied_i[n];
+    end
+  end
+
+  // F1 PREDECODE
+  // Words that F1 reads from a buffer are in flops, so a set-up among them
+  // takes effect at the end of this cycle and the next group is looked up
+  // with it. Only the words up to a predicted back edge count.
+  logic [PushWidth-1:0] early_count;
+  logic [NumLoops-1:0] early_found;
+  logic [NumLoops-1:0][1:0] early_index;
+  logic [NumLoops-1:0][31:0] early_setup_word;
+
+  assign early_count = hit_o ? PushWidth'(pick_offset) + PushWidth'(1) : lookup_span_i;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      early_found[n] = 1'b0;
+      early_index[n] = '0;
+      early_setup_word[n] = '0;
+      for (int k = 0; k < BlockWords; k++) begin
+        if (early_i && (PushWidth'(k) < early_count) && early_word_i[k][BitE]
+            && (early_word_i[k][29:25] == MajorLoop) && (early_word_i[k][12:0] != '0)
+            && (early_word_i[k][23] || (early_word_i[k][17:13] == '0))
+            && (early_word_i[k][24] == n[0])) begin
+          early_found[n] = 1'b1;
+          early_index[n] = 2'(k);
+          early_setup_word[n] = early_word_i[k];
+        end
+      end
+    end
+  end
+
+  // A set-up of the same loop landing in F2 wins, and F2 takes this one later
+  logic [NumLoops-1:0] early_take;
+
+  // A group never sets up the loop whose buffer it is read from
+  assign early_take = early_found & ~write_setup & ~buffer_busy_i;
+  assign early_o = early_take;
+  assign early_write_o = early_take & {NumLoops{advance_i}};
+
+  // The F1 block of this cycle goes on with the old state and is checked
+  // again in F2, unless it reads the buffer that the set-up starts again.
+  assign retry_o = self_mark_o || (|(buffer_setup & buffer_busy_i));
+  assign stale_o = write_setup | early_take;
+  assign setup_write_o = buffer_setup;
+  assign valid_o = valid_q;
+  assign start_o = start_q;
+  assign last_o = last_q;
+
+  // The checkpoint of a block that F1 issues while a set-up lands already
+  // holds the set-up, because the block follows it.
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      checkpoint_o[n*(LoopCountWidth+1)+:LoopCountWidth+1] = {valid_q[n], count_q[n]};
+      if (write_setup[n]) begin
+        checkpoint_o[n*(LoopCountWidth+1)+:LoopCountWidth+1] = {new_valid[n], new_count[n]};
+      end
+    end
+  end
+
+  // The F1 lookup of this block saw the old state. A back edge of the other
+  // loop that the self mark replaces is undone from the checkpoint.
+  logic [NumLoops-1:0] undo;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      undo[n] = self_mark_o && mark_loop_i && (mark_loop_n_i == n[0]) && (self_loop != n[0])
+          && !write_setup[n];
+    end
+  end
+
+  // STATE UPDATE
+  // Every count becomes unknown after a redirect, because the copy may have
+  // run ahead of the redirected bundle. A commit redirect to a loop's end
+  // means the loop was left, and one to its start that it is running.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defined_q <= '0;
+      valid_q   <= '0;
+      known_q   <= '0;
+      count_q   <= '0;
+      start_q   <= '0;
+      last_q    <= '0;
+    end else if (flush_i) begin
+      known_q <= '0;
+      for (int n = 0; n < NumLoops; n++) begin
+        if (commit_redirect_i && (redirect_word_addr_i == last_q[n] + word_addr_t'(1))) begin
+          valid_q[n] <= 1'b0;
+        end else if (commit_redirect_i && defined_q[n] && (redirect_word_addr_i == start_q[n]))
+        begin
+          valid_q[n] <= 1'b1;
+        end
+      end
+    end else if (cancel_i) begin
+      for (int n = 0; n < NumLoops; n++) begin
+        {valid_q[n], count_q[n]} <= checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+      end
+    end else begin
+      for (int n = 0; n < NumLoops; n++) begin
+        if (write_setup[n]) begin
+          defined_q[n] <= 1'b1;
+          valid_q[n]   <= new_valid[n];
+          known_q[n]   <= new_known[n];
+          start_q[n]   <= new_start[n];
+          last_q[n]    <= new_last[n];
+          count_q[n]   <= new_count[n];
+          if (self_mark_o && (self_loop == n[0]) && new_known[n]) begin
+            count_q[n] <= new_count[n] - count_t'(1);
+          end
+        end else if (undo[n]) begin
+          {valid_q[n], count_q[n]} <= checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+        end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
+          if (known_q[n]) begin
+            count_q[n] <= count_q[n] - count_t'(1);
+          end
+        end else if (advance_i && early_take[n]) begin
+          defined_q[n] <= 1'b1;
+          known_q[n] <= early_setup_word[n][23];
+          count_q[n] <= early_setup_word[n][22:13];
+          valid_q[n] <= !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
+          start_q[n] <= lookup_word_addr_i + word_addr_t'(early_index[n]) + word_addr_t'(1);
+          last_q[n]    <= lookup_word_addr_i + word_addr_t'(early_index[n])
+              + word_addr_t'(early_setup_word[n][12:0]);
+        end else if (advance_i && hit_o && (pick == n[0]) && known_q[n]) begin
+          count_q[n] <= count_q[n] - count_t'(1);
+        end else if (advance_i && passed[n]) begin
+          valid_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  hit_is_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> take[pick]);
+
+  hit_before_btb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_o && btb_hit_i |-> pick_offset < btb_offset_i);
+
+  inner_count_above_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[0] && known_q[0] |-> count_q[0] != '0);
+
+  outer_count_above_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[1] && known_q[1] |-> count_q[1] != '0);
+
+  self_mark_ends_bundle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      self_mark_o |-> word_i[self_index_o][BitE]);
+
+  advance_misses_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i |-> !(|(buffer_setup & buffer_busy_i)));
+
+  self_mark_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      self_mark_o |-> PushWidth'(self_index_o) < count_i);
+`endif
+
+endmodule
