@@ -64,10 +64,10 @@ def find_line(lines, row):
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].partition("//")[0].strip() == row["old"]:
         return index
-    # Edits above the line move it, so the nearest line with the same text is
-    # taken as the same line
+    # Edits above the line move it, so a line whose text is unique in the file
+    # is the same line. Repeated text must be relocated in the table by hand.
     matches = [i for i, text in enumerate(lines) if text.partition("//")[0].strip() == row["old"]]
-    return min(matches, key=lambda i: abs(i - index)) if matches else None
+    return matches[0] if len(matches) == 1 else None
 
 
 def mutate(row, copy):
