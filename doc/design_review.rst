@@ -39,9 +39,9 @@ DR-6   A load right after a store to the same  data        The load is compared 
 DR-7   A mispredicting branch bundle with an   data        An EX1 flush leaves the AGs alone and      ``dr7_ag_branch``, ``random``
        AG post-modify loses its own update.    corruption  restores loop state from a copy carried
                                                            with the branch.
-DR-8   Short loop bodies stall at every back   target      An 8-word buffer per loop feeds the        not yet covered (no loop buffers; back edges
-       edge, and an inner loop set up again    missed      aligner, loop set-up is predecoded, the    are taken from the commit stage)
-       pays its first pass every time.                     back edge is predicted taken.
+DR-8   Short loop bodies stall at every back   target      An 8-word buffer per loop feeds the        ``loop_cost`` (bodies of 1 to 6 bundles at
+       edge, and an inner loop set up again    missed      aligner, loop set-up is predecoded, the    every start offset, nested, the inner loop
+       pays its first pass every time.                     back edge is predicted taken.              set up on every outer pass), test-fetch
 DR-9   A write narrower than a macro row       data        Every narrower write is merged or an       ``dr9_store_offsets``, ``host_itcm_offsets``,
        rewrites the rest of the row.           corruption  atomic read-modify-write. D-cache data     test-mem. The D-cache part is not yet covered
                                                            has 32-bit columns.
@@ -56,9 +56,9 @@ R-1    A D-cache clean walk passes a line      data        Walks wait for the co
        still in an MSHR, so a core reset       corruption  new misses in the range.                   note on units not built yet
        loses a committed store, and an
        invalidate lets an old fill install.
-R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     not yet covered (no loop buffers); rule in
-       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the note on units not built yet
-       after an overlay commit.                            changes and MPU switches.
+R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch;
+       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate and MPU cases wait for
+       after an overlay commit.                            changes and MPU switches.                  their units
 R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, Murphi store-path
        store to one DTCM word lose one of the  corruption  keeps the system port's bound.             model
        two bytes.

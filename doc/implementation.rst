@@ -114,6 +114,11 @@ mz_core          159,228  19,529.6    13,259  191.1       0        836.6
 mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
+The fetch row predates the loop buffers. With them, ``make synth UNIT=mz_fetch``
+gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from
+``itcm_rsp_i`` through the check of a predicted word in F2 into the restore of
+the return stack. Its worst register-to-register slack is 229 ps.
+
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.
 

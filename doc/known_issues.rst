@@ -24,8 +24,6 @@ Features not built yet
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Zero-overhead loop buffers: a loop back edge is taken as a redirect from the
-  commit stage and costs about five cycles.
 - Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
   control, DMA) are reserved until their units land.
 
@@ -69,3 +67,16 @@ Weaknesses
 - CI runs the whole mutation table with its tests. A run of ``.ci/run`` on a
   clean clone took 19 minutes on 8 cores, about half of it for the mutants,
   against an aim of ten minutes, and takes longer on fewer cores.
+- Fetch forgets its loop counts after any redirect, so a loop with a register
+  count, or one in which a branch mispredicted, pays one repair of about five
+  cycles at its exit. The loop copy carried with a branch bundle is not built.
+- After an MTC to a loop register, fetch keeps its old copy of the loop until
+  the next LOOP set-up, and commit repairs every wrong guess.
+- Words served from a loop buffer get no BTB lookup, so a taken branch inside
+  a body of 8 words or less mispredicts on every pass. Bodies longer than 8
+  words do not use the buffer.
+- Fetch has no I-cache invalidate or MPU switch input yet, so the loop buffers
+  are cleared by the commit-stage redirect of ISYNC and by region flushes.
+- mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
+  (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
+  of logic the house style allows for one file.

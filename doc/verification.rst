@@ -208,6 +208,11 @@ straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
                    crosses a block, extra cycles per taken branch timed
+call_return        calls from two sites into one function, fails when a
+                   predicted call or return costs more than one cycle
+loop_cost          nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
+                   start offset, the inner loop set up on every outer pass,
+                   fails on any cycle lost at a back edge
 random             constrained random programs of about 600 bundles with
                    branches, counted backward loops, calls, AGs and traps
 fir64              the FIR kernel, timed and checked against NumPy
@@ -257,7 +262,6 @@ These tests wait for their units and are not in the suite yet:
   (DR-1), DMA abort against another channel on the same bank
 - REPART with the PC in region 4 and with a transfer open (DR-3), core reset
   with a LIVE region 4
-- back-edge cost for bodies of 1 to 6 bundles at every start offset (DR-8)
 - MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
   an MPU fault
 
@@ -296,7 +300,7 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 40 passed, 0 failed and one listed
+build host. The lockstep suite ends with 42 passed, 0 failed and one listed
 known issue, and every cover point is hit.
 
 ====================================  ===================  ===============================
@@ -310,7 +314,9 @@ branch_cost, after two passes         0.50 extra cycles    at most 1
                                       per taken branch
 call_return, after two passes         0.00 extra cycles    at most 1
                                       per taken transfer
-imdct kernel, seeds 1 and 2           4,732 cycles         none
+loop_cost, seeds 1 and 2              0.000 extra cycles   no bubble at loop end
+                                      per back edge
+imdct kernel, seeds 1 and 2           2,177 cycles         none
 random, seeds 1 to 5                  all in lockstep      none
 cover points                          55 of 55 hit
 ====================================  ===================  ===============================

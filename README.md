@@ -43,9 +43,12 @@ What is built and runs in the tests:
 - A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers,
   doorbells, boot and core reset control, and the OVL_COMMIT command.
 
+- A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
+  zero-overhead loops whose back edges fetch predicts, with 8-word loop
+  buffers for short bodies.
+
 Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
-interrupt controller, DMA, debug unit, BTB, return stack and zero-overhead loop
-buffers, and the commands that need them.
+interrupt controller, DMA and debug unit, and the commands that need them.
 
 ## Documents
 
@@ -76,7 +79,8 @@ Measured with the commands named, on the RTL as it stands.
 | straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
 | correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
-| 64-point IMDCT kernel | none | 4,732 cycles | `make test TEST=imdct` |
+| loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
+| 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
 | playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
