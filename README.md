@@ -53,9 +53,12 @@ interrupt controller, DMA and debug unit, and the commands that need them.
 ## Documents
 
 doc/isa.rst (instruction set), doc/interface.rst (ports, address map,
-registers, resets), doc/mailbox.rst (commands), doc/microarchitecture.rst and
-the unit notes, doc/verification.rst (test plan), doc/design_review.rst,
-doc/known_issues.rst. include/mz_regs.h is the C register header.
+registers, resets), doc/mailbox.rst (commands), doc/microarchitecture.rst with
+the unit notes doc/uarch_*.rst and doc/future_units.rst (rules for the units
+not built yet), doc/assembler.rst, doc/verification.rst (test plan and
+results), doc/model_checking.rst (Murphi models), doc/implementation.rst
+(synthesis and timing), doc/design_review.rst and doc/known_issues.rst.
+include/mz_regs.h is the C register header.
 
 ## Running
 
