@@ -264,6 +264,11 @@ These tests wait for their units and are not in the suite yet:
   with a LIVE region 4
 - MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
   an MPU fault
+- dbg_presetn_i falling in every phase of a debugger write into the DTCM
+  while the DMA fills frames: the write lands whole or not at all, PREADY is
+  low, and no other DTCM word changes (R-6)
+- a loop buffer cleared by an I-cache range invalidate and by an MPU set switch
+  while its loop runs (R-2, the parts that wait for those units)
 
 Cover points
 ------------
