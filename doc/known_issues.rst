@@ -65,7 +65,7 @@ Weaknesses
 - The synthesis results were measured before the trace port was registered,
   and ``make pnr`` has not been run on any unit other than an early mz_fetch.
 - CI runs the whole mutation table with its tests. A run of ``.ci/run`` on a
-  clean clone took 19 minutes on 8 cores, about half of it for the mutants,
+  clean clone took 13 minutes on 8 cores, about half of it for the mutants,
   against an aim of ten minutes, and takes longer on fewer cores.
 - Fetch forgets its loop counts after any redirect, so a loop with a register
   count, or one in which a branch mispredicted, pays one repair of about five
