@@ -2,6 +2,7 @@ rtl/mz_pkg.sv
 rtl/core/mz_issue_pkg.sv
 rtl/common/mz_ram_sp.sv
 rtl/common/mz_reset_sync.sv
+rtl/common/mz_creg_mux.sv
 rtl/core/exu/mz_alu.sv
 rtl/core/exu/mz_mul32.sv
 rtl/core/exu/mz_dmac.sv

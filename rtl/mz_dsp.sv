@@ -10,20 +10,20 @@ module mz_dsp
     parameter type apb_req_t = mz_apb_req_t,
     parameter type apb_rsp_t = mz_apb_rsp_t
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         dbg_presetn_i,
-    input  axi_slv_req_t host_req_i,
-    output axi_slv_rsp_t host_rsp_o,
-    output axi_mst_req_t cache_req_o,
-    input  axi_mst_rsp_t cache_rsp_i,
-    output axi_mst_req_t dma_req_o,
-    input  axi_mst_rsp_t dma_rsp_i,
-    input  apb_req_t     apb_req_i,
-    output apb_rsp_t     apb_rsp_o,
-    input  logic [31:0]  irq_i,
-    output logic         ap_irq_o,
-    output mz_trace_t    trace_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                dbg_presetn_i,
+    input  axi_slv_req_t        host_req_i,
+    output axi_slv_rsp_t        host_rsp_o,
+    output axi_mst_req_t        cache_req_o,
+    input  axi_mst_rsp_t        cache_rsp_i,
+    output axi_mst_req_t        dma_req_o,
+    input  axi_mst_rsp_t        dma_rsp_i,
+    input  apb_req_t            apb_req_i,
+    output apb_rsp_t            apb_rsp_o,
+    input  logic         [31:0] irq_i,
+    output logic                ap_irq_o,
+    output mz_trace_t           trace_o
 );
 
   localparam int unsigned NumSysPorts = 3;
@@ -53,25 +53,27 @@ module mz_dsp
   assign core_rst_n = sys_rst_n & core_rst_req_n;
 
   // CORE
-  mz_fetch_req_t                    itcm_fetch_req;
-  mz_fetch_rsp_t                    itcm_fetch_rsp;
-  mz_fetch_req_t                    icache_fetch_req;
-  mz_fetch_rsp_t                    icache_fetch_rsp;
-  mz_dtcm_req_t [NumMemSlots-1:0]   dtcm_req;
-  mz_dtcm_rsp_t [NumMemSlots-1:0]   dtcm_rsp;
-  logic [7:0]                       dtcm_sys_claim;
-  mz_creg_req_t                     creg_req;
-  mz_creg_rsp_t                     creg_rsp;
-  logic                             boot;
-  addr_t                            boot_pc;
-  logic                             quiesce;
-  logic                             core_idle;
-  logic                             core_running;
-  logic                             core_wfi;
-  addr_t                            committed_pc;
-  logic                             flush_region;
-  logic [RegionIdxWidth-1:0]        flush_region_idx;
-  mz_retire_t                       retire;
+  mz_fetch_req_t                      itcm_fetch_req;
+  mz_fetch_rsp_t                      itcm_fetch_rsp;
+  mz_fetch_req_t                      icache_fetch_req;
+  mz_fetch_rsp_t                      icache_fetch_rsp;
+  mz_dtcm_req_t  [   NumMemSlots-1:0] dtcm_req;
+  mz_dtcm_rsp_t  [   NumMemSlots-1:0] dtcm_rsp;
+  logic          [               7:0] dtcm_sys_claim;
+  mz_creg_req_t                       creg_req;
+  mz_creg_rsp_t                       creg_rsp;
+  mz_creg_req_t  [ NumCregBlocks-1:0] creg_block_req;
+  mz_creg_rsp_t  [ NumCregBlocks-1:0] creg_block_rsp;
+  logic                               boot;
+  addr_t                              boot_pc;
+  logic                               quiesce;
+  logic                               core_idle;
+  logic                               core_running;
+  logic                               core_wfi;
+  addr_t                              committed_pc;
+  logic                               flush_region;
+  logic          [RegionIdxWidth-1:0] flush_region_idx;
+  mz_retire_t                         retire;
 
   mz_core #(
       .Cfg(Cfg)
@@ -100,6 +102,24 @@ module mz_dsp
       .retire_o          (retire)
   );
 
+  // CORE-LOCAL REGISTER BLOCKS
+  mz_creg_mux #(
+      .NumBlocks(NumCregBlocks)
+  ) u_creg_mux (
+      .core_req_i (creg_req),
+      .core_rsp_o (creg_rsp),
+      .block_req_o(creg_block_req),
+      .block_rsp_i(creg_block_rsp)
+  );
+
+  // Blocks of units not built yet answer every offset as reserved
+  always_comb begin
+    for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
+      creg_block_rsp[index] = '0;
+      creg_block_rsp[index].err = 1'b1;
+    end
+  end
+
   // I-cache stand-in: every DRAM fetch returns a bus error, so it traps
   // precisely instead of waiting for a fill that never comes.
   always_comb begin
@@ -115,7 +135,7 @@ module mz_dsp
   mz_sys_rsp_t                   sys_rsp;
 
   // DMA and debug requesters are not built yet
-  assign sys_port_req[SysSrcDma] = '0;
+  assign sys_port_req[SysSrcDma]   = '0;
   assign sys_port_req[SysSrcDebug] = '0;
 
   mz_sys_arb #(
@@ -132,9 +152,9 @@ module mz_dsp
 
   // TCM
   logic                                  region_set;
-  logic [RegionIdxWidth-1:0]             region_set_idx;
+  logic             [RegionIdxWidth-1:0] region_set_idx;
   mz_region_state_e                      region_set_state;
-  mz_region_state_e [NumRegions-1:0]     region_state;
+  mz_region_state_e [    NumRegions-1:0] region_state;
   mz_dtcm_write_t                        sys_write;
 
   mz_tcm #(
@@ -171,8 +191,8 @@ module mz_dsp
       .host_rsp_o        (host_rsp_o),
       .sys_req_o         (sys_port_req[SysSrcHost]),
       .sys_rsp_i         (sys_port_rsp[SysSrcHost]),
-      .creg_req_i        (creg_req),
-      .creg_rsp_o        (creg_rsp),
+      .creg_req_i        (creg_block_req[CregBlockHost]),
+      .creg_rsp_o        (creg_block_rsp[CregBlockHost]),
       .region_set_o      (region_set),
       .region_set_idx_o  (region_set_idx),
       .region_set_state_o(region_set_state),
@@ -195,12 +215,12 @@ module mz_dsp
   // The caches, DMA, interrupt controller and debug unit come later. Their
   // masters stay idle and the APB port answers every transfer with an error.
   assign cache_req_o = '0;
-  assign dma_req_o = '0;
+  assign dma_req_o   = '0;
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
+  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
                           sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */

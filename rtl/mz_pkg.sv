@@ -135,6 +135,16 @@ package mz_pkg;
   localparam logic [15:0] RegCacheBase = 16'h3000;
   localparam logic [15:0] RegDmaBase = 16'h4000;
 
+  // Core-local register blocks, selected by offset bits 15:12
+  typedef enum logic [3:0] {
+    CregBlockHost  = 4'd0,
+    CregBlockIrq   = 4'd1,
+    CregBlockMpu   = 4'd2,
+    CregBlockCache = 4'd3,
+    CregBlockDma   = 4'd4
+  } mz_creg_block_e;
+  localparam int unsigned NumCregBlocks = 5;
+
   typedef enum logic [7:0] {
     CmdNone      = 8'h00,
     CmdOvlLoad   = 8'h01,
