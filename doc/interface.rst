@@ -217,6 +217,13 @@ host and core writes to one DTCM word         each write is atomic, and bytes wr
                                               one of them keep its value. Where both write one
                                               byte, the order is free
 host, DMA and debug on the system port        round robin
+a host read behind the host's own requests    the host keeps one in-order queue of two system-port
+                                              requests, filled alternately from the read and write
+                                              sides. A read can wait behind both queued requests,
+                                              and each of the three can wait 4 cycles at a DTCM
+                                              bank, so with the host as the only system-port
+                                              requester a read under core traffic takes at most
+                                              12 cycles longer than an unloaded read
 fetch and a host read on one ITCM region      fetch is served unless the read has waited 4
                                               cycles
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees

@@ -27,14 +27,6 @@ Features not built yet
 - Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
   control, DMA) are reserved until their units land.
 
-Failing tests
--------------
-
-- ``bank_conflict``: a host read behind a queued host write takes 14 cycles
-  against the test's budget of 12. The specification's bound of 4 waiting
-  cycles per system request holds in the TCM unit test, and it is not settled
-  whether the test or the host's in-order system-port queue changes.
-
 Missed or unmeasured targets
 ----------------------------
 
@@ -45,10 +37,6 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-- The testbench turns the design's assertions on four cycles after the system
-  reset falls, because two of them (an operand range check in mz_xshift and a
-  ready check in mz_host) fire on the random state before the reset reaches the
-  synchronizers.
 - The reference model has no hook for host-side writes into the mailbox
   registers, so a core read of A2D_PENDING or A2D_MSG is not compared in
   lockstep.

@@ -15,6 +15,7 @@ mz_host_axi_rd      AR queue, beat walk, decode stage, R
 mz_host_beat        address of each beat of an INCR, WRAP or FIXED burst
 mz_host_decode      target and ITCM region of one address
 mz_host_fifo        small flop FIFO with a registered ready
+mz_host_ring        in-order completion ring of either side, payload as a type parameter
 mz_host_regs        host registers, doorbells, message words, core-side view
 mz_host_seq         core control and the command state machine
 ==================  ================================================================

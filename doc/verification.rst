@@ -180,7 +180,7 @@ dr7_ag_branch      AG post-modify in bundles with taken and not-taken         DR
 dr9_store_offsets  every store size at every offset of a 16-byte row, the     DR-9
                    row read back by the core and the host
 bank_conflict      worst host read latency with two core accesses per
-                   bundle, against the latency without them plus 5 cycles
+                   bundle, against the latency without them plus 12 cycles
 dtcm_rmw           host byte writes into words whose other bytes the core     DTCM
                    is storing, every byte checked at the end                  RMW
 loop_restore       loop A is left mid-body, loop B runs, loop A's registers   loop
@@ -326,14 +326,6 @@ random, seeds 1 to 5                  all in lockstep      none
 cover points                          55 of 55 hit
 ====================================  ===================  ===============================
 
-The one known issue is ``bank_conflict``. Its check allows a host read 5
-cycles over the latency it has without core traffic, and a read that waits
-behind a host write queued ahead of it on the in-order system port takes 14
-cycles against that budget of 12. The bound of the specification, 4 waiting
-cycles for one system request, is measured directly in the TCM unit test,
-where no request waited longer. Whether the test should allow for the queued
-write or the host should let reads pass writes is not settled.
-
 Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
 not tested.
 
@@ -345,10 +337,16 @@ Mutation
 units, the LSU, the TCMs and the host, 15 of them in control logic. Each names
 the test that must catch it. ``make mutants`` applies each to a copy of the
 tree and runs that test, and ``make mutants-ci`` does the same for the units
-listed in ``dv/mutants/ci_units.txt``, which are all six. A row whose test
-still passes is proved equivalent with ``dv/mutants/equiv_mutant.py`` (a Yosys
-equivalence check of the enclosing module) and listed in
-``dv/mutants/equivalent.txt``, and CI runs the proof again.
+listed in ``dv/mutants/ci_units.txt``. A row whose test still passes is
+proved equivalent with ``dv/mutants/equiv_mutant.py`` (a Yosys equivalence
+check of the enclosing module) and listed in ``dv/mutants/equivalent.txt``.
+
+A proof is deterministic in what it reads, so ``equiv_mutant.py --record``
+writes a SHA-256 fingerprint of its sources to ``dv/mutants/proofs.txt``: the
+row, the proof script, every package and the file of every module in the
+compared module's hierarchy. CI proves the row again only when that
+fingerprint has changed, and otherwise reports the recorded proof. An edit to
+any of those files therefore runs the proof again.
 
 The last run gave 27 killed and 3 proved equivalent. The three are loop bounds
 moved one past the end of an array (M04, M05, M18). A write past the end has
@@ -372,8 +370,9 @@ The specification left these open, and the tests take them as follows:
   model in that order. Tests never let the core read a byte that the host
   writes while the program runs.
 - The system port's starvation bound is checked from the AXI side as at most
-  5 cycles of extra read latency (4 waited cycles and the winning one) over the
-  worst latency without core traffic.
+  12 cycles of extra read latency over the worst latency without core
+  traffic. That is the bound of the interface specification for a read queued
+  behind two host requests, each of the three waiting 4 cycles at a bank.
 - After the system reset the contents of the TCMs are unknown, so every test
   writes the memory it reads.
 

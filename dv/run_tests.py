@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "asm"))
 import mzasm  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
+LIBRARY = os.path.join(CASES, "lib")  # programs that several tests load
 SUITE = os.path.join(ROOT, "dv", "tests", "suite.txt")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 RTL_LIST = os.path.join(ROOT, "rtl", "mz_dsp.f")
@@ -113,7 +114,7 @@ def build_model(build):
 # SCRIPT PREPARATION
 def assemble(run, source):
     path = source if os.path.isabs(source) else None
-    for folder in (run.dir, run.case):
+    for folder in (run.dir, run.case, LIBRARY):
         if path is None and os.path.exists(os.path.join(folder, source)):
             path = os.path.join(folder, source)
     if path is None:

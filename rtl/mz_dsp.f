@@ -35,6 +35,7 @@ rtl/host/mz_host_axi_wr.sv
 rtl/host/mz_host_beat.sv
 rtl/host/mz_host_decode.sv
 rtl/host/mz_host_fifo.sv
+rtl/host/mz_host_ring.sv
 rtl/host/mz_host_regs.sv
 rtl/host/mz_host_seq.sv
 rtl/mz_dsp.sv

@@ -92,16 +92,14 @@ module mz_tb
   );
 
   // SLAVE READY DURING SYSTEM RESET
-  // The reset reaches the slave through a synchronizer, so the first three
-  // cycles after rst_n falls are not checked.
-  int unsigned reset_low_cycles = 0;
+  // The synchronizer asserts the internal reset at once, so every cycle with
+  // rst_n low is checked.
   always @(negedge clk) begin
     if (!rst_n) begin
-      reset_low_cycles++;
-      if (reset_low_cycles > 3 && (host_rsp.aw_ready || host_rsp.w_ready || host_rsp.ar_ready))
+      if (host_rsp.aw_ready || host_rsp.w_ready || host_rsp.ar_ready)
         fail($sformatf("port=host field=READY expected=0 seen=aw%0d w%0d ar%0d during system reset",
                        host_rsp.aw_ready, host_rsp.w_ready, host_rsp.ar_ready));
-    end else reset_low_cycles = 0;
+    end
   end
 
   // SHARED SCRIPT STATE
@@ -777,12 +775,11 @@ module mz_tb
     $fclose(fd);
   endtask
 
-  // Design assertions start once the power-on reset has passed its synchronizers, because
-  // before that every flop holds a random value.
+  // Design assertions start when the power-on reset is first asserted, because before
+  // that every flop holds a random value. The synchronizers assert at once.
   initial begin
     $assertoff;
     @(negedge rst_n);
-    repeat (4) @(posedge clk);
     $asserton;
   end
 

@@ -158,6 +158,7 @@ module mz_exu
       mz_xshift #(
           .Cfg(Cfg)
       ) u_xshift (
+          .valid_i (ex_valid_i[Ex1] && (op.result == ResXsh)),
           .op_i    (op.xsh_op),
           .lo_i    (ex1_a[s]),
           .hi_i    (ex1_operand_q[s][PortA][63:32]),

@@ -320,12 +320,14 @@ module mz_host #(
   sys_gnt_with_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_rsp_i.gnt |-> sys_req_o.valid);
 
+  // A flop whose reset is already low when simulation starts sees no edge and
+  // takes the reset at the first clock, so both checks start one edge in.
   no_ready_in_reset :
   assert property (@(posedge clk_i)
-      !rst_ni |-> !host_rsp_o.aw_ready && !host_rsp_o.w_ready && !host_rsp_o.ar_ready);
+      !rst_ni |=> rst_ni || (!host_rsp_o.aw_ready && !host_rsp_o.w_ready && !host_rsp_o.ar_ready));
 
   no_request_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !sys_req_o.valid);
+  assert property (@(posedge clk_i) !rst_ni |=> rst_ni || !sys_req_o.valid);
 `endif
 
 endmodule

@@ -34,7 +34,6 @@ module mz_host_axi_rd #(
   import mz_pkg::*;
 
   localparam int unsigned RowOffsetBits = $clog2(BlockBytes);
-  localparam int unsigned CountWidth = $clog2(RingDepth + 1);
 
   // INPUT QUEUE
   // Lock, cache and prot do not change how a beat is served
@@ -145,70 +144,66 @@ module mz_host_axi_rd #(
   assign reg_lanes_o = (d_target_q == TgtCreg) ? d_lanes_q : 2'b00;
 
   // SYSTEM PORT REQUEST
-  logic [RingIdxWidth-1:0] write_ptr_q;
-
   assign sys_valid_o = d_valid_q && needs_sys && ring_space;
-  assign sys_addr_o  = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
-  assign sys_tag_o   = write_ptr_q;
+  assign sys_addr_o = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
 
   // COMPLETION RING
-  logic [RingDepth-1:0] entry_valid_q;
-  logic [RingDepth-1:0] entry_done_q;
-  logic [RingDepth-1:0] entry_last_q;
-  logic [RingDepth-1:0] entry_upper_q;
-  mz_axi_resp_e entry_resp_q[RingDepth];
-  logic [AxiSlvIdWidth-1:0] entry_id_q[RingDepth];
-  dword_t entry_data_q[RingDepth];
-  logic [RingIdxWidth-1:0] read_ptr_q;
-  logic [CountWidth-1:0] count_q;
-  logic ring_push;
+  typedef struct packed {
+    logic                     last;
+    logic                     upper;
+    logic [AxiSlvIdWidth-1:0] id;
+    mz_axi_resp_e             resp;
+    dword_t                   data;
+  } entry_t;
+
+  entry_t entry_push;
+  entry_t entry_done;
+  entry_t entry_done_old;
+  // The upper flag only serves the done update
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t entry_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_ready;
   logic ring_pop;
   logic r_valid_q;
   r_t r_q;
 
-  assign ring_space = count_q < CountWidth'(RingDepth);
-  assign ring_push = d_fire;
-  assign ring_pop = entry_valid_q[read_ptr_q] && entry_done_q[read_ptr_q] &&
-      (!r_valid_q || r_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-      entry_done_q <= '0;
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (ring_push) begin
-        entry_valid_q[write_ptr_q] <= 1'b1;
-        entry_done_q[write_ptr_q] <= !needs_sys;
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (sys_done_i) begin
-        entry_done_q[sys_done_tag_i] <= 1'b1;
-      end
-      if (ring_pop) begin
-        entry_valid_q[read_ptr_q] <= 1'b0;
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      count_q <= count_q + CountWidth'(ring_push) - CountWidth'(ring_pop);
-    end
+  always_comb begin
+    entry_push.last = d_last_q;
+    entry_push.upper = d_addr_q[3];
+    entry_push.id = d_id_q;
+    entry_push.resp = local_resp;
+    entry_push.data = (d_target_q == TgtCreg) ? reg_rdata_i : '0;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ring_push) begin
-      entry_last_q[write_ptr_q] <= d_last_q;
-      entry_upper_q[write_ptr_q] <= d_addr_q[3];
-      entry_id_q[write_ptr_q] <= d_id_q;
-      entry_resp_q[write_ptr_q] <= local_resp;
-      entry_data_q[write_ptr_q] <= (d_target_q == TgtCreg) ? reg_rdata_i : '0;
-    end
-    if (sys_done_i) begin
-      entry_resp_q[sys_done_tag_i] <= sys_done_resp_i;
-      entry_data_q[sys_done_tag_i] <= entry_upper_q[sys_done_tag_i] ?
-          sys_done_data_i[BlockWidth-1:DwordWidth] : sys_done_data_i[DwordWidth-1:0];
-    end
+  always_comb begin
+    entry_done = entry_done_old;
+    entry_done.resp = sys_done_resp_i;
+    entry_done.data = entry_done_old.upper ? sys_done_data_i[BlockWidth-1:DwordWidth] :
+        sys_done_data_i[DwordWidth-1:0];
   end
+
+  assign ring_pop = head_ready && (!r_valid_q || r_ready_i);
+
+  mz_host_ring #(
+      .payload_t(entry_t),
+      .Depth    (RingDepth)
+  ) u_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (d_fire),
+      .push_done_i   (!needs_sys),
+      .push_payload_i(entry_push),
+      .push_tag_o    (sys_tag_o),
+      .space_o       (ring_space),
+      .done_i        (sys_done_i),
+      .done_tag_i    (sys_done_tag_i),
+      .done_payload_i(entry_done),
+      .done_entry_o  (entry_done_old),
+      .pop_i         (ring_pop),
+      .head_ready_o  (head_ready),
+      .head_payload_o(entry_head)
+  );
 
   // R OUTPUT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,10 +218,10 @@ module mz_host_axi_rd #(
 
   always_ff @(posedge clk_i) begin
     if (ring_pop) begin
-      r_q.id   <= entry_id_q[read_ptr_q];
-      r_q.data <= entry_data_q[read_ptr_q];
-      r_q.resp <= entry_resp_q[read_ptr_q];
-      r_q.last <= entry_last_q[read_ptr_q];
+      r_q.id   <= entry_head.id;
+      r_q.data <= entry_head.data;
+      r_q.resp <= entry_head.resp;
+      r_q.last <= entry_head.last;
     end
   end
 
@@ -246,14 +241,6 @@ module mz_host_axi_rd #(
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
-
-  done_has_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_done_i |-> entry_valid_q[sys_done_tag_i] && !entry_done_q[sys_done_tag_i]);
-
-  ring_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_push |-> !entry_valid_q[write_ptr_q]);
 
   // RLAST exactly on the last beat of each burst, bursts answered in order
   int unsigned len_queue  [$];

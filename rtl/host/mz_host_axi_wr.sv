@@ -41,7 +41,6 @@ module mz_host_axi_wr #(
   import mz_pkg::*;
 
   localparam int unsigned RowOffsetBits = $clog2(BlockBytes);
-  localparam int unsigned CountWidth = $clog2(RingDepth + 1);
 
   // INPUT QUEUES
   // Lock, cache and prot do not change how a beat is served
@@ -202,11 +201,8 @@ module mz_host_axi_wr #(
   end
 
   // SYSTEM PORT REQUEST
-  logic [RingIdxWidth-1:0] write_ptr_q;
-
   assign sys_valid_o = d_valid_q && sys_request && ring_space;
   assign sys_addr_o  = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
-  assign sys_tag_o   = write_ptr_q;
 
   always_comb begin
     if (hold_valid_q) begin
@@ -227,59 +223,56 @@ module mz_host_axi_wr #(
   // COMPLETION RING
   // One entry per beat or merged pair, in burst order. Local results are done
   // on entry and system-port writes when their response returns.
-  logic [RingDepth-1:0] entry_valid_q;
-  logic [RingDepth-1:0] entry_done_q;
-  logic [RingDepth-1:0] entry_last_q;
-  mz_axi_resp_e entry_resp_q[RingDepth];
-  logic [AxiSlvIdWidth-1:0] entry_id_q[RingDepth];
-  logic [RingIdxWidth-1:0] read_ptr_q;
-  logic [CountWidth-1:0] count_q;
-  logic ring_push;
-  logic ring_pop;
-  logic head_done;
-  logic head_last;
-  logic b_free;
+  typedef struct packed {
+    logic                     last;
+    logic [AxiSlvIdWidth-1:0] id;
+    mz_axi_resp_e             resp;
+  } entry_t;
 
-  assign ring_space = count_q < CountWidth'(RingDepth);
-  assign ring_push  = d_fire && !lower_half;
-  assign head_done  = entry_valid_q[read_ptr_q] && entry_done_q[read_ptr_q];
-  assign head_last  = entry_last_q[read_ptr_q];
-  assign ring_pop   = head_done && (!head_last || b_free);
+  entry_t entry_push;
+  entry_t entry_done;
+  entry_t entry_done_old;
+  entry_t entry_head;
+  logic   ring_push;
+  logic   ring_pop;
+  logic   head_done;
+  logic   head_last;
+  logic   b_free;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-      entry_done_q <= '0;
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (ring_push) begin
-        entry_valid_q[write_ptr_q] <= 1'b1;
-        entry_done_q[write_ptr_q] <= !sys_request;
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (sys_done_i) begin
-        entry_done_q[sys_done_tag_i] <= 1'b1;
-      end
-      if (ring_pop) begin
-        entry_valid_q[read_ptr_q] <= 1'b0;
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      count_q <= count_q + CountWidth'(ring_push) - CountWidth'(ring_pop);
-    end
+  assign ring_push = d_fire && !lower_half;
+  assign head_last = entry_head.last;
+  assign ring_pop  = head_done && (!head_last || b_free);
+
+  always_comb begin
+    entry_push.last = d_last_q;
+    entry_push.id   = d_id_q;
+    entry_push.resp = sys_request ? AxiRespOkay : local_resp;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ring_push) begin
-      entry_last_q[write_ptr_q] <= d_last_q;
-      entry_id_q[write_ptr_q]   <= d_id_q;
-      entry_resp_q[write_ptr_q] <= sys_request ? AxiRespOkay : local_resp;
-    end
-    if (sys_done_i) begin
-      entry_resp_q[sys_done_tag_i] <= sys_done_resp_i;
-    end
+  always_comb begin
+    entry_done = entry_done_old;
+    entry_done.resp = sys_done_resp_i;
   end
+
+  mz_host_ring #(
+      .payload_t(entry_t),
+      .Depth    (RingDepth)
+  ) u_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (ring_push),
+      .push_done_i   (!sys_request),
+      .push_payload_i(entry_push),
+      .push_tag_o    (sys_tag_o),
+      .space_o       (ring_space),
+      .done_i        (sys_done_i),
+      .done_tag_i    (sys_done_tag_i),
+      .done_payload_i(entry_done),
+      .done_entry_o  (entry_done_old),
+      .pop_i         (ring_pop),
+      .head_ready_o  (head_done),
+      .head_payload_o(entry_head)
+  );
 
   // B RESPONSE
   // DECERR beats SLVERR beats OKAY, which is the numeric order of the codes.
@@ -288,8 +281,7 @@ module mz_host_axi_wr #(
   logic b_valid_q;
   b_t b_q;
 
-  assign merged_resp = (entry_resp_q[read_ptr_q] > burst_resp_q) ?
-      entry_resp_q[read_ptr_q] : burst_resp_q;
+  assign merged_resp = (entry_head.resp > burst_resp_q) ? entry_head.resp : burst_resp_q;
   assign b_free = !b_valid_q || b_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,7 +302,7 @@ module mz_host_axi_wr #(
 
   always_ff @(posedge clk_i) begin
     if (ring_pop && head_last) begin
-      b_q.id   <= entry_id_q[read_ptr_q];
+      b_q.id   <= entry_head.id;
       b_q.resp <= merged_resp;
     end
   end
@@ -349,14 +341,6 @@ module mz_host_axi_wr #(
   pair_upper_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       d_valid_q && hold_valid_q |-> d_addr_q[3] && d_addr_q[AddrWidth-1:4] == pair_row_q);
-
-  done_has_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_done_i |-> entry_valid_q[sys_done_tag_i] && !entry_done_q[sys_done_tag_i]);
-
-  ring_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_push |-> !entry_valid_q[write_ptr_q]);
 
   // One B per burst, never ahead of its AW and its last W
   int unsigned aw_open;

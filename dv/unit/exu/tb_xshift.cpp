@@ -13,6 +13,7 @@ int main(int argc, char** argv) {
   ExuScore score{"mz_xshift"};
 
   for (const auto& vector : vectors) {
+    dut->valid_i = 1;
     dut->op_i = vector.field[0];
     dut->lo_i = vector.field[1];
     dut->hi_i = vector.field[2];

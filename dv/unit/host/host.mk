@@ -8,6 +8,7 @@ HOST_RTL := \
 	rtl/host/mz_host_fifo.sv \
 	rtl/host/mz_host_beat.sv \
 	rtl/host/mz_host_decode.sv \
+	rtl/host/mz_host_ring.sv \
 	rtl/host/mz_host_axi_wr.sv \
 	rtl/host/mz_host_axi_rd.sv \
 	rtl/host/mz_host_regs.sv \

@@ -2,6 +2,7 @@
 module mz_xshift #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg
 ) (
+    input  logic                     valid_i,   // for the assertions only
     input  mz_pkg::mz_xsh_op_e       op_i,
     input  mz_pkg::word_t            lo_i,
     input  mz_pkg::word_t            hi_i,
@@ -103,8 +104,10 @@ module mz_xshift #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Only an issued shift is checked, because the operand registers hold
+  // random values until the first shift reaches them.
   always_comb begin
-    if (!$isunknown({op_i, lo_i, hi_i, amount_i, pos_i, len_i, old_i})) begin
+    if (valid_i && !$isunknown({op_i, lo_i, hi_i, amount_i, pos_i, len_i, old_i})) begin
       result_known : assert final (!$isunknown(result_o));
       if (op_i inside {XshExts, XshExtu, XshIns}) begin
         len_in_range : assert final (len_i >= 6'd1 && len_i <= 6'(XlenWidth));
