@@ -33,10 +33,17 @@ ap_irq_o         out    logic               DSP-to-AP doorbell interrupt, level
 trace_o          out    mz_trace_t          retire record and system-port DTCM writes
 ===============  =====  ==================  ===========================================
 
-trace_o carries one retire record per committed or trapped bundle and every
-system-port write into the DTCM. Both pass through one register, so a record
-appears in the cycle after its bundle commits and a write in the cycle after it
-reaches the bank. It is there for the testbench and for a later trace encoder.
+trace_o carries one retire record per committed or trapped bundle, every
+system-port write into the DTCM and every system-port write into the ITCM. All
+pass through one register, so a record appears in the cycle after its bundle
+commits, a DTCM write in the cycle after it reaches the bank and an ITCM write
+in the cycle after its grant. It is there for the testbench and for a later
+trace encoder.
+
+The ITCM write record (mz_itcm_write_t) gives the source (SysSrcHost,
+SysSrcDma or SysSrcDebug), the 16-byte aligned address, the data and the byte
+enables of one granted write that mz_tcm did not answer with an error. Bytes
+whose enable is clear are unchanged.
 
 Retire record
 ~~~~~~~~~~~~~
@@ -109,6 +116,16 @@ Two writes to one ITCM row (16 bytes) from the two halves of an aligned beat
 pair in one INCR or WRAP burst are merged into one row write. Any other write
 narrower than a row is a read-modify-write of the row, done atomically.
 
+DMA master
+----------
+
+``dma_req_o`` carries only INCR bursts of 1 to 8 beats of 16 bytes with full
+strobes. The AXI ID is the channel number (0 to 7), AxCACHE is 0011, AxPROT and
+AxLOCK are zero, and no burst crosses a 4 KB boundary. At most four bursts are
+outstanding, reads and writes together. AW is issued only once every beat of
+its burst is buffered, and W beats follow AW order. Channel n drives interrupt
+source 16 + n.
+
 Host registers
 --------------
 
@@ -151,6 +168,89 @@ registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
 A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
+
+DMA descriptors
+~~~~~~~~~~~~~~~
+
+A descriptor is 32 bytes at a 32-byte aligned DTCM address.
+
+======  ========  ==============================================================
+Offset  Name      Contents
+======  ========  ==============================================================
+0x00    SRC       source byte address, bits 3:0 zero
+0x04    DST       destination byte address, bits 3:0 zero
+0x08    SIZE      bits 15:0 ROW_BYTES, a multiple of 16, bits 31:16 ROWS
+0x0C    STRIDE    bits 15:0 SRC_STRIDE, bits 31:16 DST_STRIDE, signed bytes, bits
+                  3:0 of each zero
+0x10    NEXT      address of the next descriptor, bits 4:0 zero
+0x14    CTRL      bit 0 IRQ, bit 1 LAST, bit 2 WAIT
+0x18    --        ignored
+======  ========  ==============================================================
+
+The transfer is ROWS rows of ROW_BYTES bytes. Row r starts at ``SRC + r *
+SRC_STRIDE`` and goes to ``DST + r * DST_STRIDE``, and the bytes of a row are
+consecutive. The direction follows from the first addresses:
+
+- SRC in DRAM and DST in the DTCM or the ITCM is a read transfer
+- SRC in the DTCM and DST in DRAM is a write transfer
+- anything else is a bad descriptor
+
+A descriptor with ROWS or ROW_BYTES zero moves nothing and completes at once.
+
+When a descriptor has completed, the channel adds one to COUNT and sets FRAME
+if IRQ is set. With LAST set the chain ends and the channel goes idle with
+DONE. Otherwise it reads the descriptor at NEXT, first waiting until FRAME is
+clear when WAIT is set. WAIT lets software rewrite a descriptor after it has
+run and before the chain comes back to it.
+
+Ping-pong frames
+^^^^^^^^^^^^^^^^
+
+Two descriptors A and B that name each other in NEXT, both with IRQ and WAIT,
+fill two DTCM buffers in turn. The kernel waits for FRAME, clears it, which
+lets the channel fetch the other descriptor and fill the other buffer, and then
+works on the buffer just filled. Before it clears FRAME the next time it may
+move the SRC of the descriptor it has just consumed to the next frame in DRAM.
+A channel that runs ahead of the kernel waits in WAIT, so a buffer is never
+refilled while the kernel still owns it.
+
+DMA channel registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel n has eight words at ``0x4000 + 0x20 * n`` in the core-local block. The
+block is not reachable from the host port, which uses OVL_LOAD and DMA_ABORT.
+Offsets 0x4100 and above and words 5 to 7 of each channel are reserved and
+answer err, as does any access that is not a 32-bit word.
+
+======  ========  ======  =======================================================
+Offset  Name      Core    Contents
+======  ========  ======  =======================================================
+0x00    CTRL      W       bit 0 START, bit 1 ABORT, reads 0
+0x04    STATUS    R/W1C   bit 0 BUSY (R), 1 DONE, 2 ERROR, 3 ABORTED, 4 FRAME,
+                          bits 10:8 ERR (R)
+0x08    DESC      RW      first descriptor for START, then the address of the
+                          descriptor in use, bits 4:0 zero
+0x0C    BYTES     R       destination bytes of the current descriptor that
+                          have landed
+0x10    COUNT     R       descriptors completed since START
+======  ========  ======  =======================================================
+
+START while BUSY is clear sets BUSY, clears DONE, ERROR, ABORTED, ERR, BYTES
+and COUNT and reads the descriptor at DESC. FRAME is left for software to
+clear. START while BUSY is set is ignored, and START with ABORT is an abort.
+A write of DESC while BUSY is set is ignored. ``irq_o[n]`` is high while FRAME
+or ERROR of channel n is set.
+
+===  ==========  ================================================================
+ERR  Name        Cause
+===  ==========  ================================================================
+1    DESCRIPTOR  descriptor outside the DTCM, a field not aligned as above, a
+                 direction not listed, or a DRAM-side burst below 0x8000_0000
+2    READ        an AXI read beat was not OKAY
+3    WRITE       an AXI write response was not OKAY
+4    TCM         a system-port response was not OKAY (a region not LOADING, an
+                 address outside a memory)
+===  ==========  ================================================================
 
 Core control
 ~~~~~~~~~~~~
@@ -221,5 +321,12 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
                                               cycles
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
-a command written while another runs          refused, REFUSED set
+a command written while another runs          refused, REFUSED set, except a DMA_ABORT
+                                              while OVL_COMMIT waits for its transfer
+DMA_ABORT during an OVL_COMMIT wait           the channel is aborted, the commit goes on
+                                              and ends with ABORTED if it was its transfer
+core START and OVL_LOAD on channel OVL_CH     the first to reach the channel runs, the
+                                              other is ignored or ends with BUSY
+DMA and fetch on one ITCM region              a DMA write goes only to a LOADING region,
+                                              which fetch never reads
 ============================================  ===================================================

@@ -47,7 +47,7 @@ ERR   Name              Meaning
 3     REGION_STATE      the region is in the wrong state for the command
 4     BUSY              a resource the command needs is taken
 5     REGION_IN_USE     the committed PC lies in the region
-6     TRANSFER          the region's transfer ended with an AXI error
+6     TRANSFER          the region's transfer ended with an error
 7     ABORTED           the region's transfer was aborted
 8     NOT_BUILT         the unit the command needs is not in this build
 ====  ================  ==========================================================
@@ -55,26 +55,44 @@ ERR   Name              Meaning
 OVL_LOAD
 ~~~~~~~~
 
-The command checks its arguments, refuses the region that holds the committed PC
-with REGION_IN_USE, and refuses with BUSY while the channel is busy or any
-overlay transfer is open, so two overlay loads never share the channel. ``len``
-is a multiple of 16 bytes and at most the region size, and ``src`` is 16-byte
-aligned, or the command fails with BAD_ARG. The command sets the region LOADING
-and drops the fetch queue, F2 and loop buffer entries that came from the
-region, so no bundle of the old image runs afterwards. It then programs channel
-OVL_CH to copy len bytes from src to the region's base, and ends once the
-channel has started. The region becomes SEALED when the transfer has written
-exactly len bytes without error. A transfer that ends with an error or an abort
-leaves the region LOADING and records TRANSFER or ABORTED for the next
-OVL_COMMIT of that region.
+The checks come in this order:
+
+==========================================================  ==============
+Case                                                        ERR
+==========================================================  ==============
+region out of range, ``src`` or ``len`` not a multiple of    BAD_ARG
+16, ``len`` above the region size
+the committed PC lies in the region                         REGION_IN_USE
+channel OVL_CH is busy, or any overlay transfer is open     BUSY
+==========================================================  ==============
+
+The command then records ``src`` and ``len`` for the region (``ovl_src`` and
+``ovl_len`` in mz_host_seq), clears the region's failure record, sets the region
+LOADING and drops the fetch queue, F2 and loop buffer entries that came from
+it, so no bundle of the old image runs afterwards. It then starts channel
+OVL_CH on one row of ``len`` bytes from ``src`` to the region's base and ends
+with OK once the channel has taken the start. Where a core START took the
+channel first, the command ends with BUSY and the region stays LOADING. A
+``len`` of 0 moves nothing and seals the region at once.
+
+The transfer stays open until the channel ends. The region becomes SEALED when
+the transfer has written exactly ``len`` bytes without error, which is the
+channel ending with DONE. A channel that ends with ERROR or ABORTED leaves the
+region LOADING and records TRANSFER or ABORTED for the region. The next
+OVL_COMMIT of the region fails with that code and clears the record. Bytes that
+landed before the error or abort stay in the region, and the DMA
+microarchitecture (Abort) says which they are.
 
 OVL_COMMIT
 ~~~~~~~~~~
 
 The steps are:
 
-1. Wait while a transfer into the region is open. DMA_ABORT is still taken in
-   this wait, and the commit then fails with ABORTED.
+1. Wait while a transfer into the region is open. A DMA_ABORT written in this
+   wait is taken. It aborts the channel in ARG0, leaves REFUSED clear and CMD at
+   OVL_COMMIT, and the commit goes on waiting. Where that channel carried the
+   region's transfer, the transfer ends ABORTED and the commit fails with
+   ABORTED. A channel number above 7 is ignored.
 2. Fail with TRANSFER or ABORTED where the region's last transfer failed, leaving
    it LOADING.
 3. A LOADING region with no transfer open is closed, which makes it SEALED. A
@@ -95,13 +113,23 @@ transfer into region 4 is open. It stops allocation into the ways that change,
 waits for fills and prefetches already aimed at them, invalidates them, remaps
 them and sets region 4 LOADING.
 
-MPU_COMMIT and DMA_ABORT
-~~~~~~~~~~~~~~~~~~~~~~~~
+MPU_COMMIT
+~~~~~~~~~~
 
 MPU_COMMIT makes the named set active between two committed bundles, after which
-younger bundles are fetched again. DMA_ABORT stops issuing for the channel, drops
-its buffered and returning data, waits for its B responses, and ends when the
-channel is idle. The bytes it wrote are in the channel's status register.
+younger bundles are fetched again.
+
+DMA_ABORT
+~~~~~~~~~
+
+DMA_ABORT fails with BAD_ARG for a channel above 7. Otherwise it aborts the
+channel and ends with OK when the channel is idle, at once for an idle channel.
+The channel fetches no more descriptors and issues no new burst, drops the R
+data that still arrives, sends in full only the write bursts whose AW has gone
+out, and waits for its B and system-port responses. The other channels go on.
+The channel's BYTES register gives the length of the prefix of its current
+descriptor that landed. An abort of the channel carrying an overlay transfer
+ends that transfer ABORTED.
 
 Commands that need a unit that the build does not have yet end at once with
 NOT_BUILT, and the known-issues list names them.

@@ -94,4 +94,43 @@
 #define MZ_DTCM_SIZE        0x00020000u
 #define MZ_DRAM_BASE        0x80000000u
 
+/* DMA channel registers, core side only, channel n at MZ_DMA_BLOCK + MZ_DMA_CH(n) */
+#define MZ_DMA_CHANNELS   8u
+#define MZ_DMA_CH(n)      (0x20u * (uint32_t)(n))
+#define MZ_DMA_CTRL       0x00u
+#define MZ_DMA_STATUS     0x04u
+#define MZ_DMA_DESC       0x08u
+#define MZ_DMA_BYTES      0x0Cu
+#define MZ_DMA_COUNT      0x10u
+#define MZ_DMA_IRQ_FIRST  16u /* interrupt source of channel 0 */
+
+/* DMA CTRL */
+#define MZ_DMA_CTRL_START (1u << 0)
+#define MZ_DMA_CTRL_ABORT (1u << 1)
+
+/* DMA STATUS */
+#define MZ_DMA_STATUS_BUSY      (1u << 0)
+#define MZ_DMA_STATUS_DONE      (1u << 1)
+#define MZ_DMA_STATUS_ERROR     (1u << 2)
+#define MZ_DMA_STATUS_ABORTED   (1u << 3)
+#define MZ_DMA_STATUS_FRAME     (1u << 4)
+#define MZ_DMA_STATUS_ERR_SHIFT 8u
+#define MZ_DMA_STATUS_ERR(s)    (((s) >> MZ_DMA_STATUS_ERR_SHIFT) & 0x7u)
+#define MZ_DMA_ERR_DESCRIPTOR   1u
+#define MZ_DMA_ERR_READ         2u
+#define MZ_DMA_ERR_WRITE        3u
+#define MZ_DMA_ERR_TCM          4u
+
+/* DMA descriptor, 32 bytes at a 32-byte aligned DTCM address */
+#define MZ_DMA_DESC_BYTES  32u
+#define MZ_DMA_D_SRC       0x00u
+#define MZ_DMA_D_DST       0x04u
+#define MZ_DMA_D_SIZE      0x08u /* ROW_BYTES 15:0, ROWS 31:16 */
+#define MZ_DMA_D_STRIDE    0x0Cu /* SRC_STRIDE 15:0, DST_STRIDE 31:16, signed */
+#define MZ_DMA_D_NEXT      0x10u
+#define MZ_DMA_D_CTRL      0x14u
+#define MZ_DMA_D_CTRL_IRQ  (1u << 0)
+#define MZ_DMA_D_CTRL_LAST (1u << 1)
+#define MZ_DMA_D_CTRL_WAIT (1u << 2)
+
 #endif

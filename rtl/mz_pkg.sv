@@ -683,9 +683,61 @@ package mz_pkg;
     logic [15:0] be;
   } mz_dtcm_write_t;
 
+  // System-port write into the ITCM, as seen by the trace port
+  typedef struct packed {
+    logic        valid;
+    mz_sys_src_e src;
+    addr_t       addr;              // 16-byte aligned
+    block_t      data;
+    logic [15:0] be;
+  } mz_itcm_write_t;
+
   typedef struct packed {
     mz_retire_t     retire;
     mz_dtcm_write_t sys_write;
+    mz_itcm_write_t itcm_write;
   } mz_trace_t;
+
+  // DMA
+  localparam int unsigned DmaChannels = 8;
+  localparam int unsigned DmaChannelWidth = 3;
+
+  typedef logic [DmaChannelWidth-1:0] dma_channel_t;
+
+  // Channel status error codes
+  typedef enum logic [2:0] {
+    DmaErrNone       = 3'd0,
+    DmaErrDescriptor = 3'd1,
+    DmaErrRead       = 3'd2,
+    DmaErrWrite      = 3'd3,
+    DmaErrTcm        = 3'd4
+  } mz_dma_err_e;
+
+  // Channel register offsets inside the block, channel n at 0x20 * n
+  localparam logic [4:0] DmaRegCtrl = 5'h00;
+  localparam logic [4:0] DmaRegStatus = 5'h04;
+  localparam logic [4:0] DmaRegDesc = 5'h08;
+  localparam logic [4:0] DmaRegBytes = 5'h0C;
+  localparam logic [4:0] DmaRegCount = 5'h10;
+
+  // Overlay start and abort from the command sequencer
+  typedef struct packed {
+    logic         ovl_start;
+    dma_channel_t ovl_channel;
+    addr_t        ovl_src;
+    addr_t        ovl_dst;
+    word_t        ovl_len;
+    logic         abort;
+    dma_channel_t abort_channel;
+  } mz_dma_cmd_t;
+
+  // Channel state for the command sequencer
+  typedef struct packed {
+    logic                   ovl_taken;
+    logic [DmaChannels-1:0] busy;
+    logic [DmaChannels-1:0] done;
+    logic [DmaChannels-1:0] error;
+    logic [DmaChannels-1:0] aborted;
+  } mz_dma_state_t;
 
 endpackage
