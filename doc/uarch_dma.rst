@@ -137,7 +137,7 @@ ovl_channel        channel, OVL_CH
 ovl_src            DRAM source
 ovl_dst            region base
 ovl_len            length in bytes, a multiple of 16
-abort              pulse, abort channel abort_channel
+abort_request      pulse, abort channel abort_channel
 abort_channel      channel
 =================  ====================================================================
 

@@ -727,7 +727,7 @@ package mz_pkg;
     addr_t        ovl_src;
     addr_t        ovl_dst;
     word_t        ovl_len;
-    logic         abort;
+    logic         abort_request;
     dma_channel_t abort_channel;
   } mz_dma_cmd_t;
 

@@ -1,0 +1,33 @@
+# DMA unit testbench and lint.
+
+BUILD ?= build
+
+DMA_BUILD := $(BUILD)/dma
+DMA_SEEDS ?= 1 2 3
+DMA_ROUNDS ?= 40
+DMA_RTL := rtl/mz_pkg.sv rtl/dma/mz_dma_chan.sv rtl/dma/mz_dma_buf.sv rtl/dma/mz_dma.sv
+
+.PHONY: test-dma lint-dma
+
+test-dma: $(DMA_BUILD)/Vtb_dma
+	@status=0; \
+	for seed in $(DMA_SEEDS); do \
+	  log=$(DMA_BUILD)/seed$$seed.log; \
+	  $(DMA_BUILD)/Vtb_dma +seed=$$seed +rounds=$(DMA_ROUNDS) +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	  grep "^tb_dma\|ERROR\|%Error\|%Fatal" $$log | head -20; \
+	  grep -q "^tb_dma: PASSED" $$log || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "test-dma: FAILED, logs in $(DMA_BUILD)"; exit 1; fi; \
+	echo "test-dma: passed on seeds $(DMA_SEEDS)"
+
+$(DMA_BUILD)/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
+	mkdir -p $(DMA_BUILD)
+	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "-s" \
+	  --Mdir $(DMA_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
+	  $(DMA_RTL) dv/unit/dma/tb_dma.sv > $(DMA_BUILD)/build.log 2>&1 || (tail -30 $(DMA_BUILD)/build.log; exit 1)
+
+lint-dma:
+	verilator --lint-only -Wall rtl/lint.vlt $(DMA_RTL) --top-module mz_dma
+	slang -q $(DMA_RTL) --top mz_dma
+	@echo "lint-dma: verilator and slang clean"

@@ -1,0 +1,794 @@
+// Unit testbench of mz_dma against its own descriptor model.
+module tb_dma;
+  import mz_pkg::*;
+
+  localparam int unsigned Channels = DmaChannels;
+  localparam int unsigned DescBase = 32'h0011_e000;
+  localparam int unsigned DramWindow = 32'h0010_0000;
+  localparam int unsigned TcmWindow = 32'h3000;
+  localparam int unsigned SealedBase = 32'h0001_8000;  // region 3 answers SLVERR
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned seed = 1;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  mz_creg_req_t   creg_req;
+  mz_creg_rsp_t   creg_rsp;
+  mz_sys_req_t    sys_req;
+  mz_sys_rsp_t    sys_rsp;
+  mz_axi128_req_t axi_req;
+  mz_axi128_rsp_t axi_rsp;
+  mz_dma_cmd_t    cmd;
+  mz_dma_state_t  state;
+  logic [Channels-1:0] irq;
+
+  mz_dma u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .creg_req_i(creg_req),
+      .creg_rsp_o(creg_rsp),
+      .sys_req_o (sys_req),
+      .sys_rsp_i (sys_rsp),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .cmd_i     (cmd),
+      .state_o   (state),
+      .irq_o     (irq)
+  );
+
+  function automatic void fail(string text);
+    $display("ERROR cycle=%0d %s", cycle, text);
+    errors++;
+    if (errors > 20) $fatal(1, "tb_dma: too many errors");
+  endfunction
+
+  // MEMORIES
+  // Bytes never written read as a hash of their address, so a stale or
+  // misplaced row shows.
+  byte unsigned tcm[int unsigned];
+  byte unsigned dram[int unsigned];
+  bit poison[int unsigned];                // DRAM rows that answer SLVERR
+
+  function automatic byte unsigned hash(int unsigned addr);
+    return 8'(addr ^ (addr >> 8) ^ (addr >> 16) ^ (addr >> 24) ^ 8'h3c);
+  endfunction
+
+  function automatic byte unsigned tcm_get(int unsigned addr);
+    return tcm.exists(addr) ? tcm[addr] : hash(addr);
+  endfunction
+
+  function automatic byte unsigned dram_get(int unsigned addr);
+    return dram.exists(addr) ? dram[addr] : hash(addr ^ 32'h5555_0000);
+  endfunction
+
+  function automatic mz_axi_resp_e tcm_resp(int unsigned addr, bit write);
+    if (addr >= DtcmBase && addr < DtcmBase + DtcmBytes) return AxiRespOkay;
+    if (addr < SealedBase) return AxiRespOkay;
+    if (addr < ItcmBytes) return write ? AxiRespSlverr : AxiRespOkay;
+    return AxiRespDecerr;
+  endfunction
+
+  // SYSTEM-PORT RESPONDER
+  int unsigned grant_percent = 60;
+  bit grant_allow = 0;
+  logic rsp_valid_q = 0;
+  block_t rsp_data_q = '0;
+  mz_axi_resp_e rsp_resp_q = AxiRespOkay;
+  int unsigned sys_writes = 0;
+  int unsigned sys_reads = 0;
+  int unsigned sys_waits = 0;
+
+  always @(negedge clk) grant_allow = $urandom_range(99) < grant_percent;
+
+  always_comb begin
+    sys_rsp = '0;
+    sys_rsp.gnt = sys_req.valid && grant_allow && rst_n;
+    sys_rsp.rvalid = rsp_valid_q;
+    sys_rsp.rdata = rsp_data_q;
+    sys_rsp.resp = rsp_resp_q;
+  end
+
+  always @(posedge clk) begin
+    rsp_valid_q <= 1'b0;
+    if (rst_n && sys_req.valid && !sys_rsp.gnt) sys_waits++;
+    if (rst_n && sys_rsp.gnt) begin
+      automatic mz_axi_resp_e resp = tcm_resp(sys_req.addr, sys_req.we);
+      automatic block_t data = '0;
+      if (sys_req.src != SysSrcDma) fail("sys port: source is not SysSrcDma");
+      if (sys_req.addr[3:0] != 0) fail($sformatf("sys port: address %08h not row aligned", sys_req.addr));
+      if (sys_req.we) begin
+        sys_writes++;
+        if (sys_req.be != '1) fail("sys port: DMA write without full strobes");
+        if (resp == AxiRespOkay)
+          for (int i = 0; i < 16; i++) tcm[sys_req.addr+i] = sys_req.wdata[8*i+:8];
+      end else begin
+        sys_reads++;
+        for (int i = 0; i < 16; i++) data[8*i+:8] = tcm_get(sys_req.addr + i);
+      end
+      rsp_valid_q <= 1'b1;
+      rsp_data_q  <= resp == AxiRespOkay ? data : '0;
+      rsp_resp_q  <= resp;
+    end
+  end
+
+  // AXI MEMORY
+  typedef struct {
+    mz_axi128_ax_t ax;
+    longint unsigned due;
+  } burst_t;
+
+  int unsigned ready_percent = 70;
+  int unsigned latency_max = 30;
+  burst_t ar_list[$];
+  burst_t aw_list[$];
+  burst_t b_list[$];
+  int r_index = -1;
+  int unsigned r_beat = 0;
+  int b_index = -1;
+  int unsigned w_beat = 0;
+  bit w_error = 0;
+  int unsigned outstanding = 0;
+  int unsigned max_outstanding = 0;
+  int unsigned w_gaps = 0;
+  int unsigned r_errors = 0;
+  int unsigned b_errors = 0;
+  int unsigned bursts_read = 0;
+  int unsigned bursts_written = 0;
+  bit aw_taken_last = 0;
+
+  function automatic int pick(ref burst_t list[$]);
+    int choices[$];
+    for (int i = 0; i < list.size(); i++) begin
+      bit older = 0;
+      for (int j = 0; j < i; j++) if (list[j].ax.id == list[i].ax.id) older = 1;
+      if (!older && list[i].due <= cycle) choices.push_back(i);
+    end
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  function automatic void check_ax(mz_axi128_ax_t ax, string kind);
+    if (ax.id > 7) fail($sformatf("%s: ID %0d is not a channel", kind, ax.id));
+    if (ax.burst != AxiBurstIncr || ax.size != 3'd4 || ax.len > 7)
+      fail($sformatf("%s: burst type %0d size %0d len %0d", kind, ax.burst, ax.size, ax.len));
+    if ((ax.addr & 32'hfff) + 16 * (ax.len + 1) > 32'h1000)
+      fail($sformatf("%s: burst at %08h len %0d crosses 4 KB", kind, ax.addr, ax.len));
+    if (ax.addr < DramBase) fail($sformatf("%s: address %08h outside DRAM", kind, ax.addr));
+    if (ax.cache != 4'b0011 || ax.prot != 0 || ax.lock) fail($sformatf("%s: attributes", kind));
+  endfunction
+
+  function automatic bit burst_poisoned(mz_axi128_ax_t ax);
+    for (int unsigned beat = 0; beat <= ax.len; beat++) if (poison.exists(ax.addr + 16 * beat)) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      ar_list.delete();
+      aw_list.delete();
+      b_list.delete();
+      r_index = -1;
+      b_index = -1;
+      r_beat = 0;
+      w_beat = 0;
+      outstanding = 0;
+    end else begin
+      // A burst whose AW was taken has all its data buffered, so W never pauses
+      if (aw_list.size() != 0 && !axi_req.w_valid && !(w_beat == 0 && aw_taken_last)) w_gaps++;
+      if (axi_req.w_valid && aw_list.size() == 0) fail("W: beat offered before its AW was taken");
+      aw_taken_last = axi_req.aw_valid && axi_rsp.aw_ready;
+
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        check_ax(axi_req.ar, "AR");
+        ar_list.push_back('{ax: axi_req.ar, due: cycle + $urandom_range(latency_max)});
+        outstanding++;
+        bursts_read++;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        check_ax(axi_req.aw, "AW");
+        aw_list.push_back('{ax: axi_req.aw, due: 0});
+        outstanding++;
+        bursts_written++;
+      end
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (outstanding > 4) fail($sformatf("AXI: %0d bursts outstanding", outstanding));
+
+      // W beats are accepted only for an AW already taken
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        automatic int unsigned addr = aw_list[0].ax.addr + 16 * w_beat;
+        if (w_beat == 0) w_error = burst_poisoned(aw_list[0].ax);
+        if (axi_req.w.strb != '1) fail("W: strobes not full");
+        if (axi_req.w.last != (w_beat == aw_list[0].ax.len)) fail("W: WLAST out of place");
+        if (!w_error) for (int i = 0; i < 16; i++) dram[addr+i] = axi_req.w.data[8*i+:8];
+        if (w_beat == aw_list[0].ax.len) begin
+          automatic burst_t done = aw_list.pop_front();
+          done.due = cycle + $urandom_range(latency_max);
+          done.ax.lock = w_error;
+          b_list.push_back(done);
+          w_beat = 0;
+        end else w_beat++;
+      end
+
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        b_list.delete(b_index);
+        b_index = -1;
+        outstanding--;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        if (r_beat == ar_list[r_index].ax.len) begin
+          ar_list.delete(r_index);
+          r_index = -1;
+          r_beat  = 0;
+          outstanding--;
+        end else r_beat++;
+      end
+
+      axi_rsp.aw_ready <= $urandom_range(99) < ready_percent;
+      axi_rsp.w_ready <= aw_list.size() != 0 && $urandom_range(99) < ready_percent;
+      axi_rsp.ar_ready <= $urandom_range(99) < ready_percent;
+
+      if (b_index < 0) b_index = pick(b_list);
+      axi_rsp.b_valid <= b_index >= 0;
+      if (b_index >= 0) begin
+        axi_rsp.b.id <= b_list[b_index].ax.id;
+        axi_rsp.b.resp <= b_list[b_index].ax.lock ? AxiRespSlverr : AxiRespOkay;
+      end
+
+      if (r_index < 0) r_index = pick(ar_list);
+      if (r_index >= 0 && $urandom_range(99) < ready_percent) begin
+        automatic int unsigned addr = ar_list[r_index].ax.addr + 16 * r_beat;
+        block_t data;
+        for (int i = 0; i < 16; i++) data[8*i+:8] = dram_get(addr + i);
+        axi_rsp.r_valid <= 1'b1;
+        axi_rsp.r.id <= ar_list[r_index].ax.id;
+        axi_rsp.r.data <= data;
+        axi_rsp.r.resp <= poison.exists(addr) ? AxiRespSlverr : AxiRespOkay;
+        axi_rsp.r.last <= r_beat == ar_list[r_index].ax.len;
+      end else axi_rsp.r_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.resp != AxiRespOkay) r_errors++;
+    if (rst_n && axi_rsp.b_valid && axi_req.b_ready && axi_rsp.b.resp != AxiRespOkay) b_errors++;
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(int unsigned channel, logic [4:0] offset, word_t value);
+    @(negedge clk);
+    creg_req = '0;
+    creg_req.valid = 1'b1;
+    creg_req.we = 1'b1;
+    creg_req.offset = 16'(RegDmaBase) + 16'(32 * channel) + 16'(offset);
+    creg_req.wdata = value;
+    #1;
+    if (creg_rsp.err) fail($sformatf("register write ch%0d +%02h answered err", channel, offset));
+    @(negedge clk);
+    creg_req = '0;
+  endtask
+
+  task automatic reg_read(int unsigned channel, logic [4:0] offset, output word_t value);
+    @(negedge clk);
+    creg_req = '0;
+    creg_req.valid = 1'b1;
+    creg_req.offset = 16'(RegDmaBase) + 16'(32 * channel) + 16'(offset);
+    #1;
+    value = creg_rsp.rdata;
+    if (creg_rsp.err) fail($sformatf("register read ch%0d +%02h answered err", channel, offset));
+    @(negedge clk);
+    creg_req = '0;
+  endtask
+
+  task automatic expect_reserved(int unsigned offset);
+    @(negedge clk);
+    creg_req = '0;
+    creg_req.valid = 1'b1;
+    creg_req.offset = 16'(RegDmaBase) + 16'(offset);
+    #1;
+    if (!creg_rsp.err) fail($sformatf("offset %04h should be reserved", offset));
+    @(negedge clk);
+    creg_req = '0;
+  endtask
+
+  // DESCRIPTOR MODEL
+  typedef enum {
+    FaultNone,
+    FaultRead,
+    FaultWrite,
+    FaultTcm,
+    FaultDescriptor
+  } fault_e;
+
+  typedef struct {
+    int unsigned src;
+    int unsigned dst;
+    int unsigned row_bytes;
+    int unsigned rows;
+    int src_stride;
+    int dst_stride;
+    bit irq;
+    bit wait_frame;
+    fault_e fault;
+  } desc_t;
+
+  desc_t chain[Channels][$];
+  byte unsigned old_image[Channels][int unsigned];
+  bit aborted_by_tb[Channels];
+
+  function automatic bit dram_addr(int unsigned addr);
+    return addr >= DramBase;
+  endfunction
+
+  function automatic byte unsigned source_byte(int unsigned addr);
+    return dram_addr(addr) ? dram_get(addr) : tcm_get(addr);
+  endfunction
+
+  function automatic byte unsigned dest_byte(int unsigned addr);
+    return dram_addr(addr) ? dram_get(addr) : tcm_get(addr);
+  endfunction
+
+  function automatic void tcm_put_word(int unsigned addr, word_t value);
+    for (int i = 0; i < 4; i++) tcm[addr+i] = 8'(value >> (8 * i));
+  endfunction
+
+  function automatic void write_desc(int unsigned addr, desc_t d, int unsigned next, bit last);
+    tcm_put_word(addr + 0, d.src);
+    tcm_put_word(addr + 4, d.dst);
+    tcm_put_word(addr + 8, {16'(d.rows), 16'(d.row_bytes)});
+    tcm_put_word(addr + 12, {16'(d.dst_stride), 16'(d.src_stride)});
+    tcm_put_word(addr + 16, next);
+    tcm_put_word(addr + 20, {29'd0, d.wait_frame, last, d.irq});
+  endfunction
+
+  // Destination row addresses of a descriptor in transfer order, 16 bytes each
+  function automatic void dest_rows(desc_t d, ref int unsigned rows[$], ref int unsigned sources[$]);
+    for (int unsigned r = 0; r < d.rows; r++)
+      for (int unsigned b = 0; b < d.row_bytes; b += 16) begin
+        rows.push_back(d.dst + r * d.dst_stride + b);
+        sources.push_back(d.src + r * d.src_stride + b);
+      end
+  endfunction
+
+  // Random chain of one channel, each descriptor with destination rows of its own
+  function automatic void make_chain(int unsigned channel, int unsigned length, int unsigned fault_percent);
+    int unsigned tcm_next = 0;
+    int unsigned dram_next = 0;
+    chain[channel].delete();
+    for (int unsigned n = 0; n < length; n++) begin
+      desc_t d;
+      bit to_dram = $urandom_range(2) == 0;
+      bit to_itcm = !to_dram && $urandom_range(1);
+      int unsigned tcm_base = (to_dram || !to_itcm) ? DtcmBase + channel * TcmWindow : channel * TcmWindow;
+      int unsigned dram_base = DramBase + channel * DramWindow;
+      int unsigned dram_offset;
+      d.rows = $urandom_range(1, 4);
+      d.row_bytes = 16 * $urandom_range(1, 24);
+      d.irq = $urandom_range(1);
+      d.wait_frame = 0;
+      d.fault = FaultNone;
+      // DRAM rows often start close below a 4 KB boundary
+      dram_offset = $urandom_range(3) == 0 ? 32'h1000 - 16 * $urandom_range(1, 12) : 16 * $urandom_range(200);
+      dram_next += 32'h2000;
+      if (to_dram) begin
+        d.src = tcm_base + tcm_next;
+        d.src_stride = d.row_bytes + 16 * $urandom_range(2);
+        d.dst_stride = d.row_bytes + 16 * $urandom_range(3);
+        d.dst = dram_base + dram_next + dram_offset;
+        tcm_next += d.rows * d.src_stride;
+      end else begin
+        d.dst = tcm_base + tcm_next;
+        d.dst_stride = d.row_bytes + 16 * $urandom_range(2);
+        d.src_stride = d.row_bytes + 16 * $urandom_range(3);
+        d.src = dram_base + dram_next + dram_offset;
+        // A negative source stride walks the rows downwards
+        if ($urandom_range(4) == 0) begin
+          d.src += (d.rows - 1) * d.src_stride;
+          d.src_stride = -d.src_stride;
+        end
+        tcm_next += d.rows * d.dst_stride;
+      end
+
+      if ($urandom_range(99) < fault_percent) begin
+        case ($urandom_range(3))
+          0: begin
+            int unsigned rows[$];
+            int unsigned sources[$];
+            int unsigned pick_row;
+            dest_rows(d, rows, sources);
+            pick_row = $urandom_range(rows.size() - 1);
+            if (to_dram) begin
+              poison[rows[pick_row]] = 1;
+              d.fault = FaultWrite;
+            end else begin
+              poison[sources[pick_row]] = 1;
+              d.fault = FaultRead;
+            end
+          end
+          1: if (!to_dram) begin
+            d.dst = SealedBase + 32'h800 * channel;
+            d.fault = FaultTcm;
+          end
+          2: begin
+            d.dst_stride += 8;
+            d.fault = FaultDescriptor;
+          end
+          default: ;
+        endcase
+      end
+      chain[channel].push_back(d);
+    end
+  endfunction
+
+  function automatic void write_chain(int unsigned channel);
+    for (int unsigned n = 0; n < chain[channel].size(); n++)
+      write_desc(DescBase + 32'h100 * channel + 32 * n, chain[channel][n], DescBase + 32'h100 * channel + 32 * (n + 1),
+                 n + 1 == chain[channel].size());
+  endfunction
+
+  // Destination rows start as the inverse of their source, so no row can pass for both old and new
+  function automatic void snapshot(int unsigned channel);
+    old_image[channel].delete();
+    foreach (chain[channel][n]) begin
+      int unsigned rows[$];
+      int unsigned sources[$];
+      dest_rows(chain[channel][n], rows, sources);
+      foreach (rows[i]) begin
+        for (int b = 0; b < 16; b++) begin
+          byte unsigned value = ~source_byte(sources[i] + b);
+          if (dram_addr(rows[i])) dram[rows[i]+b] = value;
+          else tcm[rows[i]+b] = value;
+          old_image[channel][rows[i]+b] = value;
+        end
+      end
+    end
+  endfunction
+
+  // Row states of one descriptor: 1 new, 0 old, -1 anything else
+  function automatic void classify(int unsigned channel, desc_t d, ref int state_of[$]);
+    int unsigned rows[$];
+    int unsigned sources[$];
+    dest_rows(d, rows, sources);
+    state_of.delete();
+    foreach (rows[i]) begin
+      bit is_new = 1;
+      bit is_old = 1;
+      for (int b = 0; b < 16; b++) begin
+        byte unsigned seen = dest_byte(rows[i] + b);
+        if (seen != source_byte(sources[i] + b)) is_new = 0;
+        if (seen != old_image[channel][rows[i]+b]) is_old = 0;
+      end
+      state_of.push_back(is_new ? 1 : (is_old ? 0 : -1));
+    end
+  endfunction
+
+  // COUNTS
+  int unsigned checked_done = 0;
+  int unsigned checked_aborted = 0;
+  int unsigned checked_error[5] = '{0, 0, 0, 0, 0};
+  int unsigned rows_checked = 0;
+
+  task automatic check_channel(int unsigned channel);
+    word_t status;
+    word_t bytes;
+    word_t count;
+    int state_of[$];
+    reg_read(channel, DmaRegStatus, status);
+    reg_read(channel, DmaRegBytes, bytes);
+    reg_read(channel, DmaRegCount, count);
+    if (status[0]) begin
+      fail($sformatf("ch%0d still busy", channel));
+      return;
+    end
+    if (int'(status[1]) + int'(status[2]) + int'(status[3]) != 1) begin
+      fail($sformatf("ch%0d status %08h has not exactly one of DONE, ERROR, ABORTED", channel, status));
+      return;
+    end
+    if (irq[channel] != (status[4] || status[2])) fail($sformatf("ch%0d irq_o %0d with status %08h", channel, irq[channel], status));
+    if (status[1] && count != chain[channel].size())
+      fail($sformatf("ch%0d DONE with COUNT %0d of %0d", channel, count, chain[channel].size()));
+    if (count > chain[channel].size()) begin
+      fail($sformatf("ch%0d COUNT %0d past the chain", channel, count));
+      return;
+    end
+    if (status[3] && !aborted_by_tb[channel]) fail($sformatf("ch%0d ABORTED without an abort", channel));
+
+    foreach (chain[channel][n]) begin
+      int landed = 0;
+      bit prefix = 1;
+      classify(channel, chain[channel][n], state_of);
+      rows_checked += state_of.size();
+      foreach (state_of[i]) begin
+        if (state_of[i] < 0) begin
+          desc_t d = chain[channel][n];
+          fail($sformatf("ch%0d desc %0d row %0d holds neither old nor new data (%08h to %08h, %0d x %0d, strides %0d %0d, fault %s, status %08h count %0d)",
+                         channel, n, i, d.src, d.dst, d.rows, d.row_bytes, d.src_stride, d.dst_stride, d.fault.name(),
+                         status, count));
+        end
+        if (state_of[i] == 1) begin
+          landed++;
+          if (i > 0 && state_of[i-1] != 1) prefix = 0;
+        end
+      end
+      if (n < count && landed != state_of.size())
+        fail($sformatf("ch%0d desc %0d completed with %0d of %0d rows", channel, n, landed, state_of.size()));
+      if (n > count && landed != 0) fail($sformatf("ch%0d desc %0d after the stop has %0d rows", channel, n, landed));
+      if (n == count && !status[1]) begin
+        if (bytes != 16 * landed)
+          fail($sformatf("ch%0d desc %0d BYTES %0d but %0d rows landed", channel, n, bytes, landed));
+        // A write burst that fails after an abort leaves a hole
+        if ((status[3] && chain[channel][n].fault == FaultNone || status[10:8] == DmaErrRead) && !prefix)
+          fail($sformatf("ch%0d desc %0d landed rows are not a prefix", channel, n));
+        if (status[2]) begin
+          fault_e expected = chain[channel][n].fault;
+          int unsigned code = status[10:8];
+          if (!(expected == FaultRead && code == DmaErrRead || expected == FaultWrite && code == DmaErrWrite ||
+                expected == FaultTcm && code == DmaErrTcm || expected == FaultDescriptor && code == DmaErrDescriptor))
+            fail($sformatf("ch%0d desc %0d ERR %0d for fault %s", channel, n, code, expected.name()));
+          checked_error[code]++;
+        end
+      end
+      if (n < count && chain[channel][n].fault != FaultNone)
+        fail($sformatf("ch%0d desc %0d completed despite fault %s", channel, n, chain[channel][n].fault.name()));
+    end
+    if (status[1]) begin
+      desc_t last = chain[channel][$];
+      if (bytes != last.rows * last.row_bytes) fail($sformatf("ch%0d BYTES %0d after DONE", channel, bytes));
+      checked_done++;
+    end
+    if (status[3]) checked_aborted++;
+    reg_write(channel, DmaRegStatus, 32'h1e);
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    longint unsigned deadline = cycle + limit;
+    while (state.busy != 0 && cycle < deadline) @(posedge clk);
+    if (state.busy != 0) fail($sformatf("channels %02h still busy after %0d cycles", state.busy, limit));
+  endtask
+
+  // PHASES
+  task automatic random_round(int unsigned fault_percent, int unsigned abort_percent);
+    int unsigned abort_at[Channels];
+    for (int unsigned c = 0; c < Channels; c++) begin
+      make_chain(c, $urandom_range(1, 4), fault_percent);
+      write_chain(c);
+      snapshot(c);
+      aborted_by_tb[c] = 0;
+      abort_at[c] = $urandom_range(99) < abort_percent ? $urandom_range(10, 1500) : 0;
+    end
+    for (int unsigned c = 0; c < Channels; c++) begin
+      reg_write(c, DmaRegDesc, DescBase + 32'h100 * c);
+      reg_write(c, DmaRegCtrl, 32'h1);
+    end
+    fork
+      begin
+        longint unsigned start = cycle;
+        while (state.busy != 0 && cycle < start + 200000) begin
+          for (int unsigned c = 0; c < Channels; c++) begin
+            if (abort_at[c] != 0 && cycle >= start + abort_at[c] && !aborted_by_tb[c]) begin
+              aborted_by_tb[c] = 1;
+              if ($urandom_range(1)) reg_write(c, DmaRegCtrl, 32'h2);
+              else begin
+                @(negedge clk);
+                cmd.abort_request = 1'b1;
+                cmd.abort_channel = dma_channel_t'(c);
+                @(negedge clk);
+                cmd.abort_request = 1'b0;
+              end
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join
+    wait_idle(1000);
+    for (int unsigned c = 0; c < Channels; c++) check_channel(c);
+    poison.delete();
+  endtask
+
+  // Channel 0 runs a ping-pong pair while the kernel side here consumes frames
+  task automatic ping_pong(int unsigned frames);
+    localparam int unsigned BufA = DtcmBase + 32'h1_8000;
+    localparam int unsigned BufB = DtcmBase + 32'h1_8800;
+    localparam int unsigned FrameBytes = 1920;
+    int unsigned source = DramBase + 32'h0700_0ff0;
+    desc_t d[2];
+    word_t status;
+    for (int i = 0; i < 2; i++) begin
+      d[i].src = source + i * FrameBytes;
+      d[i].dst = i == 0 ? BufA : BufB;
+      d[i].rows = 1;
+      d[i].row_bytes = FrameBytes;
+      d[i].src_stride = 0;
+      d[i].dst_stride = 0;
+      d[i].irq = 1;
+      d[i].wait_frame = 1;
+    end
+    write_desc(DescBase + 32'h000, d[0], DescBase + 32'h020, 0);
+    write_desc(DescBase + 32'h020, d[1], DescBase + 32'h000, 0);
+    reg_write(0, DmaRegDesc, DescBase);
+    reg_write(0, DmaRegCtrl, 32'h1);
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      int unsigned buffer = frame % 2 == 0 ? BufA : BufB;
+      int unsigned frame_source = source + frame * FrameBytes;
+      longint unsigned deadline = cycle + 20000;
+      while (!irq[0] && cycle < deadline) @(posedge clk);
+      if (!irq[0]) begin
+        fail($sformatf("ping-pong: no FRAME for frame %0d", frame));
+        return;
+      end
+      reg_read(0, DmaRegStatus, status);
+      if (!status[4] || !status[0]) fail($sformatf("ping-pong: status %08h at frame %0d", status, frame));
+      // The next frame of this buffer comes two frames on
+      tcm_put_word(DescBase + 32'h20 * (frame % 2), frame_source + 2 * FrameBytes);
+      reg_write(0, DmaRegStatus, 32'h10);
+      for (int unsigned b = 0; b < FrameBytes; b++) begin
+        if (tcm_get(buffer + b) != dram_get(frame_source + b)) begin
+          fail($sformatf("ping-pong: frame %0d byte %0d expected %02h seen %02h", frame, b,
+                         dram_get(frame_source + b), tcm_get(buffer + b)));
+          break;
+        end
+      end
+      rows_checked += FrameBytes / 16;
+      // The kernel works on the buffer for a while, and the channel must wait
+      repeat ($urandom_range(100, 600)) @(posedge clk);
+    end
+    reg_write(0, DmaRegCtrl, 32'h2);
+    wait_idle(2000);
+    reg_read(0, DmaRegStatus, status);
+    if (!status[3]) fail($sformatf("ping-pong: status %08h after abort", status));
+    reg_write(0, DmaRegStatus, 32'h1e);
+    $display("tb_dma: ping-pong %0d frames of %0d bytes", frames, FrameBytes);
+  endtask
+
+  // Overlay starts through the command port
+  task automatic overlay(int unsigned length, int unsigned abort_after);
+    desc_t d;
+    word_t status;
+    word_t bytes;
+    int state_of[$];
+    d.src = DramBase + 32'h0600_0000 + 16 * $urandom_range(300);
+    d.dst = 32'h0000_8000;
+    d.rows = length == 0 ? 0 : 1;
+    d.row_bytes = length;
+    d.src_stride = 0;
+    d.dst_stride = 0;
+    chain[7].delete();
+    chain[7].push_back(d);
+    snapshot(7);
+    @(negedge clk);
+    cmd = '0;
+    cmd.ovl_start = 1'b1;
+    cmd.ovl_channel = 3'd7;
+    cmd.ovl_src = d.src;
+    cmd.ovl_dst = d.dst;
+    cmd.ovl_len = length;
+    #1;
+    if (!state.ovl_taken) fail("overlay: start on an idle channel not taken");
+    @(negedge clk);
+    cmd.ovl_start = 1'b0;
+    if (!state.busy[7]) fail("overlay: channel not busy after the start");
+    // A second start on the busy channel is refused
+    cmd.ovl_start = 1'b1;
+    #1;
+    if (state.ovl_taken && state.busy[7]) fail("overlay: start on a busy channel taken");
+    @(negedge clk);
+    cmd.ovl_start = 1'b0;
+    if (abort_after != 0) begin
+      repeat (abort_after) @(negedge clk);
+      cmd.abort_request = 1'b1;
+      cmd.abort_channel = 3'd7;
+      @(negedge clk);
+      cmd.abort_request = 1'b0;
+    end
+    wait_idle(100000);
+    reg_read(7, DmaRegStatus, status);
+    reg_read(7, DmaRegBytes, bytes);
+    classify(7, d, state_of);
+    if (abort_after == 0) begin
+      if (!state.done[7] || status[2] || status[3]) fail($sformatf("overlay: status %08h", status));
+      if (bytes != length) fail($sformatf("overlay: BYTES %0d for %0d", bytes, length));
+      foreach (state_of[i]) if (state_of[i] != 1) fail($sformatf("overlay: row %0d not loaded", i));
+    end else begin
+      int landed = 0;
+      if (!(state.aborted[7] || state.done[7])) fail($sformatf("overlay: status %08h after abort", status));
+      foreach (state_of[i]) begin
+        if (state_of[i] == 1) landed++;
+        if (state_of[i] == 1 && i > 0 && state_of[i-1] != 1) fail("overlay: landed rows not a prefix");
+      end
+      if (bytes != 16 * landed) fail($sformatf("overlay: BYTES %0d for %0d rows", bytes, landed));
+      $display("tb_dma: overlay abort after %0d cycles kept %0d of %0d rows", abort_after, landed, state_of.size());
+    end
+    rows_checked += state_of.size();
+    reg_write(7, DmaRegStatus, 32'h1e);
+  endtask
+
+  task automatic register_checks();
+    word_t value;
+    expect_reserved(32'h014);
+    expect_reserved(32'h0fc);
+    expect_reserved(32'h100);
+    expect_reserved(32'h002);
+    reg_write(3, DmaRegDesc, 32'h0011_e31f);
+    reg_read(3, DmaRegDesc, value);
+    if (value != 32'h0011_e300) fail($sformatf("DESC reads %08h", value));
+    reg_read(3, DmaRegCtrl, value);
+    if (value != 0) fail($sformatf("CTRL reads %08h", value));
+    // A descriptor outside the DTCM stops at once with DESCRIPTOR
+    reg_write(3, DmaRegDesc, 32'h8000_0000);
+    reg_write(3, DmaRegCtrl, 32'h1);
+    wait_idle(100);
+    reg_read(3, DmaRegStatus, value);
+    if (value != (32'h4 | (DmaErrDescriptor << 8))) fail($sformatf("bad descriptor address: status %08h", value));
+    if (!irq[3]) fail("bad descriptor address: no interrupt");
+    reg_write(3, DmaRegStatus, 32'h1e);
+    if (irq[3]) fail("interrupt still high after the clear");
+    // START with ABORT is an abort, and abort of an idle channel does nothing
+    reg_write(3, DmaRegCtrl, 32'h3);
+    reg_read(3, DmaRegStatus, value);
+    if (value != 0) fail($sformatf("START with ABORT: status %08h", value));
+  endtask
+
+  // MAIN
+  int unsigned rounds = 40;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($urandom(seed));
+    creg_req = '0;
+    cmd = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    register_checks();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      grant_percent = $urandom_range(20, 100);
+      ready_percent = $urandom_range(30, 100);
+      latency_max = $urandom_range(0, 60);
+      random_round(round < 4 ? 0 : 15, round < 4 ? 0 : 25);
+    end
+    make_chain(5, 4, 0);
+    write_chain(5);
+    snapshot(5);
+    aborted_by_tb[5] = 0;
+    reg_write(5, DmaRegDesc, DescBase + 32'h500);
+    reg_write(5, DmaRegCtrl, 32'h1);
+    ping_pong(8);
+    wait_idle(20000);
+    check_channel(5);
+    overlay(32'h8000, 0);
+    overlay(0, 0);
+    overlay(32'h4000, $urandom_range(20, 600));
+
+    $display("tb_dma: seed %0d rounds %0d: DONE %0d, ABORTED %0d, errors read %0d write %0d tcm %0d descriptor %0d",
+             seed, rounds, checked_done, checked_aborted, checked_error[DmaErrRead], checked_error[DmaErrWrite],
+             checked_error[DmaErrTcm], checked_error[DmaErrDescriptor]);
+    $display("tb_dma: %0d rows checked, %0d AR and %0d AW bursts, at most %0d outstanding, %0d R and %0d B errors",
+             rows_checked, bursts_read, bursts_written, max_outstanding, r_errors, b_errors);
+    $display("tb_dma: %0d system-port writes and %0d reads, %0d refused cycles, %0d W gaps after AW",
+             sys_writes, sys_reads, sys_waits, w_gaps);
+    if (w_gaps != 0) fail("W paused inside a burst whose AW was taken");
+    if (checked_done == 0 || checked_aborted == 0 || checked_error[DmaErrRead] == 0 ||
+        checked_error[DmaErrWrite] == 0 || checked_error[DmaErrTcm] == 0 || checked_error[DmaErrDescriptor] == 0)
+      fail("a channel outcome was never reached");
+    if (errors == 0) $display("tb_dma: PASSED");
+    else $display("tb_dma: FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    fail("time-out");
+    $display("tb_dma: FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
