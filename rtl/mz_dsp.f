@@ -37,4 +37,7 @@ rtl/host/mz_host_decode.sv
 rtl/host/mz_host_fifo.sv
 rtl/host/mz_host_regs.sv
 rtl/host/mz_host_seq.sv
+rtl/dma/mz_dma_chan.sv
+rtl/dma/mz_dma_buf.sv
+rtl/dma/mz_dma.sv
 rtl/mz_dsp.sv

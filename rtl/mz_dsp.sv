@@ -114,7 +114,7 @@ module mz_dsp
 
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
-    for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
+    for (int unsigned index = 32'(CregBlockIrq); index < 32'(CregBlockDma); index++) begin
       creg_block_rsp[index] = '0;
       creg_block_rsp[index].err = 1'b1;
     end
@@ -134,8 +134,7 @@ module mz_dsp
   mz_sys_req_t                   sys_req;
   mz_sys_rsp_t                   sys_rsp;
 
-  // DMA and debug requesters are not built yet
-  assign sys_port_req[SysSrcDma]   = '0;
+  // The debug requester is not built yet
   assign sys_port_req[SysSrcDebug] = '0;
 
   mz_sys_arb #(
@@ -156,6 +155,7 @@ module mz_dsp
   mz_region_state_e                      region_set_state;
   mz_region_state_e [    NumRegions-1:0] region_state;
   mz_dtcm_write_t                        sys_write;
+  mz_itcm_write_t                        itcm_write;
 
   mz_tcm #(
       .Cfg(Cfg)
@@ -174,11 +174,14 @@ module mz_dsp
       .region_set_state_i(region_set_state),
       .region_state_o    (region_state),
       .itcm_ways_i       (2'd0),
-      .sys_write_o       (sys_write)
+      .sys_write_o       (sys_write),
+      .itcm_write_o      (itcm_write)
   );
 
   // HOST
-  logic [15:0] a2d_pending;
+  logic          [15:0] a2d_pending;
+  mz_dma_cmd_t          dma_cmd;
+  mz_dma_state_t        dma_state;
 
   mz_host #(
       .Cfg      (Cfg),
@@ -208,20 +211,42 @@ module mz_dsp
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq_o)
+      .ap_irq_o          (ap_irq_o),
+      .dma_cmd_o         (dma_cmd),
+      .dma_state_i       (dma_state)
+  );
+
+  // DMA
+  logic [DmaChannels-1:0] dma_irq;
+
+  mz_dma #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_dma (
+      .clk_i     (clk_i),
+      .rst_ni    (sys_rst_n),
+      .creg_req_i(creg_block_req[CregBlockDma]),
+      .creg_rsp_o(creg_block_rsp[CregBlockDma]),
+      .sys_req_o (sys_port_req[SysSrcDma]),
+      .sys_rsp_i (sys_port_rsp[SysSrcDma]),
+      .axi_req_o (dma_req_o),
+      .axi_rsp_i (dma_rsp_i),
+      .cmd_i     (dma_cmd),
+      .state_o   (dma_state),
+      .irq_o     (dma_irq)
   );
 
   // UNITS NOT BUILT YET
-  // The caches, DMA, interrupt controller and debug unit come later. Their
-  // masters stay idle and the APB port answers every transfer with an error.
+  // The caches, interrupt controller and debug unit come later. The cache
+  // master stays idle and the APB port answers every transfer with an error.
   assign cache_req_o = '0;
-  assign dma_req_o   = '0;
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
-                          sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
+  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_irq, icache_fetch_req.addr,
+                          sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -241,6 +266,7 @@ module mz_dsp
     end else begin
       trace_o.retire <= retire;
       trace_o.sys_write <= sys_write;
+      trace_o.itcm_write <= itcm_write;
     end
   end
 
@@ -248,8 +274,7 @@ module mz_dsp
 `ifndef SYNTHESIS
   masters_idle :
   assert property (@(posedge clk_i) disable iff (!sys_rst_n)
-    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid
-    && !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
+    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid);
 `endif
 
 endmodule

@@ -798,6 +798,7 @@ module mz_tb
     void'($value$plusargs("stall_limit=%d", u_lockstep.stall_limit));
 
     cover_register();
+    u_dma_mem.expect_idle = 0;
 
     // Power-on reset falls before the first edge, so every flop sees it asynchronously
     #0.2;

@@ -34,7 +34,9 @@ module mz_host #(
     output logic                                                  flush_region_o,
     output logic                     [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_o,
     output logic                     [                      15:0] a2d_pending_o,
-    output logic                                                  ap_irq_o
+    output logic                                                  ap_irq_o,
+    output mz_pkg::mz_dma_cmd_t                                   dma_cmd_o,
+    input  mz_pkg::mz_dma_state_t                                 dma_state_i
 );
 
   import mz_pkg::*;
@@ -237,6 +239,7 @@ module mz_host #(
   word_t core_status;
   word_t cmd;
   word_t cmd_status;
+  logic [2:0] ovl_ch;
 
   mz_host_regs #(
       .creg_req_t(creg_req_t),
@@ -262,6 +265,7 @@ module mz_host #(
       .cmd_code_o      (cmd_code),
       .arg_o           (arg),
       .boot_pc_o       (boot_pc),
+      .ovl_ch_o        (ovl_ch),
       .core_ctrl_i     (core_ctrl),
       .core_status_i   (core_status),
       .cmd_i           (cmd),
@@ -303,7 +307,10 @@ module mz_host #(
       .core_rst_no       (core_rst_no),
       .committed_pc_i    (committed_pc_i),
       .core_running_i    (core_running_i),
-      .core_wfi_i        (core_wfi_i)
+      .core_wfi_i        (core_wfi_i),
+      .ovl_ch_i          (ovl_ch),
+      .dma_cmd_o         (dma_cmd_o),
+      .dma_state_i       (dma_state_i)
   );
 
   // ASSERTIONS

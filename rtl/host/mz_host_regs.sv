@@ -27,6 +27,7 @@ module mz_host_regs #(
     output logic                     [                   7:0] cmd_code_o,
     output mz_pkg::word_t            [                   2:0] arg_o,
     output mz_pkg::addr_t                                     boot_pc_o,
+    output logic                     [                   2:0] ovl_ch_o,
     input  mz_pkg::word_t                                     core_ctrl_i,
     input  mz_pkg::word_t                                     core_status_i,
     input  mz_pkg::word_t                                     cmd_i,
@@ -248,6 +249,7 @@ module mz_host_regs #(
   // OUTPUTS
   assign arg_o = arg_q;
   assign boot_pc_o = boot_pc_q;
+  assign ovl_ch_o = ovl_ch_q;
   assign a2d_pending_o = a2d_pending_q;
   assign ap_irq_o = |(d2a_pending_q & d2a_irq_en_q);
 

@@ -33,7 +33,10 @@ module mz_host_seq #(
     output logic                                                  core_rst_no,
     input  mz_pkg::addr_t                                         committed_pc_i,
     input  logic                                                  core_running_i,
-    input  logic                                                  core_wfi_i
+    input  logic                                                  core_wfi_i,
+    input  logic                     [                       2:0] ovl_ch_i,
+    output mz_pkg::mz_dma_cmd_t                                   dma_cmd_o,
+    input  mz_pkg::mz_dma_state_t                                 dma_state_i
 );
 
   import mz_pkg::*;
@@ -127,7 +130,7 @@ module mz_host_seq #(
   assign pc_in_itcm = (pc_target == TgtItcm) && (core_state_q inside {CoreRunning, CoreQuiesce});
 
   // COMMAND STATE
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CmdIdle,
     CmdCheck,
     CmdSeal,
@@ -135,7 +138,14 @@ module mz_host_seq #(
     CmdFlush,
     CmdInvalidate,
     CmdLive,
-    CmdLiveWait
+    CmdLiveWait,
+    CmdLoadSet,
+    CmdLoadWait,
+    CmdLoadFlush,
+    CmdLoadStart,
+    CmdXferWait,
+    CmdAbort,
+    CmdAbortWait
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
@@ -148,6 +158,27 @@ module mz_host_seq #(
   logic [RegionIdxWidth-1:0] region_q;
   logic finish;
   mz_cmd_err_e finish_err;
+
+  // OVERLAY TRANSFER
+  typedef enum logic [1:0] {
+    OvlIdle,
+    OvlRun,
+    OvlSeal,
+    OvlSealWait
+  } ovl_state_e;
+
+  ovl_state_e ovl_state_q;
+  logic ovl_open_q;
+  logic [RegionIdxWidth-1:0] ovl_region_q;
+  dma_channel_t ovl_channel_q;
+  addr_t ovl_src[NumRegions];
+  word_t ovl_len[NumRegions];
+  mz_cmd_err_e ovl_result_q[NumRegions];
+  logic result_clear;
+  logic [RegionIdxWidth-1:0] result_clear_idx;
+  dma_channel_t abort_channel_q;
+  logic abort_in_wait;
+  logic abort_in_wait_q;
 
   // ARGUMENT CHECKS
   logic region_valid;
@@ -178,13 +209,21 @@ module mz_host_seq #(
               finish_err = ErrBadArg;
             end else if (pc_in_itcm && pc_region == region_arg) begin
               finish_err = ErrRegionInUse;
+            end else if (dma_state_i.busy[ovl_ch_i] || ovl_open_q) begin
+              finish_err = ErrBusy;
             end else begin
-              finish_err = ErrNotBuilt;
+              finish = 1'b0;
+              cmd_state_next = CmdLoadSet;
             end
           end
           CmdOvlCommit: begin
             if (!region_valid) begin
               finish_err = ErrBadArg;
+            end else if (ovl_open_q && ovl_region_q == region_arg) begin
+              finish = 1'b0;
+              cmd_state_next = CmdXferWait;
+            end else if (ovl_result_q[region_arg] != ErrNone) begin
+              finish_err = ovl_result_q[region_arg];
             end else if (region_arg_state == RegionLoading) begin
               finish = 1'b0;
               cmd_state_next = CmdSeal;
@@ -205,8 +244,14 @@ module mz_host_seq #(
             end
           end
           CmdMpuCommit: finish_err = (arg_i[0] > word_t'(1)) ? ErrBadArg : ErrNotBuilt;
-          CmdDmaAbort:
-          finish_err = (arg_i[0] > word_t'(Cfg.dma_channels - 1)) ? ErrBadArg : ErrNotBuilt;
+          CmdDmaAbort: begin
+            if (arg_i[0] > word_t'(Cfg.dma_channels - 1)) begin
+              finish_err = ErrBadArg;
+            end else begin
+              finish = 1'b0;
+              cmd_state_next = CmdAbort;
+            end
+          end
           default: finish_err = ErrBadCommand;
         endcase
         if (finish) cmd_state_next = CmdIdle;
@@ -227,9 +272,51 @@ module mz_host_seq #(
           cmd_state_next = CmdIdle;
         end
       end
-      default: cmd_state_next = CmdIdle;
+
+      // OVL_LOAD STEPS
+      // A core START can take channel OVL_CH after the check, and the start
+      // then ends with BUSY, leaving the region LOADING.
+      CmdLoadSet:   cmd_state_next = CmdLoadWait;
+      CmdLoadWait:  if (region_state_i[region_q] == RegionLoading) cmd_state_next = CmdLoadFlush;
+      CmdLoadFlush: cmd_state_next = CmdLoadStart;
+      CmdLoadStart: begin
+        finish = 1'b1;
+        finish_err = dma_state_i.ovl_taken ? ErrNone : ErrBusy;
+        cmd_state_next = CmdIdle;
+      end
+
+      // OVL_COMMIT WAIT
+      // The transfer closes only after a good one has sealed the region
+      CmdXferWait: begin
+        if (!ovl_open_q) begin
+          if (ovl_result_q[region_q] != ErrNone) begin
+            finish = 1'b1;
+            finish_err = ovl_result_q[region_q];
+            cmd_state_next = CmdIdle;
+          end else begin
+            cmd_state_next = CmdFlush;
+          end
+        end
+      end
+
+      // DMA_ABORT STEPS
+      CmdAbort: cmd_state_next = CmdAbortWait;
+      CmdAbortWait: begin
+        if (!dma_state_i.busy[abort_channel_q]) begin
+          finish = 1'b1;
+          cmd_state_next = CmdIdle;
+        end
+      end
+      default:  cmd_state_next = CmdIdle;
     endcase
   end
+
+  // A DMA_ABORT written while OVL_COMMIT waits for its transfer is taken
+  assign abort_in_wait = cmd_write_i && busy_q && (cmd_state_q == CmdXferWait) &&
+      (cmd_code_i == CmdDmaAbort);
+
+  assign result_clear = finish && (finish_err inside {ErrTransfer, ErrAborted});
+  assign result_clear_idx = (cmd_state_q == CmdCheck) ? region_arg : region_q;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,9 +330,9 @@ module mz_host_seq #(
       region_q <= '0;
     end else begin
       cmd_state_q <= cmd_state_next;
-      if (cmd_write_i && busy_q) begin
+      if (cmd_write_i && busy_q && !abort_in_wait) begin
         refused_q <= 1'b1;
-      end else if (cmd_write_i) begin
+      end else if (cmd_write_i && !busy_q) begin
         cmd_q <= cmd_code_i;
         busy_q <= 1'b1;
         done_q <= 1'b0;
@@ -266,17 +353,130 @@ module mz_host_seq #(
   assign cmd_o = word_t'(cmd_q);
   assign cmd_status_o = {16'd0, err_q, 5'd0, refused_q, done_q, busy_q};
 
+  // OVERLAY TRACKING
+  // The transfer is followed after the command has ended. Its seal waits for
+  // a cycle in which no command step drives the region request.
+  logic cmd_region_set;
+  logic ovl_seal_fire;
+  logic ovl_ended;
+
+  assign cmd_region_set = cmd_state_q inside {CmdSeal, CmdLive, CmdLoadSet};
+  assign ovl_seal_fire = (ovl_state_q == OvlSeal) && !cmd_region_set;
+  assign ovl_ended = (ovl_state_q == OvlRun) && !dma_state_i.busy[ovl_channel_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovl_state_q <= OvlIdle;
+      ovl_open_q <= 1'b0;
+      ovl_region_q <= '0;
+      ovl_channel_q <= '0;
+      abort_channel_q <= '0;
+      abort_in_wait_q <= 1'b0;
+      for (int r = 0; r < NumRegions; r++) begin
+        ovl_src[r] <= '0;
+        ovl_len[r] <= '0;
+        ovl_result_q[r] <= ErrNone;
+      end
+    end else begin
+      abort_in_wait_q <= abort_in_wait;
+
+      if (cmd_state_q == CmdCheck && cmd_state_next == CmdLoadSet) begin
+        ovl_src[region_arg] <= arg_i[1];
+        ovl_len[region_arg] <= arg_i[2];
+        ovl_result_q[region_arg] <= ErrNone;
+        ovl_channel_q <= ovl_ch_i;
+      end
+      if (cmd_state_q == CmdCheck && cmd_state_next == CmdAbort) begin
+        abort_channel_q <= dma_channel_t'(arg_i[0]);
+      end
+      if (result_clear) begin
+        ovl_result_q[result_clear_idx] <= ErrNone;
+      end
+
+      unique case (ovl_state_q)
+        OvlIdle: begin
+          if (cmd_state_q == CmdLoadStart && dma_state_i.ovl_taken) begin
+            ovl_state_q  <= OvlRun;
+            ovl_open_q   <= 1'b1;
+            ovl_region_q <= region_q;
+          end
+        end
+        OvlRun: begin
+          if (ovl_ended) begin
+            if (dma_state_i.done[ovl_channel_q]) begin
+              ovl_state_q <= OvlSeal;
+            end else begin
+              ovl_state_q <= OvlIdle;
+              ovl_open_q <= 1'b0;
+              ovl_result_q[ovl_region_q] <= dma_state_i.error[ovl_channel_q] ?
+                  ErrTransfer : ErrAborted;
+            end
+          end
+        end
+        OvlSeal: if (ovl_seal_fire) ovl_state_q <= OvlSealWait;
+        OvlSealWait: begin
+          if (region_state_i[ovl_region_q] == RegionSealed) begin
+            ovl_state_q <= OvlIdle;
+            ovl_open_q  <= 1'b0;
+          end
+        end
+        default: ovl_state_q <= OvlIdle;
+      endcase
+    end
+  end
+
+  // DMA REQUESTS
+  always_comb begin
+    dma_cmd_o = '0;
+    dma_cmd_o.ovl_start = cmd_state_q == CmdLoadStart;
+    dma_cmd_o.ovl_channel = ovl_channel_q;
+    dma_cmd_o.ovl_src = ovl_src[region_q];
+    dma_cmd_o.ovl_dst = (region_q < RegionIdxWidth'(NumRegions - 1)) ?
+        addr_t'(region_q) * addr_t'(Cfg.itcm_region_bytes) : Region4Base;
+    dma_cmd_o.ovl_len = ovl_len[region_q];
+    if (cmd_state_q == CmdAbort) begin
+      dma_cmd_o.abort_request = 1'b1;
+      dma_cmd_o.abort_channel = abort_channel_q;
+    end else if (abort_in_wait_q && arg_i[0] <= word_t'(Cfg.dma_channels - 1)) begin
+      dma_cmd_o.abort_request = 1'b1;
+      dma_cmd_o.abort_channel = dma_channel_t'(arg_i[0]);
+    end
+  end
+
   // REGION AND FETCH REQUESTS
-  assign region_set_o = cmd_state_q inside {CmdSeal, CmdLive};
-  assign region_set_idx_o = region_q;
-  assign region_set_state_o = (cmd_state_q == CmdLive) ? RegionLive : RegionSealed;
-  assign flush_region_o = cmd_state_q == CmdFlush;
+  always_comb begin
+    region_set_o = cmd_region_set || ovl_seal_fire;
+    region_set_idx_o = cmd_region_set ? region_q : ovl_region_q;
+    unique case (cmd_state_q)
+      CmdLive: region_set_state_o = RegionLive;
+      CmdLoadSet: region_set_state_o = RegionLoading;
+      default: region_set_state_o = RegionSealed;
+    endcase
+  end
+
+  assign flush_region_o = cmd_state_q inside {CmdFlush, CmdLoadFlush};
   assign flush_region_idx_o = region_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   busy_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_state_q != CmdIdle) |-> busy_q);
+
+  overlay_open_with_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovl_state_q == OvlRun |-> ovl_open_q);
+
+  overlay_ends_with_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovl_ended |-> $onehot(
+      {
+        dma_state_i.done[ovl_channel_q],
+        dma_state_i.error[ovl_channel_q],
+        dma_state_i.aborted[ovl_channel_q]
+      }
+  ));
+
+  overlay_start_refused_only_when_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_state_q == CmdLoadStart && !dma_state_i.ovl_taken |-> dma_state_i.busy[ovl_channel_q]);
 
   idle_when_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q |-> cmd_state_q == CmdIdle);

@@ -30,7 +30,8 @@ module mz_tcm
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic             [               1:0] itcm_ways_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output mz_dtcm_write_t                        sys_write_o
+    output mz_dtcm_write_t                        sys_write_o,
+    output mz_itcm_write_t                        itcm_write_o
 );
 
   localparam int unsigned NumBanks = Cfg.dtcm_banks;
@@ -173,6 +174,18 @@ module mz_tcm
       .claim_next_i    (claim_next_q),
       .sys_write_o     (sys_write_o)
   );
+
+  // ITCM WRITE TRACE
+  // Traced at the grant with the request's own bytes. A read-modify-write
+  // lands a cycle later, but no fetch can read a region that takes writes.
+  always_comb begin
+    itcm_write_o = '0;
+    itcm_write_o.valid = sys_gnt && sys_req_i.we && sys_itcm && !sys_slverr;
+    itcm_write_o.src = sys_req_i.src;
+    itcm_write_o.addr = {sys_req_i.addr[AddrWidth-1:RowLsb], RowLsb'(0)};
+    itcm_write_o.data = sys_req_i.wdata;
+    itcm_write_o.be = sys_req_i.be;
+  end
 
   // SYSTEM RESPONSE
   // Every request is answered in the cycle after its grant, so responses stay

@@ -34,6 +34,7 @@ package mz_host_model_pkg;
   localparam int ErrRegionState = 3;
   localparam int ErrBusy = 4;
   localparam int ErrRegionInUse = 5;
+  localparam int ErrAborted = 7;
   localparam int ErrNotBuilt = 8;
 
   typedef enum int {
@@ -65,6 +66,12 @@ package mz_host_model_pkg;
     bit done;
     bit refused;
     bit [7:0] err;
+
+    // Overlay transfer, which the testbench's DMA stand-in never finishes on its own
+    bit ovl_open;
+    int ovl_region;
+    int ovl_channel;
+    int ovl_result[5];
 
     // DTCM range that the system port answers with SLVERR, set by the testbench
     int unsigned poison_lo = 0;
@@ -98,6 +105,8 @@ package mz_host_model_pkg;
       busy = 0;
       done = 0;
       refused = 0;
+      ovl_open = 0;
+      foreach (ovl_result[r]) ovl_result[r] = ErrOk;
       err = 0;
       core_held = 1;
       core_runs = 0;
@@ -317,10 +326,12 @@ package mz_host_model_pkg;
               ))
             return ErrBadArg;
           if (pc_region() == int'(arg[0])) return ErrRegionInUse;
-          return ErrNotBuilt;
+          if (ovl_open) return ErrBusy;
+          return ErrOk;
         end
         OvlCommit: begin
           if (!region_exists(arg[0])) return ErrBadArg;
+          if (ovl_result[arg[0]] != ErrOk) return ovl_result[arg[0]];
           if (region_state[arg[0]] == Live) return ErrRegionState;
           return ErrOk;
         end
@@ -330,7 +341,7 @@ package mz_host_model_pkg;
           return ErrNotBuilt;
         end
         MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrNotBuilt;
-        DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrNotBuilt;
+        DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrOk;
         default:   return ErrBadCommand;
       endcase
     endfunction
@@ -356,6 +367,18 @@ package mz_host_model_pkg;
       done = 1;
       err  = 8'(result);
       if (cmd == OvlCommit && result == ErrOk) region_state[arg[0]] = Live;
+      if (cmd == OvlCommit && result == ErrAborted) ovl_result[arg[0]] = ErrOk;
+      if (cmd == OvlLoad && result == ErrOk) begin
+        region_state[arg[0]] = Loading;
+        ovl_open = 1;
+        ovl_region = int'(arg[0]);
+        ovl_channel = int'(ovl_ch);
+        ovl_result[arg[0]] = ErrOk;
+      end
+      if (cmd == DmaAbort && result == ErrOk && ovl_open && int'(arg[0]) == ovl_channel) begin
+        ovl_open = 0;
+        ovl_result[ovl_region] = ErrAborted;
+      end
     endfunction
 
     function void write_run();

@@ -112,6 +112,8 @@ module tb_mz_host;
   logic [RegionIdxWidth-1:0] flush_region_idx;
   logic [15:0] a2d_pending;
   logic ap_irq;
+  mz_dma_cmd_t dma_cmd;
+  mz_dma_state_t dma_state;
 
   mz_host dut (
       .clk_i             (clk),
@@ -137,8 +139,48 @@ module tb_mz_host;
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq)
+      .ap_irq_o          (ap_irq),
+      .dma_cmd_o         (dma_cmd),
+      .dma_state_i       (dma_state)
   );
+
+  // DMA STAND-IN
+  // An overlay start keeps its channel busy until an abort, so the overlay
+  // commands are checked without a transfer.
+  logic [DmaChannels-1:0] dma_busy;
+  logic [DmaChannels-1:0] dma_aborted;
+  int dma_starts = 0;
+  int dma_aborts = 0;
+
+  always_comb begin
+    dma_state = '0;
+    dma_state.ovl_taken = dma_cmd.ovl_start && !dma_busy[dma_cmd.ovl_channel];
+    dma_state.busy = dma_busy;
+    dma_state.aborted = dma_aborted;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_busy <= '0;
+      dma_aborted <= '0;
+    end else begin
+      if (dma_state.ovl_taken) begin
+        dma_busy[dma_cmd.ovl_channel] <= 1'b1;
+        dma_aborted[dma_cmd.ovl_channel] <= 1'b0;
+        dma_starts++;
+        if (dma_cmd.ovl_len != 32'h8000 || dma_cmd.ovl_src != 32'h8040_0000 ||
+            dma_cmd.ovl_dst != 32'h8000)
+          fail($sformatf("overlay start src %h dst %h len %h", dma_cmd.ovl_src, dma_cmd.ovl_dst,
+                         dma_cmd.ovl_len));
+      end
+      if (dma_cmd.abort_request && dma_busy[dma_cmd.abort_channel]) begin
+        dma_busy[dma_cmd.abort_channel] <= 1'b0;
+        dma_aborted[dma_cmd.abort_channel] <= 1'b1;
+        dma_aborts++;
+      end
+    end
+  end
+
 
   // MODEL AND TRAFFIC STATE
   host_model model = new();
@@ -1136,6 +1178,10 @@ module tb_mz_host;
     run_command(DmaAbort, 8, 0, 0, "DMA_ABORT 8");
     run_command(DmaAbort, 7, 0, 0, "DMA_ABORT 7");
     check_reg(16'h010, "CMD");
+    if (dma_starts != 1 || dma_aborts != 1)
+      fail($sformatf("overlay starts %0d and aborts %0d, expected one each", dma_starts, dma_aborts));
+    run_command(OvlCommit, 1, 0, 0, "OVL_COMMIT region=1 after the abort");
+    check_reg(16'h024, "REGION_STATE");
 
     // COMMAND REFUSED WHILE BUSY
     // Region 3 is sealed behind the host's back, as a finished transfer
