@@ -51,9 +51,9 @@ module tb_dma;
   // MEMORIES
   // Bytes never written read as a hash of their address, so a stale or
   // misplaced row shows.
-  byte unsigned tcm[int unsigned];
-  byte unsigned dram[int unsigned];
-  bit poison[int unsigned];                // DRAM rows that answer SLVERR
+  byte unsigned tcm   [int unsigned];
+  byte unsigned dram  [int unsigned];
+  bit           poison[int unsigned];  // DRAM rows that answer SLVERR
 
   function automatic byte unsigned hash(int unsigned addr);
     return 8'(addr ^ (addr >> 8) ^ (addr >> 16) ^ (addr >> 24) ^ 8'h3c);
@@ -101,7 +101,8 @@ module tb_dma;
       automatic mz_axi_resp_e resp = tcm_resp(sys_req.addr, sys_req.we);
       automatic block_t data = '0;
       if (sys_req.src != SysSrcDma) fail("sys port: source is not SysSrcDma");
-      if (sys_req.addr[3:0] != 0) fail($sformatf("sys port: address %08h not row aligned", sys_req.addr));
+      if (sys_req.addr[3:0] != 0)
+        fail($sformatf("sys port: address %08h not row aligned", sys_req.addr));
       if (sys_req.we) begin
         sys_writes++;
         if (sys_req.be != '1) fail("sys port: DMA write without full strobes");
@@ -119,7 +120,7 @@ module tb_dma;
 
   // AXI MEMORY
   typedef struct {
-    mz_axi128_ax_t ax;
+    mz_axi128_ax_t   ax;
     longint unsigned due;
   } burst_t;
 
@@ -150,7 +151,7 @@ module tb_dma;
       if (!older && list[i].due <= cycle) choices.push_back(i);
     end
     if (choices.size() == 0) return -1;
-    return choices[$urandom_range(choices.size() - 1)];
+    return choices[$urandom_range(choices.size()-1)];
   endfunction
 
   function automatic void check_ax(mz_axi128_ax_t ax, string kind);
@@ -164,7 +165,8 @@ module tb_dma;
   endfunction
 
   function automatic bit burst_poisoned(mz_axi128_ax_t ax);
-    for (int unsigned beat = 0; beat <= ax.len; beat++) if (poison.exists(ax.addr + 16 * beat)) return 1;
+    for (int unsigned beat = 0; beat <= ax.len; beat++)
+    if (poison.exists(ax.addr + 16 * beat)) return 1;
     return 0;
   endfunction
 
@@ -231,13 +233,13 @@ module tb_dma;
       end
 
       axi_rsp.aw_ready <= $urandom_range(99) < ready_percent;
-      axi_rsp.w_ready <= aw_list.size() != 0 && $urandom_range(99) < ready_percent;
+      axi_rsp.w_ready  <= aw_list.size() != 0 && $urandom_range(99) < ready_percent;
       axi_rsp.ar_ready <= $urandom_range(99) < ready_percent;
 
       if (b_index < 0) b_index = pick(b_list);
       axi_rsp.b_valid <= b_index >= 0;
       if (b_index >= 0) begin
-        axi_rsp.b.id <= b_list[b_index].ax.id;
+        axi_rsp.b.id   <= b_list[b_index].ax.id;
         axi_rsp.b.resp <= b_list[b_index].ax.lock ? AxiRespSlverr : AxiRespOkay;
       end
 
@@ -348,16 +350,18 @@ module tb_dma;
   endfunction
 
   // Destination row addresses of a descriptor in transfer order, 16 bytes each
-  function automatic void dest_rows(desc_t d, ref int unsigned rows[$], ref int unsigned sources[$]);
+  function automatic void dest_rows(desc_t d, ref int unsigned rows[$],
+                                    ref int unsigned sources[$]);
     for (int unsigned r = 0; r < d.rows; r++)
-      for (int unsigned b = 0; b < d.row_bytes; b += 16) begin
-        rows.push_back(d.dst + r * d.dst_stride + b);
-        sources.push_back(d.src + r * d.src_stride + b);
-      end
+    for (int unsigned b = 0; b < d.row_bytes; b += 16) begin
+      rows.push_back(d.dst + r * d.dst_stride + b);
+      sources.push_back(d.src + r * d.src_stride + b);
+    end
   endfunction
 
   // Random chain of one channel, each descriptor with destination rows of its own
-  function automatic void make_chain(int unsigned channel, int unsigned length, int unsigned fault_percent);
+  function automatic void make_chain(int unsigned channel, int unsigned length,
+                                     int unsigned fault_percent);
     int unsigned tcm_next = 0;
     int unsigned dram_next = 0;
     chain[channel].delete();
@@ -374,7 +378,8 @@ module tb_dma;
       d.wait_frame = 0;
       d.fault = FaultNone;
       // DRAM rows often start close below a 4 KB boundary
-      dram_offset = $urandom_range(3) == 0 ? 32'h1000 - 16 * $urandom_range(1, 12) : 16 * $urandom_range(200);
+      dram_offset = $urandom_range(3) == 0 ? 32'h1000 - 16 * $urandom_range(1, 12) :
+          16 * $urandom_range(200);
       dram_next += 32'h2000;
       if (to_dram) begin
         d.src = tcm_base + tcm_next;
@@ -396,7 +401,9 @@ module tb_dma;
       end
 
       if ($urandom_range(99) < fault_percent) begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: begin
             int unsigned rows[$];
             int unsigned sources[$];
@@ -411,8 +418,9 @@ module tb_dma;
               d.fault = FaultRead;
             end
           end
-          1: if (!to_dram) begin
-            d.dst = SealedBase + 32'h800 * channel;
+          1:
+          if (!to_dram) begin
+            d.dst   = SealedBase + 32'h800 * channel;
             d.fault = FaultTcm;
           end
           2: begin
@@ -428,8 +436,8 @@ module tb_dma;
 
   function automatic void write_chain(int unsigned channel);
     for (int unsigned n = 0; n < chain[channel].size(); n++)
-      write_desc(DescBase + 32'h100 * channel + 32 * n, chain[channel][n], DescBase + 32'h100 * channel + 32 * (n + 1),
-                 n + 1 == chain[channel].size());
+    write_desc(DescBase + 32'h100 * channel + 32 * n, chain[channel][n],
+               DescBase + 32'h100 * channel + 32 * (n + 1), n + 1 == chain[channel].size());
   endfunction
 
   // Destination rows start as the inverse of their source, so no row can pass for both old and new
@@ -487,17 +495,20 @@ module tb_dma;
       return;
     end
     if (int'(status[1]) + int'(status[2]) + int'(status[3]) != 1) begin
-      fail($sformatf("ch%0d status %08h has not exactly one of DONE, ERROR, ABORTED", channel, status));
+      fail($sformatf(
+           "ch%0d status %08h has not exactly one of DONE, ERROR, ABORTED", channel, status));
       return;
     end
-    if (irq[channel] != (status[4] || status[2])) fail($sformatf("ch%0d irq_o %0d with status %08h", channel, irq[channel], status));
+    if (irq[channel] != (status[4] || status[2]))
+      fail($sformatf("ch%0d irq_o %0d with status %08h", channel, irq[channel], status));
     if (status[1] && count != chain[channel].size())
       fail($sformatf("ch%0d DONE with COUNT %0d of %0d", channel, count, chain[channel].size()));
     if (count > chain[channel].size()) begin
       fail($sformatf("ch%0d COUNT %0d past the chain", channel, count));
       return;
     end
-    if (status[3] && !aborted_by_tb[channel]) fail($sformatf("ch%0d ABORTED without an abort", channel));
+    if (status[3] && !aborted_by_tb[channel])
+      fail($sformatf("ch%0d ABORTED without an abort", channel));
 
     foreach (chain[channel][n]) begin
       int landed = 0;
@@ -507,9 +518,21 @@ module tb_dma;
       foreach (state_of[i]) begin
         if (state_of[i] < 0) begin
           desc_t d = chain[channel][n];
-          fail($sformatf("ch%0d desc %0d row %0d holds neither old nor new data (%08h to %08h, %0d x %0d, strides %0d %0d, fault %s, status %08h count %0d)",
-                         channel, n, i, d.src, d.dst, d.rows, d.row_bytes, d.src_stride, d.dst_stride, d.fault.name(),
-                         status, count));
+          fail($sformatf(
+               "ch%0d desc %0d row %0d holds neither old nor new data (%08h to %08h, %0d x %0d, strides %0d %0d, fault %s, status %08h count %0d)",
+               channel,
+               n,
+               i,
+               d.src,
+               d.dst,
+               d.rows,
+               d.row_bytes,
+               d.src_stride,
+               d.dst_stride,
+               d.fault.name(),
+               status,
+               count
+               ));
         end
         if (state_of[i] == 1) begin
           landed++;
@@ -517,11 +540,14 @@ module tb_dma;
         end
       end
       if (n < count && landed != state_of.size())
-        fail($sformatf("ch%0d desc %0d completed with %0d of %0d rows", channel, n, landed, state_of.size()));
-      if (n > count && landed != 0) fail($sformatf("ch%0d desc %0d after the stop has %0d rows", channel, n, landed));
+        fail($sformatf(
+             "ch%0d desc %0d completed with %0d of %0d rows", channel, n, landed, state_of.size()));
+      if (n > count && landed != 0)
+        fail($sformatf("ch%0d desc %0d after the stop has %0d rows", channel, n, landed));
       if (n == count && !status[1]) begin
         if (bytes != 16 * landed)
-          fail($sformatf("ch%0d desc %0d BYTES %0d but %0d rows landed", channel, n, bytes, landed));
+          fail($sformatf("ch%0d desc %0d BYTES %0d but %0d rows landed", channel, n, bytes, landed
+               ));
         // A write burst that fails after an abort leaves a hole
         if ((status[3] && chain[channel][n].fault == FaultNone || status[10:8] == DmaErrRead) && !prefix)
           fail($sformatf("ch%0d desc %0d landed rows are not a prefix", channel, n));
@@ -530,16 +556,20 @@ module tb_dma;
           int unsigned code = status[10:8];
           if (!(expected == FaultRead && code == DmaErrRead || expected == FaultWrite && code == DmaErrWrite ||
                 expected == FaultTcm && code == DmaErrTcm || expected == FaultDescriptor && code == DmaErrDescriptor))
-            fail($sformatf("ch%0d desc %0d ERR %0d for fault %s", channel, n, code, expected.name()));
+            fail($sformatf("ch%0d desc %0d ERR %0d for fault %s", channel, n, code, expected.name()
+                 ));
           checked_error[code]++;
         end
       end
       if (n < count && chain[channel][n].fault != FaultNone)
-        fail($sformatf("ch%0d desc %0d completed despite fault %s", channel, n, chain[channel][n].fault.name()));
+        fail($sformatf(
+             "ch%0d desc %0d completed despite fault %s", channel, n, chain[channel][n].fault.name()
+             ));
     end
     if (status[1]) begin
       desc_t last = chain[channel][$];
-      if (bytes != last.rows * last.row_bytes) fail($sformatf("ch%0d BYTES %0d after DONE", channel, bytes));
+      if (bytes != last.rows * last.row_bytes)
+        fail($sformatf("ch%0d BYTES %0d after DONE", channel, bytes));
       checked_done++;
     end
     if (status[3]) checked_aborted++;
@@ -549,7 +579,8 @@ module tb_dma;
   task automatic wait_idle(int unsigned limit);
     longint unsigned deadline = cycle + limit;
     while (state.busy != 0 && cycle < deadline) @(posedge clk);
-    if (state.busy != 0) fail($sformatf("channels %02h still busy after %0d cycles", state.busy, limit));
+    if (state.busy != 0)
+      fail($sformatf("channels %02h still busy after %0d cycles", state.busy, limit));
   endtask
 
   // PHASES
@@ -624,14 +655,24 @@ module tb_dma;
         return;
       end
       reg_read(0, DmaRegStatus, status);
-      if (!status[4] || !status[0]) fail($sformatf("ping-pong: status %08h at frame %0d", status, frame));
+      if (!status[4] || !status[0])
+        fail($sformatf("ping-pong: status %08h at frame %0d", status, frame));
       // The next frame of this buffer comes two frames on
       tcm_put_word(DescBase + 32'h20 * (frame % 2), frame_source + 2 * FrameBytes);
       reg_write(0, DmaRegStatus, 32'h10);
       for (int unsigned b = 0; b < FrameBytes; b++) begin
         if (tcm_get(buffer + b) != dram_get(frame_source + b)) begin
-          fail($sformatf("ping-pong: frame %0d byte %0d expected %02h seen %02h", frame, b,
-                         dram_get(frame_source + b), tcm_get(buffer + b)));
+          fail($sformatf(
+               "ping-pong: frame %0d byte %0d expected %02h seen %02h",
+               frame,
+               b,
+               dram_get(
+                   frame_source + b
+               ),
+               tcm_get(
+                   buffer + b
+               )
+               ));
           break;
         end
       end
@@ -697,13 +738,16 @@ module tb_dma;
       foreach (state_of[i]) if (state_of[i] != 1) fail($sformatf("overlay: row %0d not loaded", i));
     end else begin
       int landed = 0;
-      if (!(state.aborted[7] || state.done[7])) fail($sformatf("overlay: status %08h after abort", status));
+      if (!(state.aborted[7] || state.done[7]))
+        fail($sformatf("overlay: status %08h after abort", status));
       foreach (state_of[i]) begin
         if (state_of[i] == 1) landed++;
-        if (state_of[i] == 1 && i > 0 && state_of[i-1] != 1) fail("overlay: landed rows not a prefix");
+        if (state_of[i] == 1 && i > 0 && state_of[i-1] != 1)
+          fail("overlay: landed rows not a prefix");
       end
       if (bytes != 16 * landed) fail($sformatf("overlay: BYTES %0d for %0d rows", bytes, landed));
-      $display("tb_dma: overlay abort after %0d cycles kept %0d of %0d rows", abort_after, landed, state_of.size());
+      $display("tb_dma: overlay abort after %0d cycles kept %0d of %0d rows", abort_after, landed,
+               state_of.size());
     end
     rows_checked += state_of.size();
     reg_write(7, DmaRegStatus, 32'h1e);
@@ -725,7 +769,8 @@ module tb_dma;
     reg_write(3, DmaRegCtrl, 32'h1);
     wait_idle(100);
     reg_read(3, DmaRegStatus, value);
-    if (value != (32'h4 | (DmaErrDescriptor << 8))) fail($sformatf("bad descriptor address: status %08h", value));
+    if (value != (32'h4 | (DmaErrDescriptor << 8)))
+      fail($sformatf("bad descriptor address: status %08h", value));
     if (!irq[3]) fail("bad descriptor address: no interrupt");
     reg_write(3, DmaRegStatus, 32'h1e);
     if (irq[3]) fail("interrupt still high after the clear");
@@ -752,7 +797,7 @@ module tb_dma;
     for (int unsigned round = 0; round < rounds; round++) begin
       grant_percent = $urandom_range(20, 100);
       ready_percent = $urandom_range(30, 100);
-      latency_max = $urandom_range(0, 60);
+      latency_max   = $urandom_range(0, 60);
       random_round(round < 4 ? 0 : 15, round < 4 ? 0 : 25);
     end
     make_chain(5, 4, 0);
@@ -768,13 +813,16 @@ module tb_dma;
     overlay(0, 0);
     overlay(32'h4000, $urandom_range(20, 600));
 
-    $display("tb_dma: seed %0d rounds %0d: DONE %0d, ABORTED %0d, errors read %0d write %0d tcm %0d descriptor %0d",
-             seed, rounds, checked_done, checked_aborted, checked_error[DmaErrRead], checked_error[DmaErrWrite],
-             checked_error[DmaErrTcm], checked_error[DmaErrDescriptor]);
-    $display("tb_dma: %0d rows checked, %0d AR and %0d AW bursts, at most %0d outstanding, %0d R and %0d B errors",
-             rows_checked, bursts_read, bursts_written, max_outstanding, r_errors, b_errors);
-    $display("tb_dma: %0d system-port writes and %0d reads, %0d refused cycles, %0d W gaps after AW",
-             sys_writes, sys_reads, sys_waits, w_gaps);
+    $display(
+        "tb_dma: seed %0d rounds %0d: DONE %0d, ABORTED %0d, errors read %0d write %0d tcm %0d descriptor %0d",
+        seed, rounds, checked_done, checked_aborted, checked_error[DmaErrRead],
+        checked_error[DmaErrWrite], checked_error[DmaErrTcm], checked_error[DmaErrDescriptor]);
+    $display(
+        "tb_dma: %0d rows checked, %0d AR and %0d AW bursts, at most %0d outstanding, %0d R and %0d B errors",
+        rows_checked, bursts_read, bursts_written, max_outstanding, r_errors, b_errors);
+    $display(
+        "tb_dma: %0d system-port writes and %0d reads, %0d refused cycles, %0d W gaps after AW",
+        sys_writes, sys_reads, sys_waits, w_gaps);
     if (w_gaps != 0) fail("W paused inside a burst whose AW was taken");
     if (checked_done == 0 || checked_aborted == 0 || checked_error[DmaErrRead] == 0 ||
         checked_error[DmaErrWrite] == 0 || checked_error[DmaErrTcm] == 0 || checked_error[DmaErrDescriptor] == 0)
