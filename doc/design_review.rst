@@ -16,10 +16,13 @@ Findings
 ID     Failing case                            Severity    Fix                                        Covered by
 =====  ======================================  ==========  =========================================  =============================================
 DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when its transfer wrote     ``boot`` (host writes, OVL_COMMIT region=0,
-       transfer that never comes. An overlay   corruption  exactly its length, or when OVL_COMMIT     run), test-host boot case. Overlay with an
-       whose read fails half way is sealed or              closes a region with no transfer. An       AXI error and DMA_ABORT during a waiting
-       hangs the commit.                                   error or abort leaves it LOADING and       commit: not yet covered (no DMA)
-                                                           fails the commit.
+       transfer that never comes. An overlay   corruption  exactly its length, or when OVL_COMMIT     run), test-host boot case, test-host
+       whose read fails half way is sealed or              closes a region with no transfer. An       (OVL_LOAD, DMA_ABORT, a commit failing with
+       hangs the commit.                                   error or abort leaves it LOADING and       ABORTED), test-dma (read errors and aborts
+                                                           fails the commit.                          of overlay and chained transfers),
+                                                                                                      ``overlay_playback``. The top-level AXI
+                                                                                                      error and the abort during a waiting
+                                                                                                      commit wait for their tests
 DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         not yet covered (no caches)
        replays and misses forever, and a                   replayed load traps. Fetched words from a
        failing fetch beat is executed.                     failing fill trap precisely.

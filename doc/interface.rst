@@ -237,7 +237,10 @@ Offset  Name      Core    Contents
 
 START while BUSY is clear sets BUSY, clears DONE, ERROR, ABORTED, ERR, BYTES
 and COUNT and reads the descriptor at DESC. FRAME is left for software to
-clear. START while BUSY is set is ignored, and START with ABORT is an abort.
+clear, and a ping-pong chain must clear it before START, or a FRAME left from
+the last run hands over the first buffer while it is still being filled.
+Clearing ERROR also clears ERR. BYTES is cleared when a descriptor that is not
+the last completes. START while BUSY is set is ignored, and START with ABORT is an abort.
 A write of DESC while BUSY is set is ignored. ``irq_o[n]`` is high while FRAME
 or ERROR of channel n is set.
 

@@ -18,14 +18,14 @@ Features not built yet
 - MPU: no execute or data permission check, so the MPU causes never occur.
 - Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
   forever, RETI returns to its fall-through address, and ILEVEL reads 8.
-- DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
-  for a transfer.
 - Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
-  control, DMA) are reserved until their units land.
+- Core-local register blocks at 0x1000 to 0x3FFF (interrupts, MPU, cache
+  control) are reserved until their units land.
+- The DMA channel interrupts (sources 16 to 23) reach no interrupt controller
+  yet, so software polls STATUS.
 
 Failing tests
 -------------
@@ -35,12 +35,18 @@ Failing tests
   cycles per system request holds in the TCM unit test, and it is not settled
   whether the test or the host's in-order system-port queue changes.
 
+- ``overlay_playback``: the reference model in this tree has no DMA channel
+  registers, so it traps on the kernel's first access to them while the design
+  goes on. The model side is written separately from the design. With that
+  model in a scratch copy of the tree the test passed on seeds 1 to 4 with a
+  slowdown of 0.71 % to 1.03 %.
+
 Missed or unmeasured targets
 ----------------------------
 
 - Interrupt latency cannot be measured until the interrupt controller exists.
-- The slowdown of a playback loop during a 32 KB overlay load cannot be measured
-  until the DMA exists.
+- The slowdown of a playback loop during a 32 KB overlay load is not measured
+  in this tree, because ``overlay_playback`` fails in lockstep as listed above.
 
 Weaknesses
 ----------
@@ -80,3 +86,17 @@ Weaknesses
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
+- The DMA buffer is 32 rows of 128 bits in flops, about 4,100 flops, because
+  it is written and read twice in one cycle. mz_dma has not been through
+  ``make synth``, so its area and its 2.78 ns timing are not known.
+- The DMA channel registers are core-only. The AP learns the end of an overlay
+  transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
+- After a DMA abort, a write burst already on the bus that then fails leaves a
+  hole in the landed bytes, so the prefix rule of the DMA note does not hold
+  for that descriptor.
+- The ITCM write trace records a read-modify-write at its grant, a cycle before
+  the row is written. No fetch can read a region that takes writes, so only
+  the order against later writes matters.
+- mz_host_seq takes a DMA_ABORT during the OVL_COMMIT wait one cycle after the
+  CMD write, from the ARG0 of that cycle, as the sequencer does for every
+  command.

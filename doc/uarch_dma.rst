@@ -105,7 +105,12 @@ and their slots are untouched. DMA_ABORT on an idle channel ends at once.
 
 Which bytes landed follows from the order rule. The rows of earlier
 descriptors have all landed. Of the current descriptor, the landed bytes form a
-prefix of the transfer in row order, and BYTES gives its length.
+prefix of the transfer in row order, and BYTES gives its length. The one
+exception is a write burst that was already on the bus and then fails. It
+leaves a hole, and BYTES counts the bursts around it that were answered OKAY.
+An abort that arrives in the cycle a descriptor would complete wins, so
+the channel ends ABORTED with COUNT one short and BYTES equal to the full
+descriptor.
 
 Errors
 ------
@@ -185,13 +190,59 @@ two channels on one DTCM bank                  round robin at the burst arbiter,
 Verification
 ------------
 
-The unit testbench (``make test-dma``) runs random chains on all eight channels
-against a behavioural model of the descriptors, with an AXI memory that has
-random latency, reordering across IDs, backpressure on every channel and
-injected errors, and a system-port responder with random grants. It checks
-every destination byte, STATUS, BYTES and COUNT of every channel, the prefix
-rule after random aborts, the AXI rules (4 KB, ID, W after AW, WLAST) and that
-no write burst starts before its data is buffered. The top-level test
-``overlay_playback`` runs a playback kernel on ping-pong frames alone and with
-an OVL_LOAD of 32 KB and OVL_COMMIT into another region, and fails when the
-slowdown passes 5 %.
+The unit testbench ``dv/unit/dma/tb_dma.sv`` drives the channel registers and
+the command port and keeps its own model of the descriptors. It has an AXI
+memory with random latency, reordering across IDs and backpressure on every
+channel, a system-port responder with random grants, and DRAM rows that answer
+SLVERR where a test places them. Destination rows start as the inverse of their
+source, so each row reads back as old or new and nothing else. Each seed runs:
+
+- register checks (reserved offsets, DESC alignment, a descriptor outside the
+  DTCM, START with ABORT)
+- 40 rounds of random chains of one to four descriptors on all eight channels,
+  in both directions and into DTCM and ITCM, with rows that often start just
+  below a 4 KB boundary and source strides that are sometimes negative. After
+  the first four rounds, 15 % of descriptors carry a fault (a poisoned read or
+  write row, a sealed ITCM target, a misaligned stride) and a quarter of the
+  channels are aborted at a random time, by register or by the command port
+- a ping-pong pair on channel 0 for eight frames of 1,920 bytes, with the
+  testbench acting as the kernel, while channel 5 runs a chain
+- overlay starts of 32 KB and 0 bytes, a refused second start, and an overlay
+  aborted after a random delay
+
+After every round the testbench checks STATUS, COUNT and BYTES of every channel
+and every destination row. Completed descriptors must have landed in full and
+later ones not at all. For the current descriptor of an aborted channel or one
+stopped by a read error, the landed rows must be a prefix whose length is
+BYTES. The AXI checks are 4 KB, ID range, INCR of 16-byte beats with full
+strobes, WLAST, at most four bursts outstanding, no W before its AW, and no
+pause in W once a burst's AW is taken, which holds only if the burst was
+buffered in full.
+
+``make test-dma`` runs seeds 1 to 3.
+
+==========================================  =======================================
+Result (seeds 1 to 3)                       Value
+==========================================  =======================================
+channels ended DONE, ABORTED                217 to 232, 34 to 41 per seed
+channels ended with ERROR READ, WRITE,      12 to 20, 5 to 9, 12 to 17, 12 to 26
+TCM, DESCRIPTOR                             per seed
+destination rows checked                    28,211 to 30,184 per seed
+AXI bursts, read and write                  2,471 to 2,860 and 1,027 to 1,135
+bursts outstanding, largest                 4
+W pauses inside a burst                     0
+==========================================  =======================================
+
+Hand-made faults in a scratch copy were caught as follows: a burst cut that
+ignores the 4 KB boundary (assertion ``burst_inside_page``), an AW issued before
+its burst is buffered (wrong DRAM rows and a hung channel, with the assertion
+switched off), and rows of one channel drained out of order (prefix check).
+
+The top-level test ``overlay_playback`` runs a playback kernel on ping-pong
+frames of 480 samples (channel 0 in, channel 1 out to DRAM) for six frames,
+then resets the core and runs it again while the AP sends ``OVL_LOAD region=2
+src=0x80400000 len=0x8000`` and ``OVL_COMMIT region=2``. It prints both cycle
+counts and fails when the second run is more than 5 % slower, when the
+checksums of the two runs differ, or when the overlay channel does not start
+and end inside the second run. It needs the reference model's DMA registers,
+which this tree does not have yet (see the known issues).

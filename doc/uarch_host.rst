@@ -47,6 +47,8 @@ flush_region_o     out   logic                        pulse, OVL_COMMIT fetch dr
 flush_region_idx_o out   logic [2:0]
 a2d_pending_o      out   logic [15:0]                 interrupt sources 0 to 15
 ap_irq_o           out   logic
+dma_cmd_o          out   mz_dma_cmd_t                 overlay start and abort to mz_dma
+dma_state_i        in    mz_dma_state_t               channel busy and end results
 ================== ===== ============================ ====================================
 
 The type parameters default to the mz_pkg structs.
@@ -174,15 +176,34 @@ Flush         flush_region_o
 Invalidate    I-cache range invalidate, empty until the I-cache exists
 Live          region_set_o to LIVE
 LiveWait      wait for LIVE, then end with OK
+LoadSet       OVL_LOAD, region_set_o to LOADING
+LoadWait      wait until mz_tcm shows LOADING
+LoadFlush     flush_region_o
+LoadStart     overlay start to the DMA, end with OK or BUSY
+XferWait      OVL_COMMIT, wait while the region's transfer is open
+Abort         DMA_ABORT, abort request to the DMA
+AbortWait     wait until the channel is idle, then end with OK
 ============  ============================================================
 
 OVL_COMMIT goes from Check to Seal for a LOADING region and to Flush for a
 SEALED one. A host write that passed its check before the seal can still be on
 its way to mz_tcm. mz_tcm checks the region state again at its grant and
 answers SLVERR, which the write side folds into B, so nothing lands in a SEALED
-region and the commit does not wait for host writes. A LIVE region ends with REGION_STATE. The other commands end in
-Check with BAD_ARG, REGION_IN_USE or NOT_BUILT, in that order of checks. The
-DMA, REPART and MPU steps will be added as states after Check.
+region and the commit does not wait for host writes. A LIVE region ends with
+REGION_STATE, and a region whose transfer is still open goes to XferWait.
+OVL_LOAD goes on to LoadSet and DMA_ABORT to Abort once their checks pass.
+REPART and MPU_COMMIT end in Check with BAD_ARG, REGION_IN_USE or NOT_BUILT, in
+that order of checks, and their steps will be added as states after Check.
+
+A separate tracker follows the overlay transfer after OVL_LOAD has ended. It
+holds the open transfer's region and channel (``ovl_open_q``, ``ovl_region_q``,
+``ovl_channel_q``) and the result of the last transfer per region. When the
+channel ends with DONE the tracker asks mz_tcm to seal the region, in a cycle
+in which no command state drives ``region_set_o``, and closes the transfer
+once the region reads SEALED. ERROR or ABORTED close it at once and record
+TRANSFER or ABORTED for the next OVL_COMMIT. A CMD write of DMA_ABORT in
+XferWait is not refused. The sequencer sends the abort for the channel in
+ARG0 in the next cycle and stays in XferWait.
 
 - A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
 - REGION_IN_USE is checked only while the core is Running or in Quiesce,
@@ -247,6 +268,6 @@ sides.
 The following are not covered yet:
 
 - host writes into a region while OVL_COMMIT seals it
-- the DMA steps of OVL_COMMIT, OVL_LOAD, REPART, MPU_COMMIT and DMA_ABORT,
-  which end with NOT_BUILT
+- REPART and MPU_COMMIT, which end with NOT_BUILT, and the overlay transfer
+  itself, which a stand-in for the DMA holds open until DMA_ABORT
 - region 4, which stays without ways until REPART exists

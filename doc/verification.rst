@@ -27,8 +27,8 @@ Model                Job
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ===================  ==========================================================
 
-The caches and the DMA are not built yet, so both memory models also fail the
-run on any valid from their master.
+The caches are not built yet, so the cache memory model also fails the run on
+any valid from its master.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -218,6 +218,9 @@ random             constrained random programs of about 600 bundles with
 fir64              the FIR kernel, timed and checked against NumPy
 imdct              a 64-point IMDCT by direct sums with nested loops,
                    checked against NumPy
+overlay_playback   a playback kernel on ping-pong DMA frames, run alone and   DR-1
+                   again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
+                   fails above 5 % slowdown or on differing checksums
 =================  =========================================================  ========
 
 The findings are those of the design review. DTCM RMW, loop buffer and debug
