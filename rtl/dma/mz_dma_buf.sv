@@ -329,10 +329,14 @@ module mz_dma_buf
   logic          aw_load;
   slot_t         aw_choice;
 
+  // Round robin from the slot after the last AW, so no buffered burst waits forever
+  slot_t         aw_next_q;
+
   always_comb begin
     aw_choice = '0;
-    for (int s = BufSlots - 1; s >= 0; s--) begin
-      if (can_aw[s]) aw_choice = slot_t'(s);
+    for (int k = BufSlots - 1; k >= 0; k--) begin
+      automatic slot_t index = aw_next_q + slot_t'(k);
+      if (can_aw[index]) aw_choice = index;
     end
   end
 
@@ -343,6 +347,7 @@ module mz_dma_buf
       aw_valid_q <= 1'b0;
       aw_q <= '0;
       aw_slot_q <= '0;
+      aw_next_q <= '0;
     end else begin
       if (aw_valid_q && axi_rsp_i.aw_ready) begin
         aw_valid_q <= 1'b0;
@@ -351,6 +356,7 @@ module mz_dma_buf
         aw_valid_q <= 1'b1;
         aw_q <= burst_ax(channel_q[aw_choice], dram_q[aw_choice], beats_q[aw_choice]);
         aw_slot_q <= aw_choice;
+        aw_next_q <= aw_choice + slot_t'(1);
       end
     end
   end
