@@ -50,9 +50,9 @@ Bursts
 
 A channel cuts each row into bursts of up to 8 beats of 16 bytes (INCR, AxSIZE
 4, full strobes). A burst ends at the end of its row and at a 4 KB boundary of
-its DRAM address, so it never crosses 4 KB. The AXI ID is the channel number,
-AxCACHE is 0011 and AxPROT, AxLOCK are zero. Requests of one channel, and the
-data they carry, stay in transfer order.
+its DRAM address, so it never crosses 4 KB. The attributes and IDs on the
+master are those of the interface specification (DMA master). Requests of one
+channel, and the data they carry, stay in transfer order.
 
 The buffer has four slots of eight beats. A burst takes a free slot when it is
 issued and holds it until it is done, so at most four bursts are in flight,
@@ -71,7 +71,8 @@ burst per cycle from the channels in round-robin order, where a slot is free
 and, for a read, the AR register is free. Descriptor reads, rows to write and
 rows to read share the one system-port request register in round-robin order,
 and the request is held until granted. Responses come back in order and are
-routed by a four-entry tag queue.
+routed by a four-entry tag queue. Buffered write bursts take AW in round-robin
+order of their slots, and a slot waits for the older slots of its own channel.
 
 The buffer is 32 rows of 128 bits in flops rather than a macro, because it is
 written by R and by system-port responses and read for system-port writes and
@@ -83,9 +84,9 @@ Bandwidth
 At 360 MHz, eight channels of 480-sample frames of 32-bit samples at 48 kHz move
 8 x 1,920 bytes per 10 ms frame. That is 960 system-port rows and 16 descriptor
 rows per 3.6 million cycles, under 0.03 % of the system port, and 960 beats in
-120 bursts on the AXI master, under 0.03 % of its data bus. With four bursts
-outstanding the DMA sustains up to 32 beats per DRAM round trip, so a 1,920-byte
-frame lands in about 400 cycles at a DRAM latency of 100 cycles.
+120 bursts on the AXI master, under 0.03 % of its data bus. By the same count,
+four bursts of eight beats in flight give 32 beats per DRAM round trip, so at a
+DRAM latency of 100 cycles a 1,920-byte frame needs about 400 cycles.
 
 Abort
 -----

@@ -47,8 +47,12 @@ What is built and runs in the tests:
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
 
+- An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
+  outstanding on its own 128-bit AXI master, per-channel abort, and the
+  OVL_LOAD and DMA_ABORT commands.
+
 Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
-interrupt controller, DMA and debug unit, and the commands that need them.
+interrupt controller and debug unit, and the commands that need them.
 
 ## Documents
 
@@ -85,7 +89,7 @@ Measured with the commands named, on the RTL as it stands.
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
-| playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
+| playback slowdown during an overlay load | <= 5% | not measured in lockstep, see doc/known_issues.rst | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
 The lockstep suite, the unit tests and the mutation table are described in
