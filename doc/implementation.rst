@@ -119,6 +119,11 @@ gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from
 ``itcm_rsp_i`` through the check of a predicted word in F2 into the restore of
 the return stack. Its worst register-to-register slack is 229 ps.
 
+The DMA came after these runs and is not in the mz_dsp row. ``make synth
+UNIT=mz_dma`` gives 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096
+hold the burst buffer, with 747.2 ps of setup slack on the in-to-out path from
+``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from register to register.
+
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.
 

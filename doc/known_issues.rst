@@ -86,9 +86,9 @@ Weaknesses
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
-- The DMA buffer is 32 rows of 128 bits in flops, about 4,100 flops, because
-  it is written and read twice in one cycle. mz_dma has not been through
-  ``make synth``, so its area and its 2.78 ns timing are not known.
+- The DMA buffer is 32 rows of 128 bits in flops (4,096 of the 7,767 flops of
+  mz_dma in ``make synth UNIT=mz_dma``), because it is written and read twice
+  in one cycle. The top-level synthesis has not been run with the DMA in it.
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
