@@ -215,7 +215,8 @@ After every round the testbench checks STATUS, COUNT and BYTES of every channel
 and every destination row. Completed descriptors must have landed in full and
 later ones not at all. For the current descriptor of an aborted channel or one
 stopped by a read error, the landed rows must be a prefix whose length is
-BYTES. The AXI checks are 4 KB, ID range, INCR of 16-byte beats with full
+BYTES, and an aborted channel may write at most two rows into its TCM window
+after the abort reaches it. The AXI checks are 4 KB, ID range, INCR of 16-byte beats with full
 strobes, WLAST, at most four bursts outstanding, no W before its AW, and no
 pause in W once a burst's AW is taken, which holds only if the burst was
 buffered in full.
@@ -237,7 +238,8 @@ W pauses inside a burst                     0
 Hand-made faults in a scratch copy were caught as follows: a burst cut that
 ignores the 4 KB boundary (assertion ``burst_inside_page``), an AW issued before
 its burst is buffered (wrong DRAM rows and a hung channel, with the assertion
-switched off), and rows of one channel drained out of order (prefix check).
+switched off), rows of one channel drained out of order (prefix check), and
+an abort that no longer drops buffered rows (rows written after the abort).
 
 The top-level test ``overlay_playback`` runs a playback kernel on ping-pong
 frames of 480 samples (channel 0 in, channel 1 out to DRAM) for six frames,

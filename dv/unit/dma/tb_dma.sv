@@ -83,6 +83,17 @@ module tb_dma;
   int unsigned sys_writes = 0;
   int unsigned sys_reads = 0;
   int unsigned sys_waits = 0;
+  longint unsigned abort_cycle[Channels];
+  int unsigned writes_after_abort[Channels];
+  bit abort_noted[Channels];
+
+  // Channel whose TCM window holds an address, or -1
+  function automatic int window_channel(int unsigned addr);
+    if (addr >= DtcmBase && addr < DtcmBase + Channels * TcmWindow)
+      return (addr - DtcmBase) / TcmWindow;
+    if (addr < Channels * TcmWindow) return addr / TcmWindow;
+    return -1;
+  endfunction
 
   always @(negedge clk) grant_allow = $urandom_range(99) < grant_percent;
 
@@ -104,7 +115,10 @@ module tb_dma;
       if (sys_req.addr[3:0] != 0)
         fail($sformatf("sys port: address %08h not row aligned", sys_req.addr));
       if (sys_req.we) begin
+        automatic int owner = window_channel(sys_req.addr);
         sys_writes++;
+        if (owner >= 0 && abort_noted[owner] && cycle > abort_cycle[owner])
+          writes_after_abort[owner]++;
         if (sys_req.be != '1) fail("sys port: DMA write without full strobes");
         if (resp == AxiRespOkay)
           for (int i = 0; i < 16; i++) tcm[sys_req.addr+i] = sys_req.wdata[8*i+:8];
@@ -572,6 +586,9 @@ module tb_dma;
         fail($sformatf("ch%0d BYTES %0d after DONE", channel, bytes));
       checked_done++;
     end
+    // The row held on the port and one loaded with the abort may still land
+    if (status[3] && writes_after_abort[channel] > 2)
+      fail($sformatf("ch%0d wrote %0d rows after its abort", channel, writes_after_abort[channel]));
     if (status[3]) checked_aborted++;
     reg_write(channel, DmaRegStatus, 32'h1e);
   endtask
@@ -591,6 +608,8 @@ module tb_dma;
       write_chain(c);
       snapshot(c);
       aborted_by_tb[c] = 0;
+      abort_noted[c] = 0;
+      writes_after_abort[c] = 0;
       abort_at[c] = $urandom_range(99) < abort_percent ? $urandom_range(10, 1500) : 0;
     end
     for (int unsigned c = 0; c < Channels; c++) begin
@@ -604,6 +623,8 @@ module tb_dma;
           for (int unsigned c = 0; c < Channels; c++) begin
             if (abort_at[c] != 0 && cycle >= start + abort_at[c] && !aborted_by_tb[c]) begin
               aborted_by_tb[c] = 1;
+              abort_cycle[c]   = cycle + 2;
+              abort_noted[c]   = 1;
               if ($urandom_range(1)) reg_write(c, DmaRegCtrl, 32'h2);
               else begin
                 @(negedge clk);
