@@ -240,9 +240,9 @@ and COUNT and reads the descriptor at DESC. FRAME is left for software to
 clear, and a ping-pong chain must clear it before START, or a FRAME left from
 the last run hands over the first buffer while it is still being filled.
 Clearing ERROR also clears ERR. BYTES is cleared when a descriptor that is not
-the last completes. START while BUSY is set is ignored, and START with ABORT is an abort.
-A write of DESC while BUSY is set is ignored. ``irq_o[n]`` is high while FRAME
-or ERROR of channel n is set.
+the last completes. START while BUSY is set is ignored, and START with ABORT is
+an abort. A write of DESC while BUSY is set is ignored. Interrupt source 16 + n
+is high while FRAME or ERROR of channel n is set.
 
 ===  ==========  ================================================================
 ERR  Name        Cause
