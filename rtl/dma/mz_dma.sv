@@ -300,6 +300,11 @@ module mz_dma
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.dma_channels == Channels)
+    else $fatal(1, "mz_dma: the configuration must name %0d channels", Channels);
+  end
+
   one_burst_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(burst_ack));
 
