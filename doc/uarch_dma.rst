@@ -1,0 +1,251 @@
+DMA microarchitecture
+=====================
+
+mz_dma moves data between DRAM and the TCMs for eight channels. Each channel
+runs a chain of linked 2D descriptors that it reads from the DTCM. DRAM is
+reached through the DMA's own 128-bit AXI4 master and the TCMs through the
+system port (requester SysSrcDma). Every byte passes through a buffer inside
+the DMA, so neither side waits on the other within a burst.
+
+==================  ================================================================
+Module              Contents
+==================  ================================================================
+mz_dma              channel registers, burst arbiter, overlay and abort requests
+mz_dma_chan         one channel: descriptor fetch, row and burst walk, status
+mz_dma_buf          burst slots, data buffer, AXI master, system-port requests
+==================  ================================================================
+
+Ports
+-----
+
+==============  =====  ==================  ==============================================
+Port            Dir    Type                Use
+==============  =====  ==================  ==============================================
+clk_i           in     logic
+rst_ni          in     logic               system reset
+creg_req_i      in     creg_req_t          core-local block 0x4000, one cycle
+creg_rsp_o      out    creg_rsp_t
+sys_req_o       out    sys_req_t           system port, requester SysSrcDma
+sys_rsp_i       in     sys_rsp_t
+axi_req_o       out    axi_req_t           dma_req_o of mz_dsp
+axi_rsp_i       in     axi_rsp_t           dma_rsp_i of mz_dsp
+cmd_i           in     mz_dma_cmd_t        overlay start and abort from mz_host_seq
+state_o         out    mz_dma_state_t      channel busy, end and result to mz_host_seq
+irq_o           out    logic [7:0]         channel interrupts, sources 16 to 23
+==============  =====  ==================  ==============================================
+
+The DMA is in the system reset domain only. A core reset leaves every channel
+running.
+
+Descriptors and registers
+-------------------------
+
+The descriptor format, the channel registers and the error codes are given in
+the interface specification (DMA channel registers). A channel reads its
+descriptor as two system-port rows into its own registers and checks it before
+it issues any burst.
+
+Bursts
+------
+
+A channel cuts each row into bursts of up to 8 beats of 16 bytes (INCR, AxSIZE
+4, full strobes). A burst ends at the end of its row and at a 4 KB boundary of
+its DRAM address, so it never crosses 4 KB. The attributes and IDs on the
+master are those of the interface specification (DMA master). Requests of one
+channel, and the data they carry, stay in transfer order.
+
+The buffer has four slots of eight beats. A burst takes a free slot when it is
+issued and holds it until it is done, so at most four bursts are in flight,
+reads and writes together, and R data never waits for space.
+
+- A read burst issues AR at once. Beats go into the slot as they arrive and
+  leave as system-port writes in order, so DRAM latency overlaps the TCM side.
+  The slot is free when every beat has arrived and every write has been
+  answered.
+- A write burst reads its rows from the DTCM through the system port into the
+  slot. Only when the whole burst is in the slot does it issue AW, and W follows
+  at up to one beat per cycle in AW order. The slot is free at its B response.
+
+A channel asks for its next burst while it has rows left. The arbiter takes one
+burst per cycle from the channels in round-robin order, where a slot is free
+and, for a read, the AR register is free. Descriptor reads, rows to write and
+rows to read share the one system-port request register in round-robin order,
+and the request is held until granted. Responses come back in order and are
+routed by a four-entry tag queue. Buffered write bursts take AW in round-robin
+order of their slots, and a slot waits for the older slots of its own channel.
+
+The buffer is 32 rows of 128 bits in flops rather than a macro, because it is
+written by R and by system-port responses and read for system-port writes and
+W in the same cycle.
+
+Bandwidth
+---------
+
+At 360 MHz, eight channels of 480-sample frames of 32-bit samples at 48 kHz move
+8 x 1,920 bytes per 10 ms frame. That is 960 system-port rows and 16 descriptor
+rows per 3.6 million cycles, under 0.03 % of the system port, and 960 beats in
+120 bursts on the AXI master, under 0.03 % of its data bus. By the same count,
+four bursts of eight beats in flight give 32 beats per DRAM round trip, so at a
+DRAM latency of 100 cycles a 1,920-byte frame needs about 400 cycles.
+
+Abort
+-----
+
+ABORT in CTRL or DMA_ABORT stops a busy channel. It fetches no more
+descriptors and issues no new burst. Its AXI transactions finish on the bus:
+
+- R beats of the channel that arrive after the abort are taken and dropped.
+- A row whose system-port write is already in the request register lands, and
+  no later row does.
+- A write burst whose AW has been issued is sent in full. One that has not is
+  dropped with its buffered rows.
+
+The channel waits for every R last, B and system-port response of its own, then
+clears BUSY and sets ABORTED. It raises no interrupt, and the other channels
+and their slots are untouched. DMA_ABORT on an idle channel ends at once.
+
+Which bytes landed follows from the order rule. The rows of earlier
+descriptors have all landed. Of the current descriptor, the landed bytes form a
+prefix of the transfer in row order, and BYTES gives its length. The one
+exception is a write burst that was already on the bus and then fails. It
+leaves a hole, and BYTES counts the bursts around it that were answered OKAY.
+An abort that arrives in the cycle a descriptor would complete wins, so
+the channel ends ABORTED with COUNT one short and BYTES equal to the full
+descriptor.
+
+Errors
+------
+
+A response that is not OKAY stops the channel as an abort does, except that
+the channel ends with ERROR, the error code and its interrupt. The other
+channels go on. After a read error the landed bytes are a prefix as above and
+BYTES gives its length. After a write or TCM error, BYTES counts the bursts or
+rows answered OKAY, and the failing burst may have written part of its bytes
+in DRAM. A bad descriptor is found before any of its bursts is issued.
+
+Overlay loads
+-------------
+
+OVL_LOAD starts channel OVL_CH with a descriptor held in the channel itself,
+not read from the DTCM: SRC is ``src``, DST the region base, one row of ``len``
+bytes, LAST set and IRQ clear. DESC keeps its old value. The channel then runs
+like any other, and ``state_o`` tells mz_host_seq when it ends and whether it
+ended with DONE, ERROR or ABORTED. The region becomes SEALED on DONE, which
+means the channel wrote exactly ``len`` bytes with OKAY. The start is refused
+when the channel is busy, which a core START can cause between the command's
+check and its start, and the command then ends with BUSY.
+
+=================  ====================================================================
+mz_dma_cmd_t       Meaning
+=================  ====================================================================
+ovl_start          pulse, start channel ovl_channel with the overlay descriptor
+ovl_channel        channel, OVL_CH
+ovl_src            DRAM source
+ovl_dst            region base
+ovl_len            length in bytes, a multiple of 16
+abort_request      pulse, abort channel abort_channel
+abort_channel      channel
+=================  ====================================================================
+
+=================  ====================================================================
+mz_dma_state_t     Meaning
+=================  ====================================================================
+ovl_taken          the overlay start of this cycle was taken
+busy               BUSY of every channel
+done, error,       DONE, ERROR and ABORTED of every channel, valid while its BUSY is
+aborted            clear
+=================  ====================================================================
+
+Writes into the ITCM
+--------------------
+
+Every system-port write into the ITCM appears on ``trace_o.itcm_write`` with
+its source, address, data and byte enables, in the cycle after its grant and
+in order with the retire records and DTCM writes. The testbench applies the
+records with source SysSrcDma to the model, and AP writes keep their own path.
+Code in a region that is not LIVE cannot be fetched, so the exact cycle matters
+only for ordering against later writes.
+
+DMA writes into the DTCM appear on ``trace_o.sys_write`` like any other
+system-port write. Core loads from the DMA block return values that depend on
+DRAM timing, so the model takes them from the retire record rather than
+predicting them, and core stores to the block have no effect in the model
+beyond their retire record.
+
+Where requests meet
+-------------------
+
+=============================================  ==========================================
+Case                                           Outcome
+=============================================  ==========================================
+core START and OVL_LOAD on OVL_CH              whichever reaches the channel first runs,
+                                               the other is ignored or ends with BUSY
+ABORT and START in one write                   abort
+abort while a row waits for the system port    the row lands, BYTES counts it
+abort while a write burst waits for AW         the burst is dropped
+DMA writes into a region OVL_COMMIT seals      SLVERR, the channel ends with ERROR TCM
+two channels on one DTCM bank                  round robin at the burst arbiter, then
+                                               the system port's own bound
+=============================================  ==========================================
+
+Verification
+------------
+
+The unit testbench ``dv/unit/dma/tb_dma.sv`` drives the channel registers and
+the command port and keeps its own model of the descriptors. It has an AXI
+memory with random latency, reordering across IDs and backpressure on every
+channel, a system-port responder with random grants, and DRAM rows that answer
+SLVERR where a test places them. Destination rows start as the inverse of their
+source, so each row reads back as old or new and nothing else. Each seed runs:
+
+- register checks (reserved offsets, DESC alignment, a descriptor outside the
+  DTCM, START with ABORT)
+- 40 rounds of random chains of one to four descriptors on all eight channels,
+  in both directions and into DTCM and ITCM, with rows that often start just
+  below a 4 KB boundary and source strides that are sometimes negative. After
+  the first four rounds, 15 % of descriptors carry a fault (a poisoned read or
+  write row, a sealed ITCM target, a misaligned stride) and a quarter of the
+  channels are aborted at a random time, by register or by the command port
+- a ping-pong pair on channel 0 for eight frames of 1,920 bytes, with the
+  testbench acting as the kernel, while channel 5 runs a chain
+- overlay starts of 32 KB and 0 bytes, a refused second start, and an overlay
+  aborted after a random delay
+
+After every round the testbench checks STATUS, COUNT and BYTES of every channel
+and every destination row. Completed descriptors must have landed in full and
+later ones not at all. For the current descriptor of an aborted channel or one
+stopped by a read error, the landed rows must be a prefix whose length is
+BYTES, and an aborted channel may write at most two rows into its TCM window
+after the abort reaches it. The AXI checks are 4 KB, ID range, INCR of 16-byte beats with full
+strobes, WLAST, at most four bursts outstanding, no W before its AW, and no
+pause in W once a burst's AW is taken, which holds only if the burst was
+buffered in full.
+
+``make test-dma`` runs seeds 1 to 3.
+
+==========================================  =======================================
+Result (seeds 1 to 3)                       Value
+==========================================  =======================================
+channels ended DONE, ABORTED                217 to 232, 34 to 41 per seed
+channels ended with ERROR READ, WRITE,      12 to 20, 5 to 9, 12 to 17, 12 to 26
+TCM, DESCRIPTOR                             per seed
+destination rows checked                    28,211 to 30,184 per seed
+AXI bursts, read and write                  2,471 to 2,860 and 1,027 to 1,135
+bursts outstanding, largest                 4
+W pauses inside a burst                     0
+==========================================  =======================================
+
+Hand-made faults in a scratch copy were caught as follows: a burst cut that
+ignores the 4 KB boundary (assertion ``burst_inside_page``), an AW issued before
+its burst is buffered (wrong DRAM rows and a hung channel, with the assertion
+switched off), rows of one channel drained out of order (prefix check), and
+an abort that no longer drops buffered rows (rows written after the abort).
+
+The top-level test ``overlay_playback`` runs a playback kernel on ping-pong
+frames of 480 samples (channel 0 in, channel 1 out to DRAM) for six frames,
+then resets the core and runs it again while the AP sends ``OVL_LOAD region=2
+src=0x80400000 len=0x8000`` and ``OVL_COMMIT region=2``. It prints both cycle
+counts and fails when the second run is more than 5 % slower, when the
+checksums of the two runs differ, or when the overlay channel does not start
+and end inside the second run. It needs the reference model's DMA registers,
+which this tree does not have yet (see the known issues).
