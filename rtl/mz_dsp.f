@@ -7,12 +7,14 @@ rtl/core/exu/mz_alu.sv
 rtl/core/exu/mz_mul32.sv
 rtl/core/exu/mz_dmac.sv
 rtl/core/exu/mz_xshift.sv
+rtl/core/mz_fetch_pkg.sv
 rtl/core/mz_btb.sv
 rtl/core/mz_return_stack.sv
 rtl/core/mz_loop_predict.sv
 rtl/core/mz_loop_buffer.sv
 rtl/core/mz_fetch_queue.sv
 rtl/core/mz_fetch_align.sv
+rtl/core/mz_fetch_f2.sv
 rtl/core/mz_fetch.sv
 rtl/core/mz_decode.sv
 rtl/core/mz_regfile.sv

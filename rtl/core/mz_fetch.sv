@@ -35,30 +35,12 @@ module mz_fetch #(
   localparam int unsigned PushWidth = $clog2(BlockWords + 1);
   localparam int unsigned BlockIdxWidth = $clog2(BlockWords);
   localparam int unsigned CreditWidth = CountWidth + 2;
-  localparam int unsigned WordAddrWidth = AddrWidth - 2;
   localparam int unsigned StackPtrWidth = $clog2(Cfg.return_stack_entries);
   localparam int unsigned LoopCheckpointWidth = 22;
-  localparam int unsigned BitE = 30;
-  localparam word_t FaultWord = 32'h4000_0000;  // NOP with E set
 
-  typedef enum logic [1:0] {
-    PortItcm,
-    PortIcache,
-    PortNone,
-    PortBuffer
-  } port_e;
-
-  typedef logic [WordAddrWidth-1:0] word_addr_t;
-
-  typedef struct packed {
-    word_t                     data;
-    mz_cause_e                 cause;
-    logic [RegionIdxWidth-1:0] region;
-    logic                      mark;    // last word of a predicted taken branch
-    logic                      call;
-    logic                      ret;
-    word_addr_t                target;
-  } entry_t;
+  typedef mz_fetch_pkg::word_addr_t word_addr_t;
+  typedef mz_fetch_pkg::port_e port_e;
+  typedef mz_fetch_pkg::entry_t entry_t;
 
   // F1 STATE
   logic f1_active_q;
@@ -107,19 +89,10 @@ module mz_fetch #(
   // F2 STATE
   logic f2_valid_q;
   addr_t f2_addr_q;
-  port_e f2_port_q;
   logic [RegionIdxWidth-1:0] f2_region_q;
-  fetch_rsp_t f2_rsp;
-  logic f2_arrive;
   logic f2_land;
-  logic f2_drop;
-  entry_t [BlockWords-1:0] f2_entry;
   logic [PushWidth-1:0] f2_count;
   logic f2_pred_q;
-  logic [1:0] f2_mark_q;
-  word_addr_t f2_target_q;
-  logic f2_call_q;
-  logic f2_return_q;
   logic f2_loop_q;
   logic f2_loop_n_q;
   logic [1:0] f2_stale_q;
@@ -144,21 +117,17 @@ module mz_fetch #(
   logic [LoopCheckpointWidth-1:0] f2_loop_checkpoint_q;
   logic [BlockIdxWidth-1:0] f2_mark_index;
   word_t [BlockWords-1:0] f2_word;
-  mz_cause_e [BlockWords-1:0] f2_cause;
-  logic f2_mark_end;
   logic f2_unpredict;
   logic f2_cancel;
   logic f2_retry;
   logic f2_self_mark;
   logic [1:0] f2_self_index;
   word_addr_t f2_self_target;
-  entry_t [BlockWords-1:0] f2_push_entry;
-  logic [PushWidth-1:0] f2_push_count;
 
   // F2 BLOCK REGISTER
   logic hold_valid_q;
-  entry_t [BlockWords-1:0] hold_entry_q;
   logic [PushWidth-1:0] hold_count_q;
+  logic [RegionIdxWidth-1:0] hold_region;
   logic hold_load;
 
   // QUEUE AND ALIGNER
@@ -166,10 +135,7 @@ module mz_fetch #(
   entry_t [ReadWords-1:0] queue_head;
   entry_t [QueueWords-1:0] queue_entry;
   logic [QueueWords-1:0] queue_valid;
-  logic queue_room;
-  logic [PushWidth-1:0] next_push_words;
   logic push_hold;
-  logic push_f2;
   logic [PushWidth-1:0] push_count;
   entry_t [BlockWords-1:0] push_entry;
   logic [1:0] align_length;
@@ -192,12 +158,12 @@ module mz_fetch #(
 
   always_comb begin
     if (buffer_use) begin
-      f1_port = PortBuffer;
+      f1_port = mz_fetch_pkg::PortBuffer;
     end else begin
       unique case (f1_target)
-        TgtItcm: f1_port = PortItcm;
-        TgtDram: f1_port = PortIcache;
-        default: f1_port = PortNone;
+        TgtItcm: f1_port = mz_fetch_pkg::PortItcm;
+        TgtDram: f1_port = mz_fetch_pkg::PortIcache;
+        default: f1_port = mz_fetch_pkg::PortNone;
       endcase
     end
   end
@@ -211,11 +177,11 @@ module mz_fetch #(
 
   always_comb begin
     itcm_req_o = '0;
-    itcm_req_o.valid = f1_issue && (f1_port == PortItcm);
+    itcm_req_o.valid = f1_issue && (f1_port == mz_fetch_pkg::PortItcm);
     itcm_req_o.addr = f1_block;
 
     icache_req_o = '0;
-    icache_req_o.valid = f1_issue && (f1_port == PortIcache);
+    icache_req_o.valid = f1_issue && (f1_port == mz_fetch_pkg::PortIcache);
     icache_req_o.addr = f1_block;
   end
 
@@ -420,168 +386,70 @@ module mz_fetch #(
   end
 
   // F2 STAGE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f2_valid_q           <= 1'b0;
-      f2_addr_q            <= '0;
-      f2_port_q            <= PortNone;
-      f2_region_q          <= '0;
-      f2_pred_q            <= 1'b0;
-      f2_mark_q            <= '0;
-      f2_target_q          <= '0;
-      f2_call_q            <= 1'b0;
-      f2_return_q          <= 1'b0;
-      f2_loop_q            <= 1'b0;
-      f2_loop_n_q          <= 1'b0;
-      f2_span_q            <= '0;
-      f2_stale_q           <= '0;
-      f2_applied_q         <= '0;
-      f2_buffer_loop_q     <= 1'b0;
-      f2_buffer_slot_q     <= '0;
-      f2_checkpoint_q      <= '0;
-      f2_loop_checkpoint_q <= '0;
-    end else begin
-      f2_valid_q <= f1_advance;
-      if (f1_issue) begin
-        f2_addr_q            <= f1_addr_q;
-        f2_port_q            <= f1_port;
-        f2_region_q          <= itcm_region(f1_addr_q);
-        f2_pred_q            <= f1_pred;
-        f2_mark_q            <= f1_pred_offset;
-        f2_target_q          <= f1_pred_target;
-        f2_call_q            <= f1_pred_call;
-        f2_return_q          <= f1_pred_return;
-        f2_loop_q            <= loop_hit;
-        f2_loop_n_q          <= loop_hit_n;
-        f2_span_q            <= f1_span;
-        f2_stale_q           <= loop_stale;
-        f2_applied_q         <= loop_early;
-        f2_buffer_loop_q     <= buffer_loop;
-        f2_buffer_slot_q     <= buffer_slot;
-        f2_checkpoint_q      <= stack_ptr;
-        f2_loop_checkpoint_q <= loop_checkpoint;
-      end
-    end
-  end
+  mz_fetch_f2 #(
+      .Cfg        (Cfg),
+      .fetch_rsp_t(fetch_rsp_t)
+  ) u_f2 (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .issue_i              (f1_issue),
+      .advance_i            (f1_advance),
+      .f1_addr_i            (f1_addr_q),
+      .f1_port_i            (f1_port),
+      .f1_pred_i            (f1_pred),
+      .f1_mark_i            (f1_pred_offset),
+      .f1_target_i          (f1_pred_target),
+      .f1_call_i            (f1_pred_call),
+      .f1_return_i          (f1_pred_return),
+      .f1_loop_i            (loop_hit),
+      .f1_loop_n_i          (loop_hit_n),
+      .f1_span_i            (f1_span),
+      .f1_stale_i           (loop_stale),
+      .f1_applied_i         (loop_early),
+      .f1_buffer_loop_i     (buffer_loop),
+      .f1_buffer_slot_i     (buffer_slot),
+      .f1_stack_checkpoint_i(stack_ptr),
+      .f1_loop_checkpoint_i (loop_checkpoint),
+      .valid_o              (f2_valid_q),
+      .addr_o               (f2_addr_q),
+      .region_o             (f2_region_q),
+      .pred_o               (f2_pred_q),
+      .loop_o               (f2_loop_q),
+      .loop_n_o             (f2_loop_n_q),
+      .stale_o              (f2_stale_q),
+      .applied_o            (f2_applied_q),
+      .buffer_loop_o        (f2_buffer_loop_q),
+      .buffer_slot_o        (f2_buffer_slot_q),
+      .span_o               (f2_span_q),
+      .stack_checkpoint_o   (f2_checkpoint_q),
+      .loop_checkpoint_o    (f2_loop_checkpoint_q),
+      .itcm_rsp_i           (itcm_rsp_i),
+      .icache_rsp_i         (icache_rsp_i),
+      .buffer_word_i        (buffer_word),
+      .buffer_ok_i          (buffer_ok),
+      .word_o               (f2_word),
+      .fault_o              (f2_fault),
+      .count_o              (f2_count),
+      .mark_index_o         (f2_mark_index),
+      .land_o               (f2_land),
+      .cancel_o             (f2_cancel),
+      .unpredict_o          (f2_unpredict),
+      .self_mark_i          (f2_self_mark),
+      .self_index_i         (f2_self_index),
+      .self_target_i        (f2_self_target),
+      .flush_i              (flush),
+      .queue_count_i        (queue_count),
+      .pop_count_i          (pop_count),
+      .hold_valid_o         (hold_valid_q),
+      .hold_count_o         (hold_count_q),
+      .hold_region_o        (hold_region),
+      .hold_load_o          (hold_load),
+      .push_hold_o          (push_hold),
+      .push_count_o         (push_count),
+      .push_entry_o         (push_entry)
+  );
 
-  // A port that withholds rsp.valid has not read the block, so it is
-  // requested again rather than waited for.
-  assign f2_rsp = (f2_port_q == PortIcache) ? icache_rsp_i : itcm_rsp_i;
-  assign f2_arrive = f2_valid_q && ((f2_port_q == PortNone) || (f2_port_q == PortBuffer && buffer_ok)
-      || (f2_port_q != PortBuffer && f2_rsp.valid));
-  assign f2_drop = f2_valid_q && !f2_arrive;
-
-  // F2 WORD MARKING
-  always_comb begin
-    for (int unsigned index = 0; index < BlockWords; index++) begin
-      logic [BlockIdxWidth-1:0] source;
-
-      source = BlockIdxWidth'(index) + f2_addr_q[3:2];
-
-      unique case (f2_port_q)
-        PortItcm: f2_cause[index] = f2_rsp.live ? CauseNone : CauseFetchRegion;
-        PortIcache: f2_cause[index] = f2_rsp.bus_err[source] ? CauseFetchBus : CauseNone;
-        PortBuffer: f2_cause[index] = CauseNone;
-        default: f2_cause[index] = CauseFetchUnmapped;
-      endcase
-
-      f2_word[index] = (f2_port_q == PortBuffer) ? buffer_word[index] : f2_rsp.data[32*source+:32];
-      if (f2_cause[index] != CauseNone) begin
-        f2_word[index] = FaultWord;
-      end
-      f2_fault[index] = f2_cause[index] != CauseNone;
-    end
-  end
-
-  // PREDICTION CHECK
-  // A hit is kept only when its word has E, because only then does a bundle
-  // end there on every path. An entry left from code that has since changed
-  // fails this check. The block is then dropped and fetched again without a
-  // prediction, so that its word count stays known from registers.
-  assign f2_mark_index = f2_mark_q - f2_addr_q[3:2];
-  assign f2_mark_end = f2_word[f2_mark_index][BitE];
-  assign f2_unpredict = f2_arrive && f2_pred_q && !f2_mark_end;
-  assign f2_cancel = f2_drop || f2_unpredict;
-  assign f2_land = f2_arrive && !f2_unpredict;
-
-  assign f2_count = f2_pred_q ? PushWidth'(f2_mark_index) + PushWidth'(1) : f2_span_q;
-
-  always_comb begin
-    for (int unsigned index = 0; index < BlockWords; index++) begin
-      logic mark;
-
-      mark = f2_pred_q && (BlockIdxWidth'(index) == f2_mark_index);
-
-      f2_entry[index].data   = f2_word[index];
-      f2_entry[index].cause  = f2_cause[index];
-      f2_entry[index].region = f2_region_q;
-      f2_entry[index].mark   = mark;
-      f2_entry[index].call   = mark && f2_call_q;
-      f2_entry[index].ret    = mark && f2_return_q;
-      f2_entry[index].target = f2_target_q;
-    end
-  end
-
-  // A loop set up in this block whose first back edge lies in it too is
-  // marked here, and the block is cut after that word.
-  always_comb begin
-    f2_push_entry = f2_entry;
-    f2_push_count = f2_count;
-    if (f2_self_mark) begin
-      f2_push_count = PushWidth'(f2_self_index) + PushWidth'(1);
-      for (int unsigned index = 0; index < BlockWords; index++) begin
-        f2_push_entry[index].mark   = BlockIdxWidth'(index) == f2_self_index;
-        f2_push_entry[index].call   = 1'b0;
-        f2_push_entry[index].ret    = 1'b0;
-        f2_push_entry[index].target = f2_self_target;
-      end
-    end
-  end
-
-  // QUEUE ACCEPTANCE
-  // This is the one same-cycle path of the pipeline: a block enters the queue
-  // when the words left after this cycle's drain plus its own words fit. The
-  // word count comes from registers, and a block cut by a self mark is
-  // checked with its full count.
   assign pop_count = (bundle_o.valid && bundle_ready_i) ? align_length : 2'd0;
-  assign next_push_words = hold_valid_q ? hold_count_q : f2_count;
-  assign queue_room = CountWidth'(queue_count) + CountWidth'(next_push_words)
-                      <= CountWidth'(QueueWords) + CountWidth'(pop_count);
-
-  assign push_hold = hold_valid_q && queue_room;
-  assign push_f2 = !hold_valid_q && f2_land && queue_room;
-  assign hold_load = f2_land && (hold_valid_q || !queue_room);
-
-  always_comb begin
-    push_count = '0;
-    push_entry = f2_push_entry;
-    if (push_hold) begin
-      push_count = hold_count_q;
-      push_entry = hold_entry_q;
-    end else if (push_f2) begin
-      push_count = f2_push_count;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_count_q <= '0;
-    end else if (flush) begin
-      hold_valid_q <= 1'b0;
-    end else begin
-      hold_valid_q <= hold_load || (hold_valid_q && !queue_room);
-      if (hold_load) begin
-        hold_count_q <= f2_push_count;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hold_load) begin
-      hold_entry_q <= f2_push_entry;
-    end
-  end
 
   mz_fetch_queue #(
       .Cfg    (Cfg),
@@ -659,7 +527,7 @@ module mz_fetch #(
         region_match = 1'b1;
       end
     end
-    if (hold_valid_q && hold_entry_q[0].region == flush_region_idx_i) begin
+    if (hold_valid_q && hold_region == flush_region_idx_i) begin
       region_match = 1'b1;
     end
     if (f2_valid_q && f2_region_q == flush_region_idx_i) begin
@@ -733,14 +601,6 @@ module mz_fetch #(
   mark_ends_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !push_early_mark);
 
-  marked_words_end_bundles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_land && f2_pred_q |-> f2_word[f2_mark_index][BitE]);
-
-  prediction_in_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_valid_q && f2_pred_q |-> PushWidth'(f2_mark_index) < f2_span_q);
-
   stack_agrees_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !f2_valid_q && !hold_valid_q && queue_count == '0
@@ -753,9 +613,6 @@ module mz_fetch #(
   push_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_count != '0 && !flush |-> push_addr == stream_addr_q);
-
-  arrival_lands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_land |-> !hold_valid_q || queue_room);
 
   issue_has_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

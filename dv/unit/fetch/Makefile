@@ -4,12 +4,14 @@ SEEDS ?= 1 2 3 4 5 6 7 8
 BUNDLES ?= 40000
 
 RTL = $(REPO)/rtl/mz_pkg.sv \
+      $(REPO)/rtl/core/mz_fetch_pkg.sv \
       $(REPO)/rtl/core/mz_btb.sv \
       $(REPO)/rtl/core/mz_return_stack.sv \
       $(REPO)/rtl/core/mz_loop_predict.sv \
       $(REPO)/rtl/core/mz_loop_buffer.sv \
       $(REPO)/rtl/core/mz_fetch_queue.sv \
       $(REPO)/rtl/core/mz_fetch_align.sv \
+      $(REPO)/rtl/core/mz_fetch_f2.sv \
       $(REPO)/rtl/core/mz_fetch.sv
 TB = $(CURDIR)/tb_fetch.sv
 MODEL = $(CURDIR)/fetch_model.py
