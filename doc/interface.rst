@@ -221,5 +221,9 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
                                               cycles
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
+a fetch invalidate (I-cache range or          fetch drops every word it holds and starts again
+OVL_COMMIT) against fetch                     at the next bundle decode has not taken, clears
+                                              both loop buffers and drops the BTB entries of
+                                              branches in the range one cycle later
 a command written while another runs          refused, REFUSED set
 ============================================  ===================================================

@@ -182,6 +182,13 @@ they differ, so a correctly predicted back edge costs nothing and a wrong one
 is repaired like a mispredict, from EX2. The loop registers and the retire
 record are written exactly as before.
 
+Every commit redirect carries the loop registers after the redirecting bundle
+to fetch, and an EX1 redirect carries the loop counts that came with the
+branch bundle from fetch (``mz_bundle_t.loop``, kept in ``mz_issue_info_t``).
+A LOOP with a register count that commits without a redirect sends its count
+to fetch one cycle later on ``mz_loop_reg_count_t``, from the loop registers.
+The fetch microarchitecture note gives the rules.
+
 Control registers
 -----------------
 

@@ -6,9 +6,44 @@ cuts them into bundles for decode. It has two fetch stages (F1 and F2), an
 8-word queue with a one-block register in front of it, and the aligner (AL),
 which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
-path. The unit is split into seven modules: mz_fetch (F1, F2, the block
-register and the control), mz_fetch_queue, mz_fetch_align, mz_btb,
-mz_return_stack, mz_loop_predict and mz_loop_buffer.
+path. The unit is split into these modules:
+
+- mz_fetch: F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch_f2: F2, the block register and queue acceptance
+- mz_fetch_queue and mz_fetch_align: the queue and the aligner
+- mz_btb and mz_return_stack: branch prediction
+- mz_loop_predict, mz_loop_align and mz_loop_buffer: the loop copies and the
+  loop buffers
+
+mz_fetch_pkg holds the types that the stages share.
+
+Ports
+-----
+
+================  =====  =====================================================
+Port              Dir    Use
+================  =====  =====================================================
+redirect_i        in     redirect of any kind, with the loop state to restore
+itcm_req_o,       out,   ITCM fetch port
+itcm_rsp_i        in
+icache_req_o,     out,   I-cache fetch port
+icache_rsp_i      in
+bp_update_i       in     branch outcome from EX1, trains the BTB and the
+                         resolved return stack
+flush_region_i,   in     region flush from OVL_COMMIT and region state changes
+flush_region_
+idx_i
+inval_i           in     range invalidate (mz_fetch_inval_t)
+loop_count_i      in     register count of a committed LOOP
+                         (mz_loop_reg_count_t)
+bundle_o          out    bundle to decode, with fetch's loop counts before it
+bundle_ready_i    in     decode takes ``bundle_o`` in this cycle
+================  =====  =====================================================
+
+Units that need a new fetch input should add it beside ``inval_i`` and keep
+the rule that every flush or restart enters through ``flush`` in mz_fetch, so
+that F2, the block register, the queue and the loop copies are dropped
+together.
 
 Stages
 ------
@@ -144,6 +179,29 @@ and starts again at the next bundle that decode has not taken. Every word of a
 block carries its region index for this compare. The bundle PC register keeps
 the address of the queue head, so the restart needs no address from outside.
 The same flush drops the BTB entries of branches that lie in the region.
+
+Invalidate
+~~~~~~~~~~
+
+``inval_i`` names a byte range from ``base`` to ``limit``, both included. The
+I-cache range invalidate and OVL_COMMIT drive it, and the top ties it to zero
+until the I-cache exists. In the cycle ``inval_i.valid`` is set, fetch acts as
+follows:
+
+- Everything held in F2, the block register and the queue is dropped, and
+  fetch starts again at the next bundle that decode has not taken, as for a
+  region restart. The request F1 makes in that cycle is cancelled. We do not
+  compare the range against the queue words, because a restart costs about
+  three cycles and invalidates are rare.
+- Both loop buffers are cleared.
+- The BTB drops every entry whose branch word lies in the range. The compare
+  is registered, so the entries go one cycle later, and a hit on an old entry
+  in between costs at most a wrong prediction.
+
+A redirect in the same cycle wins over the restart. Bundles that decode has
+already taken are not refetched. Where they may hold old code, the unit that
+drives the invalidate must also request a commit-stage refetch (ISYNC does
+this for the I-cache).
 
 Branch target buffer
 --------------------
@@ -286,11 +344,58 @@ looked up the words behind it is handled as follows:
 - The count and valid bit of each loop travel with the block into F2, and a
   dropped block or a failed E check restores them.
 
-After any redirect every count becomes unknown, because the copy may have run
-ahead of the redirected bundle. A commit redirect to LEn clears loop n (it was
-left) and one to LSn sets it again. So a loop with a register count, or one in
-which a branch mispredicted, costs one repair at its exit.
+A count that fetch does not know still counts the back edges it predicts, down
+from zero, so that a later register count can be set against them.
 
+Loop state after a redirect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy may have run ahead of a redirected bundle, so every redirect replaces
+it. ``redirect_i.loop`` says what with:
+
+========================  ====================================================
+Redirect                  Loop state afterwards
+========================  ====================================================
+commit (RedirCommit)      the committed loop registers after the redirecting
+                          bundle, for both loops (``regs`` and ``counts`` set)
+EX1 mispredict            the counts carried with the branch bundle, start and
+(RedirBranch)             end unchanged (``counts`` set)
+boot, or ``counts``       every count unknown, as before this path existed
+clear
+region restart,           the counts of the aligner copy after this cycle's
+invalidate                bundle
+========================  ====================================================
+
+A committed count converts as ``valid = LC != 0`` and ``known = LC < 1024``. A
+larger count stays unknown to fetch and costs one repair at exit. An MTC to
+LSn, LEn or LCn, a trap, RTE, RETI and any later interrupt entry or MPU switch
+are commit redirects, so they all restore the committed state by this path.
+
+The counts carried with a bundle come from mz_loop_align, a second copy of the
+counts that steps with each bundle decode takes. A bundle whose last word is a
+LOOP loads its loop, and a bundle whose last word carries a loop back-edge mark
+counts that loop down. Each queue word carries the back-edge bit and loop
+number for this. The copy goes out with the bundle as ``bundle_o.loop``, the
+counts before that bundle, and travels with it to EX1. This is the right state
+after a branch that is taken, because a taken transfer in the last bundle of a
+body leaves the count alone. A branch predicted taken that falls through may
+still need the loop check, which EX2 then repairs. The aligner copy takes the
+same restores as the F1 copy.
+
+Register counts
+~~~~~~~~~~~~~~~
+
+A LOOP with a register count reaches fetch as an unknown count. In the cycle
+after it commits, commit sends the count on ``loop_count_i``, and each copy
+whose count of that loop is still unknown takes
+
+    count = LC - back edges predicted since the set-up
+
+where the edges are the negated unknown count. The result is known when it
+lies from 1 to 1023. Where fetch has already predicted LC back edges or more,
+the count stays unknown and EX2 repairs the exit. The message is ignored in a
+cycle with a commit redirect, whose restore already holds it, and applied on
+top of an EX1 restore.
 Loop buffers
 ~~~~~~~~~~~~
 
@@ -298,8 +403,11 @@ Each loop has a buffer of 8 words from its start address in mz_loop_buffer,
 used for bodies of at most 8 words. When F1 reaches an address in such a body
 and every word it needs is in the buffer, in the fill stage or in the block now
 in F2, it issues to the buffer instead of memory. The buffer returns up to four
-words from that address, which may cross a 16-byte block, and no BTB lookup is
-made for them. F2 reads the buffer one cycle later. So a 3-word body at byte 8
+words from that address, which may cross a 16-byte block. F2 reads the buffer
+one cycle later. The BTB is looked up with the F1 address as for a memory
+block, so a taken branch in the block of that address ends the group and is
+predicted. A branch in the part of a group that crosses into the next block is
+not looked up. So a 3-word body at byte 8
 of a block runs at one bundle per cycle.
 
 Every landing block is held for one cycle in a fill stage and then written
@@ -314,8 +422,9 @@ the buffer does not hold it yet. Each word has a valid bit, and the rules are:
   while a group whose set-up F1 predecoded is in F2, and such a group never
   sets up the loop whose buffer it comes from. So the words held always
   belong to the start address in the copy.
-- A commit redirect (RTE, RETI, MTC, ISYNC, traps), a region flush of any
-  region and a region restart clear both buffers.
+- A commit redirect (RTE, RETI, MTC, ISYNC, traps, and later interrupts and
+  MPU set switches), a region flush of any region, a region restart and an
+  invalidate clear both buffers.
 - Faulting words are never written. When F2 finds a word missing it drops the
   group, and F1 fetches it from memory.
 

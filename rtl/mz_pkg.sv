@@ -514,6 +514,47 @@ package mz_pkg;
     logic [3:0] bus_err;    // per word, the fill that brought it failed
   } mz_fetch_rsp_t;
 
+  // FETCH LOOP STATE
+  // A count that fetch does not know (a register count it has not been sent)
+  // counts down from zero the back edges that fetch has predicted.
+  localparam int unsigned FetchLoopCountWidth = 10;
+
+  typedef struct packed {
+    logic                           valid;  // back edges still to come
+    logic                           known;
+    logic [FetchLoopCountWidth-1:0] count;  // passes left, this one included
+  } mz_loop_count_t;
+
+  typedef struct packed {
+    logic                 counts;           // restore the counts
+    logic                 regs;             // restore start and end as well
+    mz_loop_count_t [1:0] count;
+    addr_t [1:0]          start;
+    addr_t [1:0]          end_addr;
+  } mz_loop_restore_t;
+
+  // Register count of a LOOP, sent to fetch in the cycle after it commits
+  typedef struct packed {
+    logic  valid;
+    logic  loop_n;
+    word_t count;
+  } mz_loop_reg_count_t;
+
+  function automatic mz_loop_count_t fetch_loop_count(input word_t count);
+    mz_loop_count_t result;
+    result.valid = count != '0;
+    result.known = count < word_t'(2 ** FetchLoopCountWidth);
+    result.count = result.known ? count[FetchLoopCountWidth-1:0] : '0;
+    return result;
+  endfunction
+
+  // FETCH INVALIDATE (I-cache maintenance and OVL_COMMIT to fetch)
+  typedef struct packed {
+    logic  valid;
+    addr_t base;                    // first byte of the range
+    addr_t limit;                   // last byte of the range
+  } mz_fetch_inval_t;
+
   // BUNDLE (aligner to decode)
   typedef struct packed {
     logic       valid;
@@ -526,6 +567,7 @@ package mz_pkg;
     addr_t      fetch_faddr;
     logic       pred_taken;         // fetch followed a predicted target
     addr_t      pred_target;
+    mz_loop_count_t [1:0] loop;     // fetch's loop counts before this bundle
   } mz_bundle_t;
 
   // BRANCH OUTCOME (EX1 to the predictors)
@@ -550,6 +592,7 @@ package mz_pkg;
     logic           valid;
     mz_redir_kind_e kind;
     addr_t          pc;
+    mz_loop_restore_t loop;
   } mz_redirect_t;
 
   // LOAD AND STORE OPERATIONS (issue to LSU, valid in EX1)
