@@ -99,6 +99,7 @@ module mz_dsp
       .creg_rsp_i        (creg_rsp),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
+      .fetch_inval_i     ('0),
       .retire_o          (retire)
   );
 

@@ -19,12 +19,19 @@ module mz_btb #(
     output logic [WordAddrWidth-1:0] target_o,
     output logic call_o,
     output logic return_o,
+    // The next block, for a loop buffer group that crosses into it
+    output logic next_hit_o,
+    output logic [1:0] next_hit_offset_o,
+    output logic [WordAddrWidth-1:0] next_target_o,
+    output logic next_call_o,
+    output logic next_return_o,
     // verilator lint_off UNUSEDSIGNAL
     // Only the last word of the bundle locates the entry.
     input mz_pkg::mz_bp_update_t update_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic clear_i,  // drops one ITCM region
-    input logic [mz_pkg::RegionIdxWidth-1:0] clear_region_i
+    input logic [mz_pkg::RegionIdxWidth-1:0] clear_region_i,
+    input mz_pkg::mz_fetch_inval_t inval_i
 );
 
   import mz_pkg::*;
@@ -75,6 +82,32 @@ module mz_btb #(
   assign call_o = lookup_entry[lookup_way].call;
   assign return_o = lookup_entry[lookup_way].ret;
 
+  // NEXT BLOCK LOOKUP
+  // Every entry of the next block is on the path, from its first word. The
+  // last set has no next lookup, which would need an increment of the tag.
+  logic [IndexWidth-1:0] next_index;
+  entry_t [Ways-1:0] next_entry;
+  logic [Ways-1:0] next_hit;
+  logic next_way;
+
+  assign next_index = lookup_index + IndexWidth'(1);
+  assign next_entry = entry_q[next_index];
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == lookup_tag)
+          && next_entry[way].counter[1] && (lookup_index != '1);
+    end
+  end
+
+  assign next_way = next_hit[1] && (!next_hit[0] || (next_entry[1].offset < next_entry[0].offset));
+
+  assign next_hit_o = |next_hit;
+  assign next_hit_offset_o = next_entry[next_way].offset;
+  assign next_target_o = next_entry[next_way].target;
+  assign next_call_o = next_entry[next_way].call;
+  assign next_return_o = next_entry[next_way].ret;
+
   // TRAINING
   logic [IndexWidth-1:0] update_index;
   logic [TagWidth-1:0] update_tag;
@@ -109,10 +142,43 @@ module mz_btb #(
     end
   end
 
+  // INVALIDATE
+  // The range compare is registered, so it runs on every entry from flops.
+  // Training is blocked in the cycle the entries are dropped.
+  logic inval_q;
+  logic [WordAddrWidth-1:0] inval_base_q;
+  logic [WordAddrWidth-1:0] inval_limit_q;
+  logic [Sets-1:0][Ways-1:0] inval_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_q       <= 1'b0;
+      inval_base_q  <= '0;
+      inval_limit_q <= '0;
+    end else begin
+      inval_q <= inval_i.valid;
+      if (inval_i.valid) begin
+        inval_base_q  <= inval_i.base[AddrWidth-1:2];
+        inval_limit_q <= inval_i.limit[AddrWidth-1:2];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        logic [WordAddrWidth-1:0] branch;
+
+        branch = {entry_q[set][way].tag, IndexWidth'(set), entry_q[set][way].offset};
+        inval_match[set][way] = inval_q && (branch >= inval_base_q) && (branch <= inval_limit_q);
+      end
+    end
+  end
+
   always_comb begin
     write_entry = update_entry[update_way];
     write = 1'b0;
-    if (update_i.valid && !clear_i) begin
+    if (update_i.valid && !clear_i && !inval_q) begin
       if (update_i.taken) begin
         write = 1'b1;
         write_entry.call = update_i.is_call;
@@ -155,7 +221,7 @@ module mz_btb #(
       valid_q  <= '0;
       victim_q <= '0;
     end else begin
-      valid_q <= valid_q & ~clear_match;
+      valid_q <= valid_q & ~clear_match & ~inval_match;
       if (write) begin
         valid_q[update_index][update_way] <= 1'b1;
       end
@@ -205,9 +271,14 @@ module mz_btb #(
       clear_match
   ))));
 
+  inval_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inval_q |=> !(|(valid_q & $past(
+      inval_match
+  ))));
+
   taken_is_trained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_i.valid && update_i.taken && !clear_i
+      update_i.valid && update_i.taken && !clear_i && !inval_q
       |-> write && write_entry.tag == update_tag && write_entry.offset == update_i.last_word[3:2]
       && write_entry.counter != 2'b00);
 

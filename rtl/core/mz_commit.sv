@@ -39,6 +39,10 @@ module mz_commit
     output logic  flush_o,
     output addr_t redirect_pc_o,
 
+    // Loop state for fetch
+    output mz_loop_restore_t   fetch_loop_o,
+    output mz_loop_reg_count_t loop_count_o,
+
     // Control registers held by the LSU
     output logic                   lsu_cr_we_o,
     output logic  [CrIdxWidth-1:0] lsu_cr_idx_o,
@@ -319,6 +323,61 @@ module mz_commit
       end
     end
   end
+
+  // FETCH LOOP STATE
+  // A commit redirect carries the loop registers after its bundle, so they
+  // repeat the register update above. The register count of a LOOP that
+  // commits without a redirect follows one cycle later, from the registers.
+  addr_t [NumLoops-1:0] fetch_start;
+  addr_t [NumLoops-1:0] fetch_end;
+  word_t [NumLoops-1:0] fetch_count;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      fetch_start[n] = loop_start_q[n];
+      fetch_end[n]   = loop_end_q[n];
+      fetch_count[n] = loop_count_q[n];
+      if (commit_o && loop_we[n]) begin
+        fetch_start[n] = loop_start_d[n];
+        fetch_end[n]   = loop_end_d[n];
+        fetch_count[n] = loop_count_d[n];
+      end else if (own_we && (ctrl.cr == CrLs0 + CrIdxWidth'(3 * n))) begin
+        fetch_start[n] = mtc_data;
+      end else if (own_we && (ctrl.cr == CrLe0 + CrIdxWidth'(3 * n))) begin
+        fetch_end[n] = mtc_data;
+      end else if (own_we && (ctrl.cr == CrLc0 + CrIdxWidth'(3 * n))) begin
+        fetch_count[n] = mtc_data;
+      end
+    end
+  end
+
+  always_comb begin
+    fetch_loop_o = '0;
+    fetch_loop_o.counts = 1'b1;
+    fetch_loop_o.regs = 1'b1;
+    for (int n = 0; n < NumLoops; n++) begin
+      fetch_loop_o.count[n] = fetch_loop_count(fetch_count[n]);
+      fetch_loop_o.start[n] = fetch_start[n];
+      fetch_loop_o.end_addr[n] = fetch_end[n];
+    end
+  end
+
+  logic reg_count_q;
+  logic reg_count_n_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_count_q   <= 1'b0;
+      reg_count_n_q <= 1'b0;
+    end else begin
+      reg_count_q   <= commit_o && !flush_o && ctrl.loop && !ctrl.loop_imm;
+      reg_count_n_q <= ctrl.loop_n;
+    end
+  end
+
+  assign loop_count_o.valid = reg_count_q;
+  assign loop_count_o.loop_n = reg_count_n_q;
+  assign loop_count_o.count = loop_count_q[reg_count_n_q];
 
   // MFC READ
   // MFC reads in EX2, where every older bundle has committed, so it needs no drain.

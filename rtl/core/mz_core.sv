@@ -31,6 +31,7 @@ module mz_core
     input  fetch_rsp_t                      icache_rsp_i,
     input  logic                            flush_region_i,
     input  logic       [RegionIdxWidth-1:0] flush_region_idx_i,
+    input  mz_fetch_inval_t                 fetch_inval_i,       // tied off until the I-cache exists
 
     // Data
     output dtcm_req_t [   NumMemSlots-1:0] dtcm_req_o,
@@ -47,6 +48,7 @@ module mz_core
   mz_bp_update_t bp_update;
   mz_bundle_t bundle;
   logic bundle_ready;
+  mz_loop_reg_count_t loop_count;
 
   mz_fetch #(
       .Cfg        (Cfg),
@@ -63,6 +65,8 @@ module mz_core
       .bp_update_i       (bp_update),
       .flush_region_i    (flush_region_i),
       .flush_region_idx_i(flush_region_idx_i),
+      .inval_i           (fetch_inval_i),
+      .loop_count_i      (loop_count),
       .bundle_o          (bundle),
       .bundle_ready_i    (bundle_ready)
   );
@@ -107,6 +111,7 @@ module mz_core
       .bundle_i        (bundle),
       .bundle_ready_o  (bundle_ready),
       .redirect_o      (redirect),
+      .loop_count_o    (loop_count),
       .boot_i          (boot_i),
       .boot_pc_i       (boot_pc_i),
       .quiesce_i       (quiesce_i),

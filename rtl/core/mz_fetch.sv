@@ -4,26 +4,28 @@ module mz_fetch #(
     parameter type fetch_req_t = mz_pkg::mz_fetch_req_t,
     parameter type fetch_rsp_t = mz_pkg::mz_fetch_rsp_t
 ) (
-    input  logic                                               clk_i,
+    input  logic                                                    clk_i,
     // The assertions sample rst_ni in disable iff, which Verilator counts as a
     // synchronous use. No flop is built from it.
     // verilator lint_off SYNCASYNCNET
-    input  logic                                               rst_ni,
+    input  logic                                                    rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  mz_pkg::mz_redirect_t                               redirect_i,
-    output fetch_req_t                                         itcm_req_o,
-    input  fetch_rsp_t                                         itcm_rsp_i,
-    output fetch_req_t                                         icache_req_o,
-    input  fetch_rsp_t                                         icache_rsp_i,
+    input  mz_pkg::mz_redirect_t                                    redirect_i,
+    output fetch_req_t                                              itcm_req_o,
+    input  fetch_rsp_t                                              itcm_rsp_i,
+    output fetch_req_t                                              icache_req_o,
+    input  fetch_rsp_t                                              icache_rsp_i,
     // verilator lint_off UNUSEDSIGNAL
     // The bundle address is not needed, because entries are found by the
     // last word.
-    input  mz_pkg::mz_bp_update_t                              bp_update_i,
+    input  mz_pkg::mz_bp_update_t                                   bp_update_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                               flush_region_i,
-    input  logic                  [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_i,
-    output mz_pkg::mz_bundle_t                                 bundle_o,
-    input  logic                                               bundle_ready_i
+    input  logic                                                    flush_region_i,
+    input  logic                       [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_i,
+    input  mz_pkg::mz_fetch_inval_t                                 inval_i,
+    input  mz_pkg::mz_loop_reg_count_t                              loop_count_i,
+    output mz_pkg::mz_bundle_t                                      bundle_o,
+    input  logic                                                    bundle_ready_i
 );
 
   import mz_pkg::*;
@@ -62,7 +64,19 @@ module mz_fetch #(
   logic f1_pred;
 
   // PREDICTION STATE
-  logic btb_hit;
+  logic btb_first_hit;
+  logic [1:0] btb_first_offset;
+  word_addr_t btb_first_target;
+  logic btb_first_call;
+  logic btb_first_return;
+  logic btb_next_hit;
+  logic [1:0] btb_next_offset;
+  word_addr_t btb_next_target;
+  logic btb_next_call;
+  logic btb_next_return;
+  logic btb_first_use;
+  logic [1:0] btb_index;  // from the F1 address
+  logic btb_next_use;
   logic [1:0] btb_offset;
   word_addr_t btb_target;
   logic btb_call;
@@ -121,6 +135,7 @@ module mz_fetch #(
   logic f2_cancel;
   logic f2_retry;
   logic f2_self_mark;
+  logic f2_self_loop;
   logic [1:0] f2_self_index;
   word_addr_t f2_self_target;
 
@@ -141,6 +156,10 @@ module mz_fetch #(
   logic [1:0] align_length;
   logic [1:0] pop_count;
   logic align_last_call;
+  mz_bundle_t align_bundle;
+  mz_loop_count_t [1:0] align_loop;
+  mz_loop_count_t [1:0] align_loop_next;
+  mz_loop_restore_t loop_restore;
   logic align_last_ret;
   addr_t pc_q;
   addr_t pc_d;
@@ -192,14 +211,20 @@ module mz_fetch #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .lookup_word_addr_i(f1_addr_q[AddrWidth-1:2]),
-      .hit_o             (btb_hit),
-      .hit_offset_o      (btb_offset),
-      .target_o          (btb_target),
-      .call_o            (btb_call),
-      .return_o          (btb_return),
+      .hit_o             (btb_first_hit),
+      .hit_offset_o      (btb_first_offset),
+      .target_o          (btb_first_target),
+      .call_o            (btb_first_call),
+      .return_o          (btb_first_return),
+      .next_hit_o        (btb_next_hit),
+      .next_hit_offset_o (btb_next_offset),
+      .next_target_o     (btb_next_target),
+      .next_call_o       (btb_next_call),
+      .next_return_o     (btb_next_return),
       .update_i          (bp_update_i),
       .clear_i           (flush_region_i),
-      .clear_region_i    (flush_region_idx_i)
+      .clear_region_i    (flush_region_idx_i),
+      .inval_i           (inval_i)
   );
 
   // LOOP BACK EDGES
@@ -215,7 +240,7 @@ module mz_fetch #(
       .lookup_span_i       (f1_span),
       .enable_i            (!f1_nopred_q),
       .btb_hit_i           (btb_use),
-      .btb_offset_i        (btb_offset - f1_addr_q[3:2]),
+      .btb_offset_i        (btb_index),
       .advance_i           (f1_advance),
       .buffer_busy_i       ({buffer_use && buffer_loop, buffer_use && !buffer_loop}),
       .hit_o               (loop_hit),
@@ -246,11 +271,14 @@ module mz_fetch #(
       .self_mark_o         (f2_self_mark),
       .self_index_o        (f2_self_index),
       .self_target_o       (f2_self_target),
+      .self_loop_o         (f2_self_loop),
       .cancel_i            (f2_cancel),
       .checkpoint_i        (f2_loop_checkpoint_q),
       .flush_i             (flush),
       .commit_redirect_i   (redirect_i.valid && (redirect_i.kind == RedirCommit)),
-      .redirect_word_addr_i(redirect_i.pc[AddrWidth-1:2])
+      .redirect_word_addr_i(redirect_i.pc[AddrWidth-1:2]),
+      .restore_i           (loop_restore),
+      .reg_count_i         (loop_count_i)
   );
 
   // LOOP BUFFERS
@@ -292,15 +320,30 @@ module mz_fetch #(
   );
 
   // A prediction takes effect only with a request that goes on to F2. A block
-  // fetched again after a failed prediction check is not predicted.
-  assign btb_use = btb_hit && !buffer_use;
+  // fetched again after a failed prediction check is not predicted. A buffer
+  // group can end at the loop end before its block does, or reach into the
+  // next block, so a hit counts only within the group. Offsets are block
+  // words, and the mark index in F2 is taken modulo four.
+  logic [PushWidth-1:0] first_words;
+
+  assign first_words = PushWidth'(BlockWords) - PushWidth'(f1_addr_q[3:2]);
+  assign btb_first_use = btb_first_hit
+      && (!buffer_use || (PushWidth'(btb_first_offset - f1_addr_q[3:2]) < buffer_span));
+  assign btb_next_use = buffer_use && btb_next_hit && (buffer_span > first_words)
+      && (PushWidth'(btb_next_offset) < buffer_span - first_words);
+  assign btb_use = btb_first_use || btb_next_use;
+  assign btb_offset = btb_first_use ? btb_first_offset : btb_next_offset;
+  assign btb_target = btb_first_use ? btb_first_target : btb_next_target;
+  assign btb_call = btb_first_use ? btb_first_call : btb_next_call;
+  assign btb_return = btb_first_use ? btb_first_return : btb_next_return;
   assign f1_advance = f1_issue && !flush && !f2_cancel && !f2_retry;
   assign f1_pred = (btb_use || loop_hit) && !f1_nopred_q;
   assign f1_pred_target = loop_hit ? loop_target : btb_return ? stack_top : btb_target;
   assign f1_pred_offset = loop_hit ? loop_offset + f1_addr_q[3:2] : btb_offset;
   assign f1_pred_call = btb_call && btb_use && !loop_hit;
   assign f1_pred_return = btb_return && btb_use && !loop_hit;
-  assign f1_return_addr = {f1_addr_q[AddrWidth-1:4], btb_offset} + word_addr_t'(1);
+  assign btb_index = btb_offset - f1_addr_q[3:2];
+  assign f1_return_addr = f1_addr_q[AddrWidth-1:2] + word_addr_t'(btb_index) + word_addr_t'(1);
   assign stack_push = f1_advance && f1_pred && f1_pred_call;
   assign stack_pop = f1_advance && f1_pred && f1_pred_return;
 
@@ -437,6 +480,7 @@ module mz_fetch #(
       .self_mark_i          (f2_self_mark),
       .self_index_i         (f2_self_index),
       .self_target_i        (f2_self_target),
+      .self_loop_i          (f2_self_loop),
       .flush_i              (flush),
       .queue_count_i        (queue_count),
       .pop_count_i          (pop_count),
@@ -493,9 +537,58 @@ module mz_fetch #(
       .target_i(head_target),
       .count_i (queue_count),
       .pc_i    (pc_q),
-      .bundle_o(bundle_o),
+      .bundle_o(align_bundle),
       .length_o(align_length)
   );
+
+  // ALIGNER LOOP COPY
+  logic  align_last_edge;
+  logic  align_last_loop_n;
+  word_t align_last_word;
+
+  always_comb begin
+    unique case (align_length)
+      2'd1: {align_last_edge, align_last_loop_n} = {queue_head[0].loop_edge, queue_head[0].loop_n};
+      2'd2: {align_last_edge, align_last_loop_n} = {queue_head[1].loop_edge, queue_head[1].loop_n};
+      default:
+      {align_last_edge, align_last_loop_n} = {queue_head[2].loop_edge, queue_head[2].loop_n};
+    endcase
+    align_last_word = align_bundle.word[align_length-2'd1];
+  end
+
+  mz_loop_align #(
+      .Cfg(Cfg)
+  ) u_loop_align (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_i          (pop_count != 2'd0),
+      .last_word_i     (align_last_word),
+      .edge_i          (align_bundle.pred_taken && align_last_edge),
+      .edge_n_i        (align_last_loop_n),
+      .redirect_i      (redirect_i.valid),
+      .restore_counts_i(redirect_i.loop.counts),
+      .restore_regs_i  (redirect_i.loop.regs),
+      .restore_count_i (redirect_i.loop.count),
+      .reg_count_i     (loop_count_i),
+      .count_o         (align_loop),
+      .count_next_o    (align_loop_next)
+  );
+
+  always_comb begin
+    bundle_o = align_bundle;
+    bundle_o.loop = align_loop;
+  end
+
+  // A region restart or an invalidate goes on from the next bundle, where the
+  // aligner copy is exact.
+  always_comb begin
+    loop_restore = redirect_i.loop;
+    if (!redirect_i.valid) begin
+      loop_restore = '0;
+      loop_restore.counts = 1'b1;
+      loop_restore.count = align_loop_next;
+    end
+  end
 
   // BUNDLE PC
   always_comb begin
@@ -535,7 +628,7 @@ module mz_fetch #(
     end
   end
 
-  assign restart = flush_region_i && region_match && !redirect_i.valid;
+  assign restart = ((flush_region_i && region_match) || inval_i.valid) && !redirect_i.valid;
   assign flush   = redirect_i.valid || restart;
 
   // ASSERTIONS
@@ -631,7 +724,7 @@ module mz_fetch #(
   bundle_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bundle_o.valid && !bundle_ready_i && !flush |=> bundle_o.valid && $stable(
-      bundle_o
+      align_bundle
   ));
 
   bundle_length :

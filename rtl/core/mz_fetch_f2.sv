@@ -77,6 +77,7 @@ module mz_fetch_f2
     input logic             self_mark_i,
     input logic       [1:0] self_index_i,
     input word_addr_t       self_target_i,
+    input logic             self_loop_i,
 
     // Queue acceptance
     input  logic                        flush_i,
@@ -251,6 +252,8 @@ module mz_fetch_f2
       f2_entry[index].mark   = mark;
       f2_entry[index].call   = mark && f2_call_q;
       f2_entry[index].ret    = mark && f2_return_q;
+      f2_entry[index].loop_edge = mark && f2_loop_q;
+      f2_entry[index].loop_n = f2_loop_n_q;
       f2_entry[index].target = f2_target_q;
     end
   end
@@ -270,6 +273,8 @@ module mz_fetch_f2
         f2_push_entry[index].mark   = BlockIdxWidth'(index) == self_index_i;
         f2_push_entry[index].call   = 1'b0;
         f2_push_entry[index].ret    = 1'b0;
+        f2_push_entry[index].loop_edge = BlockIdxWidth'(index) == self_index_i;
+        f2_push_entry[index].loop_n = self_loop_i;
         f2_push_entry[index].target = self_target_i;
       end
     end

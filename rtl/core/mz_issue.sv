@@ -12,6 +12,7 @@ module mz_issue
     input  mz_bundle_t   bundle_i,
     output logic         bundle_ready_o,
     output mz_redirect_t redirect_o,
+    output mz_loop_reg_count_t loop_count_o,
 
     // Core control
     input  logic  boot_i,
@@ -241,6 +242,7 @@ module mz_issue
     de_info.pred_taken = de_bundle_q.pred_taken;
     de_info.pred_target = de_bundle_q.pred_target;
     de_info.tag = tag_q;
+    de_info.loop = de_bundle_q.loop;
     de_commit.word = fetch_fault ? '0 : de_bundle_q.word;  // words of a faulting fetch are not reported
     de_commit.fetch_cause = de_bundle_q.fetch_cause;
     de_commit.fetch_faddr = de_bundle_q.fetch_faddr;
@@ -365,6 +367,7 @@ module mz_issue
 
   // COMMIT
   addr_t commit_pc;
+  mz_loop_restore_t commit_loop;
 
   mz_commit #(
       .Cfg(Cfg)
@@ -390,6 +393,8 @@ module mz_issue
       .commit_o         (commit),
       .flush_o          (flush_commit),
       .redirect_pc_o    (commit_pc),
+      .fetch_loop_o     (commit_loop),
+      .loop_count_o     (loop_count_o),
       .lsu_cr_we_o      (lsu_cr_we_o),
       .lsu_cr_idx_o     (lsu_cr_idx_o),
       .lsu_cr_wdata_o   (lsu_cr_wdata_o),
@@ -415,10 +420,13 @@ module mz_issue
       redirect_o.valid = 1'b1;
       redirect_o.kind = RedirCommit;
       redirect_o.pc = commit_pc;
+      redirect_o.loop = commit_loop;
     end else if (flush_branch) begin
       redirect_o.valid = 1'b1;
       redirect_o.kind = RedirBranch;
       redirect_o.pc = ex1_redirect_i.pc;
+      redirect_o.loop.counts = 1'b1;
+      redirect_o.loop.count = ex1_info_q.loop;
     end else if (boot_i) begin
       redirect_o.valid = 1'b1;
       redirect_o.kind = RedirBoot;

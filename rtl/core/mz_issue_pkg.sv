@@ -95,6 +95,7 @@ package mz_issue_pkg;
     logic       pred_taken;
     addr_t      pred_target;
     tag_t       tag;
+    mz_loop_count_t [1:0] loop;     // fetch's loop counts before the bundle
   } mz_issue_info_t;
 
   // Operand source of one 32-bit half of a read port

@@ -58,18 +58,23 @@ module mz_loop_predict #(
     output logic                           self_mark_o,
     output logic [              1:0]       self_index_o,       // from the entry word
     output logic [WordAddrWidth-1:0]       self_target_o,
+    output logic                           self_loop_o,
 
     // Repair
-    input logic                       cancel_i,
+    input logic cancel_i,
     input logic [CheckpointWidth-1:0] checkpoint_i,
-    input logic                       flush_i,
-    input logic                       commit_redirect_i,
-    input logic [  WordAddrWidth-1:0] redirect_word_addr_i
+    input logic flush_i,
+    input logic commit_redirect_i,
+    input logic [WordAddrWidth-1:0] redirect_word_addr_i,
+    input mz_pkg::mz_loop_restore_t restore_i,  // applied with flush_i
+    input mz_pkg::mz_loop_reg_count_t reg_count_i
 );
 
   localparam int unsigned BitE = 30;
   localparam logic [4:0] MajorLoop = 5'd29;
   localparam int unsigned LenWidth = 13;
+
+  import mz_fetch_pkg::merge_reg_count;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [LoopCountWidth-1:0] count_t;
@@ -176,7 +181,7 @@ module mz_loop_predict #(
       new_last[n] = block_word_addr_i + word_addr_t'(found_index[n])
           + word_addr_t'(found_word[n][12:0]);
       new_known[n] = found_word[n][23];
-      new_count[n] = found_word[n][22:13];
+      new_count[n] = new_known[n] ? found_word[n][22:13] : '0;
       new_valid[n] = !(new_known[n] && (new_count[n] == '0));
 
       // The first back edge may lie in the same block, after the set-up
@@ -208,6 +213,7 @@ module mz_loop_predict #(
   assign self_mark_o = |self_candidate;
   assign self_index_o = edge_index[self_loop][1:0];
   assign self_target_o = self_start[self_loop];
+  assign self_loop_o = self_loop;
 
   // A set-up behind the self mark is not pushed, so it is not taken either.
   // One that F1 already took still starts its buffer again here.
@@ -230,7 +236,15 @@ module mz_loop_predict #(
   logic [NumLoops-1:0][1:0] early_index;
   logic [NumLoops-1:0][31:0] early_setup_word;
 
-  assign early_count = hit_o ? PushWidth'(pick_offset) + PushWidth'(1) : lookup_span_i;
+  always_comb begin
+    if (hit_o) begin
+      early_count = PushWidth'(pick_offset) + PushWidth'(1);
+    end else if (btb_hit_i) begin
+      early_count = PushWidth'(btb_offset_i) + PushWidth'(1);
+    end else begin
+      early_count = lookup_span_i;
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
@@ -290,9 +304,95 @@ module mz_loop_predict #(
   end
 
   // STATE UPDATE
-  // Every count becomes unknown after a redirect, because the copy may have
-  // run ahead of the redirected bundle. A commit redirect to a loop's end
-  // means the loop was left, and one to its start that it is running.
+  // Every back edge counts down, so an unknown count holds the negated number
+  // of edges predicted since its set-up. A redirect that carries no loop state
+  // makes every count unknown. A commit redirect to a loop's end then means
+  // the loop was left, and one to its start that it is running.
+  logic [NumLoops-1:0] defined_d;
+  logic [NumLoops-1:0] valid_d;
+  logic [NumLoops-1:0] known_d;
+  count_t [NumLoops-1:0] count_d;
+  word_addr_t [NumLoops-1:0] start_d;
+  word_addr_t [NumLoops-1:0] last_d;
+
+  always_comb begin
+    defined_d = defined_q;
+    valid_d   = valid_q;
+    known_d   = known_q;
+    count_d   = count_q;
+    start_d   = start_q;
+    last_d    = last_q;
+    if (flush_i && restore_i.counts) begin
+      for (int n = 0; n < NumLoops; n++) begin
+        valid_d[n] = restore_i.count[n].valid;
+        known_d[n] = restore_i.count[n].known;
+        count_d[n] = restore_i.count[n].count;
+        if (restore_i.regs) begin
+          defined_d[n] = 1'b1;
+          start_d[n]   = restore_i.start[n][mz_pkg::AddrWidth-1:2];
+          last_d[n]    = restore_i.end_addr[n][mz_pkg::AddrWidth-1:2] - word_addr_t'(1);
+        end
+      end
+    end else if (flush_i) begin
+      known_d = '0;
+      for (int n = 0; n < NumLoops; n++) begin
+        if (commit_redirect_i && (redirect_word_addr_i == last_q[n] + word_addr_t'(1))) begin
+          valid_d[n] = 1'b0;
+        end else if (commit_redirect_i && defined_q[n] && (redirect_word_addr_i == start_q[n]))
+        begin
+          valid_d[n] = 1'b1;
+        end
+      end
+    end else if (cancel_i) begin
+      for (int n = 0; n < NumLoops; n++) begin
+        {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+      end
+    end else begin
+      for (int n = 0; n < NumLoops; n++) begin
+        if (write_setup[n]) begin
+          defined_d[n] = 1'b1;
+          valid_d[n]   = new_valid[n];
+          known_d[n]   = new_known[n];
+          start_d[n]   = new_start[n];
+          last_d[n]    = new_last[n];
+          count_d[n]   = new_count[n];
+          if (self_mark_o && (self_loop == n[0])) begin
+            count_d[n] = new_count[n] - count_t'(1);
+          end
+        end else if (undo[n]) begin
+          {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+        end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
+          count_d[n] = count_q[n] - count_t'(1);
+        end else if (advance_i && early_take[n]) begin
+          defined_d[n] = 1'b1;
+          known_d[n] = early_setup_word[n][23];
+          count_d[n] = early_setup_word[n][23] ? early_setup_word[n][22:13] : '0;
+          valid_d[n] = !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
+          start_d[n] = lookup_word_addr_i + word_addr_t'(early_index[n]) + word_addr_t'(1);
+          last_d[n] = lookup_word_addr_i + word_addr_t'(early_index[n])
+              + word_addr_t'(early_setup_word[n][12:0]);
+        end else if (advance_i && hit_o && (pick == n[0])) begin
+          count_d[n] = count_q[n] - count_t'(1);
+        end else if (advance_i && passed[n]) begin
+          valid_d[n] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // REGISTER COUNT
+  // A committed register count is set against the back edges already
+  // predicted. A commit redirect already holds it, and a redirect without
+  // loop state leaves nothing to set it against.
+  logic reg_count_use;
+  mz_pkg::mz_loop_count_t reg_count_merged;
+
+  assign reg_count_use = reg_count_i.valid && !known_d[reg_count_i.loop_n]
+      && !(flush_i && (restore_i.regs || !restore_i.counts));
+  assign reg_count_merged = merge_reg_count(
+      valid_d[reg_count_i.loop_n], count_d[reg_count_i.loop_n], reg_count_i.count
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       defined_q <= '0;
@@ -301,51 +401,17 @@ module mz_loop_predict #(
       count_q   <= '0;
       start_q   <= '0;
       last_q    <= '0;
-    end else if (flush_i) begin
-      known_q <= '0;
-      for (int n = 0; n < NumLoops; n++) begin
-        if (commit_redirect_i && (redirect_word_addr_i == last_q[n] + word_addr_t'(1))) begin
-          valid_q[n] <= 1'b0;
-        end else if (commit_redirect_i && defined_q[n] && (redirect_word_addr_i == start_q[n]))
-        begin
-          valid_q[n] <= 1'b1;
-        end
-      end
-    end else if (cancel_i) begin
-      for (int n = 0; n < NumLoops; n++) begin
-        {valid_q[n], count_q[n]} <= checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
-      end
     end else begin
-      for (int n = 0; n < NumLoops; n++) begin
-        if (write_setup[n]) begin
-          defined_q[n] <= 1'b1;
-          valid_q[n]   <= new_valid[n];
-          known_q[n]   <= new_known[n];
-          start_q[n]   <= new_start[n];
-          last_q[n]    <= new_last[n];
-          count_q[n]   <= new_count[n];
-          if (self_mark_o && (self_loop == n[0]) && new_known[n]) begin
-            count_q[n] <= new_count[n] - count_t'(1);
-          end
-        end else if (undo[n]) begin
-          {valid_q[n], count_q[n]} <= checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
-        end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
-          if (known_q[n]) begin
-            count_q[n] <= count_q[n] - count_t'(1);
-          end
-        end else if (advance_i && early_take[n]) begin
-          defined_q[n] <= 1'b1;
-          known_q[n] <= early_setup_word[n][23];
-          count_q[n] <= early_setup_word[n][22:13];
-          valid_q[n] <= !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
-          start_q[n] <= lookup_word_addr_i + word_addr_t'(early_index[n]) + word_addr_t'(1);
-          last_q[n]    <= lookup_word_addr_i + word_addr_t'(early_index[n])
-              + word_addr_t'(early_setup_word[n][12:0]);
-        end else if (advance_i && hit_o && (pick == n[0]) && known_q[n]) begin
-          count_q[n] <= count_q[n] - count_t'(1);
-        end else if (advance_i && passed[n]) begin
-          valid_q[n] <= 1'b0;
-        end
+      defined_q <= defined_d;
+      valid_q   <= valid_d;
+      known_q   <= known_d;
+      count_q   <= count_d;
+      start_q   <= start_d;
+      last_q    <= last_d;
+      if (reg_count_use && reg_count_merged.known) begin
+        valid_q[reg_count_i.loop_n] <= reg_count_merged.valid;
+        known_q[reg_count_i.loop_n] <= 1'b1;
+        count_q[reg_count_i.loop_n] <= reg_count_merged.count;
       end
     end
   end

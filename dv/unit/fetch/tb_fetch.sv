@@ -45,6 +45,7 @@ module tb_fetch;
   mz_bp_update_t bp_update;
   logic flush_region;
   logic [RegionIdxWidth-1:0] flush_region_idx;
+  mz_fetch_inval_t inval;
   mz_bundle_t bundle;
   logic bundle_ready;
 
@@ -59,6 +60,8 @@ module tb_fetch;
       .bp_update_i       (bp_update),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
+      .inval_i           (inval),
+      .loop_count_i      ('0),
       .bundle_o          (bundle),
       .bundle_ready_i    (bundle_ready)
   );
@@ -303,6 +306,7 @@ module tb_fetch;
   int unsigned redirects;
   int unsigned drops;
   int unsigned flushes;
+  int unsigned invals;
   int unsigned faults_seen;
   int unsigned illegal_seen;
   int unsigned length_seen[4];
@@ -478,6 +482,16 @@ module tb_fetch;
       force_redirect = 1'b0;
     end else if (chance(flush_rate)) begin
       flush_region = 1'b1;
+    end
+
+    // Invalidates of a range around the stream, which fetch must survive
+    // like a region flush
+    inval = '0;
+    if (!redirect.valid && chance(flush_rate)) begin
+      inval.valid = 1'b1;
+      inval.base  = stream_pc - addr_t'(random_word() % 64);
+      inval.limit = inval.base + addr_t'(random_word() % 128);
+      invals++;
     end
 
     bundle_ready = throughput_mode || chance(ready_rate);
@@ -850,6 +864,7 @@ module tb_fetch;
     bp_update = '0;
     flush_region = 1'b0;
     flush_region_idx = '0;
+    inval = '0;
     bundle_ready = 1'b0;
     itcm_rsp = '0;
     icache_rsp = '0;
@@ -885,8 +900,9 @@ module tb_fetch;
         "tb_fetch: %0d bundles checked (len 1/2/3: %0d/%0d/%0d, illegal %0d, fetch fault %0d) in %0d cycles",
         bundles_checked, length_seen[1], length_seen[2], length_seen[3], illegal_seen, faults_seen,
         cycle);
-    $display("tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes (%0d restarts)",
-             redirects, drops, flushes, restarts);
+    $display(
+        "tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes (%0d restarts), %0d invalidates",
+        redirects, drops, flushes, restarts, invals);
     if (!core_mode) $display("tb_fetch: %0d loop back edges predicted", loop_predictions);
     $display(
         "tb_fetch: %0d block register loads, %0d cycles with the queue full, %0d bundles across blocks",
