@@ -67,16 +67,31 @@ Weaknesses
 - CI runs the whole mutation table with its tests. A run of ``.ci/run`` on a
   clean clone took 13 minutes on 8 cores, about half of it for the mutants,
   against an aim of ten minutes, and takes longer on fewer cores.
-- Fetch forgets its loop counts after any redirect, so a loop with a register
-  count, or one in which a branch mispredicted, pays one repair of about five
-  cycles at its exit. The loop copy carried with a branch bundle is not built.
-- After an MTC to a loop register, fetch keeps its old copy of the loop until
-  the next LOOP set-up, and commit repairs every wrong guess.
-- Words served from a loop buffer get no BTB lookup, so a taken branch inside
-  a body of 8 words or less mispredicts on every pass. Bodies longer than 8
-  words do not use the buffer.
-- Fetch has no I-cache invalidate or MPU switch input yet, so the loop buffers
-  are cleared by the commit-stage redirect of ISYNC and by region flushes.
+- A register count of 1024 or more, or one no larger than the back edges
+  fetch predicted before the LOOP committed (up to about four for a one-bundle
+  body), stays unknown to fetch and costs one repair of about five cycles at
+  the loop exit.
+- The loop counts carried with a bundle are taken when it leaves the aligner.
+  A branch that left before the register count of its loop reached fetch
+  carries the count as unknown, so if it mispredicts in EX1, the exit of that
+  loop pays one repair.
+- An EX1 restore sets the loop counts only. A LOOP on the wrong path behind a
+  mispredicted branch leaves its start and end in fetch's copy until the next
+  set-up or commit redirect, which costs wrong predictions only.
+- The aligner copy of the loop counts does not clear a loop that fetch has
+  left. After an EX1 restore or a region restart, fetch holds such a loop as
+  running with a count of one, which predicts no back edge.
+- A fetch invalidate restarts fetch whenever it is valid, without comparing
+  the range with the words held, at about three cycles each.
+- A loop buffer group that crosses into the next block has its second part
+  looked up in the BTB, except where the first block lies in the last BTB set
+  (address bits 8:4 all ones). A taken branch in that part then mispredicts
+  on every pass.
+- The fetch unit testbench drives neither the loop state of a redirect nor
+  register counts. Those paths run only in the top-level tests (loop_cost,
+  isa_loop, loop_restore, random), where the lockstep model checks results.
+- No test runs an interrupted loop, because there is no interrupt controller
+  yet. Its return is a commit redirect and restores the committed loop state.
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.

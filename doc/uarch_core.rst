@@ -236,10 +236,8 @@ Known issues
 ------------
 
 - A back edge that fetch did not predict, and a loop exit that it did, are
-  repaired from EX2 at about five cycles. Fetch cannot know a register count
-  and forgets every count at a redirect, so such loops pay this once at exit.
-  Fetch has no path from the committed loop registers, so after an MTC to LSn
-  or LEn its copy of that loop stays stale until the next set-up.
+  repaired from EX2 at about five cycles. The cases where fetch still lacks a
+  count are listed in the known issues.
 - There is no interrupt controller. RETI commits as a refetch of the
   fall-through address, and WFI waits for irq_pending_i, which the top ties low.
 - The bundle record carries expanded slots only. For a bundle that overflows

@@ -404,10 +404,11 @@ used for bodies of at most 8 words. When F1 reaches an address in such a body
 and every word it needs is in the buffer, in the fill stage or in the block now
 in F2, it issues to the buffer instead of memory. The buffer returns up to four
 words from that address, which may cross a 16-byte block. F2 reads the buffer
-one cycle later. The BTB is looked up with the F1 address as for a memory
-block, so a taken branch in the block of that address ends the group and is
-predicted. A branch in the part of a group that crosses into the next block is
-not looked up. So a 3-word body at byte 8
+one cycle later. The BTB is looked up for the block of the F1 address and,
+through a second read, for the next block, so a taken branch anywhere in the
+group ends it and is predicted. A hit counts only where its word lies in the
+group, and the first one wins. The second read is not made from the last BTB
+set, because the tag would need an increment there. So a 3-word body at byte 8
 of a block runs at one bundle per cycle.
 
 Every landing block is held for one cycle in a fill stage and then written
@@ -439,9 +440,24 @@ edges in 2,602 bundles and 2,602 cycles. With every back edge taken as a
 redirect from EX2, the same window took 6,626 cycles (5.47 extra per back
 edge).
 
+A loop exit costs no cycle either in the loops that loop_cost runs after its
+window, each inside an outer loop of three passes:
+
+- register counts for both loops (9 inner passes), bodies of 1, 2, 3 and 6
+  bundles at each start offset
+- a branch in a body of 5 words or 12 words that is taken on the seventh of
+  eight passes, so it mispredicts in EX1 on the seventh and eighth passes,
+  with immediate and with register counts
+- a jump over one bundle in a buffered body, in a bundle of its own and with
+  two other operations
+
+The run checks 144 exits, all retiring one cycle after the last pass, and 184
+jumps after their first, all predicted at no cost (``make test
+TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
+
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
-happens at the exit of a loop whose count fetch does not know, and at a back
-edge of a loop that fetch holds as left.
+happens at the exit of a loop whose count fetch does not know (the cases are
+in the known issues), and at a back edge of a loop that fetch holds as left.
 
 Assertions
 ----------
@@ -472,6 +488,7 @@ mark_has_end                a predicted bundle ends at its marked word
 hit_on_path, hit_is_first   a BTB hit lies on the path, and the first of two
 one_match, ways_differ      no branch is held in both ways of a set
 region_cleared              no entry of a flushed region survives the flush
+inval_cleared               no entry of an invalidated range survives it
 taken_is_trained            every taken update writes an entry that predicts it
 counter_steps               a counter moves by at most one per update
 speculative_step,           each stack pointer moves by one push or pop, or by a
@@ -480,6 +497,8 @@ redirect_copies             a redirect copies the resolved stack
 pushed_on_top               a push is read back as the top
 hit_is_taken,               a loop hit is a taken back edge and lies before any
 hit_before_btb              BTB hit
+known_count_above_zero      a known count of the aligner copy is never zero
+                            while its loop runs
 inner_count_above_zero,     a known count of a running loop is never zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
@@ -509,8 +528,8 @@ cross the boundaries between ITCM regions, from region 4 into unmapped space,
 into DTCM and DRAM with random bus errors, with regions that are not LIVE
 chosen per seed. They drive random redirects to any word, random drops of
 ``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
-and one reset in mid-traffic followed by a redirect in the first cycle after
-it. Nothing trains the BTB here, so every bundle must come without a
+invalidates of a range around the stream, and one reset in mid-traffic
+followed by a redirect in the first cycle after it. Nothing trains the BTB here, so every bundle must come without a
 prediction, except a loop back edge. Every LOOP word served is recorded, and a
 predicted bundle must have one at ``pred_target - 4`` whose body ends at the
 bundle's fall-through. A watchdog stops every run when no bundle is taken for
@@ -555,16 +574,17 @@ seeds, eight program seeds, two quiet program seeds and three loop seeds.
 Run                                    Result
 =====================================  =========================================
 random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, 0 to
-each                                   111 loop back edges predicted per seed,
-                                       each explained by a LOOP word
+each                                   135 loop back edges predicted per seed,
+                                       each explained by a LOOP word, 283 to
+                                       336 invalidates per seed
 throughput, seeds 1 to 3, 100,000      exactly 1.000 bundles per cycle after
 bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 66 to 86 percent of taken transfers and
+true-path bundles each                 65 to 83 percent of taken transfers and
                                        38 to 100 percent of back edges and
-                                       skips predicted, 52 to 414 hits dropped
+                                       skips predicted, 65 to 218 hits dropped
                                        by the E check per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
                                        except after more than eight nested calls

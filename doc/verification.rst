@@ -212,7 +212,10 @@ call_return        calls from two sites into one function, fails when a
                    predicted call or return costs more than one cycle
 loop_cost          nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
                    start offset, the inner loop set up on every outer pass,
-                   fails on any cycle lost at a back edge
+                   fails on any cycle lost at a back edge. Then loops with
+                   register counts, with a branch that mispredicts in EX1
+                   and with a jump in a buffered body, failing on any cycle
+                   lost at a loop exit or at a jump after its first pass
 random             constrained random programs of about 600 bundles with
                    branches, counted backward loops, calls, AGs and traps
 fir64              the FIR kernel, timed and checked against NumPy
@@ -320,7 +323,8 @@ branch_cost, after two passes         0.50 extra cycles    at most 1
 call_return, after two passes         0.00 extra cycles    at most 1
                                       per taken transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles   no bubble at loop end
-                                      per back edge
+                                      per back edge, 0 at
+                                      144 loop exits
 imdct kernel, seeds 1 and 2           2,177 cycles         none
 random, seeds 1 to 5                  all in lockstep      none
 cover points                          55 of 55 hit

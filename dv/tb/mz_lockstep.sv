@@ -33,6 +33,10 @@ module mz_lockstep
   longint unsigned measure_bundles = 0;
   longint unsigned measure_bundles_at_last = 0;
 
+  // Watched bundles, each reported with the cycles since the bundle retired before it
+  int unsigned watch_pc[$];
+  longint unsigned watch_prev = 0;
+
   // Starts a program run on the model from its own reset state.
   function automatic void start(int unsigned boot_pc);
     mzm_reset(boot_pc);
@@ -253,6 +257,13 @@ module mz_lockstep
           compare(trace_i.retire);
           sample(trace_i.retire);
           if (bundles == 0) first_cycle = cycle;
+          if (!trace_i.retire.trap && bundles != 0) begin
+            foreach (watch_pc[i]) begin
+              if (watch_pc[i] == trace_i.retire.pc)
+                $display("GAP pc=%08h cycles=%0d", trace_i.retire.pc, cycle - watch_prev);
+            end
+          end
+          watch_prev = cycle;
           last_cycle = cycle;
           bundles++;
           quiet_cycles = 0;

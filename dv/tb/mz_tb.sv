@@ -713,6 +713,7 @@ module mz_tb
         u_lockstep.measure_end = int'(number(words[2]));
         u_lockstep.measure_skip = int'(option("skip", 0));
       end
+      "watch": u_lockstep.watch_pc.push_back(int'(number(words[1])));
       "traffic": begin
         if (words[1] == "on") begin
           traffic_base = int'(option("base", traffic_base));

@@ -83,6 +83,7 @@ Measured with the commands named, on the RTL as it stands.
 | correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
+| loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
 | playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
