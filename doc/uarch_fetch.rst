@@ -227,8 +227,11 @@ region      3      ITCM region of the branch, for the region flush
 
 F1 looks up the F1 address. An entry hits when its tag matches, its counter
 predicts taken and its offset is at or after the word offset of the F1
-address, which is where the path enters the block. When both ways hit, the
-one with the lower offset wins, because that branch is met first. A hit that
+address, which is where the path enters the block. Its word must also lie
+within the words that F1 requests. When both ways hit, the one with the lower
+offset wins, because that branch is met first. A loop buffer group that
+reaches into the next block is also looked up there by a second read, which
+counts only when the first block has no hit. A hit that
 goes out with a request makes the target the next F1 address, below redirect,
 restart and replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and

@@ -14,17 +14,12 @@ module mz_btb #(
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic [WordAddrWidth-1:0] lookup_word_addr_i,  // F1 entry point
+    input logic [2:0] lookup_span_i,  // words from the entry point, 1 to 4
     output logic hit_o,  // predicted taken on the path
-    output logic [1:0] hit_offset_o,  // last word of the branch bundle
+    output logic [1:0] hit_offset_o,  // block word that ends the branch bundle
     output logic [WordAddrWidth-1:0] target_o,
     output logic call_o,
     output logic return_o,
-    // The next block, for a loop buffer group that crosses into it
-    output logic next_hit_o,
-    output logic [1:0] next_hit_offset_o,
-    output logic [WordAddrWidth-1:0] next_target_o,
-    output logic next_call_o,
-    output logic next_return_o,
     // verilator lint_off UNUSEDSIGNAL
     // Only the last word of the bundle locates the entry.
     input mz_pkg::mz_bp_update_t update_i,
@@ -37,6 +32,7 @@ module mz_btb #(
   import mz_pkg::*;
 
   localparam logic [1:0] CounterWeakTaken = 2'b10;
+  localparam logic [2:0] BlockWords = 3'd4;
 
   typedef struct packed {
     logic [TagWidth-1:0]      tag;
@@ -55,7 +51,9 @@ module mz_btb #(
   // LOOKUP
   // A block can hold two predicted branches. The first one at or after the
   // entry point that is predicted taken wins, and an entry whose branch lies
-  // before the entry point is not on this path.
+  // before the entry point is not on this path. A loop buffer group can end
+  // before the block does, or reach into the next block, so a hit must also
+  // lie within the span.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
   entry_t [Ways-1:0] lookup_entry;
@@ -69,44 +67,47 @@ module mz_btb #(
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       lookup_hit[way] = valid_q[lookup_index][way] && (lookup_entry[way].tag == lookup_tag)
-          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1];
+          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1]
+          && (3'(lookup_entry[way].offset - lookup_word_addr_i[1:0]) < lookup_span_i);
     end
   end
 
   assign lookup_way = lookup_hit[1]
       && (!lookup_hit[0] || (lookup_entry[1].offset < lookup_entry[0].offset));
 
-  assign hit_o = |lookup_hit;
-  assign hit_offset_o = lookup_entry[lookup_way].offset;
-  assign target_o = lookup_entry[lookup_way].target;
-  assign call_o = lookup_entry[lookup_way].call;
-  assign return_o = lookup_entry[lookup_way].ret;
-
   // NEXT BLOCK LOOKUP
-  // Every entry of the next block is on the path, from its first word. The
-  // last set has no next lookup, which would need an increment of the tag.
+  // A hit here counts only when the first block has none. The last set has
+  // no next lookup, which would need an increment of the tag.
   logic [IndexWidth-1:0] next_index;
+  logic [2:0] next_words;
   entry_t [Ways-1:0] next_entry;
   logic [Ways-1:0] next_hit;
   logic next_way;
 
   assign next_index = lookup_index + IndexWidth'(1);
+  assign next_words = lookup_span_i - (BlockWords - 3'(lookup_word_addr_i[1:0]));
   assign next_entry = entry_q[next_index];
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == lookup_tag)
-          && next_entry[way].counter[1] && (lookup_index != '1);
+          && next_entry[way].counter[1] && (lookup_index != '1)
+          && (lookup_span_i > BlockWords - 3'(lookup_word_addr_i[1:0]))
+          && (3'(next_entry[way].offset) < next_words);
     end
   end
 
   assign next_way = next_hit[1] && (!next_hit[0] || (next_entry[1].offset < next_entry[0].offset));
 
-  assign next_hit_o = |next_hit;
-  assign next_hit_offset_o = next_entry[next_way].offset;
-  assign next_target_o = next_entry[next_way].target;
-  assign next_call_o = next_entry[next_way].call;
-  assign next_return_o = next_entry[next_way].ret;
+  // RESULT
+  logic first;
+
+  assign first = |lookup_hit;
+  assign hit_o = first || (|next_hit);
+  assign hit_offset_o = first ? lookup_entry[lookup_way].offset : next_entry[next_way].offset;
+  assign target_o = first ? lookup_entry[lookup_way].target : next_entry[next_way].target;
+  assign call_o = first ? lookup_entry[lookup_way].call : next_entry[next_way].call;
+  assign return_o = first ? lookup_entry[lookup_way].ret : next_entry[next_way].ret;
 
   // TRAINING
   logic [IndexWidth-1:0] update_index;
@@ -247,7 +248,7 @@ module mz_btb #(
 
   hit_on_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hit_o |-> hit_offset_o >= lookup_word_addr_i[1:0]);
+      hit_o |-> 32'(2'(hit_offset_o - lookup_word_addr_i[1:0])) < 32'(lookup_span_i));
 
   hit_is_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -56,7 +56,6 @@ module mz_fetch #(
   logic buffer_loop;
   logic [2:0] buffer_slot;
   logic [PushWidth-1:0] buffer_span;
-  logic btb_use;
   logic [CreditWidth-1:0] credit_words;
   logic f1_issue;
   logic f1_advance;
@@ -64,19 +63,8 @@ module mz_fetch #(
   logic f1_pred;
 
   // PREDICTION STATE
-  logic btb_first_hit;
-  logic [1:0] btb_first_offset;
-  word_addr_t btb_first_target;
-  logic btb_first_call;
-  logic btb_first_return;
-  logic btb_next_hit;
-  logic [1:0] btb_next_offset;
-  word_addr_t btb_next_target;
-  logic btb_next_call;
-  logic btb_next_return;
-  logic btb_first_use;
+  logic btb_hit;
   logic [1:0] btb_index;  // from the F1 address
-  logic btb_next_use;
   logic [1:0] btb_offset;
   word_addr_t btb_target;
   logic btb_call;
@@ -155,12 +143,11 @@ module mz_fetch #(
   entry_t [BlockWords-1:0] push_entry;
   logic [1:0] align_length;
   logic [1:0] pop_count;
-  logic align_last_call;
+  logic [1:0] align_last;  // head word that ends the bundle
   mz_bundle_t align_bundle;
   mz_loop_count_t [1:0] align_loop;
   mz_loop_count_t [1:0] align_loop_next;
   mz_loop_restore_t loop_restore;
-  logic align_last_ret;
   addr_t pc_q;
   addr_t pc_d;
   logic region_match;
@@ -211,16 +198,12 @@ module mz_fetch #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .lookup_word_addr_i(f1_addr_q[AddrWidth-1:2]),
-      .hit_o             (btb_first_hit),
-      .hit_offset_o      (btb_first_offset),
-      .target_o          (btb_first_target),
-      .call_o            (btb_first_call),
-      .return_o          (btb_first_return),
-      .next_hit_o        (btb_next_hit),
-      .next_hit_offset_o (btb_next_offset),
-      .next_target_o     (btb_next_target),
-      .next_call_o       (btb_next_call),
-      .next_return_o     (btb_next_return),
+      .lookup_span_i     (f1_span),
+      .hit_o             (btb_hit),
+      .hit_offset_o      (btb_offset),
+      .target_o          (btb_target),
+      .call_o            (btb_call),
+      .return_o          (btb_return),
       .update_i          (bp_update_i),
       .clear_i           (flush_region_i),
       .clear_region_i    (flush_region_idx_i),
@@ -239,7 +222,7 @@ module mz_fetch #(
       .lookup_word_addr_i  (f1_addr_q[AddrWidth-1:2]),
       .lookup_span_i       (f1_span),
       .enable_i            (!f1_nopred_q),
-      .btb_hit_i           (btb_use),
+      .btb_hit_i           (btb_hit),
       .btb_offset_i        (btb_index),
       .advance_i           (f1_advance),
       .buffer_busy_i       ({buffer_use && buffer_loop, buffer_use && !buffer_loop}),
@@ -320,44 +303,26 @@ module mz_fetch #(
   );
 
   // A prediction takes effect only with a request that goes on to F2. A block
-  // fetched again after a failed prediction check is not predicted. A buffer
-  // group can end at the loop end before its block does, or reach into the
-  // next block, so a hit counts only within the group. Offsets are block
-  // words, and the mark index in F2 is taken modulo four.
-  logic [PushWidth-1:0] first_words;
-
-  assign first_words = PushWidth'(BlockWords) - PushWidth'(f1_addr_q[3:2]);
-  assign btb_first_use = btb_first_hit
-      && (!buffer_use || (PushWidth'(btb_first_offset - f1_addr_q[3:2]) < buffer_span));
-  assign btb_next_use = buffer_use && btb_next_hit && (buffer_span > first_words)
-      && (PushWidth'(btb_next_offset) < buffer_span - first_words);
-  assign btb_use = btb_first_use || btb_next_use;
-  assign btb_offset = btb_first_use ? btb_first_offset : btb_next_offset;
-  assign btb_target = btb_first_use ? btb_first_target : btb_next_target;
-  assign btb_call = btb_first_use ? btb_first_call : btb_next_call;
-  assign btb_return = btb_first_use ? btb_first_return : btb_next_return;
+  // fetched again after a failed prediction check is not predicted. Offsets
+  // are block words, and a buffer group can reach into the next block, so the
+  // mark index is taken modulo four.
   assign f1_advance = f1_issue && !flush && !f2_cancel && !f2_retry;
-  assign f1_pred = (btb_use || loop_hit) && !f1_nopred_q;
+  assign f1_pred = (btb_hit || loop_hit) && !f1_nopred_q;
   assign f1_pred_target = loop_hit ? loop_target : btb_return ? stack_top : btb_target;
   assign f1_pred_offset = loop_hit ? loop_offset + f1_addr_q[3:2] : btb_offset;
-  assign f1_pred_call = btb_call && btb_use && !loop_hit;
-  assign f1_pred_return = btb_return && btb_use && !loop_hit;
+  assign f1_pred_call = btb_call && btb_hit && !loop_hit;
+  assign f1_pred_return = btb_return && btb_hit && !loop_hit;
   assign btb_index = btb_offset - f1_addr_q[3:2];
   assign f1_return_addr = f1_addr_q[AddrWidth-1:2] + word_addr_t'(btb_index) + word_addr_t'(1);
   assign stack_push = f1_advance && f1_pred && f1_pred_call;
   assign stack_pop = f1_advance && f1_pred && f1_pred_return;
 
-  // The bundle that decode takes moves the aligner copy of the stack pointer.
-  always_comb begin
-    unique case (align_length)
-      2'd1: {align_last_call, align_last_ret} = {queue_head[0].call, queue_head[0].ret};
-      2'd2: {align_last_call, align_last_ret} = {queue_head[1].call, queue_head[1].ret};
-      default: {align_last_call, align_last_ret} = {queue_head[2].call, queue_head[2].ret};
-    endcase
-  end
+  // The bundle that decode takes moves the aligner copies of the stack pointer
+  // and the loop counts.
+  assign align_last = (align_length == 2'd0) ? 2'd2 : align_length - 2'd1;
 
-  assign align_push = pop_count != 2'd0 && bundle_o.pred_taken && align_last_call;
-  assign align_pop = pop_count != 2'd0 && bundle_o.pred_taken && align_last_ret;
+  assign align_push = pop_count != 2'd0 && bundle_o.pred_taken && queue_head[align_last].call;
+  assign align_pop = pop_count != 2'd0 && bundle_o.pred_taken && queue_head[align_last].ret;
 
   // Updates of a bundle squashed by an EX2 flush in the same cycle are left out.
   assign resolved_push = bp_update_i.valid && bp_update_i.taken && bp_update_i.is_call
@@ -542,29 +507,15 @@ module mz_fetch #(
   );
 
   // ALIGNER LOOP COPY
-  logic  align_last_edge;
-  logic  align_last_loop_n;
-  word_t align_last_word;
-
-  always_comb begin
-    unique case (align_length)
-      2'd1: {align_last_edge, align_last_loop_n} = {queue_head[0].loop_edge, queue_head[0].loop_n};
-      2'd2: {align_last_edge, align_last_loop_n} = {queue_head[1].loop_edge, queue_head[1].loop_n};
-      default:
-      {align_last_edge, align_last_loop_n} = {queue_head[2].loop_edge, queue_head[2].loop_n};
-    endcase
-    align_last_word = align_bundle.word[align_length-2'd1];
-  end
-
   mz_loop_align #(
       .Cfg(Cfg)
   ) u_loop_align (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .take_i          (pop_count != 2'd0),
-      .last_word_i     (align_last_word),
-      .edge_i          (align_bundle.pred_taken && align_last_edge),
-      .edge_n_i        (align_last_loop_n),
+      .last_word_i     (queue_head[align_last].data),
+      .edge_i          (align_bundle.pred_taken && queue_head[align_last].loop_edge),
+      .edge_n_i        (queue_head[align_last].loop_n),
       .redirect_i      (redirect_i.valid),
       .restore_counts_i(redirect_i.loop.counts),
       .restore_regs_i  (redirect_i.loop.regs),
