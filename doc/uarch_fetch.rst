@@ -8,37 +8,37 @@ which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
 path. The unit is split into these modules:
 
-- mz_fetch: F1, the next-address mux, the bundle PC and the flush control
-- mz_fetch_f2: F2, the block register and queue acceptance
-- mz_fetch_queue and mz_fetch_align: the queue and the aligner
-- mz_btb and mz_return_stack: branch prediction
-- mz_loop_predict, mz_loop_align and mz_loop_buffer: the loop copies and the
-  loop buffers
+- mz_fetch holds F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch_f2 holds F2, the block register and queue acceptance
+- mz_fetch_queue and mz_fetch_align are the queue and the aligner
+- mz_btb and mz_return_stack predict branches
+- mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
+  and the loop buffers
 
 mz_fetch_pkg holds the types that the stages share.
 
 Ports
 -----
 
-================  =====  =====================================================
-Port              Dir    Use
-================  =====  =====================================================
-redirect_i        in     redirect of any kind, with the loop state to restore
-itcm_req_o,       out,   ITCM fetch port
-itcm_rsp_i        in
-icache_req_o,     out,   I-cache fetch port
-icache_rsp_i      in
-bp_update_i       in     branch outcome from EX1, trains the BTB and the
-                         resolved return stack
-flush_region_i,   in     region flush from OVL_COMMIT and region state changes
-flush_region_
-idx_i
-inval_i           in     range invalidate (mz_fetch_inval_t)
-loop_count_i      in     register count of a committed LOOP
-                         (mz_loop_reg_count_t)
-bundle_o          out    bundle to decode, with fetch's loop counts before it
-bundle_ready_i    in     decode takes ``bundle_o`` in this cycle
-================  =====  =====================================================
+==================  =====  ===================================================
+Port                Dir    Use
+==================  =====  ===================================================
+redirect_i          in     redirect of any kind, with the loop state to restore
+itcm_req_o          out    ITCM request
+itcm_rsp_i          in     ITCM response
+icache_req_o        out    I-cache request
+icache_rsp_i        in     I-cache response
+bp_update_i         in     branch outcome from EX1, trains the BTB and the
+                           resolved return stack
+flush_region_i      in     region flush from OVL_COMMIT and region state
+                           changes
+flush_region_idx_i  in     region of the flush
+inval_i             in     range invalidate (mz_fetch_inval_t)
+loop_count_i        in     register count of a committed LOOP
+                           (mz_loop_reg_count_t)
+bundle_o            out    bundle to decode, with fetch's loop counts before it
+bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
+==================  =====  ===================================================
 
 Units that need a new fetch input should add it beside ``inval_i`` and keep
 the rule that every flush or restart enters through ``flush`` in mz_fetch, so
@@ -363,8 +363,7 @@ commit (RedirCommit)      the committed loop registers after the redirecting
                           bundle, for both loops (``regs`` and ``counts`` set)
 EX1 mispredict            the counts carried with the branch bundle, start and
 (RedirBranch)             end unchanged (``counts`` set)
-boot, or ``counts``       every count unknown, as before this path existed
-clear
+boot, or no loop state    every count unknown
 region restart,           the counts of the aligner copy after this cycle's
 invalidate                bundle
 ========================  ====================================================
@@ -389,16 +388,19 @@ Register counts
 ~~~~~~~~~~~~~~~
 
 A LOOP with a register count reaches fetch as an unknown count. In the cycle
-after it commits, commit sends the count on ``loop_count_i``, and each copy
-whose count of that loop is still unknown takes
+after it commits, commit sends the count on ``loop_count_i``. Each copy whose
+count of that loop is still unknown subtracts the back edges it has predicted
+since the set-up (the negated unknown count) from LC, and the result becomes
+its count when it lies from 1 to 1023. Where fetch has already predicted LC
+back edges or more, the count stays unknown and EX2 repairs the exit.
 
-    count = LC - back edges predicted since the set-up
+The subtraction works on registers, with and without the edge of the same
+cycle, so it adds no logic behind the next-state mux of the count. It is
+taken only in a cycle in which the count stays or goes one edge down. In any
+other cycle (an EX1 restore, a cancelled block) the count is held and taken
+later. A commit redirect drops it, because its restore already holds it, and
+so does a new set-up of the loop.
 
-where the edges are the negated unknown count. The result is known when it
-lies from 1 to 1023. Where fetch has already predicted LC back edges or more,
-the count stays unknown and EX2 repairs the exit. The message is ignored in a
-cycle with a commit redirect, whose restore already holds it, and applied on
-top of an EX1 restore.
 Loop buffers
 ~~~~~~~~~~~~
 
@@ -530,12 +532,12 @@ overflow, three words without E) and random words. They use windows that
 cross the boundaries between ITCM regions, from region 4 into unmapped space,
 into DTCM and DRAM with random bus errors, with regions that are not LIVE
 chosen per seed. They drive random redirects to any word, random drops of
-``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
-invalidates of a range around the stream, and one reset in mid-traffic
-followed by a redirect in the first cycle after it. Nothing trains the BTB here, so every bundle must come without a
-prediction, except a loop back edge. Every LOOP word served is recorded, and a
-predicted bundle must have one at ``pred_target - 4`` whose body ends at the
-bundle's fall-through. A watchdog stops every run when no bundle is taken for
+``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes,
+invalidates of a range around the stream and one reset in mid-traffic followed
+by a redirect in the first cycle after it. Nothing trains the BTB here, so
+every bundle must come without a prediction, except a loop back edge. Every
+LOOP word served is recorded, and a predicted bundle must have one at
+``pred_target - 4`` whose body ends at the bundle's fall-through. A watchdog stops every run when no bundle is taken for
 200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and

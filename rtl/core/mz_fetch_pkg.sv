@@ -51,17 +51,18 @@ package mz_fetch_pkg;
 
   // REGISTER COUNT
   // An unknown count holds the negated number of back edges predicted since
-  // its set-up. The count becomes known when what is left lies from 1 to 1023.
-  function automatic mz_loop_count_t merge_reg_count(
-      input logic valid, input logic [FetchLoopCountWidth-1:0] current, input word_t count);
-    logic [FetchLoopCountWidth-1:0] edges;
+  // its set-up. What is left of a register count after them, and after one
+  // more edge where asked, becomes the count when it lies from 1 to 1023.
+  function automatic mz_loop_count_t count_left(input logic [FetchLoopCountWidth-1:0] current,
+                                                input word_t count, input logic one_more);
+    word_t edges;
     word_t left;
     mz_loop_count_t result;
 
-    edges = -current;
-    left = count - word_t'(edges);
-    result.valid = valid;
-    result.known = (count > word_t'(edges)) && (left < word_t'(2 ** FetchLoopCountWidth));
+    edges = word_t'(FetchLoopCountWidth'(-current)) + word_t'(one_more);
+    left = count - edges;
+    result.valid = 1'b1;
+    result.known = (count > edges) && (left < word_t'(2 ** FetchLoopCountWidth));
     result.count = left[FetchLoopCountWidth-1:0];
     return result;
   endfunction

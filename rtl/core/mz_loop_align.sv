@@ -34,7 +34,7 @@ module mz_loop_align
 
   import mz_fetch_pkg::is_loop_setup;
   import mz_fetch_pkg::setup_count;
-  import mz_fetch_pkg::merge_reg_count;
+  import mz_fetch_pkg::count_left;
 
   localparam int unsigned LoopBit = 24;
 
@@ -43,33 +43,36 @@ module mz_loop_align
   mz_loop_count_t [NumLoops-1:0] count_d;
 
   // BUNDLE STEP
-  logic setup;
-  logic setup_n;
-
-  assign setup   = take_i && is_loop_setup(last_word_i);
-  assign setup_n = last_word_i[LoopBit];
-
   // F1 counts a back edge when it looks the block up, before a set-up in
   // that block lands, so the edge is applied first. A mark that F1 placed
   // from an older state can follow a set-up to a count of one. It is a wrong
   // prediction that commit repairs, and the count is left alone.
+  logic setup;
+  logic setup_n;
+  logic [NumLoops-1:0] steps;
+  logic [NumLoops-1:0] sets_up;
+
+  assign setup   = take_i && is_loop_setup(last_word_i);
+  assign setup_n = last_word_i[LoopBit];
+
   always_comb begin
     step = count_q;
-    if (take_i && edge_i
-        && !(count_q[edge_n_i].known && count_q[edge_n_i].count == FetchLoopCountWidth'(1))) begin
-      step[edge_n_i].count = count_q[edge_n_i].count - FetchLoopCountWidth'(1);
-    end
-    if (setup) begin
-      step[setup_n] = setup_count(last_word_i[23:13]);
+    for (int n = 0; n < NumLoops; n++) begin
+      steps[n] = take_i && edge_i && (edge_n_i == n[0])
+          && !(count_q[n].known && count_q[n].count == FetchLoopCountWidth'(1));
+      sets_up[n] = setup && (setup_n == n[0]);
+      if (steps[n]) begin
+        step[n].count = count_q[n].count - FetchLoopCountWidth'(1);
+      end
+      if (sets_up[n]) begin
+        step[n] = setup_count(last_word_i[23:13]);
+      end
     end
   end
 
   assign count_next_o = step;
 
   // RESTORE
-  logic reg_count_use;
-  mz_loop_count_t reg_count_merged;
-
   always_comb begin
     count_d = step;
     if (redirect_i && restore_counts_i) begin
@@ -81,19 +84,54 @@ module mz_loop_align
     end
   end
 
-  assign reg_count_use = reg_count_i.valid && !count_d[reg_count_i.loop_n].known
-      && !(redirect_i && (restore_regs_i || !restore_counts_i));
-  assign reg_count_merged = merge_reg_count(
-      count_d[reg_count_i.loop_n].valid, count_d[reg_count_i.loop_n].count, reg_count_i.count
-  );
+  // REGISTER COUNT
+  // The same rule as in the F1 copy: the count is set against the edges from
+  // registers in a cycle without a redirect or a set-up of that loop.
+  logic [NumLoops-1:0] pending_q;
+  word_t [NumLoops-1:0] pending_count_q;
+  logic [NumLoops-1:0] offered;
+  word_t [NumLoops-1:0] offered_count;
+  mz_loop_count_t [NumLoops-1:0] left_keep;
+  mz_loop_count_t [NumLoops-1:0] left_step;
+  logic [NumLoops-1:0] simple;
+  logic [NumLoops-1:0] apply;
+  logic [NumLoops-1:0] drop;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      offered[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) || pending_q[n];
+      offered_count[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) ? reg_count_i.count
+                                                                              : pending_count_q[n];
+      left_keep[n] = count_left(count_q[n].count, offered_count[n], 1'b0);
+      left_step[n] = count_left(count_q[n].count, offered_count[n], 1'b1);
+      simple[n] = !redirect_i && !sets_up[n];
+      apply[n] = offered[n] && simple[n] && count_q[n].valid && !count_q[n].known;
+      drop[n] = (redirect_i && (restore_regs_i || !restore_counts_i)) || sets_up[n]
+          || (simple[n] && !(count_q[n].valid && !count_q[n].known));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      count_q   <= '0;
+      pending_q <= '0;
     end else begin
       count_q <= count_d;
-      if (reg_count_use && reg_count_merged.known) begin
-        count_q[reg_count_i.loop_n] <= reg_count_merged;
+      for (int n = 0; n < NumLoops; n++) begin
+        pending_q[n] <= offered[n] && !apply[n] && !drop[n];
+        if (apply[n] && steps[n] && left_step[n].known) begin
+          count_q[n] <= left_step[n];
+        end else if (apply[n] && !steps[n] && left_keep[n].known) begin
+          count_q[n] <= left_keep[n];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NumLoops; n++) begin
+      if (reg_count_i.valid && (reg_count_i.loop_n == n[0])) begin
+        pending_count_q[n] <= reg_count_i.count;
       end
     end
   end

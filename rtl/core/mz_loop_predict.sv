@@ -74,7 +74,7 @@ module mz_loop_predict #(
   localparam logic [4:0] MajorLoop = 5'd29;
   localparam int unsigned LenWidth = 13;
 
-  import mz_fetch_pkg::merge_reg_count;
+  import mz_fetch_pkg::count_left;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [LoopCountWidth-1:0] count_t;
@@ -314,6 +314,9 @@ module mz_loop_predict #(
   count_t [NumLoops-1:0] count_d;
   word_addr_t [NumLoops-1:0] start_d;
   word_addr_t [NumLoops-1:0] last_d;
+  logic [NumLoops-1:0] keeps;  // the count is left alone
+  logic [NumLoops-1:0] steps;  // the count goes one edge down
+  logic [NumLoops-1:0] sets_up;
 
   always_comb begin
     defined_d = defined_q;
@@ -322,6 +325,9 @@ module mz_loop_predict #(
     count_d   = count_q;
     start_d   = start_q;
     last_d    = last_q;
+    keeps     = '0;
+    steps     = '0;
+    sets_up   = '0;
     if (flush_i && restore_i.counts) begin
       for (int n = 0; n < NumLoops; n++) begin
         valid_d[n] = restore_i.count[n].valid;
@@ -350,6 +356,7 @@ module mz_loop_predict #(
     end else begin
       for (int n = 0; n < NumLoops; n++) begin
         if (write_setup[n]) begin
+          sets_up[n]   = 1'b1;
           defined_d[n] = 1'b1;
           valid_d[n]   = new_valid[n];
           known_d[n]   = new_known[n];
@@ -362,8 +369,10 @@ module mz_loop_predict #(
         end else if (undo[n]) begin
           {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
         end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
+          steps[n]   = 1'b1;
           count_d[n] = count_q[n] - count_t'(1);
         end else if (advance_i && early_take[n]) begin
+          sets_up[n] = 1'b1;
           defined_d[n] = 1'b1;
           known_d[n] = early_setup_word[n][23];
           count_d[n] = early_setup_word[n][23] ? early_setup_word[n][22:13] : '0;
@@ -372,26 +381,45 @@ module mz_loop_predict #(
           last_d[n] = lookup_word_addr_i + word_addr_t'(early_index[n])
               + word_addr_t'(early_setup_word[n][12:0]);
         end else if (advance_i && hit_o && (pick == n[0])) begin
+          steps[n]   = 1'b1;
           count_d[n] = count_q[n] - count_t'(1);
-        end else if (advance_i && passed[n]) begin
-          valid_d[n] = 1'b0;
+        end else begin
+          keeps[n] = 1'b1;
+          if (advance_i && passed[n]) begin
+            valid_d[n] = 1'b0;
+          end
         end
       end
     end
   end
 
   // REGISTER COUNT
-  // A committed register count is set against the back edges already
-  // predicted. A commit redirect already holds it, and a redirect without
-  // loop state leaves nothing to set it against.
-  logic reg_count_use;
-  mz_pkg::mz_loop_count_t reg_count_merged;
+  // A committed register count is set against the back edges predicted so
+  // far, from registers, in a cycle that leaves the count alone or counts one
+  // edge down. Any other cycle keeps it for later, so that no subtraction
+  // follows the next-state logic. A commit redirect already holds the count,
+  // and a new set-up of the loop starts another count, so both drop it.
+  logic [NumLoops-1:0] pending_q;
+  mz_pkg::word_t [NumLoops-1:0] pending_count_q;
+  logic [NumLoops-1:0] offered;
+  mz_pkg::word_t [NumLoops-1:0] offered_count;
+  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_keep;
+  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_step;
+  logic [NumLoops-1:0] apply;
+  logic [NumLoops-1:0] drop;
 
-  assign reg_count_use = reg_count_i.valid && !known_d[reg_count_i.loop_n]
-      && !(flush_i && (restore_i.regs || !restore_i.counts));
-  assign reg_count_merged = merge_reg_count(
-      valid_d[reg_count_i.loop_n], count_d[reg_count_i.loop_n], reg_count_i.count
-  );
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      offered[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) || pending_q[n];
+      offered_count[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) ? reg_count_i.count
+                                                                              : pending_count_q[n];
+      left_keep[n] = count_left(count_q[n], offered_count[n], 1'b0);
+      left_step[n] = count_left(count_q[n], offered_count[n], 1'b1);
+      apply[n] = offered[n] && valid_q[n] && !known_q[n] && (keeps[n] || steps[n]);
+      drop[n] = (flush_i && (restore_i.regs || !restore_i.counts)) || sets_up[n]
+          || ((keeps[n] || steps[n]) && !(valid_q[n] && !known_q[n]));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,6 +429,7 @@ module mz_loop_predict #(
       count_q   <= '0;
       start_q   <= '0;
       last_q    <= '0;
+      pending_q <= '0;
     end else begin
       defined_q <= defined_d;
       valid_q   <= valid_d;
@@ -408,10 +437,23 @@ module mz_loop_predict #(
       count_q   <= count_d;
       start_q   <= start_d;
       last_q    <= last_d;
-      if (reg_count_use && reg_count_merged.known) begin
-        valid_q[reg_count_i.loop_n] <= reg_count_merged.valid;
-        known_q[reg_count_i.loop_n] <= 1'b1;
-        count_q[reg_count_i.loop_n] <= reg_count_merged.count;
+      for (int n = 0; n < NumLoops; n++) begin
+        pending_q[n] <= offered[n] && !apply[n] && !drop[n];
+        if (apply[n] && steps[n] && left_step[n].known) begin
+          known_q[n] <= 1'b1;
+          count_q[n] <= left_step[n].count;
+        end else if (apply[n] && keeps[n] && left_keep[n].known) begin
+          known_q[n] <= 1'b1;
+          count_q[n] <= left_keep[n].count;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int n = 0; n < NumLoops; n++) begin
+      if (reg_count_i.valid && (reg_count_i.loop_n == n[0])) begin
+        pending_count_q[n] <= reg_count_i.count;
       end
     end
   end
