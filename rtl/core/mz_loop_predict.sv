@@ -303,6 +303,34 @@ module mz_loop_predict #(
     end
   end
 
+  // REGISTER COUNT
+  // A committed register count is set against the back edges predicted so
+  // far. Both results, with and without the edge of this cycle, come from
+  // registers and enter the next-state mux as data, so no subtraction follows
+  // it. A cycle that changes the count otherwise keeps the register count for
+  // later. A commit redirect already holds the count, and a new set-up of the
+  // loop starts another count, so both drop it.
+  logic [NumLoops-1:0] pending_q;
+  mz_pkg::word_t [NumLoops-1:0] pending_count_q;
+  logic [NumLoops-1:0] offered;
+  mz_pkg::word_t [NumLoops-1:0] offered_count;
+  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_keep;
+  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_step;
+  logic [NumLoops-1:0] take_keep;
+  logic [NumLoops-1:0] take_step;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      offered[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) || pending_q[n];
+      offered_count[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) ? reg_count_i.count
+                                                                              : pending_count_q[n];
+      left_keep[n] = count_left(count_q[n], offered_count[n], 1'b0);
+      left_step[n] = count_left(count_q[n], offered_count[n], 1'b1);
+      take_keep[n] = offered[n] && valid_q[n] && !known_q[n] && left_keep[n].known;
+      take_step[n] = offered[n] && valid_q[n] && !known_q[n] && left_step[n].known;
+    end
+  end
+
   // STATE UPDATE
   // Every back edge counts down, so an unknown count holds the negated number
   // of edges predicted since its set-up. A redirect that carries no loop state
@@ -370,7 +398,8 @@ module mz_loop_predict #(
           {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
         end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
           steps[n]   = 1'b1;
-          count_d[n] = count_q[n] - count_t'(1);
+          count_d[n] = take_step[n] ? left_step[n].count : count_q[n] - count_t'(1);
+          known_d[n] = known_q[n] || take_step[n];
         end else if (advance_i && early_take[n]) begin
           sets_up[n] = 1'b1;
           defined_d[n] = 1'b1;
@@ -382,9 +411,12 @@ module mz_loop_predict #(
               + word_addr_t'(early_setup_word[n][12:0]);
         end else if (advance_i && hit_o && (pick == n[0])) begin
           steps[n]   = 1'b1;
-          count_d[n] = count_q[n] - count_t'(1);
+          count_d[n] = take_step[n] ? left_step[n].count : count_q[n] - count_t'(1);
+          known_d[n] = known_q[n] || take_step[n];
         end else begin
-          keeps[n] = 1'b1;
+          keeps[n]   = 1'b1;
+          count_d[n] = take_keep[n] ? left_keep[n].count : count_q[n];
+          known_d[n] = known_q[n] || take_keep[n];
           if (advance_i && passed[n]) begin
             valid_d[n] = 1'b0;
           end
@@ -393,28 +425,11 @@ module mz_loop_predict #(
     end
   end
 
-  // REGISTER COUNT
-  // A committed register count is set against the back edges predicted so
-  // far, from registers, in a cycle that leaves the count alone or counts one
-  // edge down. Any other cycle keeps it for later, so that no subtraction
-  // follows the next-state logic. A commit redirect already holds the count,
-  // and a new set-up of the loop starts another count, so both drop it.
-  logic [NumLoops-1:0] pending_q;
-  mz_pkg::word_t [NumLoops-1:0] pending_count_q;
-  logic [NumLoops-1:0] offered;
-  mz_pkg::word_t [NumLoops-1:0] offered_count;
-  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_keep;
-  mz_pkg::mz_loop_count_t [NumLoops-1:0] left_step;
   logic [NumLoops-1:0] apply;
   logic [NumLoops-1:0] drop;
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
-      offered[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) || pending_q[n];
-      offered_count[n] = (reg_count_i.valid && (reg_count_i.loop_n == n[0])) ? reg_count_i.count
-                                                                              : pending_count_q[n];
-      left_keep[n] = count_left(count_q[n], offered_count[n], 1'b0);
-      left_step[n] = count_left(count_q[n], offered_count[n], 1'b1);
       apply[n] = offered[n] && valid_q[n] && !known_q[n] && (keeps[n] || steps[n]);
       drop[n] = (flush_i && (restore_i.regs || !restore_i.counts)) || sets_up[n]
           || ((keeps[n] || steps[n]) && !(valid_q[n] && !known_q[n]));
@@ -437,16 +452,7 @@ module mz_loop_predict #(
       count_q   <= count_d;
       start_q   <= start_d;
       last_q    <= last_d;
-      for (int n = 0; n < NumLoops; n++) begin
-        pending_q[n] <= offered[n] && !apply[n] && !drop[n];
-        if (apply[n] && steps[n] && left_step[n].known) begin
-          known_q[n] <= 1'b1;
-          count_q[n] <= left_step[n].count;
-        end else if (apply[n] && keeps[n] && left_keep[n].known) begin
-          known_q[n] <= 1'b1;
-          count_q[n] <= left_keep[n].count;
-        end
-      end
+      pending_q <= offered & ~apply & ~drop;
     end
   end
 
