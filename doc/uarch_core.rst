@@ -182,6 +182,13 @@ they differ, so a correctly predicted back edge costs nothing and a wrong one
 is repaired like a mispredict, from EX2. The loop registers and the retire
 record are written exactly as before.
 
+Every commit redirect carries the loop registers after the redirecting bundle
+to fetch, and an EX1 redirect carries the loop counts that came with the
+branch bundle from fetch (``mz_bundle_t.loop``, kept in ``mz_issue_info_t``).
+A LOOP with a register count that commits without a redirect sends its count
+to fetch one cycle later on ``mz_loop_reg_count_t``, from the loop registers.
+The fetch microarchitecture note gives the rules.
+
 Control registers
 -----------------
 
@@ -229,10 +236,8 @@ Known issues
 ------------
 
 - A back edge that fetch did not predict, and a loop exit that it did, are
-  repaired from EX2 at about five cycles. Fetch cannot know a register count
-  and forgets every count at a redirect, so such loops pay this once at exit.
-  Fetch has no path from the committed loop registers, so after an MTC to LSn
-  or LEn its copy of that loop stays stale until the next set-up.
+  repaired from EX2 at about five cycles. The cases where fetch still lacks a
+  count are listed in the known issues.
 - There is no interrupt controller. RETI commits as a refetch of the
   fall-through address, and WFI waits for irq_pending_i, which the top ties low.
 - The bundle record carries expanded slots only. For a bundle that overflows

@@ -6,9 +6,44 @@ cuts them into bundles for decode. It has two fetch stages (F1 and F2), an
 8-word queue with a one-block register in front of it, and the aligner (AL),
 which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
-path. The unit is split into seven modules: mz_fetch (F1, F2, the block
-register and the control), mz_fetch_queue, mz_fetch_align, mz_btb,
-mz_return_stack, mz_loop_predict and mz_loop_buffer.
+path. The unit is split into these modules:
+
+- mz_fetch holds F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch_f2 holds F2, the block register and queue acceptance
+- mz_fetch_queue and mz_fetch_align are the queue and the aligner
+- mz_btb and mz_return_stack predict branches
+- mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
+  and the loop buffers
+
+mz_fetch_pkg holds the types that the stages share.
+
+Ports
+-----
+
+==================  =====  ===================================================
+Port                Dir    Use
+==================  =====  ===================================================
+redirect_i          in     redirect of any kind, with the loop state to restore
+itcm_req_o          out    ITCM request
+itcm_rsp_i          in     ITCM response
+icache_req_o        out    I-cache request
+icache_rsp_i        in     I-cache response
+bp_update_i         in     branch outcome from EX1, trains the BTB and the
+                           resolved return stack
+flush_region_i      in     region flush from OVL_COMMIT and region state
+                           changes
+flush_region_idx_i  in     region of the flush
+inval_i             in     range invalidate (mz_fetch_inval_t)
+loop_count_i        in     register count of a committed LOOP
+                           (mz_loop_reg_count_t)
+bundle_o            out    bundle to decode, with fetch's loop counts before it
+bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
+==================  =====  ===================================================
+
+Units that need a new fetch input should add it beside ``inval_i`` and keep
+the rule that every flush or restart enters through ``flush`` in mz_fetch, so
+that F2, the block register, the queue and the loop copies are dropped
+together.
 
 Stages
 ------
@@ -145,6 +180,29 @@ block carries its region index for this compare. The bundle PC register keeps
 the address of the queue head, so the restart needs no address from outside.
 The same flush drops the BTB entries of branches that lie in the region.
 
+Invalidate
+~~~~~~~~~~
+
+``inval_i`` names a byte range from ``base`` to ``limit``, both included. The
+I-cache range invalidate and OVL_COMMIT drive it, and the top ties it to zero
+until the I-cache exists. In the cycle ``inval_i.valid`` is set, fetch acts as
+follows:
+
+- Everything held in F2, the block register and the queue is dropped, and
+  fetch starts again at the next bundle that decode has not taken, as for a
+  region restart. The request F1 makes in that cycle is cancelled. We do not
+  compare the range against the queue words, because a restart costs about
+  three cycles and invalidates are rare.
+- Both loop buffers are cleared.
+- The BTB drops every entry whose branch word lies in the range. The compare
+  is registered, so the entries go one cycle later, and a hit on an old entry
+  in between costs at most a wrong prediction.
+
+A redirect in the same cycle wins over the restart. Bundles that decode has
+already taken are not refetched. Where they may hold old code, the unit that
+drives the invalidate must also request a commit-stage refetch (ISYNC does
+this for the I-cache).
+
 Branch target buffer
 --------------------
 
@@ -169,8 +227,11 @@ region      3      ITCM region of the branch, for the region flush
 
 F1 looks up the F1 address. An entry hits when its tag matches, its counter
 predicts taken and its offset is at or after the word offset of the F1
-address, which is where the path enters the block. When both ways hit, the
-one with the lower offset wins, because that branch is met first. A hit that
+address, which is where the path enters the block. Its word must also lie
+within the words that F1 requests. When both ways hit, the one with the lower
+offset wins, because that branch is met first. A loop buffer group that
+reaches into the next block is also looked up there by a second read, which
+counts only when the first block has no hit. A hit that
 goes out with a request makes the target the next F1 address, below redirect,
 restart and replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and
@@ -286,10 +347,59 @@ looked up the words behind it is handled as follows:
 - The count and valid bit of each loop travel with the block into F2, and a
   dropped block or a failed E check restores them.
 
-After any redirect every count becomes unknown, because the copy may have run
-ahead of the redirected bundle. A commit redirect to LEn clears loop n (it was
-left) and one to LSn sets it again. So a loop with a register count, or one in
-which a branch mispredicted, costs one repair at its exit.
+A count that fetch does not know still counts the back edges it predicts, down
+from zero, so that a later register count can be set against them.
+
+Loop state after a redirect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy may have run ahead of a redirected bundle, so every redirect replaces
+it. ``redirect_i.loop`` says what with:
+
+========================  ====================================================
+Redirect                  Loop state afterwards
+========================  ====================================================
+commit (RedirCommit)      the committed loop registers after the redirecting
+                          bundle, for both loops (``regs`` and ``counts`` set)
+EX1 mispredict            the counts carried with the branch bundle, start and
+(RedirBranch)             end unchanged (``counts`` set)
+boot, or no loop state    every count unknown
+region restart,           the counts of the aligner copy after this cycle's
+invalidate                bundle
+========================  ====================================================
+
+A committed count converts as ``valid = LC != 0`` and ``known = LC < 1024``. A
+larger count stays unknown to fetch and costs one repair at exit. An MTC to
+LSn, LEn or LCn, a trap, RTE, RETI and any later interrupt entry or MPU switch
+are commit redirects, so they all restore the committed state by this path.
+
+The counts carried with a bundle come from mz_loop_align, a second copy of the
+counts that steps with each bundle decode takes. A bundle whose last word is a
+LOOP loads its loop, and a bundle whose last word carries a loop back-edge mark
+counts that loop down. Each queue word carries the back-edge bit and loop
+number for this. The copy goes out with the bundle as ``bundle_o.loop``, the
+counts before that bundle, and travels with it to EX1. This is the right state
+after a branch that is taken, because a taken transfer in the last bundle of a
+body leaves the count alone. A branch predicted taken that falls through may
+still need the loop check, which EX2 then repairs. The aligner copy takes the
+same restores as the F1 copy.
+
+Register counts
+~~~~~~~~~~~~~~~
+
+A LOOP with a register count reaches fetch as an unknown count. In the cycle
+after it commits, commit sends the count on ``loop_count_i``. Each copy whose
+count of that loop is still unknown subtracts the back edges it has predicted
+since the set-up (the negated unknown count) from LC, and the result becomes
+its count when it lies from 1 to 1023. Where fetch has already predicted LC
+back edges or more, the count stays unknown and EX2 repairs the exit.
+
+The subtraction works on registers, with and without the edge of the same
+cycle, so it adds no logic behind the next-state mux of the count. It is
+taken only in a cycle in which the count stays or goes one edge down. In any
+other cycle (an EX1 restore, a cancelled block) the count is held and taken
+later. A commit redirect drops it, because its restore already holds it, and
+so does a new set-up of the loop.
 
 Loop buffers
 ~~~~~~~~~~~~
@@ -298,8 +408,12 @@ Each loop has a buffer of 8 words from its start address in mz_loop_buffer,
 used for bodies of at most 8 words. When F1 reaches an address in such a body
 and every word it needs is in the buffer, in the fill stage or in the block now
 in F2, it issues to the buffer instead of memory. The buffer returns up to four
-words from that address, which may cross a 16-byte block, and no BTB lookup is
-made for them. F2 reads the buffer one cycle later. So a 3-word body at byte 8
+words from that address, which may cross a 16-byte block. F2 reads the buffer
+one cycle later. The BTB is looked up for the block of the F1 address and,
+through a second read, for the next block, so a taken branch anywhere in the
+group ends it and is predicted. A hit counts only where its word lies in the
+group, and the first one wins. The second read is not made from the last BTB
+set, because the tag would need an increment there. So a 3-word body at byte 8
 of a block runs at one bundle per cycle.
 
 Every landing block is held for one cycle in a fill stage and then written
@@ -314,8 +428,9 @@ the buffer does not hold it yet. Each word has a valid bit, and the rules are:
   while a group whose set-up F1 predecoded is in F2, and such a group never
   sets up the loop whose buffer it comes from. So the words held always
   belong to the start address in the copy.
-- A commit redirect (RTE, RETI, MTC, ISYNC, traps), a region flush of any
-  region and a region restart clear both buffers.
+- A commit redirect (RTE, RETI, MTC, ISYNC, traps, and later interrupts and
+  MPU set switches), a region flush of any region, a region restart and an
+  invalidate clear both buffers.
 - Faulting words are never written. When F2 finds a word missing it drops the
   group, and F1 fetches it from memory.
 
@@ -330,9 +445,24 @@ edges in 2,602 bundles and 2,602 cycles. With every back edge taken as a
 redirect from EX2, the same window took 6,626 cycles (5.47 extra per back
 edge).
 
+A loop exit costs no cycle either in the loops that loop_cost runs after its
+window, each inside an outer loop of three passes:
+
+- register counts for both loops (9 inner passes), bodies of 1, 2, 3 and 6
+  bundles at each start offset
+- a branch in a body of 5 words or 12 words that is taken on the seventh of
+  eight passes, so it mispredicts in EX1 on the seventh and eighth passes,
+  with immediate and with register counts
+- a jump over one bundle in a buffered body, in a bundle of its own and with
+  two other operations
+
+The run checks 144 exits, all retiring one cycle after the last pass, and 184
+jumps after their first, all predicted at no cost (``make test
+TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
+
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
-happens at the exit of a loop whose count fetch does not know, and at a back
-edge of a loop that fetch holds as left.
+happens at the exit of a loop whose count fetch does not know (the cases are
+in the known issues), and at a back edge of a loop that fetch holds as left.
 
 Assertions
 ----------
@@ -363,6 +493,7 @@ mark_has_end                a predicted bundle ends at its marked word
 hit_on_path, hit_is_first   a BTB hit lies on the path, and the first of two
 one_match, ways_differ      no branch is held in both ways of a set
 region_cleared              no entry of a flushed region survives the flush
+inval_cleared               no entry of an invalidated range survives it
 taken_is_trained            every taken update writes an entry that predicts it
 counter_steps               a counter moves by at most one per update
 speculative_step,           each stack pointer moves by one push or pop, or by a
@@ -371,6 +502,8 @@ redirect_copies             a redirect copies the resolved stack
 pushed_on_top               a push is read back as the top
 hit_is_taken,               a loop hit is a taken back edge and lies before any
 hit_before_btb              BTB hit
+known_count_above_zero      a known count of the aligner copy is never zero
+                            while its loop runs
 inner_count_above_zero,     a known count of a running loop is never zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
@@ -399,12 +532,12 @@ overflow, three words without E) and random words. They use windows that
 cross the boundaries between ITCM regions, from region 4 into unmapped space,
 into DTCM and DRAM with random bus errors, with regions that are not LIVE
 chosen per seed. They drive random redirects to any word, random drops of
-``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
-and one reset in mid-traffic followed by a redirect in the first cycle after
-it. Nothing trains the BTB here, so every bundle must come without a
-prediction, except a loop back edge. Every LOOP word served is recorded, and a
-predicted bundle must have one at ``pred_target - 4`` whose body ends at the
-bundle's fall-through. A watchdog stops every run when no bundle is taken for
+``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes,
+invalidates of a range around the stream and one reset in mid-traffic followed
+by a redirect in the first cycle after it. Nothing trains the BTB here, so
+every bundle must come without a prediction, except a loop back edge. Every
+LOOP word served is recorded, and a predicted bundle must have one at
+``pred_target - 4`` whose body ends at the bundle's fall-through. A watchdog stops every run when no bundle is taken for
 200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and
@@ -446,16 +579,17 @@ seeds, eight program seeds, two quiet program seeds and three loop seeds.
 Run                                    Result
 =====================================  =========================================
 random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, 0 to
-each                                   111 loop back edges predicted per seed,
-                                       each explained by a LOOP word
+each                                   135 loop back edges predicted per seed,
+                                       each explained by a LOOP word, 283 to
+                                       336 invalidates per seed
 throughput, seeds 1 to 3, 100,000      exactly 1.000 bundles per cycle after
 bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 66 to 86 percent of taken transfers and
+true-path bundles each                 65 to 83 percent of taken transfers and
                                        38 to 100 percent of back edges and
-                                       skips predicted, 52 to 414 hits dropped
+                                       skips predicted, 65 to 218 hits dropped
                                        by the E check per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
                                        except after more than eight nested calls
