@@ -18,7 +18,7 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 SUITE = os.path.join(ROOT, "dv", "tests", "suite.txt")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 RTL_LIST = os.path.join(ROOT, "rtl", "mz_dsp.f")
-TB_FILES = ["mz_tb_pkg.sv", "mz_ap_bfm.sv", "mz_axi_mem_bfm.sv", "mz_apb_bfm.sv", "mz_lockstep.sv", "mz_tb.sv"]
+TB_FILES = ["mz_tb_pkg.sv", "mz_dram_pkg.sv", "mz_axi_check.sv", "mz_ap_bfm.sv", "mz_axi_mem_bfm.sv", "mz_apb_bfm.sv", "mz_lockstep.sv", "mz_tb.sv"]
 SIM_TIMEOUT = 300
 
 # Random DTCM contents, then boot by host writes, commit of region 0 and RUN, for tests without a script
@@ -220,7 +220,8 @@ def run_model(run, mzsim):
                 images.append(words[1])
             elif words[0] == "dump":
                 dumps.append((int(words[1], 0), int(words[2], 0), words[3]))
-            elif words[0] in ("reset", "traffic", "burst", "apb", "latency", "CMD", "model_poke") or \
+            elif words[0] in ("reset", "traffic", "burst", "apb", "latency", "CMD", "model_poke",
+                              "dram_fill", "dram_write", "axi_error", "wait_read") or \
                     (words[0] == "write" and "resp=" in line):
                 return None, "needs the RTL (host-port or reset commands)"
     if not images:

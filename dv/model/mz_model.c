@@ -158,16 +158,21 @@ static uint32_t rev32(uint32_t x) {
 static uint32_t field_mask(unsigned len) { return len >= 32 ? 0xFFFFFFFFu : ((1u << len) - 1u); }
 
 /* MEMORY */
+/* DRAM never written reads as a hash of the address, the same one the testbench's AXI memory uses */
+static uint8_t dram_hash(uint32_t a) { return (uint8_t)(a ^ (a >> 8) ^ (a >> 16) ^ 0x5Au); }
+
 static uint8_t *dram_byte(uint32_t addr, int allocate) {
   uint32_t offset = addr - DRAM_BASE;
   uint32_t page = offset >> DRAM_PAGE_BITS;
   if (!m.dram[page]) {
     if (!allocate) return NULL;
-    m.dram[page] = (uint8_t *)calloc(DRAM_PAGE_SIZE, 1);
+    m.dram[page] = (uint8_t *)malloc(DRAM_PAGE_SIZE);
     if (!m.dram[page]) {
       m.error = MZM_ERR_NO_MEMORY;
       return NULL;
     }
+    uint32_t first = DRAM_BASE + (page << DRAM_PAGE_BITS);
+    for (uint32_t i = 0; i < DRAM_PAGE_SIZE; i++) m.dram[page][i] = dram_hash(first + i);
   }
   return &m.dram[page][offset & (DRAM_PAGE_SIZE - 1u)];
 }
@@ -187,7 +192,7 @@ static uint8_t mem_get(uint32_t a) {
   if (in_dtcm(a)) return m.dtcm[a - DTCM_BASE];
   if (in_dram(a)) {
     uint8_t *p = dram_byte(a, 0);
-    return p ? *p : 0;
+    return p ? *p : dram_hash(a);
   }
   return 0;
 }
@@ -213,6 +218,27 @@ static void mem_put_n(uint32_t a, int size, uint64_t v) {
   for (int i = 0; i < size; i++) mem_put(a + (uint32_t)i, (uint8_t)(v >> (8 * i)));
 }
 
+/* CACHE AND DMA REGISTERS */
+/* A load from a register whose value depends on timing (a walk or channel status) sets its
+   destination's bit here, and the testbench then copies the design's value into the model. */
+static uint32_t volatile_regs;
+static int volatile_read;
+
+static int mem_creg_exists(uint32_t off) {
+  (void)off;
+  return 0;
+}
+
+static uint32_t mem_creg_read(uint32_t off) {
+  (void)off;
+  return 0;
+}
+
+static void mem_creg_write(uint32_t off, uint32_t v) {
+  (void)off;
+  (void)v;
+}
+
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
   uint32_t v = 0;
@@ -225,7 +251,7 @@ static int creg_core_exists(uint32_t off) {
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
   if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return 1;
-  return 0;
+  return mem_creg_exists(off);
 }
 
 static uint32_t creg_core_read(uint32_t off) {
@@ -235,7 +261,7 @@ static uint32_t creg_core_read(uint32_t off) {
   if (off == REG_D2A_PENDING) return m.d2a_pending;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return m.a2d_msg[(off - REG_A2D_MSG) / 4];
   if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return m.d2a_msg[(off - REG_D2A_MSG) / 4];
-  return 0;
+  return mem_creg_read(off);
 }
 
 static void creg_core_write(uint32_t off, uint32_t v) {
@@ -245,6 +271,8 @@ static void creg_core_write(uint32_t off, uint32_t v) {
     m.d2a_pending |= v & 0xFFFFu;
   } else if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) {
     m.d2a_msg[(off - REG_D2A_MSG) / 4] = v;
+  } else {
+    mem_creg_write(off, v);
   }
 }
 
@@ -662,7 +690,9 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
     return;
   }
   if (load) {
+    volatile_read = 0;
     uint64_t v = data_read(addr, size);
+    if (volatile_read) volatile_regs |= 1u << rd;
     res->rd_we = 1;
     res->rd = (int)rd;
     if (size == 8) {
@@ -907,6 +937,7 @@ int mzm_step(void) {
   int len = 0, ended = 0;
 
   memset(&m.rec, 0, sizeof m.rec);
+  volatile_regs = 0;
   if (m.error) return m.error;
   if (m.waiting) return MZM_STEP_WAIT;
   m.rec.pc = pc;
@@ -1203,4 +1234,10 @@ void mzm_irq(int source) {
   m.cr[MZM_CR_ILEVEL] = m.irq_level[source];
   m.pc = m.cr[MZM_CR_VBASE] + 16u * (uint32_t)source;
   m.waiting = 0;
+}
+
+unsigned int mzm_volatile_regs(void) { return volatile_regs; }
+
+void mzm_set_reg(int r, unsigned int value) {
+  if (r >= 0 && r < 32) m.r[r] = value;
 }

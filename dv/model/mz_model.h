@@ -112,6 +112,10 @@ void mzm_set_irq_level(int source, int level); /* running priority that entry of
 int mzm_waiting(void);                         /* 1 while a WFI waits */
 int mzm_irq_depth(void);                       /* interrupt levels on the stack */
 
+/* CACHE AND DMA CONTROLS */
+unsigned int mzm_volatile_regs(void);          /* registers the last bundle loaded with timing-dependent values */
+void mzm_set_reg(int r, unsigned int value);   /* takes such a value from the design */
+
 #ifdef __cplusplus
 }
 #endif

@@ -2,8 +2,11 @@
 module mz_axi_mem_bfm
   import mz_pkg::*;
   import mz_tb_pkg::*;
+  import mz_dram_pkg::*;
 #(
-    parameter string Name = "mem"
+    parameter string Name = "mem",
+    parameter int unsigned IdFirst = 0,
+    parameter int unsigned IdLast = 15
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -12,31 +15,70 @@ module mz_axi_mem_bfm
 );
 
   // KNOBS
-  bit expect_idle = 1;                // the master behind this port is not built
-  int unsigned ready_percent = 70;
+  // Drawn from the seed at time zero, and a script may set them again.
+  bit expect_idle = 0;
+  int unsigned ready_percent = 70;    // AWREADY, WREADY and ARREADY
+  int unsigned valid_percent = 80;    // RVALID and BVALID once a response is due
   int unsigned error_percent = 0;     // SLVERR on a whole transaction
   int unsigned latency_max = 40;
+  int unsigned reads_allowed = 0;     // outstanding reads the master may have, 0 for any
+  bit read_after_write_check = 0;     // a read may not overlap a write still waiting for B
 
-  // MEMORY
-  // Bytes never written read as a hash of their address, so stale data shows.
-  byte unsigned mem[int unsigned];
+  initial begin
+    ready_percent = 30 + $urandom_range(70);
+    valid_percent = 50 + $urandom_range(50);
+    latency_max = $urandom_range(4, 60);
+  end
 
-  function automatic byte unsigned mem_read(int unsigned addr);
-    if (mem.exists(addr)) return mem[addr];
-    return 8'(addr ^ (addr >> 8) ^ (addr >> 16) ^ 8'h5a);
+  // ERROR INJECTION
+  typedef struct {
+    int unsigned first;
+    int unsigned last;
+    bit on_read;
+    bit on_write;
+    mz_axi_resp_e resp;
+    int remaining;                    // transactions still to fail, negative for every one
+  } error_rule_t;
+
+  error_rule_t error_rules[$];
+  int unsigned errors_injected = 0;
+
+  function automatic void add_error(int unsigned first, int unsigned bytes, bit on_read, bit on_write,
+                                    mz_axi_resp_e resp, int count);
+    error_rules.push_back('{first: first, last: first + bytes - 1, on_read: on_read, on_write: on_write,
+                            resp: resp, remaining: count});
   endfunction
 
+  // Response for one 16-byte block, with the rule's count taken once per transaction by the caller
+  function automatic int rule_for(int unsigned block, bit write);
+    foreach (error_rules[i]) begin
+      if (error_rules[i].remaining == 0) continue;
+      if (write ? !error_rules[i].on_write : !error_rules[i].on_read) continue;
+      if (block + 15 >= error_rules[i].first && block <= error_rules[i].last) return i;
+    end
+    return -1;
+  endfunction
+
+  // TRANSACTIONS
   typedef struct {
     mz_axi128_ax_t ax;
     longint unsigned due;
     bit error;
+    mz_axi_resp_e resp;               // whole-transaction response of a write
+    mz_axi_resp_e beat_resp[$];       // per-beat responses of a read
   } pending_t;
 
   pending_t aw_queue[$];
   pending_t b_pending[$];
   pending_t r_pending[$];
+  mz_axi128_w_t w_beats[$];           // W may run ahead of its AW
   int unsigned w_beat = 0;
-  bit w_error = 0;
+
+  // STATISTICS
+  longint unsigned reads_seen = 0;
+  longint unsigned writes_seen = 0;
+  int unsigned reads_open_max = 0;
+  int unsigned ar_line_count[int unsigned];  // accepted reads by 64-byte line, for scripts to wait on
 
   function automatic int unsigned beat_addr(mz_axi128_ax_t ax, int unsigned beat);
     int unsigned bytes = 1 << ax.size;
@@ -64,6 +106,78 @@ module mz_axi_mem_bfm
     return choices[$urandom_range(choices.size() - 1)];
   endfunction
 
+  function automatic bit overlaps(mz_axi128_ax_t a, mz_axi128_ax_t b);
+    int unsigned a_first = a.addr & ~32'hf;
+    int unsigned b_first = b.addr & ~32'hf;
+    int unsigned a_last = a_first + 16 * (a.len + 1) - 1;
+    int unsigned b_last = b_first + 16 * (b.len + 1) - 1;
+    if (a.burst == AxiBurstWrap) a_first = a.addr & ~(16 * (a.len + 1) - 1);
+    if (b.burst == AxiBurstWrap) b_first = b.addr & ~(16 * (b.len + 1) - 1);
+    if (a.burst == AxiBurstWrap) a_last = a_first + 16 * (a.len + 1) - 1;
+    if (b.burst == AxiBurstWrap) b_last = b_first + 16 * (b.len + 1) - 1;
+    return a_first <= b_last && b_first <= a_last;
+  endfunction
+
+  function automatic pending_t accept_read(mz_axi128_ax_t ax);
+    pending_t read;
+    bit whole = $urandom_range(99) < error_percent;
+    int rule_used[$];
+    read.ax = ax;
+    read.due = cycle + $urandom_range(latency_max);
+    read.error = 0;
+    read.resp = AxiRespOkay;
+    for (int unsigned beat = 0; beat <= ax.len; beat++) begin
+      int rule = rule_for(beat_addr(ax, beat) & ~32'hf, 0);
+      mz_axi_resp_e resp = whole ? AxiRespSlverr : AxiRespOkay;
+      if (rule >= 0) begin
+        resp = error_rules[rule].resp;
+        if (!(rule inside {rule_used})) rule_used.push_back(rule);
+      end
+      read.beat_resp.push_back(resp);
+      if (resp != AxiRespOkay) read.error = 1;
+    end
+    foreach (rule_used[i]) if (error_rules[rule_used[i]].remaining > 0) error_rules[rule_used[i]].remaining--;
+    if (read.error) errors_injected++;
+    return read;
+  endfunction
+
+  function automatic pending_t accept_write(mz_axi128_ax_t ax);
+    pending_t write;
+    int rule_used[$];
+    write.ax = ax;
+    write.due = 0;
+    write.error = 0;
+    write.resp = AxiRespOkay;
+    if ($urandom_range(99) < error_percent) begin
+      write.error = 1;
+      write.resp = AxiRespSlverr;
+    end
+    for (int unsigned beat = 0; beat <= ax.len; beat++) begin
+      int rule = rule_for(beat_addr(ax, beat) & ~32'hf, 1);
+      if (rule >= 0) begin
+        write.error = 1;
+        write.resp = error_rules[rule].resp;
+        if (!(rule inside {rule_used})) rule_used.push_back(rule);
+      end
+    end
+    foreach (rule_used[i]) if (error_rules[rule_used[i]].remaining > 0) error_rules[rule_used[i]].remaining--;
+    if (write.error) errors_injected++;
+    return write;
+  endfunction
+
+  // A write that gets an error response writes nothing.
+  function automatic void write_beat(pending_t write, int unsigned beat, mz_axi128_w_t w);
+    int unsigned addr = beat_addr(write.ax, beat) & ~32'hf;
+    for (int unsigned lane = 0; lane < 16; lane++) begin
+      if (!w.strb[lane]) continue;
+      if (write.error) lost[addr+lane] = 1;
+      else if (Name == "cache") note_cache_write(addr + lane, w.data[8*lane+:8]);
+      else note_dma_write(addr + lane, w.data[8*lane+:8]);
+    end
+    if (w.last != (beat == write.ax.len)) fail($sformatf("port=%s field=WLAST beat=%0d expected=%0d seen=%0d", Name,
+                                                        beat, beat == write.ax.len, w.last));
+  endfunction
+
   // RESPONSE DRIVE
   mz_axi128_rsp_t rsp_q;
   assign rsp_o = rsp_q;
@@ -71,6 +185,7 @@ module mz_axi_mem_bfm
   int r_index = -1;
   int unsigned r_beat = 0;
   int b_index = -1;
+  bit r_shown = 0;                    // the current beat is on the bus and must not change
 
   initial rsp_q = '0;
 
@@ -80,41 +195,54 @@ module mz_axi_mem_bfm
       aw_queue.delete();
       b_pending.delete();
       r_pending.delete();
+      w_beats.delete();
       w_beat = 0;
       r_index = -1;
+      r_beat = 0;
       b_index = -1;
+      r_shown = 0;
     end else begin
       // Handshakes of this edge
-      if (req_i.aw_valid && rsp_q.aw_ready)
-        aw_queue.push_back('{ax: req_i.aw, due: 0, error: $urandom_range(99) < error_percent});
-      if (req_i.w_valid && rsp_q.w_ready) begin
-        if (aw_queue.size() == 0) fail($sformatf("port=%s field=WVALID before AW", Name));
-        else begin
-          automatic int unsigned addr = beat_addr(aw_queue[0].ax, w_beat);
-          automatic int unsigned bytes = 1 << aw_queue[0].ax.size;
-          for (int unsigned lane = 0; lane < 16; lane++) begin
-            if (req_i.w.strb[lane] && !aw_queue[0].error)
-              mem[(addr & ~32'hf) + lane] = req_i.w.data[8*lane+:8];
-          end
-          if (req_i.w.last != (w_beat == aw_queue[0].ax.len))
-            fail($sformatf("port=%s field=WLAST beat=%0d", Name, w_beat));
-          if (bytes > 16) fail($sformatf("port=%s field=AWSIZE seen=%0d", Name, aw_queue[0].ax.size));
-          if (w_beat == aw_queue[0].ax.len) begin
-            automatic pending_t done = aw_queue.pop_front();
-            done.due = cycle + $urandom_range(latency_max);
-            b_pending.push_back(done);
-            w_beat = 0;
-          end else w_beat++;
-        end
+      if (req_i.aw_valid && rsp_q.aw_ready) begin
+        aw_queue.push_back(accept_write(req_i.aw));
+        writes_seen++;
       end
-      if (req_i.ar_valid && rsp_q.ar_ready)
-        r_pending.push_back('{ax: req_i.ar, due: cycle + $urandom_range(latency_max),
-                              error: $urandom_range(99) < error_percent});
+      if (req_i.w_valid && rsp_q.w_ready) w_beats.push_back(req_i.w);
+      while (aw_queue.size() != 0 && w_beats.size() != 0) begin
+        write_beat(aw_queue[0], w_beat, w_beats.pop_front());
+        if (w_beat == aw_queue[0].ax.len) begin
+          automatic pending_t done = aw_queue.pop_front();
+          done.due = cycle + $urandom_range(latency_max);
+          b_pending.push_back(done);
+          w_beat = 0;
+        end else w_beat++;
+      end
+      if (req_i.ar_valid && rsp_q.ar_ready) begin
+        if (read_after_write_check) begin
+          foreach (aw_queue[i])
+            if (overlaps(aw_queue[i].ax, req_i.ar))
+              fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
+                             req_i.ar.addr, aw_queue[i].ax.addr));
+          foreach (b_pending[i])
+            if (overlaps(b_pending[i].ax, req_i.ar))
+              fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
+                             req_i.ar.addr, b_pending[i].ax.addr));
+        end
+        r_pending.push_back(accept_read(req_i.ar));
+        reads_seen++;
+        if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
+        else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
+        if (r_pending.size() > reads_open_max) reads_open_max = r_pending.size();
+        if (reads_allowed != 0 && r_pending.size() > reads_allowed)
+          fail($sformatf("port=%s field=READS_OUTSTANDING expected<=%0d seen=%0d", Name, reads_allowed,
+                         r_pending.size()));
+      end
       if (rsp_q.b_valid && req_i.b_ready) begin
         b_pending.delete(b_index);
         b_index = -1;
       end
       if (rsp_q.r_valid && req_i.r_ready) begin
+        r_shown = 0;
         if (r_beat == r_pending[r_index].ax.len) begin
           r_pending.delete(r_index);
           r_index = -1;
@@ -122,27 +250,28 @@ module mz_axi_mem_bfm
         end else r_beat++;
       end
 
-      // Next drives
+      // Next drives. A response once shown stays until it is taken.
       rsp_q.aw_ready <= $urandom_range(99) < ready_percent;
       rsp_q.w_ready <= $urandom_range(99) < ready_percent;
       rsp_q.ar_ready <= $urandom_range(99) < ready_percent;
-      if (b_index < 0) b_index = pick(b_pending);
+      if (b_index < 0 && $urandom_range(99) < valid_percent) b_index = pick(b_pending);
       rsp_q.b_valid <= b_index >= 0;
       if (b_index >= 0) begin
         rsp_q.b.id <= b_pending[b_index].ax.id;
-        rsp_q.b.resp <= b_pending[b_index].error ? AxiRespSlverr : AxiRespOkay;
+        rsp_q.b.resp <= b_pending[b_index].resp;
       end
-      if (r_index < 0) r_index = pick(r_pending);
-      if (r_index >= 0) begin
+      if (r_index < 0 && $urandom_range(99) < valid_percent) r_index = pick(r_pending);
+      if (r_index >= 0 && !r_shown) begin
         automatic int unsigned addr = beat_addr(r_pending[r_index].ax, r_beat);
         block_t data;
-        for (int unsigned lane = 0; lane < 16; lane++) data[8*lane+:8] = mem_read((addr & ~32'hf) + lane);
+        for (int unsigned lane = 0; lane < 16; lane++) data[8*lane+:8] = dram_read((addr & ~32'hf) + lane);
         rsp_q.r_valid <= 1'b1;
         rsp_q.r.id <= r_pending[r_index].ax.id;
         rsp_q.r.data <= data;
-        rsp_q.r.resp <= r_pending[r_index].error ? AxiRespSlverr : AxiRespOkay;
+        rsp_q.r.resp <= r_pending[r_index].beat_resp[r_beat];
         rsp_q.r.last <= r_beat == r_pending[r_index].ax.len;
-      end else rsp_q.r_valid <= 1'b0;
+        r_shown = 1;
+      end else if (r_index < 0) rsp_q.r_valid <= 1'b0;
     end
   end
 
@@ -153,5 +282,20 @@ module mz_axi_mem_bfm
     if (!rst_ni && (req_i.aw_valid || req_i.w_valid || req_i.ar_valid))
       fail($sformatf("port=%s field=VALID expected=0 seen=1 during system reset", Name));
   end
+
+  mz_axi_check #(
+      .Name(Name),
+      .IdFirst(IdFirst),
+      .IdLast(IdLast)
+  ) u_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(req_i),
+      .rsp_i(rsp_o)
+  );
+
+  final
+    $display("AXI port=%s reads=%0d writes=%0d reads_open_max=%0d errors_injected=%0d", Name, reads_seen,
+             writes_seen, reads_open_max, errors_injected);
 
 endmodule

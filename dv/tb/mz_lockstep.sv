@@ -2,6 +2,7 @@
 module mz_lockstep
   import mz_pkg::*;
   import mz_tb_pkg::*;
+  import mz_dram_pkg::*;
 (
     input logic      clk_i,
     input logic      rst_ni,
@@ -19,6 +20,7 @@ module mz_lockstep
   longint unsigned first_cycle = 0;
   longint unsigned last_cycle = 0;
   longint unsigned end_cycle = 0;
+  int unsigned last_pc = 0;
   int unsigned quiet_cycles = 0;
 
   // Kernel window, from the first bundle at measure_start to the last at measure_end
@@ -109,7 +111,8 @@ module mz_lockstep
       if (we && r.slot[s].rd_we) begin
         check("RD_PAIR", s, mzm_last(MZM_RD_PAIR, s), r.slot[s].rd_pair);
         check("RD", s, mzm_last(MZM_RD, s), r.slot[s].rd);
-        check("RD_DATA", s, model_pair(MZM_RD_LO, MZM_RD_HI, s), r.slot[s].rd_data);
+        if (mzm_volatile_regs() >> mzm_last(MZM_RD, s) & 1) mzm_set_reg(int'(r.slot[s].rd), r.slot[s].rd_data[31:0]);
+        else check("RD_DATA", s, model_pair(MZM_RD_LO, MZM_RD_HI, s), r.slot[s].rd_data);
       end
       we = mzm_last(MZM_IMM_WE, s) != 0;
       check("IMM_WE", s, we, r.slot[s].imm_we);
@@ -130,6 +133,8 @@ module mz_lockstep
         check("ST_DATA", m, model_pair(MZM_ST_LO, MZM_ST_HI, m) & size_mask(size),
               r.store[m].data & size_mask(size));
         shadow_forget(r.store[m].addr, 1 << size);
+        if (mzm_last(MZM_ST_ADDR, m) >= DramBase)
+          note_core_store(mzm_last(MZM_ST_ADDR, m), 1 << size, model_pair(MZM_ST_LO, MZM_ST_HI, m));
       end
       valid = mzm_last(MZM_AG_WE, m) != 0;
       check("AG_WE", m, valid, r.ag[m].we);
@@ -251,6 +256,7 @@ module mz_lockstep
                          trace_i.retire.pc));
         else if (enabled) begin
           compare(trace_i.retire);
+          last_pc = trace_i.retire.pc;
           sample(trace_i.retire);
           if (bundles == 0) first_cycle = cycle;
           last_cycle = cycle;

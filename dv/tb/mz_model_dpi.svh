@@ -21,4 +21,8 @@ import "DPI-C" function void mzm_set_irq_level(input int source, input int level
 import "DPI-C" function int mzm_waiting();
 import "DPI-C" function int mzm_irq_depth();
 
+// CACHE AND DMA CONTROLS
+import "DPI-C" function int unsigned mzm_volatile_regs();
+import "DPI-C" function void mzm_set_reg(input int r, input int unsigned value);
+
 `endif

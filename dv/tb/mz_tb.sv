@@ -3,6 +3,7 @@
 module mz_tb
   import mz_pkg::*;
   import mz_tb_pkg::*;
+  import mz_dram_pkg::*;
 ;
 
   // CLOCK AND RESETS
@@ -70,7 +71,8 @@ module mz_tb
   );
 
   mz_axi_mem_bfm #(
-      .Name("dma")
+      .Name("dma"),
+      .IdLast(7)
   ) u_dma_mem (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -354,7 +356,8 @@ module mz_tb
     while (!$feof(fd)) begin
       string line;
       if ($fgets(line, fd) == 0) break;
-      if ($sscanf(line, "%h %h", addr, value) == 2) begin
+      if ($sscanf(line, "%h %h", addr, value) == 2 && addr >= DramBase) dram_word(addr, value);
+      else if ($sscanf(line, "%h %h", addr, value) == 2) begin
         addresses.push_back(addr);
         values.push_back(value);
       end
@@ -500,6 +503,7 @@ module mz_tb
     u_lockstep.stop();
     shadow.delete();
     mzm_clear_memory();
+    dram_resync();
     mzm_reset(0);
     mzm_set_itcm_ways(0);
     converted_ways = 0;
@@ -640,6 +644,8 @@ module mz_tb
     $fclose(fd);
   endtask
 
+`include "mz_tb_memory.svh"
+
   // SCRIPT
   int unsigned boot_pc = 0;
   int unsigned latency_baseline = 0;
@@ -748,6 +754,7 @@ module mz_tb
         if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
+      "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc": memory_command(command);
       "irq": irq = 32'(number(words[1]));
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
@@ -808,6 +815,7 @@ module mz_tb
     run_script(script);
     traffic_on = 0;
     repeat (4) @(posedge clk);
+    void'(dram_compare(0, "end of test"));
 
     if (u_lockstep.measure_on && u_lockstep.measure_last != 0)
       $display("MEASURE cycles=%0d bundles=%0d", u_lockstep.measure_last - u_lockstep.measure_first + 1,

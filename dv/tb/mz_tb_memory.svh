@@ -1,0 +1,78 @@
+// DRAM, AXI memory and cache-side script commands of mz_tb.
+
+  // DRAM BACKDOOR
+  function automatic void dram_word(int unsigned addr, int unsigned value);
+    for (int unsigned i = 0; i < 4; i++) dram_backdoor(addr + i, 8'(value >> (8 * i)));
+  endfunction
+
+  // PORT KNOBS
+  function automatic void axi_knobs(string port);
+    if (port == "cache" || port == "both") begin
+      u_cache_mem.ready_percent = int'(option("ready", u_cache_mem.ready_percent));
+      u_cache_mem.valid_percent = int'(option("valid", u_cache_mem.valid_percent));
+      u_cache_mem.latency_max = int'(option("latency", u_cache_mem.latency_max));
+      u_cache_mem.error_percent = int'(option("errors", u_cache_mem.error_percent));
+      u_cache_mem.read_after_write_check = option("raw", u_cache_mem.read_after_write_check) != 0;
+    end
+    if (port == "dma" || port == "both") begin
+      u_dma_mem.ready_percent = int'(option("ready", u_dma_mem.ready_percent));
+      u_dma_mem.valid_percent = int'(option("valid", u_dma_mem.valid_percent));
+      u_dma_mem.latency_max = int'(option("latency", u_dma_mem.latency_max));
+      u_dma_mem.error_percent = int'(option("errors", u_dma_mem.error_percent));
+      u_dma_mem.reads_allowed = int'(option("reads", u_dma_mem.reads_allowed));
+    end
+    if (!(port inside {"cache", "dma", "both"})) fail($sformatf("script: bad AXI port %s", port));
+  endfunction
+
+  function automatic void axi_error(string port, int unsigned addr, int unsigned bytes);
+    string direction = options.exists("dir") ? options["dir"] : "both";
+    mz_axi_resp_e resp = resp_code(options.exists("resp") ? options["resp"] : "SLVERR");
+    int count = options.exists("count") ? int'(number(options["count"])) : -1;
+    bit on_read = direction != "write";
+    bit on_write = direction != "read";
+    if (port == "cache") u_cache_mem.add_error(addr, bytes, on_read, on_write, resp, count);
+    else if (port == "dma") u_dma_mem.add_error(addr, bytes, on_read, on_write, resp, count);
+    else fail($sformatf("script: bad AXI port %s", port));
+  endfunction
+
+  function automatic int unsigned reads_of_line(string port, int unsigned addr);
+    int unsigned line = addr & ~32'h3f;
+    if (port == "cache") return u_cache_mem.ar_line_count.exists(line) ? u_cache_mem.ar_line_count[line] : 0;
+    return u_dma_mem.ar_line_count.exists(line) ? u_dma_mem.ar_line_count[line] : 0;
+  endfunction
+
+  // COMMANDS
+  task automatic memory_command(string command);
+    longint unsigned limit = cycle + option("cycles", 200_000);
+    case (command)
+      "dram_fill": begin
+        int unsigned start = int'(number(words[1]));
+        for (int unsigned i = 0; i < number(words[2]); i++) dram_backdoor(start + i, 8'($urandom));
+      end
+      "dram_write": begin
+        int unsigned start = int'(number(words[1]));
+        longint unsigned value = number(words[2]);
+        for (int unsigned i = 0; i < option("size", 4); i++) dram_backdoor(start + i, 8'(value >> (8 * i)));
+      end
+      "dram_compare": begin
+        int unsigned checked = dram_compare(option("full", 1) != 0, script_line);
+        $display("DRAM compared=%0d core_stores=%0d cache_writes=%0d", checked, core_stores, cache_writes);
+      end
+      "axi": axi_knobs(words[1]);
+      "axi_error": axi_error(words[1], int'(number(words[2])), int'(number(words[3])));
+      "wait_read": begin
+        int unsigned reads_earlier = reads_of_line(words[1], int'(number(words[2])));
+        while (reads_of_line(words[1], int'(number(words[2]))) <= reads_earlier && cycle < limit && errors == 0)
+          @(posedge clk);
+        if (reads_of_line(words[1], int'(number(words[2]))) <= reads_earlier)
+          fail($sformatf("port=%s addr=%08h field=AR expected=read of the line seen=none", words[1],
+                         number(words[2])));
+      end
+      "wait_pc": begin
+        while (u_lockstep.last_pc != int'(number(words[1])) && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.last_pc != int'(number(words[1])))
+          fail($sformatf("field=PC expected=%08h seen=%08h (wait_pc)", number(words[1]), u_lockstep.last_pc));
+      end
+      default: fail($sformatf("script: unknown command %s", command));
+    endcase
+  endtask
