@@ -224,19 +224,81 @@ static void mem_put_n(uint32_t a, int size, uint64_t v) {
 static uint32_t volatile_regs;
 static int volatile_read;
 
+#define IC_LOCK 0x3000u
+#define IC_INV_ADDR 0x3004u
+#define IC_INV_LEN 0x3008u
+#define IC_INV_CTRL 0x300Cu
+#define DC_START 0x3800u
+#define DC_END 0x3804u
+#define DC_CMD 0x3808u
+#define DC_STATUS 0x380Cu
+#define DC_ERR 0x3810u
+#define DC_ERR_ADDR 0x3814u
+#define DMA_FIRST 0x4000u
+#define DMA_CHANNEL_BYTES 0x20u
+#define DMA_CHANNELS 8u
+#define DMA_CTRL 0x00u
+#define DMA_COUNT 0x10u
+
+static struct {
+  uint32_t ic_lock, ic_inv_addr, ic_inv_len;
+  uint32_t dc_start, dc_end;
+} mr;
+
+/* A bus error the testbench saw injected for the next bundle only: kind 0 for a fetch
+   block of 16 bytes, kind 1 for a load line of 64 bytes. */
+static struct {
+  int armed;
+  int kind;
+  uint32_t addr;
+} bus_error;
+
+static int bus_error_hit(int kind, uint32_t a) {
+  if (!bus_error.armed || bus_error.kind != kind) return 0;
+  uint32_t mask = kind == 0 ? ~15u : ~63u;
+  return (a & mask) == (bus_error.addr & mask);
+}
+
+static void mem_creg_reset(void) { memset(&mr, 0, sizeof mr); }
+
+static int dma_offset(uint32_t off) {
+  if (off < DMA_FIRST || off >= DMA_FIRST + DMA_CHANNELS * DMA_CHANNEL_BYTES) return -1;
+  return (int)((off - DMA_FIRST) % DMA_CHANNEL_BYTES);
+}
+
 static int mem_creg_exists(uint32_t off) {
-  (void)off;
-  return 0;
+  if (off >= IC_LOCK && off <= IC_INV_CTRL) return 1;
+  if (off >= DC_START && off <= DC_ERR_ADDR) return 1;
+  int d = dma_offset(off);
+  return d >= 0 && (uint32_t)d <= DMA_COUNT;
 }
 
 static uint32_t mem_creg_read(uint32_t off) {
-  (void)off;
+  switch (off) {
+    case IC_LOCK: return mr.ic_lock;
+    case IC_INV_ADDR: return mr.ic_inv_addr;
+    case IC_INV_LEN: return mr.ic_inv_len;
+    case DC_START: return mr.dc_start;
+    case DC_END: return mr.dc_end;
+    case DC_CMD: return 0;
+    default: break;
+  }
+  if (dma_offset(off) == (int)DMA_CTRL) return 0;
+  volatile_read = 1;
   return 0;
 }
 
+/* Maintenance walks and channel starts have no effect on the model's memory. Tests
+   invalidate only lines without dirty data, and DMA bytes reach the model from the trace. */
 static void mem_creg_write(uint32_t off, uint32_t v) {
-  (void)off;
-  (void)v;
+  switch (off) {
+    case IC_LOCK: mr.ic_lock = v & 0xFu; break;
+    case IC_INV_ADDR: mr.ic_inv_addr = v; break;
+    case IC_INV_LEN: mr.ic_inv_len = v; break;
+    case DC_START: mr.dc_start = v & ~0x3Fu; break;
+    case DC_END: mr.dc_end = v & ~0x3Fu; break;
+    default: break;
+  }
 }
 
 /* CORE-LOCAL REGISTERS */
@@ -313,6 +375,7 @@ static void host_write_byte(uint32_t off, uint8_t data) {
 
 /* ACCESS CHECKS */
 static uint32_t fetch_fault(uint32_t a) {
+  if (bus_error_hit(0, a)) return MZM_CAUSE_FETCH_BUS;
   if (a < ITCM_FIXED_SIZE || in_itcm(a))
     return m.region_state[itcm_region(a)] == MZM_LIVE ? 0 : MZM_CAUSE_FETCH_REGION;
   if (in_dram(a)) return 0;
@@ -687,6 +750,10 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
   uint32_t code = data_fault(addr, size, !load);
   if (code) {
     set_trap(res, code, addr);
+    return;
+  }
+  if (load && in_dram(addr) && bus_error_hit(1, addr)) {
+    set_trap(res, MZM_CAUSE_LOAD_BUS, addr);
     return;
   }
   if (load) {
@@ -1116,6 +1183,7 @@ void mzm_reset(unsigned int boot_pc) {
   memset(&m.rec, 0, sizeof m.rec);
   m.cr[MZM_CR_ILEVEL] = ILEVEL_NONE;
   m.pc = boot_pc & ~3u;
+  mem_creg_reset();
   m.irq_depth = 0;
   m.waiting = 0;
   m.error = 0;
@@ -1240,4 +1308,10 @@ unsigned int mzm_volatile_regs(void) { return volatile_regs; }
 
 void mzm_set_reg(int r, unsigned int value) {
   if (r >= 0 && r < 32) m.r[r] = value;
+}
+
+void mzm_bus_error(int kind, unsigned int addr) {
+  bus_error.armed = kind >= 0;
+  bus_error.kind = kind;
+  bus_error.addr = addr;
 }

@@ -21,8 +21,8 @@ module mz_axi_mem_bfm
   int unsigned valid_percent = 80;    // RVALID and BVALID once a response is due
   int unsigned error_percent = 0;     // SLVERR on a whole transaction
   int unsigned latency_max = 40;
-  int unsigned reads_allowed = 0;     // outstanding reads the master may have, 0 for any
-  bit read_after_write_check = 0;     // a read may not overlap a write still waiting for B
+  int unsigned bursts_allowed = Name == "dma" ? 4 : 0;  // reads and writes open together, 0 for any
+  bit read_after_write_check = Name == "cache";          // a read may not overlap a write still waiting for B
 
   initial begin
     ready_percent = 30 + $urandom_range(70);
@@ -165,9 +165,40 @@ module mz_axi_mem_bfm
     return write;
   endfunction
 
+  // BURST SHAPES
+  // Cache fills are 64-byte WRAP bursts, write-backs 64-byte INCR bursts from the line
+  // base, and the D-cache keeps one transaction per ID. DMA bursts are INCR of 1 to 8 beats.
+  function automatic bit id_open(int unsigned id);
+    foreach (r_pending[i]) if (r_pending[i].ax.id == id) return 1;
+    foreach (aw_queue[i]) if (aw_queue[i].ax.id == id) return 1;
+    foreach (b_pending[i]) if (b_pending[i].ax.id == id) return 1;
+    return 0;
+  endfunction
+
+  function automatic void check_shape(string channel, mz_axi128_ax_t ax);
+    string what = "";
+    if (ax.size != 4) what = "size";
+    else if (Name == "cache" && channel == "AR") begin
+      if (ax.burst != AxiBurstWrap || ax.len != 3) what = "fill burst";
+      else if (ax.id >= 12) what = "read ID";
+      else if (ax.id >= 8 && id_open(ax.id)) what = "second D-cache transaction on one ID";
+      else if (ax.id < 8) foreach (r_pending[i])
+        if (r_pending[i].ax.id < 8 && (r_pending[i].ax.addr >> 6) == (ax.addr >> 6))
+          what = "second I-cache read of one line";
+    end else if (Name == "cache") begin
+      if (ax.burst != AxiBurstIncr || ax.len != 3 || (ax.addr & 32'h3f) != 0) what = "write-back burst";
+      else if (!(ax.id inside {12, 13})) what = "write ID";
+      else if (id_open(ax.id)) what = "second D-cache transaction on one ID";
+    end else if (ax.burst != AxiBurstIncr || ax.len > 7) what = "DMA burst";
+    if (what != "")
+      fail($sformatf("port=%s field=%s addr=%08h id=%0d burst=%0d len=%0d size=%0d seen=bad %s", Name, channel,
+                     ax.addr, ax.id, ax.burst, ax.len, ax.size, what));
+  endfunction
+
   // A write that gets an error response writes nothing.
   function automatic void write_beat(pending_t write, int unsigned beat, mz_axi128_w_t w);
     int unsigned addr = beat_addr(write.ax, beat) & ~32'hf;
+    if (w.strb != '1) fail($sformatf("port=%s addr=%08h field=WSTRB expected=ffff seen=%04h", Name, addr, w.strb));
     for (int unsigned lane = 0; lane < 16; lane++) begin
       if (!w.strb[lane]) continue;
       if (write.error) lost[addr+lane] = 1;
@@ -204,6 +235,7 @@ module mz_axi_mem_bfm
     end else begin
       // Handshakes of this edge
       if (req_i.aw_valid && rsp_q.aw_ready) begin
+        check_shape("AW", req_i.aw);
         aw_queue.push_back(accept_write(req_i.aw));
         writes_seen++;
       end
@@ -228,21 +260,25 @@ module mz_axi_mem_bfm
               fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
                              req_i.ar.addr, b_pending[i].ax.addr));
         end
+        check_shape("AR", req_i.ar);
         r_pending.push_back(accept_read(req_i.ar));
         reads_seen++;
         if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
         else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
         if (r_pending.size() > reads_open_max) reads_open_max = r_pending.size();
-        if (reads_allowed != 0 && r_pending.size() > reads_allowed)
-          fail($sformatf("port=%s field=READS_OUTSTANDING expected<=%0d seen=%0d", Name, reads_allowed,
-                         r_pending.size()));
       end
+      if (bursts_allowed != 0 && r_pending.size() + aw_queue.size() + b_pending.size() > bursts_allowed)
+        fail($sformatf("port=%s field=BURSTS_OUTSTANDING expected<=%0d seen=%0d", Name, bursts_allowed,
+                       r_pending.size() + aw_queue.size() + b_pending.size()));
       if (rsp_q.b_valid && req_i.b_ready) begin
         b_pending.delete(b_index);
         b_index = -1;
       end
       if (rsp_q.r_valid && req_i.r_ready) begin
         r_shown = 0;
+        if (Name == "cache" && r_pending[r_index].ax.id >= 8 && r_beat == r_pending[r_index].ax.len &&
+            r_pending[r_index].error)
+          dram_fill_failed(r_pending[r_index].ax.addr & ~32'h3f);
         if (r_beat == r_pending[r_index].ax.len) begin
           r_pending.delete(r_index);
           r_index = -1;
@@ -269,6 +305,7 @@ module mz_axi_mem_bfm
         rsp_q.r.id <= r_pending[r_index].ax.id;
         rsp_q.r.data <= data;
         rsp_q.r.resp <= r_pending[r_index].beat_resp[r_beat];
+        if (Name == "cache" && r_pending[r_index].beat_resp[r_beat] != AxiRespOkay) read_error_blocks[addr&~32'hf] = 1;
         rsp_q.r.last <= r_beat == r_pending[r_index].ax.len;
         r_shown = 1;
       end else if (r_index < 0) rsp_q.r_valid <= 1'b0;

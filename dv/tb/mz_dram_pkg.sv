@@ -75,6 +75,30 @@ package mz_dram_pkg;
     dram_backdoor(addr, data);
   endfunction
 
+  // FILL ERRORS
+  // Blocks the cache port answered with an error, so that a FETCH_BUS or LOAD_BUS trap
+  // there is expected and the model is told to take it.
+  bit read_error_blocks[int unsigned];
+
+  function automatic bit read_error_seen(int unsigned addr, int unsigned bytes);
+    int unsigned first = addr & ~(bytes - 1);
+    for (int unsigned block = first; block < first + bytes; block += 16)
+      if (read_error_blocks.exists(block)) return 1;
+    return 0;
+  endfunction
+
+  // A failed D-cache fill installs nothing and drops the store bytes its MSHR held, so
+  // the line reads from DRAM again.
+  function automatic void dram_fill_failed(int unsigned line);
+    for (int unsigned a = line; a < line + 64; a++) begin
+      mzm_write8(a, dram_read(a));
+      if (history.exists(a)) begin
+        history[a].push_back(dram_read(a));
+        history_next[a] = history[a].size() - 1;
+      end
+    end
+  endfunction
+
   // After a system reset the model has forgotten its DRAM, and dirty lines are gone.
   function automatic void dram_resync();
     foreach (image[a]) mzm_write8(a, image[a]);

@@ -80,7 +80,10 @@ module mz_lockstep
     bit trapped;
     mismatches = 0;
     record_pc = r.pc;
+    if (r.trap && r.cause[4:0] == CauseFetchBus && read_error_seen(r.faddr, 16)) mzm_bus_error(0, r.faddr);
+    if (r.trap && r.cause[4:0] == CauseLoadBus && read_error_seen(r.faddr, 64)) mzm_bus_error(1, r.faddr);
     status = mzm_step();
+    mzm_bus_error(-1, 0);
     if (status < 0) begin
       fail($sformatf("pc=%08h field=MODEL expected=step seen=model error %0d", r.pc, status));
       $finish;

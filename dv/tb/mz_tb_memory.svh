@@ -19,7 +19,7 @@
       u_dma_mem.valid_percent = int'(option("valid", u_dma_mem.valid_percent));
       u_dma_mem.latency_max = int'(option("latency", u_dma_mem.latency_max));
       u_dma_mem.error_percent = int'(option("errors", u_dma_mem.error_percent));
-      u_dma_mem.reads_allowed = int'(option("reads", u_dma_mem.reads_allowed));
+      u_dma_mem.bursts_allowed = int'(option("bursts", u_dma_mem.bursts_allowed));
     end
     if (!(port inside {"cache", "dma", "both"})) fail($sformatf("script: bad AXI port %s", port));
   endfunction
