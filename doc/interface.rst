@@ -144,13 +144,63 @@ marked -- is reserved and traps LOAD_UNMAPPED or STORE_UNMAPPED, a core write to
 a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is high while
 ``D2A_PENDING & D2A_IRQ_EN`` is not zero. Every other offset below 0x1000 is
 reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
-control) and 0x4000 (DMA channels) are given with their units.
+control) and 0x4000 (DMA channels) are given with their units. The cache
+control block is split in halves, 0x3000 to 0x37FF for the I-cache and 0x3800
+to 0x3FFF for the D-cache.
 
 Host writes to a read-only register are ignored and answered OKAY, W1S
 registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
 A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
+
+D-cache registers
+~~~~~~~~~~~~~~~~~
+
+The D-cache registers are core-local only. Every offset of 0x3800 to 0x3FFF
+not listed is reserved.
+
+======  ============  ====  =====================================================
+Offset  Name          Core  Contents
+======  ============  ====  =====================================================
+0x3800  DC_START      RW    first byte of the range, bits 31:6 kept, reset 0
+0x3804  DC_END        RW    last byte of the range, bits 31:6 kept, reset 0
+0x3808  DC_CMD        W     bits 1:0 start a walk: 1 CLEAN, 2 INVALIDATE,
+                            3 CLEAN_INVALIDATE, 0 does nothing. Reads as zero
+0x380C  DC_STATUS     R     bit 0 BUSY, bits 15:8 sets the walk has visited
+0x3810  DC_ERR        W1C   bit 0 PENDING, bit 1 WB (the last error was a
+                            write-back)
+0x3814  DC_ERR_ADDR   R     line address of the last failed store-miss fill or
+                            write-back
+======  ============  ====  =====================================================
+
+A walk covers every line from the line of DC_START to the line of DC_END, and
+none when DC_END is below DC_START. A write to DC_CMD while BUSY is set is
+dropped. BUSY reads 1 from the cycle after the DC_CMD write reaches the block
+until every line of the range is written back or dropped, so software polls
+DC_STATUS for completion. The write-backs of a clean have been issued then,
+but their B responses may still be outstanding.
+
+The architectural effect of a walk is on DRAM and on later loads only:
+
+- CLEAN makes DRAM hold every store to the range that drained before the walk.
+- INVALIDATE drops the lines. A later load of the range reads DRAM, and a
+  store still held only in a dropped line is lost.
+- CLEAN_INVALIDATE does both, so no store is lost and later loads read DRAM.
+
+DC_ERR.PENDING drives interrupt source 26 (imprecise bus error) and is set by a
+failed fill that held store data or a write-back that got SLVERR or DECERR.
+
+Cache master
+~~~~~~~~~~~~
+
+``cache_req_o`` carries I-cache fills on IDs 0 to 7 and D-cache traffic on IDs
+8 to 15. The D-cache reads lines on ARID 8 to 11 (one per MSHR) and writes back
+on AWID 12 and 13 (one per write-back buffer entry), with one transaction per
+ID at a time. Every burst is 4 beats of 16 bytes within one line. D-cache
+fills are WRAP bursts from the beat that missed, and write-backs are INCR
+bursts from the line base with every strobe set. The D-cache never has a read
+and a write of one line outstanding together.
 
 Core control
 ~~~~~~~~~~~~
@@ -222,4 +272,17 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
 a command written while another runs          refused, REFUSED set
+two loads of one bundle on one D-cache        slot 1 is served, slot 2 a cycle later, unless both
+column                                        read the same row
+a load and a line install on one D-cache      the install is served and the load is replayed
+column
+a DRAM load miss and the fill of its line     the load joins the MSHR, the bundle is squashed and
+                                              runs again after the install
+a DRAM store and the fill of its line         the store bytes go into the MSHR and win over the
+                                              fill data
+a fill and a write-back of one line           the read is issued after the write's B response
+a walk and an MSHR filling a line of the      the walk starts after the install
+range
+a DRAM miss in the range of a running walk    the MSHR is allocated after the walk ends
+DC_CMD written while a walk runs              dropped
 ============================================  ===================================================

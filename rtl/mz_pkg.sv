@@ -571,6 +571,7 @@ package mz_pkg;
     mz_cause_e  cause;              // CauseNone when the access may commit
     addr_t      addr;
     dword_t     rdata;              // aligned and extended load data
+    logic       replay;             // squash the bundle and run it again
   } mz_mem_res_t;
 
   // DTCM CORE PORT (LSU to mz_tcm)
@@ -587,6 +588,30 @@ package mz_pkg;
     logic   rvalid;
     dword_t rdata;
   } mz_dtcm_rsp_t;
+
+  // D-CACHE PORTS (LSU to mz_dcache)
+  // A load asks in EX1 and gets its grant in the same cycle. A granted load
+  // gets rvalid with hit or err in the next cycle.
+  typedef struct packed {
+    logic       valid;
+    addr_t      addr;               // 8-byte row address, bits 2:0 zero
+    logic [7:0] be;
+  } mz_dc_load_req_t;
+
+  typedef struct packed {
+    logic   gnt;
+    logic   rvalid;
+    logic   hit;
+    logic   err;                    // the line's fill failed
+    dword_t rdata;
+  } mz_dc_load_rsp_t;
+
+  typedef struct packed {
+    logic       valid;
+    addr_t      addr;               // 8-byte row address, bits 2:0 zero
+    dword_t     wdata;
+    logic [7:0] be;
+  } mz_dc_store_req_t;
 
   // SYSTEM PORT (host, DMA and debug to mz_tcm)
   typedef enum logic [1:0] {

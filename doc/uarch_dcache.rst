@@ -1,0 +1,241 @@
+D-cache
+=======
+
+mz_dcache holds data from DRAM (0x8000_0000 and up) for the two memory slots
+of the core. It is 16 KB, two-way set associative with 64-byte lines and 128
+sets, write-back and write-allocate. A load hit returns its data in EX2, with
+the same timing as a DTCM load, so a kernel whose buffers sit in DRAM runs at
+TCM speed once its lines are in. Misses, write-backs and maintenance go
+through a 128-bit AXI4 master of its own.
+
+Organization
+------------
+
+============  ==============================================================
+Field         Address bits
+============  ==============================================================
+tag           31:13
+set           12:6
+row           5:4 (one row is 16 bytes, one AXI beat)
+column        3:2 (one 32-bit macro column)
+============  ==============================================================
+
+Tags, valid and dirty bits and one LRU bit per set are flops. The data array
+is 2 ways x 4 columns, each an mz_ram_sp of 512 x 32 (two fakeram7_256x32
+macros) addressed by ``{set, row}``. A row of one way is the four columns
+side by side, so one AXI beat is one row write.
+
+Loads
+-----
+
+The LSU sends a DRAM load to the D-cache in EX1 in place of a DTCM request.
+The load reads its columns (one for 32 bits and less, two for 64 bits) in
+both ways, and the tags are compared in EX2 on the registered address. The
+result in EX2 is one of:
+
+=========  ==================================================================
+Result     Effect
+=========  ==================================================================
+hit        data of the hit way, merged with forwarded store bytes as for
+           the DTCM
+miss       the LSU marks the slot for replay, and the D-cache allocates or
+           joins an MSHR
+error      the line's MSHR holds a failed fill, the load traps with LOAD_BUS
+=========  ==================================================================
+
+A load that is refused a column is replayed from EX2 in the next cycle while
+EX2 is held, exactly as a refused DTCM load. A column is refused when:
+
+- slot 1 reads the same column at another row (slot 1 wins)
+- the fill installer, the victim reader or the maintenance walk uses the
+  column in that cycle
+- a store read-modify-write writes the column back in that cycle
+
+Replay
+------
+
+A bundle with a missing load is squashed at commit. It writes nothing, makes
+no retire record and is fetched again from its own address. Issue waits
+(``replay_wait``) until every MSHR that a load of the squashed bundle
+allocated or joined has installed its line or failed. A load that found no
+free MSHR makes issue wait until an MSHR is freed or the walk that held it
+ends. The bundle then runs again and hits, or traps if the fill failed.
+
+Replay has a lower priority than a fetch cause and ILLEGAL, and slot 1 comes
+before slot 2, so the trap order of the instruction set is kept. An interrupt
+may be taken while issue waits. The interrupt entry then flushes the LSU,
+which abandons the squashed bundle and frees every MSHR it left in the error
+state.
+
+Stores
+------
+
+Committed DRAM stores enter the store buffer like DTCM stores. At most 6 of
+the 8 entries hold DRAM stores, so two are always there for TCM and register
+stores (review case DR-5). A DRAM store that finds no free entry of its 6
+squashes its bundle like a load miss, and issue waits until a DRAM entry
+leaves the buffer.
+
+DRAM entries drain through a store port of the D-cache, one per cycle, and
+only from the oldest two entries, so a DRAM store never passes an older
+store to the same address or an older register store. The tags are looked up
+in the drain cycle.
+
+=====================  =====================================================
+Case                   Drain
+=====================  =====================================================
+hit, whole columns     written in the grant cycle, the line becomes dirty
+hit, partial column    read in the grant cycle and written back merged in
+                       the next cycle, with the column locked (DR-9)
+miss, MSHR free or     store bytes merged into the MSHR line buffer, the
+the line in an MSHR    entry leaves the buffer
+miss, no MSHR, or the  the entry waits
+line in a walk range
+or being installed
+=====================  =====================================================
+
+Every write to the data array covers whole 32-bit columns, so a narrower store
+never rewrites bytes of its column that it does not own.
+
+MSHRs
+-----
+
+There are 4 MSHRs. Each holds the line address, the victim way, a 64-byte
+line buffer with a byte mask of store data, the returned beats and the
+state. A miss to a line that an MSHR already holds joins it. Misses to other
+lines proceed under earlier misses, and hits proceed under all of them.
+
+A fill is a wrapping burst of 4 beats that starts with the beat of the first
+missing access. Each beat is written into the line buffer under the store
+mask, so store bytes win. After the last beat the installer:
+
+#. claims a write-back buffer entry when the victim is valid and dirty,
+#. invalidates the victim tag and reads its four rows into that entry,
+#. writes the four rows of the new line,
+#. sets the tag valid, dirty when the MSHR holds store bytes, and updates
+   LRU.
+
+The victim way is the LRU way of the set, or the other way when an earlier
+MSHR already claims the LRU way. A third miss to one set waits. Only one line
+is installed at a time, and a fill waits to be installed while a store
+read-modify-write is in its write cycle.
+
+Write-back
+----------
+
+The write-back buffer has 2 entries of one line. An entry issues an INCR
+burst of 4 beats from the line base, and is freed by its B response. A fill
+whose line has a write-back waiting for its B response does not issue its
+read until the response has come, so the read never overtakes the write.
+Every store reaches DRAM once, through exactly one write-back of the line
+that last held it.
+
+AXI master
+----------
+
+==========  ===================================================================
+Item        Value
+==========  ===================================================================
+IDs         fill of MSHR m on ARID 8 + m, write-back entry e on AWID 12 + e
+fill        ARLEN 3, ARSIZE 16 bytes, WRAP, address of the critical beat
+write-back  AWLEN 3, AWSIZE 16 bytes, INCR, line base, every strobe set
+AxCACHE     0011, AxPROT 000, AxLOCK 0
+==========  ===================================================================
+
+No two transactions with one ID are outstanding, so responses may return in
+any order. W beats follow the order of
+the AW addresses, one burst at a time.
+
+Maintenance
+-----------
+
+Software cleans, invalidates or cleans and invalidates the lines of an address
+range through the D-cache registers. A write to DC_CMD starts a walk. The walk
+first waits until no MSHR holds a line in the range (review case R-1). It then
+visits one set per cycle, from the set of DC_START, for as many sets as the
+range has lines and at most 128. For each way whose valid line lies in the
+range:
+
+=====================  ==========================================
+Operation              Effect on a line in the range
+=====================  ==========================================
+CLEAN                  a dirty line is written back and stays
+                       valid and clean
+INVALIDATE             the line is dropped, dirty data is lost
+CLEAN_INVALIDATE       a dirty line is written back, then dropped
+=====================  ==========================================
+
+A line to write back takes a free write-back buffer entry, so the walk may
+stall on it. While the walk runs, no MSHR is allocated for a line in the
+range, so a load of the range is replayed and a store waits in the buffer.
+DC_STATUS shows the walk's progress. A write to DC_CMD while BUSY is set is
+ignored. A store to the range that drains after the walk passed its set may
+make the line dirty again, which is the order of the program.
+
+Core reset
+----------
+
+When the core-reset sequence quiesces the core and the store buffer is empty,
+the D-cache waits for its MSHRs and then cleans every line with a walk over
+all sets. It reports idle to the sequence once the walk is done, every
+write-back has its B response and no MSHR is filling. Only then is the core
+reset asserted (review cases DR-4 and R-1). The reset clears the tags, MSHRs,
+write-back buffer and registers, and leaves the data array as it is.
+
+Errors
+------
+
+A fill fails when any of its beats has a response other than OKAY. The line
+is not installed. Then:
+
+- an MSHR with store bytes sets DC_ERR.PENDING with the line address in
+  DC_ERR_ADDR, which raises ``bus_err_irq_o`` (interrupt source 26). The store
+  is reported, not retried, and is no longer owed to DRAM (review case R-4).
+- an MSHR that a squashed load waits for stays in the error state, and the
+  replayed load traps with LOAD_BUS and the load address (review case DR-2).
+- the MSHR is freed otherwise, and also when a flush that is not a replay
+  abandons the squashed bundle.
+
+A write-back whose B response is not OKAY sets DC_ERR.PENDING with the line
+address and DC_ERR.WB. The data of the line is lost.
+
+Registers
+---------
+
+The registers DC_START, DC_END, DC_CMD, DC_STATUS, DC_ERR and DC_ERR_ADDR at
+0x3800 of the core-local space are in the interface specification. They
+answer on the core-local bus in the cycle of the access, like every
+core-local register, and reads have no side effect.
+
+Ports
+-----
+
+=====================  =====  ====================  ===========================================
+Port                   Dir    Type                  Use
+=====================  =====  ====================  ===========================================
+load_req_i             in     mz_dc_load_req_t x2   load lookup of each slot in EX1
+load_rsp_o             out    mz_dc_load_rsp_t x2   grant in EX1, hit, error and data in EX2
+store_req_i            in     mz_dc_store_req_t     DRAM store drained from the store buffer
+store_gnt_o            out    logic                 the store was taken this cycle
+flush_i, replay_i      in     logic                 LSU flush, and whether it is a replay
+replay_wait_o          out    logic                 issue waits for a fill
+clean_all_i            in     logic                 core-reset sequence asks for the clean
+idle_o                 out    logic                 clean done, MSHRs and AXI idle
+creg_req_i             in     mz_creg_req_t         cache control block
+creg_rsp_o             out    mz_creg_rsp_t
+axi_req_o              out    mz_axi128_req_t       AXI4 master, IDs 8 to 15
+axi_rsp_i              in     mz_axi128_rsp_t
+bus_err_irq_o          out    logic                 DC_ERR.PENDING, interrupt source 26
+=====================  =====  ====================  ===========================================
+
+Limits
+------
+
+- Issue waits for the whole line to be installed, not only for the critical
+  beat, because there is no forwarding path from the MSHR line buffers. A
+  miss costs the fill latency plus about 8 cycles.
+- While a line is installed, every DRAM load is refused for up to 8 cycles.
+- A DTCM store behind two DRAM stores that wait for an MSHR waits with them.
+  The two kept entries let the handler's first TCM stores commit, but not
+  drain.
+- A walk visits at least one set per line of its range, up to 128 sets.
