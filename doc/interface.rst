@@ -152,6 +152,31 @@ A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
 
+Cache control registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache control block is split in two halves. The I-cache has offsets 0x3000
+to 0x37FF and the D-cache 0x3800 to 0x3FFF. The I-cache registers are core-local
+only, need supervisor mode and are in the core reset domain.
+
+======  ============  =====  ==================================================
+Offset  Name          Core   Contents
+======  ============  =====  ==================================================
+0x3000  IC_LOCK       RW     bits 3:0, way w is never chosen as a victim while
+                             bit w is set, reset 0
+0x3004  IC_INV_ADDR   RW     first byte of the invalidate range, reset 0
+0x3008  IC_INV_LEN    RW     length of the range in bytes, reset 0
+0x300C  IC_INV_CTRL   RW     write bit 0 START, read bit 0 BUSY
+======  ============  =====  ==================================================
+
+START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
+``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
+and drops fetch queue, BTB and loop buffer words in that range. A length of 0
+covers nothing. BUSY reads 1 from the START write until the invalidate is
+done, and a START while BUSY is set is ignored. After BUSY reads 0 no fetch
+returns a byte of a covered line, and the code runs ISYNC before it executes
+from the range. Other I-cache offsets are reserved.
+
 Core control
 ~~~~~~~~~~~~
 
@@ -221,5 +246,21 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
                                               cycles
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
+I-cache demand miss and D-cache read on the   they take turns, a prefetch goes only when
+cache master                                  the D-cache presents no read
+I-cache range invalidate and a fill of a      the fill is poisoned, its words are never
+covered line                                  installed, fetch misses again
+core START and an OVL_COMMIT invalidate       the OVL_COMMIT range is walked first, BUSY stays
+                                              set until the core's range is done
+REPART and a fill into a way that changes     the fill is installed first, then the way is
+                                              invalidated and handed over
 a command written while another runs          refused, REFUSED set
 ============================================  ===================================================
+
+Cache master IDs
+~~~~~~~~~~~~~~~~
+
+The I-cache uses AXI IDs 0 to 7 and the D-cache 8 to 15 on ``cache_req_o``
+(cache microarchitecture, Shared AXI master). The master gives no order
+between different IDs, so where code is written through the D-cache, the clean
+of that range must finish before the I-cache range is invalidated.

@@ -79,8 +79,13 @@ The steps are:
    it LOADING.
 3. A LOADING region with no transfer open is closed, which makes it SEALED. A
    LIVE region fails with REGION_STATE.
-4. Invalidate every I-cache line in the region's range, and drop the fetch queue,
-   BTB and loop buffer entries that came from it.
+4. Drop the fetch queue, BTB and loop buffer entries that came from the
+   region, and invalidate every I-cache line of the DRAM range that the
+   region's last OVL_LOAD read (``src`` to ``src + len - 1``), with the fetch
+   words from that range. The sequencer records ``src`` and ``len`` per region
+   (``ovl_src`` and ``ovl_len`` in mz_host_seq) when an OVL_LOAD is accepted,
+   and both read 0 after the system reset. The I-cache holds only DRAM lines,
+   so the region's own range needs no walk.
 5. Set the region LIVE.
 
 Boot uses this path: the host writes region 0 directly, then sends
@@ -89,11 +94,27 @@ Boot uses this path: the host writes region 0 directly, then sends
 REPART
 ~~~~~~
 
-REPART sets how many I-cache ways serve as region 4. It is refused with
-REGION_IN_USE while the committed PC lies in region 4 and with BUSY while a
-transfer into region 4 is open. It stops allocation into the ways that change,
-waits for fills and prefetches already aimed at them, invalidates them, remaps
-them and sets region 4 LOADING.
+REPART sets how many I-cache ways serve as region 4. Ways 3, 2 and 1 are
+converted in that order, 8 KB each, so region 4 spans ``itcm_ways * 8 KB`` from
+0x0002_0000. The checks come in this order:
+
+==========================================  ==============
+Case                                        ERR
+==========================================  ==============
+``itcm_ways`` above 3                       BAD_ARG
+the committed PC lies in region 4           REGION_IN_USE
+a transfer into region 4 is open            BUSY
+==========================================  ==============
+
+A REPART to the current count ends with OK and leaves region 4 alone.
+Otherwise the command stops allocation into the ways that change, waits for
+the fills and prefetches already aimed at them, invalidates them and drops
+fetch words of region 4. It then writes the new count, which ITCM_WAYS shows,
+and sets region 4 LOADING, whether it grew or shrank. The AP then loads it by
+host writes or OVL_LOAD and commits it with OVL_COMMIT like any other region.
+Bytes of a way that stays in region 4 are kept, and a way that returns to the
+cache comes back empty. The way map survives a core reset and is cleared only
+by the system reset.
 
 MPU_COMMIT and DMA_ABORT
 ~~~~~~~~~~~~~~~~~~~~~~~~

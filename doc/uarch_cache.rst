@@ -1,0 +1,226 @@
+Cache microarchitecture
+=======================
+
+The I-cache (mz_icache) serves fetch from DRAM at 0x8000_0000 and up. Its line
+fills and prefetches, and later the D-cache fills and write-backs, leave through
+one 128-bit AXI4 master, which mz_axi_arb shares between the two caches. Three
+of the I-cache ways can be converted into region 4 of the ITCM with REPART.
+This note describes how these units work inside. The registers and the address
+map are in the interface specification, and REPART in the mailbox protocol.
+
+I-cache
+-------
+
+==============  ==========================================================
+Item            Value
+==============  ==========================================================
+size            32 KB, 4 ways of 8 KB, 128 sets, 64-byte lines
+address split   tag bits 31:13, set bits 12:6, block bits 5:4
+data            one mz_ram_sp of 512 x 128 per way (row = set, block),
+                two fakeram_256x128 each, eight in all
+tags            19-bit tag and a valid bit per line, in flops
+replacement     tree pseudo-LRU, three bits per set, in flops
+line buffers    two, each one line with a valid and an error bit per block
+==============  ==========================================================
+
+We keep the tags in flops so that the tag compare is done in the request
+cycle, straight from fetch's request flop. Only the way that hits is then
+read, and the data reaches fetch from the RAM output through one 4:1 mux.
+
+Lookup
+~~~~~~
+
+Fetch presents a 16-byte block address in cycle c. The I-cache compares it in
+the same cycle with the four tags of its set and with the two line buffers.
+
+===============================  ==================================================
+Outcome in cycle c               Answer in cycle c+1
+===============================  ==================================================
+tag hit in way w                 way w is read, ``rsp.valid`` with the block
+block held by a line buffer      ``rsp.valid`` with the block from the buffer, and
+                                 ``bus_err`` set on all four words if its beat failed
+line in a buffer, block not yet  no ``rsp.valid``
+arrived
+miss                             no ``rsp.valid``, a fill starts when a buffer is
+                                 free
+way w taken by an install write  no ``rsp.valid``
+that must go first
+===============================  ==================================================
+
+Fetch issues a request that saw no ``rsp.valid`` again, so a miss is answered
+on the first repeat after its block has arrived. A hit updates the pseudo-LRU
+bits of its set.
+
+Line buffers and fills
+~~~~~~~~~~~~~~~~~~~~~~
+
+A demand miss takes a free line buffer, picks the victim way, clears that
+way's valid bit for the set and writes the new tag. The read is a wrapping
+burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts at the
+missing block, so that block comes first. Fetch is answered from the buffer as
+each block arrives and goes on from the buffer while the rest of the line
+comes in.
+
+Each arrived block is written into the victim way in a cycle in which fetch
+does not read that way. When a demand miss is waiting for a buffer, the
+writes of the buffer that will be freed go first and a fetch read of that way
+gets no answer. After the fourth write the valid bit is set and the buffer is
+free. A buffer is never freed before its last beat has arrived.
+
+Victim choice:
+
+- Only ways that are still cache, not locked and not the victim of the other
+  buffer in the same set are candidates.
+- The first invalid candidate is taken, else the pseudo-LRU way when it is a
+  candidate, else the next candidate above it.
+- When no way is a candidate (every way of the set is locked or converted),
+  the line is fetched into the buffer and served from there, but never
+  installed. The buffer keeps answering until a later miss takes it, so code
+  in such a set runs from DRAM one line at a time.
+
+Next-line prefetch
+~~~~~~~~~~~~~~~~~~
+
+A demand miss, and the first fetch hit in a prefetched buffer, start a
+prefetch of the next line when the other buffer is free and that line is
+neither in the tags nor in a buffer. The check reads the tags in the cycle
+after the trigger. Prefetches never run ahead of a demand miss:
+
+- A demand read request is always presented before a prefetch one.
+- A prefetch whose read request the arbiter has not accepted yet is withdrawn
+  when fetch misses, and its buffer serves the demand miss. The I-cache port of
+  mz_axi_arb allows this, because the arbiter registers every request before it
+  reaches the AXI port.
+- A prefetch that is under way completes and is installed like a demand fill.
+
+Nothing is prefetched past 0xFFFF_FFC0, during a range invalidate or while the
+core-reset sequence quiesces the caches.
+
+AXI errors
+~~~~~~~~~~
+
+A beat that returns SLVERR or DECERR sets the error bit of its block in the
+buffer, and a line with an error is never installed.
+
+- A demand buffer answers a fetch of a failed block with ``bus_err`` on all
+  four words, so fetch marks them FETCH_BUS and the bundle that reaches the
+  word traps precisely with its address. Blocks of the line that arrived
+  without error are answered normally.
+- Once a failed block has been answered, the buffer answers no further fetch
+  and is freed after its last beat. The fetch after the handler therefore
+  misses and reads DRAM again instead of finding the old error (review case
+  DR-2).
+- An error on a prefetch is dropped. The buffer stops answering at once and
+  is freed after its last beat, so a later demand fetch of the line reads it
+  again.
+
+Way locking
+~~~~~~~~~~~
+
+IC_LOCK bit w keeps way w out of the victim choice. Lines already in a locked
+way stay there, hit normally and are still removed by a range invalidate. To
+lock code, software locks every way but one, fetches or runs the code and then
+locks that way too.
+
+Range invalidate
+~~~~~~~~~~~~~~~~
+
+A range is given by its first and last byte, and covers every line that holds
+a byte of it. Two requesters share one walker: the core through IC_INV_ADDR,
+IC_INV_LEN and IC_INV_CTRL, and the command sequencer for OVL_COMMIT. A
+sequencer request goes first when both wait.
+
+#. At the start, every line buffer whose line lies in the range is poisoned.
+   It answers no further fetch, is never installed and is freed after its last
+   beat.
+#. The walker visits one set per cycle, from the set of the first line, for
+   as many sets as the range has lines and at most 128. It clears every valid
+   line of a cache way in that set whose line address lies in the range.
+#. Two cycles after the last set the walker drives the fetch invalidate
+   (``mz_fetch_inval_t``) with the range, so fetch drops queue, BTB and loop
+   buffer words from it. The request is then done and BUSY falls.
+
+While the walk runs, a miss on a line in the range starts no fill, so fetch
+waits, and no prefetch starts. Hits outside the range go on. Blocks that fetch
+took before the walk ended are dropped by the fetch invalidate if they are
+still in fetch, and bundles already decoded may retire. After BUSY reads 0,
+software runs ISYNC before it executes code from the range.
+
+Region 4 and REPART
+~~~~~~~~~~~~~~~~~~~
+
+``itcm_ways`` (0 to 3) comes from the command sequencer. Ways 3, 2 and 1 are
+converted in that order, and way w holds region 4 bytes ``(3 - w) * 8 KB`` up
+to ``(4 - w) * 8 KB``, with row ``offset[12:4]`` of its RAM.
+
+- A converted way takes no part in lookups, victim choice or the walk. Its
+  RAM is driven only by the region 4 port of mz_tcm, which keeps the region
+  state, the read-modify-write and the arbitration of region 4 as for regions
+  0 to 3.
+- The way map and the region 4 RAM path are in the system reset domain. The
+  core reset clears the tags, line buffers, lock and invalidate registers of
+  the cache ways only, so a LIVE region 4 keeps its code (review case R-5).
+
+REPART runs in the command sequencer as below (mailbox protocol, REPART):
+
+#. The checks refuse the command (BAD_ARG, REGION_IN_USE, BUSY).
+#. The sequencer asks the I-cache to release the ways that change. The
+   I-cache stops choosing them as victims at once, waits until no line buffer
+   has one of them as victim, clears their valid bits and acknowledges.
+#. The sequencer flushes region 4 from fetch, writes the new ``itcm_ways``
+   and sets region 4 LOADING.
+
+A REPART to the current count ends with OK and changes nothing.
+
+Resets and quiesce
+~~~~~~~~~~~~~~~~~~
+
+mz_icache is in the core domain except for its way map input and the region 4
+RAM path. While ``quiesce_i`` is high no fill or prefetch starts, and
+``idle_o`` is high once no read request is presented and no buffer waits for a
+beat. mz_dsp adds ``idle_o`` to the core's idle signal, so the core-reset
+sequence waits for the I-cache's transactions to finish.
+
+Shared AXI master
+-----------------
+
+mz_axi_arb has two client ports of the master's own types, port 0 for the
+I-cache and port 1 for the D-cache, and drives ``cache_req_o``.
+
+==============  ========  ====================================================
+Client          IDs       Use
+==============  ========  ====================================================
+I-cache         0 to 7    demand fill of buffer b with ID b, prefetch into
+                          buffer b with ID 4 + b
+D-cache         8 to 15   the D-cache's own assignment
+==============  ========  ====================================================
+
+- AR and AW each pass through a register in front of the port, so every
+  valid held at the port stays until its handshake, whatever a client does.
+- AR: D-cache requests and I-cache demand requests take turns, starting after
+  the client last granted. An I-cache prefetch (ID bit 2 set) is granted only
+  when the D-cache presents no read. A demand request therefore waits at most
+  for one D-cache grant, or for the address handshake of a prefetch already in
+  the register.
+- AW: the clients take turns. W beats follow the granted AW order, through a
+  queue of four grants, and a client's W beats pass only once its AW has been
+  granted.
+- R and B go to the client named by ID bit 3, with that client's ready.
+
+The I-cache only reads. Reads and writes of different IDs are not ordered by
+the master, so software must clean a D-cache range (which waits for its B
+responses) before it invalidates the same range in the I-cache. Within one ID,
+AXI keeps order, and the I-cache never has two reads of one line outstanding.
+
+===========  ====================================================
+AR field     I-cache value
+===========  ====================================================
+ARADDR       16-byte aligned, the missing block or the line base
+ARLEN        3
+ARSIZE       4 (16 bytes)
+ARBURST      WRAP
+ARCACHE      0b0011
+ARPROT       0b100 (instruction, secure, unprivileged)
+===========  ====================================================
+
+A 64-byte wrapping burst never crosses a 4 KB boundary.
