@@ -688,4 +688,26 @@ package mz_pkg;
     mz_dtcm_write_t sys_write;
   } mz_trace_t;
 
+  // CACHES
+  localparam logic [15:0] RegIcLock = 16'h3000;
+  localparam logic [15:0] RegIcInvAddr = 16'h3004;
+  localparam logic [15:0] RegIcInvLen = 16'h3008;
+  localparam logic [15:0] RegIcInvCtrl = 16'h300C;
+  localparam int unsigned CacheHalfBit = 11;  // offset bit that selects the D-cache half
+
+  // Address range of a cache invalidate, first and last byte included
+  typedef struct packed {
+    logic  valid;
+    addr_t base;
+    addr_t limit;
+  } mz_cache_range_t;
+
+  // Region 4 access to the RAM of a converted I-cache way
+  typedef struct packed {
+    logic        valid;
+    logic        we;
+    logic [14:4] offset;            // byte offset inside region 4
+    block_t      wdata;
+  } mz_way_ram_req_t;
+
 endpackage

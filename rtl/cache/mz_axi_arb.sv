@@ -1,0 +1,192 @@
+// Shares the 128-bit cache AXI master between the I-cache and the D-cache.
+module mz_axi_arb
+  import mz_pkg::*;
+#(
+    parameter type axi_req_t = mz_axi128_req_t,
+    parameter type axi_rsp_t = mz_axi128_rsp_t,
+    parameter int unsigned WQueueDepth = 4,
+    localparam int unsigned NumClients = 2
+) (
+    input  logic                      clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  axi_req_t [NumClients-1:0] client_req_i,
+    output axi_rsp_t [NumClients-1:0] client_rsp_o,
+    output axi_req_t                  mst_req_o,
+    input  axi_rsp_t                  mst_rsp_i
+);
+
+  localparam int unsigned ClientIdBit = AxiMstIdWidth - 1;
+  localparam int unsigned PrefetchIdBit = 2;
+  localparam int unsigned QueueIdxWidth = $clog2(WQueueDepth);
+  localparam int unsigned IcacheClient = 0;
+  localparam int unsigned DcacheClient = 1;
+
+  // READ ADDRESS
+  // A prefetch of the I-cache goes only when the D-cache presents no read.
+  // Otherwise the clients take turns, starting after the last one granted.
+  logic                           ar_valid_q;
+  mz_axi128_ax_t                  ar_q;
+  logic                           ar_last_q;
+  logic                           ar_load;
+  logic          [NumClients-1:0] ar_request;
+  logic                           ar_grant_valid;
+  logic                           ar_grant;
+
+  assign ar_load = !ar_valid_q || mst_rsp_i.ar_ready;
+
+  always_comb begin
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      ar_request[client] = client_req_i[client].ar_valid;
+    end
+    ar_grant_valid = ar_request != '0;
+    if (ar_request == 2'b11) begin
+      if (client_req_i[IcacheClient].ar.id[PrefetchIdBit]) ar_grant = 1'(DcacheClient);
+      else ar_grant = !ar_last_q;
+    end else begin
+      ar_grant = ar_request[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+      ar_last_q <= 1'b1;
+    end else if (ar_load) begin
+      ar_valid_q <= ar_grant_valid;
+      if (ar_grant_valid) begin
+        ar_q <= client_req_i[ar_grant].ar;
+        ar_last_q <= ar_grant;
+      end
+    end
+  end
+
+  // WRITE ADDRESS AND ORDER OF W BEATS
+  logic                              aw_valid_q;
+  mz_axi128_ax_t                     aw_q;
+  logic                              aw_last_q;
+  logic                              aw_load;
+  logic          [   NumClients-1:0] aw_request;
+  logic                              aw_grant_valid;
+  logic                              aw_grant;
+  logic                              aw_take;
+  logic          [  WQueueDepth-1:0] w_client_q;
+  logic          [QueueIdxWidth-1:0] w_head_q;
+  logic          [QueueIdxWidth-1:0] w_tail_q;
+  logic          [  QueueIdxWidth:0] w_count_q;
+  logic                              w_head;
+  logic                              w_pop;
+
+  assign aw_load = !aw_valid_q || mst_rsp_i.aw_ready;
+
+  always_comb begin
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      aw_request[client] = client_req_i[client].aw_valid;
+    end
+    aw_grant_valid = aw_request != '0 && w_count_q != (QueueIdxWidth + 1)'(WQueueDepth);
+    aw_grant = (aw_request == 2'b11) ? !aw_last_q : aw_request[1];
+  end
+
+  assign aw_take = aw_load && aw_grant_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+      aw_last_q <= 1'b1;
+    end else if (aw_load) begin
+      aw_valid_q <= aw_grant_valid;
+      if (aw_grant_valid) begin
+        aw_q <= client_req_i[aw_grant].aw;
+        aw_last_q <= aw_grant;
+      end
+    end
+  end
+
+  assign w_head = w_client_q[w_head_q];
+  assign w_pop = w_count_q != '0 && client_req_i[w_head].w_valid && mst_rsp_i.w_ready &&
+      client_req_i[w_head].w.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_client_q <= '0;
+      w_head_q   <= '0;
+      w_tail_q   <= '0;
+      w_count_q  <= '0;
+    end else begin
+      if (aw_take) begin
+        w_client_q[w_tail_q] <= aw_grant;
+        w_tail_q <= w_tail_q + 1'b1;
+      end
+      if (w_pop) begin
+        w_head_q <= w_head_q + 1'b1;
+      end
+      w_count_q <= w_count_q + (QueueIdxWidth + 1)'(aw_take) - (QueueIdxWidth + 1)'(w_pop);
+    end
+  end
+
+  // MASTER PORT
+  always_comb begin
+    mst_req_o = '0;
+    mst_req_o.ar_valid = ar_valid_q;
+    mst_req_o.ar = ar_q;
+    mst_req_o.aw_valid = aw_valid_q;
+    mst_req_o.aw = aw_q;
+    mst_req_o.w_valid = w_count_q != '0 && client_req_i[w_head].w_valid;
+    mst_req_o.w = client_req_i[w_head].w;
+    mst_req_o.r_ready = client_req_i[mst_rsp_i.r.id[ClientIdBit]].r_ready;
+    mst_req_o.b_ready = client_req_i[mst_rsp_i.b.id[ClientIdBit]].b_ready;
+  end
+
+  // CLIENT PORTS
+  always_comb begin
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      client_rsp_o[client] = '0;
+      client_rsp_o[client].ar_ready = ar_load && ar_grant_valid && ar_grant == 1'(client);
+      client_rsp_o[client].aw_ready = aw_take && aw_grant == 1'(client);
+      client_rsp_o[client].w_ready = w_count_q != '0 && w_head == 1'(client) && mst_rsp_i.w_ready;
+      client_rsp_o[client].r = mst_rsp_i.r;
+      client_rsp_o[client].r_valid = mst_rsp_i.r_valid && mst_rsp_i.r.id[ClientIdBit] == 1'(client);
+      client_rsp_o[client].b = mst_rsp_i.b;
+      client_rsp_o[client].b_valid = mst_rsp_i.b_valid && mst_rsp_i.b.id[ClientIdBit] == 1'(client);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar client = 0; client < NumClients; client++) begin : g_client_checks
+    ar_id_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        client_req_i[client].ar_valid |-> client_req_i[client].ar.id[ClientIdBit] == 1'(client));
+
+    aw_id_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        client_req_i[client].aw_valid |-> client_req_i[client].aw.id[ClientIdBit] == 1'(client));
+  end
+
+  ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> mst_req_o.ar_valid && $stable(
+      mst_req_o.ar
+  ));
+
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
+      mst_req_o.aw
+  ));
+
+  w_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_count_q <= (QueueIdxWidth + 1)'(WQueueDepth));
+
+  demand_not_behind_prefetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_load && ar_request[IcacheClient] && !client_req_i[IcacheClient].ar.id[PrefetchIdBit]
+      && !ar_request[DcacheClient] |-> ar_grant == 1'(IcacheClient));
+`endif
+
+endmodule

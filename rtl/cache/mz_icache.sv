@@ -1,0 +1,876 @@
+// Four-way instruction cache for DRAM code, with two line buffers and next-line prefetch.
+module mz_icache
+  import mz_pkg::*;
+#(
+    parameter mz_cfg_t Cfg = MzDefaultCfg,
+    parameter type axi_req_t = mz_axi128_req_t,
+    parameter type axi_rsp_t = mz_axi128_rsp_t,
+    parameter type creg_req_t = mz_creg_req_t,
+    parameter type creg_rsp_t = mz_creg_rsp_t,
+    localparam int unsigned NumWays = Cfg.icache_ways
+) (
+    input  logic                          clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_ni,            // core domain
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          sys_rst_ni,        // region 4 path
+    input  mz_fetch_req_t                 fetch_req_i,
+    output mz_fetch_rsp_t                 fetch_rsp_o,
+    output axi_req_t                      axi_req_o,
+    input  axi_rsp_t                      axi_rsp_i,
+    input  creg_req_t                     creg_req_i,
+    output creg_rsp_t                     creg_rsp_o,
+    input  mz_cache_range_t               seq_inval_i,
+    output logic                          seq_inval_done_o,
+    output mz_cache_range_t               fetch_inval_o,
+    input  logic            [        1:0] itcm_ways_i,
+    input  logic            [NumWays-1:0] release_ways_i,
+    output logic                          release_done_o,
+    input  mz_way_ram_req_t               r4_req_i,
+    output block_t                        r4_rdata_o,
+    input  logic                          quiesce_i,
+    output logic                          idle_o
+);
+
+  localparam int unsigned LineBytes = Cfg.line_bytes;
+  localparam int unsigned NumSets = Cfg.icache_bytes / (NumWays * LineBytes);
+  localparam int unsigned BeatsPerLine = LineBytes / BlockBytes;
+  localparam int unsigned SetWidth = $clog2(NumSets);
+  localparam int unsigned BeatWidth = $clog2(BeatsPerLine);
+  localparam int unsigned OffsetWidth = $clog2(LineBytes);
+  localparam int unsigned BlockOffsetWidth = $clog2(BlockBytes);
+  localparam int unsigned LineWidth = AddrWidth - OffsetWidth;
+  localparam int unsigned TagWidth = LineWidth - SetWidth;
+  localparam int unsigned RowWidth = SetWidth + BeatWidth;
+  localparam int unsigned RamDepth = NumSets * BeatsPerLine;
+  localparam int unsigned WayIdxWidth = $clog2(NumWays);
+  localparam int unsigned NumBuffers = 2;
+  localparam int unsigned BufIdxWidth = 1;
+  localparam int unsigned CountWidth = BeatWidth + 1;
+  localparam int unsigned PlruWidth = NumWays - 1;
+  localparam int unsigned PrefetchIdBit = 2;
+  localparam int unsigned DrainCycles = 2;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [NumWays-1:0] way_mask_t;
+  typedef logic [WayIdxWidth-1:0] way_t;
+  typedef logic [PlruWidth-1:0] plru_t;
+  typedef logic [BeatsPerLine-1:0] beat_mask_t;
+
+  typedef struct packed {
+    logic found;
+    way_t way;
+  } victim_t;
+
+  function automatic logic [BufIdxWidth-1:0] first_index(logic [NumBuffers-1:0] mask);
+    logic [BufIdxWidth-1:0] result;
+    result = '0;
+    for (int unsigned index = NumBuffers; index > 0; index--) begin
+      if (mask[index-1]) result = BufIdxWidth'(index - 1);
+    end
+    return result;
+  endfunction
+
+  // PSEUDO-LRU
+  // Each bit points to the half that holds the next victim.
+  function automatic way_t plru_way(plru_t bits);
+    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+  endfunction
+
+  function automatic plru_t plru_touch(plru_t bits, way_t way);
+    plru_t next;
+    next = bits;
+    next[0] = !way[1];
+    if (way[1]) next[2] = !way[0];
+    else next[1] = !way[0];
+    return next;
+  endfunction
+
+  function automatic victim_t pick_victim(way_mask_t candidate, way_mask_t valid, plru_t bits);
+    victim_t   result;
+    way_mask_t empty;
+    way_t      lru;
+    result = '0;
+    empty = candidate & ~valid;
+    lru = plru_way(bits);
+    result.found = |candidate;
+    if (empty != '0) begin
+      for (int unsigned way = NumWays; way > 0; way--) begin
+        if (empty[way-1]) result.way = way_t'(way - 1);
+      end
+    end else if (candidate[lru]) begin
+      result.way = lru;
+    end else begin
+      for (int unsigned step = NumWays - 1; step > 0; step--) begin
+        if (candidate[lru+way_t'(step)]) result.way = lru + way_t'(step);
+      end
+    end
+    return result;
+  endfunction
+
+  // WAY MAP
+  // Ways 3, 2 and 1 become region 4 in that order.
+  way_mask_t converted;
+  way_mask_t cache_way;
+  way_mask_t lock;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      converted[way] = (NumWays - way) <= 32'(itcm_ways_i);
+    end
+  end
+
+  assign cache_way = ~converted & ~release_ways_i;
+
+  // STATE
+  tag_t [NumWays-1:0] tag_q[NumSets];
+  way_mask_t [NumSets-1:0] valid_q;
+  plru_t [NumSets-1:0] plru_q;
+
+  logic [NumBuffers-1:0] buf_valid_q;
+  line_t [NumBuffers-1:0] buf_line_q;
+  way_t [NumBuffers-1:0] buf_way_q;
+  logic [NumBuffers-1:0] buf_alloc_q;  // a victim way will receive the line
+  logic [NumBuffers-1:0] buf_prefetch_q;
+  logic [NumBuffers-1:0] buf_ar_q;  // read request not accepted yet
+  logic [NumBuffers-1:0] buf_answer_q;  // fetch may be answered from it
+  beat_t [NumBuffers-1:0] buf_start_q;
+  logic [NumBuffers-1:0][CountWidth-1:0] buf_count_q;
+  beat_mask_t [NumBuffers-1:0] buf_arrived_q;
+  beat_mask_t [NumBuffers-1:0] buf_err_q;
+  beat_mask_t [NumBuffers-1:0] buf_written_q;
+  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buf_data_q;
+
+  logic [NumBuffers-1:0] buf_done;
+  set_t [NumBuffers-1:0] buf_set;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      buf_done[index] = buf_count_q[index] == CountWidth'(BeatsPerLine);
+      buf_set[index]  = buf_line_q[index][SetWidth-1:0];
+    end
+  end
+
+  // Ways that a buffer will install into, per set
+  function automatic way_mask_t reserved_ways(
+      set_t set, logic [NumBuffers-1:0] valid, logic [NumBuffers-1:0] alloc,
+      set_t [NumBuffers-1:0] sets, way_t [NumBuffers-1:0] ways);
+    way_mask_t mask;
+    mask = '0;
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (valid[index] && alloc[index] && sets[index] == set) mask[ways[index]] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // WALK RANGE
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkPoison,
+    WalkSets,
+    WalkDrain,
+    WalkNotify
+  } walk_state_e;
+
+  walk_state_e                  walk_state_q;
+  line_t                        walk_base_q;
+  line_t                        walk_limit_q;
+  addr_t                        walk_base_addr_q;
+  addr_t                        walk_limit_addr_q;
+  set_t                         walk_set_q;
+  logic        [  SetWidth-1:0] walk_left_q;
+  logic        [CountWidth-1:0] walk_drain_q;
+  logic                         walk_busy;
+
+  assign walk_busy = walk_state_q != WalkIdle;
+
+  function automatic logic in_walk(line_t line, line_t base, line_t limit);
+    return line >= base && line <= limit;
+  endfunction
+
+  // LOOKUP
+  line_t req_line;
+  set_t  req_set;
+  tag_t  req_tag;
+  beat_t req_beat;
+
+  assign req_line = fetch_req_i.addr[AddrWidth-1:OffsetWidth];
+  assign req_set  = req_line[SetWidth-1:0];
+  assign req_tag  = req_line[LineWidth-1:SetWidth];
+  assign req_beat = fetch_req_i.addr[OffsetWidth-1:BlockOffsetWidth];
+
+  way_mask_t                   way_hit;
+  logic      [ NumBuffers-1:0] buf_line_hit;
+  logic      [ NumBuffers-1:0] buf_hit;
+  logic                        any_line_hit;
+  logic                        buf_answer;
+  logic      [BufIdxWidth-1:0] buf_answer_idx;
+  logic                        miss;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      way_hit[way] = fetch_req_i.valid && valid_q[req_set][way] && cache_way[way] &&
+          tag_q[req_set][way] == req_tag;
+    end
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      buf_line_hit[index] = fetch_req_i.valid && buf_valid_q[index] && buf_answer_q[index] &&
+          buf_line_q[index] == req_line;
+      buf_hit[index] = buf_line_hit[index] && buf_arrived_q[index][req_beat];
+    end
+  end
+
+  assign any_line_hit = |buf_line_hit;
+  assign buf_answer = |buf_hit;
+  assign buf_answer_idx = BufIdxWidth'(buf_hit[1]);
+  assign miss = fetch_req_i.valid && !any_line_hit && way_hit == '0;
+
+  // INSTALL
+  // A buffer writes its arrived blocks into the victim way in cycles in which
+  // fetch does not read that way. With both buffers taken a miss may be
+  // waiting for one, so the writes then go first.
+  logic  [NumBuffers-1:0] install_pending;
+  beat_t [NumBuffers-1:0] install_beat;
+  logic                   install_urgent;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      beat_mask_t open_beats;
+      open_beats = buf_arrived_q[index] & ~buf_written_q[index];
+      install_pending[index] = buf_valid_q[index] && buf_alloc_q[index] && open_beats != '0;
+      install_beat[index] = '0;
+      for (int unsigned beat = BeatsPerLine; beat > 0; beat--) begin
+        if (open_beats[beat-1]) install_beat[index] = beat_t'(beat - 1);
+      end
+    end
+  end
+
+  assign install_urgent = &buf_valid_q;
+
+  way_mask_t                                   way_read;
+  way_mask_t                                   read_go;
+  way_mask_t                                   write_go;
+  logic      [   NumWays-1:0][BufIdxWidth-1:0] writer;
+  logic      [NumBuffers-1:0]                  buf_write;
+
+  always_comb begin
+    buf_write = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      logic found;
+      found = 1'b0;
+      writer[way] = '0;
+      for (int unsigned index = NumBuffers; index > 0; index--) begin
+        if (install_pending[index-1] && buf_way_q[index-1] == way_t'(way)) begin
+          found = 1'b1;
+          writer[way] = BufIdxWidth'(index - 1);
+        end
+      end
+      way_read[way] = way_hit[way] && !any_line_hit;
+      write_go[way] = found && !converted[way] && (!way_read[way] || install_urgent);
+      read_go[way]  = way_read[way] && !write_go[way];
+      if (write_go[way]) buf_write[writer[way]] = 1'b1;
+    end
+  end
+
+  // DATA RAMS
+  way_mask_t               ram_req;
+  way_mask_t               ram_we;
+  row_t      [NumWays-1:0] ram_addr;
+  block_t    [NumWays-1:0] ram_wdata;
+  block_t    [NumWays-1:0] ram_rdata;
+  way_t                    r4_way;
+  row_t                    r4_row;
+
+  assign r4_way = way_t'(NumWays - 1) - way_t'(r4_req_i.offset[14:13]);
+  assign r4_row = r4_req_i.offset[12:4];
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      logic [BufIdxWidth-1:0] source;
+      source = writer[way];
+      if (converted[way]) begin
+        ram_req[way] = r4_req_i.valid && r4_way == way_t'(way);
+        ram_we[way] = r4_req_i.we;
+        ram_addr[way] = r4_row;
+        ram_wdata[way] = r4_req_i.wdata;
+      end else begin
+        ram_req[way] = read_go[way] || write_go[way];
+        ram_we[way] = write_go[way];
+        ram_addr[way] = write_go[way] ? {buf_set[source], install_beat[source]} :
+            {req_set, req_beat};
+        ram_wdata[way] = buf_data_q[source][install_beat[source]];
+      end
+    end
+  end
+
+  for (genvar way = 0; way < NumWays; way++) begin : g_way
+    mz_ram_sp #(
+        .Depth(RamDepth),
+        .Width(BlockWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[way]),
+        .we_i   (ram_we[way]),
+        .addr_i (ram_addr[way]),
+        .wdata_i(ram_wdata[way]),
+        .rdata_o(ram_rdata[way])
+    );
+  end
+
+  // REGION 4 READ DATA
+  way_t r4_way_q;
+
+  always_ff @(posedge clk_i or negedge sys_rst_ni) begin
+    if (!sys_rst_ni) begin
+      r4_way_q <= '0;
+    end else if (r4_req_i.valid) begin
+      r4_way_q <= r4_way;
+    end
+  end
+
+  assign r4_rdata_o = ram_rdata[r4_way_q];
+
+  // RESPONSE
+  logic                    rsp_ram_q;
+  way_t                    rsp_way_q;
+  logic                    rsp_buf_q;
+  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
+  beat_t                   rsp_beat_q;
+  way_t                    read_way;
+
+  always_comb begin
+    read_way = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (read_go[way]) read_way = way_t'(way);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ram_q <= 1'b0;
+      rsp_way_q <= '0;
+      rsp_buf_q <= 1'b0;
+      rsp_buf_idx_q <= '0;
+      rsp_beat_q <= '0;
+    end else begin
+      rsp_ram_q <= read_go != '0;
+      rsp_way_q <= read_way;
+      rsp_buf_q <= buf_answer;
+      rsp_buf_idx_q <= buf_answer_idx;
+      rsp_beat_q <= req_beat;
+    end
+  end
+
+  always_comb begin
+    fetch_rsp_o = '0;
+    fetch_rsp_o.valid = rsp_ram_q || rsp_buf_q;
+    fetch_rsp_o.live = 1'b1;
+    fetch_rsp_o.data = rsp_ram_q ? ram_rdata[rsp_way_q] : buf_data_q[rsp_buf_idx_q][rsp_beat_q];
+    fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err_q[rsp_buf_idx_q][rsp_beat_q]}};
+  end
+
+  // An error block stops its buffer answering, so the fetch after the trap
+  // handler reads DRAM again instead of finding the same error.
+  logic error_answered;
+
+  assign error_answered = buf_answer && buf_err_q[buf_answer_idx][req_beat];
+
+  // AXI READ ADDRESS
+  logic [ NumBuffers-1:0] ar_wait;
+  logic                   ar_valid;
+  logic [BufIdxWidth-1:0] ar_idx;
+  logic                   ar_fire;
+
+  // A presented request stays until taken. Only a prefetch may give way, to a
+  // demand miss, and the arbiter registers requests before the AXI port.
+  logic                   ar_held_q;
+  logic [BufIdxWidth-1:0] ar_held_idx_q;
+  logic [ NumBuffers-1:0] demand_wait;
+  logic [ NumBuffers-1:0] prefetch_wait;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      ar_wait[index] = buf_valid_q[index] && buf_ar_q[index];
+      demand_wait[index] = ar_wait[index] && !buf_prefetch_q[index];
+      prefetch_wait[index] = ar_wait[index] && buf_prefetch_q[index];
+    end
+    ar_valid = ar_wait != '0;
+    if (ar_held_q && ar_wait[ar_held_idx_q] &&
+        (demand_wait[ar_held_idx_q] || demand_wait == '0)) begin
+      ar_idx = ar_held_idx_q;
+    end else if (demand_wait != '0) begin
+      ar_idx = first_index(demand_wait);
+    end else begin
+      ar_idx = first_index(prefetch_wait);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_held_q <= 1'b0;
+      ar_held_idx_q <= '0;
+    end else begin
+      ar_held_q <= ar_valid && !axi_rsp_i.ar_ready;
+      ar_held_idx_q <= ar_idx;
+    end
+  end
+
+  assign ar_fire = ar_valid && axi_rsp_i.ar_ready;
+
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.ar.id = AxiMstIdWidth'(ar_idx);
+    axi_req_o.ar.id[PrefetchIdBit] = buf_prefetch_q[ar_idx];
+    axi_req_o.ar.addr = {buf_line_q[ar_idx], buf_start_q[ar_idx], BlockOffsetWidth'(0)};
+    axi_req_o.ar.len = 8'(BeatsPerLine - 1);
+    axi_req_o.ar.size = 3'(BlockOffsetWidth);
+    axi_req_o.ar.burst = AxiBurstWrap;
+    axi_req_o.ar.cache = 4'b0011;
+    axi_req_o.ar.prot = 3'b100;
+    axi_req_o.r_ready = 1'b1;
+    axi_req_o.b_ready = 1'b1;
+  end
+
+  // AXI READ DATA
+  logic                    r_fire;
+  logic  [BufIdxWidth-1:0] r_idx;
+  beat_t                   r_beat;
+  logic                    r_err;
+
+  assign r_fire = axi_rsp_i.r_valid;
+  assign r_idx  = axi_rsp_i.r.id[BufIdxWidth-1:0];
+  assign r_beat = buf_start_q[r_idx] + beat_t'(buf_count_q[r_idx]);
+  assign r_err  = axi_rsp_i.r.resp != AxiRespOkay;
+
+  // DEMAND ALLOCATION
+  logic    [ NumBuffers-1:0] buf_free;
+  logic    [ NumBuffers-1:0] buf_reclaim;
+  logic    [ NumBuffers-1:0] buf_withdraw;
+  logic                      demand_blocked;
+  logic                      demand_alloc;
+  logic    [BufIdxWidth-1:0] demand_idx;
+  victim_t                   demand_victim;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      buf_free[index] = !buf_valid_q[index];
+      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index];
+      buf_withdraw[index] = buf_valid_q[index] && buf_prefetch_q[index] && buf_ar_q[index] &&
+          !(ar_fire && ar_idx == BufIdxWidth'(index));
+    end
+  end
+
+  assign demand_blocked = quiesce_i || (walk_busy && in_walk(req_line, walk_base_q, walk_limit_q));
+
+  always_comb begin
+    demand_alloc = miss && !demand_blocked;
+    if (buf_free != '0) demand_idx = first_index(buf_free);
+    else if (buf_reclaim != '0) demand_idx = first_index(buf_reclaim);
+    else if (buf_withdraw != '0) demand_idx = first_index(buf_withdraw);
+    else begin
+      demand_idx   = '0;
+      demand_alloc = 1'b0;
+    end
+  end
+
+  assign demand_victim = pick_victim(
+      cache_way & ~lock & ~reserved_ways(
+          req_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+      ),
+      valid_q[req_set],
+      plru_q[req_set]
+  );
+
+  // PREFETCH
+  // The tags are checked in the cycle after the trigger, through the port
+  // that the walk uses, and a demand allocation in that cycle goes first.
+  logic                      trigger_valid;
+  line_t                     trigger_line;
+  logic                      pf_valid_q;
+  line_t                     pf_line_q;
+  set_t                      port_set;
+  logic                      pf_in_cache;
+  logic                      pf_in_buffer;
+  logic                      pf_alloc;
+  logic    [BufIdxWidth-1:0] pf_idx;
+  victim_t                   pf_victim;
+  logic                      buf_first_hit;
+
+  assign buf_first_hit = buf_answer && buf_prefetch_q[buf_answer_idx] && !error_answered;
+
+  always_comb begin
+    trigger_valid = 1'b0;
+    trigger_line  = '0;
+    if (demand_alloc) begin
+      trigger_valid = req_line != '1;
+      trigger_line  = req_line + 1'b1;
+    end else if (buf_first_hit) begin
+      trigger_valid = buf_line_q[buf_answer_idx] != '1;
+      trigger_line  = buf_line_q[buf_answer_idx] + 1'b1;
+    end
+  end
+
+  assign port_set = walk_busy ? walk_set_q : pf_line_q[SetWidth-1:0];
+
+  always_comb begin
+    pf_in_cache  = 1'b0;
+    pf_in_buffer = 1'b0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (valid_q[port_set][way] && cache_way[way] &&
+          tag_q[port_set][way] == pf_line_q[LineWidth-1:SetWidth]) begin
+        pf_in_cache = 1'b1;
+      end
+    end
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (buf_valid_q[index] && buf_line_q[index] == pf_line_q) pf_in_buffer = 1'b1;
+    end
+  end
+
+  assign pf_victim = pick_victim(
+      cache_way & ~lock & ~reserved_ways(
+          port_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+      ),
+      valid_q[port_set],
+      plru_q[port_set]
+  );
+
+  assign pf_idx = first_index(buf_free);
+  assign pf_alloc = pf_valid_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
+      buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_valid_q <= 1'b0;
+      pf_line_q  <= '0;
+    end else begin
+      pf_valid_q <= trigger_valid;
+      if (trigger_valid) begin
+        pf_line_q <= trigger_line;
+      end
+    end
+  end
+
+  // WALK
+  mz_cache_range_t walk_req;
+  logic            walk_accept;
+  logic            walk_done;
+  way_mask_t       walk_clear;
+  line_t           walk_req_base;
+  line_t           walk_req_limit;
+  line_t           walk_span;
+
+  assign walk_accept = walk_req.valid && walk_state_q == WalkIdle;
+  assign walk_done = walk_state_q == WalkNotify;
+  assign walk_req_base = walk_req.base[AddrWidth-1:OffsetWidth];
+  assign walk_req_limit = walk_req.limit[AddrWidth-1:OffsetWidth];
+  assign walk_span = walk_req_limit - walk_req_base;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      walk_clear[way] = walk_state_q == WalkSets && valid_q[walk_set_q][way] && cache_way[way] &&
+          in_walk({tag_q[walk_set_q][way], walk_set_q}, walk_base_q, walk_limit_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q <= WalkIdle;
+      walk_base_q <= '0;
+      walk_limit_q <= '0;
+      walk_base_addr_q <= '0;
+      walk_limit_addr_q <= '0;
+      walk_set_q <= '0;
+      walk_left_q <= '0;
+      walk_drain_q <= '0;
+    end else begin
+      unique case (walk_state_q)
+        WalkIdle: begin
+          if (walk_accept) begin
+            walk_state_q <= WalkPoison;
+            walk_base_q <= walk_req_base;
+            walk_limit_q <= walk_req_limit;
+            walk_base_addr_q <= walk_req.base;
+            walk_limit_addr_q <= walk_req.limit;
+            walk_set_q <= walk_req_base[SetWidth-1:0];
+            walk_left_q <= (walk_span >= line_t'(NumSets)) ? '1 : walk_span[SetWidth-1:0];
+          end
+        end
+        WalkPoison: walk_state_q <= WalkSets;
+        WalkSets: begin
+          walk_set_q  <= walk_set_q + 1'b1;
+          walk_left_q <= walk_left_q - 1'b1;
+          if (walk_left_q == '0) begin
+            walk_state_q <= WalkDrain;
+            walk_drain_q <= '0;
+          end
+        end
+        WalkDrain: begin
+          walk_drain_q <= walk_drain_q + 1'b1;
+          if (walk_drain_q == CountWidth'(DrainCycles - 1)) walk_state_q <= WalkNotify;
+        end
+        WalkNotify: walk_state_q <= WalkIdle;
+        default: walk_state_q <= WalkIdle;
+      endcase
+    end
+  end
+
+  always_comb begin
+    fetch_inval_o = '0;
+    fetch_inval_o.valid = walk_done;
+    fetch_inval_o.base = walk_base_addr_q;
+    fetch_inval_o.limit = walk_limit_addr_q;
+  end
+
+  mz_icache_regs #(
+      .NumWays   (NumWays),
+      .creg_req_t(creg_req_t),
+      .creg_rsp_t(creg_rsp_t)
+  ) u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .creg_req_i      (creg_req_i),
+      .creg_rsp_o      (creg_rsp_o),
+      .lock_o          (lock),
+      .seq_inval_i     (seq_inval_i),
+      .seq_inval_done_o(seq_inval_done_o),
+      .walk_req_o      (walk_req),
+      .walk_accept_i   (walk_accept),
+      .walk_done_i     (walk_done)
+  );
+
+  // LINE BUFFERS
+  logic [NumBuffers-1:0] buf_complete;
+  logic [NumBuffers-1:0] buf_release;
+  logic [NumBuffers-1:0] buf_poison;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      buf_complete[index] = buf_valid_q[index] && buf_alloc_q[index] && buf_written_q[index] == '1;
+      buf_release[index] = buf_complete[index] ||
+          (buf_valid_q[index] && buf_done[index] && !buf_answer_q[index]);
+      buf_poison[index] = walk_state_q == WalkPoison && buf_valid_q[index] &&
+          in_walk(buf_line_q[index], walk_base_q, walk_limit_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= '0;
+      buf_line_q <= '0;
+      buf_way_q <= '0;
+      buf_alloc_q <= '0;
+      buf_prefetch_q <= '0;
+      buf_ar_q <= '0;
+      buf_answer_q <= '0;
+      buf_start_q <= '0;
+      buf_count_q <= '0;
+      buf_arrived_q <= '0;
+      buf_err_q <= '0;
+      buf_written_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NumBuffers; index++) begin
+        logic [BufIdxWidth-1:0] this_idx;
+        this_idx = BufIdxWidth'(index);
+
+        if (buf_release[index]) begin
+          buf_valid_q[index] <= 1'b0;
+        end
+        if (ar_fire && ar_idx == this_idx) begin
+          buf_ar_q[index] <= 1'b0;
+        end
+        if (buf_write[index]) begin
+          buf_written_q[index][install_beat[index]] <= 1'b1;
+        end
+        if (r_fire && r_idx == this_idx) begin
+          buf_count_q[index] <= buf_count_q[index] + 1'b1;
+          buf_arrived_q[index][r_beat] <= 1'b1;
+          buf_err_q[index][r_beat] <= r_err;
+          if (r_err) begin
+            buf_alloc_q[index] <= 1'b0;
+            if (buf_prefetch_q[index]) buf_answer_q[index] <= 1'b0;
+          end
+        end
+        if (buf_answer && buf_answer_idx == this_idx) begin
+          buf_prefetch_q[index] <= 1'b0;
+          if (error_answered) buf_answer_q[index] <= 1'b0;
+        end
+        if (buf_poison[index]) begin
+          buf_alloc_q[index]  <= 1'b0;
+          buf_answer_q[index] <= 1'b0;
+        end
+
+        if ((demand_alloc && demand_idx == this_idx) || (pf_alloc && pf_idx == this_idx)) begin
+          buf_valid_q[index] <= 1'b1;
+          buf_line_q[index] <= demand_alloc ? req_line : pf_line_q;
+          buf_way_q[index] <= demand_alloc ? demand_victim.way : pf_victim.way;
+          buf_alloc_q[index] <= demand_alloc ? demand_victim.found : 1'b1;
+          buf_prefetch_q[index] <= !demand_alloc;
+          buf_ar_q[index] <= 1'b1;
+          buf_answer_q[index] <= 1'b1;
+          buf_start_q[index] <= demand_alloc ? req_beat : '0;
+          buf_count_q[index] <= '0;
+          buf_arrived_q[index] <= '0;
+          buf_err_q[index] <= '0;
+          buf_written_q[index] <= '0;
+        end
+      end
+    end
+  end
+
+  // Data is qualified by the arrived bits, so it needs no reset
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      buf_data_q[r_idx][r_beat] <= axi_rsp_i.r.data;
+    end
+  end
+
+  // TAGS, VALID BITS AND PSEUDO-LRU
+  logic    alloc_any;
+  set_t    alloc_set;
+  victim_t alloc_victim;
+  tag_t    alloc_tag;
+
+  assign alloc_any = demand_alloc || pf_alloc;
+  assign alloc_set = demand_alloc ? req_set : pf_line_q[SetWidth-1:0];
+  assign alloc_victim = demand_alloc ? demand_victim : pf_victim;
+  assign alloc_tag = demand_alloc ? req_tag : pf_line_q[LineWidth-1:SetWidth];
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_any && alloc_victim.found) begin
+      tag_q[alloc_set][alloc_victim.way] <= alloc_tag;
+    end
+  end
+
+  way_mask_t [NumSets-1:0] valid_next;
+
+  always_comb begin
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        logic set_bit;
+        logic clear_bit;
+        set_bit = 1'b0;
+        for (int unsigned index = 0; index < NumBuffers; index++) begin
+          if (buf_complete[index] && buf_set[index] == set_t'(set) &&
+              buf_way_q[index] == way_t'(way)) begin
+            set_bit = 1'b1;
+          end
+        end
+        clear_bit = release_ways_i[way] ||
+            (alloc_any && alloc_victim.found && alloc_set == set_t'(set) &&
+             alloc_victim.way == way_t'(way)) ||
+            (walk_clear[way] && walk_set_q == set_t'(set));
+        valid_next[set][way] = (valid_q[set][way] || set_bit) && !clear_bit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      valid_q <= valid_next;
+      if (read_go != '0) begin
+        plru_q[req_set] <= plru_touch(plru_q[req_set], read_way);
+      end
+      if (alloc_any && alloc_victim.found) begin
+        plru_q[alloc_set] <= plru_touch(plru_q[alloc_set], alloc_victim.way);
+      end
+    end
+  end
+
+  // WAY RELEASE
+  logic release_done_q;
+  logic release_busy;
+
+  always_comb begin
+    release_busy = 1'b0;
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (buf_valid_q[index] && buf_alloc_q[index] && release_ways_i[buf_way_q[index]]) begin
+        release_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_done_q <= 1'b0;
+    end else begin
+      release_done_q <= release_ways_i != '0 && !release_busy;
+    end
+  end
+
+  assign release_done_o = release_done_q && release_ways_i != '0;
+
+  // IDLE
+  always_comb begin
+    idle_o = 1'b1;
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (buf_valid_q[index] && !buf_done[index]) idle_o = 1'b0;
+    end
+  end
+
+  // The I-cache never writes, so its write channels are only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_write_channels;
+  assign unused_write_channels = ^{axi_rsp_i.aw_ready, axi_rsp_i.w_ready, axi_rsp_i.b};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumWays == 4 && BeatsPerLine == 4 && NumBuffers == 2)
+    else $fatal(1, "mz_icache: the pseudo-LRU tree and the IDs assume 4 ways, 4 beats, 2 buffers");
+  end
+
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid && !axi_rsp_i.ar_ready && !axi_req_o.ar.id[PrefetchIdBit] |=>
+      ar_valid && $stable(
+      axi_req_o.ar
+  ));
+
+  r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.r_valid |-> buf_valid_q[r_idx] && !buf_ar_q[r_idx] && !buf_done[r_idx]);
+
+  r_last_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.r_valid |-> axi_rsp_i.r.last == (buf_count_q[r_idx] == CountWidth'(BeatsPerLine - 1)));
+
+  no_b_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !axi_rsp_i.b_valid);
+
+  one_buffer_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buf_valid_q[0] && buf_valid_q[1] && buf_answer_q[0] && buf_answer_q[1] |->
+      buf_line_q[0] != buf_line_q[1]);
+
+  no_shared_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buf_valid_q[0] && buf_valid_q[1] && buf_alloc_q[0] && buf_alloc_q[1] &&
+      buf_set[0] == buf_set[1] |-> buf_way_q[0] != buf_way_q[1]);
+
+  one_hit_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit));
+
+  hit_not_in_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !any_line_hit);
+
+  answer_has_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_buf_q |-> buf_arrived_q[rsp_buf_idx_q][rsp_beat_q]);
+
+  installs_only_cache_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_go & converted) == '0);
+
+  region4_not_in_cache :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r4_req_i.valid |-> converted[r4_way]);
+`endif
+
+endmodule
