@@ -302,6 +302,31 @@ fills are WRAP bursts from the beat that missed, and write-backs are INCR
 bursts from the line base with every strobe set. The D-cache never has a read
 and a write of one line outstanding together.
 
+Cache control registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache control block is split in two halves. The I-cache has offsets 0x3000
+to 0x37FF and the D-cache 0x3800 to 0x3FFF. The I-cache registers are core-local
+only, need supervisor mode and are in the core reset domain.
+
+======  ============  =====  ==================================================
+Offset  Name          Core   Contents
+======  ============  =====  ==================================================
+0x3000  IC_LOCK       RW     bits 3:0, way w is never chosen as a victim while
+                             bit w is set, reset 0
+0x3004  IC_INV_ADDR   RW     first byte of the invalidate range, reset 0
+0x3008  IC_INV_LEN    RW     length of the range in bytes, reset 0
+0x300C  IC_INV_CTRL   RW     write bit 0 START, read bit 0 BUSY
+======  ============  =====  ==================================================
+
+START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
+``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
+and drops fetch queue, BTB and loop buffer words in that range. A length of 0
+covers nothing. BUSY reads 1 from the START write until the invalidate is
+done, and a START while BUSY is set is ignored. After BUSY reads 0 no fetch
+returns a byte of a covered line, and the code runs ISYNC before it executes
+from the range. Other I-cache offsets are reserved.
+
 Core control
 ~~~~~~~~~~~~
 
@@ -392,4 +417,20 @@ a walk and an MSHR filling a line of the      the walk starts after the install
 range
 a DRAM miss in the range of a running walk    the MSHR is allocated after the walk ends
 DC_CMD written while a walk runs              dropped
+I-cache demand miss and D-cache read on the   they take turns, a prefetch goes only when
+cache master                                  the D-cache presents no read
+I-cache range invalidate and a fill of a      the fill is poisoned, its words are never
+covered line                                  installed, fetch misses again
+core START and an OVL_COMMIT invalidate       the OVL_COMMIT range is walked first, BUSY stays
+                                              set until the core's range is done
+REPART and a fill into a way that changes     the fill is installed first, then the way is
+                                              invalidated and handed over
 ============================================  ===================================================
+
+Cache master IDs
+~~~~~~~~~~~~~~~~
+
+The I-cache uses AXI IDs 0 to 7 and the D-cache 8 to 15 on ``cache_req_o``
+(cache microarchitecture, Shared AXI master). The master gives no order
+between different IDs, so where code is written through the D-cache, the clean
+of that range must finish before the I-cache range is invalidated.
