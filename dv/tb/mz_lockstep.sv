@@ -292,6 +292,14 @@ module mz_lockstep
         $finish;
       end
 
+      // DMA writes into the ITCM, AP writes reach the model from the AP side
+      if (trace_i.itcm_write.valid && trace_i.itcm_write.src == SysSrcDma) begin
+        for (int unsigned lane = 0; lane < 16; lane++) begin
+          if (trace_i.itcm_write.be[lane])
+            mzm_write8(32'(trace_i.itcm_write.addr) + lane, trace_i.itcm_write.data[8*lane+:8]);
+        end
+      end
+
       // System-port DTCM writes
       if (trace_i.sys_write.valid && enabled) cover_hit("sys_write_during_run");
       if (trace_i.sys_write.valid) begin
