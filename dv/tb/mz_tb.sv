@@ -108,6 +108,7 @@ module mz_tb
 
   // SHARED SCRIPT STATE
   mz_region_state_e region_state[NumRegions];
+  bit region_settling[NumRegions];    // an overlay transfer may have sealed the region
   bit traffic_on = 0;
   int unsigned traffic_base = 32'h0011_f000;
   int unsigned traffic_bytes = 32'h1000;
@@ -426,9 +427,6 @@ module mz_tb
     int unsigned code;
     int unsigned arguments[3] = '{0, 0, 0};
     int unsigned expected = options.exists("expect_err") ? error_code(options["expect_err"]) : 0;
-    int unsigned polls = 0;
-    longint unsigned status;
-    longint unsigned states;
     case (command)
       "OVL_LOAD": begin
         code = 1;
@@ -455,10 +453,27 @@ module mz_tb
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
+    if (option("during", 0) != 0) begin
+      command_during(command);
+      return;
+    end
+    if (option("nowait", 0) != 0) begin
+      open_command = command;
+      open_code = code;
+      open_arguments = arguments;
+      return;
+    end
+    mailbox_finish(command, code, arguments, expected);
+  endtask
+
+  task automatic mailbox_finish(string command, int unsigned code, int unsigned arguments[3], int unsigned expected);
+    int unsigned polls = 0;
+    longint unsigned status;
+    longint unsigned states;
     do begin
       host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
       polls++;
-    end while (status[0] && polls < 1000 && rst_n);
+    end while (status[0] && polls < option("polls", 1000) && rst_n);
     if (status[0]) begin
       fail($sformatf("field=CMD_STATUS.BUSY expected=0 seen=1 after %0d polls (%s)", polls, command));
       return;
@@ -469,9 +484,15 @@ module mz_tb
     // Expected region states follow the mailbox protocol
     if (status[15:8] == 0) begin
       case (code)
-        1: set_region(arguments[0], RegionLoading);
-        2: set_region(arguments[0], RegionLive);
-        3: begin
+        1: begin
+          set_region(arguments[0], RegionLoading);
+          if (arguments[0] < NumRegions) region_settling[arguments[0]] = 1;
+        end
+        2: begin
+          set_region(arguments[0], RegionLive);
+          if (arguments[0] < NumRegions) region_settling[arguments[0]] = 0;
+        end
+        3: if (arguments[0] != converted_ways) begin
           mzm_set_itcm_ways(int'(arguments[0]));
           converted_ways = arguments[0];
           set_region(4, RegionLoading);
@@ -481,6 +502,7 @@ module mz_tb
     end
     host_read(CregBase + 32'(RegRegionState), 4, AxiRespOkay, states);
     for (int r = 0; r < NumRegions; r++) begin
+      if (region_settling[r] && states[2*r+:2] == RegionSealed) continue;
       if (states[2*r+:2] != region_state[r])
         fail($sformatf("field=REGION_STATE[%0d] expected=%0d seen=%0d (after %s)", r, region_state[r],
                        states[2*r+:2], command));
@@ -509,6 +531,7 @@ module mz_tb
     converted_ways = 0;
     traffic_on = 0;
     for (int r = 0; r < NumRegions; r++) set_region(r, RegionLoading);
+    region_settling = '{default: 0};
     repeat (length) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -754,7 +777,8 @@ module mz_tb
         if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
-      "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc": memory_command(command);
+      "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc",
+          "wait_cmd", "expect_copy": memory_command(command);
       "irq": irq = 32'(number(words[1]));
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))

@@ -41,6 +41,19 @@
     return u_dma_mem.ar_line_count.exists(line) ? u_dma_mem.ar_line_count[line] : 0;
   endfunction
 
+  // MAILBOX COMMANDS IN FLIGHT
+  string open_command = "";
+  int unsigned open_code = 0;
+  int unsigned open_arguments[3];
+
+  // A command written while another runs, where the protocol takes it (DMA_ABORT
+  // during an OVL_COMMIT wait), leaves REFUSED clear and the first command running.
+  task automatic command_during(string command);
+    longint unsigned status;
+    host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
+    if (status[2]) fail($sformatf("field=CMD_STATUS.REFUSED expected=0 seen=1 (%s during %s)", command, open_command));
+  endtask
+
   // COMMANDS
   task automatic memory_command(string command);
     longint unsigned limit = cycle + option("cycles", 200_000);
@@ -57,6 +70,24 @@
       "dram_compare": begin
         int unsigned checked = dram_compare(option("full", 1) != 0, script_line);
         $display("DRAM compared=%0d core_stores=%0d cache_writes=%0d", checked, core_stores, cache_writes);
+      end
+      "wait_cmd": begin
+        if (open_command == "") fail("script: wait_cmd with no command open");
+        else mailbox_finish(open_command, open_code, open_arguments,
+                            options.exists("expect_err") ? error_code(options["expect_err"]) : 0);
+        open_command = "";
+      end
+      "expect_copy": begin
+        int unsigned destination = int'(number(words[1]));
+        int unsigned source = int'(number(words[2]));
+        int unsigned differ = 0;
+        for (int unsigned i = 0; i < number(words[3]); i++) begin
+          byte unsigned expected = source >= DramBase ? dram_read(source + i) : mzm_read8(source + i);
+          byte unsigned seen = destination >= DramBase ? dram_read(destination + i) : mzm_read8(destination + i);
+          if (seen != expected && differ++ < 4)
+            fail($sformatf("addr=%08h field=COPY expected=%02h seen=%02h (from %08h)", destination + i, expected,
+                           seen, source + i));
+        end
       end
       "axi": axi_knobs(words[1]);
       "axi_error": axi_error(words[1], int'(number(words[2])), int'(number(words[3])));
