@@ -20,7 +20,9 @@ module mz_axi_mem_bfm
   int unsigned ready_percent = 70;    // AWREADY, WREADY and ARREADY
   int unsigned valid_percent = 80;    // RVALID and BVALID once a response is due
   int unsigned error_percent = 0;     // SLVERR on a whole transaction
+  int unsigned latency_min = 0;
   int unsigned latency_max = 40;
+  bit snapshot_reads = 0;             // read data is taken at AR, so a later write does not reach it
   int unsigned bursts_allowed = Name == "dma" ? 4 : 0;  // reads and writes open together, 0 for any
   bit read_after_write_check = Name == "cache";          // a read may not overlap a write still waiting for B
 
@@ -66,6 +68,7 @@ module mz_axi_mem_bfm
     bit error;
     mz_axi_resp_e resp;               // whole-transaction response of a write
     mz_axi_resp_e beat_resp[$];       // per-beat responses of a read
+    byte unsigned data[$];            // read data taken at AR when snapshot_reads is set
   } pending_t;
 
   pending_t aw_queue[$];
@@ -78,6 +81,7 @@ module mz_axi_mem_bfm
   longint unsigned reads_seen = 0;
   longint unsigned writes_seen = 0;
   int unsigned reads_open_max = 0;
+  int unsigned dcache_reads_open_max = 0;  // since the last clear, IDs 8 and up
   int unsigned ar_line_count[int unsigned];  // accepted reads by 64-byte line, for scripts to wait on
 
   function automatic int unsigned beat_addr(mz_axi128_ax_t ax, int unsigned beat);
@@ -92,6 +96,10 @@ module mz_axi_mem_bfm
       return addr >= lower + span ? addr - span : addr;
     end
     return beat == 0 ? ax.addr : aligned + beat * bytes;
+  endfunction
+
+  function automatic int unsigned latency();
+    return latency_min >= latency_max ? latency_min : $urandom_range(latency_min, latency_max);
   endfunction
 
   // Oldest eligible transaction of a random ID keeps order within each ID.
@@ -123,7 +131,11 @@ module mz_axi_mem_bfm
     bit whole = $urandom_range(99) < error_percent;
     int rule_used[$];
     read.ax = ax;
-    read.due = cycle + $urandom_range(latency_max);
+    read.due = cycle + latency();
+    if (snapshot_reads)
+      for (int unsigned beat = 0; beat <= ax.len; beat++)
+        for (int unsigned lane = 0; lane < 16; lane++)
+          read.data.push_back(dram_read((beat_addr(ax, beat) & ~32'hf) + lane));
     read.error = 0;
     read.resp = AxiRespOkay;
     for (int unsigned beat = 0; beat <= ax.len; beat++) begin
@@ -244,7 +256,7 @@ module mz_axi_mem_bfm
         write_beat(aw_queue[0], w_beat, w_beats.pop_front());
         if (w_beat == aw_queue[0].ax.len) begin
           automatic pending_t done = aw_queue.pop_front();
-          done.due = cycle + $urandom_range(latency_max);
+          done.due = cycle + latency();
           b_pending.push_back(done);
           w_beat = 0;
         end else w_beat++;
@@ -266,6 +278,11 @@ module mz_axi_mem_bfm
         if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
         else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
         if (r_pending.size() > reads_open_max) reads_open_max = r_pending.size();
+        begin
+          automatic int unsigned dcache_reads = 0;
+          foreach (r_pending[i]) if (r_pending[i].ax.id >= 8) dcache_reads++;
+          if (dcache_reads > dcache_reads_open_max) dcache_reads_open_max = dcache_reads;
+        end
       end
       if (bursts_allowed != 0 && r_pending.size() + aw_queue.size() + b_pending.size() > bursts_allowed)
         fail($sformatf("port=%s field=BURSTS_OUTSTANDING expected<=%0d seen=%0d", Name, bursts_allowed,
@@ -300,7 +317,10 @@ module mz_axi_mem_bfm
       if (r_index >= 0 && !r_shown) begin
         automatic int unsigned addr = beat_addr(r_pending[r_index].ax, r_beat);
         block_t data;
-        for (int unsigned lane = 0; lane < 16; lane++) data[8*lane+:8] = dram_read((addr & ~32'hf) + lane);
+        for (int unsigned lane = 0; lane < 16; lane++) begin
+          if (r_pending[r_index].data.size() != 0) data[8*lane+:8] = r_pending[r_index].data[16*r_beat+lane];
+          else data[8*lane+:8] = dram_read((addr & ~32'hf) + lane);
+        end
         rsp_q.r_valid <= 1'b1;
         rsp_q.r.id <= r_pending[r_index].ax.id;
         rsp_q.r.data <= data;

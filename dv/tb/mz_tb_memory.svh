@@ -13,6 +13,9 @@
       u_cache_mem.latency_max = int'(option("latency", u_cache_mem.latency_max));
       u_cache_mem.error_percent = int'(option("errors", u_cache_mem.error_percent));
       u_cache_mem.read_after_write_check = option("raw", u_cache_mem.read_after_write_check) != 0;
+      u_cache_mem.latency_min = int'(option("latency_min", u_cache_mem.latency_min));
+      u_cache_mem.snapshot_reads = option("snapshot", u_cache_mem.snapshot_reads) != 0;
+      if (option("clear", 0) != 0) u_cache_mem.dcache_reads_open_max = 0;
     end
     if (port == "dma" || port == "both") begin
       u_dma_mem.ready_percent = int'(option("ready", u_dma_mem.ready_percent));
@@ -20,6 +23,7 @@
       u_dma_mem.latency_max = int'(option("latency", u_dma_mem.latency_max));
       u_dma_mem.error_percent = int'(option("errors", u_dma_mem.error_percent));
       u_dma_mem.bursts_allowed = int'(option("bursts", u_dma_mem.bursts_allowed));
+      u_dma_mem.latency_min = int'(option("latency_min", u_dma_mem.latency_min));
     end
     if (!(port inside {"cache", "dma", "both"})) fail($sformatf("script: bad AXI port %s", port));
   endfunction
@@ -76,6 +80,22 @@
         else mailbox_finish(open_command, open_code, open_arguments,
                             options.exists("expect_err") ? error_code(options["expect_err"]) : 0);
         open_command = "";
+      end
+      "dram_dump": begin
+        int fd = $fopen(words[3], "w");
+        if (fd == 0) fail($sformatf("script: cannot write %s", words[3]));
+        else begin
+          for (int unsigned a = int'(number(words[1])); a < number(words[1]) + number(words[2]); a += 4)
+            $fdisplay(fd, "%08h %02h%02h%02h%02h", a, dram_read(a + 3), dram_read(a + 2), dram_read(a + 1),
+                      dram_read(a));
+          $fclose(fd);
+        end
+      end
+      "dcache_reads": begin
+        if (u_cache_mem.dcache_reads_open_max < number(words[1]))
+          fail($sformatf("port=cache field=DCACHE_READS_OPEN expected>=%0d seen=%0d", number(words[1]),
+                         u_cache_mem.dcache_reads_open_max));
+        else $display("DCACHE reads_open_max=%0d", u_cache_mem.dcache_reads_open_max);
       end
       "expect_copy": begin
         int unsigned destination = int'(number(words[1]));
