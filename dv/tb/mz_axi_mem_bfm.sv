@@ -38,17 +38,18 @@ module mz_axi_mem_bfm
     int unsigned last;
     bit on_read;
     bit on_write;
-    mz_axi_resp_e resp;
-    int remaining;                    // transactions still to fail, negative for every one
+    mz_axi_resp_e resp;               // OKAY for a rule that only delays
+    int unsigned delay;               // extra cycles before the response
+    int remaining;                    // transactions still to match, negative for every one
   } error_rule_t;
 
   error_rule_t error_rules[$];
   int unsigned errors_injected = 0;
 
   function automatic void add_error(int unsigned first, int unsigned bytes, bit on_read, bit on_write,
-                                    mz_axi_resp_e resp, int count);
+                                    mz_axi_resp_e resp, int unsigned delay, int count);
     error_rules.push_back('{first: first, last: first + bytes - 1, on_read: on_read, on_write: on_write,
-                            resp: resp, remaining: count});
+                            resp: resp, delay: delay, remaining: count});
   endfunction
 
   // Response for one 16-byte block, with the rule's count taken once per transaction by the caller
@@ -142,8 +143,11 @@ module mz_axi_mem_bfm
       int rule = rule_for(beat_addr(ax, beat) & ~32'hf, 0);
       mz_axi_resp_e resp = whole ? AxiRespSlverr : AxiRespOkay;
       if (rule >= 0) begin
-        resp = error_rules[rule].resp;
-        if (!(rule inside {rule_used})) rule_used.push_back(rule);
+        if (error_rules[rule].resp != AxiRespOkay) resp = error_rules[rule].resp;
+        if (!(rule inside {rule_used})) begin
+          rule_used.push_back(rule);
+          read.due += error_rules[rule].delay;
+        end
       end
       read.beat_resp.push_back(resp);
       if (resp != AxiRespOkay) read.error = 1;
@@ -166,10 +170,13 @@ module mz_axi_mem_bfm
     end
     for (int unsigned beat = 0; beat <= ax.len; beat++) begin
       int rule = rule_for(beat_addr(ax, beat) & ~32'hf, 1);
-      if (rule >= 0) begin
+      if (rule >= 0 && error_rules[rule].resp != AxiRespOkay) begin
         write.error = 1;
         write.resp = error_rules[rule].resp;
-        if (!(rule inside {rule_used})) rule_used.push_back(rule);
+      end
+      if (rule >= 0 && !(rule inside {rule_used})) begin
+        rule_used.push_back(rule);
+        write.due += error_rules[rule].delay;
       end
     end
     foreach (rule_used[i]) if (error_rules[rule_used[i]].remaining > 0) error_rules[rule_used[i]].remaining--;
@@ -256,7 +263,7 @@ module mz_axi_mem_bfm
         write_beat(aw_queue[0], w_beat, w_beats.pop_front());
         if (w_beat == aw_queue[0].ax.len) begin
           automatic pending_t done = aw_queue.pop_front();
-          done.due = cycle + latency();
+          done.due = cycle + latency() + done.due;
           b_pending.push_back(done);
           w_beat = 0;
         end else w_beat++;

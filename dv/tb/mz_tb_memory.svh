@@ -31,11 +31,12 @@
   function automatic void axi_error(string port, int unsigned addr, int unsigned bytes);
     string direction = options.exists("dir") ? options["dir"] : "both";
     mz_axi_resp_e resp = resp_code(options.exists("resp") ? options["resp"] : "SLVERR");
+    int unsigned delay = int'(option("delay", 0));
     int count = options.exists("count") ? int'(number(options["count"])) : -1;
     bit on_read = direction != "write";
     bit on_write = direction != "read";
-    if (port == "cache") u_cache_mem.add_error(addr, bytes, on_read, on_write, resp, count);
-    else if (port == "dma") u_dma_mem.add_error(addr, bytes, on_read, on_write, resp, count);
+    if (port == "cache") u_cache_mem.add_error(addr, bytes, on_read, on_write, resp, delay, count);
+    else if (port == "dma") u_dma_mem.add_error(addr, bytes, on_read, on_write, resp, delay, count);
     else fail($sformatf("script: bad AXI port %s", port));
   endfunction
 
@@ -90,6 +91,11 @@
                       dram_read(a));
           $fclose(fd);
         end
+      end
+      "line_reads": begin
+        if (reads_of_line(words[1], int'(number(words[2]))) < number(words[3]))
+          fail($sformatf("port=%s addr=%08h field=LINE_READS expected>=%0d seen=%0d", words[1], number(words[2]),
+                         number(words[3]), reads_of_line(words[1], int'(number(words[2])))));
       end
       "dcache_reads": begin
         if (u_cache_mem.dcache_reads_open_max < number(words[1]))
