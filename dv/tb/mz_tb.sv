@@ -482,6 +482,7 @@ module mz_tb
       fail($sformatf("field=CMD_STATUS expected=DONE ERR=%0d seen=%08h (%s)", expected, status, command));
 
     // Expected region states follow the mailbox protocol
+    if (code == 2 && arguments[0] < NumRegions) region_settling[arguments[0]] = 0;
     if (status[15:8] == 0) begin
       case (code)
         1: begin
