@@ -12,6 +12,7 @@ STORE_SIZES = {"sb": 1, "sh": 2, "sw": 4, "sd": 8}
 BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
 
 DTCM = 0x0010_0000
+DRAM_WINDOW = 0x8008_0000
 WINDOW = 0x800            # bytes reachable from the data base register
 
 # REGISTER USE OF RANDOM PROGRAMS
@@ -22,6 +23,7 @@ ZERO = 25                 # always zero
 RESUME = 26               # trap handler resume address
 COUNTER = 27              # backward loop count
 TRAP_NAMES = 28           # handler copies of CAUSE
+DRAM_BASE = 30            # DRAM window base, with the DRAM option
 
 
 def header(lines, handler=True):
@@ -96,9 +98,10 @@ def straight(rng, bundles):
 
 # CONSTRAINED RANDOM PROGRAMS
 class RandomProgram:
-    def __init__(self, rng, blocks):
+    def __init__(self, rng, blocks, dram=False):
         self.rng = rng
         self.blocks = blocks
+        self.dram = dram
         self.lines = []
         self.labels = 0
         self.functions = []
@@ -192,13 +195,16 @@ class RandomProgram:
                 return None
             if rng.random() < 0.3:
                 return f"{name} r{rd}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
-            return f"{name} r{rd}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
+            return f"{name} r{rd}, [r{self.base()}+{rng.randrange(0, WINDOW, size)}]"
         name = rng.choice(list(STORE_SIZES))
         size = STORE_SIZES[name]
         source = rng.randrange(0, 20, 2) if size == 8 else self.reg()
         if rng.random() < 0.3:
             return f"{name} r{source}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
-        return f"{name} r{source}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
+        return f"{name} r{source}, [r{self.base()}+{rng.randrange(0, WINDOW, size)}]"
+
+    def base(self):
+        return DRAM_BASE if self.dram and self.rng.random() < 0.5 else BASE
 
     def ag_free(self, size, used):
         ag = size.bit_length() - 1
@@ -261,8 +267,10 @@ class RandomProgram:
         resume = self.label("resume")
         self.lines.append(f"        lih i3, hi({resume})")
         self.lines.append(f"        movi r{RESUME}, i3:lo({resume})")
-        case = rng.randrange(5)
-        if case == 0:
+        case = rng.randrange(6 if self.dram else 5)
+        if case == 5:
+            self.lines.append(f"        . | lw r{self.reg()}, [r{DRAM_BASE}+{rng.randrange(1, 4) + 4 * rng.randrange(8)}]")
+        elif case == 0:
             self.lines.append(f"        trap {rng.randrange(31)}")
         elif case == 1:
             self.lines.append(f"        . | lw r{self.reg()}, [r{BASE}+{rng.randrange(1, 4) + 4 * rng.randrange(8)}]")
@@ -303,6 +311,8 @@ class RandomProgram:
         for r in DATA_REGS + [20, 21, 22, 23]:
             constant(lines, r, interesting(rng))
         constant(lines, BASE, DTCM)
+        if self.dram:
+            constant(lines, DRAM_BASE, DRAM_WINDOW)
         lines.append(f"        movi r{ZERO}, 0")
         for k in range(3):
             lines.append(f"        lih i{k}, 0x{rng.getrandbits(20):05x}")
@@ -311,7 +321,14 @@ class RandomProgram:
         for ag, size in enumerate((1, 2, 4, 8)):
             length = size * rng.choice([0, 4, 8, 16, 32]) if ag != 1 else 0
             stride = size * rng.choice([1, -1, 2, 3]) if length == 0 or size * 3 <= length else size
-            constant(lines, 29, DTCM + 0x1000 + 0x400 * ag + (0x200 if stride < 0 and length == 0 else 0))
+            buffer = DTCM + 0x1000 + 0x400 * ag
+            if self.dram and ag >= 2:
+                # Word and pair buffers in DRAM, and the pair generator sometimes a walker 4 KB
+                # and 8 bytes a step, which misses and evicts on every access
+                buffer = DRAM_WINDOW + 0x10000 + 0x400 * ag
+                if ag == 3 and rng.random() < 0.5:
+                    length, stride = 0, 0x1008
+            constant(lines, 29, buffer + (0x200 if stride < 0 and length == 0 else 0))
             lines.append(f"        mtc ag{ag}.base, r29")
             constant(lines, 29, length)
             lines.append(f"        mtc ag{ag}.len, r29")
@@ -474,6 +491,7 @@ def ag_branch(rng):
 GENERATORS = {
     "straight": lambda rng, size: straight(rng, size or 2000),
     "random": lambda rng, size: RandomProgram(rng, size or 250).emit(),
+    "random_dram": lambda rng, size: RandomProgram(rng, size or 250, dram=True).emit(),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
     "ag_branch": lambda rng, size: ag_branch(rng),
