@@ -21,14 +21,58 @@ Model                Job
 ``mz_ap_bfm``        AP master on the 64-bit slave: INCR, WRAP and FIXED bursts
                      of every size, random gaps before valids, random BREADY
                      and RREADY, ID, RLAST and unexpected-response checks
-``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, random
-                     latency, reordering across IDs, SLVERR injection
+``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, valid and
+                     latency from the seed, reordering across IDs, W ahead of
+                     AW, errors and delays on chosen addresses, burst shapes
+                     and IDs of its master, store order per byte
+``mz_axi_check``     AXI rules on both masters: valid held with a stable
+                     payload, no INCR burst across 4 KB, WRAP lengths, sizes,
+                     ID ranges, DRAM addresses only
 ``mz_apb_bfm``       debug host on APB, with the PREADY check of the debug reset
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ===================  ==========================================================
 
-The caches and the DMA are not built yet, so both memory models also fail the
-run on any valid from their master.
+Both memory models read and write one DRAM image (``mz_dram_pkg``), so the DMA
+and the caches see each other's writes. A byte never written reads as a hash of
+its address, and the reference model uses the same hash, so the two agree
+without loading DRAM first.
+
+Store order in DRAM
+~~~~~~~~~~~~~~~~~~~
+
+For every DRAM byte the core stores, the testbench keeps the list of values the
+byte may hold: its DRAM value before the first store, then each retired store
+in order, then each DMA write. Every byte the cache master writes must match an
+entry at or after the last one it matched, so a write-back of stale data after
+newer data fails the run, and so does a write of a value never stored. A byte
+the core never stored may only be written with its current DRAM value. At the
+end of every run each DRAM byte the core did not store must equal the model,
+and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
+D-cache) compares every byte. Bytes of a write that got an error response are
+left out, because the D-cache reports and drops them.
+
+A D-cache fill that ends with an error installs nothing, so the testbench then
+writes the line's DRAM bytes back into the model. Tests keep stores to such a
+line apart from the error in time.
+
+Cache and DMA registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model holds the registers that software writes (IC_LOCK, IC_INV_ADDR,
+IC_INV_LEN, DC_START, DC_END) and reads them back. Loads from status registers
+whose value depends on DRAM timing (IC_INV_CTRL, DC_STATUS, DC_ERR,
+DC_ERR_ADDR, and every DMA channel register except CTRL) are not compared.
+The model marks their destination register and the checker copies the design's
+value into it, so a polling loop runs the same number of times in both. Tests
+check such values by storing what the program found into the DTCM for the
+script to read.
+
+A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
+read of that block (fetch) or line (load) with an error. In that case the
+checker tells the model to take the trap for that one bundle, and anywhere
+else the trap is a mismatch. Maintenance walks and channel starts change
+nothing in the model's memory, so tests invalidate only lines without dirty
+data and write DRAM from outside only where the core does not hold the line.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -56,6 +100,10 @@ The model is kept in step with everything the core does not do itself:
 - System-port writes into the DTCM are taken from ``trace_o.sys_write`` in
   cycle order. A retire record goes to the model before a system-port write of
   the same cycle.
+- DMA writes into the ITCM come from ``trace_o.itcm_write`` and DMA writes into
+  DRAM from the W beats on the DMA master that get OKAY.
+- Image words at DRAM addresses, ``dram_fill`` and ``dram_write`` go into the
+  DRAM image and the model at once.
 - A successful OVL_COMMIT sets the region LIVE in the model, and a system reset
   clears the model's memory and sets every region LOADING.
 - RUN resets the model's core state at BOOT_PC and enables the checker, and a
@@ -136,6 +184,26 @@ Command                                               Action
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
+``dram_fill ADDR LEN``                                random bytes into DRAM and the model
+``dram_write ADDR DATA [size=N]``                     one write into DRAM and the model, as another
+                                                      master would make it
+``dram_compare [full=0]``                             DRAM against the model, all bytes or only those the
+                                                      core never stored
+``dram_dump ADDR LEN FILE``                           DRAM words written to a file for a check
+``axi PORT [ready= valid= latency= latency_min=``     knobs of the cache or dma memory model, in percent
+``errors= snapshot= bursts=]``                        and cycles (``snapshot=1`` takes read data at AR)
+``axi_error PORT ADDR LEN [resp=R dir=D delay=N``     answers reads, writes or both that touch the range
+``count=N]``                                          with R (SLVERR by default, OKAY only delays them by
+                                                      N cycles), for N transactions or all
+``wait_read PORT ADDR``                               waits until a new read of the line is accepted
+``line_reads PORT ADDR N``                            checks that the line was read at least N times
+``dcache_reads N``                                    checks that the D-cache had N fills open at once
+``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
+``expect_copy DST SRC LEN``                           the model's bytes at DST (DRAM image for DRAM) against
+                                                      SRC
+``CMD ... nowait=1`` / ``wait_cmd [expect_err=E]``    starts a command and finishes it later
+``DMA_ABORT ch=N during=1``                           sends DMA_ABORT while a command runs and checks that
+                                                      REFUSED stays clear
 ====================================================  ====================================================
 
 Expected responses of a burst follow the interface specification. Writes to a
@@ -218,6 +286,41 @@ random             constrained random programs of about 600 bundles with
 fir64              the FIR kernel, timed and checked against NumPy
 imdct              a 64-point IMDCT by direct sums with nested loops,
                    checked against NumPy
+dram_data          every load and store size on DRAM lines, dirty victims
+                   in one set, a 32 KB sweep, a clean and invalidate walk
+                   polled to its end, DRAM compared after it and after the
+                   core-reset clean
+fir64_dram         the FIR kernel on DRAM buffers, run twice with the
+                   second pass timed, outputs read from DRAM
+imdct_dram         the IMDCT on DRAM buffers, the same way
+random_dram        random programs with half of the window accesses and
+                   two AG buffers in DRAM, sometimes a generator that
+                   misses on every access, DRAM compared after the reset
+icache_split       a bundle split over two DRAM lines, the second line      fetch
+                   invalidated by the core while its fill is in flight and   side
+                   changed in DRAM, the new word must retire
+icache_repart      REPART to one way while fills into every way are in      DR-3,
+                   flight, region 4 loaded and committed, REPART refused    R-5
+                   with the PC in region 4, a core reset, then code in
+                   region 4 run again
+dcache_errors      a failing load fill traps LOAD_BUS once, a failing       DR-2,
+                   store-miss fill and write-back show in DC_ERR with       R-4
+                   their line, then four fills open at once
+dcache_reset       core reset with dirty lines, store misses and a load     DR-4
+                   miss in flight, DRAM compared, run and reset again
+dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
+                   buffers by linked descriptors with FRAME and WAIT,
+                   each frame summed, the channel aborted in WAIT
+dma_overlay        an overlay first run from DRAM, then replaced in DRAM,   DR-1
+                   an OVL_LOAD failing half way and its commit failing
+                   with TRANSFER, a second load and commit, then the
+                   region and the DRAM image must both run the new code
+dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,   DR-1,
+                   the channel loads the region again, REPART refused       DR-3
+                   while a transfer into region 4 is open
+dma_abort_bank     channel 0 aborted while channel 1 bursts to the same
+                   banks and channel 2 writes to DRAM, the landed prefix
+                   of channel 0 matches BYTES, the rest unchanged
 =================  =========================================================  ========
 
 The findings are those of the design review. DTCM RMW, loop buffer and debug
