@@ -296,27 +296,27 @@ imdct_dram         the IMDCT on DRAM buffers, the same way
 random_dram        random programs with half of the window accesses and
                    two AG buffers in DRAM, sometimes a generator that
                    misses on every access, DRAM compared after the reset
-icache_split       a bundle split over two DRAM lines, the second line      fetch
-                   invalidated by the core while its fill is in flight and   side
+icache_split       a bundle split over two DRAM lines, the second line        fetch
+                   invalidated by the core while its fill is in flight and    side
                    changed in DRAM, the new word must retire
-icache_repart      REPART to one way while fills into every way are in      DR-3,
-                   flight, region 4 loaded and committed, REPART refused    R-5
+icache_repart      REPART to one way while fills into every way are in        DR-3,
+                   flight, region 4 loaded and committed, REPART refused      R-5
                    with the PC in region 4, a core reset, then code in
                    region 4 run again
-dcache_errors      a failing load fill traps LOAD_BUS once, a failing       DR-2,
-                   store-miss fill and write-back show in DC_ERR with       R-4
+dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR-2,
+                   store-miss fill and write-back show in DC_ERR with         R-4
                    their line, then four fills open at once
-dcache_reset       core reset with dirty lines, store misses and a load     DR-4
+dcache_reset       core reset with dirty lines, store misses and a load       DR-4
                    miss in flight, DRAM compared, run and reset again
 dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
                    buffers by linked descriptors with FRAME and WAIT,
                    each frame summed, the channel aborted in WAIT
-dma_overlay        an overlay first run from DRAM, then replaced in DRAM,   DR-1
+dma_overlay        an overlay first run from DRAM, then replaced in DRAM,     DR-1
                    an OVL_LOAD failing half way and its commit failing
                    with TRANSFER, a second load and commit, then the
                    region and the DRAM image must both run the new code
-dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,   DR-1,
-                   the channel loads the region again, REPART refused       DR-3
+dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,     DR-1,
+                   the channel loads the region again, REPART refused         DR-3
                    while a transfer into region 4 is open
 dma_abort_bank     channel 0 aborted while channel 1 bursts to the same
                    banks and channel 2 writes to DRAM, the landed prefix
