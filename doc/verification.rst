@@ -303,6 +303,9 @@ icache_repart      REPART to one way while fills into every way are in        DR
                    flight, region 4 loaded and committed, REPART refused      R-5
                    with the PC in region 4, a core reset, then code in
                    region 4 run again
+icache_errors      a failing demand block traps FETCH_BUS precisely once      DR-2
+                   and its replay runs, a failing prefetch is dropped and
+                   the line fetched again without a trap
 dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR-2,
                    store-miss fill and write-back show in DC_ERR with         R-4
                    their line, then four fills open at once
