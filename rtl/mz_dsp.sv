@@ -115,18 +115,94 @@ module mz_dsp
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
     for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
-      creg_block_rsp[index] = '0;
-      creg_block_rsp[index].err = 1'b1;
+      if (index != 32'(CregBlockCache)) begin
+        creg_block_rsp[index] = '0;
+        creg_block_rsp[index].err = 1'b1;
+      end
     end
   end
 
-  // I-cache stand-in: every DRAM fetch returns a bus error, so it traps
-  // precisely instead of waiting for a fill that never comes.
+  // CACHES
+  mz_creg_req_t                          icache_creg_req;
+  mz_creg_rsp_t                          icache_creg_rsp;
+  logic                                  icache_idle;
+  mz_cache_range_t                       icache_seq_inval;
+  logic                                  icache_seq_inval_done;
+  mz_cache_range_t                       icache_fetch_inval;
+  logic            [                1:0] itcm_ways;
+  logic            [Cfg.icache_ways-1:0] icache_release_ways;
+  logic                                  icache_release_done;
+  mz_way_ram_req_t                       region4_req;
+  block_t                                region4_rdata;
+  axi_mst_req_t    [                1:0] cache_client_req;
+  axi_mst_rsp_t    [                1:0] cache_client_rsp;
+
+  // The I-cache takes the lower half of the cache control block. The D-cache
+  // half answers every offset as reserved until the D-cache lands.
   always_comb begin
-    icache_fetch_rsp = '0;
-    icache_fetch_rsp.valid = icache_fetch_req.valid;
-    icache_fetch_rsp.bus_err = '1;
+    icache_creg_req = creg_block_req[CregBlockCache];
+    icache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
+        !creg_block_req[CregBlockCache].offset[CacheHalfBit];
+    creg_block_rsp[CregBlockCache] = icache_creg_rsp;
+    if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) begin
+      creg_block_rsp[CregBlockCache] = '0;
+      creg_block_rsp[CregBlockCache].err = 1'b1;
+    end
   end
+
+  // Way conversion, the sequencer invalidate and region 4 are not wired yet
+  assign itcm_ways = 2'd0;
+  assign icache_release_ways = '0;
+  assign icache_seq_inval = '0;
+  assign region4_req = '0;
+
+  mz_icache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_icache (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .sys_rst_ni      (sys_rst_n),
+      .fetch_req_i     (icache_fetch_req),
+      .fetch_rsp_o     (icache_fetch_rsp),
+      .axi_req_o       (cache_client_req[0]),
+      .axi_rsp_i       (cache_client_rsp[0]),
+      .creg_req_i      (icache_creg_req),
+      .creg_rsp_o      (icache_creg_rsp),
+      .seq_inval_i     (icache_seq_inval),
+      .seq_inval_done_o(icache_seq_inval_done),
+      .fetch_inval_o   (icache_fetch_inval),
+      .itcm_ways_i     (itcm_ways),
+      .release_ways_i  (icache_release_ways),
+      .release_done_o  (icache_release_done),
+      .r4_req_i        (region4_req),
+      .r4_rdata_o      (region4_rdata),
+      .quiesce_i       (quiesce),
+      .idle_o          (icache_idle)
+  );
+
+  // The D-cache client stays idle until the D-cache lands
+  assign cache_client_req[1] = '0;
+
+  // Outputs that wait for the fetch invalidate, REPART and region 4 wiring
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cache_outputs;
+  assign unused_cache_outputs = ^{icache_seq_inval_done, icache_fetch_inval, icache_release_done,
+                                 region4_rdata, cache_client_rsp[1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mz_axi_arb #(
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_cache_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (sys_rst_n),
+      .client_req_i(cache_client_req),
+      .client_rsp_o(cache_client_rsp),
+      .mst_req_o   (cache_req_o),
+      .mst_rsp_i   (cache_rsp_i)
+  );
 
   // SYSTEM PORT
   mz_sys_req_t [NumSysPorts-1:0] sys_port_req;
@@ -200,7 +276,7 @@ module mz_dsp
       .boot_o            (boot),
       .boot_pc_o         (boot_pc),
       .quiesce_o         (quiesce),
-      .core_idle_i       (core_idle),
+      .core_idle_i       (core_idle && icache_idle),
       .core_rst_no       (core_rst_req_n),
       .committed_pc_i    (committed_pc),
       .core_running_i    (core_running),
@@ -214,13 +290,12 @@ module mz_dsp
   // UNITS NOT BUILT YET
   // The caches, DMA, interrupt controller and debug unit come later. Their
   // masters stay idle and the APB port answers every transfer with an error.
-  assign cache_req_o = '0;
-  assign dma_req_o   = '0;
+  assign dma_req_o = '0;
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
+  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, dma_rsp_i,
                           sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -248,8 +323,7 @@ module mz_dsp
 `ifndef SYNTHESIS
   masters_idle :
   assert property (@(posedge clk_i) disable iff (!sys_rst_n)
-    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid
-    && !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
+    !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
 `endif
 
 endmodule

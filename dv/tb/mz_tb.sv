@@ -69,6 +69,9 @@ module mz_tb
       .rsp_o(cache_rsp)
   );
 
+  // The I-cache is built, so the cache master may be busy
+  initial u_cache_mem.expect_idle = 0;
+
   mz_axi_mem_bfm #(
       .Name("dma")
   ) u_dma_mem (
@@ -364,12 +367,24 @@ module mz_tb
     while (index < addresses.size()) begin
       int unsigned start = addresses[index];
       int unsigned run = 1;
+
       int unsigned beats;
       int unsigned limit;
       byte unsigned data[];
       logic [7:0] strb[];
       mz_axi_resp_e resp;
       bit ok;
+
+      // DRAM words go straight into the cache master's memory and the model
+      if (start >= DramBase) begin
+        for (int unsigned i = 0; i < 4; i++) begin
+          u_cache_mem.mem[start+i] = 8'(values[index] >> (8 * i));
+          mzm_write8(start + i, 8'(values[index] >> (8 * i)));
+        end
+        index++;
+        continue;
+      end
+
       while (index + run < addresses.size() && addresses[index+run] == start + 4 * run && run < 64) run++;
 
       // Odd start or tail words go as single 32-bit beats
