@@ -254,6 +254,10 @@ core START and an OVL_COMMIT invalidate       the OVL_COMMIT range is walked fir
                                               set until the core's range is done
 REPART and a fill into a way that changes     the fill is installed first, then the way is
                                               invalidated and handed over
+a fetch invalidate (I-cache range or          fetch drops every word it holds and starts again
+OVL_COMMIT) against fetch                     at the next bundle decode has not taken, clears
+                                              both loop buffers and drops the BTB entries of
+                                              branches in the range one cycle later
 a command written while another runs          refused, REFUSED set
 ============================================  ===================================================
 
