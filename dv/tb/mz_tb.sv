@@ -371,23 +371,12 @@ module mz_tb
     while (index < addresses.size()) begin
       int unsigned start = addresses[index];
       int unsigned run = 1;
-
       int unsigned beats;
       int unsigned limit;
       byte unsigned data[];
       logic [7:0] strb[];
       mz_axi_resp_e resp;
       bit ok;
-
-      // DRAM words go straight into the cache master's memory and the model
-      if (start >= DramBase) begin
-        for (int unsigned i = 0; i < 4; i++) begin
-          u_cache_mem.mem[start+i] = 8'(values[index] >> (8 * i));
-          mzm_write8(start + i, 8'(values[index] >> (8 * i)));
-        end
-        index++;
-        continue;
-      end
 
       while (index + run < addresses.size() && addresses[index+run] == start + 4 * run && run < 64) run++;
 
