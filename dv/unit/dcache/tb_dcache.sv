@@ -1,0 +1,749 @@
+// Unit testbench of mz_dcache with a bundle driver, a byte model and a random AXI memory.
+module tb_dcache;
+  import mz_pkg::*;
+
+  localparam mz_cfg_t Cfg = MzDefaultCfg;
+  localparam int unsigned NumPoolLines = 24;
+  localparam int unsigned SbDepth = 6;
+  localparam int unsigned ReplayLimit = 40;
+  localparam int unsigned IdleLimit = 20000;
+  localparam int unsigned Watchdog = 400000;
+  localparam logic [15:0] RegStart = 16'h3800;
+  localparam logic [15:0] RegEnd = 16'h3804;
+  localparam logic [15:0] RegCmd = 16'h3808;
+  localparam logic [15:0] RegStatus = 16'h380C;
+  localparam logic [15:0] RegErr = 16'h3810;
+  localparam logic [15:0] RegErrAddr = 16'h3814;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  mz_dc_load_req_t  [NumMemSlots-1:0] load_req;
+  mz_dc_load_rsp_t  [NumMemSlots-1:0] load_rsp;
+  mz_dc_store_req_t                   store_req;
+  logic                               store_gnt;
+  logic                               flush;
+  logic                               replay;
+  logic                               replay_wait;
+  logic                               clean_all;
+  logic                               idle;
+  mz_creg_req_t                       creg_req;
+  mz_creg_rsp_t                       creg_rsp;
+  mz_axi128_req_t                     axi_req;
+  mz_axi128_rsp_t                     axi_rsp;
+  logic                               irq;
+
+  mz_dcache #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .load_req_i   (load_req),
+      .load_rsp_o   (load_rsp),
+      .store_req_i  (store_req),
+      .store_gnt_o  (store_gnt),
+      .flush_i      (flush),
+      .replay_i     (replay),
+      .replay_wait_o(replay_wait),
+      .clean_all_i  (clean_all),
+      .idle_o       (idle),
+      .creg_req_i   (creg_req),
+      .creg_rsp_o   (creg_rsp),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .bus_err_irq_o(irq)
+  );
+
+  // CHECKING
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned seed = 1;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("tb_dcache: ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // MEMORY MODEL
+  // dram holds what the AXI memory holds, arch what the program has stored.
+  // history keeps every value a byte has had in program order, so a
+  // write-back that carries an older value than the last one is caught.
+  logic [7:0] dram[addr_t];
+  logic [7:0] arch[addr_t];
+  logic [7:0] history[addr_t][$];
+  int unsigned written_index[addr_t];
+  addr_t pool[NumPoolLines];
+  bit read_bad[addr_t];  // fills of these lines fail
+  bit write_bad[addr_t];  // write-backs of these lines fail
+  int unsigned stores_to_read_bad = 0;
+
+  function automatic logic [7:0] initial_byte(addr_t addr);
+    return 8'(addr[7:0] ^ addr[15:8] ^ 8'h5A);
+  endfunction
+
+  function automatic logic [7:0] dram_byte(addr_t addr);
+    if (!dram.exists(addr)) begin
+      dram[addr] = initial_byte(addr);
+    end
+    return dram[addr];
+  endfunction
+
+  function automatic logic [7:0] arch_byte(addr_t addr);
+    if (!arch.exists(addr)) begin
+      arch[addr] = dram_byte(addr);
+      history[addr].push_back(arch[addr]);
+      written_index[addr] = 0;
+    end
+    return arch[addr];
+  endfunction
+
+  function automatic addr_t line_of(addr_t addr);
+    return {addr[31:6], 6'd0};
+  endfunction
+
+  function automatic bit line_excluded(addr_t addr);
+    return read_bad.exists(line_of(addr)) || write_bad.exists(line_of(addr));
+  endfunction
+
+  // A byte written back must be its last value or a newer one
+  function automatic void check_write_back(addr_t addr, logic [7:0] value);
+    int unsigned k;
+    bit found;
+    void'(arch_byte(addr));
+    found = 1'b0;
+    for (k = written_index[addr]; k < history[addr].size(); k++) begin
+      if (history[addr][k] == value) begin
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      fail($sformatf(
+           "write-back of %08x carries %02x, not the last value written or a newer one", addr, value
+           ));
+    end else begin
+      written_index[addr] = k;
+    end
+  endfunction
+
+  // AXI MEMORY
+  typedef struct {
+    logic [3:0]  id;
+    addr_t       addr;
+    int unsigned beat;
+    int unsigned ready_at;
+    bit          failed;
+  } read_t;
+
+  typedef struct {
+    logic [3:0]  id;
+    addr_t       addr;
+    int unsigned beat;
+    bit          data_done;
+    int unsigned ready_at;
+    bit          failed;
+  } write_t;
+
+  read_t reads[$];
+  write_t writes[$];
+  int unsigned latency_max = 12;
+  int unsigned ready_percent = 70;
+  int unsigned read_bursts = 0;
+  int unsigned write_bursts = 0;
+  int unsigned read_errors = 0;
+  int unsigned write_errors = 0;
+  mz_axi128_req_t axi_req_prev;
+  mz_axi128_rsp_t axi_rsp_prev;
+  int r_pick = -1;
+  int b_pick = -1;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit read_of_line(addr_t line);
+    foreach (reads[i]) if (line_of(reads[i].addr) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_of_line(addr_t line);
+    foreach (writes[i]) if (line_of(writes[i].addr) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      r_pick = -1;
+      b_pick = -1;
+      reads.delete();
+      writes.delete();
+    end else begin
+      mz_axi128_rsp_t rsp;
+      rsp = '0;
+      rsp.ar_ready = chance(ready_percent);
+      rsp.aw_ready = chance(ready_percent);
+      rsp.w_ready = chance(ready_percent);
+
+      // R beats of any read whose latency has passed, interleaved across IDs
+      r_pick = -1;
+      foreach (reads[i]) begin
+        if (reads[i].ready_at <= cycle && (r_pick < 0 || chance(40))) r_pick = i;
+      end
+      if (r_pick >= 0 && chance(ready_percent)) begin
+        addr_t base;
+        base = {reads[r_pick].addr[31:6], 6'd0} |
+            32'(((reads[r_pick].addr[5:4] + reads[r_pick].beat) % 4) * 16);
+        rsp.r_valid = 1'b1;
+        rsp.r.id = reads[r_pick].id;
+        rsp.r.last = reads[r_pick].beat == 3;
+        rsp.r.resp = reads[r_pick].failed && reads[r_pick].beat == 1 ? AxiRespSlverr : AxiRespOkay;
+        for (int b = 0; b < 16; b++) rsp.r.data[b*8+:8] = dram_byte(base + 32'(b));
+      end else begin
+        r_pick = -1;
+      end
+
+      b_pick = -1;
+      foreach (writes[i]) begin
+        if (writes[i].data_done && writes[i].ready_at <= cycle && b_pick < 0) b_pick = i;
+      end
+      if (b_pick >= 0 && chance(ready_percent)) begin
+        rsp.b_valid = 1'b1;
+        rsp.b.id = writes[b_pick].id;
+        rsp.b.resp = writes[b_pick].failed ? AxiRespSlverr : AxiRespOkay;
+      end else begin
+        b_pick = -1;
+      end
+      axi_rsp <= rsp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Valid held until ready, with a stable payload
+      if (axi_req_prev.ar_valid && !axi_rsp_prev.ar_ready &&
+          !(axi_req.ar_valid && axi_req.ar == axi_req_prev.ar))
+        fail("AR dropped or changed before ready");
+      if (axi_req_prev.aw_valid && !axi_rsp_prev.aw_ready &&
+          !(axi_req.aw_valid && axi_req.aw == axi_req_prev.aw))
+        fail("AW dropped or changed before ready");
+      if (axi_req_prev.w_valid && !axi_rsp_prev.w_ready &&
+          !(axi_req.w_valid && axi_req.w == axi_req_prev.w))
+        fail("W dropped or changed before ready");
+
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        read_t rd;
+        if (axi_req.ar.id < 8 || axi_req.ar.id > 11) fail($sformatf("ARID %0d", axi_req.ar.id));
+        if (axi_req.ar.len != 3 || axi_req.ar.size != 4 || axi_req.ar.burst != AxiBurstWrap ||
+            axi_req.ar.addr[3:0] != 0 || axi_req.ar.addr < DramBase) begin
+          fail($sformatf("read burst form at %08x", axi_req.ar.addr));
+        end
+        foreach (reads[i]) if (reads[i].id == axi_req.ar.id) fail("two reads on one ID");
+        if (write_of_line(line_of(axi_req.ar.addr))) begin
+          fail($sformatf("read of %08x while its write-back has no response", axi_req.ar.addr));
+        end
+        rd.id = axi_req.ar.id;
+        rd.addr = axi_req.ar.addr;
+        rd.beat = 0;
+        rd.ready_at = cycle + 1 + $urandom % latency_max;
+        rd.failed = read_bad.exists(line_of(axi_req.ar.addr));
+        reads.push_back(rd);
+        read_bursts++;
+      end
+
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        write_t wr;
+        if (axi_req.aw.id < 12 || axi_req.aw.id > 13) fail($sformatf("AWID %0d", axi_req.aw.id));
+        if (axi_req.aw.len != 3 || axi_req.aw.size != 4 || axi_req.aw.burst != AxiBurstIncr ||
+            axi_req.aw.addr[5:0] != 0 || axi_req.aw.addr < DramBase) begin
+          fail($sformatf("write burst form at %08x", axi_req.aw.addr));
+        end
+        foreach (writes[i]) if (writes[i].id == axi_req.aw.id) fail("two writes on one ID");
+        if (read_of_line(axi_req.aw.addr)) fail("write-back of a line with a read outstanding");
+        wr.id = axi_req.aw.id;
+        wr.addr = axi_req.aw.addr;
+        wr.beat = 0;
+        wr.data_done = 1'b0;
+        wr.ready_at = 0;
+        wr.failed = write_bad.exists(axi_req.aw.addr);
+        writes.push_back(wr);
+        write_bursts++;
+      end
+
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        int target;
+        target = -1;
+        foreach (writes[i]) if (!writes[i].data_done && target < 0) target = i;
+        if (target < 0) begin
+          fail("W beat without an open AW");
+        end else begin
+          addr_t base;
+          base = writes[target].addr + 32'(writes[target].beat * 16);
+          if (axi_req.w.strb != '1) fail("write-back with a partial strobe");
+          if (axi_req.w.last != (writes[target].beat == 3)) fail("WLAST on the wrong beat");
+          for (int b = 0; b < 16; b++) begin
+            if (!writes[target].failed) begin
+              if (!line_excluded(base + 32'(b)))
+                check_write_back(base + 32'(b), axi_req.w.data[b*8+:8]);
+              dram[base+32'(b)] = axi_req.w.data[b*8+:8];
+            end
+          end
+          writes[target].beat++;
+          if (writes[target].beat == 4) begin
+            writes[target].data_done = 1'b1;
+            writes[target].ready_at  = cycle + 1 + $urandom % latency_max;
+          end
+        end
+      end
+
+      if (r_pick >= 0) begin
+        if (!axi_req.r_ready) fail("R not ready");
+        if (axi_rsp.r.resp != AxiRespOkay && reads[r_pick].beat == 1) read_errors++;
+        reads[r_pick].beat++;
+        if (reads[r_pick].beat == 4) reads.delete(r_pick);
+      end
+      if (b_pick >= 0) begin
+        if (!axi_req.b_ready) fail("B not ready");
+        if (writes[b_pick].failed) write_errors++;
+        writes.delete(b_pick);
+      end
+    end
+    axi_req_prev <= axi_req;
+    axi_rsp_prev <= axi_rsp;
+  end
+
+  // STORE BUFFER OF THE DRIVER
+  typedef struct {
+    addr_t      addr;  // 8-byte row
+    dword_t     data;
+    logic [7:0] be;
+  } store_t;
+
+  store_t sb[$];
+
+  always @(negedge clk) begin
+    store_req <= '0;
+    if (rst_n && sb.size() > 0) begin
+      store_req.valid <= 1'b1;
+      store_req.addr <= sb[0].addr;
+      store_req.wdata <= sb[0].data;
+      store_req.be <= sb[0].be;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && store_req.valid && store_gnt) begin
+      void'(sb.pop_front());
+    end
+  end
+
+  function automatic bit sb_covers(addr_t addr);
+    foreach (sb[i]) begin
+      if (sb[i].addr == {addr[31:3], 3'd0} && sb[i].be[addr[2:0]]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void commit_store(addr_t addr, int size_log);
+    store_t st;
+    st.addr = {addr[31:3], 3'd0};
+    st.be   = 8'(((1 << (1 << size_log)) - 1) << addr[2:0]);
+    st.data = '0;
+    for (int b = 0; b < 8; b++) begin
+      if (st.be[b]) begin
+        logic [7:0] value;
+        value = 8'($urandom);
+        st.data[b*8+:8] = value;
+        void'(arch_byte(st.addr + 32'(b)));
+        arch[st.addr+32'(b)] = value;
+        history[st.addr+32'(b)].push_back(value);
+      end
+    end
+    if (read_bad.exists(line_of(addr))) stores_to_read_bad++;
+    sb.push_back(st);
+  endfunction
+
+  // BUNDLE DRIVER
+  int unsigned loads_done = 0;
+  int unsigned loads_hit_first = 0;
+  int unsigned replays = 0;
+  int unsigned load_traps = 0;
+  int unsigned abandons = 0;
+  int unsigned walks = 0;
+  int unsigned irqs = 0;
+
+  function automatic addr_t random_addr(int size_log);
+    addr_t line;
+    line = pool[$urandom%NumPoolLines];
+    return line | (32'($urandom % 64) & ~32'((1 << size_log) - 1));
+  endfunction
+
+  task automatic idle_cycle();
+    @(negedge clk);
+    load_req <= '0;
+    flush <= 1'b0;
+    replay <= 1'b0;
+    creg_req <= '0;
+  endtask
+
+  // Register access on the core-local bus, answered in the same cycle
+  task automatic creg_access(logic [15:0] offset, bit we, word_t wdata, output word_t rdata);
+    @(negedge clk);
+    load_req <= '0;
+    flush <= 1'b0;
+    replay <= 1'b0;
+    creg_req.valid <= 1'b1;
+    creg_req.we <= we;
+    creg_req.offset <= offset;
+    creg_req.wdata <= wdata;
+    #1;
+    if (creg_rsp.err) fail($sformatf("register %04x answered as reserved", offset));
+    rdata = creg_rsp.rdata;
+  endtask
+
+  // One bundle of one or two loads, replayed on a miss, trapped on an error
+  task automatic run_loads(int count, bit may_abandon);
+    addr_t addr    [NumMemSlots];
+    int    size_log[NumMemSlots];
+    bit    done;
+    int    tries;
+    for (int s = 0; s < count; s++) begin
+      size_log[s] = $urandom % 4;
+      addr[s] = random_addr(size_log[s]);
+    end
+    done  = 1'b0;
+    tries = 0;
+    while (!done) begin
+      bit granted[NumMemSlots];
+      bit miss[NumMemSlots];
+      bit err[NumMemSlots];
+      dword_t data[NumMemSlots];
+      bit all_granted;
+      for (int s = 0; s < NumMemSlots; s++) begin
+        granted[s] = s >= count;
+        miss[s] = 1'b0;
+        err[s] = 1'b0;
+      end
+
+      // EX1 and held EX2 replays until every slot is granted
+      all_granted = 1'b0;
+      while (!all_granted) begin
+        bit wanted[NumMemSlots];
+        @(negedge clk);
+        flush <= 1'b0;
+        replay <= 1'b0;
+        creg_req <= '0;
+        for (int s = 0; s < NumMemSlots; s++) begin
+          wanted[s] = !granted[s];
+          load_req[s].valid <= wanted[s];
+          load_req[s].addr <= {addr[s][31:3], 3'd0};
+          load_req[s].be <= 8'(((1 << (1 << size_log[s])) - 1) << addr[s][2:0]);
+        end
+        #1;
+        for (int s = 0; s < NumMemSlots; s++) begin
+          if (wanted[s] && load_rsp[s].gnt) begin
+            granted[s] = 1'b1;
+          end
+        end
+        all_granted = granted[0] && granted[1];
+        @(negedge clk);
+        load_req <= '0;
+        #1;
+        for (int s = 0; s < NumMemSlots; s++) begin
+          if (wanted[s] && granted[s]) begin
+            if (!load_rsp[s].rvalid) fail("granted load without rvalid");
+            miss[s] = !load_rsp[s].hit && !load_rsp[s].err;
+            err[s]  = load_rsp[s].err;
+            if (load_rsp[s].hit && load_rsp[s].err) fail("load both hits and fails");
+            data[s] = load_rsp[s].rdata;
+          end
+        end
+        // The EX2 cycle above doubles as the next EX1 cycle
+        if (!all_granted) begin
+          @(posedge clk);
+        end
+      end
+
+      // Commit decision in the order of the slots
+      if ((count > 0 && err[0]) || (count > 1 && !miss[0] && err[1])) begin
+        int s;
+        s = err[0] ? 0 : 1;
+        if (!read_bad.exists(line_of(addr[s])))
+          fail($sformatf("LOAD_BUS on good line %08x", addr[s]));
+        load_traps++;
+        flush  <= 1'b1;
+        replay <= 1'b0;
+        done = 1'b1;
+      end else if (miss[0] || miss[1]) begin
+        replays++;
+        tries++;
+        flush  <= 1'b1;
+        replay <= 1'b1;
+        if (tries > ReplayLimit) begin
+          fail($sformatf("load of %08x replayed %0d times", addr[miss[0]?0 : 1], tries));
+          done = 1'b1;
+        end else if (may_abandon && chance(10)) begin
+          // An interrupt takes the core elsewhere before the bundle runs again
+          @(negedge clk);
+          flush  <= 1'b1;
+          replay <= 1'b0;
+          abandons++;
+          done = 1'b1;
+        end else begin
+          int unsigned waited;
+          waited = 0;
+          @(negedge clk);
+          flush  <= 1'b0;
+          replay <= 1'b0;
+          #1;
+          while (replay_wait) begin
+            @(negedge clk);
+            #1;
+            waited++;
+            if (waited > IdleLimit) begin
+              fail("issue waits forever after a replay");
+              break;
+            end
+          end
+          repeat ($urandom % 5) @(negedge clk);
+        end
+      end else begin
+        if (tries == 0) loads_hit_first++;
+        for (int s = 0; s < count; s++) begin
+          for (int b = 0; b < (1 << size_log[s]); b++) begin
+            addr_t a;
+            a = addr[s] + 32'(b);
+            if (!line_excluded(
+                    a
+                ) && !sb_covers(
+                    a
+                ) && data[s][(addr[s][2:0]+b)*8+:8] !== arch_byte(
+                    a
+                )) begin
+              fail($sformatf(
+                   "load of %08x read %02x, expected %02x",
+                   a,
+                   data[s][(addr[s][2:0]+b)*8+:8],
+                   arch_byte(
+                       a
+                   )
+                   ));
+            end
+          end
+          loads_done++;
+        end
+        done = 1'b1;
+      end
+    end
+    @(negedge clk);
+    flush  <= 1'b0;
+    replay <= 1'b0;
+  endtask
+
+  task automatic run_store();
+    int size_log;
+    size_log = $urandom % 4;
+    while (sb.size() >= SbDepth) idle_cycle();
+    commit_store(random_addr(size_log), size_log);
+    idle_cycle();
+  endtask
+
+  task automatic drain_sb();
+    int unsigned waited;
+    waited = 0;
+    while (sb.size() > 0 && waited < IdleLimit) begin
+      idle_cycle();
+      waited++;
+    end
+    if (sb.size() > 0) fail("store buffer never drains");
+  endtask
+
+  task automatic wait_walk();
+    word_t status;
+    int unsigned waited;
+    waited = 0;
+    do begin
+      creg_access(RegStatus, 1'b0, '0, status);
+      waited++;
+    end while (status[0] && waited < IdleLimit);
+    if (status[0]) fail("walk never ends");
+  endtask
+
+  // A walk is started as the register drain would: after every older store
+  task automatic start_walk(addr_t first, addr_t last, int op);
+    word_t unused;
+    drain_sb();
+    creg_access(RegStart, 1'b1, first, unused);
+    creg_access(RegEnd, 1'b1, last, unused);
+    creg_access(RegCmd, 1'b1, word_t'(op), unused);
+    walks++;
+  endtask
+
+  // Bus error interrupt: the recorded line must be one that fails
+  task automatic service_irq();
+    word_t value;
+    if (!irq) return;
+    creg_access(RegErrAddr, 1'b0, '0, value);
+    if (!read_bad.exists(value) && !write_bad.exists(value)) begin
+      fail($sformatf("bus error reported for line %08x, which does not fail", value));
+    end
+    creg_access(RegErr, 1'b1, 32'h3, value);
+    irqs++;
+  endtask
+
+  // DIRECTED: another master changes DRAM behind lines that were cleaned and
+  // invalidated, and loads must see the new data.
+  task automatic invalidate_case();
+    word_t unused;
+    start_walk(pool[0], pool[NumPoolLines-1] | 32'h3F, 3);
+    wait_walk();
+    repeat (4 * latency_max + 20) idle_cycle();
+    foreach (arch[a]) begin
+      if (!line_excluded(a) && dram_byte(a) !== arch[a]) begin
+        fail($sformatf(
+             "after CLEAN_INVALIDATE DRAM %08x holds %02x, expected %02x", a, dram_byte(a), arch[a]
+             ));
+        break;
+      end
+    end
+
+    // Bring lines in clean, change DRAM behind them, then invalidate
+    for (int n = 0; n < 300; n++) run_loads(1 + ($urandom % 2), 1'b0);
+    for (int i = 0; i < NumPoolLines; i++) begin
+      for (int b = 0; b < 64; b++) begin
+        addr_t a;
+        a = pool[i] + 32'(b);
+        if (!line_excluded(a)) begin
+          logic [7:0] value;
+          value   = 8'($urandom);
+          dram[a] = value;
+          void'(arch_byte(a));
+          arch[a] = value;
+          history[a].push_back(value);
+          written_index[a] = history[a].size() - 1;
+        end
+      end
+    end
+    start_walk(pool[0], pool[NumPoolLines-1] | 32'h3F, 2);
+    wait_walk();
+    creg_access(RegStatus, 1'b0, '0, unused);
+    if (unused[15:8] != 8'd128) fail($sformatf("walk over 16 KB visited %0d sets", unused[15:8]));
+    for (int n = 0; n < 300; n++) run_loads(1 + ($urandom % 2), 1'b0);
+  endtask
+
+  // Random traffic
+  task automatic traffic(int unsigned bundles);
+    for (int unsigned n = 0; n < bundles; n++) begin
+      int unsigned pick;
+      pick = $urandom % 100;
+      if (pick < 45) run_loads(1 + ($urandom % 2), 1'b1);
+      else if (pick < 90) run_store();
+      else if (pick < 92) begin
+        addr_t first;
+        first = pool[$urandom%NumPoolLines];
+        start_walk(first, first + 32'($urandom % 4096), 1 + ($urandom % 2) * 2);
+      end else idle_cycle();
+      service_irq();
+    end
+  endtask
+
+  initial begin
+    string label;
+    bit with_errors;
+    word_t status;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    with_errors = seed != 1;
+    label = with_errors ? "with fill and write-back errors" : "no errors";
+    load_req = '0;
+    flush = 1'b0;
+    replay = 1'b0;
+    clean_all = 1'b0;
+    creg_req = '0;
+
+    // Lines on 8 sets, 3 tags each, so ways are evicted often
+    for (int i = 0; i < NumPoolLines; i++) begin
+      pool[i] = DramBase + 32'((i % 8) * 64 + (i / 8) * 8192 + (seed % 4) * 4096);
+    end
+    if (with_errors) begin
+      read_bad[pool[5]]   = 1'b1;
+      write_bad[pool[10]] = 1'b1;
+    end
+    latency_max   = 2 + seed * 5;
+    ready_percent = seed == 3 ? 35 : 75;
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    fork
+      begin
+        repeat (Watchdog) @(posedge clk);
+        fail("watchdog");
+        $display("tb_dcache: FAILED");
+        $finish;
+      end
+    join_none
+
+    traffic(3000);
+    invalidate_case();
+    traffic(3000);
+
+    // Core reset: the clean must leave DRAM equal to the program's stores
+    drain_sb();
+    @(negedge clk);
+    clean_all <= 1'b1;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (!idle && waited < IdleLimit) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!idle) fail("core-reset clean never reports idle");
+    end
+    service_irq();
+    foreach (arch[a]) begin
+      if (!line_excluded(a) && dram_byte(a) !== arch[a]) begin
+        fail($sformatf(
+             "after the core-reset clean DRAM %08x holds %02x, expected %02x",
+             a,
+             dram_byte(
+                 a
+             ),
+             arch[a]
+             ));
+      end
+    end
+    for (int m = 0; m < Cfg.dcache_mshrs; m++) begin
+      if (dut.mshr_q[m].state != 0) fail($sformatf("MSHR %0d not free at the end", m));
+    end
+    if (reads.size() != 0 || writes.size() != 0) fail("AXI transactions left at idle");
+    if (with_errors && stores_to_read_bad > 0 && irqs == 0) fail("no bus error interrupt");
+    if (with_errors && read_errors > 0 && load_traps == 0) fail("no LOAD_BUS from failed fills");
+
+    // After the reset, loads read what the clean wrote
+    clean_all <= 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    creg_access(RegStatus, 1'b0, '0, status);
+    if (status != 0) fail("DC_STATUS not zero after reset");
+    for (int n = 0; n < 200; n++) run_loads(1 + ($urandom % 2), 1'b0);
+
+    $display(
+        "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d abandoned, %0d walks, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
+        seed, label, loads_done, loads_hit_first, replays, load_traps, abandons, walks, irqs,
+        read_bursts, read_errors, write_bursts, write_errors);
+    if (errors == 0) $display("tb_dcache: PASSED");
+    else $display("tb_dcache: FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
