@@ -215,6 +215,7 @@ Port                   Dir    Type                  Use
 =====================  =====  ====================  ===========================================
 load_req_i             in     mz_dc_load_req_t x2   load lookup of each slot in EX1
 load_rsp_o             out    mz_dc_load_rsp_t x2   grant in EX1, hit, error and data in EX2
+load_use_i             in     logic x2              EX2, the LSU needs the data (no forwarding)
 store_req_i            in     mz_dc_store_req_t     DRAM store drained from the store buffer
 store_gnt_o            out    logic                 the store was taken this cycle
 flush_i, replay_i      in     logic                 LSU flush, and whether it is a replay

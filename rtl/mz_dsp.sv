@@ -75,6 +75,17 @@ module mz_dsp
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
 
+  mz_dc_load_req_t [NumMemSlots-1:0]  dc_load_req;
+  mz_dc_load_rsp_t [NumMemSlots-1:0]  dc_load_rsp;
+  logic            [NumMemSlots-1:0]  dc_load_use;
+  mz_dc_store_req_t                   dc_store_req;
+  logic                               dc_store_gnt;
+  logic                               dc_flush;
+  logic                               dc_replay;
+  logic                               dc_replay_wait;
+  logic                               dcache_idle;
+  logic                               dcache_bus_err_irq;
+
   mz_core #(
       .Cfg(Cfg)
   ) u_core (
@@ -97,6 +108,14 @@ module mz_dsp
       .dtcm_sys_claim_i  (dtcm_sys_claim),
       .creg_req_o        (creg_req),
       .creg_rsp_i        (creg_rsp),
+      .dc_load_req_o     (dc_load_req),
+      .dc_load_rsp_i     (dc_load_rsp),
+      .dc_load_use_o     (dc_load_use),
+      .dc_store_req_o    (dc_store_req),
+      .dc_store_gnt_i    (dc_store_gnt),
+      .dc_flush_o        (dc_flush),
+      .dc_replay_o       (dc_replay),
+      .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .retire_o          (retire)
@@ -115,10 +134,40 @@ module mz_dsp
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
     for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
-      creg_block_rsp[index] = '0;
-      creg_block_rsp[index].err = 1'b1;
+      if (index != 32'(CregBlockCache)) begin
+        creg_block_rsp[index] = '0;
+        creg_block_rsp[index].err = 1'b1;
+      end
     end
   end
+
+  // D-CACHE
+  // The master connects straight to the cache port until the arbiter shared
+  // with the I-cache lands. The D-cache half of the cache control block
+  // answers the whole block, so I-cache offsets read as reserved.
+  mz_dcache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_dcache (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .load_req_i   (dc_load_req),
+      .load_rsp_o   (dc_load_rsp),
+      .load_use_i   (dc_load_use),
+      .store_req_i  (dc_store_req),
+      .store_gnt_o  (dc_store_gnt),
+      .flush_i      (dc_flush),
+      .replay_i     (dc_replay),
+      .replay_wait_o(dc_replay_wait),
+      .clean_all_i  (quiesce && core_idle),
+      .idle_o       (dcache_idle),
+      .creg_req_i   (creg_block_req[CregBlockCache]),
+      .creg_rsp_o   (creg_block_rsp[CregBlockCache]),
+      .axi_req_o    (cache_req_o),
+      .axi_rsp_i    (cache_rsp_i),
+      .bus_err_irq_o(dcache_bus_err_irq)
+  );
 
   // I-cache stand-in: every DRAM fetch returns a bus error, so it traps
   // precisely instead of waiting for a fill that never comes.
@@ -200,7 +249,7 @@ module mz_dsp
       .boot_o            (boot),
       .boot_pc_o         (boot_pc),
       .quiesce_o         (quiesce),
-      .core_idle_i       (core_idle),
+      .core_idle_i       (core_idle && dcache_idle),
       .core_rst_no       (core_rst_req_n),
       .committed_pc_i    (committed_pc),
       .core_running_i    (core_running),
@@ -214,13 +263,12 @@ module mz_dsp
   // UNITS NOT BUILT YET
   // The caches, DMA, interrupt controller and debug unit come later. Their
   // masters stay idle and the APB port answers every transfer with an error.
-  assign cache_req_o = '0;
-  assign dma_req_o   = '0;
+  assign dma_req_o = '0;
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
+  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, dcache_bus_err_irq, dma_rsp_i, icache_fetch_req.addr,
                           sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -248,8 +296,7 @@ module mz_dsp
 `ifndef SYNTHESIS
   masters_idle :
   assert property (@(posedge clk_i) disable iff (!sys_rst_n)
-    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid
-    && !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
+    !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ test-mem: $(MEM_BUILD)/tcm/Vtb_tcm $(MEM_BUILD)/lsu/Vtb_lsu $(MEM_BUILD)/arb/Vtb
 	  grep "^tb_tcm: seed\|PASSED\|FAILED" $(MEM_BUILD)/tcm/seed$$seed.log; \
 	  $(MEM_BUILD)/lsu/Vtb_lsu +seed=$$seed $(MEM_RANDOM_INIT) > $(MEM_BUILD)/lsu/seed$$seed.log 2>&1 || status=1; \
 	  grep "^tb_lsu: seed\|PASSED\|FAILED" $(MEM_BUILD)/lsu/seed$$seed.log; \
+	  grep -q "^tb_lsu: PASSED" $(MEM_BUILD)/lsu/seed$$seed.log || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "test-mem: FAILED, logs in $(MEM_BUILD)"; exit 1; fi; \
 	echo "test-mem: TCM and LSU testbenches pass"

@@ -19,6 +19,7 @@ module mz_dcache
     // LSU
     input  load_req_t  [NumMemSlots-1:0] load_req_i,
     output load_rsp_t  [NumMemSlots-1:0] load_rsp_o,
+    input  logic       [NumMemSlots-1:0] load_use_i,     // EX2, the lookup's data is needed
     input  store_req_t                   store_req_i,
     output logic                         store_gnt_o,
     input  logic                         flush_i,
@@ -240,7 +241,7 @@ module mz_dcache
       end
     end
 
-    assign lk_miss[s] = lk_valid_q[s] && !lk_hit[s] && !lk_err[s];
+    assign lk_miss[s] = lk_valid_q[s] && load_use_i[s] && !lk_hit[s] && !lk_err[s];
 
     always_comb begin
       logic way;

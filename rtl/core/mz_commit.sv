@@ -37,6 +37,7 @@ module mz_commit
     // Commit decision
     output logic  commit_o,
     output logic  flush_o,
+    output logic  replay_o,
     output addr_t redirect_pc_o,
 
     // Control registers held by the LSU
@@ -112,20 +113,28 @@ module mz_commit
     end
   end
 
-  // Fetch causes first, then ILLEGAL, then the lowest slot
+  // Fetch causes first, then ILLEGAL, then the lowest slot. A slot that
+  // waits for a D-cache fill squashes the bundle in its place in that order.
+  logic replay;
+
   always_comb begin
     code = CauseNone;
     cause_slot = 2'd0;
     fault_addr = ex2_info_i.pc;
+    replay = 1'b0;
     if (ex2_fetch_cause_i != CauseNone) begin
       code = ex2_fetch_cause_i;
       fault_addr = ex2_fetch_faddr_i;
     end else if (ex2_illegal_i) begin
       code = CauseIllegal;
+    end else if (ex2_op_i[1].mem && mem_res_i[0].replay) begin
+      replay = 1'b1;
     end else if (ex2_op_i[1].mem && (mem_res_i[0].cause != CauseNone)) begin
       code = mem_res_i[0].cause;
       cause_slot = 2'd1;
       fault_addr = mem_res_i[0].addr;
+    end else if (ex2_op_i[2].mem && mem_res_i[1].replay) begin
+      replay = 1'b1;
     end else if (ex2_op_i[2].mem && (mem_res_i[1].cause != CauseNone)) begin
       code = mem_res_i[1].cause;
       cause_slot = 2'd2;
@@ -216,9 +225,11 @@ module mz_commit
     else fetched_pc = fallthrough;
   end
 
-  assign commit_o = fire && !trap;
-  assign flush_o = fire && (trap || is_rte || refetch || (next_pc != fetched_pc));
-  assign redirect_pc_o = next_pc;
+  // A squashed bundle leaves no trace and runs again from its own address
+  assign commit_o = fire && !trap && !replay;
+  assign flush_o = fire && (trap || replay || is_rte || refetch || (next_pc != fetched_pc));
+  assign replay_o = fire && replay;
+  assign redirect_pc_o = replay ? ex2_info_i.pc : next_pc;
 
   // MTC
   word_t mtc_data;
@@ -368,7 +379,7 @@ module mz_commit
       committed_pc_q <= '0;
     end else if (boot_i) begin
       committed_pc_q <= boot_pc_i;
-    end else if (fire) begin
+    end else if (fire && !replay) begin
       committed_pc_q <= next_pc;
     end
   end
@@ -381,7 +392,7 @@ module mz_commit
 
   always_comb begin
     retire_d = '0;
-    retire_d.valid = fire;
+    retire_d.valid = fire && !replay;
     retire_d.pc = ex2_info_i.pc;
     retire_d.len = ex2_info_i.len;
     retire_d.word = ex2_word_i;

@@ -9,7 +9,10 @@ module mz_core
     parameter type     dtcm_req_t  = mz_dtcm_req_t,
     parameter type     dtcm_rsp_t  = mz_dtcm_rsp_t,
     parameter type     creg_req_t  = mz_creg_req_t,
-    parameter type     creg_rsp_t  = mz_creg_rsp_t
+    parameter type     creg_rsp_t  = mz_creg_rsp_t,
+    parameter type     dc_load_req_t  = mz_dc_load_req_t,
+    parameter type     dc_load_rsp_t  = mz_dc_load_rsp_t,
+    parameter type     dc_store_req_t = mz_dc_store_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +41,16 @@ module mz_core
     input  logic      [Cfg.dtcm_banks-1:0] dtcm_sys_claim_i,
     output creg_req_t                      creg_req_o,
     input  creg_rsp_t                      creg_rsp_i,
+
+    // D-cache
+    output dc_load_req_t  [NumMemSlots-1:0] dc_load_req_o,
+    input  dc_load_rsp_t  [NumMemSlots-1:0] dc_load_rsp_i,
+    output logic          [NumMemSlots-1:0] dc_load_use_o,
+    output dc_store_req_t                   dc_store_req_o,
+    input  logic                            dc_store_gnt_i,
+    output logic                            dc_flush_o,
+    output logic                            dc_replay_o,
+    input  logic                            dc_replay_wait_i,
 
     output mz_retire_t retire_o
 );
@@ -98,6 +111,8 @@ module mz_core
   logic [CrIdxWidth-1:0] lsu_cr_rd_idx;
   word_t lsu_cr_rdata;
   logic sb_empty;
+  logic lsu_replay;
+  logic replay_wait;
 
   mz_issue #(
       .Cfg(Cfg)
@@ -138,6 +153,8 @@ module mz_core
       .ag_retire_i     (ag_retire),
       .lsu_commit_o    (lsu_commit),
       .lsu_flush_o     (lsu_flush),
+      .lsu_replay_o    (lsu_replay),
+      .replay_wait_i   (replay_wait),
       .lsu_user_o      (lsu_user),
       .lsu_cr_we_o     (lsu_cr_we),
       .lsu_cr_idx_o    (lsu_cr_idx),
@@ -182,7 +199,10 @@ module mz_core
       .dtcm_req_t(dtcm_req_t),
       .dtcm_rsp_t(dtcm_rsp_t),
       .creg_req_t(creg_req_t),
-      .creg_rsp_t(creg_rsp_t)
+      .creg_rsp_t(creg_rsp_t),
+      .dc_load_req_t(dc_load_req_t),
+      .dc_load_rsp_t(dc_load_rsp_t),
+      .dc_store_req_t(dc_store_req_t)
   ) u_lsu (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -192,6 +212,8 @@ module mz_core
       .res_o           (mem_res),
       .commit_i        (lsu_commit),
       .flush_i         (lsu_flush),
+      .replay_i        (lsu_replay),
+      .replay_wait_o   (replay_wait),
       .cr_we_i         (lsu_cr_we),
       .cr_idx_i        (lsu_cr_idx),
       .cr_wdata_i      (lsu_cr_wdata),
@@ -203,7 +225,15 @@ module mz_core
       .dtcm_sys_claim_i(dtcm_sys_claim_i),
       .creg_req_o      (creg_req_o),
       .creg_rsp_i      (creg_rsp_i),
-      .sb_empty_o      (sb_empty)
+      .sb_empty_o      (sb_empty),
+      .dc_load_req_o   (dc_load_req_o),
+      .dc_load_rsp_i   (dc_load_rsp_i),
+      .dc_load_use_o   (dc_load_use_o),
+      .dc_store_req_o  (dc_store_req_o),
+      .dc_store_gnt_i  (dc_store_gnt_i),
+      .dc_flush_o      (dc_flush_o),
+      .dc_replay_o     (dc_replay_o),
+      .dc_replay_wait_i(dc_replay_wait_i)
   );
 
   // ASSERTIONS

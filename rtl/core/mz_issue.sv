@@ -55,6 +55,8 @@ module mz_issue
     input  mz_retire_ag_t [NumMemSlots-1:0] ag_retire_i,
     output logic                            lsu_commit_o,
     output logic                            lsu_flush_o,
+    output logic                            lsu_replay_o,
+    input  logic                            replay_wait_i,
     output logic                            lsu_user_o,
     output logic                            lsu_cr_we_o,
     output logic          [ CrIdxWidth-1:0] lsu_cr_idx_o,
@@ -91,7 +93,7 @@ module mz_issue
   logic flush_branch;
   logic flush_any;
 
-  assign block = wfi_o || quiesce_i;
+  assign block = wfi_o || quiesce_i || replay_wait_i;
   assign issue_ok = !stall && !hold_i && !block;
   assign flush_branch = ex1_redirect_i.valid;
   assign flush_any = flush_commit || flush_branch;
@@ -389,6 +391,7 @@ module mz_issue
       .wb_data_i        (wb_data_i),
       .commit_o         (commit),
       .flush_o          (flush_commit),
+      .replay_o         (lsu_replay_o),
       .redirect_pc_o    (commit_pc),
       .lsu_cr_we_o      (lsu_cr_we_o),
       .lsu_cr_idx_o     (lsu_cr_idx_o),

@@ -6,7 +6,10 @@ module mz_lsu
     parameter type dtcm_req_t = mz_dtcm_req_t,
     parameter type dtcm_rsp_t = mz_dtcm_rsp_t,
     parameter type creg_req_t = mz_creg_req_t,
-    parameter type creg_rsp_t = mz_creg_rsp_t
+    parameter type creg_rsp_t = mz_creg_rsp_t,
+    parameter type dc_load_req_t = mz_dc_load_req_t,
+    parameter type dc_load_rsp_t = mz_dc_load_rsp_t,
+    parameter type dc_store_req_t = mz_dc_store_req_t
 ) (
     input  logic                               clk_i,
     // Assertions also read the reset in their disable condition
@@ -20,6 +23,8 @@ module mz_lsu
     output mz_mem_res_t   [   NumMemSlots-1:0] res_o,
     input  logic                               commit_i,
     input  logic                               flush_i,
+    input  logic                               replay_i,
+    output logic                               replay_wait_o,
     // Control registers
     input  logic                               cr_we_i,
     input  logic          [    CrIdxWidth-1:0] cr_idx_i,
@@ -38,7 +43,16 @@ module mz_lsu
     // Core-local registers
     output creg_req_t                          creg_req_o,
     input  creg_rsp_t                          creg_rsp_i,
-    output logic                               sb_empty_o
+    output logic                               sb_empty_o,
+    // D-cache
+    output dc_load_req_t  [   NumMemSlots-1:0] dc_load_req_o,
+    input  dc_load_rsp_t  [   NumMemSlots-1:0] dc_load_rsp_i,
+    output logic          [   NumMemSlots-1:0] dc_load_use_o,
+    output dc_store_req_t                      dc_store_req_o,
+    input  logic                               dc_store_gnt_i,
+    output logic                               dc_flush_o,
+    output logic                               dc_replay_o,
+    input  logic                               dc_replay_wait_i
 );
 
   localparam int unsigned RowBytes = DwordWidth / 8;
@@ -50,6 +64,7 @@ module mz_lsu
   localparam int unsigned CountWidth = $clog2(NumEntries + 1);
   localparam int unsigned AgWidth = $clog2(NumAgs);
   localparam int unsigned NumLookups = 2 * NumMemSlots;
+  localparam int unsigned DramEntries = NumEntries - Cfg.store_buffer_kept;
 
   typedef logic [RowAddrWidth-1:0] row_t;
   typedef logic [RowBytes-1:0] mask_t;
@@ -68,6 +83,8 @@ module mz_lsu
     mz_cause_e          cause;
     logic               dtcm;
     logic               creg;
+    logic               dram;
+    logic               replay;
     row_t               row;
     mask_t              mask;
     dword_t             wdata;
@@ -90,6 +107,7 @@ module mz_lsu
   logic     [NumMemSlots-1:0]              need_read_q;  // DTCM read still to be granted
   logic     [NumMemSlots-1:0]              drain_wait_q;  // partial overlap, waits for older stores
   logic     [NumMemSlots-1:0]              creg_wait_q;  // register access still to be made
+  logic     [NumMemSlots-1:0]              dram_err_q;  // the line's fill failed
   dword_t   [NumMemSlots-1:0]              data_q;
 
   // ADDRESS GENERATORS
@@ -148,6 +166,8 @@ module mz_lsu
   // offset is found by the EX2 probe.
   slot_t [NumMemSlots-1:0] ex1;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
+  logic  [NumMemSlots-1:0] ex1_dram_load;
+  logic  [NumMemSlots-1:0] ex1_load;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_ex1
     addr_t                      addr;
@@ -177,9 +197,10 @@ module mz_lsu
       ex1[s].wdata = op_i[s].wdata << (8 * lane);
       ex1[s].dtcm = target == TgtDtcm;
       ex1[s].creg = target == TgtCreg;
+      ex1[s].dram = target == TgtDram;
       if (misaligned) begin
         ex1[s].cause = op_i[s].store ? CauseStoreMisalign : CauseLoadMisalign;
-      end else if (target == TgtDtcm) begin
+      end else if (target == TgtDtcm || target == TgtDram) begin
         ex1[s].cause = CauseNone;
       end else if (target == TgtCreg && op_i[s].size == Size32) begin
         ex1[s].cause = user_i ? CausePrivilege : CauseNone;
@@ -190,11 +211,17 @@ module mz_lsu
 
     assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && ex1[s].dtcm &&
         ex1[s].cause == CauseNone;
+    assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && ex1[s].dram &&
+        ex1[s].cause == CauseNone;
+    assign ex1_load[s] = ex1_dtcm_load[s] || ex1_dram_load[s];
   end
 
   // STORE BUFFER
   logic   [NumMemSlots-1:0] sb_push;
   logic   [NumMemSlots-1:0] sb_push_creg;
+  logic   [NumMemSlots-1:0] sb_push_dram;
+  logic   [NumMemSlots-1:0] head_dram;
+  logic   [ CountWidth-1:0] sb_dram_count;
   row_t   [NumMemSlots-1:0] sb_push_row;
   dword_t [NumMemSlots-1:0] sb_push_data;
   mask_t  [NumMemSlots-1:0] sb_push_mask;
@@ -213,6 +240,7 @@ module mz_lsu
     assign sb_push[s] = commit_i && !hold_q && ex2_q[s].valid && ex2_q[s].store &&
         ex2_q[s].cause == CauseNone;
     assign sb_push_creg[s] = ex2_q[s].creg;
+    assign sb_push_dram[s] = ex2_q[s].dram;
     assign sb_push_row[s] = ex2_q[s].row;
     assign sb_push_data[s] = ex2_q[s].wdata;
     assign sb_push_mask[s] = ex2_q[s].mask;
@@ -228,16 +256,19 @@ module mz_lsu
       .rst_ni       (rst_ni),
       .push_i       (sb_push),
       .push_creg_i  (sb_push_creg),
+      .push_dram_i  (sb_push_dram),
       .push_row_i   (sb_push_row),
       .push_data_i  (sb_push_data),
       .push_mask_i  (sb_push_mask),
       .head_valid_o (head_valid),
       .head_creg_o  (head_creg),
+      .head_dram_o  (head_dram),
       .head_row_o   (head_row),
       .head_data_o  (head_data),
       .head_mask_o  (head_mask),
       .head_done_i  (head_done),
       .count_o      (sb_count),
+      .dram_count_o (sb_dram_count),
       .lookup_row_i (lookup_row),
       .lookup_hit_o (lookup_hit),
       .lookup_data_o(lookup_data)
@@ -289,7 +320,7 @@ module mz_lsu
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_req
     assign ex2_issue[s] = need_read_q[s] || (drain_wait_q[s] && !still_overlaps[s]);
-    assign load_req[s] = hold_q ? ex2_issue[s] : ex1_dtcm_load[s];
+    assign load_req[s] = hold_q ? ex2_issue[s] && !ex2_q[s].dram : ex1_dtcm_load[s];
     assign load_addr[s] = hold_q ? ex2_q[s].addr : ex1[s].addr;
     assign port_claimed[s] = hold_q ? ex2_issue[s] : (op_i[s].valid && !op_i[s].store);
   end
@@ -303,6 +334,7 @@ module mz_lsu
   logic  [NumMemSlots-1:0] drain_port_of_head;  // port index used by each head
   logic                    creg_drain;
   logic                    creg_probe;
+  logic                    dc_store_head;  // entry drained to the D-cache
 
   function automatic logic bank_free(input bank_t bank, input logic [NumMemSlots-1:0] claimed,
                                      input addr_t [NumMemSlots-1:0] addrs);
@@ -328,7 +360,7 @@ module mz_lsu
     if (head_valid[0] && head_creg[0]) begin
       creg_drain = !creg_probe;
     end else begin
-      if (head_valid[0] && bank_free(head_bank[0], port_claimed, load_addr)) begin
+      if (head_valid[0] && !head_dram[0] && bank_free(head_bank[0], port_claimed, load_addr)) begin
         for (int p = NumMemSlots - 1; p >= 0; p--) begin
           if (!port_claimed[p]) begin
             drain_req[0] = 1'b1;
@@ -336,8 +368,8 @@ module mz_lsu
           end
         end
       end
-      if (head_valid[1] && !head_creg[1] && head_valid[0] && head_bank[1] != head_bank[0] &&
-          bank_free(
+      if (head_valid[1] && !head_creg[1] && !head_dram[1] && head_valid[0] &&
+          (head_dram[0] || head_bank[1] != head_bank[0]) && bank_free(
               head_bank[1], port_claimed, load_addr
           )) begin
         for (int p = NumMemSlots - 1; p >= 0; p--) begin
@@ -385,12 +417,33 @@ module mz_lsu
         head_done[h] = 1'b1;
       end
     end
+    if (dc_store_gnt_i) begin
+      head_done[dc_store_head] = 1'b1;
+    end
+  end
+
+  // D-CACHE STORE DRAIN
+  // The oldest entry, or entry 1 behind a DTCM store. Stores to DRAM and
+  // DTCM never share an address, and a DRAM store never passes a register
+  // write.
+  always_comb begin
+    dc_store_head  = !(head_valid[0] && head_dram[0]);
+    dc_store_req_o = '0;
+    if (head_valid[0] && head_dram[0]) begin
+      dc_store_req_o.valid = 1'b1;
+    end else if (head_valid[1] && head_dram[1] && !head_creg[0]) begin
+      dc_store_req_o.valid = 1'b1;
+    end
+    dc_store_req_o.addr = {head_row[dc_store_head], LaneWidth'(0)};
+    dc_store_req_o.wdata = head_data[dc_store_head];
+    dc_store_req_o.be = head_mask[dc_store_head];
   end
 
   // REGISTER ACCESS
-  // A register load or store probe runs in a held EX2 cycle once the store
-  // buffer is empty, so every older store has been done. The probe finds a
-  // reserved offset before the store commits.
+  // A register load or store probe runs in a held EX2 cycle once no TCM or
+  // register store is left in the buffer. Older DRAM stores may still wait
+  // for an MSHR, and a register access never waits for DRAM. The probe finds
+  // a reserved offset before the store commits.
   logic                   creg_slot;
   logic [NumMemSlots-1:0] creg_grant;
 
@@ -398,7 +451,7 @@ module mz_lsu
     creg_grant = '0;
     creg_probe = 1'b0;
     creg_slot  = 1'b0;
-    if (hold_q && sb_count == '0) begin
+    if (hold_q && sb_count == sb_dram_count) begin
       for (int s = NumMemSlots - 1; s >= 0; s--) begin
         if (creg_wait_q[s]) begin
           creg_slot  = s[0];
@@ -425,25 +478,50 @@ module mz_lsu
   end
 
   // HOLD AND EX2 STATE
+  // DRAM stores may fill only DramEntries entries. A bundle whose DRAM stores
+  // find no room is squashed instead of held, because those entries may wait
+  // for DRAM, and issue waits until a DRAM entry leaves.
   logic [CountWidth:0] ex1_stores;
   logic [CountWidth:0] ex2_stores;
+  logic [CountWidth:0] ex1_dram_stores;
+  logic [CountWidth:0] ex2_dram_stores;
+  logic                dram_room_ex1;
   logic                room_ex1;
   logic                room_ex2;
 
   always_comb begin
     ex1_stores = '0;
     ex2_stores = '0;
+    ex1_dram_stores = '0;
+    ex2_dram_stores = '0;
     for (int s = 0; s < NumMemSlots; s++) begin
       ex1_stores += (CountWidth + 1)'(op_i[s].valid && op_i[s].store);
       ex2_stores += (CountWidth + 1)'(ex2_q[s].valid && ex2_q[s].store);
+      ex1_dram_stores += (CountWidth + 1)'(op_i[s].valid && op_i[s].store && ex1[s].dram);
+      ex2_dram_stores += (CountWidth + 1)'(ex2_q[s].valid && ex2_q[s].store && ex2_q[s].dram);
     end
   end
 
-  assign room_ex1 = ex1_stores + ex2_stores + (CountWidth + 1)'(sb_count) <=
+  assign dram_room_ex1 = ex1_dram_stores + ex2_dram_stores + (CountWidth + 1)'(sb_dram_count) <=
+      (CountWidth + 1)'(DramEntries);
+  assign room_ex1 = !dram_room_ex1 || ex1_stores + ex2_stores + (CountWidth + 1)'(sb_count) <=
       (CountWidth + 1)'(NumEntries);
-  assign room_ex2 = ex2_stores + (CountWidth + 1)'(sb_count) <= (CountWidth + 1)'(NumEntries);
+  logic ex2_store_replay;
+
+  always_comb begin
+    ex2_store_replay = 1'b0;
+    for (int s = 0; s < NumMemSlots; s++) begin
+      if (ex2_q[s].valid && ex2_q[s].store && ex2_q[s].replay) begin
+        ex2_store_replay = 1'b1;
+      end
+    end
+  end
+
+  assign room_ex2 = ex2_store_replay ||
+      ex2_stores + (CountWidth + 1)'(sb_count) <= (CountWidth + 1)'(NumEntries);
 
   slot_t  [NumMemSlots-1:0] ex2_d;
+  logic   [NumMemSlots-1:0] dram_err_d;
   logic   [NumMemSlots-1:0] read_d;
   logic   [NumMemSlots-1:0] need_read_d;
   logic   [NumMemSlots-1:0] drain_wait_d;
@@ -452,9 +530,38 @@ module mz_lsu
   logic                     hold_d;
   dword_t [NumMemSlots-1:0] port_data;
 
+  logic   [NumMemSlots-1:0] port_gnt;
+  logic   [NumMemSlots-1:0] dc_miss;
+  logic   [NumMemSlots-1:0] dc_err;
+
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_data
-    assign port_data[s] = merge_bytes(dtcm_rsp_i[s].rdata, ex2_q[s].fwd_data, ex2_q[s].fwd_mask);
+    assign port_data[s] = merge_bytes(
+        ex2_q[s].dram ? dc_load_rsp_i[s].rdata : dtcm_rsp_i[s].rdata,
+        ex2_q[s].fwd_data,
+        ex2_q[s].fwd_mask
+    );
+    assign port_gnt[s] = hold_q ? (ex2_q[s].dram ? dc_load_rsp_i[s].gnt : dtcm_rsp_i[s].gnt) :
+        (ex1[s].dram ? dc_load_rsp_i[s].gnt : dtcm_rsp_i[s].gnt);
+    assign dc_miss[s] = read_q[s] && ex2_q[s].dram && !dc_load_rsp_i[s].hit &&
+        !dc_load_rsp_i[s].err;
+    assign dc_err[s] = read_q[s] && ex2_q[s].dram && dc_load_rsp_i[s].err;
   end
+
+  // D-CACHE LOADS
+  // A DRAM load asks in EX1 like a DTCM load, and a held EX2 asks again
+  // while refused. Only a lookup whose data is used may allocate an MSHR.
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
+    always_comb begin
+      dc_load_req_o[s] = '0;
+      dc_load_req_o[s].valid = hold_q ? ex2_issue[s] && ex2_q[s].dram : ex1_dram_load[s];
+      dc_load_req_o[s].addr = {(hold_q ? ex2_q[s].row : ex1[s].row), LaneWidth'(0)};
+      dc_load_req_o[s].be = hold_q ? ex2_q[s].mask : ex1[s].mask;
+    end
+    assign dc_load_use_o[s] = read_q[s] && ex2_q[s].dram;
+  end
+
+  assign dc_flush_o  = flush_i;
+  assign dc_replay_o = replay_i;
 
   always_comb begin
     ex2_d = ex2_q;
@@ -462,6 +569,7 @@ module mz_lsu
     need_read_d = need_read_q;
     drain_wait_d = drain_wait_q;
     creg_wait_d = creg_wait_q;
+    dram_err_d = dram_err_q;
     data_d = data_q;
     hold_d = 1'b0;
 
@@ -477,19 +585,22 @@ module mz_lsu
       for (int s = 0; s < NumMemSlots; s++) begin
         ex2_d[s] = ex1[s];
         ex2_d[s].fwd_mask = '0;
+        ex2_d[s].replay = op_i[s].valid && op_i[s].store && ex1[s].dram &&
+            ex1[s].cause == CauseNone && !dram_room_ex1;
         data_d[s] = ex1_fwd_data[s];
         read_d[s] = 1'b0;
         need_read_d[s] = 1'b0;
         drain_wait_d[s] = 1'b0;
+        dram_err_d[s] = 1'b0;
         creg_wait_d[s] = op_i[s].valid && ex1[s].creg && ex1[s].cause == CauseNone;
-        if (ex1_dtcm_load[s]) begin
+        if (ex1_load[s]) begin
           if (ex1_partial[s]) begin
             drain_wait_d[s] = 1'b1;
           end else if (!ex1_full[s]) begin
             ex2_d[s].fwd_mask = ex1_cover[s];
             ex2_d[s].fwd_data = ex1_fwd_data[s];
-            read_d[s] = dtcm_rsp_i[s].gnt;
-            need_read_d[s] = !dtcm_rsp_i[s].gnt;
+            read_d[s] = port_gnt[s];
+            need_read_d[s] = !port_gnt[s];
           end
         end
       end
@@ -500,12 +611,18 @@ module mz_lsu
         if (read_q[s]) begin
           data_d[s] = port_data[s];
         end
+        if (dc_miss[s]) begin
+          ex2_d[s].replay = 1'b1;
+        end
+        if (dc_err[s]) begin
+          dram_err_d[s] = 1'b1;
+        end
         if (drain_wait_q[s]) begin
           drain_wait_d[s] = still_overlaps[s];
         end
         if (ex2_issue[s]) begin
-          read_d[s] = dtcm_rsp_i[s].gnt;
-          need_read_d[s] = !dtcm_rsp_i[s].gnt;
+          read_d[s] = port_gnt[s];
+          need_read_d[s] = !port_gnt[s];
         end
         if (creg_grant[s]) begin
           creg_wait_d[s] = 1'b0;
@@ -531,6 +648,7 @@ module mz_lsu
       need_read_q <= '0;
       drain_wait_q <= '0;
       creg_wait_q <= '0;
+      dram_err_q <= '0;
     end else begin
       hold_q <= hold_d;
       ex2_q <= ex2_d;
@@ -538,6 +656,7 @@ module mz_lsu
       need_read_q <= need_read_d;
       drain_wait_q <= drain_wait_d;
       creg_wait_q <= creg_wait_d;
+      dram_err_q <= dram_err_d;
     end
   end
 
@@ -546,6 +665,24 @@ module mz_lsu
   end
 
   assign ex2_hold_o = hold_q;
+
+  // REPLAY WAIT
+  logic store_wait_q;
+  logic store_replayed;
+
+  assign store_replayed = replay_i && ex2_store_replay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_wait_q <= 1'b0;
+    end else if (dc_store_gnt_i || (flush_i && !replay_i)) begin
+      store_wait_q <= 1'b0;
+    end else if (store_replayed) begin
+      store_wait_q <= 1'b1;
+    end
+  end
+
+  assign replay_wait_o = dc_replay_wait_i || store_wait_q;
 
   // EX2 RESULTS
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_result
@@ -557,7 +694,12 @@ module mz_lsu
 
     always_comb begin
       res_o[s].cause = ex2_q[s].valid ? ex2_q[s].cause : CauseNone;
-      res_o[s].addr  = ex2_q[s].addr;
+      if (ex2_q[s].valid && (dram_err_q[s] || dc_err[s])) begin
+        res_o[s].cause = CauseLoadBus;
+      end
+      res_o[s].replay = ex2_q[s].valid && (ex2_q[s].replay || dc_miss[s]) &&
+          !(dram_err_q[s] || dc_err[s]);
+      res_o[s].addr = ex2_q[s].addr;
       unique case (ex2_q[s].size)
         Size8:   res_o[s].rdata = {32'd0, {24{ex2_q[s].sign && shifted[7]}}, shifted[7:0]};
         Size16:  res_o[s].rdata = {32'd0, {16{ex2_q[s].sign && shifted[15]}}, shifted[15:0]};
@@ -578,7 +720,11 @@ module mz_lsu
 
   load_data_returned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (read_q[0] |-> dtcm_rsp_i[0].rvalid) and (read_q[1] |-> dtcm_rsp_i[1].rvalid));
+      (read_q[0] |-> (ex2_q[0].dram ? dc_load_rsp_i[0].rvalid : dtcm_rsp_i[0].rvalid)) and
+      (read_q[1] |-> (ex2_q[1].dram ? dc_load_rsp_i[1].rvalid : dtcm_rsp_i[1].rvalid)));
+
+  dram_entries_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
 
   creg_one_user :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(creg_probe && creg_drain));

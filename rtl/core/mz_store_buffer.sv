@@ -17,17 +17,20 @@ module mz_store_buffer
     // Committed stores, slot 1 first
     input  logic   [NumMemSlots-1:0]                   push_i,
     input  logic   [NumMemSlots-1:0]                   push_creg_i,
+    input  logic   [NumMemSlots-1:0]                   push_dram_i,
     input  logic   [NumMemSlots-1:0][RowAddrWidth-1:0] push_row_i,
     input  dword_t [NumMemSlots-1:0]                   push_data_i,
     input  logic   [NumMemSlots-1:0][    RowBytes-1:0] push_mask_i,
     // The two oldest entries and their removal
     output logic   [NumMemSlots-1:0]                   head_valid_o,
     output logic   [NumMemSlots-1:0]                   head_creg_o,
+    output logic   [NumMemSlots-1:0]                   head_dram_o,
     output logic   [NumMemSlots-1:0][RowAddrWidth-1:0] head_row_o,
     output dword_t [NumMemSlots-1:0]                   head_data_o,
     output logic   [NumMemSlots-1:0][    RowBytes-1:0] head_mask_o,
     input  logic   [NumMemSlots-1:0]                   head_done_i,
     output logic   [ CountWidth-1:0]                   count_o,
+    output logic   [ CountWidth-1:0]                   dram_count_o,
     // Lookups: the bytes of a row that entries cover, and the youngest data
     input  logic   [ NumLookups-1:0][RowAddrWidth-1:0] lookup_row_i,
     output logic   [ NumLookups-1:0][    RowBytes-1:0] lookup_hit_o,
@@ -36,6 +39,7 @@ module mz_store_buffer
 
   typedef struct packed {
     logic                    creg;
+    logic                    dram;
     logic [RowAddrWidth-1:0] row;
     dword_t                  data;
     logic [RowBytes-1:0]     mask;
@@ -60,6 +64,7 @@ module mz_store_buffer
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_push_entry
     assign push_entry[s] = '{
             creg: push_creg_i[s],
+            dram: push_dram_i[s],
             row: push_row_i[s],
             data: push_data_i[s],
             mask: push_mask_i[s]
@@ -97,10 +102,21 @@ module mz_store_buffer
 
   assign count_o = count_q;
 
+  // DRAM ENTRIES
+  always_comb begin
+    dram_count_o = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (count_q > CountWidth'(i) && entry_q[i].dram) begin
+        dram_count_o = dram_count_o + 1'b1;
+      end
+    end
+  end
+
   // HEAD
   for (genvar h = 0; h < NumMemSlots; h++) begin : g_head
     assign head_valid_o[h] = count_q > CountWidth'(h);
     assign head_creg_o[h]  = entry_q[h].creg;
+    assign head_dram_o[h]  = entry_q[h].dram;
     assign head_row_o[h]   = entry_q[h].row;
     assign head_data_o[h]  = entry_q[h].data;
     assign head_mask_o[h]  = entry_q[h].mask;

@@ -43,6 +43,7 @@ module tb_dcache;
       .rst_ni       (rst_n),
       .load_req_i   (load_req),
       .load_rsp_o   (load_rsp),
+      .load_use_i   ('1),
       .store_req_i  (store_req),
       .store_gnt_o  (store_gnt),
       .flush_i      (flush),

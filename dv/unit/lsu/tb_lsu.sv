@@ -42,6 +42,15 @@ module tb_lsu;
   mz_fetch_rsp_t                      fetch_rsp;
   mz_region_state_e [ NumRegions-1:0] region_state;
   mz_dtcm_write_t                     sys_write;
+  logic                               replay_wait;
+  logic                               replay = 1'b0;
+  mz_dc_load_rsp_t  [NumMemSlots-1:0] dc_load_rsp;
+  logic                               dc_store_gnt;
+  mz_dc_load_req_t  [NumMemSlots-1:0] dc_load_req;
+  logic             [NumMemSlots-1:0] dc_load_use;
+  mz_dc_store_req_t                   dc_store_req;
+  logic                               dc_flush;
+  logic                               dc_replay;
 
   mz_lsu #(
       .Cfg(Cfg)
@@ -54,6 +63,8 @@ module tb_lsu;
       .res_o           (res),
       .commit_i        (commit),
       .flush_i         (flush),
+      .replay_i        (replay),
+      .replay_wait_o   (replay_wait),
       .cr_we_i         (cr_we),
       .cr_idx_i        (cr_idx),
       .cr_wdata_i      (cr_wdata),
@@ -65,7 +76,15 @@ module tb_lsu;
       .dtcm_sys_claim_i(claim),
       .creg_req_o      (creg_req),
       .creg_rsp_i      (creg_rsp),
-      .sb_empty_o      (sb_empty)
+      .sb_empty_o      (sb_empty),
+      .dc_load_req_o   (dc_load_req),
+      .dc_load_rsp_i   (dc_load_rsp),
+      .dc_load_use_o   (dc_load_use),
+      .dc_store_req_o  (dc_store_req),
+      .dc_store_gnt_i  (dc_store_gnt),
+      .dc_flush_o      (dc_flush),
+      .dc_replay_o     (dc_replay),
+      .dc_replay_wait_i(1'b0)
   );
 
   mz_tcm #(
@@ -105,6 +124,64 @@ module tb_lsu;
     if (creg_req.valid && !creg_req.we) begin
       if (creg_req.offset < 16'(4 * CregWords)) creg_rsp.rdata = creg_regs[creg_req.offset[7:2]];
       else creg_rsp.err = 1'b1;
+    end
+  end
+
+  // D-CACHE STAND-IN
+  // Every DRAM load fill fails, so a DRAM load traps with LOAD_BUS. DRAM
+  // stores are taken at random and must arrive in commit order.
+  typedef struct {
+    addr_t      row;
+    logic [7:0] mask;
+    dword_t     data;
+  } dram_store_t;
+
+  dram_store_t dram_expected[$];
+  int dram_stores_checked = 0;
+  int dram_replays = 0;
+  logic [NumMemSlots-1:0] dc_granted_q = '0;
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NumMemSlots; s++) begin
+      dc_load_rsp[s] = '0;
+      dc_load_rsp[s].gnt = dc_load_req[s].valid && $urandom_range(0, 99) < 70;
+      dc_load_rsp[s].rvalid = dc_granted_q[s];
+      dc_load_rsp[s].err = dc_granted_q[s];
+      dc_load_rsp[s].rdata = {$urandom, $urandom};
+    end
+    dc_store_gnt = dc_store_req.valid && $urandom_range(0, 99) < 30;
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NumMemSlots; s++) dc_granted_q[s] <= dc_load_rsp[s].gnt;
+    if (core_rst_n) begin
+      if (dc_flush !== flush || dc_replay !== replay) fail("D-cache flush differs from the LSU's");
+      for (int s = 0; s < NumMemSlots; s++) begin
+        if (dc_load_use[s] && !dc_granted_q[s]) fail("D-cache lookup used without a grant");
+      end
+      if (dc_store_req.valid && dc_store_gnt) begin
+        if (dram_expected.size() == 0) begin
+          fail("DRAM store drained that was never committed");
+        end else begin
+          dram_store_t e;
+          e = dram_expected.pop_front();
+          if (dc_store_req.addr != {e.row[31:3], 3'd0} || dc_store_req.be != e.mask) begin
+            fail($sformatf(
+                 "DRAM store %08x/%02x drained, expected %08x/%02x",
+                 dc_store_req.addr,
+                 dc_store_req.be,
+                 e.row,
+                 e.mask
+                 ));
+          end
+          for (int b = 0; b < 8; b++) begin
+            if (e.mask[b] && dc_store_req.wdata[b*8+:8] != e.data[b*8+:8]) begin
+              fail($sformatf("DRAM store %08x byte %0d data differs", e.row, b));
+            end
+          end
+          dram_stores_checked++;
+        end
+      end
     end
   end
 
@@ -190,6 +267,8 @@ module tb_lsu;
         1: r.data = mop.sign ? dword_t'({{16{raw[15]}}, raw[15:0]}) : raw;
         default: r.data = raw;
       endcase
+    end else if (r.addr >= DramBase) begin
+      if (!mop.store) r.cause = CauseLoadBus;
     end else if (r.addr >= CregBase && r.addr < CregBase + CregBytes) begin
       if (size_log != 2) r.cause = mop.store ? CauseStoreUnmapped : CauseLoadUnmapped;
       else if (user_mode) r.cause = CausePrivilege;
@@ -208,7 +287,13 @@ module tb_lsu;
   function automatic void model_store(mz_mem_op_t mop, addr_t addr);
     int bytes;
     bytes = 1 << int'(mop.size);
-    if (addr >= CregBase) begin
+    if (addr >= DramBase) begin
+      dram_store_t e;
+      e.row  = {addr[31:3], 3'd0};
+      e.mask = 8'(((1 << bytes) - 1) << addr[2:0]);
+      e.data = mop.wdata << (8 * addr[2:0]);
+      dram_expected.push_back(e);
+    end else if (addr >= CregBase) begin
       model_creg[(addr-CregBase)>>2] = mop.wdata[31:0];
     end else begin
       for (int b = 0; b < bytes; b++) model_mem[addr-DtcmBase+b] = mop.wdata[b*8+:8];
@@ -475,6 +560,26 @@ module tb_lsu;
     end
   endfunction
 
+  // DRAM stores in every slot, with TCM stores and loads among them, fill the
+  // DRAM entries so that bundles are squashed while TCM stores still commit
+  function automatic void push_dram_burst();
+    for (int k = 0; k < 24; k++) begin
+      bundle_t b;
+      b = empty_bundle();
+      for (int s = 0; s < NumMemSlots; s++) begin
+        int size_log;
+        size_log = $urandom_range(0, 3);
+        if (s == 1 && k % 3 == 2) begin
+          b.op[s] = mem_op($urandom_range(0, 1), size_log,
+                           AreaCore + 32'(8 * $urandom_range(0, 31)), 1'b0);
+        end else begin
+          b.op[s] = mem_op(1'b1, size_log, DramBase + 32'(8 * $urandom_range(0, 1023)), 1'b0);
+        end
+      end
+      push_bundle(b);
+    end
+  endfunction
+
   // PIPELINE DRIVER
   int committed = 0;
   int trapped = 0;
@@ -490,13 +595,17 @@ module tb_lsu;
 
   bit ex2_requeue = 1'b0;  // squashed, to run again after the flush
 
-  function automatic void evaluate_ex2(output bit do_commit, output bit do_flush);
+  function automatic void evaluate_ex2(output bit do_commit, output bit do_flush,
+                                       output bit do_replay);
     slot_result_t r[NumMemSlots];
     bit trap;
+    bit replay_slot;
     ex2_requeue = 1'b0;
     do_commit = 1'b0;
     do_flush = 1'b0;
+    do_replay = 1'b0;
     trap = 1'b0;
+    replay_slot = 1'b0;
     for (int s = 0; s < NumMemSlots; s++) begin
       if (ex2.op[s].valid) begin
         r[s] = model_slot(ex2.op[s], ex2.user);
@@ -547,8 +656,20 @@ module tb_lsu;
                  ));
           end
         end
-        if (r[s].cause != CauseNone) trap = 1'b1;
+        if (res[s].replay && !trap && !replay_slot) begin
+          if (!ex2.op[s].store || r[s].addr < DramBase)
+            fail("replay of a slot that is no DRAM store");
+          replay_slot = 1'b1;
+        end
+        if (r[s].cause != CauseNone && !replay_slot) trap = 1'b1;
       end
+    end
+    if (replay_slot) begin
+      dram_replays++;
+      do_flush = 1'b1;
+      do_replay = 1'b1;
+      ex2_requeue = 1'b1;
+      return;
     end
     if (ex2.mfc) begin
       mfc_checked++;
@@ -603,7 +724,7 @@ module tb_lsu;
                dut.creg_wait_q,
                dut.sb_count
                ));
-          $finish;
+          $fatal(1);
         end
       end else begin
         hold_run = 0;
@@ -634,7 +755,7 @@ module tb_lsu;
       end
       if (cycle > Watchdog) begin
         fail("watchdog expired");
-        $finish;
+        $fatal(1);
       end
     end
   end
@@ -642,19 +763,22 @@ module tb_lsu;
   always @(negedge clk) begin
     bit do_commit;
     bit do_flush;
+    bit do_replay;
     for (int s = 0; s < NumMemSlots; s++) op[s] = ex1.op[s];
     user = ex1.user;
     cr_rd_idx = ex2.cr;
     commit = 1'b0;
     flush = 1'b0;
+    replay = 1'b0;
     cr_we = 1'b0;
     cr_idx = ex2.cr;
     cr_wdata = ex2.cr_data;
     #1;
     if (core_rst_n && ex2.valid && !hold) begin
-      evaluate_ex2(do_commit, do_flush);
+      evaluate_ex2(do_commit, do_flush, do_replay);
       commit = do_commit;
       flush  = do_flush;
+      replay = do_replay;
       cr_we  = do_commit && ex2.mtc;
     end else if (core_rst_n && ex2.valid && hold && $urandom_range(0, 999) < 5) begin
       // A held bundle squashed as if by an interrupt
@@ -851,6 +975,7 @@ module tb_lsu;
     for (int k = 0; k < random_bundles; k++) begin
       if (k % 500 == 0) push_ag_setup($urandom_range(0, NumAgs - 1));
       if (k % 1000 == 500) push_store_burst();
+      if (k % 1000 == 750) push_dram_burst();
       if (k % 10000 == 5000) begin
         run_queue();
         core_reset();
@@ -896,6 +1021,10 @@ module tb_lsu;
     $display(
         "tb_lsu: %0d full forwards, %0d partial holds, %0d slot bank conflicts, %0d held cycles, %0d system reads",
         fwd_full, fwd_partial, slot_conflicts, held_cycles, sys_reads_checked);
+    $display("tb_lsu: %0d DRAM stores drained in order, %0d bundles replayed for DRAM entries",
+             dram_stores_checked, dram_replays);
+    if (dram_expected.size() != 0) fail("committed DRAM stores never drained");
+    if (dram_replays == 0) fail("no bundle was squashed for want of a DRAM entry");
     if (fwd_full == 0 || fwd_partial == 0 || slot_conflicts == 0)
       fail("a forwarding or conflict case was never reached");
     if (errors != 0) begin
