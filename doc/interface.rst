@@ -177,9 +177,10 @@ Offset  Name          Core  Contents
 A walk covers every line from the line of DC_START to the line of DC_END, and
 none when DC_END is below DC_START. A write to DC_CMD while BUSY is set is
 dropped. BUSY reads 1 from the cycle after the DC_CMD write reaches the block
-until every line of the range is written back or dropped, so software polls
-DC_STATUS for completion. The write-backs of a clean have been issued then,
-but their B responses may still be outstanding.
+until every line of the range is dropped or written back and every
+write-back the walk started has its B response, so software polls DC_STATUS
+for completion. A clean followed by an I-cache invalidate of the same range
+is therefore safe once BUSY reads 0.
 
 The architectural effect of a walk is on DRAM and on later loads only:
 

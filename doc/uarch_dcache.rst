@@ -168,7 +168,9 @@ CLEAN_INVALIDATE       a dirty line is written back, then dropped
 A line to write back takes a free write-back buffer entry, so the walk may
 stall on it. While the walk runs, no MSHR is allocated for a line in the
 range, so a load of the range is replayed and a store waits in the buffer.
-DC_STATUS shows the walk's progress. A write to DC_CMD while BUSY is set is
+DC_STATUS shows the walk's progress. BUSY stays set after the last set until
+the write-back buffer entries that were in use at that point have their B
+responses, which covers every write-back of the walk. A write to DC_CMD while BUSY is set is
 ignored. A store to the range that drains after the walk passed its set may
 make the line dirty again, which is the order of the program.
 

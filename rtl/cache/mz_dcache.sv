@@ -117,6 +117,8 @@ module mz_dcache
   logic                                        walk_advance;
   logic                                        walk_mshr_clear;
   logic                                        clean_done;
+  logic                                        walk_done;
+  logic                                        wb_marked;
 
   function automatic logic in_walk(input line_t line, input logic all, input line_t first,
                                    input line_t last);
@@ -711,6 +713,8 @@ module mz_dcache
       .query_line_i  (mshr_lines),
       .query_busy_o  (wb_line_busy),
       .empty_o       (wb_empty),
+      .mark_i        (walk_done),
+      .marked_o      (wb_marked),
       .aw_o          (axi_req_o.aw),
       .aw_valid_o    (axi_req_o.aw_valid),
       .aw_ready_i    (axi_rsp_i.aw_ready),
@@ -955,6 +959,8 @@ module mz_dcache
       .op_o        (walk_op),
       .set_o       (walk_set),
       .advance_i   (walk_advance),
+      .done_o      (walk_done),
+      .wb_pending_i(wb_marked),
       .err_i       (fill_err || wb_err),
       .err_wb_i    (!fill_err),
       .err_line_i  (fill_err ? fill_err_line : wb_err_line),

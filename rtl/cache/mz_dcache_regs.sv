@@ -29,6 +29,8 @@ module mz_dcache_regs
     output logic      [          1:0] op_o,          // bit 0 clean, bit 1 invalidate
     output logic      [ SetWidth-1:0] set_o,
     input  logic                      advance_i,     // the current set is done
+    output logic                      done_o,        // the walk is past its last set
+    input  logic                      wb_pending_i,  // its write-backs wait for B
     // Bus error record
     input  logic                      err_i,
     input  logic                      err_wb_i,
@@ -84,7 +86,7 @@ module mz_dcache_regs
       OffStart: rdata = {start_q, LineOffsetWidth'(0)};
       OffEnd: rdata = {end_q, LineOffsetWidth'(0)};
       OffCmd: rdata = '0;
-      OffStatus: rdata = {16'd0, 8'(done_q), 7'd0, busy_o};
+      OffStatus: rdata = {16'd0, 8'(done_q), 7'd0, busy_o || wb_pending_i};
       OffErr: rdata = {30'd0, err_wb_q, err_pending_q};
       OffErrAddr: rdata = {err_line_q, LineOffsetWidth'(0)};
       default: known = 1'b0;
@@ -104,7 +106,7 @@ module mz_dcache_regs
   logic [CountWidth-1:0] span_sets;
 
   assign cmd_start = write && offset == OffCmd && creg_req_i.wdata[1:0] != 2'b00 &&
-      walk_q == WalkIdle;
+      walk_q == WalkIdle && !wb_pending_i;
   assign reset_start = clean_all_i && !clean_done_q && walk_q == WalkIdle && !cmd_start;
   assign span = {1'b0, end_q} - {1'b0, start_q};
 
@@ -186,6 +188,7 @@ module mz_dcache_regs
   end
 
   assign busy_o = walk_q != WalkIdle;
+  assign done_o = walk_q == WalkRun && done_q == count_q;
   assign run_o = walk_q == WalkRun && done_q != count_q;
   assign all_o = all_q;
   assign first_o = first_q;

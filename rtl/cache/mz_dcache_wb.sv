@@ -28,6 +28,9 @@ module mz_dcache_wb
     input  logic          [  NumMshrs-1:0][LineWidth-1:0] query_line_i,
     output logic          [  NumMshrs-1:0]                query_busy_o,
     output logic                                          empty_o,
+    // Write-backs a finished walk still waits for
+    input  logic                                          mark_i,
+    output logic                                          marked_o,
     // AXI write channels
     output mz_axi128_ax_t                                 aw_o,
     output logic                                          aw_valid_o,
@@ -89,6 +92,37 @@ module mz_dcache_wb
       end
     end
   end
+
+  // RESPONSE
+  logic [EntryWidth-1:0] b_idx;
+  logic                  b_id_ours;
+
+  assign b_idx = EntryWidth'(b_i.id - IdBase);
+  assign b_id_ours = b_i.id >= IdBase && 32'(b_i.id - IdBase) < NumEntries;
+  assign err_o = b_valid_i && b_id_ours && b_i.resp != AxiRespOkay;
+  assign err_line_o = line_q[b_idx];
+
+  // WALK MARKS
+  // Entries in use when a walk ends hold its last write-backs, and BUSY
+  // stays set until their B responses are in.
+  logic [NumEntries-1:0] marked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (mark_i) begin
+          marked_q[e] <= state_q[e] != WbFree &&
+              !(b_valid_i && b_id_ours && b_idx == EntryWidth'(e));
+        end else if (b_valid_i && b_id_ours && b_idx == EntryWidth'(e)) begin
+          marked_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign marked_o = |marked_q;
 
   // SENDER
   // One burst at a time: AW first, then its four W beats.
@@ -156,15 +190,6 @@ module mz_dcache_wb
       end
     end
   end
-
-  // RESPONSE
-  logic [EntryWidth-1:0] b_idx;
-  logic                  b_id_ours;
-
-  assign b_idx = EntryWidth'(b_i.id - IdBase);
-  assign b_id_ours = b_i.id >= IdBase && 32'(b_i.id - IdBase) < NumEntries;
-  assign err_o = b_valid_i && b_id_ours && b_i.resp != AxiRespOkay;
-  assign err_line_o = line_q[b_idx];
 
   // ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -603,7 +603,7 @@ module tb_dcache;
     word_t unused;
     start_walk(pool[0], pool[NumPoolLines-1] | 32'h3F, 3);
     wait_walk();
-    repeat (4 * latency_max + 20) idle_cycle();
+    if (writes.size() != 0) fail("BUSY fell before the walk's write-backs had their B responses");
     foreach (arch[a]) begin
       if (!line_excluded(a) && dram_byte(a) !== arch[a]) begin
         fail($sformatf(
