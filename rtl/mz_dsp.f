@@ -34,6 +34,9 @@ rtl/mem/mz_tcm.sv
 rtl/cache/mz_axi_arb.sv
 rtl/cache/mz_icache_regs.sv
 rtl/cache/mz_icache.sv
+rtl/cache/mz_dcache_wb.sv
+rtl/cache/mz_dcache_regs.sv
+rtl/cache/mz_dcache.sv
 rtl/host/mz_host.sv
 rtl/host/mz_host_axi_rd.sv
 rtl/host/mz_host_axi_wr.sv

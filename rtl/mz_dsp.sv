@@ -75,6 +75,17 @@ module mz_dsp
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
 
+  mz_dc_load_req_t [NumMemSlots-1:0]  dc_load_req;
+  mz_dc_load_rsp_t [NumMemSlots-1:0]  dc_load_rsp;
+  logic            [NumMemSlots-1:0]  dc_load_use;
+  mz_dc_store_req_t                   dc_store_req;
+  logic                               dc_store_gnt;
+  logic                               dc_flush;
+  logic                               dc_replay;
+  logic                               dc_replay_wait;
+  logic                               dcache_idle;
+  logic                               dcache_bus_err_irq;
+
   mz_core #(
       .Cfg(Cfg)
   ) u_core (
@@ -97,6 +108,14 @@ module mz_dsp
       .dtcm_sys_claim_i  (dtcm_sys_claim),
       .creg_req_o        (creg_req),
       .creg_rsp_i        (creg_rsp),
+      .dc_load_req_o     (dc_load_req),
+      .dc_load_rsp_i     (dc_load_rsp),
+      .dc_load_use_o     (dc_load_use),
+      .dc_store_req_o    (dc_store_req),
+      .dc_store_gnt_i    (dc_store_gnt),
+      .dc_flush_o        (dc_flush),
+      .dc_replay_o       (dc_replay),
+      .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .retire_o          (retire)
@@ -136,18 +155,44 @@ module mz_dsp
   block_t                                region4_rdata;
   axi_mst_req_t    [                1:0] cache_client_req;
   axi_mst_rsp_t    [                1:0] cache_client_rsp;
+  mz_creg_req_t                          dcache_creg_req;
+  mz_creg_rsp_t                          dcache_creg_rsp;
 
-  // The I-cache takes the lower half of the cache control block. The D-cache
-  // half answers every offset as reserved until the D-cache lands.
+  // The I-cache takes the lower half of the cache control block and the
+  // D-cache the upper half.
+  mz_dcache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_dcache (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .load_req_i   (dc_load_req),
+      .load_rsp_o   (dc_load_rsp),
+      .load_use_i   (dc_load_use),
+      .store_req_i  (dc_store_req),
+      .store_gnt_o  (dc_store_gnt),
+      .flush_i      (dc_flush),
+      .replay_i     (dc_replay),
+      .replay_wait_o(dc_replay_wait),
+      .clean_all_i  (quiesce && core_idle),
+      .idle_o       (dcache_idle),
+      .creg_req_i   (dcache_creg_req),
+      .creg_rsp_o   (dcache_creg_rsp),
+      .axi_req_o    (cache_client_req[1]),
+      .axi_rsp_i    (cache_client_rsp[1]),
+      .bus_err_irq_o(dcache_bus_err_irq)
+  );
+
   always_comb begin
     icache_creg_req = creg_block_req[CregBlockCache];
     icache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
         !creg_block_req[CregBlockCache].offset[CacheHalfBit];
+    dcache_creg_req = creg_block_req[CregBlockCache];
+    dcache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
+        creg_block_req[CregBlockCache].offset[CacheHalfBit];
     creg_block_rsp[CregBlockCache] = icache_creg_rsp;
-    if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) begin
-      creg_block_rsp[CregBlockCache] = '0;
-      creg_block_rsp[CregBlockCache].err = 1'b1;
-    end
+    if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
   end
 
   // Way conversion, the sequencer invalidate and region 4 are not wired yet
@@ -182,14 +227,11 @@ module mz_dsp
       .idle_o          (icache_idle)
   );
 
-  // The D-cache client stays idle until the D-cache lands
-  assign cache_client_req[1] = '0;
-
   // Outputs that wait for the fetch invalidate, REPART and region 4 wiring
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cache_outputs;
   assign unused_cache_outputs = ^{icache_seq_inval_done, icache_fetch_inval, icache_release_done,
-                                 region4_rdata, cache_client_rsp[1]};
+                                 region4_rdata};
   /* verilator lint_on UNUSEDSIGNAL */
 
   mz_axi_arb #(
@@ -279,7 +321,7 @@ module mz_dsp
       .boot_o            (boot),
       .boot_pc_o         (boot_pc),
       .quiesce_o         (quiesce),
-      .core_idle_i       (core_idle && icache_idle),
+      .core_idle_i       (core_idle && icache_idle && dcache_idle),
       .core_rst_no       (core_rst_req_n),
       .committed_pc_i    (committed_pc),
       .core_running_i    (core_running),
@@ -321,7 +363,7 @@ module mz_dsp
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, dma_irq,
-                          sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
+                          dcache_bus_err_irq, sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
 
