@@ -219,6 +219,8 @@ Tests
 Test               What it checks                                             Findings
 =================  =========================================================  ========
 lockstep_selftest  one model byte is changed, the run must fail on RD_DATA
+dram_selftest      one model byte of a stored DRAM word is changed after
+                   the clean, the DRAM compare must fail
 boot               reset states, host writes into region 0, OVL_COMMIT,       DR-1
                    SLVERR on the LIVE region, second commit refused, RUN,
                    a DSP-to-AP doorbell with its message and ap_irq_o
@@ -309,6 +311,8 @@ icache_errors      a failing demand block traps FETCH_BUS precisely once      DR
 dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR-2,
                    store-miss fill and write-back show in DC_ERR with         R-4
                    their line, then four fills open at once
+dcache_walk        a CLEAN walk written while the store-miss fills of its     R-1
+                   lines are out, DRAM compared as soon as BUSY falls
 dcache_reset       core reset with dirty lines, store misses and a load       DR-4
                    miss in flight, DRAM compared, run and reset again
 dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
