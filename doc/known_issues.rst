@@ -34,6 +34,17 @@ Failing tests
   against the test's budget of 12. The specification's bound of 4 waiting
   cycles per system request holds in the TCM unit test, and it is not settled
   whether the test or the host's in-order system-port queue changes.
+- ``icache_split``: after the core's range invalidate poisons the fill of a
+  line, fetch reads the line again while the poisoned read is still
+  outstanding. The I-cache note says the I-cache never has two reads of one
+  line outstanding. The retired words are right, and either the design or the
+  note will change.
+- ``dma_overlay``: OVL_COMMIT does not invalidate the I-cache lines of the DRAM
+  range that the region's OVL_LOAD read, so code run from that range before
+  the commit still runs in its old version afterwards. The region itself runs
+  the new image.
+- ``icache_repart`` and ``dma_abort_commit``: REPART ends with NOT_BUILT. The
+  abort and commit cases of ``dma_abort_commit`` pass before it.
 
 Missed or unmeasured targets
 ----------------------------
@@ -80,3 +91,30 @@ Weaknesses
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
+- The interrupt controller is not in the tree the memory tests run on, so the
+  R-1 case (a load miss, a write to its line by another master and an
+  interrupt that squashes the load, with a handler that invalidates the line
+  and reads it again) is not written. The D-cache bus-error interrupt is not
+  connected, and the tests poll DC_ERR instead.
+- The reference model does not hold cache contents. Tests invalidate only
+  lines without dirty data and write DRAM from outside only where the core
+  does not hold the line, because the model cannot tell which dirty bytes an
+  INVALIDATE drops or which stale line the core still reads.
+- The store-order check works per byte. It finds a write-back of stale data
+  after newer data and a value never stored, but a second write-back of a byte
+  with the same value passes, so "exactly once" is checked only as order and
+  final value. The order check has no checker self-test.
+- A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has
+  answered a read of that block or line with an error at any time before, not
+  only for the fetch or load that the failed fill served. The tests check the
+  number of traps in the DTCM.
+- DMA writes into DRAM reach the model as they are written, so DMA data into
+  DRAM is checked only where a test compares it with ``expect_copy``. The same
+  holds for DMA data into the TCMs, which comes from the trace.
+- When a D-cache fill fails, the testbench puts the line's DRAM bytes back into
+  the model at the last read beat. A store to that line that retires between
+  that beat and the MSHR's release would be dropped in the model and kept in
+  the design, so the tests keep stores away from failing lines.
+- ``dcache_errors`` shows that the MSHRs are free after the errors only by
+  four fills open at once afterwards, not by reading MSHR state.
+- ``random_dram`` programs store only about 50 DRAM bytes each.
