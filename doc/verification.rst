@@ -363,15 +363,9 @@ These tests wait for their units and are not in the suite yet:
 - interrupt latency from irq_i to the first handler bundle, an interrupt on the
   last bundle of a loop body, two requests of rising priority (DR-10) and
   during a stream of DRAM store misses (DR-5)
-- error injection on data fills, instruction fills and prefetches (DR-2), D-cache
-  maintenance against MSHRs still filling and a store-miss fill with SLVERR
-  (the D-cache cases of the rules for units not built yet)
-- core reset with DRAM stores buffered and fills in flight, every store in
-  DRAM exactly once (DR-4)
-- OVL_LOAD with an AXI error mid-transfer and DMA_ABORT during a waiting commit
-  (DR-1), DMA abort against another channel on the same bank
-- REPART with the PC in region 4 and with a transfer open (DR-3), core reset
-  with a LIVE region 4
+- the R-1 case: a load miss, a write to its line by another master and an
+  interrupt that squashes the load arrive together, and the handler
+  invalidates the line and must read the new data
 - MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
   an MPU fault
 - dbg_presetn_i falling in every phase of a debugger write into the DTCM
@@ -432,6 +426,11 @@ call_return, after two passes         0.00 extra cycles    at most 1
 loop_cost, seeds 1 and 2              0.000 extra cycles   no bubble at loop end
                                       per back edge
 imdct kernel, seeds 1 and 2           2,177 cycles         none
+fir64_dram kernel, second pass,       19,497 and 19,353    none (fir64 on DTCM buffers:
+seeds 1 and 2                         cycles, 3.36 and     18,755 cycles)
+                                      3.39 MACs per cycle
+imdct_dram kernel, second pass,       2,177 cycles         none (imdct on DTCM buffers:
+seeds 1 and 2                                              2,177 cycles)
 random, seeds 1 to 5                  all in lockstep      none
 cover points                          55 of 55 hit
 ====================================  ===================  ===============================
@@ -444,8 +443,14 @@ cycles for one system request, is measured directly in the TCM unit test,
 where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
-Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
-not tested.
+The memory tests ran on the branch with the I-cache, D-cache and DMA merged
+(``make test``, 61 passed, 0 failed, 5 listed known issues, 57 of 57 cover
+points hit). Four of the known issues are memory tests, listed with their
+reasons in the known issues. ``dcache_walk`` and ``dram_selftest`` were added
+after that run and passed alone. On the second pass the FIR over DRAM buffers
+takes 4 % more cycles than over the DTCM, and we have not traced where they
+go. Interrupts, MPU, debug and
+MPU_COMMIT are not tested here.
 
 Mutation
 --------
