@@ -265,6 +265,6 @@ Cache master IDs
 ~~~~~~~~~~~~~~~~
 
 The I-cache uses AXI IDs 0 to 7 and the D-cache 8 to 15 on ``cache_req_o``
-(cache microarchitecture, Shared AXI master). The master gives no order
-between different IDs, so where code is written through the D-cache, the clean
-of that range must finish before the I-cache range is invalidated.
+(cache microarchitecture, Shared AXI master). An I-cache read of a line waits
+while a write to that line has not had its B response, so code written through
+the D-cache and cleaned is fetched new after the I-cache range invalidate.

@@ -207,10 +207,18 @@ D-cache         8 to 15   the D-cache's own assignment
   granted.
 - R and B go to the client named by ID bit 3, with that client's ready.
 
-The I-cache only reads. Reads and writes of different IDs are not ordered by
-the master, so software must clean a D-cache range (which waits for its B
-responses) before it invalidates the same range in the I-cache. Within one ID,
-AXI keeps order, and the I-cache never has two reads of one line outstanding.
+Ordering per address:
+
+- An I-cache read of a line that a write still owes its B response waits in
+  the arbiter until that response has arrived. The arbiter keeps the line
+  range of up to four writes from their AW grant to their B response, and an
+  AW waits while all four are in use. So code written through the D-cache,
+  cleaned and then invalidated in the I-cache is read back new, even where
+  the clean reports done before its B responses.
+- The D-cache orders its own reads and writes, and within one ID AXI keeps
+  the order.
+- The I-cache never has two reads of one line outstanding in buffers that
+  answer fetch.
 
 ===========  ====================================================
 AR field     I-cache value

@@ -5,6 +5,7 @@ module mz_axi_arb
     parameter type axi_req_t = mz_axi128_req_t,
     parameter type axi_rsp_t = mz_axi128_rsp_t,
     parameter int unsigned WQueueDepth = 4,
+    parameter int unsigned NumTracked = 4,
     localparam int unsigned NumClients = 2
 ) (
     input  logic                      clk_i,
@@ -23,6 +24,51 @@ module mz_axi_arb
   localparam int unsigned QueueIdxWidth = $clog2(WQueueDepth);
   localparam int unsigned IcacheClient = 0;
   localparam int unsigned DcacheClient = 1;
+  localparam int unsigned LineOffsetWidth = 6;
+  localparam int unsigned LineWidth = AddrWidth - LineOffsetWidth;
+
+  typedef logic [LineWidth-1:0] line_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [AxiMstIdWidth-1:0] id;
+    line_t                    first;
+    line_t                    last;
+  } tracked_t;
+
+  // Lines written by a burst, the whole wrap container for WRAP
+  function automatic tracked_t burst_lines(addr_t addr, logic [7:0] len, logic [2:0] size,
+                                           mz_axi_burst_e burst, logic [AxiMstIdWidth-1:0] id);
+    tracked_t result;
+    addr_t    span;
+    addr_t    start;
+    span  = (addr_t'(len) + 1) << size;
+    start = (burst == AxiBurstWrap) ? (addr & ~(span - 1)) : addr;
+    if (burst == AxiBurstFixed) span = addr_t'(1) << size;
+    result.valid = 1'b1;
+    result.id = id;
+    result.first = start[AddrWidth-1:LineOffsetWidth];
+    result.last = line_t'((start + span - 1) >> LineOffsetWidth);
+    return result;
+  endfunction
+
+  function automatic logic covers(logic valid, line_t first, line_t last, line_t line);
+    return valid && line >= first && line <= last;
+  endfunction
+
+  // WRITES WAITING FOR B
+  // An I-cache read of a line that a write still owes a B response waits for
+  // that response, so code written through the D-cache and cleaned is never
+  // read back old, whatever the clean reports.
+  tracked_t [NumTracked-1:0] track_q;  // oldest first
+  tracked_t                  aw_lines;
+  logic                      aw_take;
+  logic                      track_full;
+  logic                      icache_read_blocked;
+  line_t                     icache_read_line;
+
+  assign track_full = track_q[NumTracked-1].valid;
+  assign icache_read_line = client_req_i[IcacheClient].ar.addr[AddrWidth-1:LineOffsetWidth];
 
   // READ ADDRESS
   // A prefetch of the I-cache goes only when the D-cache presents no read.
@@ -38,9 +84,18 @@ module mz_axi_arb
   assign ar_load = !ar_valid_q || mst_rsp_i.ar_ready;
 
   always_comb begin
+    icache_read_blocked = aw_take && covers(1'b1, aw_lines.first, aw_lines.last, icache_read_line);
+    for (int unsigned index = 0; index < NumTracked; index++) begin
+      if (covers(
+              track_q[index].valid, track_q[index].first, track_q[index].last, icache_read_line
+          )) begin
+        icache_read_blocked = 1'b1;
+      end
+    end
     for (int unsigned client = 0; client < NumClients; client++) begin
       ar_request[client] = client_req_i[client].ar_valid;
     end
+    ar_request[IcacheClient] = client_req_i[IcacheClient].ar_valid && !icache_read_blocked;
     ar_grant_valid = ar_request != '0;
     if (ar_request == 2'b11) begin
       if (client_req_i[IcacheClient].ar.id[PrefetchIdBit]) ar_grant = 1'(DcacheClient);
@@ -72,7 +127,6 @@ module mz_axi_arb
   logic          [   NumClients-1:0] aw_request;
   logic                              aw_grant_valid;
   logic                              aw_grant;
-  logic                              aw_take;
   logic          [  WQueueDepth-1:0] w_client_q;
   logic          [QueueIdxWidth-1:0] w_head_q;
   logic          [QueueIdxWidth-1:0] w_tail_q;
@@ -86,11 +140,50 @@ module mz_axi_arb
     for (int unsigned client = 0; client < NumClients; client++) begin
       aw_request[client] = client_req_i[client].aw_valid;
     end
-    aw_grant_valid = aw_request != '0 && w_count_q != (QueueIdxWidth + 1)'(WQueueDepth);
+    aw_grant_valid = aw_request != '0 && w_count_q != (QueueIdxWidth + 1)'(WQueueDepth) &&
+        !track_full;
     aw_grant = (aw_request == 2'b11) ? !aw_last_q : aw_request[1];
   end
 
   assign aw_take = aw_load && aw_grant_valid;
+  assign aw_lines = burst_lines(
+      client_req_i[aw_grant].aw.addr,
+      client_req_i[aw_grant].aw.len,
+      client_req_i[aw_grant].aw.size,
+      client_req_i[aw_grant].aw.burst,
+      client_req_i[aw_grant].aw.id
+  );
+
+  // A B response retires the oldest write of its ID
+  logic                      b_fire;
+  tracked_t [NumTracked-1:0] track_kept;
+
+  assign b_fire = mst_rsp_i.b_valid && mst_req_o.b_ready;
+
+  always_comb begin
+    logic removed;
+    int unsigned slot;
+    removed = 1'b0;
+    slot = 0;
+    track_kept = '0;
+    for (int unsigned index = 0; index < NumTracked; index++) begin
+      if (b_fire && !removed && track_q[index].valid && track_q[index].id == mst_rsp_i.b.id) begin
+        removed = 1'b1;
+      end else if (track_q[index].valid) begin
+        track_kept[slot] = track_q[index];
+        slot++;
+      end
+    end
+    if (aw_take) track_kept[slot] = aw_lines;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= '0;
+    end else begin
+      track_q <= track_kept;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +271,9 @@ module mz_axi_arb
       mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
       mst_req_o.aw
   ));
+
+  b_matches_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> track_q[0].valid);
 
   w_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -104,7 +104,7 @@ module tb_icache;
 
   burst_t reads[$];
   burst_t writes[$];
-  int unsigned b_pending[$];
+  burst_t b_pending[$];
   int ready_percent = 60;
   int latency_max = 30;
   int r_gap_percent = 20;
@@ -118,6 +118,12 @@ module tb_icache;
     int unsigned addr = (ax.addr & ~(bytes - 1)) + beat * bytes;
     if (ax.burst == AxiBurstWrap && addr >= lower + span) addr -= span;
     return addr;
+  endfunction
+
+  function automatic bit write_covers(mz_axi128_ax_t ax, addr_t addr);
+    for (int unsigned beat = 0; beat <= ax.len; beat++)
+      if (beat_addr(ax, beat) >> 6 == addr >> 6) return 1;
+    return 0;
   endfunction
 
   // Oldest read of a randomly chosen ID whose latency has passed
@@ -154,6 +160,13 @@ module tb_icache;
         if ((mst_req.ar.addr & 32'hfff) + bytes * (mst_req.ar.len + 1) > 32'h1000 &&
             mst_req.ar.burst == AxiBurstIncr)
           fail("read burst crosses 4 KB");
+        // No I-cache read of a line that a write still owes its B response
+        if (mst_req.ar.id[3] == 1'b0) begin
+          foreach (writes[i])
+            if (write_covers(writes[i].ax, mst_req.ar.addr)) fail("I-cache read passes a write");
+          foreach (b_pending[i])
+            if (write_covers(b_pending[i].ax, mst_req.ar.addr)) fail("I-cache read passes a write");
+        end
         if (mst_req.ar.id[3] == 1'b0) begin
           if (mst_req.ar.len != 3 || mst_req.ar.size != 4 || mst_req.ar.burst != AxiBurstWrap ||
               mst_req.ar.addr[3:0] != 0 || mst_req.ar.addr < DramBase)
@@ -183,9 +196,11 @@ module tb_icache;
         else begin
           automatic int unsigned addr = beat_addr(writes[0].ax, writes[0].beat);
           if (mst_req.w.last != (writes[0].beat == writes[0].ax.len)) fail("WLAST");
-          mem[addr & ~32'hf] = mst_req.w.data;
+          if ((addr & ~32'hf) >= CodeBase && (addr & ~32'hf) < CodeBase + (CodeBlocks << 4))
+            stale[addr&~32'hf].push_back(mem_block(addr & ~32'hf));
+          mem[addr&~32'hf] = mst_req.w.data;
           if (writes[0].beat == writes[0].ax.len) begin
-            b_pending.push_back(writes[0].ax.id);
+            b_pending.push_back(writes[0]);
             void'(writes.pop_front());
           end else writes[0].beat++;
         end
@@ -203,7 +218,7 @@ module tb_icache;
       // Write data is taken only once its address is in
       mst_rsp.w_ready <= $urandom_range(99) < ready_percent && writes.size() != 0;
       mst_rsp.b_valid <= b_pending.size() != 0;
-      if (b_pending.size() != 0) mst_rsp.b <= '{id: 4'(b_pending[0]), resp: AxiRespOkay};
+      if (b_pending.size() != 0) mst_rsp.b <= '{id: b_pending[0].ax.id, resp: AxiRespOkay};
 
       // A burst once started runs to its end, with random gaps
       if (r_index < 0) r_index = pick_read();
@@ -295,6 +310,8 @@ module tb_icache;
         client_req[1].aw = '0;
         client_req[1].aw.id = 4'(8 + $urandom_range(7));
         client_req[1].aw.addr = DataBase + ($urandom_range(1023) << 4);
+        // Some writes land in the code, as code written through the D-cache
+        if ($urandom_range(99) < 30) client_req[1].aw.addr = random_block();
         client_req[1].aw.len = 8'($urandom_range(3));
         if (client_req[1].aw.addr[11:0] > 12'hfc0) client_req[1].aw.len = 0;
         client_req[1].aw.size = 3'd4;
