@@ -69,6 +69,9 @@ module mz_tb
       .rsp_o(cache_rsp)
   );
 
+  // The D-cache is built, so the cache master may be busy
+  initial u_cache_mem.expect_idle = 0;
+
   mz_axi_mem_bfm #(
       .Name("dma")
   ) u_dma_mem (
