@@ -70,7 +70,7 @@ module mz_tb
       .rsp_o(cache_rsp)
   );
 
-  // The I-cache is built, so the cache master may be busy
+  // The caches are built, so the cache master may be busy
   initial u_cache_mem.expect_idle = 0;
 
   mz_axi_mem_bfm #(
