@@ -328,6 +328,9 @@ dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,     DR
 dma_abort_bank     channel 0 aborted while channel 1 bursts to the same
                    banks and channel 2 writes to DRAM, the landed prefix
                    of channel 0 matches BYTES, the rest unchanged
+overlay_playback   a playback kernel on ping-pong DMA frames, run alone and   DR-1
+                   again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
+                   fails above 5 % slowdown or on differing checksums
 =================  =========================================================  ========
 
 The findings are those of the design review. DTCM RMW, loop buffer and debug
