@@ -46,18 +46,10 @@ Failing tests
 - ``icache_repart`` and ``dma_abort_commit``: REPART ends with NOT_BUILT. The
   abort and commit cases of ``dma_abort_commit`` pass before it.
 
-- ``overlay_playback``: the reference model in this tree has no DMA channel
-  registers, so it traps on the kernel's first access to them while the design
-  goes on. The model side is written separately from the design. With that
-  model in a scratch copy of the tree the test passed on seeds 1 to 4 with a
-  slowdown of 0.71 % to 1.03 %.
-
 Missed or unmeasured targets
 ----------------------------
 
 - Interrupt latency cannot be measured until the interrupt controller exists.
-- The slowdown of a playback loop during a 32 KB overlay load is not measured
-  in this tree, because ``overlay_playback`` fails in lockstep as listed above.
 
 Weaknesses
 ----------

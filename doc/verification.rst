@@ -432,6 +432,8 @@ imdct kernel, seeds 1 and 2           2,177 cycles         none
 fir64_dram kernel, second pass,       19,497 and 19,353    none (fir64 on DTCM buffers:
 seeds 1 and 2                         cycles, 3.36 and     18,755 cycles)
                                       3.39 MACs per cycle
+overlay_playback, seeds 1 and 2       0.72 % and 0.75 %    at most 5 %
+                                      slowdown
 imdct_dram kernel, second pass,       2,177 cycles         none (imdct on DTCM buffers:
 seeds 1 and 2                                              2,177 cycles)
 random, seeds 1 to 5                  all in lockstep      none
