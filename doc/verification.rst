@@ -212,6 +212,10 @@ unmapped space get DECERR, reserved host register offsets get SLVERR, and a
 write burst gets its worst beat response. The AP model refuses to send an INCR
 burst across a 4 KB boundary, which AXI forbids.
 
+After an OVL_LOAD that returned OK, REGION_STATE may show the region LOADING or
+SEALED, because the transfer can end before the read. The script accepts both
+until the next OVL_COMMIT of the region.
+
 Tests
 -----
 

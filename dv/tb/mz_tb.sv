@@ -711,8 +711,8 @@ module mz_tb
         longint unsigned limit = cycle + option("cycles", 1_000_000);
         while (!u_lockstep.end_seen && cycle < limit && errors == 0) @(posedge clk);
         if (!u_lockstep.end_seen && errors == 0)
-          fail($sformatf("field=END expected=trap 31 seen=none after %0d cycles, %0d bundles",
-                         option("cycles", 1_000_000), u_lockstep.bundles));
+          fail($sformatf("field=END expected=trap 31 seen=none after %0d cycles, %0d bundles, last pc=%08h",
+                         option("cycles", 1_000_000), u_lockstep.bundles, u_lockstep.last_pc));
         else if (errors == 0)
           $display("END bundles=%0d cycles=%0d", u_lockstep.bundles,
                    u_lockstep.end_cycle - u_lockstep.first_cycle + 1);

@@ -30,8 +30,10 @@ wait_store:
         . | sw r15, [r20+0x10]
         . | lw r16, [r2+4]
 
-; A dirty victim whose write-back fails is reported with WB set
+; A dirty victim whose write-back fails is reported with WB set. The load of
+; another word waits until the dirty line is in, so the two lines after it evict it.
         . | sw r11, [r3+0]
+        . | lw r19, [r3+8]
         . | lw r17, [r6+0]
         . | lw r18, [r7+0]
 wait_wb:
