@@ -34,11 +34,6 @@ Failing tests
   against the test's budget of 12. The specification's bound of 4 waiting
   cycles per system request holds in the TCM unit test, and it is not settled
   whether the test or the host's in-order system-port queue changes.
-- ``icache_split``: after the core's range invalidate poisons the fill of a
-  line, fetch reads the line again while the poisoned read is still
-  outstanding. The I-cache note says the I-cache never has two reads of one
-  line outstanding. The retired words are right, and either the design or the
-  note will change.
 - ``dma_overlay``: OVL_COMMIT does not invalidate the I-cache lines of the DRAM
   range that the region's OVL_LOAD read, so code run from that range before
   the commit still runs in its old version afterwards. The region itself runs

@@ -37,6 +37,15 @@ and the caches see each other's writes. A byte never written reads as a hash of
 its address, and the reference model uses the same hash, so the two agree
 without loading DRAM first.
 
+The cache model also checks the rules of the cache master: fills are 64-byte
+WRAP bursts, write-backs 64-byte INCR bursts from the line base with every
+strobe, the D-cache keeps one transaction per ID, and no read overlaps a write
+that still waits for its B response. A second I-cache read of a line while the
+first is out fails, unless the first returned an error beat or a range
+invalidate or OVL_COMMIT has started since it was accepted, because its buffer
+then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
+every strobe and at most four bursts open.
+
 Store order in DRAM
 ~~~~~~~~~~~~~~~~~~~
 

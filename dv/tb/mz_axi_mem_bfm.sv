@@ -70,6 +70,7 @@ module mz_axi_mem_bfm
     mz_axi_resp_e resp;               // whole-transaction response of a write
     mz_axi_resp_e beat_resp[$];       // per-beat responses of a read
     byte unsigned data[$];            // read data taken at AR when snapshot_reads is set
+    int unsigned epoch;               // I-cache release epoch when the read was accepted
   } pending_t;
 
   pending_t aw_queue[$];
@@ -133,6 +134,7 @@ module mz_axi_mem_bfm
     int rule_used[$];
     read.ax = ax;
     read.due = cycle + latency();
+    read.epoch = icache_release_epoch;
     if (snapshot_reads)
       for (int unsigned beat = 0; beat <= ax.len; beat++)
         for (int unsigned lane = 0; lane < 16; lane++)
@@ -202,7 +204,8 @@ module mz_axi_mem_bfm
       else if (ax.id >= 12) what = "read ID";
       else if (ax.id >= 8 && id_open(ax.id)) what = "second D-cache transaction on one ID";
       else if (ax.id < 8) foreach (r_pending[i])
-        if (r_pending[i].ax.id < 8 && (r_pending[i].ax.addr >> 6) == (ax.addr >> 6))
+        if (r_pending[i].ax.id < 8 && (r_pending[i].ax.addr >> 6) == (ax.addr >> 6) &&
+            r_pending[i].epoch == icache_release_epoch && !r_pending[i].error)
           what = "second I-cache read of one line";
     end else if (Name == "cache") begin
       if (ax.burst != AxiBurstIncr || ax.len != 3 || (ax.addr & 32'h3f) != 0) what = "write-back burst";

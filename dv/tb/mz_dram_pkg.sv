@@ -99,6 +99,11 @@ package mz_dram_pkg;
     end
   endfunction
 
+  // I-CACHE RELEASES
+  // A range invalidate or OVL_COMMIT leaves the reads already out in buffers that
+  // answer no fetch, so the line may be read again before they end.
+  int unsigned icache_release_epoch = 0;
+
   // After a system reset the model has forgotten its DRAM, and dirty lines are gone.
   function automatic void dram_resync();
     foreach (image[a]) mzm_write8(a, image[a]);

@@ -136,6 +136,8 @@ module mz_lockstep
         check("ST_DATA", m, model_pair(MZM_ST_LO, MZM_ST_HI, m) & size_mask(size),
               r.store[m].data & size_mask(size));
         shadow_forget(r.store[m].addr, 1 << size);
+        if (mzm_last(MZM_ST_ADDR, m) == CregBase + 32'(RegIcInvCtrl) && mzm_last(MZM_ST_LO, m) & 1)
+          icache_release_epoch++;
         if (mzm_last(MZM_ST_ADDR, m) >= DramBase)
           note_core_store(mzm_last(MZM_ST_ADDR, m), 1 << size, model_pair(MZM_ST_LO, MZM_ST_HI, m));
       end

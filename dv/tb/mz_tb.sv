@@ -456,6 +456,7 @@ module mz_tb
     endcase
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
+    if (code == 2) icache_release_epoch++;
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
     if (option("during", 0) != 0) begin
       command_during(command);
