@@ -11,10 +11,6 @@ Features not built yet
 
 - I-cache: a fetch from DRAM returns a bus error from a stand-in in the top
   level, so it traps with FETCH_BUS instead of fetching.
-- D-cache: data accesses to DRAM trap with LOAD_UNMAPPED or STORE_UNMAPPED,
-  where the reference model performs them. The two store buffer entries kept for
-  TCM and register stores have no use until DRAM stores exist, and are not
-  implemented.
 - MPU: no execute or data permission check, so the MPU causes never occur.
 - Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
   forever, RETI returns to its fall-through address, and ILEVEL reads 8.
@@ -24,8 +20,12 @@ Features not built yet
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
-  control, DMA) are reserved until their units land.
+- Core-local register blocks at 0x1000 and above (interrupts, MPU, DMA) are
+  reserved until their units land. In the cache control block only the
+  D-cache half answers, and the I-cache offsets read as reserved.
+- The D-cache bus error interrupt (``bus_err_irq_o``, source 26) is tied to
+  nothing until the interrupt controller lands, and its master is connected
+  straight to the cache port until the arbiter shared with the I-cache lands.
 
 Failing tests
 -------------
@@ -55,6 +55,20 @@ Weaknesses
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.
+- A D-cache miss makes issue wait for the whole line to be installed, not
+  only for the critical beat. While a line is installed, DRAM loads are
+  refused for up to 8 cycles.
+- A DTCM store queued behind two DRAM stores that wait for an MSHR cannot
+  drain before them, and a load partly covered by a buffered DRAM store waits
+  for that store, which may wait for DRAM. The two kept entries let a
+  handler's TCM stores commit, but they do not bound its drain time.
+- Issue waits for a fill with no bound other than the DRAM latency. The
+  interrupt controller must take an interrupt while issue waits, because no
+  bundle reaches commit then.
+- The reference model has no D-cache registers, so ``dram_smoke`` uses none,
+  and a test that polls DC_STATUS cannot run in lockstep yet.
+- mz_dcache.sv is longer than the 600 lines of logic the house style allows
+  for one file, and mz_dcache has not been synthesized.
 - mz_lsu synthesized alone misses by 33 ps under the unit's port budget on the
   path from the EX1 address generator to the DTCM request, because the store
   buffer's drain choice waits for the load address. In the top the same path

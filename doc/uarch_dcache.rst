@@ -231,14 +231,80 @@ axi_rsp_i              in     mz_axi128_rsp_t
 bus_err_irq_o          out    logic                 DC_ERR.PENDING, interrupt source 26
 =====================  =====  ====================  ===========================================
 
+Verification
+------------
+
+``make test-dcache`` runs ``tb_dcache`` at seeds 1 to 3 and fails unless every
+run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail every
+fill of one line and every write-back of another. The testbench has its own
+models and does not look inside the design except to check that every MSHR is
+free at the end.
+
+=================  ===========================================================
+Part               Content
+=================  ===========================================================
+driver             bundles of one or two loads of every size, held and asked
+                   again while refused, squashed on a miss with
+                   ``replay_wait`` honoured, abandoned at random by a flush
+                   that is not a replay; a store buffer of 6 entries drained
+                   through the store port; DC_CMD walks with random ranges
+                   during traffic
+byte model         program-order memory, every load byte checked unless a
+                   buffered store covers it; the history of every byte, so a
+                   write-back that carries an older value than the previous
+                   write-back, or a value never stored, fails
+AXI memory         random ready on every channel, random latency, R beats
+                   interleaved across IDs, SLVERR on fills and write-backs of
+                   chosen lines; checks of burst form, IDs 8 to 13, one
+                   transaction per ID, valid held with a stable payload, and
+                   no read of a line whose write-back has no B response
+errors             LOAD_BUS only for a failing line, never a hit on it, at
+                   most 40 replays of one bundle, DC_ERR_ADDR always a
+                   failing line, interrupts raised when stores hit a failing
+                   fill
+directed           CLEAN_INVALIDATE of every pool line, then DRAM compared
+                   with no write left outstanding once BUSY falls; lines
+                   brought in clean, changed in DRAM behind the cache and
+                   invalidated, then loaded again
+end                the core-reset clean must report idle, DRAM must equal
+                   the program's stores, and after a reset loads read them
+=================  ===========================================================
+
+====  ============================================================  ======
+Seed  Traffic of one run                                            Result
+====  ============================================================  ======
+1     5,012 loads, 1,771 replays, 113 walks, 2,652 fills,           pass
+      1,516 write-backs
+2     4,689 loads, 193 LOAD_BUS traps, 155 bus error interrupts,    pass
+      291 failed fills, 62 failed write-backs
+3     4,694 loads, 177 LOAD_BUS traps, 153 bus error interrupts,    pass
+      275 failed fills, 59 failed write-backs
+====  ============================================================  ======
+
+We broke the design twice by hand to see the testbench fail. A read-modify-write
+that rewrites its whole column fails on the write-back history at every seed,
+and a fill that does not wait for the write-back of its line fails on the AXI
+order check at every seed.
+
+In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM, so lines are
+evicted dirty and filled again, and reads it back with two loads per bundle.
+Every load is compared with the reference model. It does not use the D-cache
+registers, which the model does not know yet.
+
 Limits
 ------
 
 - Issue waits for the whole line to be installed, not only for the critical
   beat, because there is no forwarding path from the MSHR line buffers. A
-  miss costs the fill latency plus about 8 cycles.
-- While a line is installed, every DRAM load is refused for up to 8 cycles.
+  miss costs the fill latency plus 4 to 8 cycles of install.
+- While a line is installed or a walk reads a dirty line, every DRAM load is
+  refused, for up to 8 cycles.
 - A DTCM store behind two DRAM stores that wait for an MSHR waits with them.
   The two kept entries let the handler's first TCM stores commit, but not
   drain.
-- A walk visits at least one set per line of its range, up to 128 sets.
+- A load partly covered by a buffered DRAM store waits for that store to
+  drain, which may wait for an MSHR and so for DRAM.
+- When a failed fill and a failed write-back end in one cycle, DC_ERR_ADDR
+  keeps the fill's line.
+- mz_dcache has not been synthesized, and its EX2 path from the tag compare
+  through the MSHR allocation is not timed.

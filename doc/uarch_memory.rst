@@ -2,7 +2,8 @@ Memory microarchitecture
 ========================
 
 The load/store unit (mz_lsu) turns the two memory operations of a bundle into
-DTCM reads, core-local register accesses and store buffer entries. The TCM block
+DTCM reads, D-cache lookups, core-local register accesses and store buffer
+entries. The TCM block
 (mz_tcm) holds the ITCM regions and the DTCM banks and serves the fetch port, the
 two core data ports and the 128-bit system port in every cycle. mz_sys_arb merges
 the host, DMA and debug requesters onto the system port. This note describes how
@@ -32,12 +33,15 @@ EX2
 The result of a load narrower than 64 bits is in bits 31:0 of ``res_o.rdata`` with
 bits 63:32 zero.
 
-We classify addresses with ``addr_target`` from mz_pkg, which is the one place a
-D-cache port will later hook in. Causes are decided in this order:
+We classify addresses with ``addr_target`` from mz_pkg. A DRAM load takes the
+same path as a DTCM load, with the D-cache in place of the DTCM bank, and its
+EX2 result is data, a miss or a failed fill. A miss marks the slot for replay,
+so the bundle is squashed at commit, and a failed fill gives LOAD_BUS. The
+D-cache note describes both. Causes are decided in this order:
 
 #. misaligned (LOAD/STORE_MISALIGNED)
-#. bad target: ITCM, DRAM while there is no D-cache, unmapped space, or a
-   core-local register access that is not 32 bits (LOAD/STORE_UNMAPPED)
+#. bad target: ITCM, unmapped space, or a core-local register access that is
+   not 32 bits (LOAD/STORE_UNMAPPED)
 #. core-local register in user mode (PRIVILEGE)
 #. core-local register at a reserved offset, found by the EX2 probe below
    (LOAD/STORE_UNMAPPED)
@@ -74,15 +78,21 @@ so the age of an entry is its position.
   counting drains, so it can hold one cycle more than needed but never overflows.
 - Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
   first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
-  in different banks, so stores to one address stay in order.
+  in different banks, or when one of the two is a DRAM store and the other a
+  DTCM store, so stores to one address stay in order.
+- A DRAM entry drains to the D-cache store port, one per cycle, from entry 0,
+  or from entry 1 when entry 0 is a DTCM store.
 - A register store drains from entry 0 only, over ``creg_req_o``, so it never
   passes an older DTCM store.
 - Drains use the core ports that no load of the cycle claims, and never a bank
   that such a load addresses.
 
-The two entries kept for TCM and register stores matter only once DRAM stores
-can enter the buffer. While there is no D-cache, a DRAM store traps with
-STORE_UNMAPPED and never enters it.
+DRAM stores may hold at most 6 entries, so two are kept for TCM and register
+stores (review case DR-5). The EX1 check counts the DRAM entries in use and the
+DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
+fit is not held, because the entries it waits for may wait for DRAM. Its
+store slot is marked for replay, the bundle is squashed at commit, and issue
+waits until a DRAM entry has left the buffer.
 
 Forwarding and partial overlap
 ------------------------------
@@ -130,8 +140,10 @@ Core-local registers
 --------------------
 
 A register load, and a register store as a probe for a reserved offset, use
-``creg_req_o`` in a held EX2 cycle once the store buffer is empty. At that point
-every older TCM and register store is done. The probe is a read, which has no
+``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
+register store. At that point every older TCM and register store is done,
+while older DRAM stores may still wait for an MSHR, so a register access never
+waits for DRAM. The probe is a read, which has no
 side effect on this bus. The first EX2 cycle of a bundle with a register access
 is always held, so one access costs at least one cycle and two accesses in one
 bundle take one cycle each. Register writes are drained from the store buffer
@@ -144,7 +156,7 @@ Hold causes
 each held EX2 cycle, for any of:
 
 - a DTCM read refused on its port (bank conflict, write-back cycle or system
-  claim)
+  claim), or a D-cache lookup refused on a column
 - a load partly covered by older stores
 - a core-local register access that is not done yet
 - too few free store buffer entries for the bundle's stores
@@ -303,7 +315,11 @@ tb_lsu        mz_lsu with the real mz_tcm, a pipeline driver that honours
               adjacent address in consecutive bundles at every size and
               offset; AG modes including values outside the software rule;
               misaligned, unmapped, privilege and reserved register causes;
-              system traffic on the same banks; a core reset after a drain
+              a D-cache stand-in whose fills all fail, so DRAM loads trap
+              with LOAD_BUS, and which takes DRAM stores at random and
+              checks them in commit order; bursts of DRAM stores that fill
+              the 6 DRAM entries, so bundles are squashed while TCM stores
+              among them commit; system traffic on the same banks; a core reset after a drain
               with bundles in the first cycle after it; final DTCM and
               register contents compared after the buffer drains
 tb_sys_arb    three random requesters, a slave with random grants and
@@ -341,8 +357,6 @@ at worst.
 Limits
 ------
 
-- DRAM data accesses trap until the D-cache is built, and the two kept store
-  buffer entries have no effect until then.
 - The MPU check is not in the LSU yet.
 - ``dtcm_sys_claim_i`` is not used by the LSU, because a claimed bank is already
   refused through the grant and the hold is derived from the grant.

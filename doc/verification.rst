@@ -27,8 +27,8 @@ Model                Job
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ===================  ==========================================================
 
-The caches and the DMA are not built yet, so both memory models also fail the
-run on any valid from their master.
+The DMA is not built yet, so its memory model also fails the run on any valid
+from its master. The model on the cache port serves the D-cache.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -183,6 +183,9 @@ bank_conflict      worst host read latency with two core accesses per
                    bundle, against the latency without them plus 5 cycles
 dtcm_rmw           host byte writes into words whose other bytes the core     DTCM
                    is storing, every byte checked at the end                  RMW
+dram_smoke         stores of every size over 28 KB of DRAM, so D-cache lines  D-cache
+                   are evicted dirty and filled again, read back with two
+                   loads per bundle through misses and replays
 loop_restore       loop A is left mid-body, loop B runs, loop A's registers   loop
                    are restored and its back edge must fetch loop A's code    buffer
 host_bursts        every burst type, size and length into the DTCM, a
