@@ -55,9 +55,8 @@ Weaknesses
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.
-- A D-cache miss makes issue wait for the whole line to be installed, not
-  only for the critical beat. While a line is installed, DRAM loads are
-  refused for up to 8 cycles.
+- While a D-cache line is installed, DRAM loads are refused for up to 8
+  cycles.
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot
   drain before them, and a load partly covered by a buffered DRAM store waits
   for that store, which may wait for DRAM. The two kept entries let a

@@ -57,9 +57,12 @@ Replay
 A bundle with a missing load is squashed at commit. It writes nothing, makes
 no retire record and is fetched again from its own address. Issue waits
 (``replay_wait``) until every MSHR that a load of the squashed bundle
-allocated or joined has installed its line or failed. A load that found no
-free MSHR makes issue wait until an MSHR is freed or the walk that held it
-ends. The bundle then runs again and hits, or traps if the fill failed.
+allocated or joined holds the beat of that load, or has failed. A load that
+found no free MSHR makes issue wait until an MSHR is freed or the walk that
+held it ends. The bundle then runs again. A load whose line is still in an
+MSHR is answered from the line buffer once its beat is in, which counts as a
+hit, so the rest of the fill and the install do not delay it. A load of a
+failed fill traps with LOAD_BUS.
 
 Replay has a lower priority than a fetch cause and ILLEGAL, and slot 1 comes
 before slot 2, so the trap order of the instruction set is kept. An interrupt
@@ -195,8 +198,9 @@ is not installed. Then:
   is reported, not retried, and is no longer owed to DRAM (review case R-4).
 - an MSHR that a squashed load waits for stays in the error state, and the
   replayed load traps with LOAD_BUS and the load address (review case DR-2).
-- the MSHR is freed otherwise, and also when a flush that is not a replay
-  abandons the squashed bundle.
+- the MSHR is freed otherwise. An MSHR in the error state is freed at the next
+  commit, or when a flush that is not a replay abandons the squashed bundle,
+  because no squashed load waits for it after either.
 
 A write-back whose B response is not OKAY sets DC_ERR.PENDING with the line
 address and DC_ERR.WB. The data of the line is lost.
@@ -221,6 +225,7 @@ load_use_i             in     logic x2              EX2, the LSU needs the data 
 store_req_i            in     mz_dc_store_req_t     DRAM store drained from the store buffer
 store_gnt_o            out    logic                 the store was taken this cycle
 flush_i, replay_i      in     logic                 LSU flush, and whether it is a replay
+commit_i               in     logic                 the bundle in EX2 commits
 replay_wait_o          out    logic                 issue waits for a fill
 clean_all_i            in     logic                 core-reset sequence asks for the clean
 idle_o                 out    logic                 clean done, MSHRs and AXI idle
@@ -273,18 +278,19 @@ end                the core-reset clean must report idle, DRAM must equal
 ====  ============================================================  ======
 Seed  Traffic of one run                                            Result
 ====  ============================================================  ======
-1     5,012 loads, 1,771 replays, 113 walks, 2,652 fills,           pass
-      1,516 write-backs
-2     4,689 loads, 193 LOAD_BUS traps, 155 bus error interrupts,    pass
-      291 failed fills, 62 failed write-backs
-3     4,694 loads, 177 LOAD_BUS traps, 153 bus error interrupts,    pass
-      275 failed fills, 59 failed write-backs
+1     4,983 loads, 1,702 replays, 576 answered from a line buffer,  pass
+      130 walks, 2,608 fills, 1,496 write-backs
+2     4,703 loads, 169 LOAD_BUS traps, 167 bus error interrupts,    pass
+      300 failed fills, 57 failed write-backs
+3     4,800 loads, 153 LOAD_BUS traps, 162 bus error interrupts,    pass
+      296 failed fills, 63 failed write-backs
 ====  ============================================================  ======
 
-We broke the design twice by hand to see the testbench fail. A read-modify-write
-that rewrites its whole column fails on the write-back history at every seed,
-and a fill that does not wait for the write-back of its line fails on the AXI
-order check at every seed.
+We broke the design three times by hand to see the testbench fail. A
+read-modify-write that rewrites its whole column fails on the write-back
+history, a fill that does not wait for the write-back of its line fails on the
+AXI order check, and a line buffer that answers one beat early fails on load
+data, each at every seed.
 
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM, so lines are
 evicted dirty and filled again, and reads it back with two loads per bundle.
@@ -294,9 +300,6 @@ registers, which the model does not know yet.
 Limits
 ------
 
-- Issue waits for the whole line to be installed, not only for the critical
-  beat, because there is no forwarding path from the MSHR line buffers. A
-  miss costs the fill latency plus 4 to 8 cycles of install.
 - While a line is installed or a walk reads a dirty line, every DRAM load is
   refused, for up to 8 cycles.
 - A DTCM store behind two DRAM stores that wait for an MSHR waits with them.

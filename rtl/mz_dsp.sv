@@ -82,6 +82,7 @@ module mz_dsp
   logic                               dc_store_gnt;
   logic                               dc_flush;
   logic                               dc_replay;
+  logic                               dc_commit;
   logic                               dc_replay_wait;
   logic                               dcache_idle;
   logic                               dcache_bus_err_irq;
@@ -115,6 +116,7 @@ module mz_dsp
       .dc_store_gnt_i    (dc_store_gnt),
       .dc_flush_o        (dc_flush),
       .dc_replay_o       (dc_replay),
+      .dc_commit_o       (dc_commit),
       .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
@@ -159,6 +161,7 @@ module mz_dsp
       .store_gnt_o  (dc_store_gnt),
       .flush_i      (dc_flush),
       .replay_i     (dc_replay),
+      .commit_i     (dc_commit),
       .replay_wait_o(dc_replay_wait),
       .clean_all_i  (quiesce && core_idle),
       .idle_o       (dcache_idle),

@@ -24,6 +24,7 @@ module mz_dcache
     output logic                         store_gnt_o,
     input  logic                         flush_i,
     input  logic                         replay_i,
+    input  logic                         commit_i,
     output logic                         replay_wait_o,
     // Core-reset sequence
     input  logic                         clean_all_i,
@@ -213,14 +214,31 @@ module mz_dcache
       !(load_gnt[1] && (load_cols[1] & st_cols) != '0);
 
   // EX2 LOOKUP
-  logic  [NumMemSlots-1:0]                 lk_valid_q;
-  addr_t [NumMemSlots-1:0]                 lk_addr_q;
-  line_t [NumMemSlots-1:0]                 lk_line;
-  logic  [NumMemSlots-1:0][   NumWays-1:0] lk_way_hit;
-  logic  [NumMemSlots-1:0]                 lk_hit;
-  logic  [NumMemSlots-1:0]                 lk_err;
-  logic  [NumMemSlots-1:0]                 lk_miss;
-  word_t [    NumWays-1:0][NumColumns-1:0] ram_rdata;
+  logic   [NumMemSlots-1:0]                  lk_valid_q;
+  addr_t  [NumMemSlots-1:0]                  lk_addr_q;
+  line_t  [NumMemSlots-1:0]                  lk_line;
+  logic   [NumMemSlots-1:0][    NumWays-1:0] lk_way_hit;
+  logic   [NumMemSlots-1:0]                  lk_hit;
+  logic   [NumMemSlots-1:0]                  lk_err;
+  logic   [NumMemSlots-1:0]                  lk_miss;
+  logic   [NumMemSlots-1:0]                  lk_fwd;
+  block_t [NumMemSlots-1:0]                  lk_fwd_row;
+  word_t  [    NumWays-1:0][ NumColumns-1:0] ram_rdata;
+
+  // Rows of each MSHR whose beats are in and good
+  logic   [   NumMshrs-1:0][RowsPerLine-1:0] arrived;
+
+  always_comb begin
+    for (int m = 0; m < NumMshrs; m++) begin
+      for (int row = 0; row < RowsPerLine; row++) begin
+        logic [RowWidth-1:0] order;
+        order = RowWidth'(row) - mshr_q[m].first_row;
+        arrived[m][row] = !mshr_q[m].err && ((mshr_q[m].state == MshrFill &&
+            (RowWidth + 1)'(order) < mshr_q[m].beats) ||
+            mshr_q[m].state inside {MshrReady, MshrInstall});
+      end
+    end
+  end
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_lookup
     set_t lk_set;
@@ -243,19 +261,36 @@ module mz_dcache
       end
     end
 
-    assign lk_miss[s] = lk_valid_q[s] && load_use_i[s] && !lk_hit[s] && !lk_err[s];
+    // A line still in its MSHR answers from the line buffer once the beat
+    // of the load is in, so a squashed load runs again without waiting for
+    // the rest of the fill.
+    always_comb begin
+      lk_fwd[s] = 1'b0;
+      lk_fwd_row[s] = '0;
+      for (int m = 0; m < NumMshrs; m++) begin
+        if (mshr_q[m].line == lk_line[s] && arrived[m][lk_addr_q[s][LineOffsetWidth-1:4]]) begin
+          lk_fwd[s] = 1'b1;
+          lk_fwd_row[s] = mshr_data_q[m][lk_addr_q[s][LineOffsetWidth-1:4]];
+        end
+      end
+    end
+
+    assign lk_miss[s] = lk_valid_q[s] && load_use_i[s] && !lk_hit[s] && !lk_fwd[s] && !lk_err[s];
 
     always_comb begin
       logic way;
       logic [XlenWidth-1:0] low;
       logic [XlenWidth-1:0] high;
-      way = lk_way_hit[s][1];
-      low = ram_rdata[way][{lk_addr_q[s][3], 1'b0}];
+      way  = lk_way_hit[s][1];
+      low  = ram_rdata[way][{lk_addr_q[s][3], 1'b0}];
       high = ram_rdata[way][{lk_addr_q[s][3], 1'b1}];
+      if (lk_fwd[s]) begin
+        {high, low} = lk_addr_q[s][3] ? lk_fwd_row[s][127:64] : lk_fwd_row[s][63:0];
+      end
       load_rsp_o[s] = '0;
       load_rsp_o[s].gnt = load_gnt[s];
       load_rsp_o[s].rvalid = lk_valid_q[s];
-      load_rsp_o[s].hit = lk_hit[s];
+      load_rsp_o[s].hit = lk_hit[s] || lk_fwd[s];
       load_rsp_o[s].err = lk_err[s];
       load_rsp_o[s].rdata = {high, low};
     end
@@ -287,7 +322,7 @@ module mz_dcache
   logic  [NumAllocs-1:0]                is_new;
   logic  [NumAllocs-1:0][MshrWidth-1:0] got_idx;
   logic  [NumAllocs-1:0]                new_way;
-  logic                                 flush_abandon;
+  logic                                 flush_abandon;  // no squashed bundle is left
   logic  [ NumMshrs-1:0]                installing;
 
   logic                                 st_line_error;
@@ -302,7 +337,7 @@ module mz_dcache
   end
 
   // A store to a line kept for a failed load waits until the load is abandoned
-  assign flush_abandon = flush_i && !replay_i;
+  assign flush_abandon = (flush_i && !replay_i) || commit_i;
   assign want[0] = lk_miss[0];
   assign want[1] = lk_miss[1];
   assign want[2] = store_req_i.valid && !st_hit && !st_line_error;
@@ -754,7 +789,8 @@ module mz_dcache
         mshr_q[m].state <= MshrFree;
       end
     end else begin
-      // Abandoned bundles owe nothing
+      // Once a bundle commits or is abandoned, no squashed load waits for a
+      // fill, and a failed one is no longer kept
       if (flush_abandon) begin
         for (int m = 0; m < NumMshrs; m++) begin
           mshr_q[m].owed <= 1'b0;
@@ -903,8 +939,33 @@ module mz_dcache
   end
 
   // REPLAY WAIT
-  // Issue waits for every MSHR a squashed load waits on. A load that got no
-  // MSHR waits until one is freed or the walk that held it ends.
+  // Issue waits until every MSHR a squashed load waits on has the load's
+  // beat, or has failed. A load that got no MSHR waits until one is freed or
+  // the walk that held it ends.
+  logic [NumMshrs-1:0][RowsPerLine-1:0] need_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMshrs; m++) begin
+        logic [RowsPerLine-1:0] need;
+        need = flush_abandon ? '0 : need_q[m];
+        for (int r = 0; r < NumAllocs; r++) begin
+          if (got[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
+            need = '0;
+          end
+        end
+        for (int r = 0; r < NumMemSlots; r++) begin
+          if (got[r] && got_idx[r] == MshrWidth'(m) && !flush_abandon) begin
+            need[lk_addr_q[r][LineOffsetWidth-1:4]] = 1'b1;
+          end
+        end
+        need_q[m] <= need;
+      end
+    end
+  end
+
   logic starved_q;
   logic walk_busy_q;
   logic any_freed;
@@ -931,7 +992,7 @@ module mz_dcache
   always_comb begin
     replay_wait_o = starved_q;
     for (int m = 0; m < NumMshrs; m++) begin
-      if (mshr_q[m].owed && active(mshr_q[m].state)) begin
+      if (mshr_q[m].owed && active(mshr_q[m].state) && (need_q[m] & ~arrived[m]) != '0) begin
         replay_wait_o = 1'b1;
       end
     end

@@ -50,6 +50,7 @@ module mz_core
     input  logic                            dc_store_gnt_i,
     output logic                            dc_flush_o,
     output logic                            dc_replay_o,
+    output logic                            dc_commit_o,
     input  logic                            dc_replay_wait_i,
 
     output mz_retire_t retire_o
@@ -233,6 +234,7 @@ module mz_core
       .dc_store_gnt_i  (dc_store_gnt_i),
       .dc_flush_o      (dc_flush_o),
       .dc_replay_o     (dc_replay_o),
+      .dc_commit_o     (dc_commit_o),
       .dc_replay_wait_i(dc_replay_wait_i)
   );
 

@@ -52,6 +52,7 @@ module mz_lsu
     input  logic                               dc_store_gnt_i,
     output logic                               dc_flush_o,
     output logic                               dc_replay_o,
+    output logic                               dc_commit_o,
     input  logic                               dc_replay_wait_i
 );
 
@@ -562,6 +563,7 @@ module mz_lsu
 
   assign dc_flush_o  = flush_i;
   assign dc_replay_o = replay_i;
+  assign dc_commit_o = commit_i;
 
   always_comb begin
     ex2_d = ex2_q;

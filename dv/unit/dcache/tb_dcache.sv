@@ -27,6 +27,7 @@ module tb_dcache;
   logic                               store_gnt;
   logic                               flush;
   logic                               replay;
+  logic                               commit = 1'b0;
   logic                               replay_wait;
   logic                               clean_all;
   logic                               idle;
@@ -48,6 +49,7 @@ module tb_dcache;
       .store_gnt_o  (store_gnt),
       .flush_i      (flush),
       .replay_i     (replay),
+      .commit_i     (commit),
       .replay_wait_o(replay_wait),
       .clean_all_i  (clean_all),
       .idle_o       (idle),
@@ -69,6 +71,13 @@ module tb_dcache;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Loads answered from an MSHR line buffer, counted to show the path is used
+  int unsigned forwarded = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) forwarded += dut.lk_fwd[0] && dut.lk_valid_q[0];
+  end
 
   // MEMORY MODEL
   // dram holds what the AXI memory holds, arch what the program has stored.
@@ -389,6 +398,7 @@ module tb_dcache;
     load_req <= '0;
     flush <= 1'b0;
     replay <= 1'b0;
+    commit <= 1'b0;
     creg_req <= '0;
   endtask
 
@@ -398,6 +408,7 @@ module tb_dcache;
     load_req <= '0;
     flush <= 1'b0;
     replay <= 1'b0;
+    commit <= 1'b0;
     creg_req.valid <= 1'b1;
     creg_req.we <= we;
     creg_req.offset <= offset;
@@ -438,6 +449,7 @@ module tb_dcache;
         @(negedge clk);
         flush <= 1'b0;
         replay <= 1'b0;
+        commit <= 1'b0;
         creg_req <= '0;
         for (int s = 0; s < NumMemSlots; s++) begin
           wanted[s] = !granted[s];
@@ -538,12 +550,14 @@ module tb_dcache;
           end
           loads_done++;
         end
+        commit <= 1'b1;
         done = 1'b1;
       end
     end
     @(negedge clk);
     flush  <= 1'b0;
     replay <= 1'b0;
+    commit <= 1'b0;
   endtask
 
   task automatic run_store();
@@ -552,6 +566,7 @@ module tb_dcache;
     while (sb.size() >= SbDepth) idle_cycle();
     commit_store(random_addr(size_log), size_log);
     idle_cycle();
+    commit <= 1'b1;
   endtask
 
   task automatic drain_sb();
@@ -727,6 +742,7 @@ module tb_dcache;
     if (reads.size() != 0 || writes.size() != 0) fail("AXI transactions left at idle");
     if (with_errors && stores_to_read_bad > 0 && irqs == 0) fail("no bus error interrupt");
     if (with_errors && read_errors > 0 && load_traps == 0) fail("no LOAD_BUS from failed fills");
+    if (forwarded == 0) fail("no load was answered from a line buffer");
 
     // After the reset, loads read what the clean wrote
     clean_all <= 1'b0;
@@ -739,8 +755,8 @@ module tb_dcache;
     for (int n = 0; n < 200; n++) run_loads(1 + ($urandom % 2), 1'b0);
 
     $display(
-        "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d abandoned, %0d walks, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
-        seed, label, loads_done, loads_hit_first, replays, load_traps, abandons, walks, irqs,
+        "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d abandoned, %0d walks, %0d loads from a line buffer, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
+        seed, label, loads_done, loads_hit_first, replays, load_traps, abandons, walks, forwarded, irqs,
         read_bursts, read_errors, write_bursts, write_errors);
     if (errors == 0) $display("tb_dcache: PASSED");
     else $display("tb_dcache: FAILED with %0d errors", errors);

@@ -51,6 +51,7 @@ module tb_lsu;
   mz_dc_store_req_t                   dc_store_req;
   logic                               dc_flush;
   logic                               dc_replay;
+  logic                               dc_commit;
 
   mz_lsu #(
       .Cfg(Cfg)
@@ -84,6 +85,7 @@ module tb_lsu;
       .dc_store_gnt_i  (dc_store_gnt),
       .dc_flush_o      (dc_flush),
       .dc_replay_o     (dc_replay),
+      .dc_commit_o     (dc_commit),
       .dc_replay_wait_i(1'b0)
   );
 
@@ -155,7 +157,9 @@ module tb_lsu;
   always @(posedge clk) begin
     for (int s = 0; s < NumMemSlots; s++) dc_granted_q[s] <= dc_load_rsp[s].gnt;
     if (core_rst_n) begin
-      if (dc_flush !== flush || dc_replay !== replay) fail("D-cache flush differs from the LSU's");
+      if (dc_flush !== flush || dc_replay !== replay || dc_commit !== commit) begin
+        fail("D-cache flush or commit differs from the LSU's");
+      end
       for (int s = 0; s < NumMemSlots; s++) begin
         if (dc_load_use[s] && !dc_granted_q[s]) fail("D-cache lookup used without a grant");
       end
