@@ -37,6 +37,9 @@ What is built and runs in the tests:
   bundle-atomic traps at the end of EX2.
 - Two loads or stores of up to 64 bits per cycle, eight address generators
   (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
+- A 16 KB two-way write-back D-cache for DRAM data with four MSHRs, hit under
+  miss, a two-line write-back buffer and range clean and invalidate. A load
+  miss squashes its bundle, which runs again once the beat it needs is in.
 - 128 KB ITCM in four regions with LOADING, SEALED and LIVE states and 128 KB
   DTCM in eight banks, with bank-conflict replay and a four-cycle starvation
   bound for the system port.
@@ -47,7 +50,7 @@ What is built and runs in the tests:
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
 
-Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
+Not built yet, and listed in doc/known_issues.rst: the I-cache, MPU,
 interrupt controller, DMA and debug unit, and the commands that need them.
 
 ## Documents
