@@ -57,9 +57,12 @@ Replay
 A bundle with a missing load is squashed at commit. It writes nothing, makes
 no retire record and is fetched again from its own address. Issue waits
 (``replay_wait``) until every MSHR that a load of the squashed bundle
-allocated or joined has installed its line or failed. A load that found no
-free MSHR makes issue wait until an MSHR is freed or the walk that held it
-ends. The bundle then runs again and hits, or traps if the fill failed.
+allocated or joined holds the beat of that load, or has failed. A load that
+found no free MSHR makes issue wait until an MSHR is freed or the walk that
+held it ends. The bundle then runs again. A load whose line is still in an
+MSHR is answered from the line buffer once its beat is in, which counts as a
+hit, so the rest of the fill and the install do not delay it. A load of a
+failed fill traps with LOAD_BUS.
 
 Replay has a lower priority than a fetch cause and ILLEGAL, and slot 1 comes
 before slot 2, so the trap order of the instruction set is kept. An interrupt
@@ -195,8 +198,9 @@ is not installed. Then:
   is reported, not retried, and is no longer owed to DRAM (review case R-4).
 - an MSHR that a squashed load waits for stays in the error state, and the
   replayed load traps with LOAD_BUS and the load address (review case DR-2).
-- the MSHR is freed otherwise, and also when a flush that is not a replay
-  abandons the squashed bundle.
+- the MSHR is freed otherwise. An MSHR in the error state is freed at the next
+  commit, or when a flush that is not a replay abandons the squashed bundle,
+  because no squashed load waits for it after either.
 
 A write-back whose B response is not OKAY sets DC_ERR.PENDING with the line
 address and DC_ERR.WB. The data of the line is lost.
@@ -221,6 +225,7 @@ load_use_i             in     logic x2              EX2, the LSU needs the data 
 store_req_i            in     mz_dc_store_req_t     DRAM store drained from the store buffer
 store_gnt_o            out    logic                 the store was taken this cycle
 flush_i, replay_i      in     logic                 LSU flush, and whether it is a replay
+commit_i               in     logic                 the bundle in EX2 commits
 replay_wait_o          out    logic                 issue waits for a fill
 clean_all_i            in     logic                 core-reset sequence asks for the clean
 idle_o                 out    logic                 clean done, MSHRs and AXI idle
@@ -231,14 +236,78 @@ axi_rsp_i              in     mz_axi128_rsp_t
 bus_err_irq_o          out    logic                 DC_ERR.PENDING, interrupt source 26
 =====================  =====  ====================  ===========================================
 
+Verification
+------------
+
+``make test-dcache`` runs ``tb_dcache`` at seeds 1 to 3 and fails unless every
+run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail every
+fill of one line and every write-back of another. The testbench has its own
+models and does not look inside the design except to check that every MSHR is
+free at the end.
+
+=================  ===========================================================
+Part               Content
+=================  ===========================================================
+driver             bundles of one or two loads of every size, held and asked
+                   again while refused, squashed on a miss with
+                   ``replay_wait`` honoured, abandoned at random by a flush
+                   that is not a replay; a store buffer of 6 entries drained
+                   through the store port; DC_CMD walks with random ranges
+                   during traffic
+byte model         program-order memory, every load byte checked unless a
+                   buffered store covers it; the history of every byte, so a
+                   write-back that carries an older value than the previous
+                   write-back, or a value never stored, fails
+AXI memory         random ready on every channel, random latency, R beats
+                   interleaved across IDs, SLVERR on fills and write-backs of
+                   chosen lines; checks of burst form, IDs 8 to 13, one
+                   transaction per ID, valid held with a stable payload, and
+                   no read of a line whose write-back has no B response
+errors             LOAD_BUS only for a failing line, never a hit on it, at
+                   most 40 replays of one bundle, DC_ERR_ADDR always a
+                   failing line, interrupts raised when stores hit a failing
+                   fill
+directed           CLEAN_INVALIDATE of every pool line, then DRAM compared
+                   with no write left outstanding once BUSY falls; lines
+                   brought in clean, changed in DRAM behind the cache and
+                   invalidated, then loaded again
+end                the core-reset clean must report idle, DRAM must equal
+                   the program's stores, and after a reset loads read them
+=================  ===========================================================
+
+====  ============================================================  ======
+Seed  Traffic of one run                                            Result
+====  ============================================================  ======
+1     4,983 loads, 1,702 replays, 576 answered from a line buffer,  pass
+      130 walks, 2,608 fills, 1,496 write-backs
+2     4,703 loads, 169 LOAD_BUS traps, 167 bus error interrupts,    pass
+      300 failed fills, 57 failed write-backs
+3     4,800 loads, 153 LOAD_BUS traps, 162 bus error interrupts,    pass
+      296 failed fills, 63 failed write-backs
+====  ============================================================  ======
+
+We broke the design three times by hand to see the testbench fail. A
+read-modify-write that rewrites its whole column fails on the write-back
+history, a fill that does not wait for the write-back of its line fails on the
+AXI order check, and a line buffer that answers one beat early fails on load
+data, each at every seed.
+
+In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM, so lines are
+evicted dirty and filled again, and reads it back with two loads per bundle.
+Every load is compared with the reference model. It does not use the D-cache
+registers, which the model does not know yet.
+
 Limits
 ------
 
-- Issue waits for the whole line to be installed, not only for the critical
-  beat, because there is no forwarding path from the MSHR line buffers. A
-  miss costs the fill latency plus about 8 cycles.
-- While a line is installed, every DRAM load is refused for up to 8 cycles.
+- While a line is installed or a walk reads a dirty line, every DRAM load is
+  refused, for up to 8 cycles.
 - A DTCM store behind two DRAM stores that wait for an MSHR waits with them.
   The two kept entries let the handler's first TCM stores commit, but not
   drain.
-- A walk visits at least one set per line of its range, up to 128 sets.
+- A load partly covered by a buffered DRAM store waits for that store to
+  drain, which may wait for an MSHR and so for DRAM.
+- When a failed fill and a failed write-back end in one cycle, DC_ERR_ADDR
+  keeps the fill's line.
+- mz_dcache has not been synthesized, and its EX2 path from the tag compare
+  through the MSHR allocation is not timed.

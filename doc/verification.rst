@@ -266,6 +266,9 @@ bank_conflict      worst host read latency with two core accesses per
                    bundle, against the latency without them plus 5 cycles
 dtcm_rmw           host byte writes into words whose other bytes the core     DTCM
                    is storing, every byte checked at the end                  RMW
+dram_smoke         stores of every size over 28 KB of DRAM, so D-cache lines  D-cache
+                   are evicted dirty and filled again, read back with two
+                   loads per bundle through misses and replays
 loop_restore       loop A is left mid-body, loop B runs, loop A's registers   loop
                    are restored and its back edge must fetch loop A's code    buffer
 host_bursts        every burst type, size and length into the DTCM, a
