@@ -50,8 +50,12 @@ What is built and runs in the tests:
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
 
+- An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
+  outstanding on its own 128-bit AXI master, per-channel abort, and the
+  OVL_LOAD and DMA_ABORT commands.
+
 Not built yet, and listed in doc/known_issues.rst: the I-cache, MPU,
-interrupt controller, DMA and debug unit, and the commands that need them.
+interrupt controller and debug unit, and the commands that need them.
 
 ## Documents
 
