@@ -118,6 +118,12 @@ The model is kept in step with everything the core does not do itself:
 - RUN resets the model's core state at BOOT_PC and enables the checker, and a
   core reset disables it until the next RUN.
 
+Because the raw words of every record are compared with the model's memory at
+that bundle, a fetch that returns bytes of a region that is not LIVE, or of an
+I-cache line whose DRAM bytes changed and which an invalidate covered, fails
+the run as a WORD mismatch. Tests that change code in DRAM do so while the core
+runs elsewhere, and they invalidate before the core runs it again.
+
 A program ends with ``trap 31``. The retire record of that bundle, which the
 model must trap on as well, ends the program, and the checker stops stepping.
 Programs put a spinning ``j`` at the trap vector (0x400) so the core does not
