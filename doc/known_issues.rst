@@ -66,8 +66,7 @@ Weaknesses
   bundle reaches commit then.
 - The reference model has no D-cache registers, so ``dram_smoke`` uses none,
   and a test that polls DC_STATUS cannot run in lockstep yet.
-- mz_dcache.sv is longer than the 600 lines of logic the house style allows
-  for one file, and mz_dcache has not been synthesized.
+- mz_dcache has not been synthesized.
 - mz_lsu synthesized alone misses by 33 ps under the unit's port budget on the
   path from the EX1 address generator to the DTCM request, because the store
   buffer's drain choice waits for the load address. In the top the same path

@@ -31,6 +31,7 @@ rtl/mem/mz_sys_arb.sv
 rtl/mem/mz_tcm.sv
 rtl/cache/mz_dcache_wb.sv
 rtl/cache/mz_dcache_regs.sv
+rtl/cache/mz_dcache_mshr.sv
 rtl/cache/mz_dcache.sv
 rtl/host/mz_host.sv
 rtl/host/mz_host_axi_rd.sv

@@ -55,7 +55,6 @@ module mz_dcache
   localparam int unsigned MshrWidth = $clog2(NumMshrs);
   localparam int unsigned NumWbEntries = 2;
   localparam int unsigned WbWidth = $clog2(NumWbEntries);
-  localparam logic [AxiMstIdWidth-1:0] FillIdBase = 4'd8;
   localparam logic [AxiMstIdWidth-1:0] WbIdBase = 4'd12;
   localparam int unsigned NumAllocs = NumMemSlots + 1;  // two loads and the store port
 
@@ -66,26 +65,6 @@ module mz_dcache
   typedef logic [NumColumns-1:0] columns_t;
   typedef logic [BlockBytes-1:0] block_mask_t;
 
-  typedef enum logic [2:0] {
-    MshrFree,
-    MshrIssue,    // waiting to send its read
-    MshrFill,     // read sent, beats arriving
-    MshrReady,    // every beat in, waiting for the engine
-    MshrInstall,  // engine writes the line
-    MshrError     // failed fill kept for a squashed load
-  } mshr_state_e;
-
-  typedef struct packed {
-    mshr_state_e         state;
-    line_t               line;
-    logic                way;
-    logic [RowWidth-1:0] first_row;
-    logic [RowWidth:0]   beats;
-    logic                err;
-    logic                owed;
-    logic                has_store;
-  } mshr_t;
-
   // Columns of a 64-bit row from its half of the block and its byte enables
   function automatic columns_t row_columns(input logic upper, input logic [7:0] be);
     logic [1:0] pair;
@@ -93,33 +72,25 @@ module mz_dcache
     return upper ? {pair, 2'b00} : {2'b00, pair};
   endfunction
 
-  function automatic logic active(input mshr_state_e state);
-    return state inside {MshrIssue, MshrFill, MshrReady, MshrInstall};
-  endfunction
-
   // TAGS
-  tag_t        [ NumSets-1:0][    NumWays-1:0] tag_q;
-  logic        [ NumSets-1:0][    NumWays-1:0] valid_q;
-  logic        [ NumSets-1:0][    NumWays-1:0] dirty_q;
-  logic        [ NumSets-1:0]                  lru_q;  // way to replace next
-
-  mshr_t       [NumMshrs-1:0]                  mshr_q;
-  block_t      [NumMshrs-1:0][RowsPerLine-1:0] mshr_data_q;
-  block_mask_t [NumMshrs-1:0][RowsPerLine-1:0] mshr_mask_q;
+  tag_t  [NumSets-1:0][NumWays-1:0] tag_q;
+  logic  [NumSets-1:0][NumWays-1:0] valid_q;
+  logic  [NumSets-1:0][NumWays-1:0] dirty_q;
+  logic  [NumSets-1:0]              lru_q;  // way to replace next
 
   // WALK
-  logic                                        walk_busy;
-  logic                                        walk_run;
-  logic                                        walk_all;
-  line_t                                       walk_first;
-  line_t                                       walk_last;
-  logic        [         1:0]                  walk_op;
-  set_t                                        walk_set;
-  logic                                        walk_advance;
-  logic                                        walk_mshr_clear;
-  logic                                        clean_done;
-  logic                                        walk_done;
-  logic                                        wb_marked;
+  logic                             walk_busy;
+  logic                             walk_run;
+  logic                             walk_all;
+  line_t                            walk_first;
+  line_t                            walk_last;
+  logic  [        1:0]              walk_op;
+  set_t                             walk_set;
+  logic                             walk_advance;
+  logic                             walk_mshr_clear;
+  logic                             clean_done;
+  logic                             walk_done;
+  logic                             wb_marked;
 
   function automatic logic in_walk(input line_t line, input logic all, input line_t first,
                                    input line_t last);
@@ -143,6 +114,9 @@ module mz_dcache
   logic                          eng_start;
   logic                          inst_start;  // a filled line starts its install
   logic        [  MshrWidth-1:0] inst_idx;
+  set_t                          inst_set;
+  logic                          eng_last;
+  logic        [   RowWidth-1:0] eng_row_now;
 
   // Read-modify-write of a partial store column
   logic                          rmw_q;
@@ -214,31 +188,15 @@ module mz_dcache
       !(load_gnt[1] && (load_cols[1] & st_cols) != '0);
 
   // EX2 LOOKUP
-  logic   [NumMemSlots-1:0]                  lk_valid_q;
-  addr_t  [NumMemSlots-1:0]                  lk_addr_q;
-  line_t  [NumMemSlots-1:0]                  lk_line;
-  logic   [NumMemSlots-1:0][    NumWays-1:0] lk_way_hit;
-  logic   [NumMemSlots-1:0]                  lk_hit;
-  logic   [NumMemSlots-1:0]                  lk_err;
-  logic   [NumMemSlots-1:0]                  lk_miss;
-  logic   [NumMemSlots-1:0]                  lk_fwd;
-  block_t [NumMemSlots-1:0]                  lk_fwd_row;
-  word_t  [    NumWays-1:0][ NumColumns-1:0] ram_rdata;
-
-  // Rows of each MSHR whose beats are in and good
-  logic   [   NumMshrs-1:0][RowsPerLine-1:0] arrived;
-
-  always_comb begin
-    for (int m = 0; m < NumMshrs; m++) begin
-      for (int row = 0; row < RowsPerLine; row++) begin
-        logic [RowWidth-1:0] order;
-        order = RowWidth'(row) - mshr_q[m].first_row;
-        arrived[m][row] = !mshr_q[m].err && ((mshr_q[m].state == MshrFill &&
-            (RowWidth + 1)'(order) < mshr_q[m].beats) ||
-            mshr_q[m].state inside {MshrReady, MshrInstall});
-      end
-    end
-  end
+  logic   [NumMemSlots-1:0]                 lk_valid_q;
+  addr_t  [NumMemSlots-1:0]                 lk_addr_q;
+  line_t  [NumMemSlots-1:0]                 lk_line;
+  logic   [NumMemSlots-1:0][   NumWays-1:0] lk_way_hit;
+  logic   [NumMemSlots-1:0]                 lk_hit;
+  logic   [NumMemSlots-1:0]                 lk_err;
+  logic   [NumMemSlots-1:0]                 lk_fwd;
+  block_t [NumMemSlots-1:0]                 lk_fwd_row;
+  word_t  [    NumWays-1:0][NumColumns-1:0] ram_rdata;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_lookup
     set_t lk_set;
@@ -251,31 +209,6 @@ module mz_dcache
     end
 
     assign lk_hit[s] = |lk_way_hit[s];
-
-    always_comb begin
-      lk_err[s] = 1'b0;
-      for (int m = 0; m < NumMshrs; m++) begin
-        if (mshr_q[m].state == MshrError && mshr_q[m].line == lk_line[s]) begin
-          lk_err[s] = 1'b1;
-        end
-      end
-    end
-
-    // A line still in its MSHR answers from the line buffer once the beat
-    // of the load is in, so a squashed load runs again without waiting for
-    // the rest of the fill.
-    always_comb begin
-      lk_fwd[s] = 1'b0;
-      lk_fwd_row[s] = '0;
-      for (int m = 0; m < NumMshrs; m++) begin
-        if (mshr_q[m].line == lk_line[s] && arrived[m][lk_addr_q[s][LineOffsetWidth-1:4]]) begin
-          lk_fwd[s] = 1'b1;
-          lk_fwd_row[s] = mshr_data_q[m][lk_addr_q[s][LineOffsetWidth-1:4]];
-        end
-      end
-    end
-
-    assign lk_miss[s] = lk_valid_q[s] && load_use_i[s] && !lk_hit[s] && !lk_fwd[s] && !lk_err[s];
 
     always_comb begin
       logic way;
@@ -312,168 +245,85 @@ module mz_dcache
     end
   end
 
-  // MSHR ALLOCATION
-  // Requesters in order: slot 1 load, slot 2 load, the store port. Each joins
-  // an MSHR of its line or takes a free one with a victim way that no other
-  // MSHR of the set claims.
-  logic  [NumAllocs-1:0]                want;
-  line_t [NumAllocs-1:0]                want_line;
-  logic  [NumAllocs-1:0]                got;
-  logic  [NumAllocs-1:0]                is_new;
-  logic  [NumAllocs-1:0][MshrWidth-1:0] got_idx;
-  logic  [NumAllocs-1:0]                new_way;
-  logic                                 flush_abandon;  // no squashed bundle is left
-  logic  [ NumMshrs-1:0]                installing;
+  // MSHRS
+  logic   [NumAllocs-1:0][NumWays-1:0] set_valid;
+  logic   [NumAllocs-1:0]              set_lru;
+  logic                                store_merged;
+  logic   [ NumMshrs-1:0]              wb_line_busy;
+  line_t  [ NumMshrs-1:0]              mshr_lines;
+  logic                                mshr_busy;
+  logic                                fill_err;
+  line_t                               fill_err_line;
+  logic                                inst_pick;
+  logic                                inst_way;
+  logic                                install_done;
+  line_t                               install_line;
+  logic                                install_has_store;
+  logic   [MshrWidth-1:0]              eng_read_idx;
+  block_t                              eng_wdata;
 
-  logic                                 st_line_error;
-
-  always_comb begin
-    st_line_error = 1'b0;
-    for (int m = 0; m < NumMshrs; m++) begin
-      if (mshr_q[m].state == MshrError && mshr_q[m].line == st_line) begin
-        st_line_error = 1'b1;
-      end
-    end
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_set_ways
+    assign set_valid[s] = valid_q[set_t'(lk_line[s])];
+    assign set_lru[s]   = lru_q[set_t'(lk_line[s])];
   end
 
-  // A store to a line kept for a failed load waits until the load is abandoned
-  assign flush_abandon = (flush_i && !replay_i) || commit_i;
-  assign want[0] = lk_miss[0];
-  assign want[1] = lk_miss[1];
-  assign want[2] = store_req_i.valid && !st_hit && !st_line_error;
-  assign want_line[0] = lk_line[0];
-  assign want_line[1] = lk_line[1];
-  assign want_line[2] = st_line;
+  assign set_valid[NumMemSlots] = valid_q[st_set];
+  assign set_lru[NumMemSlots] = lru_q[st_set];
+  assign install_done = eng_q == EngWrite && eng_last;
 
-  for (genvar m = 0; m < NumMshrs; m++) begin : g_installing
-    assign installing[m] = mshr_q[m].state == MshrInstall ||
-        (inst_start && inst_idx == MshrWidth'(m));
-  end
+  mz_dcache_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_i           (lk_valid_q & load_use_i),
+      .lookup_hit_i       (lk_hit),
+      .lookup_addr_i      (lk_addr_q),
+      .lookup_err_o       (lk_err),
+      .lookup_fwd_o       (lk_fwd),
+      .lookup_row_o       (lk_fwd_row),
+      .store_i            (store_req_i.valid && !st_hit),
+      .store_line_i       (st_line),
+      .store_row_i        (st_addr[RowWidth-1:0]),
+      .store_data_i       (st_block),
+      .store_mask_i       (st_block_mask),
+      .store_gnt_o        (store_merged),
+      .set_valid_i        (set_valid),
+      .set_lru_i          (set_lru),
+      .walk_busy_i        (walk_busy),
+      .walk_all_i         (walk_all),
+      .walk_first_i       (walk_first),
+      .walk_last_i        (walk_last),
+      .walk_clear_o       (walk_mshr_clear),
+      .ready_o            (inst_pick),
+      .ready_idx_o        (inst_idx),
+      .ready_set_o        (inst_set),
+      .ready_way_o        (inst_way),
+      .install_start_i    (inst_start),
+      .install_done_i     (install_done),
+      .install_idx_i      (eng_mshr_q),
+      .install_line_o     (install_line),
+      .install_has_store_o(install_has_store),
+      .read_idx_i         (eng_read_idx),
+      .read_row_i         (eng_row_now),
+      .read_data_o        (eng_wdata),
+      .lines_o            (mshr_lines),
+      .line_busy_i        (wb_line_busy),
+      .flush_i            (flush_i),
+      .replay_i           (replay_i),
+      .commit_i           (commit_i),
+      .replay_wait_o      (replay_wait_o),
+      .busy_o             (mshr_busy),
+      .fill_err_o         (fill_err),
+      .fill_err_line_o    (fill_err_line),
+      .ar_o               (axi_req_o.ar),
+      .ar_valid_o         (axi_req_o.ar_valid),
+      .ar_ready_i         (axi_rsp_i.ar_ready),
+      .r_i                (axi_rsp_i.r),
+      .r_valid_i          (axi_rsp_i.r_valid)
+  );
 
-  always_comb begin
-    logic [NumMshrs-1:0] taken;
-    logic [NumMshrs-1:0] claim_valid;
-    set_t [NumMshrs-1:0] claim_set;
-    logic [NumMshrs-1:0] claim_way;
-
-    got = '0;
-    is_new = '0;
-    got_idx = '0;
-    new_way = '0;
-    for (int m = 0; m < NumMshrs; m++) begin
-      taken[m] = mshr_q[m].state != MshrFree;
-      claim_valid[m] = active(mshr_q[m].state);
-      claim_set[m] = set_t'(mshr_q[m].line);
-      claim_way[m] = mshr_q[m].way;
-    end
-
-    for (int r = 0; r < NumAllocs; r++) begin
-      logic joined;
-      logic [NumWays-1:0] claimed;
-      set_t set;
-      joined = 1'b0;
-      set = set_t'(want_line[r]);
-
-      // Join
-      for (int m = 0; m < NumMshrs; m++) begin
-        if (want[r] && active(mshr_q[m].state) && mshr_q[m].line == want_line[r]) begin
-          joined = 1'b1;
-          got[r] = r < NumMemSlots || !installing[m];
-          got_idx[r] = MshrWidth'(m);
-        end
-      end
-      for (int q = 0; q < r; q++) begin
-        if (want[r] && got[q] && is_new[q] && want_line[q] == want_line[r]) begin
-          joined = 1'b1;
-          got[r] = 1'b1;
-          got_idx[r] = got_idx[q];
-        end
-      end
-
-      // New MSHR
-      claimed = '0;
-      for (int m = 0; m < NumMshrs; m++) begin
-        if (claim_valid[m] && claim_set[m] == set) begin
-          claimed[claim_way[m]] = 1'b1;
-        end
-      end
-      if (want[r] && !joined && !(walk_busy && in_walk(
-              want_line[r], walk_all, walk_first, walk_last
-          )) && !(&claimed) && !(&taken)) begin
-        got[r] = 1'b1;
-        is_new[r] = 1'b1;
-        if (!valid_q[set][0] && !claimed[0]) new_way[r] = 1'b0;
-        else if (!valid_q[set][1] && !claimed[1]) new_way[r] = 1'b1;
-        else if (!claimed[lru_q[set]]) new_way[r] = lru_q[set];
-        else new_way[r] = !lru_q[set];
-        for (int m = NumMshrs - 1; m >= 0; m--) begin
-          if (!taken[m]) begin
-            got_idx[r] = MshrWidth'(m);
-          end
-        end
-        taken[got_idx[r]] = 1'b1;
-        claim_valid[got_idx[r]] = 1'b1;
-        claim_set[got_idx[r]] = set;
-        claim_way[got_idx[r]] = new_way[r];
-      end
-    end
-  end
-
-  assign store_gnt_o = st_hit ? st_hit_ok : got[NumMemSlots];
-
-  // AR CHANNEL
-  logic                  ar_valid_q;
-  logic  [MshrWidth-1:0] ar_mshr_q;
-  logic  [ NumMshrs-1:0] wb_line_busy;
-  line_t [ NumMshrs-1:0] mshr_lines;
-  logic                  ar_fire;
-  logic                  ar_pick;
-  logic  [MshrWidth-1:0] ar_pick_idx;
-
-  for (genvar m = 0; m < NumMshrs; m++) begin : g_mshr_lines
-    assign mshr_lines[m] = mshr_q[m].line;
-  end
-
-  assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
-
-  always_comb begin
-    ar_pick = 1'b0;
-    ar_pick_idx = '0;
-    for (int m = NumMshrs - 1; m >= 0; m--) begin
-      if (mshr_q[m].state == MshrIssue && !wb_line_busy[m] &&
-          !(ar_valid_q && ar_mshr_q == MshrWidth'(m))) begin
-        ar_pick = !ar_valid_q || ar_fire;
-        ar_pick_idx = MshrWidth'(m);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_mshr_q  <= '0;
-    end else if (ar_pick) begin
-      ar_valid_q <= 1'b1;
-      ar_mshr_q  <= ar_pick_idx;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  // R CHANNEL
-  logic                 r_fire;
-  logic                 r_ours;
-  logic [MshrWidth-1:0] r_mshr;
-  logic [ RowWidth-1:0] r_row;
-  logic                 r_done;
-  logic                 r_failed;
-
-  assign r_ours = axi_rsp_i.r.id >= FillIdBase && axi_rsp_i.r.id < FillIdBase + AxiMstIdWidth'(NumMshrs);
-  assign r_fire = axi_rsp_i.r_valid && r_ours;
-  assign r_mshr = MshrWidth'(axi_rsp_i.r.id - FillIdBase);
-  assign r_row = mshr_q[r_mshr].first_row + mshr_q[r_mshr].beats[RowWidth-1:0];
-  assign r_done = r_fire && axi_rsp_i.r.last;
-  assign r_failed = mshr_q[r_mshr].err || axi_rsp_i.r.resp != AxiRespOkay;
+  assign store_gnt_o = st_hit ? st_hit_ok : store_merged;
 
   // ENGINE START
   // A line whose beats are all in is installed first, then the walk may
@@ -481,9 +331,6 @@ module mz_dcache
   // a read-modify-write, which holds its column.
   logic               wb_free;
   logic [WbWidth-1:0] wb_free_idx;
-  logic               inst_pick;
-  set_t               inst_set;
-  logic               inst_way;
   logic               inst_dirty;
   logic [NumWays-1:0] walk_hit;
   logic [NumWays-1:0] walk_dirty;
@@ -491,19 +338,6 @@ module mz_dcache
   logic               walk_evict_way;
   logic               walk_start;
 
-  always_comb begin
-    inst_pick = 1'b0;
-    inst_idx  = '0;
-    for (int m = NumMshrs - 1; m >= 0; m--) begin
-      if (mshr_q[m].state == MshrReady) begin
-        inst_pick = 1'b1;
-        inst_idx  = MshrWidth'(m);
-      end
-    end
-  end
-
-  assign inst_set   = set_t'(mshr_q[inst_idx].line);
-  assign inst_way   = mshr_q[inst_idx].way;
   assign inst_dirty = valid_q[inst_set][inst_way] && dirty_q[inst_set][inst_way];
   assign inst_start = eng_q == EngIdle && !rmw_q && inst_pick && (!inst_dirty || wb_free);
 
@@ -520,16 +354,6 @@ module mz_dcache
   assign eng_start = inst_start || walk_start;
   assign walk_advance = walk_run && !walk_evict;
 
-  // A walk starts once no MSHR is filling a line of its range
-  always_comb begin
-    walk_mshr_clear = 1'b1;
-    for (int m = 0; m < NumMshrs; m++) begin
-      if (active(mshr_q[m].state) && in_walk(mshr_q[m].line, walk_all, walk_first, walk_last)) begin
-        walk_mshr_clear = 1'b0;
-      end
-    end
-  end
-
   // ENGINE
   logic  [ NumWays-1:0] eng_read_now;
   logic  [ NumWays-1:0] eng_write_now;
@@ -540,15 +364,13 @@ module mz_dcache
   logic  [ WbWidth-1:0] cap_wb_q;
   logic  [RowWidth-1:0] cap_row_q;
   logic                 cap_way_q;
-  logic                 eng_last;
 
   assign wb_alloc = (inst_start && inst_dirty) || walk_start;
   assign wb_alloc_line = inst_start ? {tag_q[inst_set][inst_way], inst_set} :
       {tag_q[walk_set][walk_evict_way], walk_set};
   assign eng_last = eng_row_q == RowWidth'(RowsPerLine - 1);
 
-  logic                eng_reading;
-  logic [RowWidth-1:0] eng_row_now;
+  logic eng_reading;
 
   assign eng_reading = |eng_read_now;
   assign eng_row_now = eng_q == EngIdle ? '0 : eng_row_q;
@@ -617,7 +439,6 @@ module mz_dcache
   logic                                    st_write;
   block_t                                  rmw_merged;
   ram_addr_t                               eng_addr;
-  block_t                                  eng_wdata;
 
   assign st_rmw   = st_hit_ok && !st_full;
   assign st_write = st_hit_ok && st_full;
@@ -633,8 +454,7 @@ module mz_dcache
   assign eng_way_now = eng_q == EngIdle ? (inst_start ? inst_way : walk_evict_way) : eng_way_q;
   assign eng_addr = eng_q == EngIdle ? {(inst_start ? inst_set : walk_set), RowWidth'(0)} :
       {eng_set_q, eng_row_q};
-  assign eng_wdata = mshr_data_q[eng_q == EngIdle ? inst_idx : eng_mshr_q][eng_q == EngIdle ?
-      RowWidth'(0) : eng_row_q];
+  assign eng_read_idx = eng_q == EngIdle ? inst_idx : eng_mshr_q;
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -765,126 +585,6 @@ module mz_dcache
   always_comb begin
     axi_req_o.b_ready = 1'b1;
     axi_req_o.r_ready = 1'b1;
-    axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.ar = '0;
-    axi_req_o.ar.id = FillIdBase + AxiMstIdWidth'(ar_mshr_q);
-    axi_req_o.ar.addr = {mshr_q[ar_mshr_q].line, mshr_q[ar_mshr_q].first_row, 4'd0};
-    axi_req_o.ar.len = 8'(RowsPerLine - 1);
-    axi_req_o.ar.size = 3'($clog2(BlockBytes));
-    axi_req_o.ar.burst = AxiBurstWrap;
-    axi_req_o.ar.cache = 4'b0011;
-  end
-
-  // MSHR UPDATE
-  logic  fill_err;
-  line_t fill_err_line;
-
-  assign fill_err = r_done && r_failed && mshr_q[r_mshr].has_store;
-  assign fill_err_line = mshr_q[r_mshr].line;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int m = 0; m < NumMshrs; m++) begin
-        mshr_q[m] <= '0;
-        mshr_q[m].state <= MshrFree;
-      end
-    end else begin
-      // Once a bundle commits or is abandoned, no squashed load waits for a
-      // fill, and a failed one is no longer kept
-      if (flush_abandon) begin
-        for (int m = 0; m < NumMshrs; m++) begin
-          mshr_q[m].owed <= 1'b0;
-          if (mshr_q[m].state == MshrError) begin
-            mshr_q[m].state <= MshrFree;
-          end
-        end
-      end
-
-      if (ar_fire) begin
-        mshr_q[ar_mshr_q].state <= MshrFill;
-      end
-
-      if (r_fire) begin
-        mshr_q[r_mshr].beats <= mshr_q[r_mshr].beats + 1'b1;
-        mshr_q[r_mshr].err   <= r_failed;
-        if (axi_rsp_i.r.last) begin
-          if (!r_failed) begin
-            mshr_q[r_mshr].state <= MshrReady;
-          end else if (mshr_q[r_mshr].owed && !flush_abandon) begin
-            mshr_q[r_mshr].state <= MshrError;
-          end else begin
-            mshr_q[r_mshr].state <= MshrFree;
-          end
-        end
-      end
-
-      if (inst_start) begin
-        mshr_q[inst_idx].state <= MshrInstall;
-      end
-      if (eng_q == EngWrite && eng_last) begin
-        mshr_q[eng_mshr_q].state <= MshrFree;
-      end
-
-      for (int r = 0; r < NumAllocs; r++) begin
-        if (got[r]) begin
-          if (is_new[r]) begin
-            mshr_q[got_idx[r]].state <= MshrIssue;
-            mshr_q[got_idx[r]].line <= want_line[r];
-            mshr_q[got_idx[r]].way <= new_way[r];
-            mshr_q[got_idx[r]].first_row <= r < NumMemSlots ? lk_addr_q[r][LineOffsetWidth-1:$clog2(
-                BlockBytes
-            )] : store_req_i.addr[LineOffsetWidth-1:$clog2(
-                BlockBytes
-            )];
-            mshr_q[got_idx[r]].beats <= '0;
-            mshr_q[got_idx[r]].err <= 1'b0;
-            mshr_q[got_idx[r]].has_store <= 1'b0;
-            mshr_q[got_idx[r]].owed <= 1'b0;
-          end
-          if (r < NumMemSlots && !flush_abandon) begin
-            mshr_q[got_idx[r]].owed <= 1'b1;
-          end
-        end
-      end
-      if (got[NumMemSlots]) begin
-        mshr_q[got_idx[NumMemSlots]].has_store <= 1'b1;
-      end
-    end
-  end
-
-  // Line buffers: fill beats go under the store mask, then the store bytes
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < NumMshrs; m++) begin
-      for (int row = 0; row < RowsPerLine; row++) begin
-        block_t      data;
-        block_mask_t mask;
-        data = mshr_data_q[m][row];
-        mask = mshr_mask_q[m][row];
-        for (int r = 0; r < NumAllocs; r++) begin
-          if (got[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
-            mask = '0;
-          end
-        end
-        if (r_fire && r_mshr == MshrWidth'(m) && r_row == RowWidth'(row)) begin
-          for (int b = 0; b < BlockBytes; b++) begin
-            if (!mask[b]) begin
-              data[b*8+:8] = axi_rsp_i.r.data[b*8+:8];
-            end
-          end
-        end
-        if (got[NumMemSlots] && got_idx[NumMemSlots] == MshrWidth'(m) &&
-            st_addr[RowWidth-1:0] == RowWidth'(row)) begin
-          for (int b = 0; b < BlockBytes; b++) begin
-            if (st_block_mask[b]) begin
-              data[b*8+:8] = st_block[b*8+:8];
-            end
-          end
-          mask |= st_block_mask;
-        end
-        mshr_data_q[m][row] <= data;
-        mshr_mask_q[m][row] <= mask;
-      end
-    end
   end
 
   // TAG UPDATE
@@ -924,77 +624,17 @@ module mz_dcache
         valid_q[inst_set][inst_way] <= 1'b0;
         dirty_q[inst_set][inst_way] <= 1'b0;
       end
-      if (eng_q == EngWrite && eng_last) begin
+      if (install_done) begin
         valid_q[eng_set_q][eng_way_q] <= 1'b1;
-        dirty_q[eng_set_q][eng_way_q] <= mshr_q[eng_mshr_q].has_store;
+        dirty_q[eng_set_q][eng_way_q] <= install_has_store;
         lru_q[eng_set_q] <= !eng_way_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (eng_q == EngWrite && eng_last) begin
-      tag_q[eng_set_q][eng_way_q] <= tag_t'((mshr_q[eng_mshr_q].line) >> SetWidth);
-    end
-  end
-
-  // REPLAY WAIT
-  // Issue waits until every MSHR a squashed load waits on has the load's
-  // beat, or has failed. A load that got no MSHR waits until one is freed or
-  // the walk that held it ends.
-  logic [NumMshrs-1:0][RowsPerLine-1:0] need_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      need_q <= '0;
-    end else begin
-      for (int m = 0; m < NumMshrs; m++) begin
-        logic [RowsPerLine-1:0] need;
-        need = flush_abandon ? '0 : need_q[m];
-        for (int r = 0; r < NumAllocs; r++) begin
-          if (got[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
-            need = '0;
-          end
-        end
-        for (int r = 0; r < NumMemSlots; r++) begin
-          if (got[r] && got_idx[r] == MshrWidth'(m) && !flush_abandon) begin
-            need[lk_addr_q[r][LineOffsetWidth-1:4]] = 1'b1;
-          end
-        end
-        need_q[m] <= need;
-      end
-    end
-  end
-
-  logic starved_q;
-  logic walk_busy_q;
-  logic any_freed;
-  logic starve;
-
-  assign any_freed = (eng_q == EngWrite && eng_last) || (r_done && r_failed) ||
-      (walk_busy_q && !walk_busy);
-  assign starve = (lk_miss[0] && !got[0]) || (lk_miss[1] && !got[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starved_q   <= 1'b0;
-      walk_busy_q <= 1'b0;
-    end else begin
-      walk_busy_q <= walk_busy;
-      if (flush_abandon || any_freed) begin
-        starved_q <= 1'b0;
-      end else if (starve) begin
-        starved_q <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    replay_wait_o = starved_q;
-    for (int m = 0; m < NumMshrs; m++) begin
-      if (mshr_q[m].owed && active(mshr_q[m].state) && (need_q[m] & ~arrived[m]) != '0) begin
-        replay_wait_o = 1'b1;
-      end
+    if (install_done) begin
+      tag_q[eng_set_q][eng_way_q] <= tag_t'(install_line >> SetWidth);
     end
   end
 
@@ -1030,38 +670,12 @@ module mz_dcache
 
   // IDLE
   always_comb begin
-    idle_o = clean_done && wb_empty && !ar_valid_q && eng_q == EngIdle && !rmw_q;
-    for (int m = 0; m < NumMshrs; m++) begin
-      if (active(mshr_q[m].state)) begin
-        idle_o = 1'b0;
-      end
-    end
+    idle_o = clean_done && wb_empty && !mshr_busy && !axi_req_o.ar_valid && eng_q == EngIdle &&
+        !rmw_q;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar m = 0; m < NumMshrs; m++) begin : g_mshr_checks
-    beats_in_fill_only :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        r_fire && r_mshr == MshrWidth'(m) |-> mshr_q[m].state == MshrFill);
-
-    for (genvar n = m + 1; n < NumMshrs; n++) begin : g_pair
-      one_mshr_per_line :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          mshr_q[m].state != MshrFree && mshr_q[n].state != MshrFree |->
-          mshr_q[m].line != mshr_q[n].line);
-    end
-  end
-
-  ar_held_until_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ));
-
-  r_id_is_ours :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> r_ours);
-
   load_and_store_never_share_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_gnt_o && st_hit |-> !(load_gnt[0] && (load_cols[0] & st_cols) != '0));

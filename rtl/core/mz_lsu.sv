@@ -328,9 +328,16 @@ module mz_lsu
 
   // DRAIN
   // Entry 1 may pass entry 0 only when both are DTCM stores in different
-  // banks, so stores to one address stay in order and a register write never
-  // passes an older DTCM store.
+  // banks, or when one of them goes to DRAM, so stores to one address stay in
+  // order and a register write never passes an older store.
+  //
+  // The choice uses registered state only. Beside EX1 a drain takes a port
+  // that no load claims, and port 0 only while port 1 has no load either,
+  // because port 0 wins a shared bank and would refuse the load. A held EX2
+  // asks again from registered addresses, so its banks are compared directly.
   logic  [NumMemSlots-1:0] drain_req;
+  logic  [NumMemSlots-1:0] drain_port_free;
+  logic  [NumMemSlots-1:0] head_bank_free;
   bank_t [NumMemSlots-1:0] head_bank;
   logic  [NumMemSlots-1:0] drain_port_of_head;  // port index used by each head
   logic                    creg_drain;
@@ -351,6 +358,16 @@ module mz_lsu
 
   for (genvar h = 0; h < NumMemSlots; h++) begin : g_head_bank
     assign head_bank[h] = head_row[h][BankWidth-1:0];
+    assign head_bank_free[h] = !hold_q || bank_free(head_bank[h], port_claimed, load_addr);
+  end
+
+  always_comb begin
+    if (hold_q) begin
+      drain_port_free = ~port_claimed;
+    end else begin
+      drain_port_free[1] = !port_claimed[1];
+      drain_port_free[0] = !port_claimed[0] && !port_claimed[1];
+    end
   end
 
   always_comb begin
@@ -361,20 +378,18 @@ module mz_lsu
     if (head_valid[0] && head_creg[0]) begin
       creg_drain = !creg_probe;
     end else begin
-      if (head_valid[0] && !head_dram[0] && bank_free(head_bank[0], port_claimed, load_addr)) begin
+      if (head_valid[0] && !head_dram[0] && head_bank_free[0]) begin
         for (int p = NumMemSlots - 1; p >= 0; p--) begin
-          if (!port_claimed[p]) begin
+          if (drain_port_free[p]) begin
             drain_req[0] = 1'b1;
             drain_port_of_head[0] = p[0];
           end
         end
       end
       if (head_valid[1] && !head_creg[1] && !head_dram[1] && head_valid[0] &&
-          (head_dram[0] || head_bank[1] != head_bank[0]) && bank_free(
-              head_bank[1], port_claimed, load_addr
-          )) begin
+          (head_dram[0] || head_bank[1] != head_bank[0]) && head_bank_free[1]) begin
         for (int p = NumMemSlots - 1; p >= 0; p--) begin
-          if (!port_claimed[p] && !(drain_req[0] && drain_port_of_head[0] == p[0])) begin
+          if (drain_port_free[p] && !(drain_req[0] && drain_port_of_head[0] == p[0])) begin
             drain_req[1] = 1'b1;
             drain_port_of_head[1] = p[0];
           end

@@ -3,7 +3,7 @@
 DCACHE_BUILD := $(BUILD)/dcache
 DCACHE_SEEDS ?= 1 2 3
 DCACHE_RTL   := rtl/mz_pkg.sv rtl/common/mz_ram_sp.sv rtl/cache/mz_dcache_wb.sv \
-  rtl/cache/mz_dcache_regs.sv rtl/cache/mz_dcache.sv
+  rtl/cache/mz_dcache_regs.sv rtl/cache/mz_dcache_mshr.sv rtl/cache/mz_dcache.sv
 
 .PHONY: test-dcache lint-dcache
 

@@ -737,7 +737,7 @@ module tb_dcache;
       end
     end
     for (int m = 0; m < Cfg.dcache_mshrs; m++) begin
-      if (dut.mshr_q[m].state != 0) fail($sformatf("MSHR %0d not free at the end", m));
+      if (dut.u_mshr.mshr_q[m].state != 0) fail($sformatf("MSHR %0d not free at the end", m));
     end
     if (reads.size() != 0 || writes.size() != 0) fail("AXI transactions left at idle");
     if (with_errors && stores_to_read_bad > 0 && irqs == 0) fail("no bus error interrupt");
