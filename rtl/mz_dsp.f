@@ -36,6 +36,7 @@ rtl/cache/mz_icache_regs.sv
 rtl/cache/mz_icache.sv
 rtl/cache/mz_dcache_wb.sv
 rtl/cache/mz_dcache_regs.sv
+rtl/cache/mz_dcache_mshr.sv
 rtl/cache/mz_dcache.sv
 rtl/host/mz_host.sv
 rtl/host/mz_host_axi_rd.sv
