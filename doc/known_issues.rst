@@ -121,9 +121,9 @@ Weaknesses
 - ``dcache_errors`` shows that the MSHRs are free after the errors only by
   four fills open at once afterwards, not by reading MSHR state.
 - ``random_dram`` programs store only about 50 DRAM bytes each.
-- The DMA buffer is 32 rows of 128 bits in flops, about 4,100 flops, because
-  it is written and read twice in one cycle. mz_dma has not been through
-  ``make synth``, so its area and its 2.78 ns timing are not known.
+- The DMA buffer is 32 rows of 128 bits in flops (4,096 of the 7,767 flops of
+  mz_dma in ``make synth UNIT=mz_dma``), because it is written and read twice
+  in one cycle. The top-level synthesis has not been run with the DMA in it.
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
