@@ -32,12 +32,14 @@ Failing tests
   against the test's budget of 12. The specification's bound of 4 waiting
   cycles per system request holds in the TCM unit test, and it is not settled
   whether the test or the host's in-order system-port queue changes.
-- ``dma_overlay``: OVL_COMMIT does not invalidate the I-cache lines of the DRAM
-  range that the region's OVL_LOAD read, so code run from that range before
-  the commit still runs in its old version afterwards. The region itself runs
-  the new image.
-- ``icache_repart`` and ``dma_abort_commit``: REPART ends with NOT_BUILT. The
-  abort and commit cases of ``dma_abort_commit`` pass before it.
+- ``dma_overlay``: in the tree these tests ran on, OVL_COMMIT does not yet
+  invalidate the I-cache lines of the DRAM range that the region's OVL_LOAD
+  read, so code run from that range before the commit still runs in its old
+  version afterwards. The region itself runs the new image.
+- ``icache_repart`` and ``dma_abort_commit``: in the same tree REPART ends with
+  NOT_BUILT. The abort and commit cases of ``dma_abort_commit`` pass before
+  it. All three tests are meant to pass once REPART and the commit invalidate
+  are joined with the DMA's overlay commands in the command sequencer.
 
 Missed or unmeasured targets
 ----------------------------
