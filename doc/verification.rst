@@ -214,6 +214,8 @@ Command                                               Action
 ``line_reads PORT ADDR N``                            checks that the line was read at least N times
 ``dcache_reads N``                                    checks that the D-cache had N fills open at once
 ``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
+``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
+                                                      whose loads take the design's value
 ``expect_copy DST SRC LEN``                           the model's bytes at DST (DRAM image for DRAM) against
                                                       SRC
 ``CMD ... nowait=1`` / ``wait_cmd [expect_err=E]``    starts a command and finishes it later
@@ -512,7 +514,10 @@ The specification left these open, and the tests take them as follows:
 - Cause and fault address are compared only for a trapped bundle.
 - A retire record and a system-port DTCM write in the same cycle reach the
   model in that order. Tests never let the core read a byte that the host
-  writes while the program runs.
+  writes while the program runs, except a word named by ``sync_word``, whose
+  loads the model takes from the retire record. A load can read the bank just
+  before the host write lands and retire after its trace record, so the
+  model cannot predict which value it sees.
 - The system port's starvation bound is checked from the AXI side as at most
   5 cycles of extra read latency (4 waited cycles and the winning one) over the
   worst latency without core traffic.

@@ -259,6 +259,17 @@ static int bus_error_hit(int kind, uint32_t a) {
   return (a & mask) == (bus_error.addr & mask);
 }
 
+/* DTCM words that the AP writes while the core polls them, so their loads race the write */
+#define SYNC_WORDS 8
+static uint32_t sync_words[SYNC_WORDS];
+static int sync_count;
+
+static int sync_word_hit(uint32_t a) {
+  for (int i = 0; i < sync_count; i++)
+    if ((a & ~3u) == sync_words[i]) return 1;
+  return 0;
+}
+
 static void mem_creg_reset(void) { memset(&mr, 0, sizeof mr); }
 
 static int dma_offset(uint32_t off) {
@@ -759,7 +770,7 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
   if (load) {
     volatile_read = 0;
     uint64_t v = data_read(addr, size);
-    if (volatile_read) volatile_regs |= 1u << rd;
+    if (volatile_read || sync_word_hit(addr)) volatile_regs |= 1u << rd;
     res->rd_we = 1;
     res->rd = (int)rd;
     if (size == 8) {
@@ -1314,4 +1325,8 @@ void mzm_bus_error(int kind, unsigned int addr) {
   bus_error.armed = kind >= 0;
   bus_error.kind = kind;
   bus_error.addr = addr;
+}
+
+void mzm_sync_word(unsigned int addr) {
+  if (sync_count < SYNC_WORDS) sync_words[sync_count++] = addr & ~3u;
 }

@@ -115,6 +115,7 @@
                            seen, source + i));
         end
       end
+      "sync_word": mzm_sync_word(int'(number(words[1])));
       "axi": axi_knobs(words[1]);
       "axi_error": axi_error(words[1], int'(number(words[2])), int'(number(words[3])));
       "wait_read": begin
