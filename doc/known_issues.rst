@@ -40,6 +40,8 @@ Failing tests
   NOT_BUILT. The abort and commit cases of ``dma_abort_commit`` pass before
   it. All three tests are meant to pass once REPART and the commit invalidate
   are joined with the DMA's overlay commands in the command sequencer.
+  ``icache_repart`` passed once on the I-cache RTL that has REPART, without the
+  D-cache and the DMA, with this testbench.
 
 Missed or unmeasured targets
 ----------------------------
