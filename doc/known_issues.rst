@@ -110,7 +110,7 @@ Weaknesses
 - The store-order check works per byte. It finds a write-back of stale data
   after newer data and a value never stored, but a second write-back of a byte
   with the same value passes, so "exactly once" is checked only as order and
-  final value. The order check has no checker self-test.
+  final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has
   answered a read of that block or line with an error at any time before, not
   only for the fetch or load that the failed fill served. The tests check the

@@ -216,6 +216,8 @@ Command                                               Action
 ``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
 ``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
                                                       whose loads take the design's value
+``order_poke ADDR DATA``                              changes the newest value a DRAM byte may take
+                                                      (checker self-test only)
 ``expect_copy DST SRC LEN``                           the model's bytes at DST (DRAM image for DRAM) against
                                                       SRC
 ``CMD ... nowait=1`` / ``wait_cmd [expect_err=E]``    starts a command and finishes it later
@@ -242,6 +244,8 @@ Test               What it checks                                             Fi
 lockstep_selftest  one model byte is changed, the run must fail on RD_DATA
 dram_selftest      one model byte of a stored DRAM word is changed after
                    the clean, the DRAM compare must fail
+order_selftest     the newest stored value of a dirty DRAM byte is changed
+                   in the order list, the write-back must fail WRITE_ORDER
 boot               reset states, host writes into region 0, OVL_COMMIT,       DR-1
                    SLVERR on the LIVE region, second commit refused, RUN,
                    a DSP-to-AP doorbell with its message and ap_irq_o
@@ -472,13 +476,13 @@ cycles for one system request, is measured directly in the TCM unit test,
 where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
-The memory tests ran on the branch with the I-cache, D-cache and DMA merged
-(``make test``, 61 passed, 0 failed, 5 listed known issues, 57 of 57 cover
-points hit). Four of the known issues are memory tests, listed with their
-reasons in the known issues. ``dcache_walk`` and ``dram_selftest`` were added
-after that run and passed alone. On the second pass the FIR over DRAM buffers
-takes 4 % more cycles than over the DTCM, and we have not traced where they
-go. Interrupts, MPU, debug and
+The memory tests ran on the tree with the I-cache, D-cache and DMA merged
+(``make test``, 69 passed, 0 failed, 4 listed known issues, 57 of 57 cover
+points hit). Three of the known issues are memory tests that wait for REPART
+and the OVL_COMMIT invalidate to be joined with the DMA's overlay commands in
+the command sequencer. ``order_selftest`` was added after that run and passed
+alone. On the second pass the FIR over DRAM buffers takes 4 % more cycles than
+over the DTCM, and we have not traced where they go. Interrupts, MPU, debug and
 MPU_COMMIT are not tested here.
 
 Mutation

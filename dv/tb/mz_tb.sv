@@ -784,7 +784,8 @@ module mz_tb
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc",
-          "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "sync_word":
+          "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "sync_word",
+          "order_poke":
         memory_command(command);
       "irq": irq = 32'(number(words[1]));
       "expect_model_cr": begin

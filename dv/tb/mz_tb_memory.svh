@@ -116,6 +116,11 @@
         end
       end
       "sync_word": mzm_sync_word(int'(number(words[1])));
+      "order_poke": begin
+        int unsigned addr = int'(number(words[1]));
+        if (!history.exists(addr)) fail($sformatf("script: order_poke of %08h, which the core never stored", addr));
+        else history[addr][history[addr].size()-1] = 8'(number(words[2]));
+      end
       "axi": axi_knobs(words[1]);
       "axi_error": axi_error(words[1], int'(number(words[2])), int'(number(words[3])));
       "wait_read": begin
