@@ -440,8 +440,8 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 42 passed, 0 failed and one listed
-known issue, and every cover point is hit.
+build host. The lockstep suite ends with 69 passed, 0 failed and four listed
+known issues, and every cover point is hit.
 
 ====================================  ===================  ===============================
 Measurement                           Result               Target
@@ -465,10 +465,10 @@ overlay_playback, seeds 1 and 2       0.72 % and 0.75 %    at most 5 %
 imdct_dram kernel, second pass,       2,177 cycles         none (imdct on DTCM buffers:
 seeds 1 and 2                                              2,177 cycles)
 random, seeds 1 to 5                  all in lockstep      none
-cover points                          55 of 55 hit
+cover points                          57 of 57 hit
 ====================================  ===================  ===============================
 
-The one known issue is ``bank_conflict``. Its check allows a host read 5
+The known issue outside the memory tests is ``bank_conflict``. Its check allows a host read 5
 cycles over the latency it has without core traffic, and a read that waits
 behind a host write queued ahead of it on the in-order system port takes 14
 cycles against that budget of 12. The bound of the specification, 4 waiting
