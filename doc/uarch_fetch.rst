@@ -8,37 +8,37 @@ which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
 path. The unit is split into these modules:
 
-- mz_fetch: F1, the next-address mux, the bundle PC and the flush control
-- mz_fetch_f2: F2, the block register and queue acceptance
-- mz_fetch_queue and mz_fetch_align: the queue and the aligner
-- mz_btb and mz_return_stack: branch prediction
-- mz_loop_predict, mz_loop_align and mz_loop_buffer: the loop copies and the
-  loop buffers
+- mz_fetch holds F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch_f2 holds F2, the block register and queue acceptance
+- mz_fetch_queue and mz_fetch_align are the queue and the aligner
+- mz_btb and mz_return_stack predict branches
+- mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
+  and the loop buffers
 
 mz_fetch_pkg holds the types that the stages share.
 
 Ports
 -----
 
-================  =====  =====================================================
-Port              Dir    Use
-================  =====  =====================================================
-redirect_i        in     redirect of any kind, with the loop state to restore
-itcm_req_o,       out,   ITCM fetch port
-itcm_rsp_i        in
-icache_req_o,     out,   I-cache fetch port
-icache_rsp_i      in
-bp_update_i       in     branch outcome from EX1, trains the BTB and the
-                         resolved return stack
-flush_region_i,   in     region flush from OVL_COMMIT and region state changes
-flush_region_
-idx_i
-inval_i           in     range invalidate (mz_fetch_inval_t)
-loop_count_i      in     register count of a committed LOOP
-                         (mz_loop_reg_count_t)
-bundle_o          out    bundle to decode, with fetch's loop counts before it
-bundle_ready_i    in     decode takes ``bundle_o`` in this cycle
-================  =====  =====================================================
+==================  =====  ===================================================
+Port                Dir    Use
+==================  =====  ===================================================
+redirect_i          in     redirect of any kind, with the loop state to restore
+itcm_req_o          out    ITCM request
+itcm_rsp_i          in     ITCM response
+icache_req_o        out    I-cache request
+icache_rsp_i        in     I-cache response
+bp_update_i         in     branch outcome from EX1, trains the BTB and the
+                           resolved return stack
+flush_region_i      in     region flush from OVL_COMMIT and region state
+                           changes
+flush_region_idx_i  in     region of the flush
+inval_i             in     range invalidate (mz_fetch_inval_t)
+loop_count_i        in     register count of a committed LOOP
+                           (mz_loop_reg_count_t)
+bundle_o            out    bundle to decode, with fetch's loop counts before it
+bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
+==================  =====  ===================================================
 
 Units that need a new fetch input should add it beside ``inval_i`` and keep
 the rule that every flush or restart enters through ``flush`` in mz_fetch, so
@@ -227,8 +227,11 @@ region      3      ITCM region of the branch, for the region flush
 
 F1 looks up the F1 address. An entry hits when its tag matches, its counter
 predicts taken and its offset is at or after the word offset of the F1
-address, which is where the path enters the block. When both ways hit, the
-one with the lower offset wins, because that branch is met first. A hit that
+address, which is where the path enters the block. Its word must also lie
+within the words that F1 requests. When both ways hit, the one with the lower
+offset wins, because that branch is met first. A loop buffer group that
+reaches into the next block is also looked up there by a second read, which
+counts only when the first block has no hit. A hit that
 goes out with a request makes the target the next F1 address, below redirect,
 restart and replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and
@@ -360,8 +363,7 @@ commit (RedirCommit)      the committed loop registers after the redirecting
                           bundle, for both loops (``regs`` and ``counts`` set)
 EX1 mispredict            the counts carried with the branch bundle, start and
 (RedirBranch)             end unchanged (``counts`` set)
-boot, or ``counts``       every count unknown, as before this path existed
-clear
+boot, or no loop state    every count unknown
 region restart,           the counts of the aligner copy after this cycle's
 invalidate                bundle
 ========================  ====================================================
@@ -386,16 +388,19 @@ Register counts
 ~~~~~~~~~~~~~~~
 
 A LOOP with a register count reaches fetch as an unknown count. In the cycle
-after it commits, commit sends the count on ``loop_count_i``, and each copy
-whose count of that loop is still unknown takes
+after it commits, commit sends the count on ``loop_count_i``. Each copy whose
+count of that loop is still unknown subtracts the back edges it has predicted
+since the set-up (the negated unknown count) from LC, and the result becomes
+its count when it lies from 1 to 1023. Where fetch has already predicted LC
+back edges or more, the count stays unknown and EX2 repairs the exit.
 
-    count = LC - back edges predicted since the set-up
+The subtraction works on registers, with and without the edge of the same
+cycle, so it adds no logic behind the next-state mux of the count. It is
+taken only in a cycle in which the count stays or goes one edge down. In any
+other cycle (an EX1 restore, a cancelled block) the count is held and taken
+later. A commit redirect drops it, because its restore already holds it, and
+so does a new set-up of the loop.
 
-where the edges are the negated unknown count. The result is known when it
-lies from 1 to 1023. Where fetch has already predicted LC back edges or more,
-the count stays unknown and EX2 repairs the exit. The message is ignored in a
-cycle with a commit redirect, whose restore already holds it, and applied on
-top of an EX1 restore.
 Loop buffers
 ~~~~~~~~~~~~
 
@@ -404,10 +409,11 @@ used for bodies of at most 8 words. When F1 reaches an address in such a body
 and every word it needs is in the buffer, in the fill stage or in the block now
 in F2, it issues to the buffer instead of memory. The buffer returns up to four
 words from that address, which may cross a 16-byte block. F2 reads the buffer
-one cycle later. The BTB is looked up with the F1 address as for a memory
-block, so a taken branch in the block of that address ends the group and is
-predicted. A branch in the part of a group that crosses into the next block is
-not looked up. So a 3-word body at byte 8
+one cycle later. The BTB is looked up for the block of the F1 address and,
+through a second read, for the next block, so a taken branch anywhere in the
+group ends it and is predicted. A hit counts only where its word lies in the
+group, and the first one wins. The second read is not made from the last BTB
+set, because the tag would need an increment there. So a 3-word body at byte 8
 of a block runs at one bundle per cycle.
 
 Every landing block is held for one cycle in a fill stage and then written
@@ -439,9 +445,24 @@ edges in 2,602 bundles and 2,602 cycles. With every back edge taken as a
 redirect from EX2, the same window took 6,626 cycles (5.47 extra per back
 edge).
 
+A loop exit costs no cycle either in the loops that loop_cost runs after its
+window, each inside an outer loop of three passes:
+
+- register counts for both loops (9 inner passes), bodies of 1, 2, 3 and 6
+  bundles at each start offset
+- a branch in a body of 5 words or 12 words that is taken on the seventh of
+  eight passes, so it mispredicts in EX1 on the seventh and eighth passes,
+  with immediate and with register counts
+- a jump over one bundle in a buffered body, in a bundle of its own and with
+  two other operations
+
+The run checks 144 exits, all retiring one cycle after the last pass, and 184
+jumps after their first, all predicted at no cost (``make test
+TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
+
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
-happens at the exit of a loop whose count fetch does not know, and at a back
-edge of a loop that fetch holds as left.
+happens at the exit of a loop whose count fetch does not know (the cases are
+in the known issues), and at a back edge of a loop that fetch holds as left.
 
 Assertions
 ----------
@@ -472,6 +493,7 @@ mark_has_end                a predicted bundle ends at its marked word
 hit_on_path, hit_is_first   a BTB hit lies on the path, and the first of two
 one_match, ways_differ      no branch is held in both ways of a set
 region_cleared              no entry of a flushed region survives the flush
+inval_cleared               no entry of an invalidated range survives it
 taken_is_trained            every taken update writes an entry that predicts it
 counter_steps               a counter moves by at most one per update
 speculative_step,           each stack pointer moves by one push or pop, or by a
@@ -480,6 +502,8 @@ redirect_copies             a redirect copies the resolved stack
 pushed_on_top               a push is read back as the top
 hit_is_taken,               a loop hit is a taken back edge and lies before any
 hit_before_btb              BTB hit
+known_count_above_zero      a known count of the aligner copy is never zero
+                            while its loop runs
 inner_count_above_zero,     a known count of a running loop is never zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
@@ -508,12 +532,12 @@ overflow, three words without E) and random words. They use windows that
 cross the boundaries between ITCM regions, from region 4 into unmapped space,
 into DTCM and DRAM with random bus errors, with regions that are not LIVE
 chosen per seed. They drive random redirects to any word, random drops of
-``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes
-and one reset in mid-traffic followed by a redirect in the first cycle after
-it. Nothing trains the BTB here, so every bundle must come without a
-prediction, except a loop back edge. Every LOOP word served is recorded, and a
-predicted bundle must have one at ``pred_target - 4`` whose body ends at the
-bundle's fall-through. A watchdog stops every run when no bundle is taken for
+``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes,
+invalidates of a range around the stream and one reset in mid-traffic followed
+by a redirect in the first cycle after it. Nothing trains the BTB here, so
+every bundle must come without a prediction, except a loop back edge. Every
+LOOP word served is recorded, and a predicted bundle must have one at
+``pred_target - 4`` whose body ends at the bundle's fall-through. A watchdog stops every run when no bundle is taken for
 200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and
@@ -555,16 +579,17 @@ seeds, eight program seeds, two quiet program seeds and three loop seeds.
 Run                                    Result
 =====================================  =========================================
 random, seeds 1 to 8, 40,000 bundles   every bundle matches the model, 0 to
-each                                   111 loop back edges predicted per seed,
-                                       each explained by a LOOP word
+each                                   135 loop back edges predicted per seed,
+                                       each explained by a LOOP word, 283 to
+                                       336 invalidates per seed
 throughput, seeds 1 to 3, 100,000      exactly 1.000 bundles per cycle after
 bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 66 to 86 percent of taken transfers and
+true-path bundles each                 65 to 83 percent of taken transfers and
                                        38 to 100 percent of back edges and
-                                       skips predicted, 52 to 414 hits dropped
+                                       skips predicted, 65 to 218 hits dropped
                                        by the E check per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
                                        except after more than eight nested calls

@@ -120,6 +120,7 @@ module mz_dsp
       .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
+      .fetch_inval_i     ('0),
       .retire_o          (retire)
   );
 
