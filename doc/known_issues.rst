@@ -140,6 +140,9 @@ Weaknesses
 - ``dcache_errors`` shows that the MSHRs are free after the errors only by
   four fills open at once afterwards, not by reading MSHR state.
 - ``random_dram`` programs store only about 50 DRAM bytes each.
+- The AXI rule checker on the two masters (``mz_axi_check``) and the burst
+  shape checks of the memory model have no self-test, and none of their rules
+  has fired in a run.
 - The DMA buffer is 32 rows of 128 bits in flops (4,096 of the 7,767 flops of
   mz_dma in ``make synth UNIT=mz_dma``), because it is written and read twice
   in one cycle. The top-level synthesis has not been run with the DMA in it.
