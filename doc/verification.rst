@@ -443,7 +443,7 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 69 passed, 0 failed and four listed
+build host. The lockstep suite ends with 70 passed, 0 failed and four listed
 known issues, and every cover point is hit.
 
 ====================================  ===================  ===============================
@@ -461,10 +461,10 @@ loop_cost, seeds 1 and 2              0.000 extra cycles   no bubble at loop end
                                       per back edge, 0 at
                                       144 loop exits
 imdct kernel, seeds 1 and 2           2,177 cycles         none
-fir64_dram kernel, second pass,       19,497 and 19,353    none (fir64 on DTCM buffers:
-seeds 1 and 2                         cycles, 3.36 and     18,755 cycles)
-                                      3.39 MACs per cycle
-overlay_playback, seeds 1 and 2       0.72 % and 0.75 %    at most 5 %
+fir64_dram kernel, second pass,       19,424 and 19,296    none (fir64 on DTCM buffers:
+seeds 1 and 2                         cycles, 3.37 and     18,755 cycles)
+                                      3.40 MACs per cycle
+overlay_playback, seeds 1 and 2       0.61 % and 0.88 %    at most 5 %
                                       slowdown
 imdct_dram kernel, second pass,       2,177 cycles         none (imdct on DTCM buffers:
 seeds 1 and 2                                              2,177 cycles)
@@ -481,11 +481,10 @@ where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
 The memory tests ran on the tree with the I-cache, D-cache and DMA merged
-(``make test``, 69 passed, 0 failed, 4 listed known issues, 57 of 57 cover
+(``make test``, 70 passed, 0 failed, 4 listed known issues, 57 of 57 cover
 points hit). Three of the known issues are memory tests that wait for REPART
 and the OVL_COMMIT invalidate to be joined with the DMA's overlay commands in
-the command sequencer. ``order_selftest`` was added after that run and passed
-alone. On the second pass the FIR over DRAM buffers takes 4 % more cycles than
+the command sequencer. On the second pass the FIR over DRAM buffers takes 4 % more cycles than
 over the DTCM, and we have not traced where they go. Interrupts, MPU, debug and
 MPU_COMMIT are not tested here.
 

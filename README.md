@@ -93,7 +93,7 @@ Measured with the commands named, on the RTL as it stands.
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
-| playback slowdown during an overlay load | <= 5% | 0.72% and 0.75% (seeds 1 and 2) | `make test TEST=overlay_playback` |
+| playback slowdown during an overlay load | <= 5% | 0.61% and 0.88% (seeds 1 and 2) | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
 The lockstep suite, the unit tests and the mutation table are described in
