@@ -484,9 +484,9 @@ The memory tests ran on the tree with the I-cache, D-cache and DMA merged
 (``make test``, 70 passed, 0 failed, 4 listed known issues, 57 of 57 cover
 points hit). Three of the known issues are memory tests that wait for REPART
 and the OVL_COMMIT invalidate to be joined with the DMA's overlay commands in
-the command sequencer. On the second pass the FIR over DRAM buffers takes 4 % more cycles than
-over the DTCM, and we have not traced where they go. Interrupts, MPU, debug and
-MPU_COMMIT are not tested here.
+the command sequencer. On the second pass the FIR over DRAM buffers takes 4 %
+more cycles than over the DTCM, and we have not traced where they go.
+Interrupts, MPU, debug and MPU_COMMIT are not tested here.
 
 Mutation
 --------
