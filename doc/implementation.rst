@@ -107,7 +107,7 @@ mz_alu           2,835    300.2       0       2,004.9     0        none
 mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8
 mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8
 mz_xshift        1,695    168.6       0       2,184.4     0        none
-mz_lsu           31,464   3,863.3     2,689   -32.8       1        1,285.1
+mz_lsu           32,803   3,996.4     2,704   109.2       0        1,337.7
 mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6
 mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5
 mz_core          159,228  19,529.6    13,259  191.1       0        836.6
@@ -190,6 +190,11 @@ We found one failing path in the units and two thin margins in the top.
   comes from the unit's port budget. It still sets the EX1 budget: the drain choice waits for the
   EX1 load address, and deciding it from the registered store-buffer heads
   and the EX1 bank bits alone would shorten the path by the address add.
+  The drain choice now uses registered state only, and the request valids
+  decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
+  row above is ``make synth UNIT=mz_lsu`` after that change, with the
+  D-cache port in the unit, and its worst path (``op_i[0]`` to
+  ``dtcm_req_o[0].valid``) meets with 109.2 ps.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.

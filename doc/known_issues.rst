@@ -67,10 +67,6 @@ Weaknesses
 - The reference model has no D-cache registers, so ``dram_smoke`` uses none,
   and a test that polls DC_STATUS cannot run in lockstep yet.
 - mz_dcache has not been synthesized.
-- mz_lsu synthesized alone misses by 33 ps under the unit's port budget on the
-  path from the EX1 address generator to the DTCM request, because the store
-  buffer's drain choice waits for the load address. In the top the same path
-  meets with 852 ps (``make synth``).
 - The synchronized system reset also gates data logic in mz_dtcm (the grants
   that keep ports closed during reset), so its buffer tree is on data paths
   that the first top-level layout must time.

@@ -84,8 +84,11 @@ so the age of an entry is its position.
   or from entry 1 when entry 0 is a DTCM store.
 - A register store drains from entry 0 only, over ``creg_req_o``, so it never
   passes an older DTCM store.
-- Drains use the core ports that no load of the cycle claims, and never a bank
-  that such a load addresses.
+- Drains are chosen from registered state only, so they never wait for the
+  EX1 address add. Beside an EX1 bundle a drain uses a port that no load of
+  the bundle claims, and port 0 only when port 1 has no load either, so a
+  drain that meets a load on one bank is the one refused. Beside a held EX2
+  the load addresses are registered, and a drain avoids their banks.
 
 DRAM stores may hold at most 6 entries, so two are kept for TCM and register
 stores (review case DR-5). The EX1 check counts the DRAM entries in use and the
@@ -343,16 +346,17 @@ grant and the bank select into the macro inputs is timed as a register path.
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
 ===================  ==========  =====================  ========================
-mz_lsu               31,464      1285 ps                -33 ps (op_i to
+mz_lsu               32,803      1338 ps                109 ps (op_i to
                                                         dtcm_req_o valid, port
                                                         budgets on both ends)
 mz_tcm (48 macros)   23,874      1862 ps                446 ps
 mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The only failing path is a port-to-port path of mz_lsu alone, where both ends
-take 30 % of the period. In the pair it is a register path with 1268 ps of slack
-at worst.
+The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the drain
+choice from registered state and the direct window decode. The other rows were
+measured before those changes. The worst mz_lsu path is a port-to-port path,
+where both ends take 30 % of the period.
 
 Limits
 ------

@@ -210,10 +210,11 @@ module mz_lsu
       end
     end
 
-    assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && ex1[s].dtcm &&
-        ex1[s].cause == CauseNone;
-    assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && ex1[s].dram &&
-        ex1[s].cause == CauseNone;
+    // The request valids decode the two aligned windows straight from the sum,
+    // which gives the same answer as addr_target with a shorter path.
+    assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned &&
+        addr[AddrWidth-1:DtcmOffsetWidth] == DtcmBase[AddrWidth-1:DtcmOffsetWidth];
+    assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && addr[AddrWidth-1];
     assign ex1_load[s] = ex1_dtcm_load[s] || ex1_dram_load[s];
   end
 
@@ -739,6 +740,14 @@ module mz_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (read_q[0] |-> (ex2_q[0].dram ? dc_load_rsp_i[0].rvalid : dtcm_rsp_i[0].rvalid)) and
       (read_q[1] |-> (ex2_q[1].dram ? dc_load_rsp_i[1].rvalid : dtcm_rsp_i[1].rvalid)));
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_window_checks
+    window_decode_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ex1_dtcm_load[s] == (op_i[s].valid && !op_i[s].store && ex1[s].dtcm &&
+        ex1[s].cause == CauseNone) && ex1_dram_load[s] == (op_i[s].valid && !op_i[s].store &&
+        ex1[s].dram && ex1[s].cause == CauseNone));
+  end
 
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
