@@ -300,6 +300,10 @@ registers, which the model does not know yet.
 Limits
 ------
 
+- Two loads of one bundle meet on a column whenever bit 3 of their addresses
+  is equal and their rows differ. On the DTCM they meet only when they share
+  one of eight banks, so a kernel that reads two DRAM buffers at once sees
+  more slot 2 replays than the same kernel on the DTCM.
 - While a line is installed or a walk reads a dirty line, every DRAM load is
   refused, for up to 8 cycles.
 - A DTCM store behind two DRAM stores that wait for an MSHR waits with them.
