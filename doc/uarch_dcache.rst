@@ -118,8 +118,9 @@ mask, so store bytes win. After the last beat the installer:
 #. sets the tag valid, dirty when the MSHR holds store bytes, and updates
    LRU.
 
-The victim way is the LRU way of the set, or the other way when an earlier
-MSHR already claims the LRU way. A third miss to one set waits. Only one line
+The victim way is chosen at allocation: an invalid way that no MSHR claims,
+else the LRU way, or the other way when an MSHR already claims the LRU way. A
+third miss to one set waits. Only one line
 is installed at a time, and a fill waits to be installed while a store
 read-modify-write is in its write cycle.
 
@@ -130,8 +131,8 @@ The write-back buffer has 2 entries of one line. An entry issues an INCR
 burst of 4 beats from the line base, and is freed by its B response. A fill
 whose line has a write-back waiting for its B response does not issue its
 read until the response has come, so the read never overtakes the write.
-Every store reaches DRAM once, through exactly one write-back of the line
-that last held it.
+Writes of one line therefore reach DRAM in program order, and a line is
+written back only when it is dirty.
 
 AXI master
 ----------
