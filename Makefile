@@ -27,7 +27,9 @@ lint:
 -include dv/unit/mem.mk
 -include dv/unit/host/host.mk
 -include dv/unit/fetch/fetch.mk
+-include dv/unit/icache/icache.mk
 -include dv/unit/dma/dma.mk
+-include dv/unit/dcache/dcache.mk
 
 RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
@@ -37,7 +39,7 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-dma
+test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests

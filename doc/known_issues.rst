@@ -11,10 +11,6 @@ Features not built yet
 
 - I-cache: a fetch from DRAM returns a bus error from a stand-in in the top
   level, so it traps with FETCH_BUS instead of fetching.
-- D-cache: data accesses to DRAM trap with LOAD_UNMAPPED or STORE_UNMAPPED,
-  where the reference model performs them. The two store buffer entries kept for
-  TCM and register stores have no use until DRAM stores exist, and are not
-  implemented.
 - MPU: no execute or data permission check, so the MPU causes never occur.
 - Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
   forever, RETI returns to its fall-through address, and ILEVEL reads 8.
@@ -22,26 +18,31 @@ Features not built yet
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Core-local register blocks at 0x1000 to 0x3FFF (interrupts, MPU, cache
-  control) are reserved until their units land.
+- Core-local register blocks at 0x1000 to 0x2FFF (interrupts, MPU) are
+  reserved until their units land.
 - The DMA channel interrupts (sources 16 to 23) reach no interrupt controller
   yet, so software polls STATUS.
+- The D-cache bus error interrupt (``bus_err_irq_o``, source 26) is tied to
+  nothing until the interrupt controller lands, so software polls DC_ERR.
 
 Failing tests
 -------------
 
-- ``overlay_playback``: the reference model in this tree has no DMA channel
-  registers, so it traps on the kernel's first access to them while the design
-  goes on. The model side is written separately from the design. With that
-  model in a scratch copy of the tree the test passed on seeds 1 to 4 with a
-  slowdown of 0.71 % to 1.03 %.
+- ``dma_overlay``: in the tree these tests ran on, OVL_COMMIT does not yet
+  invalidate the I-cache lines of the DRAM range that the region's OVL_LOAD
+  read, so code run from that range before the commit still runs in its old
+  version afterwards. The region itself runs the new image.
+- ``icache_repart`` and ``dma_abort_commit``: in the same tree REPART ends with
+  NOT_BUILT. The abort and commit cases of ``dma_abort_commit`` pass before
+  it. All three tests are meant to pass once REPART and the commit invalidate
+  are joined with the DMA's overlay commands in the command sequencer.
+  ``icache_repart`` passed once on the I-cache RTL that has REPART, without the
+  D-cache and the DMA, with this testbench.
 
 Missed or unmeasured targets
 ----------------------------
 
 - Interrupt latency cannot be measured until the interrupt controller exists.
-- The slowdown of a playback loop during a 32 KB overlay load is not measured
-  in this tree, because ``overlay_playback`` fails in lockstep as listed above.
 
 Weaknesses
 ----------
@@ -52,10 +53,18 @@ Weaknesses
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.
-- mz_lsu synthesized alone misses by 33 ps under the unit's port budget on the
-  path from the EX1 address generator to the DTCM request, because the store
-  buffer's drain choice waits for the load address. In the top the same path
-  meets with 852 ps (``make synth``).
+- While a D-cache line is installed, DRAM loads are refused for up to 8
+  cycles.
+- A DTCM store queued behind two DRAM stores that wait for an MSHR cannot
+  drain before them, and a load partly covered by a buffered DRAM store waits
+  for that store, which may wait for DRAM. The two kept entries let a
+  handler's TCM stores commit, but they do not bound its drain time.
+- Issue waits for a fill with no bound other than the DRAM latency. The
+  interrupt controller must take an interrupt while issue waits, because no
+  bundle reaches commit then.
+- The reference model has no D-cache registers, so ``dram_smoke`` uses none,
+  and a test that polls DC_STATUS cannot run in lockstep yet.
+- mz_dcache has not been synthesized.
 - The synchronized system reset also gates data logic in mz_dtcm (the grants
   that keep ports closed during reset), so its buffer tree is on data paths
   that the first top-level layout must time.
@@ -92,6 +101,36 @@ Weaknesses
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
+- The interrupt controller is not in the tree the memory tests run on, so the
+  R-1 case (a load miss, a write to its line by another master and an
+  interrupt that squashes the load, with a handler that invalidates the line
+  and reads it again) is not written. The D-cache bus-error interrupt is not
+  connected, and the tests poll DC_ERR instead.
+- The reference model does not hold cache contents. Tests invalidate only
+  lines without dirty data and write DRAM from outside only where the core
+  does not hold the line, because the model cannot tell which dirty bytes an
+  INVALIDATE drops or which stale line the core still reads.
+- The store-order check works per byte. It finds a write-back of stale data
+  after newer data and a value never stored, but a second write-back of a byte
+  with the same value passes, so "exactly once" is checked only as order and
+  final value.
+- A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has
+  answered a read of that block or line with an error at any time before, not
+  only for the fetch or load that the failed fill served. The tests check the
+  number of traps in the DTCM.
+- DMA writes into DRAM reach the model as they are written, so DMA data into
+  DRAM is checked only where a test compares it with ``expect_copy``. The same
+  holds for DMA data into the TCMs, which comes from the trace.
+- When a D-cache fill fails, the testbench puts the line's DRAM bytes back into
+  the model at the last read beat. A store to that line that retires between
+  that beat and the MSHR's release would be dropped in the model and kept in
+  the design, so the tests keep stores away from failing lines.
+- ``dcache_errors`` shows that the MSHRs are free after the errors only by
+  four fills open at once afterwards, not by reading MSHR state.
+- ``random_dram`` programs store only about 50 DRAM bytes each.
+- The AXI rule checker on the two masters (``mz_axi_check``) and the burst
+  shape checks of the memory model have no self-test, and none of their rules
+  has fired in a run.
 - The DMA buffer is 32 rows of 128 bits in flops (4,096 of the 7,767 flops of
   mz_dma in ``make synth UNIT=mz_dma``), because it is written and read twice
   in one cycle. The top-level synthesis has not been run with the DMA in it.

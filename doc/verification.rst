@@ -21,14 +21,67 @@ Model                Job
 ``mz_ap_bfm``        AP master on the 64-bit slave: INCR, WRAP and FIXED bursts
                      of every size, random gaps before valids, random BREADY
                      and RREADY, ID, RLAST and unexpected-response checks
-``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, random
-                     latency, reordering across IDs, SLVERR injection
+``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, valid and
+                     latency from the seed, reordering across IDs, W ahead of
+                     AW, errors and delays on chosen addresses, burst shapes
+                     and IDs of its master, store order per byte
+``mz_axi_check``     AXI rules on both masters: valid held with a stable
+                     payload, no INCR burst across 4 KB, WRAP lengths, sizes,
+                     ID ranges, DRAM addresses only
 ``mz_apb_bfm``       debug host on APB, with the PREADY check of the debug reset
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ===================  ==========================================================
 
-The caches are not built yet, so the cache memory model also fails the run on
-any valid from its master.
+Both memory models read and write one DRAM image (``mz_dram_pkg``), so the DMA
+and the caches see each other's writes. A byte never written reads as a hash of
+its address, and the reference model uses the same hash, so the two agree
+without loading DRAM first.
+
+The cache model also checks the rules of the cache master: fills are 64-byte
+WRAP bursts, write-backs 64-byte INCR bursts from the line base with every
+strobe, the D-cache keeps one transaction per ID, and no read overlaps a write
+that still waits for its B response. A second I-cache read of a line while the
+first is out fails, unless the first returned an error beat or a range
+invalidate or OVL_COMMIT has started since it was accepted, because its buffer
+then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
+every strobe and at most four bursts open.
+
+Store order in DRAM
+~~~~~~~~~~~~~~~~~~~
+
+For every DRAM byte the core stores, the testbench keeps the list of values the
+byte may hold: its DRAM value before the first store, then each retired store
+in order, then each DMA write. Every byte the cache master writes must match an
+entry at or after the last one it matched, so a write-back of stale data after
+newer data fails the run, and so does a write of a value never stored. A byte
+the core never stored may only be written with its current DRAM value. At the
+end of every run each DRAM byte the core did not store must equal the model,
+and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
+D-cache) compares every byte. Bytes of a write that got an error response are
+left out, because the D-cache reports and drops them.
+
+A D-cache fill that ends with an error installs nothing, so the testbench then
+writes the line's DRAM bytes back into the model. Tests keep stores to such a
+line apart from the error in time.
+
+Cache and DMA registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model holds the registers that software writes (IC_LOCK, IC_INV_ADDR,
+IC_INV_LEN, DC_START, DC_END) and reads them back. Loads from status registers
+whose value depends on DRAM timing (IC_INV_CTRL, DC_STATUS, DC_ERR,
+DC_ERR_ADDR, and every DMA channel register except CTRL) are not compared.
+The model marks their destination register and the checker copies the design's
+value into it, so a polling loop runs the same number of times in both. Tests
+check such values by storing what the program found into the DTCM for the
+script to read.
+
+A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
+read of that block (fetch) or line (load) with an error. In that case the
+checker tells the model to take the trap for that one bundle, and anywhere
+else the trap is a mismatch. Maintenance walks and channel starts change
+nothing in the model's memory, so tests invalidate only lines without dirty
+data and write DRAM from outside only where the core does not hold the line.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -56,10 +109,20 @@ The model is kept in step with everything the core does not do itself:
 - System-port writes into the DTCM are taken from ``trace_o.sys_write`` in
   cycle order. A retire record goes to the model before a system-port write of
   the same cycle.
+- DMA writes into the ITCM come from ``trace_o.itcm_write`` and DMA writes into
+  DRAM from the W beats on the DMA master that get OKAY.
+- Image words at DRAM addresses, ``dram_fill`` and ``dram_write`` go into the
+  DRAM image and the model at once.
 - A successful OVL_COMMIT sets the region LIVE in the model, and a system reset
   clears the model's memory and sets every region LOADING.
 - RUN resets the model's core state at BOOT_PC and enables the checker, and a
   core reset disables it until the next RUN.
+
+Because the raw words of every record are compared with the model's memory at
+that bundle, a fetch that returns bytes of a region that is not LIVE, or of an
+I-cache line whose DRAM bytes changed and which an invalidate covered, fails
+the run as a WORD mismatch. Tests that change code in DRAM do so while the core
+runs elsewhere, and they invalidate before the core runs it again.
 
 A program ends with ``trap 31``. The retire record of that bundle, which the
 model must trap on as well, ends the program, and the checker stops stepping.
@@ -136,6 +199,30 @@ Command                                               Action
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
+``dram_fill ADDR LEN``                                random bytes into DRAM and the model
+``dram_write ADDR DATA [size=N]``                     one write into DRAM and the model, as another
+                                                      master would make it
+``dram_compare [full=0]``                             DRAM against the model, all bytes or only those the
+                                                      core never stored
+``dram_dump ADDR LEN FILE``                           DRAM words written to a file for a check
+``axi PORT [ready= valid= latency= latency_min=``     knobs of the cache or dma memory model, in percent
+``errors= snapshot= bursts=]``                        and cycles (``snapshot=1`` takes read data at AR)
+``axi_error PORT ADDR LEN [resp=R dir=D delay=N``     answers reads, writes or both that touch the range
+``count=N]``                                          with R (SLVERR by default, OKAY only delays them by
+                                                      N cycles), for N transactions or all
+``wait_read PORT ADDR``                               waits until a new read of the line is accepted
+``line_reads PORT ADDR N``                            checks that the line was read at least N times
+``dcache_reads N``                                    checks that the D-cache had N fills open at once
+``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
+``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
+                                                      whose loads take the design's value
+``order_poke ADDR DATA``                              changes the newest value a DRAM byte may take
+                                                      (checker self-test only)
+``expect_copy DST SRC LEN``                           the model's bytes at DST (DRAM image for DRAM) against
+                                                      SRC
+``CMD ... nowait=1`` / ``wait_cmd [expect_err=E]``    starts a command and finishes it later
+``DMA_ABORT ch=N during=1``                           sends DMA_ABORT while a command runs and checks that
+                                                      REFUSED stays clear
 ====================================================  ====================================================
 
 Expected responses of a burst follow the interface specification. Writes to a
@@ -144,6 +231,10 @@ unmapped space get DECERR, reserved host register offsets get SLVERR, and a
 write burst gets its worst beat response. The AP model refuses to send an INCR
 burst across a 4 KB boundary, which AXI forbids.
 
+After an OVL_LOAD that returned OK, REGION_STATE may show the region LOADING or
+SEALED, because the transfer can end before the read. The script accepts both
+until the next OVL_COMMIT of the region.
+
 Tests
 -----
 
@@ -151,6 +242,10 @@ Tests
 Test               What it checks                                             Findings
 =================  =========================================================  ========
 lockstep_selftest  one model byte is changed, the run must fail on RD_DATA
+dram_selftest      one model byte of a stored DRAM word is changed after
+                   the clean, the DRAM compare must fail
+order_selftest     the newest stored value of a dirty DRAM byte is changed
+                   in the order list, the write-back must fail WRITE_ORDER
 boot               reset states, host writes into region 0, OVL_COMMIT,       DR-1
                    SLVERR on the LIVE region, second commit refused, RUN,
                    a DSP-to-AP doorbell with its message and ap_irq_o
@@ -183,6 +278,9 @@ bank_conflict      worst host read latency with two core accesses per
                    bundle, against the latency without them plus 12 cycles
 dtcm_rmw           host byte writes into words whose other bytes the core     DTCM
                    is storing, every byte checked at the end                  RMW
+dram_smoke         stores of every size over 28 KB of DRAM, so D-cache lines  D-cache
+                   are evicted dirty and filled again, read back with two
+                   loads per bundle through misses and replays
 loop_restore       loop A is left mid-body, loop B runs, loop A's registers   loop
                    are restored and its back edge must fetch loop A's code    buffer
 host_bursts        every burst type, size and length into the DTCM, a
@@ -221,6 +319,46 @@ random             constrained random programs of about 600 bundles with
 fir64              the FIR kernel, timed and checked against NumPy
 imdct              a 64-point IMDCT by direct sums with nested loops,
                    checked against NumPy
+dram_data          every load and store size on DRAM lines, dirty victims
+                   in one set, a 32 KB sweep, a clean and invalidate walk
+                   polled to its end, DRAM compared after it and after the
+                   core-reset clean
+fir64_dram         the FIR kernel on DRAM buffers, run twice with the
+                   second pass timed, outputs read from DRAM
+imdct_dram         the IMDCT on DRAM buffers, the same way
+random_dram        random programs with half of the window accesses and
+                   two AG buffers in DRAM, sometimes a generator that
+                   misses on every access, DRAM compared after the reset
+icache_split       a bundle split over two DRAM lines, the second line        fetch
+                   invalidated by the core while its fill is in flight and    side
+                   changed in DRAM, the new word must retire
+icache_repart      REPART to one way while fills into every way are in        DR-3,
+                   flight, region 4 loaded and committed, REPART refused      R-5
+                   with the PC in region 4, a core reset, then code in
+                   region 4 run again
+icache_errors      a failing demand block traps FETCH_BUS precisely once      DR-2
+                   and its replay runs, a failing prefetch is dropped and
+                   the line fetched again without a trap
+dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR-2,
+                   store-miss fill and write-back show in DC_ERR with         R-4
+                   their line, then four fills open at once
+dcache_walk        a CLEAN walk written while the store-miss fills of its     R-1
+                   lines are out, DRAM compared as soon as BUSY falls
+dcache_reset       core reset with dirty lines, store misses and a load       DR-4
+                   miss in flight, DRAM compared, run and reset again
+dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
+                   buffers by linked descriptors with FRAME and WAIT,
+                   each frame summed, the channel aborted in WAIT
+dma_overlay        an overlay first run from DRAM, then replaced in DRAM,     DR-1
+                   an OVL_LOAD failing half way and its commit failing
+                   with TRANSFER, a second load and commit, then the
+                   region and the DRAM image must both run the new code
+dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,     DR-1,
+                   the channel loads the region again, REPART refused         DR-3
+                   while a transfer into region 4 is open
+dma_abort_bank     channel 0 aborted while channel 1 bursts to the same
+                   banks and channel 2 writes to DRAM, the landed prefix
+                   of channel 0 matches BYTES, the rest unchanged
 overlay_playback   a playback kernel on ping-pong DMA frames, run alone and   DR-1
                    again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
                    fails above 5 % slowdown or on differing checksums
@@ -259,15 +397,9 @@ These tests wait for their units and are not in the suite yet:
 - interrupt latency from irq_i to the first handler bundle, an interrupt on the
   last bundle of a loop body, two requests of rising priority (DR-10) and
   during a stream of DRAM store misses (DR-5)
-- error injection on data fills, instruction fills and prefetches (DR-2), D-cache
-  maintenance against MSHRs still filling and a store-miss fill with SLVERR
-  (the D-cache cases of the rules for units not built yet)
-- core reset with DRAM stores buffered and fills in flight, every store in
-  DRAM exactly once (DR-4)
-- OVL_LOAD with an AXI error mid-transfer and DMA_ABORT during a waiting commit
-  (DR-1), DMA abort against another channel on the same bank
-- REPART with the PC in region 4 and with a transfer open (DR-3), core reset
-  with a LIVE region 4
+- the R-1 case: a load miss, a write to its line by another master and an
+  interrupt that squashes the load arrive together, and the handler
+  invalidates the line and must read the new data
 - MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
   an MPU fault
 - dbg_presetn_i falling in every phase of a debugger write into the DTCM
@@ -311,8 +443,8 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 42 passed, 0 failed and one listed
-known issue, and every cover point is hit.
+build host. The lockstep suite ends with 70 passed, 0 failed and four listed
+known issues, and every cover point is hit.
 
 ====================================  ===================  ===============================
 Measurement                           Result               Target
@@ -329,12 +461,24 @@ loop_cost, seeds 1 and 2              0.000 extra cycles   no bubble at loop end
                                       per back edge, 0 at
                                       144 loop exits
 imdct kernel, seeds 1 and 2           2,177 cycles         none
+fir64_dram kernel, second pass,       19,424 and 19,296    none (fir64 on DTCM buffers:
+seeds 1 and 2                         cycles, 3.37 and     18,755 cycles)
+                                      3.40 MACs per cycle
+overlay_playback, seeds 1 and 2       0.61 % and 0.88 %    at most 5 %
+                                      slowdown
+imdct_dram kernel, second pass,       2,177 cycles         none (imdct on DTCM buffers:
+seeds 1 and 2                                              2,177 cycles)
 random, seeds 1 to 5                  all in lockstep      none
-cover points                          55 of 55 hit
+cover points                          57 of 57 hit
 ====================================  ===================  ===============================
 
-Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
-not tested.
+The memory tests ran on the tree with the I-cache, D-cache and DMA merged
+(``make test``, 70 passed, 0 failed, 4 listed known issues, 57 of 57 cover
+points hit). Three of the known issues are memory tests that wait for REPART
+and the OVL_COMMIT invalidate to be joined with the DMA's overlay commands in
+the command sequencer. On the second pass the FIR over DRAM buffers takes 4 %
+more cycles than over the DTCM, and we have not traced where they go.
+Interrupts, MPU, debug and MPU_COMMIT are not tested here.
 
 Mutation
 --------
@@ -375,7 +519,10 @@ The specification left these open, and the tests take them as follows:
 - Cause and fault address are compared only for a trapped bundle.
 - A retire record and a system-port DTCM write in the same cycle reach the
   model in that order. Tests never let the core read a byte that the host
-  writes while the program runs.
+  writes while the program runs, except a word named by ``sync_word``, whose
+  loads the model takes from the retire record. A load can read the bank just
+  before the host write lands and retire after its trace record, so the
+  model cannot predict which value it sees.
 - The system port's starvation bound is checked from the AXI side as at most
   12 cycles of extra read latency over the worst latency without core
   traffic. That is the bound of the interface specification for a read queued

@@ -75,6 +75,18 @@ module mz_dsp
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
 
+  mz_dc_load_req_t [NumMemSlots-1:0]  dc_load_req;
+  mz_dc_load_rsp_t [NumMemSlots-1:0]  dc_load_rsp;
+  logic            [NumMemSlots-1:0]  dc_load_use;
+  mz_dc_store_req_t                   dc_store_req;
+  logic                               dc_store_gnt;
+  logic                               dc_flush;
+  logic                               dc_replay;
+  logic                               dc_commit;
+  logic                               dc_replay_wait;
+  logic                               dcache_idle;
+  logic                               dcache_bus_err_irq;
+
   mz_core #(
       .Cfg(Cfg)
   ) u_core (
@@ -97,6 +109,15 @@ module mz_dsp
       .dtcm_sys_claim_i  (dtcm_sys_claim),
       .creg_req_o        (creg_req),
       .creg_rsp_i        (creg_rsp),
+      .dc_load_req_o     (dc_load_req),
+      .dc_load_rsp_i     (dc_load_rsp),
+      .dc_load_use_o     (dc_load_use),
+      .dc_store_req_o    (dc_store_req),
+      .dc_store_gnt_i    (dc_store_gnt),
+      .dc_flush_o        (dc_flush),
+      .dc_replay_o       (dc_replay),
+      .dc_commit_o       (dc_commit),
+      .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .fetch_inval_i     ('0),
@@ -116,18 +137,118 @@ module mz_dsp
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
     for (int unsigned index = 32'(CregBlockIrq); index < 32'(CregBlockDma); index++) begin
-      creg_block_rsp[index] = '0;
-      creg_block_rsp[index].err = 1'b1;
+      if (index != 32'(CregBlockCache)) begin
+        creg_block_rsp[index] = '0;
+        creg_block_rsp[index].err = 1'b1;
+      end
     end
   end
 
-  // I-cache stand-in: every DRAM fetch returns a bus error, so it traps
-  // precisely instead of waiting for a fill that never comes.
+  // CACHES
+  mz_creg_req_t                          icache_creg_req;
+  mz_creg_rsp_t                          icache_creg_rsp;
+  logic                                  icache_idle;
+  mz_cache_range_t                       icache_seq_inval;
+  logic                                  icache_seq_inval_done;
+  mz_cache_range_t                       icache_fetch_inval;
+  logic            [                1:0] itcm_ways;
+  logic            [Cfg.icache_ways-1:0] icache_release_ways;
+  logic                                  icache_release_done;
+  mz_way_ram_req_t                       region4_req;
+  block_t                                region4_rdata;
+  axi_mst_req_t    [                1:0] cache_client_req;
+  axi_mst_rsp_t    [                1:0] cache_client_rsp;
+  mz_creg_req_t                          dcache_creg_req;
+  mz_creg_rsp_t                          dcache_creg_rsp;
+
+  // The I-cache takes the lower half of the cache control block and the
+  // D-cache the upper half.
+  mz_dcache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_dcache (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .load_req_i   (dc_load_req),
+      .load_rsp_o   (dc_load_rsp),
+      .load_use_i   (dc_load_use),
+      .store_req_i  (dc_store_req),
+      .store_gnt_o  (dc_store_gnt),
+      .flush_i      (dc_flush),
+      .replay_i     (dc_replay),
+      .commit_i     (dc_commit),
+      .replay_wait_o(dc_replay_wait),
+      .clean_all_i  (quiesce && core_idle),
+      .idle_o       (dcache_idle),
+      .creg_req_i   (dcache_creg_req),
+      .creg_rsp_o   (dcache_creg_rsp),
+      .axi_req_o    (cache_client_req[1]),
+      .axi_rsp_i    (cache_client_rsp[1]),
+      .bus_err_irq_o(dcache_bus_err_irq)
+  );
+
   always_comb begin
-    icache_fetch_rsp = '0;
-    icache_fetch_rsp.valid = icache_fetch_req.valid;
-    icache_fetch_rsp.bus_err = '1;
+    icache_creg_req = creg_block_req[CregBlockCache];
+    icache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
+        !creg_block_req[CregBlockCache].offset[CacheHalfBit];
+    dcache_creg_req = creg_block_req[CregBlockCache];
+    dcache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
+        creg_block_req[CregBlockCache].offset[CacheHalfBit];
+    creg_block_rsp[CregBlockCache] = icache_creg_rsp;
+    if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
   end
+
+  // Way conversion, the sequencer invalidate and region 4 are not wired yet
+  assign itcm_ways = 2'd0;
+  assign icache_release_ways = '0;
+  assign icache_seq_inval = '0;
+  assign region4_req = '0;
+
+  mz_icache #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_icache (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .sys_rst_ni      (sys_rst_n),
+      .fetch_req_i     (icache_fetch_req),
+      .fetch_rsp_o     (icache_fetch_rsp),
+      .axi_req_o       (cache_client_req[0]),
+      .axi_rsp_i       (cache_client_rsp[0]),
+      .creg_req_i      (icache_creg_req),
+      .creg_rsp_o      (icache_creg_rsp),
+      .seq_inval_i     (icache_seq_inval),
+      .seq_inval_done_o(icache_seq_inval_done),
+      .fetch_inval_o   (icache_fetch_inval),
+      .itcm_ways_i     (itcm_ways),
+      .release_ways_i  (icache_release_ways),
+      .release_done_o  (icache_release_done),
+      .r4_req_i        (region4_req),
+      .r4_rdata_o      (region4_rdata),
+      .quiesce_i       (quiesce),
+      .idle_o          (icache_idle)
+  );
+
+  // Outputs that wait for the fetch invalidate, REPART and region 4 wiring
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cache_outputs;
+  assign unused_cache_outputs = ^{icache_seq_inval_done, icache_fetch_inval, icache_release_done,
+                                 region4_rdata};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mz_axi_arb #(
+      .axi_req_t(axi_mst_req_t),
+      .axi_rsp_t(axi_mst_rsp_t)
+  ) u_cache_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (sys_rst_n),
+      .client_req_i(cache_client_req),
+      .client_rsp_o(cache_client_rsp),
+      .mst_req_o   (cache_req_o),
+      .mst_rsp_i   (cache_rsp_i)
+  );
 
   // SYSTEM PORT
   mz_sys_req_t [NumSysPorts-1:0] sys_port_req;
@@ -204,7 +325,7 @@ module mz_dsp
       .boot_o            (boot),
       .boot_pc_o         (boot_pc),
       .quiesce_o         (quiesce),
-      .core_idle_i       (core_idle),
+      .core_idle_i       (core_idle && icache_idle && dcache_idle),
       .core_rst_no       (core_rst_req_n),
       .committed_pc_i    (committed_pc),
       .core_running_i    (core_running),
@@ -239,15 +360,14 @@ module mz_dsp
   );
 
   // UNITS NOT BUILT YET
-  // The caches, interrupt controller and debug unit come later. The cache
-  // master stays idle and the APB port answers every transfer with an error.
-  assign cache_req_o = '0;
+  // The interrupt controller and debug unit come later. The APB port answers
+  // every transfer with an error.
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_irq, icache_fetch_req.addr,
-                          sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
+  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, dma_irq,
+                          dcache_bus_err_irq, sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -273,9 +393,10 @@ module mz_dsp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  masters_idle :
-  assert property (@(posedge clk_i) disable iff (!sys_rst_n)
-    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid);
+  masters_quiet_in_reset :
+  assert property (@(posedge clk_i) !sys_rst_n |->
+    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid &&
+    !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
 `endif
 
 endmodule

@@ -614,6 +614,7 @@ package mz_pkg;
     mz_cause_e  cause;              // CauseNone when the access may commit
     addr_t      addr;
     dword_t     rdata;              // aligned and extended load data
+    logic       replay;             // squash the bundle and run it again
   } mz_mem_res_t;
 
   // DTCM CORE PORT (LSU to mz_tcm)
@@ -630,6 +631,30 @@ package mz_pkg;
     logic   rvalid;
     dword_t rdata;
   } mz_dtcm_rsp_t;
+
+  // D-CACHE PORTS (LSU to mz_dcache)
+  // A load asks in EX1 and gets its grant in the same cycle. A granted load
+  // gets rvalid with hit or err in the next cycle.
+  typedef struct packed {
+    logic       valid;
+    addr_t      addr;               // 8-byte row address, bits 2:0 zero
+    logic [7:0] be;
+  } mz_dc_load_req_t;
+
+  typedef struct packed {
+    logic   gnt;
+    logic   rvalid;
+    logic   hit;
+    logic   err;                    // the line's fill failed
+    dword_t rdata;
+  } mz_dc_load_rsp_t;
+
+  typedef struct packed {
+    logic       valid;
+    addr_t      addr;               // 8-byte row address, bits 2:0 zero
+    dword_t     wdata;
+    logic [7:0] be;
+  } mz_dc_store_req_t;
 
   // SYSTEM PORT (host, DMA and debug to mz_tcm)
   typedef enum logic [1:0] {
@@ -782,5 +807,27 @@ package mz_pkg;
     logic [DmaChannels-1:0] error;
     logic [DmaChannels-1:0] aborted;
   } mz_dma_state_t;
+
+  // CACHES
+  localparam logic [15:0] RegIcLock = 16'h3000;
+  localparam logic [15:0] RegIcInvAddr = 16'h3004;
+  localparam logic [15:0] RegIcInvLen = 16'h3008;
+  localparam logic [15:0] RegIcInvCtrl = 16'h300C;
+  localparam int unsigned CacheHalfBit = 11;  // offset bit that selects the D-cache half
+
+  // Address range of a cache invalidate, first and last byte included
+  typedef struct packed {
+    logic  valid;
+    addr_t base;
+    addr_t limit;
+  } mz_cache_range_t;
+
+  // Region 4 access to the RAM of a converted I-cache way
+  typedef struct packed {
+    logic        valid;
+    logic        we;
+    logic [14:4] offset;            // byte offset inside region 4
+    block_t      wdata;
+  } mz_way_ram_req_t;
 
 endpackage

@@ -158,16 +158,21 @@ static uint32_t rev32(uint32_t x) {
 static uint32_t field_mask(unsigned len) { return len >= 32 ? 0xFFFFFFFFu : ((1u << len) - 1u); }
 
 /* MEMORY */
+/* DRAM never written reads as a hash of the address, the same one the testbench's AXI memory uses */
+static uint8_t dram_hash(uint32_t a) { return (uint8_t)(a ^ (a >> 8) ^ (a >> 16) ^ 0x5Au); }
+
 static uint8_t *dram_byte(uint32_t addr, int allocate) {
   uint32_t offset = addr - DRAM_BASE;
   uint32_t page = offset >> DRAM_PAGE_BITS;
   if (!m.dram[page]) {
     if (!allocate) return NULL;
-    m.dram[page] = (uint8_t *)calloc(DRAM_PAGE_SIZE, 1);
+    m.dram[page] = (uint8_t *)malloc(DRAM_PAGE_SIZE);
     if (!m.dram[page]) {
       m.error = MZM_ERR_NO_MEMORY;
       return NULL;
     }
+    uint32_t first = DRAM_BASE + (page << DRAM_PAGE_BITS);
+    for (uint32_t i = 0; i < DRAM_PAGE_SIZE; i++) m.dram[page][i] = dram_hash(first + i);
   }
   return &m.dram[page][offset & (DRAM_PAGE_SIZE - 1u)];
 }
@@ -187,7 +192,7 @@ static uint8_t mem_get(uint32_t a) {
   if (in_dtcm(a)) return m.dtcm[a - DTCM_BASE];
   if (in_dram(a)) {
     uint8_t *p = dram_byte(a, 0);
-    return p ? *p : 0;
+    return p ? *p : dram_hash(a);
   }
   return 0;
 }
@@ -213,6 +218,100 @@ static void mem_put_n(uint32_t a, int size, uint64_t v) {
   for (int i = 0; i < size; i++) mem_put(a + (uint32_t)i, (uint8_t)(v >> (8 * i)));
 }
 
+/* CACHE AND DMA REGISTERS */
+/* A load from a register whose value depends on timing (a walk or channel status) sets its
+   destination's bit here, and the testbench then copies the design's value into the model. */
+static uint32_t volatile_regs;
+static int volatile_read;
+
+#define IC_LOCK 0x3000u
+#define IC_INV_ADDR 0x3004u
+#define IC_INV_LEN 0x3008u
+#define IC_INV_CTRL 0x300Cu
+#define DC_START 0x3800u
+#define DC_END 0x3804u
+#define DC_CMD 0x3808u
+#define DC_STATUS 0x380Cu
+#define DC_ERR 0x3810u
+#define DC_ERR_ADDR 0x3814u
+#define DMA_FIRST 0x4000u
+#define DMA_CHANNEL_BYTES 0x20u
+#define DMA_CHANNELS 8u
+#define DMA_CTRL 0x00u
+#define DMA_COUNT 0x10u
+
+static struct {
+  uint32_t ic_lock, ic_inv_addr, ic_inv_len;
+  uint32_t dc_start, dc_end;
+} mr;
+
+/* A bus error the testbench saw injected for the next bundle only: kind 0 for a fetch
+   block of 16 bytes, kind 1 for a load line of 64 bytes. */
+static struct {
+  int armed;
+  int kind;
+  uint32_t addr;
+} bus_error;
+
+static int bus_error_hit(int kind, uint32_t a) {
+  if (!bus_error.armed || bus_error.kind != kind) return 0;
+  uint32_t mask = kind == 0 ? ~15u : ~63u;
+  return (a & mask) == (bus_error.addr & mask);
+}
+
+/* DTCM words that the AP writes while the core polls them, so their loads race the write */
+#define SYNC_WORDS 8
+static uint32_t sync_words[SYNC_WORDS];
+static int sync_count;
+
+static int sync_word_hit(uint32_t a) {
+  for (int i = 0; i < sync_count; i++)
+    if ((a & ~3u) == sync_words[i]) return 1;
+  return 0;
+}
+
+static void mem_creg_reset(void) { memset(&mr, 0, sizeof mr); }
+
+static int dma_offset(uint32_t off) {
+  if (off < DMA_FIRST || off >= DMA_FIRST + DMA_CHANNELS * DMA_CHANNEL_BYTES) return -1;
+  return (int)((off - DMA_FIRST) % DMA_CHANNEL_BYTES);
+}
+
+static int mem_creg_exists(uint32_t off) {
+  if (off >= IC_LOCK && off <= IC_INV_CTRL) return 1;
+  if (off >= DC_START && off <= DC_ERR_ADDR) return 1;
+  int d = dma_offset(off);
+  return d >= 0 && (uint32_t)d <= DMA_COUNT;
+}
+
+static uint32_t mem_creg_read(uint32_t off) {
+  switch (off) {
+    case IC_LOCK: return mr.ic_lock;
+    case IC_INV_ADDR: return mr.ic_inv_addr;
+    case IC_INV_LEN: return mr.ic_inv_len;
+    case DC_START: return mr.dc_start;
+    case DC_END: return mr.dc_end;
+    case DC_CMD: return 0;
+    default: break;
+  }
+  if (dma_offset(off) == (int)DMA_CTRL) return 0;
+  volatile_read = 1;
+  return 0;
+}
+
+/* Maintenance walks and channel starts have no effect on the model's memory. Tests
+   invalidate only lines without dirty data, and DMA bytes reach the model from the trace. */
+static void mem_creg_write(uint32_t off, uint32_t v) {
+  switch (off) {
+    case IC_LOCK: mr.ic_lock = v & 0xFu; break;
+    case IC_INV_ADDR: mr.ic_inv_addr = v; break;
+    case IC_INV_LEN: mr.ic_inv_len = v; break;
+    case DC_START: mr.dc_start = v & ~0x3Fu; break;
+    case DC_END: mr.dc_end = v & ~0x3Fu; break;
+    default: break;
+  }
+}
+
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
   uint32_t v = 0;
@@ -225,7 +324,7 @@ static int creg_core_exists(uint32_t off) {
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
   if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return 1;
-  return 0;
+  return mem_creg_exists(off);
 }
 
 static uint32_t creg_core_read(uint32_t off) {
@@ -235,7 +334,7 @@ static uint32_t creg_core_read(uint32_t off) {
   if (off == REG_D2A_PENDING) return m.d2a_pending;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return m.a2d_msg[(off - REG_A2D_MSG) / 4];
   if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return m.d2a_msg[(off - REG_D2A_MSG) / 4];
-  return 0;
+  return mem_creg_read(off);
 }
 
 static void creg_core_write(uint32_t off, uint32_t v) {
@@ -245,6 +344,8 @@ static void creg_core_write(uint32_t off, uint32_t v) {
     m.d2a_pending |= v & 0xFFFFu;
   } else if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) {
     m.d2a_msg[(off - REG_D2A_MSG) / 4] = v;
+  } else {
+    mem_creg_write(off, v);
   }
 }
 
@@ -285,6 +386,7 @@ static void host_write_byte(uint32_t off, uint8_t data) {
 
 /* ACCESS CHECKS */
 static uint32_t fetch_fault(uint32_t a) {
+  if (bus_error_hit(0, a)) return MZM_CAUSE_FETCH_BUS;
   if (a < ITCM_FIXED_SIZE || in_itcm(a))
     return m.region_state[itcm_region(a)] == MZM_LIVE ? 0 : MZM_CAUSE_FETCH_REGION;
   if (in_dram(a)) return 0;
@@ -661,8 +763,14 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
     set_trap(res, code, addr);
     return;
   }
+  if (load && in_dram(addr) && bus_error_hit(1, addr)) {
+    set_trap(res, MZM_CAUSE_LOAD_BUS, addr);
+    return;
+  }
   if (load) {
+    volatile_read = 0;
     uint64_t v = data_read(addr, size);
+    if (volatile_read || sync_word_hit(addr)) volatile_regs |= 1u << rd;
     res->rd_we = 1;
     res->rd = (int)rd;
     if (size == 8) {
@@ -907,6 +1015,7 @@ int mzm_step(void) {
   int len = 0, ended = 0;
 
   memset(&m.rec, 0, sizeof m.rec);
+  volatile_regs = 0;
   if (m.error) return m.error;
   if (m.waiting) return MZM_STEP_WAIT;
   m.rec.pc = pc;
@@ -1085,6 +1194,7 @@ void mzm_reset(unsigned int boot_pc) {
   memset(&m.rec, 0, sizeof m.rec);
   m.cr[MZM_CR_ILEVEL] = ILEVEL_NONE;
   m.pc = boot_pc & ~3u;
+  mem_creg_reset();
   m.irq_depth = 0;
   m.waiting = 0;
   m.error = 0;
@@ -1203,4 +1313,20 @@ void mzm_irq(int source) {
   m.cr[MZM_CR_ILEVEL] = m.irq_level[source];
   m.pc = m.cr[MZM_CR_VBASE] + 16u * (uint32_t)source;
   m.waiting = 0;
+}
+
+unsigned int mzm_volatile_regs(void) { return volatile_regs; }
+
+void mzm_set_reg(int r, unsigned int value) {
+  if (r >= 0 && r < 32) m.r[r] = value;
+}
+
+void mzm_bus_error(int kind, unsigned int addr) {
+  bus_error.armed = kind >= 0;
+  bus_error.kind = kind;
+  bus_error.addr = addr;
+}
+
+void mzm_sync_word(unsigned int addr) {
+  if (sync_count < SYNC_WORDS) sync_words[sync_count++] = addr & ~3u;
 }

@@ -3,6 +3,7 @@
 module mz_tb
   import mz_pkg::*;
   import mz_tb_pkg::*;
+  import mz_dram_pkg::*;
 ;
 
   // CLOCK AND RESETS
@@ -69,8 +70,12 @@ module mz_tb
       .rsp_o(cache_rsp)
   );
 
+  // The caches are built, so the cache master may be busy
+  initial u_cache_mem.expect_idle = 0;
+
   mz_axi_mem_bfm #(
-      .Name("dma")
+      .Name("dma"),
+      .IdLast(7)
   ) u_dma_mem (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -104,6 +109,7 @@ module mz_tb
 
   // SHARED SCRIPT STATE
   mz_region_state_e region_state[NumRegions];
+  bit region_settling[NumRegions];    // an overlay transfer may have sealed the region
   bit traffic_on = 0;
   int unsigned traffic_base = 32'h0011_f000;
   int unsigned traffic_bytes = 32'h1000;
@@ -352,7 +358,8 @@ module mz_tb
     while (!$feof(fd)) begin
       string line;
       if ($fgets(line, fd) == 0) break;
-      if ($sscanf(line, "%h %h", addr, value) == 2) begin
+      if ($sscanf(line, "%h %h", addr, value) == 2 && addr >= DramBase) dram_word(addr, value);
+      else if ($sscanf(line, "%h %h", addr, value) == 2) begin
         addresses.push_back(addr);
         values.push_back(value);
       end
@@ -368,6 +375,7 @@ module mz_tb
       logic [7:0] strb[];
       mz_axi_resp_e resp;
       bit ok;
+
       while (index + run < addresses.size() && addresses[index+run] == start + 4 * run && run < 64) run++;
 
       // Odd start or tail words go as single 32-bit beats
@@ -421,9 +429,6 @@ module mz_tb
     int unsigned code;
     int unsigned arguments[3] = '{0, 0, 0};
     int unsigned expected = options.exists("expect_err") ? error_code(options["expect_err"]) : 0;
-    int unsigned polls = 0;
-    longint unsigned status;
-    longint unsigned states;
     case (command)
       "OVL_LOAD": begin
         code = 1;
@@ -449,11 +454,29 @@ module mz_tb
     endcase
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
+    if (code == 2) icache_release_epoch++;
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
+    if (option("during", 0) != 0) begin
+      command_during(command);
+      return;
+    end
+    if (option("nowait", 0) != 0) begin
+      open_command = command;
+      open_code = code;
+      open_arguments = arguments;
+      return;
+    end
+    mailbox_finish(command, code, arguments, expected);
+  endtask
+
+  task automatic mailbox_finish(string command, int unsigned code, int unsigned arguments[3], int unsigned expected);
+    int unsigned polls = 0;
+    longint unsigned status;
+    longint unsigned states;
     do begin
       host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
       polls++;
-    end while (status[0] && polls < 1000 && rst_n);
+    end while (status[0] && polls < option("polls", 1000) && rst_n);
     if (status[0]) begin
       fail($sformatf("field=CMD_STATUS.BUSY expected=0 seen=1 after %0d polls (%s)", polls, command));
       return;
@@ -462,11 +485,18 @@ module mz_tb
       fail($sformatf("field=CMD_STATUS expected=DONE ERR=%0d seen=%08h (%s)", expected, status, command));
 
     // Expected region states follow the mailbox protocol
+    if (code == 2 && arguments[0] < NumRegions) region_settling[arguments[0]] = 0;
     if (status[15:8] == 0) begin
       case (code)
-        1: set_region(arguments[0], RegionLoading);
-        2: set_region(arguments[0], RegionLive);
-        3: begin
+        1: begin
+          set_region(arguments[0], RegionLoading);
+          if (arguments[0] < NumRegions) region_settling[arguments[0]] = 1;
+        end
+        2: begin
+          set_region(arguments[0], RegionLive);
+          if (arguments[0] < NumRegions) region_settling[arguments[0]] = 0;
+        end
+        3: if (arguments[0] != converted_ways) begin
           mzm_set_itcm_ways(int'(arguments[0]));
           converted_ways = arguments[0];
           set_region(4, RegionLoading);
@@ -476,6 +506,7 @@ module mz_tb
     end
     host_read(CregBase + 32'(RegRegionState), 4, AxiRespOkay, states);
     for (int r = 0; r < NumRegions; r++) begin
+      if (region_settling[r] && states[2*r+:2] == RegionSealed) continue;
       if (states[2*r+:2] != region_state[r])
         fail($sformatf("field=REGION_STATE[%0d] expected=%0d seen=%0d (after %s)", r, region_state[r],
                        states[2*r+:2], command));
@@ -498,11 +529,13 @@ module mz_tb
     u_lockstep.stop();
     shadow.delete();
     mzm_clear_memory();
+    dram_resync();
     mzm_reset(0);
     mzm_set_itcm_ways(0);
     converted_ways = 0;
     traffic_on = 0;
     for (int r = 0; r < NumRegions; r++) set_region(r, RegionLoading);
+    region_settling = '{default: 0};
     repeat (length) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -638,6 +671,8 @@ module mz_tb
     $fclose(fd);
   endtask
 
+`include "mz_tb_memory.svh"
+
   // SCRIPT
   int unsigned boot_pc = 0;
   int unsigned latency_baseline = 0;
@@ -675,8 +710,8 @@ module mz_tb
         longint unsigned limit = cycle + option("cycles", 1_000_000);
         while (!u_lockstep.end_seen && cycle < limit && errors == 0) @(posedge clk);
         if (!u_lockstep.end_seen && errors == 0)
-          fail($sformatf("field=END expected=trap 31 seen=none after %0d cycles, %0d bundles",
-                         option("cycles", 1_000_000), u_lockstep.bundles));
+          fail($sformatf("field=END expected=trap 31 seen=none after %0d cycles, %0d bundles, last pc=%08h",
+                         option("cycles", 1_000_000), u_lockstep.bundles, u_lockstep.last_pc));
         else if (errors == 0)
           $display("END bundles=%0d cycles=%0d", u_lockstep.bundles,
                    u_lockstep.end_cycle - u_lockstep.first_cycle + 1);
@@ -747,6 +782,10 @@ module mz_tb
         if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
+      "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc",
+          "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "sync_word",
+          "order_poke":
+        memory_command(command);
       "irq": irq = 32'(number(words[1]));
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
@@ -807,6 +846,7 @@ module mz_tb
     run_script(script);
     traffic_on = 0;
     repeat (4) @(posedge clk);
+    void'(dram_compare(0, "end of test"));
 
     if (u_lockstep.measure_on && u_lockstep.measure_last != 0)
       $display("MEASURE cycles=%0d bundles=%0d", u_lockstep.measure_last - u_lockstep.measure_first + 1,

@@ -1,0 +1,691 @@
+// Two-way write-back D-cache for DRAM data, with four MSHRs and a write-back buffer.
+module mz_dcache
+  import mz_pkg::*;
+#(
+    parameter mz_cfg_t Cfg = MzDefaultCfg,
+    parameter type axi_req_t = mz_axi128_req_t,
+    parameter type axi_rsp_t = mz_axi128_rsp_t,
+    parameter type creg_req_t = mz_creg_req_t,
+    parameter type creg_rsp_t = mz_creg_rsp_t,
+    parameter type load_req_t = mz_dc_load_req_t,
+    parameter type load_rsp_t = mz_dc_load_rsp_t,
+    parameter type store_req_t = mz_dc_store_req_t
+) (
+    input  logic                         clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // LSU
+    input  load_req_t  [NumMemSlots-1:0] load_req_i,
+    output load_rsp_t  [NumMemSlots-1:0] load_rsp_o,
+    input  logic       [NumMemSlots-1:0] load_use_i,     // EX2, the lookup's data is needed
+    input  store_req_t                   store_req_i,
+    output logic                         store_gnt_o,
+    input  logic                         flush_i,
+    input  logic                         replay_i,
+    input  logic                         commit_i,
+    output logic                         replay_wait_o,
+    // Core-reset sequence
+    input  logic                         clean_all_i,
+    output logic                         idle_o,
+    // Registers
+    input  creg_req_t                    creg_req_i,
+    output creg_rsp_t                    creg_rsp_o,
+    // AXI master
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
+    output logic                         bus_err_irq_o
+);
+
+  localparam int unsigned NumWays = Cfg.dcache_ways;
+  localparam int unsigned LineBytes = Cfg.line_bytes;
+  localparam int unsigned NumSets = Cfg.dcache_bytes / (NumWays * LineBytes);
+  localparam int unsigned SetWidth = $clog2(NumSets);
+  localparam int unsigned LineOffsetWidth = $clog2(LineBytes);
+  localparam int unsigned LineWidth = AddrWidth - LineOffsetWidth;
+  localparam int unsigned TagWidth = LineWidth - SetWidth;
+  localparam int unsigned RowsPerLine = LineBytes / BlockBytes;
+  localparam int unsigned RowWidth = $clog2(RowsPerLine);
+  localparam int unsigned NumColumns = BlockWidth / XlenWidth;
+  localparam int unsigned ColumnBytes = XlenWidth / 8;
+  localparam int unsigned RamDepth = NumSets * RowsPerLine;
+  localparam int unsigned RamAddrWidth = $clog2(RamDepth);
+  localparam int unsigned NumMshrs = Cfg.dcache_mshrs;
+  localparam int unsigned MshrWidth = $clog2(NumMshrs);
+  localparam int unsigned NumWbEntries = 2;
+  localparam int unsigned WbWidth = $clog2(NumWbEntries);
+  localparam logic [AxiMstIdWidth-1:0] WbIdBase = 4'd12;
+  localparam int unsigned NumAllocs = NumMemSlots + 1;  // two loads and the store port
+
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;
+  typedef logic [NumColumns-1:0] columns_t;
+  typedef logic [BlockBytes-1:0] block_mask_t;
+
+  // Columns of a 64-bit row from its half of the block and its byte enables
+  function automatic columns_t row_columns(input logic upper, input logic [7:0] be);
+    logic [1:0] pair;
+    pair = {be[7:4] != '0, be[3:0] != '0};
+    return upper ? {pair, 2'b00} : {2'b00, pair};
+  endfunction
+
+  // TAGS
+  tag_t  [NumSets-1:0][NumWays-1:0] tag_q;
+  logic  [NumSets-1:0][NumWays-1:0] valid_q;
+  logic  [NumSets-1:0][NumWays-1:0] dirty_q;
+  logic  [NumSets-1:0]              lru_q;  // way to replace next
+
+  // WALK
+  logic                             walk_busy;
+  logic                             walk_run;
+  logic                             walk_all;
+  line_t                            walk_first;
+  line_t                            walk_last;
+  logic  [        1:0]              walk_op;
+  set_t                             walk_set;
+  logic                             walk_advance;
+  logic                             walk_mshr_clear;
+  logic                             clean_done;
+  logic                             walk_done;
+  logic                             wb_marked;
+
+  function automatic logic in_walk(input line_t line, input logic all, input line_t first,
+                                   input line_t last);
+    return all || (line >= first && line <= last);
+  endfunction
+
+  // ARRAY ENGINE STATE
+  typedef enum logic [1:0] {
+    EngIdle,
+    EngRead,
+    EngWrite
+  } engine_e;
+
+  engine_e                       eng_q;
+  logic        [   RowWidth-1:0] eng_row_q;
+  logic                          eng_way_q;
+  set_t                          eng_set_q;
+  logic        [  MshrWidth-1:0] eng_mshr_q;
+  logic                          eng_fill_q;  // rows are written after the victim is read
+  logic        [    WbWidth-1:0] eng_wb_q;
+  logic                          eng_start;
+  logic                          inst_start;  // a filled line starts its install
+  logic        [  MshrWidth-1:0] inst_idx;
+  set_t                          inst_set;
+  logic                          eng_last;
+  logic        [   RowWidth-1:0] eng_row_now;
+
+  // Read-modify-write of a partial store column
+  logic                          rmw_q;
+  logic                          rmw_way_q;
+  ram_addr_t                     rmw_addr_q;
+  columns_t                      rmw_cols_q;
+  block_t                        rmw_data_q;
+  block_mask_t                   rmw_mask_q;
+
+  // LOAD GRANT (EX1)
+  // The engine takes every column of its way, and loads read both ways, so no
+  // load is granted while it runs.
+  columns_t    [NumMemSlots-1:0] load_cols;
+  ram_addr_t   [NumMemSlots-1:0] load_addr;
+  logic        [NumMemSlots-1:0] load_gnt;
+  logic                          eng_use;
+
+  assign eng_use = eng_q != EngIdle || eng_start;
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_cols
+    assign load_cols[s] = row_columns(load_req_i[s].addr[3], load_req_i[s].be);
+    assign load_addr[s] = load_req_i[s].addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
+  end
+
+  assign load_gnt[0] = load_req_i[0].valid && !eng_use && !(rmw_q && (rmw_cols_q & load_cols[0]) != '0);
+  assign load_gnt[1] = load_req_i[1].valid && !eng_use && !(rmw_q && (rmw_cols_q & load_cols[1]) != '0) &&
+      !(load_gnt[0] && (load_cols[0] & load_cols[1]) != '0 && load_addr[0] != load_addr[1]);
+
+  // STORE LOOKUP
+  line_t                     st_line;
+  set_t                      st_set;
+  columns_t                  st_cols;
+  ram_addr_t                 st_addr;
+  logic        [NumWays-1:0] st_way_hit;
+  logic                      st_hit;
+  logic                      st_way;
+  logic                      st_full;
+  logic                      st_hit_ok;
+  block_t                    st_block;
+  block_mask_t               st_block_mask;
+
+  assign st_line = store_req_i.addr[AddrWidth-1:LineOffsetWidth];
+  assign st_set = set_t'(st_line);
+  assign st_cols = row_columns(store_req_i.addr[3], store_req_i.be);
+  assign st_addr = store_req_i.addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
+  assign st_block = store_req_i.addr[3] ? {store_req_i.wdata, 64'd0} : {64'd0, store_req_i.wdata};
+  assign st_block_mask = store_req_i.addr[3] ? {store_req_i.be, 8'd0} : {8'd0, store_req_i.be};
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_st_hit
+    assign st_way_hit[w] = valid_q[st_set][w] && tag_q[st_set][w] == tag_t'((st_line) >> SetWidth);
+  end
+
+  assign st_hit = |st_way_hit;
+  assign st_way = st_way_hit[1];
+
+  always_comb begin
+    st_full = 1'b1;
+    for (int c = 0; c < NumColumns; c++) begin
+      if (st_cols[c] && st_block_mask[c*ColumnBytes+:ColumnBytes] != '1) begin
+        st_full = 1'b0;
+      end
+    end
+  end
+
+  // A store may not dirty a line in the cycle the walk decides on its set
+  assign st_hit_ok = store_req_i.valid && st_hit && !eng_use && !rmw_q &&
+      !(walk_run && st_set == walk_set) &&
+      !(load_gnt[0] && (load_cols[0] & st_cols) != '0) &&
+      !(load_gnt[1] && (load_cols[1] & st_cols) != '0);
+
+  // EX2 LOOKUP
+  logic   [NumMemSlots-1:0]                 lk_valid_q;
+  addr_t  [NumMemSlots-1:0]                 lk_addr_q;
+  line_t  [NumMemSlots-1:0]                 lk_line;
+  logic   [NumMemSlots-1:0][   NumWays-1:0] lk_way_hit;
+  logic   [NumMemSlots-1:0]                 lk_hit;
+  logic   [NumMemSlots-1:0]                 lk_err;
+  logic   [NumMemSlots-1:0]                 lk_fwd;
+  block_t [NumMemSlots-1:0]                 lk_fwd_row;
+  word_t  [    NumWays-1:0][NumColumns-1:0] ram_rdata;
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_lookup
+    set_t lk_set;
+
+    assign lk_line[s] = lk_addr_q[s][AddrWidth-1:LineOffsetWidth];
+    assign lk_set = set_t'(lk_line[s]);
+
+    for (genvar w = 0; w < NumWays; w++) begin : g_way
+      assign lk_way_hit[s][w] = valid_q[lk_set][w] && tag_q[lk_set][w] == tag_t'((lk_line[s]) >> SetWidth);
+    end
+
+    assign lk_hit[s] = |lk_way_hit[s];
+
+    always_comb begin
+      logic way;
+      logic [XlenWidth-1:0] low;
+      logic [XlenWidth-1:0] high;
+      way  = lk_way_hit[s][1];
+      low  = ram_rdata[way][{lk_addr_q[s][3], 1'b0}];
+      high = ram_rdata[way][{lk_addr_q[s][3], 1'b1}];
+      if (lk_fwd[s]) begin
+        {high, low} = lk_addr_q[s][3] ? lk_fwd_row[s][127:64] : lk_fwd_row[s][63:0];
+      end
+      load_rsp_o[s] = '0;
+      load_rsp_o[s].gnt = load_gnt[s];
+      load_rsp_o[s].rvalid = lk_valid_q[s];
+      load_rsp_o[s].hit = lk_hit[s] || lk_fwd[s];
+      load_rsp_o[s].err = lk_err[s];
+      load_rsp_o[s].rdata = {high, low};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_valid_q <= '0;
+    end else begin
+      lk_valid_q <= load_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumMemSlots; s++) begin
+      if (load_gnt[s]) begin
+        lk_addr_q[s] <= load_req_i[s].addr;
+      end
+    end
+  end
+
+  // MSHRS
+  logic   [NumAllocs-1:0][NumWays-1:0] set_valid;
+  logic   [NumAllocs-1:0]              set_lru;
+  logic                                store_merged;
+  logic   [ NumMshrs-1:0]              wb_line_busy;
+  line_t  [ NumMshrs-1:0]              mshr_lines;
+  logic                                mshr_busy;
+  logic                                fill_err;
+  line_t                               fill_err_line;
+  logic                                inst_pick;
+  logic                                inst_way;
+  logic                                install_done;
+  line_t                               install_line;
+  logic                                install_has_store;
+  logic   [MshrWidth-1:0]              eng_read_idx;
+  block_t                              eng_wdata;
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_set_ways
+    assign set_valid[s] = valid_q[set_t'(lk_line[s])];
+    assign set_lru[s]   = lru_q[set_t'(lk_line[s])];
+  end
+
+  assign set_valid[NumMemSlots] = valid_q[st_set];
+  assign set_lru[NumMemSlots] = lru_q[st_set];
+  assign install_done = eng_q == EngWrite && eng_last;
+
+  mz_dcache_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_i           (lk_valid_q & load_use_i),
+      .lookup_hit_i       (lk_hit),
+      .lookup_addr_i      (lk_addr_q),
+      .lookup_err_o       (lk_err),
+      .lookup_fwd_o       (lk_fwd),
+      .lookup_row_o       (lk_fwd_row),
+      .store_i            (store_req_i.valid && !st_hit),
+      .store_line_i       (st_line),
+      .store_row_i        (st_addr[RowWidth-1:0]),
+      .store_data_i       (st_block),
+      .store_mask_i       (st_block_mask),
+      .store_gnt_o        (store_merged),
+      .set_valid_i        (set_valid),
+      .set_lru_i          (set_lru),
+      .walk_busy_i        (walk_busy),
+      .walk_all_i         (walk_all),
+      .walk_first_i       (walk_first),
+      .walk_last_i        (walk_last),
+      .walk_clear_o       (walk_mshr_clear),
+      .ready_o            (inst_pick),
+      .ready_idx_o        (inst_idx),
+      .ready_set_o        (inst_set),
+      .ready_way_o        (inst_way),
+      .install_start_i    (inst_start),
+      .install_done_i     (install_done),
+      .install_idx_i      (eng_mshr_q),
+      .install_line_o     (install_line),
+      .install_has_store_o(install_has_store),
+      .read_idx_i         (eng_read_idx),
+      .read_row_i         (eng_row_now),
+      .read_data_o        (eng_wdata),
+      .lines_o            (mshr_lines),
+      .line_busy_i        (wb_line_busy),
+      .flush_i            (flush_i),
+      .replay_i           (replay_i),
+      .commit_i           (commit_i),
+      .replay_wait_o      (replay_wait_o),
+      .busy_o             (mshr_busy),
+      .fill_err_o         (fill_err),
+      .fill_err_line_o    (fill_err_line),
+      .ar_o               (axi_req_o.ar),
+      .ar_valid_o         (axi_req_o.ar_valid),
+      .ar_ready_i         (axi_rsp_i.ar_ready),
+      .r_i                (axi_rsp_i.r),
+      .r_valid_i          (axi_rsp_i.r_valid)
+  );
+
+  assign store_gnt_o = st_hit ? st_hit_ok : store_merged;
+
+  // ENGINE START
+  // A line whose beats are all in is installed first, then the walk may
+  // write back a dirty line of its set. Neither starts in the write cycle of
+  // a read-modify-write, which holds its column.
+  logic               wb_free;
+  logic [WbWidth-1:0] wb_free_idx;
+  logic               inst_dirty;
+  logic [NumWays-1:0] walk_hit;
+  logic [NumWays-1:0] walk_dirty;
+  logic               walk_evict;
+  logic               walk_evict_way;
+  logic               walk_start;
+
+  assign inst_dirty = valid_q[inst_set][inst_way] && dirty_q[inst_set][inst_way];
+  assign inst_start = eng_q == EngIdle && !rmw_q && inst_pick && (!inst_dirty || wb_free);
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_walk_hit
+    assign walk_hit[w] = walk_run && valid_q[walk_set][w] && in_walk(
+        {tag_q[walk_set][w], walk_set}, walk_all, walk_first, walk_last
+    );
+    assign walk_dirty[w] = walk_hit[w] && walk_op[0] && dirty_q[walk_set][w];
+  end
+
+  assign walk_evict = |walk_dirty;
+  assign walk_evict_way = !walk_dirty[0];
+  assign walk_start = eng_q == EngIdle && !rmw_q && !inst_pick && walk_evict && wb_free;
+  assign eng_start = inst_start || walk_start;
+  assign walk_advance = walk_run && !walk_evict;
+
+  // ENGINE
+  logic  [ NumWays-1:0] eng_read_now;
+  logic  [ NumWays-1:0] eng_write_now;
+  logic                 eng_way_now;
+  logic                 wb_alloc;
+  line_t                wb_alloc_line;
+  logic                 cap_q;
+  logic  [ WbWidth-1:0] cap_wb_q;
+  logic  [RowWidth-1:0] cap_row_q;
+  logic                 cap_way_q;
+
+  assign wb_alloc = (inst_start && inst_dirty) || walk_start;
+  assign wb_alloc_line = inst_start ? {tag_q[inst_set][inst_way], inst_set} :
+      {tag_q[walk_set][walk_evict_way], walk_set};
+  assign eng_last = eng_row_q == RowWidth'(RowsPerLine - 1);
+
+  logic eng_reading;
+
+  assign eng_reading = |eng_read_now;
+  assign eng_row_now = eng_q == EngIdle ? '0 : eng_row_q;
+
+  // The start cycle already moves row 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_q <= EngIdle;
+      eng_row_q <= '0;
+      eng_way_q <= 1'b0;
+      eng_set_q <= '0;
+      eng_mshr_q <= '0;
+      eng_fill_q <= 1'b0;
+      eng_wb_q <= '0;
+      cap_q <= 1'b0;
+      cap_wb_q <= '0;
+      cap_row_q <= '0;
+      cap_way_q <= 1'b0;
+    end else begin
+      cap_q <= eng_reading;
+      cap_wb_q <= eng_q == EngIdle ? wb_free_idx : eng_wb_q;
+      cap_row_q <= eng_row_now;
+      cap_way_q <= eng_way_now;
+      unique case (eng_q)
+        EngIdle: begin
+          eng_row_q <= RowWidth'(1);
+          if (inst_start) begin
+            eng_q <= inst_dirty ? EngRead : EngWrite;
+            eng_way_q <= inst_way;
+            eng_set_q <= inst_set;
+            eng_mshr_q <= inst_idx;
+            eng_fill_q <= 1'b1;
+            eng_wb_q <= wb_free_idx;
+          end else if (walk_start) begin
+            eng_q <= EngRead;
+            eng_way_q <= walk_evict_way;
+            eng_set_q <= walk_set;
+            eng_fill_q <= 1'b0;
+            eng_wb_q <= wb_free_idx;
+          end
+        end
+        EngRead: begin
+          eng_row_q <= eng_row_q + 1'b1;
+          if (eng_last) begin
+            eng_q <= eng_fill_q ? EngWrite : EngIdle;
+            eng_row_q <= '0;
+          end
+        end
+        EngWrite: begin
+          eng_row_q <= eng_row_q + 1'b1;
+          if (eng_last) begin
+            eng_q <= EngIdle;
+          end
+        end
+        default: eng_q <= EngIdle;
+      endcase
+    end
+  end
+
+  // DATA ARRAY
+  logic      [NumWays-1:0][NumColumns-1:0] ram_req;
+  logic      [NumWays-1:0][NumColumns-1:0] ram_we;
+  ram_addr_t [NumWays-1:0][NumColumns-1:0] ram_addr;
+  word_t     [NumWays-1:0][NumColumns-1:0] ram_wdata;
+  logic                                    st_rmw;
+  logic                                    st_write;
+  block_t                                  rmw_merged;
+  ram_addr_t                               eng_addr;
+
+  assign st_rmw   = st_hit_ok && !st_full;
+  assign st_write = st_hit_ok && st_full;
+
+  always_comb begin
+    for (int b = 0; b < BlockBytes; b++) begin
+      rmw_merged[b*8+:8] = rmw_mask_q[b] ? rmw_data_q[b*8+:8] :
+          ram_rdata[rmw_way_q][b/ColumnBytes][(b%ColumnBytes)*8+:8];
+    end
+  end
+
+  // The engine's first cycle comes straight from the start decision
+  assign eng_way_now = eng_q == EngIdle ? (inst_start ? inst_way : walk_evict_way) : eng_way_q;
+  assign eng_addr = eng_q == EngIdle ? {(inst_start ? inst_set : walk_set), RowWidth'(0)} :
+      {eng_set_q, eng_row_q};
+  assign eng_read_idx = eng_q == EngIdle ? inst_idx : eng_mshr_q;
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      eng_read_now[w] = eng_way_now == w[0] &&
+          ((eng_q == EngIdle && (walk_start || (inst_start && inst_dirty))) || eng_q == EngRead);
+      eng_write_now[w] = eng_way_now == w[0] &&
+          ((eng_q == EngIdle && inst_start && !inst_dirty) || eng_q == EngWrite);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      for (int c = 0; c < NumColumns; c++) begin
+        ram_req[w][c] = 1'b0;
+        ram_we[w][c] = 1'b0;
+        ram_addr[w][c] = '0;
+        ram_wdata[w][c] = '0;
+        if (eng_read_now[w] || eng_write_now[w]) begin
+          ram_req[w][c] = 1'b1;
+          ram_we[w][c] = eng_write_now[w];
+          ram_addr[w][c] = eng_addr;
+          ram_wdata[w][c] = eng_wdata[c*XlenWidth+:XlenWidth];
+        end else if (rmw_q && rmw_way_q == w[0] && rmw_cols_q[c]) begin
+          ram_req[w][c] = 1'b1;
+          ram_we[w][c] = 1'b1;
+          ram_addr[w][c] = rmw_addr_q;
+          ram_wdata[w][c] = rmw_merged[c*XlenWidth+:XlenWidth];
+        end else if ((st_rmw || st_write) && st_way == w[0] && st_cols[c]) begin
+          ram_req[w][c] = 1'b1;
+          ram_we[w][c] = st_write;
+          ram_addr[w][c] = st_addr;
+          ram_wdata[w][c] = st_block[c*XlenWidth+:XlenWidth];
+        end else if (load_gnt[0] && load_cols[0][c]) begin
+          ram_req[w][c]  = 1'b1;
+          ram_addr[w][c] = load_addr[0];
+        end else if (load_gnt[1] && load_cols[1][c]) begin
+          ram_req[w][c]  = 1'b1;
+          ram_addr[w][c] = load_addr[1];
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_way
+    for (genvar c = 0; c < NumColumns; c++) begin : g_column
+      word_t rdata;
+
+      mz_ram_sp #(
+          .Depth(RamDepth),
+          .Width(XlenWidth)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (ram_req[w][c]),
+          .we_i   (ram_we[w][c]),
+          .addr_i (ram_addr[w][c]),
+          .wdata_i(ram_wdata[w][c]),
+          .rdata_o(rdata)
+      );
+
+      assign ram_rdata[w][c] = rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rmw_q <= 1'b0;
+    end else begin
+      rmw_q <= st_rmw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_rmw) begin
+      rmw_way_q  <= st_way;
+      rmw_addr_q <= st_addr;
+      rmw_cols_q <= st_cols;
+      rmw_data_q <= st_block;
+      rmw_mask_q <= st_block_mask;
+    end
+  end
+
+  // WRITE-BACK BUFFER
+  logic   wb_empty;
+  logic   wb_err;
+  line_t  wb_err_line;
+  block_t cap_data;
+
+  always_comb begin
+    for (int c = 0; c < NumColumns; c++) begin
+      cap_data[c*XlenWidth+:XlenWidth] = ram_rdata[cap_way_q][c];
+    end
+  end
+
+  mz_dcache_wb #(
+      .NumEntries (NumWbEntries),
+      .NumMshrs   (NumMshrs),
+      .LineWidth  (LineWidth),
+      .RowsPerLine(RowsPerLine),
+      .IdBase     (WbIdBase)
+  ) u_wb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .free_o        (wb_free),
+      .free_idx_o    (wb_free_idx),
+      .alloc_i       (wb_alloc),
+      .alloc_line_i  (wb_alloc_line),
+      .capture_i     (cap_q),
+      .capture_idx_i (cap_wb_q),
+      .capture_row_i (cap_row_q),
+      .capture_data_i(cap_data),
+      .query_line_i  (mshr_lines),
+      .query_busy_o  (wb_line_busy),
+      .empty_o       (wb_empty),
+      .mark_i        (walk_done),
+      .marked_o      (wb_marked),
+      .aw_o          (axi_req_o.aw),
+      .aw_valid_o    (axi_req_o.aw_valid),
+      .aw_ready_i    (axi_rsp_i.aw_ready),
+      .w_o           (axi_req_o.w),
+      .w_valid_o     (axi_req_o.w_valid),
+      .w_ready_i     (axi_rsp_i.w_ready),
+      .b_i           (axi_rsp_i.b),
+      .b_valid_i     (axi_rsp_i.b_valid),
+      .err_o         (wb_err),
+      .err_line_o    (wb_err_line)
+  );
+
+  always_comb begin
+    axi_req_o.b_ready = 1'b1;
+    axi_req_o.r_ready = 1'b1;
+  end
+
+  // TAG UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      lru_q   <= '0;
+    end else begin
+      for (int s = 0; s < NumMemSlots; s++) begin
+        if (lk_valid_q[s] && lk_hit[s]) begin
+          lru_q[set_t'(lk_line[s])] <= !lk_way_hit[s][1];
+        end
+      end
+      if (st_hit_ok) begin
+        dirty_q[st_set][st_way] <= 1'b1;
+        lru_q[st_set] <= !st_way;
+      end
+
+      // The walk drops lines of its range when it invalidates
+      if (walk_advance && walk_op[1]) begin
+        for (int w = 0; w < NumWays; w++) begin
+          if (walk_hit[w]) begin
+            valid_q[walk_set][w] <= 1'b0;
+            dirty_q[walk_set][w] <= 1'b0;
+          end
+        end
+      end
+      if (walk_start) begin
+        dirty_q[walk_set][walk_evict_way] <= 1'b0;
+        if (walk_op[1]) begin
+          valid_q[walk_set][walk_evict_way] <= 1'b0;
+        end
+      end
+
+      if (inst_start) begin
+        valid_q[inst_set][inst_way] <= 1'b0;
+        dirty_q[inst_set][inst_way] <= 1'b0;
+      end
+      if (install_done) begin
+        valid_q[eng_set_q][eng_way_q] <= 1'b1;
+        dirty_q[eng_set_q][eng_way_q] <= install_has_store;
+        lru_q[eng_set_q] <= !eng_way_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_done) begin
+      tag_q[eng_set_q][eng_way_q] <= tag_t'(install_line >> SetWidth);
+    end
+  end
+
+  // REGISTERS AND WALK
+  mz_dcache_regs #(
+      .creg_req_t(creg_req_t),
+      .creg_rsp_t(creg_rsp_t),
+      .LineWidth (LineWidth),
+      .NumSets   (NumSets)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .creg_req_i  (creg_req_i),
+      .creg_rsp_o  (creg_rsp_o),
+      .clean_all_i (clean_all_i),
+      .clean_done_o(clean_done),
+      .busy_o      (walk_busy),
+      .run_o       (walk_run),
+      .mshr_clear_i(walk_mshr_clear),
+      .all_o       (walk_all),
+      .first_o     (walk_first),
+      .last_o      (walk_last),
+      .op_o        (walk_op),
+      .set_o       (walk_set),
+      .advance_i   (walk_advance),
+      .done_o      (walk_done),
+      .wb_pending_i(wb_marked),
+      .err_i       (fill_err || wb_err),
+      .err_wb_i    (!fill_err),
+      .err_line_i  (fill_err ? fill_err_line : wb_err_line),
+      .irq_o       (bus_err_irq_o)
+  );
+
+  // IDLE
+  always_comb begin
+    idle_o = clean_done && wb_empty && !mshr_busy && !axi_req_o.ar_valid && eng_q == EngIdle &&
+        !rmw_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  load_and_store_never_share_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_gnt_o && st_hit |-> !(load_gnt[0] && (load_cols[0] & st_cols) != '0));
+
+  hit_in_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(lk_valid_q[0] && (&lk_way_hit[0])) && !(lk_valid_q[1] && (&lk_way_hit[1])));
+
+  install_without_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_use |-> load_gnt == '0);
+`endif
+
+endmodule

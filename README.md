@@ -37,6 +37,9 @@ What is built and runs in the tests:
   bundle-atomic traps at the end of EX2.
 - Two loads or stores of up to 64 bits per cycle, eight address generators
   (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
+- A 16 KB two-way write-back D-cache for DRAM data with four MSHRs, hit under
+  miss, a two-line write-back buffer and range clean and invalidate. A load
+  miss squashes its bundle, which runs again once the beat it needs is in.
 - 128 KB ITCM in four regions with LOADING, SEALED and LIVE states and 128 KB
   DTCM in eight banks, with bank-conflict replay and a four-cycle starvation
   bound for the system port.
@@ -51,7 +54,7 @@ What is built and runs in the tests:
   outstanding on its own 128-bit AXI master, per-channel abort, and the
   OVL_LOAD and DMA_ABORT commands.
 
-Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
+Not built yet, and listed in doc/known_issues.rst: the I-cache, MPU,
 interrupt controller and debug unit, and the commands that need them.
 
 ## Documents
@@ -90,7 +93,7 @@ Measured with the commands named, on the RTL as it stands.
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
-| playback slowdown during an overlay load | <= 5% | not measured in lockstep, see doc/known_issues.rst | `make test TEST=overlay_playback` |
+| playback slowdown during an overlay load | <= 5% | 0.61% and 0.88% (seeds 1 and 2) | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
 The lockstep suite, the unit tests and the mutation table are described in
