@@ -150,11 +150,6 @@ module mz_dsp
     end
   end
 
-  // Way conversion, the sequencer invalidate and region 4 are not wired yet
-  assign itcm_ways = 2'd0;
-  assign icache_release_ways = '0;
-  assign icache_seq_inval = '0;
-  assign region4_req = '0;
 
   mz_icache #(
       .Cfg      (Cfg),
@@ -185,11 +180,10 @@ module mz_dsp
   // The D-cache client stays idle until the D-cache lands
   assign cache_client_req[1] = '0;
 
-  // Outputs that wait for the fetch invalidate, REPART and region 4 wiring
+  // Outputs that wait for fetch's invalidate input and the D-cache
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cache_outputs;
-  assign unused_cache_outputs = ^{icache_seq_inval_done, icache_fetch_inval, icache_release_done,
-                                 region4_rdata, cache_client_rsp[1]};
+  assign unused_cache_outputs = ^{icache_fetch_inval, cache_client_rsp[1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   mz_axi_arb #(
@@ -249,7 +243,9 @@ module mz_dsp
       .region_set_idx_i  (region_set_idx),
       .region_set_state_i(region_set_state),
       .region_state_o    (region_state),
-      .itcm_ways_i       (2'd0),
+      .itcm_ways_i       (itcm_ways),
+      .region4_req_o     (region4_req),
+      .region4_rdata_i   (region4_rdata),
       .sys_write_o       (sys_write)
   );
 
@@ -284,7 +280,12 @@ module mz_dsp
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq_o)
+      .ap_irq_o          (ap_irq_o),
+      .itcm_ways_o       (itcm_ways),
+      .icache_inval_o    (icache_seq_inval),
+      .inval_done_i      (icache_seq_inval_done),
+      .release_ways_o    (icache_release_ways),
+      .release_done_i    (icache_release_done)
   );
 
   // UNITS NOT BUILT YET

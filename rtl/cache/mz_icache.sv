@@ -866,6 +866,10 @@ module mz_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_buf_q |-> buf_arrived_q[rsp_buf_idx_q][rsp_beat_q]);
 
+  victim_stays_cache :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buf_valid_q[0] && buf_alloc_q[0] |-> !converted[buf_way_q[0]]);
+
   installs_only_cache_ways :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_go & converted) == '0);
 

@@ -34,7 +34,12 @@ module mz_host #(
     output logic                                                  flush_region_o,
     output logic                     [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_o,
     output logic                     [                      15:0] a2d_pending_o,
-    output logic                                                  ap_irq_o
+    output logic                                                  ap_irq_o,
+    output logic                     [                       1:0] itcm_ways_o,
+    output mz_pkg::mz_cache_range_t                               icache_inval_o,
+    input  logic                                                  inval_done_i,
+    output logic                     [       Cfg.icache_ways-1:0] release_ways_o,
+    input  logic                                                  release_done_i
 );
 
   import mz_pkg::*;
@@ -303,8 +308,14 @@ module mz_host #(
       .core_rst_no       (core_rst_no),
       .committed_pc_i    (committed_pc_i),
       .core_running_i    (core_running_i),
-      .core_wfi_i        (core_wfi_i)
+      .core_wfi_i        (core_wfi_i),
+      .icache_inval_o    (icache_inval_o),
+      .inval_done_i      (inval_done_i),
+      .release_ways_o    (release_ways_o),
+      .release_done_i    (release_done_i)
   );
+
+  assign itcm_ways_o = itcm_ways;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

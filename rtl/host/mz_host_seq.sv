@@ -33,7 +33,11 @@ module mz_host_seq #(
     output logic                                                  core_rst_no,
     input  mz_pkg::addr_t                                         committed_pc_i,
     input  logic                                                  core_running_i,
-    input  logic                                                  core_wfi_i
+    input  logic                                                  core_wfi_i,
+    output mz_pkg::mz_cache_range_t                               icache_inval_o,
+    input  logic                                                  inval_done_i,
+    output logic                     [       Cfg.icache_ways-1:0] release_ways_o,
+    input  logic                                                  release_done_i
 );
 
   import mz_pkg::*;
@@ -44,9 +48,10 @@ module mz_host_seq #(
   localparam int unsigned ErrWidth = 8;
 
   // CONVERTED WAYS
-  // REPART is not built, so every I-cache way stays a cache way and region 4
-  // has no size.
-  assign itcm_ways_o = '0;
+  logic [1:0] itcm_ways_q;
+  logic [1:0] ways_q;  // count asked for by the running REPART
+
+  assign itcm_ways_o = itcm_ways_q;
 
   // CORE CONTROL
   typedef enum logic [1:0] {
@@ -127,7 +132,7 @@ module mz_host_seq #(
   assign pc_in_itcm = (pc_target == TgtItcm) && (core_state_q inside {CoreRunning, CoreQuiesce});
 
   // COMMAND STATE
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CmdIdle,
     CmdCheck,
     CmdSeal,
@@ -135,7 +140,10 @@ module mz_host_seq #(
     CmdFlush,
     CmdInvalidate,
     CmdLive,
-    CmdLiveWait
+    CmdLiveWait,
+    CmdRepartRelease,
+    CmdRepartFlush,
+    CmdRepartSet
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
@@ -200,8 +208,9 @@ module mz_host_seq #(
               finish_err = ErrBadArg;
             end else if (pc_in_itcm && pc_region == RegionIdxWidth'(NumRegions - 1)) begin
               finish_err = ErrRegionInUse;
-            end else begin
-              finish_err = ErrNotBuilt;
+            end else if (arg_i[0] != word_t'(itcm_ways_q)) begin
+              finish = 1'b0;
+              cmd_state_next = CmdRepartRelease;
             end
           end
           CmdMpuCommit: finish_err = (arg_i[0] > word_t'(1)) ? ErrBadArg : ErrNotBuilt;
@@ -219,13 +228,23 @@ module mz_host_seq #(
       CmdSeal: cmd_state_next = CmdSealWait;
       CmdSealWait: if (region_state_i[region_q] == RegionSealed) cmd_state_next = CmdFlush;
       CmdFlush: cmd_state_next = CmdInvalidate;
-      CmdInvalidate: cmd_state_next = CmdLive;  // I-cache range invalidate goes here
+      CmdInvalidate: begin
+        if (!icache_inval_o.valid || inval_done_i) cmd_state_next = CmdLive;
+      end
       CmdLive: cmd_state_next = CmdLiveWait;
       CmdLiveWait: begin
         if (region_state_i[region_q] == RegionLive) begin
           finish = 1'b1;
           cmd_state_next = CmdIdle;
         end
+      end
+
+      // REPART STEPS
+      CmdRepartRelease: if (release_done_i) cmd_state_next = CmdRepartFlush;
+      CmdRepartFlush: cmd_state_next = CmdRepartSet;
+      CmdRepartSet: begin
+        finish = 1'b1;
+        cmd_state_next = CmdIdle;
       end
       default: cmd_state_next = CmdIdle;
     endcase
@@ -241,6 +260,7 @@ module mz_host_seq #(
       refused_q <= 1'b0;
       err_q <= '0;
       region_q <= '0;
+      ways_q <= '0;
     end else begin
       cmd_state_q <= cmd_state_next;
       if (cmd_write_i && busy_q) begin
@@ -255,6 +275,10 @@ module mz_host_seq #(
       if (cmd_state_q == CmdCheck) begin
         region_q <= region_arg;
       end
+      if (cmd_state_q == CmdCheck && cmd_q == CmdRepart) begin
+        region_q <= RegionIdxWidth'(NumRegions - 1);
+        ways_q   <= arg_i[0][1:0];
+      end
       if (finish) begin
         busy_q <= 1'b0;
         done_q <= 1'b1;
@@ -267,14 +291,76 @@ module mz_host_seq #(
   assign cmd_status_o = {16'd0, err_q, 5'd0, refused_q, done_q, busy_q};
 
   // REGION AND FETCH REQUESTS
-  assign region_set_o = cmd_state_q inside {CmdSeal, CmdLive};
+  assign region_set_o = cmd_state_q inside {CmdSeal, CmdLive, CmdRepartSet};
   assign region_set_idx_o = region_q;
-  assign region_set_state_o = (cmd_state_q == CmdLive) ? RegionLive : RegionSealed;
-  assign flush_region_o = cmd_state_q == CmdFlush;
+  always_comb begin
+    unique case (cmd_state_q)
+      CmdLive: region_set_state_o = RegionLive;
+      CmdRepartSet: region_set_state_o = RegionLoading;
+      default: region_set_state_o = RegionSealed;
+    endcase
+  end
+  assign flush_region_o = cmd_state_q inside {CmdFlush, CmdRepartFlush};
   assign flush_region_idx_o = region_q;
+
+  // REPART WAYS
+  // The ways stay released up to the switch, so no fill is aimed at them
+  // in between. The way map is in the system reset domain, so a core reset
+  // keeps it.
+  always_comb begin
+    release_ways_o = '0;
+    for (int unsigned way = 1; way < Cfg.icache_ways; way++) begin
+      if (((Cfg.icache_ways - way) <= 32'(ways_q)) != ((Cfg.icache_ways - way) <= 32'(itcm_ways_q)))
+      begin
+        release_ways_o[way] = cmd_state_q inside {CmdRepartRelease, CmdRepartFlush, CmdRepartSet};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itcm_ways_q <= '0;
+    end else if (cmd_state_q == CmdRepartSet) begin
+      itcm_ways_q <= ways_q;
+    end
+  end
+
+  // OVERLAY SOURCES
+  // OVL_LOAD records its DRAM source per region when it ends with OK, so that
+  // OVL_COMMIT can invalidate the I-cache lines read from it.
+  addr_t [NumRegions-1:0] ovl_src_q;
+  addr_t [NumRegions-1:0] ovl_len_q;
+  logic  [   AddrWidth:0] ovl_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovl_src_q <= '0;
+      ovl_len_q <= '0;
+    end else if (finish && finish_err == ErrNone && cmd_q == CmdOvlLoad) begin
+      ovl_src_q[region_arg] <= arg_i[1];
+      ovl_len_q[region_arg] <= arg_i[2];
+    end
+  end
+
+  assign ovl_end = {1'b0, ovl_src_q[region_q]} + {1'b0, ovl_len_q[region_q]} - 1'b1;
+
+  always_comb begin
+    icache_inval_o = '0;
+    icache_inval_o.valid = (cmd_state_q == CmdInvalidate) && (ovl_len_q[region_q] != '0);
+    icache_inval_o.base = ovl_src_q[region_q];
+    icache_inval_o.limit = ovl_end[AddrWidth] ? '1 : ovl_end[AddrWidth-1:0];
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  repart_changes_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_state_q inside {CmdRepartRelease, CmdRepartFlush, CmdRepartSet} |-> release_ways_o != '0);
+
+  inval_only_in_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      icache_inval_o.valid |-> cmd_q == CmdOvlCommit);
+
   busy_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_state_q != CmdIdle) |-> busy_q);
 

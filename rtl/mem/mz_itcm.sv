@@ -1,4 +1,4 @@
-// ITCM of four independent regions with region states and a fetch port.
+// ITCM of four independent regions and region 4 in converted I-cache ways, with a fetch port.
 module mz_itcm
   import mz_pkg::*;
 #(
@@ -6,7 +6,7 @@ module mz_itcm
     parameter type fetch_req_t = mz_fetch_req_t,
     parameter type fetch_rsp_t = mz_fetch_rsp_t,
     localparam int unsigned NumRam = Cfg.itcm_regions,
-    localparam int unsigned RamSelWidth = $clog2(NumRam),
+    localparam int unsigned RamSelWidth = RegionIdxWidth,
     localparam int unsigned Depth = Cfg.itcm_region_bytes / BlockBytes,
     localparam int unsigned RowWidth = $clog2(Depth)
 ) (
@@ -33,10 +33,16 @@ module mz_itcm
     input  logic                                  region_set_i,
     input  logic             [RegionIdxWidth-1:0] region_set_idx_i,
     input  mz_region_state_e                      region_set_state_i,
-    output mz_region_state_e [    NumRegions-1:0] region_state_o
+    output mz_region_state_e [    NumRegions-1:0] region_state_o,
+    // Region 4 storage in the I-cache ways
+    input  logic             [               1:0] itcm_ways_i,
+    output mz_way_ram_req_t                       region4_req_o,
+    input  block_t                                region4_rdata_i
 );
 
   localparam int unsigned RowLsb = $clog2(BlockBytes);
+  localparam int unsigned Region4 = NumRam;
+  localparam int unsigned WayLsb = 13;  // 8 KB per converted way
 
   typedef logic [RamSelWidth-1:0] ram_sel_t;
   typedef logic [RowWidth-1:0] row_t;
@@ -62,8 +68,10 @@ module mz_itcm
   logic                          fetch_read;
 
   assign fetch_region = itcm_region(fetch_req_i.addr);
-  assign fetch_ram = fetch_req_i.addr[RowLsb+RowWidth+:RamSelWidth];
-  assign fetch_read = fetch_req_i.valid && (fetch_region < RegionIdxWidth'(NumRam)) &&
+  assign fetch_ram = fetch_region;
+  assign fetch_read = fetch_req_i.valid && (fetch_region <= RegionIdxWidth'(Region4)) &&
+      (fetch_region != RegionIdxWidth'(Region4) ||
+       fetch_req_i.addr[WayLsb+:2] < itcm_ways_i) &&
       (state_q[fetch_region] == RegionLive);
 
   // ARBITRATION
@@ -85,8 +93,8 @@ module mz_itcm
       !(sys_gnt_o && sys_region_i == fetch_ram);
 
   // REGION RAMS
-  block_t [NumRam-1:0] ram_rdata;
-  block_t              merged;
+  block_t [NumRam:0] ram_rdata;
+  block_t            merged;
 
   always_comb begin
     for (int b = 0; b < BlockBytes; b++) begin
@@ -94,7 +102,7 @@ module mz_itcm
     end
   end
 
-  for (genvar r = 0; r < NumRam; r++) begin : g_region
+  for (genvar r = 0; r <= NumRam; r++) begin : g_region
     logic   ram_req;
     logic   ram_we;
     row_t   ram_addr;
@@ -119,17 +127,31 @@ module mz_itcm
       end
     end
 
-    mz_ram_sp #(
-        .Depth(Depth),
-        .Width(BlockWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
-        .rdata_o(ram_rdata[r])
-    );
+    // Region 4 reaches the RAMs of the converted I-cache ways, which answer
+    // one cycle after the request like a region RAM.
+    if (r == Region4) begin : g_ways
+      always_comb begin
+        region4_req_o = '0;
+        region4_req_o.valid = ram_req;
+        region4_req_o.we = ram_we;
+        region4_req_o.offset = ram_addr;
+        region4_req_o.wdata = ram_wdata;
+      end
+
+      assign ram_rdata[r] = region4_rdata_i;
+    end else begin : g_ram
+      mz_ram_sp #(
+          .Depth(Depth),
+          .Width(BlockWidth)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (ram_req),
+          .we_i   (ram_we),
+          .addr_i (ram_addr),
+          .wdata_i(ram_wdata),
+          .rdata_o(ram_rdata[r])
+      );
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

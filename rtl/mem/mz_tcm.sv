@@ -26,10 +26,9 @@ module mz_tcm
     input  logic             [RegionIdxWidth-1:0] region_set_idx_i,
     input  mz_region_state_e                      region_set_state_i,
     output mz_region_state_e [    NumRegions-1:0] region_state_o,
-    // Region 4 storage belongs to the I-cache, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             [               1:0] itcm_ways_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output mz_way_ram_req_t                       region4_req_o,
+    input  block_t                                region4_rdata_i,
     output mz_dtcm_write_t                        sys_write_o
 );
 
@@ -37,7 +36,7 @@ module mz_tcm
   localparam int unsigned BankWidth = $clog2(NumBanks);
   localparam int unsigned DtcmOffsetWidth = $clog2(Cfg.dtcm_bytes);
   localparam int unsigned NumRam = Cfg.itcm_regions;
-  localparam int unsigned RamSelWidth = $clog2(NumRam);
+  localparam int unsigned WayLsb = 13;  // 8 KB per converted way
   localparam int unsigned ItcmRowWidth = $clog2(Cfg.itcm_region_bytes / BlockBytes);
   localparam int unsigned RowLsb = $clog2(BlockBytes);
   localparam int unsigned PairLsb = $clog2(DwordWidth / 8) + 1;
@@ -45,8 +44,7 @@ module mz_tcm
   localparam int unsigned WaitWidth = $clog2(StarveLimit + 1);
 
   // SYSTEM PORT DECODE
-  // Region 4 has no storage in this build, so every access there is DECERR
-  // whatever the converted size.
+  // Region 4 past the converted size is DECERR.
   mz_target_e                            sys_target;
   logic             [RegionIdxWidth-1:0] sys_region;
   logic                                  sys_itcm;
@@ -62,14 +60,15 @@ module mz_tcm
 
   assign sys_target = addr_target(sys_req_i.addr);
   assign sys_region = itcm_region(sys_req_i.addr);
-  assign sys_itcm   = (sys_target == TgtItcm) && (sys_region < RegionIdxWidth'(NumRam));
-  assign sys_dtcm   = sys_target == TgtDtcm;
+  assign sys_itcm = (sys_target == TgtItcm) && ((sys_region < RegionIdxWidth'(NumRam)) ||
+      (sys_region == RegionIdxWidth'(NumRam) && sys_req_i.addr[WayLsb+:2] < itcm_ways_i));
+  assign sys_dtcm = sys_target == TgtDtcm;
   assign sys_decerr = !sys_itcm && !sys_dtcm;
   assign sys_slverr = sys_itcm && sys_req_i.we && (region_state[sys_region] != RegionLoading);
 
   // The port takes nothing during reset and nothing in the write-back cycle of
   // its own read-modify-write, so at most one system write is traced per cycle.
-  assign sys_stall  = !rst_ni || itcm_wb_pending || dtcm_wb_pending;
+  assign sys_stall = !rst_ni || itcm_wb_pending || dtcm_wb_pending;
 
   logic sys_gnt;
 
@@ -133,7 +132,7 @@ module mz_tcm
       .fetch_rsp_o       (fetch_rsp_o),
       .sys_valid_i       (sys_req_i.valid && !sys_stall && sys_itcm && !sys_slverr),
       .sys_we_i          (sys_req_i.we),
-      .sys_region_i      (sys_req_i.addr[RowLsb+ItcmRowWidth+:RamSelWidth]),
+      .sys_region_i      (sys_region),
       .sys_row_i         (sys_req_i.addr[RowLsb+:ItcmRowWidth]),
       .sys_wdata_i       (sys_req_i.wdata),
       .sys_be_i          (sys_req_i.be),
@@ -144,7 +143,10 @@ module mz_tcm
       .region_set_i      (region_set_i),
       .region_set_idx_i  (region_set_idx_i),
       .region_set_state_i(region_set_state_i),
-      .region_state_o    (region_state)
+      .region_state_o    (region_state),
+      .itcm_ways_i       (itcm_ways_i),
+      .region4_req_o     (region4_req_o),
+      .region4_rdata_i   (region4_rdata_i)
   );
 
   assign region_state_o = region_state;

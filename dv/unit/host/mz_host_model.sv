@@ -327,7 +327,7 @@ package mz_host_model_pkg;
         Repart: begin
           if (arg[0] > 3) return ErrBadArg;
           if (pc_region() == 4) return ErrRegionInUse;
-          return ErrNotBuilt;
+          return ErrOk;
         end
         MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrNotBuilt;
         DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrNotBuilt;
@@ -356,6 +356,10 @@ package mz_host_model_pkg;
       done = 1;
       err  = 8'(result);
       if (cmd == OvlCommit && result == ErrOk) region_state[arg[0]] = Live;
+      if (cmd == Repart && result == ErrOk && int'(arg[0]) != itcm_ways) begin
+        itcm_ways = int'(arg[0]);
+        region_state[4] = Loading;
+      end
     endfunction
 
     function void write_run();

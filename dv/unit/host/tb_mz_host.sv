@@ -137,8 +137,32 @@ module tb_mz_host;
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq)
+      .ap_irq_o          (ap_irq),
+      .itcm_ways_o       (itcm_ways),
+      .icache_inval_o    (icache_inval),
+      .inval_done_i      (inval_done),
+      .release_ways_o    (release_ways),
+      .release_done_i    (release_done)
   );
+
+  // I-cache stand-in: a way release and a range invalidate end after a few
+  // cycles.
+  logic [1:0] itcm_ways;
+  mz_cache_range_t icache_inval;
+  logic inval_done = 1'b0;
+  logic [3:0] release_ways;
+  logic release_done = 1'b0;
+  int icache_wait = 0;
+
+  always @(posedge clk) begin
+    if ((release_ways != '0 && !release_done) || (icache_inval.valid && !inval_done)) begin
+      icache_wait <= icache_wait + 1;
+    end else begin
+      icache_wait <= 0;
+    end
+    release_done <= release_ways != '0 && icache_wait >= 3;
+    inval_done <= icache_inval.valid && icache_wait >= 5 && !inval_done;
+  end
 
   // MODEL AND TRAFFIC STATE
   host_model model = new();
@@ -873,6 +897,8 @@ module tb_mz_host;
       if (polls > 2000) $fatal(1, "%s: command never ends", name);
     end while (status[0]);
     model.command_end(expected);
+    if (itcm_ways != 2'(model.itcm_ways))
+      fail($sformatf("%s: way count %0d, model %0d", name, itcm_ways, model.itcm_ways));
     if (status[1] != 1'b1 || status[2] != 1'b0 || int'(status[15:8]) != expected) begin
       fail($sformatf("%s: CMD_STATUS %h, expected DONE and ERR %0d", name, status, expected));
     end else begin
@@ -1131,6 +1157,14 @@ module tb_mz_host;
     run_command(OvlLoad, 32'h100, 32'h8040_0000, 32'h100, "OVL_LOAD region=256");
     run_command(Repart, 4, 0, 0, "REPART 4");
     run_command(Repart, 2, 0, 0, "REPART 2");
+    run_command(Repart, 2, 0, 0, "REPART 2 again");
+    run_command(Repart, 3, 0, 0, "REPART 3");
+    set_core(1'b1, 1'b1, 32'h0002_4010);
+    run_command(Repart, 1, 0, 0, "REPART 1 with the PC in region 4");
+    set_core(1'b1, 1'b1, 32'h0000_0200);
+    run_command(Repart, 1, 0, 0, "REPART 1");
+    run_command(Repart, 0, 0, 0, "REPART 0");
+    run_command(Repart, 2, 0, 0, "REPART 2 from none");
     run_command(MpuCommit, 2, 0, 0, "MPU_COMMIT 2");
     run_command(MpuCommit, 1, 0, 0, "MPU_COMMIT 1");
     run_command(DmaAbort, 8, 0, 0, "DMA_ABORT 8");

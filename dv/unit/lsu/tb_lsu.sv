@@ -85,6 +85,8 @@ module tb_lsu;
       .region_set_state_i(RegionLoading),
       .region_state_o    (region_state),
       .itcm_ways_i       (2'd0),
+      .region4_req_o     (),
+      .region4_rdata_i   ('0),
       .sys_write_o       (sys_write)
   );
 

@@ -6,6 +6,7 @@ module tb_tcm;
   localparam int unsigned StarveLimit = 4;
   localparam int unsigned DtcmSize = 32'h2_0000;
   localparam int unsigned ItcmSize = 32'h2_0000;
+  localparam int unsigned ItcmSpan = 32'h2_6000;  // with region 4 at its largest
   localparam int unsigned Watchdog = 400000;
 
   logic clk = 1'b0;
@@ -45,16 +46,38 @@ module tb_tcm;
       .region_set_state_i(region_set_state),
       .region_state_o    (region_state),
       .itcm_ways_i       (itcm_ways),
+      .region4_req_o     (region4_req),
+      .region4_rdata_i   (region4_rdata),
       .sys_write_o       (sys_write)
   );
+
+  // Region 4 RAM, standing in for the converted I-cache ways
+  mz_way_ram_req_t region4_req;
+  block_t          region4_rdata;
+  block_t          region4_ram[2048];
+
+  always @(posedge clk) begin
+    region4_rdata <= 'x;
+    if (region4_req.valid && region4_req.we) region4_ram[region4_req.offset] <= region4_req.wdata;
+    else if (region4_req.valid) region4_rdata <= region4_ram[region4_req.offset];
+  end
+
+  // ITCM addresses with storage, region 4 up to the converted size
+  function automatic bit in_itcm(addr_t addr);
+    return addr < ItcmSize || (addr >= Region4Base && addr < Region4Base + 32'(itcm_ways) * 32'h2000);
+  endfunction
+
+  function automatic int region_of(addr_t addr);
+    return addr < ItcmSize ? int'(addr[16:15]) : 4;
+  endfunction
 
   // GOLDEN MODEL
   // Every access takes effect when it is granted, and a read returns what
   // all earlier grants left.
   byte unsigned dtcm_mem   [  DtcmSize];
   bit           dtcm_known [  DtcmSize];
-  byte unsigned itcm_mem   [  ItcmSize];
-  bit           itcm_known [  ItcmSize];
+  byte unsigned itcm_mem   [  ItcmSpan];
+  bit           itcm_known [  ItcmSpan];
   int           model_state[NumRegions];
 
   int           errors = 0;
@@ -70,8 +93,8 @@ module tb_tcm;
   endfunction
 
   function automatic int expected_resp(addr_t addr, bit we);
-    if (addr < 32'h2_0000) begin
-      if (we && model_state[addr[16:15]] != 0) return AxiRespSlverr;
+    if (in_itcm(addr)) begin
+      if (we && model_state[region_of(addr)] != 0) return AxiRespSlverr;
       return AxiRespOkay;
     end
     if (addr >= 32'h0010_0000 && addr < 32'h0012_0000) return AxiRespOkay;
@@ -242,7 +265,7 @@ module tb_tcm;
 
   function automatic void check_itcm_block(string who, addr_t addr, block_t data);
     for (int b = 0; b < 16; b++) begin
-      int unsigned index = int'(addr[16:0]) + b;
+      int unsigned index = int'(addr) + b;
       if (itcm_known[index] && data[b*8+:8] !== itcm_mem[index]) begin
         fail($sformatf(
              "%s read ITCM 0x%05x byte %0d: got %02x expected %02x",
@@ -292,7 +315,7 @@ module tb_tcm;
                  ));
           end
           if (!req.we && resp == AxiRespOkay) begin
-            if (req.addr < ItcmSize) begin
+            if (in_itcm(req.addr)) begin
               check_itcm_block("system", req.addr, sys_rsp.rdata);
             end else begin
               check_row("system low", req.addr[16:0], sys_rsp.rdata[63:0]);
@@ -388,20 +411,20 @@ module tb_tcm;
               if (sys_req.be[b]) begin
                 int unsigned index;
                 index = int'(sys_req.addr[16:0]) + b;
-                if (sys_req.addr < ItcmSize) begin
-                  itcm_mem[index]   = sys_req.wdata[b*8+:8];
-                  itcm_known[index] = 1'b1;
+                if (in_itcm(sys_req.addr)) begin
+                  itcm_mem[int'(sys_req.addr)+b]   = sys_req.wdata[b*8+:8];
+                  itcm_known[int'(sys_req.addr)+b] = 1'b1;
                 end else begin
                   dtcm_mem[index]   = sys_req.wdata[b*8+:8];
                   dtcm_known[index] = 1'b1;
                 end
               end
             end
-            if (sys_req.addr < ItcmSize) begin
+            if (in_itcm(sys_req.addr)) begin
               sys_now_rmw = sys_req.be != 16'hFFFF;
               if (sys_now_rmw) begin
                 for (int b = 0; b < 16; b++)
-                rmw_bytes.push_back(ItcmMark | (int'(sys_req.addr[16:0]) + b));
+                rmw_bytes.push_back(ItcmMark | (int'(sys_req.addr) + b));
               end
             end else begin
               for (int h = 0; h < 4; h++) begin
@@ -418,7 +441,7 @@ module tb_tcm;
           exp_sys_req.push_back(sys_req);
           exp_sys_resp.push_back(resp);
           void'(sys_queue.pop_front());
-          if (!sys_req.we && sys_req.addr < ItcmSize && exp_fetch_read_now(
+          if (!sys_req.we && in_itcm(sys_req.addr) && exp_fetch_read_now(
                   sys_req.addr
               ) && sys_wait < StarveLimit) begin
             fail("system read beat fetch before its bound");
@@ -434,7 +457,7 @@ module tb_tcm;
           explained = sys_rmw_last;
           if (dtcm_target) begin
             explained |= ((banks & (core_banks_granted | busy_banks)) != 0);
-          end else if (sys_req.addr < ItcmSize) begin
+          end else if (in_itcm(sys_req.addr)) begin
             explained |= exp_fetch_read_now(sys_req.addr);
           end
           if (!explained)
@@ -457,10 +480,10 @@ module tb_tcm;
       // Fetch
       exp_fetch_valid = fetch_req.valid;
       exp_fetch_addr = fetch_req.addr;
-      exp_fetch_read = fetch_req.valid && fetch_req.addr < ItcmSize &&
-          model_state[fetch_req.addr[16:15]] == 2;
+      exp_fetch_read = fetch_req.valid && in_itcm(fetch_req.addr) &&
+          model_state[region_of(fetch_req.addr)] == 2;
       exp_fetch_may_drop = exp_fetch_read && sys_req.valid && sys_rsp.gnt && !sys_req.we &&
-          sys_req.addr < ItcmSize && sys_req.addr[16:15] == fetch_req.addr[16:15];
+          in_itcm(sys_req.addr) && region_of(sys_req.addr) == region_of(fetch_req.addr);
 
       // Region state changes take effect after this edge
       if (region_set && region_set_idx < NumRegions) model_state[region_set_idx] = region_set_state;
@@ -473,8 +496,8 @@ module tb_tcm;
   end
 
   function automatic bit exp_fetch_read_now(addr_t addr);
-    return fetch_req.valid && fetch_req.addr < ItcmSize &&
-        model_state[fetch_req.addr[16:15]] == 2 && fetch_req.addr[16:15] == addr[16:15];
+    return fetch_req.valid && in_itcm(fetch_req.addr) &&
+        model_state[region_of(fetch_req.addr)] == 2 && region_of(fetch_req.addr) == region_of(addr);
   endfunction
 
   // RESET
@@ -693,9 +716,20 @@ module tb_tcm;
     end
     for (int ways = 0; ways < 4; ways++) begin
       itcm_ways = 2'(ways);
+      set_region(4, RegionLoading);
+      sys_access(1, Region4Base + 32'(ways) * 32'h2000 - 32'h10, {4{$urandom}}, '1);
       sys_access(1, Region4Base + 32'h10, {4{$urandom}}, '1);
+      sys_access(0, Region4Base + 32'h10, '0, '1);
       sys_access(0, Region4Base + 32'(ways) * 32'h2000, '0, '1);
+      set_region(4, RegionLive);
+      sys_access(1, Region4Base + 32'h10, {4{$urandom}}, '1);
+      drive_fetch = '{valid: 1'b1, addr: Region4Base + 32'h10};
+      idle(2);
+      drive_fetch = '{valid: 1'b1, addr: Region4Base + 32'(ways) * 32'h2000};
+      idle(2);
+      drive_fetch = '0;
     end
+    set_region(4, RegionLoading);
     itcm_ways = '0;
     sys_access(0, 32'h0003_0000, '0, '1);
     sys_access(1, 32'h0200_0000, '0, '1);
@@ -795,14 +829,18 @@ module tb_tcm;
     for (int phase = 0; phase < 4; phase++) begin
       core_rate = (phase == 3) ? 100 : 30 + 20 * phase;
       sys_rate  = (phase == 3) ? 100 : 30;
+      itcm_ways = 2'(phase);
+      set_region(4, phase % 2 == 1 ? RegionLive : RegionLoading);
       idle(random_cycles / 8);
       // System reset in mid-traffic, with requests offered in the first cycle after it
       reset_pulse(3);
       set_region(0, RegionLive);
       set_region(1, RegionSealed);
       set_region(2, RegionLive);
+      set_region(4, phase % 2 == 1 ? RegionLive : RegionLoading);
       idle(random_cycles / 8);
     end
+    itcm_ways = '0;
     quiet();
 
     $display("tb_tcm: seed %0d, %0d cycles, %0d checks, %0d core grants, %0d system grants", seed,
