@@ -132,7 +132,7 @@ module mz_host_seq #(
   assign pc_in_itcm = (pc_target == TgtItcm) && (core_state_q inside {CoreRunning, CoreQuiesce});
 
   // COMMAND STATE
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CmdIdle,
     CmdCheck,
     CmdSeal,
@@ -326,28 +326,31 @@ module mz_host_seq #(
   end
 
   // OVERLAY SOURCES
-  // OVL_LOAD records its DRAM source per region when it ends with OK, so that
-  // OVL_COMMIT can invalidate the I-cache lines read from it.
-  addr_t [NumRegions-1:0] ovl_src_q;
-  addr_t [NumRegions-1:0] ovl_len_q;
-  logic  [   AddrWidth:0] ovl_end;
+  // OVL_LOAD records its DRAM source per region once it is accepted, so that
+  // OVL_COMMIT can invalidate the I-cache lines read from it. This build has
+  // no DMA, so no OVL_LOAD is accepted and the lengths stay zero.
+  addr_t               ovl_src [NumRegions];
+  word_t               ovl_len [NumRegions];
+  logic  [AddrWidth:0] ovl_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ovl_src_q <= '0;
-      ovl_len_q <= '0;
+      for (int r = 0; r < NumRegions; r++) begin
+        ovl_src[r] <= '0;
+        ovl_len[r] <= '0;
+      end
     end else if (finish && finish_err == ErrNone && cmd_q == CmdOvlLoad) begin
-      ovl_src_q[region_arg] <= arg_i[1];
-      ovl_len_q[region_arg] <= arg_i[2];
+      ovl_src[region_arg] <= arg_i[1];
+      ovl_len[region_arg] <= arg_i[2];
     end
   end
 
-  assign ovl_end = {1'b0, ovl_src_q[region_q]} + {1'b0, ovl_len_q[region_q]} - 1'b1;
+  assign ovl_end = {1'b0, ovl_src[region_q]} + {1'b0, ovl_len[region_q]} - 1'b1;
 
   always_comb begin
     icache_inval_o = '0;
-    icache_inval_o.valid = (cmd_state_q == CmdInvalidate) && (ovl_len_q[region_q] != '0);
-    icache_inval_o.base = ovl_src_q[region_q];
+    icache_inval_o.valid = (cmd_state_q == CmdInvalidate) && (ovl_len[region_q] != '0);
+    icache_inval_o.base = ovl_src[region_q];
     icache_inval_o.limit = ovl_end[AddrWidth] ? '1 : ovl_end[AddrWidth-1:0];
   end
 
