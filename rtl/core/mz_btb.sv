@@ -14,8 +14,9 @@ module mz_btb #(
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic [WordAddrWidth-1:0] lookup_word_addr_i,  // F1 entry point
+    input logic [2:0] lookup_span_i,  // words from the entry point, 1 to 4
     output logic hit_o,  // predicted taken on the path
-    output logic [1:0] hit_offset_o,  // last word of the branch bundle
+    output logic [1:0] hit_offset_o,  // block word that ends the branch bundle
     output logic [WordAddrWidth-1:0] target_o,
     output logic call_o,
     output logic return_o,
@@ -24,12 +25,14 @@ module mz_btb #(
     input mz_pkg::mz_bp_update_t update_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic clear_i,  // drops one ITCM region
-    input logic [mz_pkg::RegionIdxWidth-1:0] clear_region_i
+    input logic [mz_pkg::RegionIdxWidth-1:0] clear_region_i,
+    input mz_pkg::mz_fetch_inval_t inval_i
 );
 
   import mz_pkg::*;
 
   localparam logic [1:0] CounterWeakTaken = 2'b10;
+  localparam logic [2:0] BlockWords = 3'd4;
 
   typedef struct packed {
     logic [TagWidth-1:0]      tag;
@@ -48,7 +51,9 @@ module mz_btb #(
   // LOOKUP
   // A block can hold two predicted branches. The first one at or after the
   // entry point that is predicted taken wins, and an entry whose branch lies
-  // before the entry point is not on this path.
+  // before the entry point is not on this path. A loop buffer group can end
+  // before the block does, or reach into the next block, so a hit must also
+  // lie within the span.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
   entry_t [Ways-1:0] lookup_entry;
@@ -62,18 +67,47 @@ module mz_btb #(
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       lookup_hit[way] = valid_q[lookup_index][way] && (lookup_entry[way].tag == lookup_tag)
-          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1];
+          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1]
+          && (3'(lookup_entry[way].offset - lookup_word_addr_i[1:0]) < lookup_span_i);
     end
   end
 
   assign lookup_way = lookup_hit[1]
       && (!lookup_hit[0] || (lookup_entry[1].offset < lookup_entry[0].offset));
 
-  assign hit_o = |lookup_hit;
-  assign hit_offset_o = lookup_entry[lookup_way].offset;
-  assign target_o = lookup_entry[lookup_way].target;
-  assign call_o = lookup_entry[lookup_way].call;
-  assign return_o = lookup_entry[lookup_way].ret;
+  // NEXT BLOCK LOOKUP
+  // A hit here counts only when the first block has none. The last set has
+  // no next lookup, which would need an increment of the tag.
+  logic [IndexWidth-1:0] next_index;
+  logic [2:0] next_words;
+  entry_t [Ways-1:0] next_entry;
+  logic [Ways-1:0] next_hit;
+  logic next_way;
+
+  assign next_index = lookup_index + IndexWidth'(1);
+  assign next_words = lookup_span_i - (BlockWords - 3'(lookup_word_addr_i[1:0]));
+  assign next_entry = entry_q[next_index];
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == lookup_tag)
+          && next_entry[way].counter[1] && (lookup_index != '1)
+          && (lookup_span_i > BlockWords - 3'(lookup_word_addr_i[1:0]))
+          && (3'(next_entry[way].offset) < next_words);
+    end
+  end
+
+  assign next_way = next_hit[1] && (!next_hit[0] || (next_entry[1].offset < next_entry[0].offset));
+
+  // RESULT
+  logic first;
+
+  assign first = |lookup_hit;
+  assign hit_o = first || (|next_hit);
+  assign hit_offset_o = first ? lookup_entry[lookup_way].offset : next_entry[next_way].offset;
+  assign target_o = first ? lookup_entry[lookup_way].target : next_entry[next_way].target;
+  assign call_o = first ? lookup_entry[lookup_way].call : next_entry[next_way].call;
+  assign return_o = first ? lookup_entry[lookup_way].ret : next_entry[next_way].ret;
 
   // TRAINING
   logic [IndexWidth-1:0] update_index;
@@ -109,10 +143,43 @@ module mz_btb #(
     end
   end
 
+  // INVALIDATE
+  // The range compare is registered, so it runs on every entry from flops.
+  // Training is blocked in the cycle the entries are dropped.
+  logic inval_q;
+  logic [WordAddrWidth-1:0] inval_base_q;
+  logic [WordAddrWidth-1:0] inval_limit_q;
+  logic [Sets-1:0][Ways-1:0] inval_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_q       <= 1'b0;
+      inval_base_q  <= '0;
+      inval_limit_q <= '0;
+    end else begin
+      inval_q <= inval_i.valid;
+      if (inval_i.valid) begin
+        inval_base_q  <= inval_i.base[AddrWidth-1:2];
+        inval_limit_q <= inval_i.limit[AddrWidth-1:2];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        logic [WordAddrWidth-1:0] branch;
+
+        branch = {entry_q[set][way].tag, IndexWidth'(set), entry_q[set][way].offset};
+        inval_match[set][way] = inval_q && (branch >= inval_base_q) && (branch <= inval_limit_q);
+      end
+    end
+  end
+
   always_comb begin
     write_entry = update_entry[update_way];
     write = 1'b0;
-    if (update_i.valid && !clear_i) begin
+    if (update_i.valid && !clear_i && !inval_q) begin
       if (update_i.taken) begin
         write = 1'b1;
         write_entry.call = update_i.is_call;
@@ -155,7 +222,7 @@ module mz_btb #(
       valid_q  <= '0;
       victim_q <= '0;
     end else begin
-      valid_q <= valid_q & ~clear_match;
+      valid_q <= valid_q & ~clear_match & ~inval_match;
       if (write) begin
         valid_q[update_index][update_way] <= 1'b1;
       end
@@ -181,7 +248,7 @@ module mz_btb #(
 
   hit_on_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hit_o |-> hit_offset_o >= lookup_word_addr_i[1:0]);
+      hit_o |-> 32'(2'(hit_offset_o - lookup_word_addr_i[1:0])) < 32'(lookup_span_i));
 
   hit_is_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -205,9 +272,14 @@ module mz_btb #(
       clear_match
   ))));
 
+  inval_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inval_q |=> !(|(valid_q & $past(
+      inval_match
+  ))));
+
   taken_is_trained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_i.valid && update_i.taken && !clear_i
+      update_i.valid && update_i.taken && !clear_i && !inval_q
       |-> write && write_entry.tag == update_tag && write_entry.offset == update_i.last_word[3:2]
       && write_entry.counter != 2'b00);
 
