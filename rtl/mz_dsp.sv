@@ -74,6 +74,9 @@ module mz_dsp
   logic                               flush_region;
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
+  // verilog_format: off
+  mz_fetch_inval_t                    icache_fetch_inval;
+  // verilog_format: on
 
   mz_core #(
       .Cfg(Cfg)
@@ -99,7 +102,7 @@ module mz_dsp
       .creg_rsp_i        (creg_rsp),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
-      .fetch_inval_i     ('0),
+      .fetch_inval_i     (icache_fetch_inval),
       .retire_o          (retire)
   );
 
@@ -129,7 +132,6 @@ module mz_dsp
   logic                                  icache_idle;
   mz_cache_range_t                       icache_seq_inval;
   logic                                  icache_seq_inval_done;
-  mz_cache_range_t                       icache_fetch_inval;
   logic            [                1:0] itcm_ways;
   logic            [Cfg.icache_ways-1:0] icache_release_ways;
   logic                                  icache_release_done;
@@ -181,10 +183,10 @@ module mz_dsp
   // The D-cache client stays idle until the D-cache lands
   assign cache_client_req[1] = '0;
 
-  // Outputs that wait for fetch's invalidate input and the D-cache
+  // Responses that wait for the D-cache
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cache_outputs;
-  assign unused_cache_outputs = ^{icache_fetch_inval, cache_client_rsp[1]};
+  assign unused_cache_outputs = ^{cache_client_rsp[1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   mz_axi_arb #(

@@ -23,7 +23,7 @@ module mz_icache
     output creg_rsp_t                     creg_rsp_o,
     input  mz_cache_range_t               seq_inval_i,
     output logic                          seq_inval_done_o,
-    output mz_cache_range_t               fetch_inval_o,
+    output mz_fetch_inval_t               fetch_inval_o,
     input  logic            [        1:0] itcm_ways_i,
     input  logic            [NumWays-1:0] release_ways_i,
     output logic                          release_done_o,

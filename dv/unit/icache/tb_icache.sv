@@ -34,7 +34,7 @@ module tb_icache;
   mz_creg_rsp_t               creg_rsp;
   mz_cache_range_t            seq_inval;
   logic                       seq_inval_done;
-  mz_cache_range_t            fetch_inval;
+  mz_fetch_inval_t            fetch_inval;
   logic           [      1:0] itcm_ways;
   logic           [NumWays-1:0] release_ways;
   logic                       release_done;
