@@ -20,12 +20,14 @@ DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when i
        whose read fails half way is sealed or              closes a region with no transfer. An       AXI error and DMA_ABORT during a waiting
        hangs the commit.                                   error or abort leaves it LOADING and       commit: not yet covered (no DMA)
                                                            fails the commit.
-DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         not yet covered (no caches)
-       replays and misses forever, and a                   replayed load traps. Fetched words from a
-       failing fetch beat is executed.                     failing fill trap precisely.
-DR-3   REPART removes region 4 under code      hang        REPART is refused while the committed PC   not yet covered (no I-cache); the argument
-       running from it.                                    is in region 4 or a transfer into it is    checks run in test-host
-                                                           open.
+DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         fetch side: test-icache (a failed block is
+       replays and misses forever, and a                   replayed load traps. Fetched words from a  answered once with ``bus_err``, the fetch
+       failing fetch beat is executed.                     failing fill trap precisely.               after it reads DRAM again and gets the
+                                                                                                      repaired data); the load side is not yet
+                                                                                                      covered
+DR-3   REPART removes region 4 under code      hang        REPART is refused while the committed PC   test-host (REGION_IN_USE with the PC in
+       running from it.                                    is in region 4 or a transfer into it is    region 4); the open-transfer case waits
+                                                           open.                                      for the DMA
 DR-4   A core reset drops DRAM stores held in  data        The sequence blocks new requests, drains   ``reset_core`` and test-host for the
        the store buffer, and cuts a prefetch   corruption  the store buffer, cleans the D-cache,      sequence with TCM stores; the D-cache part
        started after the idle check.                       waits for AXI idle, then resets.           is not yet covered
@@ -66,8 +68,8 @@ R-4    A failed store-miss fill loses the      data        The fill raises the i
        store silently and leaks its MSHR       corruption, interrupt and frees the MSHR. A failed
        until the core hangs.                   hang        load's MSHR is freed when its bundle is
                                                            abandoned.
-R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     not yet covered (no I-cache); rule in the
-       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   interface specification
+R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     ``region4`` (code in region 4 runs again
+       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   after a core reset), test-icache
 R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     not yet covered (no debug unit); rule in the
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   interface specification
        request that mz_tcm samples.                        access finishes.

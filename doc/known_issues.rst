@@ -9,8 +9,6 @@ they run on every ``make test`` without failing it.
 Features not built yet
 ----------------------
 
-- I-cache: a fetch from DRAM returns a bus error from a stand-in in the top
-  level, so it traps with FETCH_BUS instead of fetching.
 - D-cache: data accesses to DRAM trap with LOAD_UNMAPPED or STORE_UNMAPPED,
   where the reference model performs them. The two store buffer entries kept for
   TCM and register stores have no use until DRAM stores exist, and are not
@@ -20,12 +18,14 @@ Features not built yet
   forever, RETI returns to its fall-through address, and ILEVEL reads 8.
 - DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
   for a transfer.
-- Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
-  control, DMA) are reserved until their units land.
+- Core-local register blocks at 0x1000 and above (interrupts, MPU, the
+  D-cache half of cache control, DMA) are reserved until their units land.
+- The OVL_COMMIT invalidate of an overlay's DRAM source is built but never
+  runs, because no OVL_LOAD is accepted without the DMA. REPART does not
+  refuse with BUSY for a transfer into region 4 for the same reason.
 
 Failing tests
 -------------
@@ -95,3 +95,11 @@ Weaknesses
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
+- The reference model does not know the I-cache registers, so a program that
+  writes them mismatches in lockstep. The range invalidate and way locking are
+  tested in ``test-icache`` only.
+- OVL_COMMIT requests no commit-stage refetch after it invalidates an
+  overlay's DRAM source, so bundles that decode took from the old lines may
+  still retire.
+- The I-cache tags are 10,240 flops, and mz_icache and mz_axi_arb have not
+  been synthesized.

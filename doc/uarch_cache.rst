@@ -163,12 +163,19 @@ to ``(4 - w) * 8 KB``, with row ``offset[12:4]`` of its RAM.
 
 REPART runs in the command sequencer as below (mailbox protocol, REPART):
 
-#. The checks refuse the command (BAD_ARG, REGION_IN_USE, BUSY).
-#. The sequencer asks the I-cache to release the ways that change. The
-   I-cache stops choosing them as victims at once, waits until no line buffer
-   has one of them as victim, clears their valid bits and acknowledges.
-#. The sequencer flushes region 4 from fetch, writes the new ``itcm_ways``
-   and sets region 4 LOADING.
+#. The checks refuse the command (BAD_ARG, REGION_IN_USE).
+#. In CmdRepartRelease the sequencer drives ``release_ways`` with the ways
+   that change. The I-cache stops choosing them as victims and hitting in
+   them at once, waits until no line buffer has one of them as victim, clears
+   their valid bits and raises ``release_done``.
+#. CmdRepartFlush flushes region 4 from fetch, and CmdRepartSet writes the new
+   ``itcm_ways`` and sets region 4 LOADING. ``release_ways`` stays set up to
+   and including the switch, so no fill is aimed at a way in between.
+
+mz_itcm treats region 4 as a fifth region whose RAM is reached through
+``region4_req_o``. mz_icache maps byte offset bits 14:13 to way
+``3 - offset[14:13]`` and bits 12:4 to the row, and returns the data one cycle
+later, like a region RAM.
 
 A REPART to the current count ends with OK and changes nothing.
 
@@ -232,3 +239,90 @@ ARPROT       0b100 (instruction, secure, unprivileged)
 ===========  ====================================================
 
 A 64-byte wrapping burst never crosses a 4 KB boundary.
+
+Verification
+------------
+
+The unit testbench (dv/unit/icache) runs mz_icache behind mz_axi_arb. An AXI
+memory answers with random latency, random gaps in R, reordering across IDs
+and random ready on every channel, and it takes read data from the image when
+the address is accepted, so a burst in flight can carry old contents. A
+D-cache stand-in on the second client issues reads and writes with IDs 8 to
+15, some of them into the code. The fetch driver follows the fetch protocol
+(a request that sees no answer is issued again after one other request) over
+a 64 KB window with straight runs and random jumps. ``make test-icache`` runs
+seeds 1 to 3 and fails on any of these:
+
+- An answer without ``bus_err`` differs from the image, or from a value that
+  the block held before an unfinished invalidate.
+- An answer with ``bus_err`` has no failed beat left to match it, so an error
+  is never answered twice from one fill.
+- No answer comes for the wanted block within 3,000 cycles.
+- A victim is a locked, converted or released way, or a converted way holds a
+  valid line.
+- An I-cache read is accepted while a write to its line waits for its B
+  response, an AR changes before its handshake, or a read burst has other
+  than four 16-byte WRAP beats.
+- A region 4 read returns other data than the last write to that row.
+- A range or sequencer invalidate, a way release or a quiesce does not end.
+
+The scenario mixes traffic with 40 rewrites and invalidates of code that is
+being fetched (by the core registers and by the sequencer port), a tight loop
+over four lines rewritten and invalidated eight times, an invalidate of all of
+DRAM, way locks of three and of four ways, SLVERR on 40 blocks followed by a
+repair, six way conversions with region 4 traffic, a quiesce, and a core reset
+with region 4 kept. The design's own assertions run throughout.
+
+=========================  ==================================================
+Run                        Result
+=========================  ==================================================
+test-icache, seed 1        10,030 answers (5,526 from the ways), 14 error
+                           answers, 736 prefetches (4 withdrawn), 49
+                           invalidates, 11,499 D-cache beats
+test-icache, seed 2        9,863 answers (5,269 from the ways), 17 error
+                           answers, 747 prefetches (2 withdrawn), 49
+                           invalidates, 11,510 D-cache beats
+test-icache, seed 3        9,919 answers (5,163 from the ways), 26 error
+                           answers, 763 prefetches (2 withdrawn), 49
+                           invalidates, 11,563 D-cache beats
+=========================  ==================================================
+
+We checked that the testbench fails with each of these faults put into the
+RTL by hand: no valid bits cleared by the walk, a failed block answered again,
+no poisoning at the walk start, a failed line installed, and no hold of an
+I-cache read behind a write.
+
+Top-level tests:
+
+=====================  ======================================================
+Test                   Result
+=====================  ======================================================
+``straight_dram``      seeds 1 and 2, 2,000 bundles in 2,000 cycles from a
+                       warm I-cache, 1.000 bundles per cycle
+``branch_cost_dram``   0.50 extra cycles per correctly predicted taken branch,
+                       the same as ``branch_cost`` from ITCM
+``region4``            REPART to three ways, a loop in DRAM through the one
+                       cache way left, code in the third way of region 4, a
+                       core reset and the same run again
+=====================  ======================================================
+
+``test-host`` checks REPART against its model: BAD_ARG, REGION_IN_USE with
+the committed PC in region 4, a REPART to the current count, and conversions
+from 0 to 2, 3, 1, 0 and 2 ways with ITCM_WAYS and REGION_STATE read back.
+
+Limits
+------
+
+- The tags are 10,240 flops (19-bit tags and valid bits of 512 lines), chosen
+  so the compare ends in the request cycle. A tag RAM would need the compare
+  in the answer cycle.
+- The OVL_COMMIT invalidate of an overlay's DRAM source runs only once
+  OVL_LOAD is accepted, which needs the DMA. No test in this build reaches it.
+- OVL_COMMIT requests no commit-stage refetch, so bundles that decode took
+  from the old DRAM lines before the commit may still retire.
+- REPART does not yet refuse with BUSY while a transfer into region 4 is open,
+  because there is no DMA to open one.
+- The D-cache client of mz_axi_arb is tied idle in mz_dsp, and the lockstep
+  model does not know the I-cache registers, so the range invalidate and way
+  locking are tested in the unit testbench only.
+- No synthesis or timing run has been made of mz_icache or mz_axi_arb.

@@ -239,18 +239,21 @@ order without a queue.
 ======================================  ======  ======
 Access                                  Read    Write
 ======================================  ======  ======
-ITCM region 0 to 3, LOADING             OKAY    OKAY
-ITCM region 0 to 3, SEALED or LIVE      OKAY    SLVERR
-ITCM region 4                           DECERR  DECERR
+ITCM region 0 to 4, LOADING             OKAY    OKAY
+ITCM region 0 to 4, SEALED or LIVE      OKAY    SLVERR
+region 4 past ``itcm_ways_i * 8 KB``    DECERR  DECERR
 DTCM                                    OKAY    OKAY
 anything else                           DECERR  DECERR
 ======================================  ======  ======
 
-Region 4 has no storage until the I-cache is built, so every access there gets
-DECERR whatever ``itcm_ways_i`` says, and a fetch from it returns ``live`` low even
-if its state is LIVE. Errors are granted at once and touch no RAM. The host
-decodes its own registers, so the register space reaches the system port only by
-mistake and gets DECERR.
+Region 4 is a fifth region of mz_itcm whose RAM lies in the converted I-cache
+ways. Its requests leave mz_tcm on ``region4_req_o`` with the row at byte offset
+bits 14:4, and the data comes back on ``region4_rdata_i`` one cycle later, so
+the region states, the read-modify-write and the arbitration with fetch are the
+same as for regions 0 to 3. A fetch past the converted size returns ``live``
+low. Errors are granted at once and touch no RAM. The host decodes its own
+registers, so the register space reaches the system port only by mistake and
+gets DECERR.
 
 ``sys_write_o`` traces each system write into the DTCM in the cycle it reaches the
 banks. That is the grant cycle for a write of whole halves and the write-back
@@ -292,7 +295,9 @@ tb_tcm        golden byte model of both TCMs in which every access takes
               and the system port (DTCM and ITCM); a host byte and a core
               byte of one word at every offset in time from -6 to +6 cycles,
               with core loads keeping the system port waiting, and with the
-              host starved; region state rules and region 4; fetch and DTCM
+              host starved; region state rules; region 4 at each converted
+              size, with a RAM standing in for the I-cache ways and random
+              traffic and fetch in it; fetch and DTCM
               starvation with the wait bound and the claim checked every
               cycle; every refusal must have a cause; system resets in
               mid-traffic with no grant or response during reset

@@ -27,8 +27,11 @@ Model                Job
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ===================  ==========================================================
 
-The caches and the DMA are not built yet, so both memory models also fail the
-run on any valid from their master.
+The D-cache and the DMA are not built yet, so the DMA memory model also fails
+the run on any valid from its master. The cache memory model serves the
+I-cache. Words of a program image at DRAM addresses are written straight into
+the cache memory model and the reference model, since the AP port cannot reach
+DRAM.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -204,10 +207,17 @@ reset_core         core reset with the program storing and traffic in         DR
                    in the DTCM, RUN again
 reset_debug        debug reset with an APB transfer offered during it,        debug
                    traffic and the program unaffected                         reset
+region4            REPART to three ways, a loop in DRAM through the one       R-5
+                   cache way left, code in region 4, a core reset and the
+                   same run again
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
                    crosses a block, extra cycles per taken branch timed
+straight_dram      the straight kernel placed in DRAM and run twice, the
+                   second pass timed from a warm I-cache
+branch_cost_dram   the branch_cost loop placed in DRAM at the same block
+                   offset, timed after two passes
 call_return        calls from two sites into one function, fails when a
                    predicted call or return costs more than one cycle
 loop_cost          nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
@@ -256,15 +266,18 @@ These tests wait for their units and are not in the suite yet:
 - interrupt latency from irq_i to the first handler bundle, an interrupt on the
   last bundle of a loop body, two requests of rising priority (DR-10) and
   during a stream of DRAM store misses (DR-5)
-- error injection on data fills, instruction fills and prefetches (DR-2), D-cache
-  maintenance against MSHRs still filling and a store-miss fill with SLVERR
-  (the D-cache cases of the rules for units not built yet)
+- error injection on data fills (DR-2), D-cache maintenance against MSHRs still
+  filling and a store-miss fill with SLVERR (the D-cache cases of the rules for
+  units not built yet). Instruction fills and prefetches with errors run in
+  ``test-icache`` only so far
 - core reset with DRAM stores buffered and fills in flight, every store in
   DRAM exactly once (DR-4)
 - OVL_LOAD with an AXI error mid-transfer and DMA_ABORT during a waiting commit
   (DR-1), DMA abort against another channel on the same bank
-- REPART with the PC in region 4 and with a transfer open (DR-3), core reset
-  with a LIVE region 4
+- REPART with a transfer into region 4 open (DR-3). The PC case runs in
+  ``test-host`` and the core reset with a LIVE region 4 in ``region4``
+- a range invalidate from a program, once the reference model knows the
+  I-cache registers
 - MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
   an MPU fault
 - dbg_presetn_i falling in every phase of a debugger write into the DTCM
@@ -319,6 +332,10 @@ fir64 kernel, seeds 1 and 2           18,755 cycles,       at least 2.5 MACs per
 straight, seeds 1 and 2               1.000 bundles per    1.0
                                       cycle
 branch_cost, after two passes         0.50 extra cycles    at most 1
+                                      per taken branch
+straight_dram, seeds 1 and 2, warm    1.000 bundles per    1.0
+I-cache                               cycle
+branch_cost_dram, after two passes    0.50 extra cycles    at most 1
                                       per taken branch
 call_return, after two passes         0.00 extra cycles    at most 1
                                       per taken transfer

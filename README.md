@@ -47,7 +47,11 @@ What is built and runs in the tests:
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
 
-Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
+- A 32 KB four-way I-cache for code in DRAM with critical-block-first fills,
+  next-line prefetch, way locking and range invalidate, and a shared 128-bit
+  AXI master. REPART converts up to three of its ways into ITCM region 4.
+
+Not built yet, and listed in doc/known_issues.rst: the D-cache, MPU,
 interrupt controller, DMA and debug unit, and the commands that need them.
 
 ## Documents
@@ -80,7 +84,9 @@ Measured with the commands named, on the RTL as it stands.
 |---|---|---|---|
 | 64-tap FIR, 1,024 samples | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
 | straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
+| straight-line compressed code from DRAM, warm I-cache | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight_dram` |
 | correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
+| correctly predicted taken branch from DRAM | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost_dram` |
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
