@@ -34,6 +34,8 @@ rtl/mem/mz_sys_arb.sv
 rtl/mem/mz_tcm.sv
 rtl/cache/mz_axi_arb.sv
 rtl/cache/mz_icache_regs.sv
+rtl/cache/mz_icache_walk.sv
+rtl/cache/mz_icache_victim.sv
 rtl/cache/mz_icache.sv
 rtl/host/mz_host.sv
 rtl/host/mz_host_axi_rd.sv

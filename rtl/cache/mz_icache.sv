@@ -50,7 +50,6 @@ module mz_icache
   localparam int unsigned CountWidth = BeatWidth + 1;
   localparam int unsigned PlruWidth = NumWays - 1;
   localparam int unsigned PrefetchIdBit = 2;
-  localparam int unsigned DrainCycles = 2;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -78,10 +77,6 @@ module mz_icache
 
   // PSEUDO-LRU
   // Each bit points to the half that holds the next victim.
-  function automatic way_t plru_way(plru_t bits);
-    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
-  endfunction
-
   function automatic plru_t plru_touch(plru_t bits, way_t way);
     plru_t next;
     next = bits;
@@ -89,28 +84,6 @@ module mz_icache
     if (way[1]) next[2] = !way[0];
     else next[1] = !way[0];
     return next;
-  endfunction
-
-  function automatic victim_t pick_victim(way_mask_t candidate, way_mask_t valid, plru_t bits);
-    victim_t   result;
-    way_mask_t empty;
-    way_t      lru;
-    result = '0;
-    empty = candidate & ~valid;
-    lru = plru_way(bits);
-    result.found = |candidate;
-    if (empty != '0) begin
-      for (int unsigned way = NumWays; way > 0; way--) begin
-        if (empty[way-1]) result.way = way_t'(way - 1);
-      end
-    end else if (candidate[lru]) begin
-      result.way = lru;
-    end else begin
-      for (int unsigned step = NumWays - 1; step > 0; step--) begin
-        if (candidate[lru+way_t'(step)]) result.way = lru + way_t'(step);
-      end
-    end
-    return result;
   endfunction
 
   // WAY MAP
@@ -169,25 +142,15 @@ module mz_icache
   endfunction
 
   // WALK RANGE
-  typedef enum logic [2:0] {
-    WalkIdle,
-    WalkPoison,
-    WalkSets,
-    WalkDrain,
-    WalkNotify
-  } walk_state_e;
-
-  walk_state_e                  walk_state_q;
-  line_t                        walk_base_q;
-  line_t                        walk_limit_q;
-  addr_t                        walk_base_addr_q;
-  addr_t                        walk_limit_addr_q;
-  set_t                         walk_set_q;
-  logic        [  SetWidth-1:0] walk_left_q;
-  logic        [CountWidth-1:0] walk_drain_q;
-  logic                         walk_busy;
-
-  assign walk_busy = walk_state_q != WalkIdle;
+  mz_cache_range_t walk_req;
+  logic            walk_accept;
+  logic            walk_done;
+  logic            walk_busy;
+  logic            walk_poison;
+  line_t           walk_base;
+  line_t           walk_limit;
+  set_t            walk_set;
+  way_mask_t       walk_clear;
 
   function automatic logic in_walk(line_t line, line_t base, line_t limit);
     return line >= base && line <= limit;
@@ -465,7 +428,7 @@ module mz_icache
     end
   end
 
-  assign demand_blocked = quiesce_i || (walk_busy && in_walk(req_line, walk_base_q, walk_limit_q));
+  assign demand_blocked = quiesce_i || (walk_busy && in_walk(req_line, walk_base, walk_limit));
 
   always_comb begin
     demand_alloc = miss && !demand_blocked;
@@ -478,12 +441,16 @@ module mz_icache
     end
   end
 
-  assign demand_victim = pick_victim(
-      cache_way & ~lock & ~reserved_ways(
+  mz_icache_victim #(
+      .NumWays(NumWays)
+  ) u_demand_victim (
+      .candidate_i(cache_way & ~lock & ~reserved_ways(
           req_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
-      ),
-      valid_q[req_set],
-      plru_q[req_set]
+      )),
+      .valid_i(valid_q[req_set]),
+      .plru_i(plru_q[req_set]),
+      .found_o(demand_victim.found),
+      .way_o(demand_victim.way)
   );
 
   // PREFETCH
@@ -515,7 +482,7 @@ module mz_icache
     end
   end
 
-  assign port_set = walk_busy ? walk_set_q : pf_line_q[SetWidth-1:0];
+  assign port_set = walk_busy ? walk_set : pf_line_q[SetWidth-1:0];
 
   always_comb begin
     pf_in_cache  = 1'b0;
@@ -531,12 +498,16 @@ module mz_icache
     end
   end
 
-  assign pf_victim = pick_victim(
-      cache_way & ~lock & ~reserved_ways(
+  mz_icache_victim #(
+      .NumWays(NumWays)
+  ) u_prefetch_victim (
+      .candidate_i(cache_way & ~lock & ~reserved_ways(
           port_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
-      ),
-      valid_q[port_set],
-      plru_q[port_set]
+      )),
+      .valid_i(valid_q[port_set]),
+      .plru_i(plru_q[port_set]),
+      .found_o(pf_victim.found),
+      .way_o(pf_victim.way)
   );
 
   assign pf_idx = first_index(buf_free);
@@ -556,75 +527,26 @@ module mz_icache
   end
 
   // WALK
-  mz_cache_range_t walk_req;
-  logic            walk_accept;
-  logic            walk_done;
-  way_mask_t       walk_clear;
-  line_t           walk_req_base;
-  line_t           walk_req_limit;
-  line_t           walk_span;
-
-  assign walk_accept = walk_req.valid && walk_state_q == WalkIdle;
-  assign walk_done = walk_state_q == WalkNotify;
-  assign walk_req_base = walk_req.base[AddrWidth-1:OffsetWidth];
-  assign walk_req_limit = walk_req.limit[AddrWidth-1:OffsetWidth];
-  assign walk_span = walk_req_limit - walk_req_base;
-
-  always_comb begin
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      walk_clear[way] = walk_state_q == WalkSets && valid_q[walk_set_q][way] && cache_way[way] &&
-          in_walk({tag_q[walk_set_q][way], walk_set_q}, walk_base_q, walk_limit_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_state_q <= WalkIdle;
-      walk_base_q <= '0;
-      walk_limit_q <= '0;
-      walk_base_addr_q <= '0;
-      walk_limit_addr_q <= '0;
-      walk_set_q <= '0;
-      walk_left_q <= '0;
-      walk_drain_q <= '0;
-    end else begin
-      unique case (walk_state_q)
-        WalkIdle: begin
-          if (walk_accept) begin
-            walk_state_q <= WalkPoison;
-            walk_base_q <= walk_req_base;
-            walk_limit_q <= walk_req_limit;
-            walk_base_addr_q <= walk_req.base;
-            walk_limit_addr_q <= walk_req.limit;
-            walk_set_q <= walk_req_base[SetWidth-1:0];
-            walk_left_q <= (walk_span >= line_t'(NumSets)) ? '1 : walk_span[SetWidth-1:0];
-          end
-        end
-        WalkPoison: walk_state_q <= WalkSets;
-        WalkSets: begin
-          walk_set_q  <= walk_set_q + 1'b1;
-          walk_left_q <= walk_left_q - 1'b1;
-          if (walk_left_q == '0) begin
-            walk_state_q <= WalkDrain;
-            walk_drain_q <= '0;
-          end
-        end
-        WalkDrain: begin
-          walk_drain_q <= walk_drain_q + 1'b1;
-          if (walk_drain_q == CountWidth'(DrainCycles - 1)) walk_state_q <= WalkNotify;
-        end
-        WalkNotify: walk_state_q <= WalkIdle;
-        default: walk_state_q <= WalkIdle;
-      endcase
-    end
-  end
-
-  always_comb begin
-    fetch_inval_o = '0;
-    fetch_inval_o.valid = walk_done;
-    fetch_inval_o.base = walk_base_addr_q;
-    fetch_inval_o.limit = walk_limit_addr_q;
-  end
+  mz_icache_walk #(
+      .NumWays  (NumWays),
+      .NumSets  (NumSets),
+      .LineBytes(LineBytes)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .walk_req_i   (walk_req),
+      .walk_accept_o(walk_accept),
+      .walk_done_o  (walk_done),
+      .busy_o       (walk_busy),
+      .poison_o     (walk_poison),
+      .base_line_o  (walk_base),
+      .limit_line_o (walk_limit),
+      .set_o        (walk_set),
+      .set_valid_i  (valid_q[port_set] & cache_way),
+      .set_tags_i   (tag_q[port_set]),
+      .clear_o      (walk_clear),
+      .fetch_inval_o(fetch_inval_o)
+  );
 
   mz_icache_regs #(
       .NumWays   (NumWays),
@@ -653,8 +575,8 @@ module mz_icache
       buf_complete[index] = buf_valid_q[index] && buf_alloc_q[index] && buf_written_q[index] == '1;
       buf_release[index] = buf_complete[index] ||
           (buf_valid_q[index] && buf_done[index] && !buf_answer_q[index]);
-      buf_poison[index] = walk_state_q == WalkPoison && buf_valid_q[index] &&
-          in_walk(buf_line_q[index], walk_base_q, walk_limit_q);
+      buf_poison[index] = walk_poison && buf_valid_q[index] &&
+          in_walk(buf_line_q[index], walk_base, walk_limit);
     end
   end
 
@@ -763,7 +685,7 @@ module mz_icache
         clear_bit = release_ways_i[way] ||
             (alloc_any && alloc_victim.found && alloc_set == set_t'(set) &&
              alloc_victim.way == way_t'(way)) ||
-            (walk_clear[way] && walk_set_q == set_t'(set));
+            (walk_clear[way] && walk_set == set_t'(set));
         valid_next[set][way] = (valid_q[set][way] || set_bit) && !clear_bit;
       end
     end

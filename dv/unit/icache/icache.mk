@@ -7,6 +7,8 @@ ICACHE_RTL := \
 	rtl/common/mz_ram_sp.sv \
 	rtl/cache/mz_axi_arb.sv \
 	rtl/cache/mz_icache_regs.sv \
+	rtl/cache/mz_icache_walk.sv \
+	rtl/cache/mz_icache_victim.sv \
 	rtl/cache/mz_icache.sv
 
 .PHONY: test-icache lint-icache
