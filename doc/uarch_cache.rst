@@ -27,6 +27,11 @@ We keep the tags in flops so that the tag compare is done in the request
 cycle, straight from fetch's request flop. Only the way that hits is then
 read, and the data reaches fetch from the RAM output through one 4:1 mux.
 
+mz_icache holds the lookup, the line buffers, the RAMs and the AXI read side.
+mz_icache_regs holds the core registers and chooses between the two
+invalidate requesters, mz_icache_walk walks the tags for a range invalidate,
+and mz_icache_victim picks the victim of a set.
+
 Lookup
 ~~~~~~
 
