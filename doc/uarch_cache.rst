@@ -67,9 +67,9 @@ each block arrives and goes on from the buffer while the rest of the line
 comes in.
 
 Each arrived block is written into the victim way in a cycle in which fetch
-does not read that way. When a demand miss is waiting for a buffer, the
-writes of the buffer that will be freed go first and a fetch read of that way
-gets no answer. After the fourth write the valid bit is set and the buffer is
+does not read that way. While both buffers are taken, a miss may be waiting
+for one, so the writes then go first and a fetch read of that way gets no
+answer. After the fourth write the valid bit is set and the buffer is
 free. A buffer is never freed before its last beat has arrived.
 
 Victim choice:
@@ -87,13 +87,14 @@ Next-line prefetch
 ~~~~~~~~~~~~~~~~~~
 
 A demand miss, and the first fetch hit in a prefetched buffer, start a
-prefetch of the next line when the other buffer is free and that line is
-neither in the tags nor in a buffer. The check reads the tags in the cycle
+prefetch of the next line when the other buffer is free, that line is
+neither in the tags nor in a buffer, and a way of its set can take it. The check reads the tags in the cycle
 after the trigger. Prefetches never run ahead of a demand miss:
 
 - A demand read request is always presented before a prefetch one.
 - A prefetch whose read request the arbiter has not accepted yet is withdrawn
-  when fetch misses, and its buffer serves the demand miss. The I-cache port of
+  when fetch misses and no other buffer is free, and its buffer serves the
+  demand miss. The I-cache port of
   mz_axi_arb allows this, because the arbiter registers every request before it
   reaches the AXI port.
 - A prefetch that is under way completes and is installed like a demand fill.
