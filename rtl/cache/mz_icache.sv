@@ -50,6 +50,8 @@ module mz_icache
   localparam int unsigned CountWidth = BeatWidth + 1;
   localparam int unsigned PlruWidth = NumWays - 1;
   localparam int unsigned PrefetchIdBit = 2;
+  localparam int unsigned TagRamDepth = 2 * NumSets;
+  localparam int unsigned TagRamWidth = 32;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -101,7 +103,6 @@ module mz_icache
   assign cache_way = ~converted & ~release_ways_i;
 
   // STATE
-  tag_t [NumWays-1:0] tag_q[NumSets];
   way_mask_t [NumSets-1:0] valid_q;
   plru_t [NumSets-1:0] plru_q;
 
@@ -157,29 +158,26 @@ module mz_icache
   endfunction
 
   // LOOKUP
+  // A request is compared with the line buffers in its own cycle. Otherwise
+  // the tags and the block of every cache way are read, and the tags are
+  // compared in the next cycle, when the block of the hit way is answered.
   line_t req_line;
   set_t  req_set;
-  tag_t  req_tag;
   beat_t req_beat;
 
   assign req_line = fetch_req_i.addr[AddrWidth-1:OffsetWidth];
   assign req_set  = req_line[SetWidth-1:0];
-  assign req_tag  = req_line[LineWidth-1:SetWidth];
   assign req_beat = fetch_req_i.addr[OffsetWidth-1:BlockOffsetWidth];
 
-  way_mask_t                   way_hit;
-  logic      [ NumBuffers-1:0] buf_line_hit;
-  logic      [ NumBuffers-1:0] buf_hit;
-  logic                        any_line_hit;
-  logic                        buf_answer;
-  logic      [BufIdxWidth-1:0] buf_answer_idx;
-  logic                        miss;
+  logic [ NumBuffers-1:0] buf_line_hit;
+  logic [ NumBuffers-1:0] buf_hit;
+  logic                   any_line_hit;
+  logic                   buf_answer;
+  logic [BufIdxWidth-1:0] buf_answer_idx;
+  logic                   lookup_wanted;
+  logic                   lookup_go;
 
   always_comb begin
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      way_hit[way] = fetch_req_i.valid && valid_q[req_set][way] && cache_way[way] &&
-          tag_q[req_set][way] == req_tag;
-    end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buf_line_hit[index] = fetch_req_i.valid && buf_valid_q[index] && buf_answer_q[index] &&
           buf_line_q[index] == req_line;
@@ -190,12 +188,12 @@ module mz_icache
   assign any_line_hit = |buf_line_hit;
   assign buf_answer = |buf_hit;
   assign buf_answer_idx = BufIdxWidth'(buf_hit[1]);
-  assign miss = fetch_req_i.valid && !any_line_hit && way_hit == '0;
+  assign lookup_wanted = fetch_req_i.valid && !any_line_hit;
 
   // INSTALL
-  // A buffer writes its arrived blocks into the victim way in cycles in which
-  // fetch does not read that way. With both buffers taken a miss may be
-  // waiting for one, so the writes then go first.
+  // A buffer writes its arrived blocks into the victim way in cycles without
+  // a lookup. With both buffers taken a miss may be waiting for one, so the
+  // writes then go first and the lookup gets no answer.
   logic  [NumBuffers-1:0] install_pending;
   beat_t [NumBuffers-1:0] install_beat;
   logic                   install_urgent;
@@ -214,8 +212,6 @@ module mz_icache
 
   assign install_urgent = &buf_valid_q;
 
-  way_mask_t                                   way_read;
-  way_mask_t                                   read_go;
   way_mask_t                                   write_go;
   logic      [   NumWays-1:0][BufIdxWidth-1:0] writer;
   logic      [NumBuffers-1:0]                  buf_write;
@@ -232,11 +228,47 @@ module mz_icache
           writer[way] = BufIdxWidth'(index - 1);
         end
       end
-      way_read[way] = way_hit[way] && !any_line_hit;
-      write_go[way] = found && !converted[way] && (!way_read[way] || install_urgent);
-      read_go[way]  = way_read[way] && !write_go[way];
+      write_go[way] = found && !converted[way] && (!lookup_wanted || install_urgent);
       if (write_go[way]) buf_write[writer[way]] = 1'b1;
     end
+  end
+
+  // TAG RAMS
+  // One 256 x 32 macro per way, of which the lower 128 rows hold the tags.
+  // The walk goes first, then the tag write of an allocation, then a lookup,
+  // then the check of a prefetch.
+  logic                                alloc_wr_q;
+  set_t                                alloc_set_q;
+  way_t                                alloc_way_q;
+  tag_t                                alloc_tag_q;
+  logic                                walk_read;
+  set_t                                walk_read_set;
+  logic                                pf_read_go;
+  set_t                                pf_set;
+  logic                                tag_read;
+  set_t                                tag_set;
+  logic [NumWays-1:0][TagRamWidth-1:0] tag_rdata;
+
+  assign lookup_go = lookup_wanted && !walk_read && !alloc_wr_q && write_go == '0;
+  assign tag_read  = walk_read || lookup_go || pf_read_go;
+  assign tag_set   = walk_read ? walk_read_set : (lookup_go ? req_set : pf_set);
+
+  for (genvar way = 0; way < NumWays; way++) begin : g_tag
+    logic tag_we;
+
+    assign tag_we = alloc_wr_q && alloc_way_q == way_t'(way);
+
+    mz_ram_sp #(
+        .Depth(TagRamDepth),
+        .Width(TagRamWidth)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  ((tag_read && !converted[way]) || tag_we),
+        .we_i   (tag_we),
+        .addr_i ({1'b0, tag_we ? alloc_set_q : tag_set}),
+        .wdata_i(TagRamWidth'(alloc_tag_q)),
+        .rdata_o(tag_rdata[way])
+    );
   end
 
   // DATA RAMS
@@ -261,7 +293,7 @@ module mz_icache
         ram_addr[way] = r4_row;
         ram_wdata[way] = r4_req_i.wdata;
       end else begin
-        ram_req[way] = read_go[way] || write_go[way];
+        ram_req[way] = lookup_go || write_go[way];
         ram_we[way] = write_go[way];
         ram_addr[way] = write_go[way] ? {buf_set[source], install_beat[source]} :
             {req_set, req_beat};
@@ -297,31 +329,54 @@ module mz_icache
 
   assign r4_rdata_o = ram_rdata[r4_way_q];
 
-  // RESPONSE
-  logic                    rsp_ram_q;
-  way_t                    rsp_way_q;
-  logic                    rsp_buf_q;
-  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
-  beat_t                   rsp_beat_q;
-  way_t                    read_way;
+  // TAG COMPARE
+  logic      lk_valid_q;
+  line_t     lk_line_q;
+  beat_t     lk_beat_q;
+  set_t      lk_set;
+  tag_t      lk_tag;
+  way_mask_t way_hit;
+  way_t      hit_way;
+  logic      lk_in_buffer;
+  logic      miss;
+
+  assign lk_set = lk_line_q[SetWidth-1:0];
+  assign lk_tag = lk_line_q[LineWidth-1:SetWidth];
 
   always_comb begin
-    read_way = '0;
+    hit_way = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (read_go[way]) read_way = way_t'(way);
+      way_hit[way] = lk_valid_q && valid_q[lk_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == lk_tag;
+      if (way_hit[way]) hit_way = way_t'(way);
+    end
+    lk_in_buffer = 1'b0;
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (buf_valid_q[index] && buf_answer_q[index] && buf_line_q[index] == lk_line_q) begin
+        lk_in_buffer = 1'b1;
+      end
     end
   end
 
+  assign miss = lk_valid_q && way_hit == '0 && !lk_in_buffer;
+
+  // RESPONSE
+  logic                    rsp_buf_q;
+  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
+  beat_t                   rsp_beat_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_ram_q <= 1'b0;
-      rsp_way_q <= '0;
+      lk_valid_q <= 1'b0;
+      lk_line_q <= '0;
+      lk_beat_q <= '0;
       rsp_buf_q <= 1'b0;
       rsp_buf_idx_q <= '0;
       rsp_beat_q <= '0;
     end else begin
-      rsp_ram_q <= read_go != '0;
-      rsp_way_q <= read_way;
+      lk_valid_q <= lookup_go;
+      lk_line_q <= req_line;
+      lk_beat_q <= req_beat;
       rsp_buf_q <= buf_answer;
       rsp_buf_idx_q <= buf_answer_idx;
       rsp_beat_q <= req_beat;
@@ -330,9 +385,9 @@ module mz_icache
 
   always_comb begin
     fetch_rsp_o = '0;
-    fetch_rsp_o.valid = rsp_ram_q || rsp_buf_q;
+    fetch_rsp_o.valid = rsp_buf_q || way_hit != '0;
     fetch_rsp_o.live = 1'b1;
-    fetch_rsp_o.data = rsp_ram_q ? ram_rdata[rsp_way_q] : buf_data_q[rsp_buf_idx_q][rsp_beat_q];
+    fetch_rsp_o.data = rsp_buf_q ? buf_data_q[rsp_buf_idx_q][rsp_beat_q] : ram_rdata[hit_way];
     fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err_q[rsp_buf_idx_q][rsp_beat_q]}};
   end
 
@@ -411,6 +466,8 @@ module mz_icache
   assign r_err  = axi_rsp_i.r.resp != AxiRespOkay;
 
   // DEMAND ALLOCATION
+  // A buffer that answers the request of this cycle is not taken, because
+  // its data and error bits are read in the next cycle.
   logic    [ NumBuffers-1:0] buf_free;
   logic    [ NumBuffers-1:0] buf_reclaim;
   logic    [ NumBuffers-1:0] buf_withdraw;
@@ -422,13 +479,14 @@ module mz_icache
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buf_free[index] = !buf_valid_q[index];
-      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index];
+      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index] &&
+          !buf_line_hit[index];
       buf_withdraw[index] = buf_valid_q[index] && buf_prefetch_q[index] && buf_ar_q[index] &&
           !(ar_fire && ar_idx == BufIdxWidth'(index));
     end
   end
 
-  assign demand_blocked = quiesce_i || (walk_busy && in_walk(req_line, walk_base, walk_limit));
+  assign demand_blocked = quiesce_i || walk_busy;
 
   always_comb begin
     demand_alloc = miss && !demand_blocked;
@@ -445,22 +503,25 @@ module mz_icache
       .NumWays(NumWays)
   ) u_demand_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          req_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+          lk_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
       )),
-      .valid_i(valid_q[req_set]),
-      .plru_i(plru_q[req_set]),
+      .valid_i(valid_q[lk_set]),
+      .plru_i(plru_q[lk_set]),
       .found_o(demand_victim.found),
       .way_o(demand_victim.way)
   );
 
   // PREFETCH
-  // The tags are checked in the cycle after the trigger, through the port
-  // that the walk uses, and a demand allocation in that cycle goes first.
+  // A trigger waits for a cycle in which the tag RAMs are free, and the
+  // tags are compared in the cycle after that read.
   logic                      trigger_valid;
   line_t                     trigger_line;
-  logic                      pf_valid_q;
+  logic                      pf_pending_q;
+  logic                      pf_cmp_q;
   line_t                     pf_line_q;
-  set_t                      port_set;
+  line_t                     pf_cmp_line_q;
+  set_t                      pf_cmp_set;
+  tag_t                      pf_cmp_tag;
   logic                      pf_in_cache;
   logic                      pf_in_buffer;
   logic                      pf_alloc;
@@ -474,27 +535,30 @@ module mz_icache
     trigger_valid = 1'b0;
     trigger_line  = '0;
     if (demand_alloc) begin
-      trigger_valid = req_line != '1;
-      trigger_line  = req_line + 1'b1;
+      trigger_valid = lk_line_q != '1;
+      trigger_line  = lk_line_q + 1'b1;
     end else if (buf_first_hit) begin
       trigger_valid = buf_line_q[buf_answer_idx] != '1;
       trigger_line  = buf_line_q[buf_answer_idx] + 1'b1;
     end
   end
 
-  assign port_set = walk_busy ? walk_set : pf_line_q[SetWidth-1:0];
+  assign pf_set = pf_line_q[SetWidth-1:0];
+  assign pf_cmp_set = pf_cmp_line_q[SetWidth-1:0];
+  assign pf_cmp_tag = pf_cmp_line_q[LineWidth-1:SetWidth];
+  assign pf_read_go = pf_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
 
   always_comb begin
     pf_in_cache  = 1'b0;
     pf_in_buffer = 1'b0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (valid_q[port_set][way] && cache_way[way] &&
-          tag_q[port_set][way] == pf_line_q[LineWidth-1:SetWidth]) begin
+      if (valid_q[pf_cmp_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == pf_cmp_tag) begin
         pf_in_cache = 1'b1;
       end
     end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && buf_line_q[index] == pf_line_q) pf_in_buffer = 1'b1;
+      if (buf_valid_q[index] && buf_line_q[index] == pf_cmp_line_q) pf_in_buffer = 1'b1;
     end
   end
 
@@ -502,26 +566,34 @@ module mz_icache
       .NumWays(NumWays)
   ) u_prefetch_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          port_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+          pf_cmp_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
       )),
-      .valid_i(valid_q[port_set]),
-      .plru_i(plru_q[port_set]),
+      .valid_i(valid_q[pf_cmp_set]),
+      .plru_i(plru_q[pf_cmp_set]),
       .found_o(pf_victim.found),
       .way_o(pf_victim.way)
   );
 
   assign pf_idx = first_index(buf_free);
-  assign pf_alloc = pf_valid_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
+  assign pf_alloc = pf_cmp_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
       buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_valid_q <= 1'b0;
-      pf_line_q  <= '0;
+      pf_pending_q <= 1'b0;
+      pf_cmp_q <= 1'b0;
+      pf_line_q <= '0;
+      pf_cmp_line_q <= '0;
     end else begin
-      pf_valid_q <= trigger_valid;
+      pf_cmp_q <= pf_read_go;
+      if (pf_read_go) begin
+        pf_cmp_line_q <= pf_line_q;
+      end
       if (trigger_valid) begin
+        pf_pending_q <= 1'b1;
         pf_line_q <= trigger_line;
+      end else if (pf_read_go) begin
+        pf_pending_q <= 1'b0;
       end
     end
   end
@@ -541,9 +613,11 @@ module mz_icache
       .poison_o     (walk_poison),
       .base_line_o  (walk_base),
       .limit_line_o (walk_limit),
-      .set_o        (walk_set),
-      .set_valid_i  (valid_q[port_set] & cache_way),
-      .set_tags_i   (tag_q[port_set]),
+      .read_o       (walk_read),
+      .read_set_o   (walk_read_set),
+      .cmp_set_o    (walk_set),
+      .set_valid_i  (valid_q[walk_set] & cache_way),
+      .set_tags_i   (tag_rdata),
       .clear_o      (walk_clear),
       .fetch_inval_o(fetch_inval_o)
   );
@@ -628,13 +702,13 @@ module mz_icache
 
         if ((demand_alloc && demand_idx == this_idx) || (pf_alloc && pf_idx == this_idx)) begin
           buf_valid_q[index] <= 1'b1;
-          buf_line_q[index] <= demand_alloc ? req_line : pf_line_q;
+          buf_line_q[index] <= demand_alloc ? lk_line_q : pf_cmp_line_q;
           buf_way_q[index] <= demand_alloc ? demand_victim.way : pf_victim.way;
           buf_alloc_q[index] <= demand_alloc ? demand_victim.found : 1'b1;
           buf_prefetch_q[index] <= !demand_alloc;
           buf_ar_q[index] <= 1'b1;
           buf_answer_q[index] <= 1'b1;
-          buf_start_q[index] <= demand_alloc ? req_beat : '0;
+          buf_start_q[index] <= demand_alloc ? lk_beat_q : '0;
           buf_count_q[index] <= '0;
           buf_arrived_q[index] <= '0;
           buf_err_q[index] <= '0;
@@ -652,19 +726,29 @@ module mz_icache
   end
 
   // TAGS, VALID BITS AND PSEUDO-LRU
+  // The victim's valid bit is cleared at the allocation and its tag written
+  // in the next cycle, from registers.
   logic    alloc_any;
   set_t    alloc_set;
   victim_t alloc_victim;
   tag_t    alloc_tag;
 
   assign alloc_any = demand_alloc || pf_alloc;
-  assign alloc_set = demand_alloc ? req_set : pf_line_q[SetWidth-1:0];
+  assign alloc_set = demand_alloc ? lk_set : pf_cmp_set;
   assign alloc_victim = demand_alloc ? demand_victim : pf_victim;
-  assign alloc_tag = demand_alloc ? req_tag : pf_line_q[LineWidth-1:SetWidth];
+  assign alloc_tag = demand_alloc ? lk_tag : pf_cmp_tag;
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_any && alloc_victim.found) begin
-      tag_q[alloc_set][alloc_victim.way] <= alloc_tag;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wr_q  <= 1'b0;
+      alloc_set_q <= '0;
+      alloc_way_q <= '0;
+      alloc_tag_q <= '0;
+    end else begin
+      alloc_wr_q  <= alloc_any && alloc_victim.found;
+      alloc_set_q <= alloc_set;
+      alloc_way_q <= alloc_victim.way;
+      alloc_tag_q <= alloc_tag;
     end
   end
 
@@ -697,8 +781,8 @@ module mz_icache
       plru_q  <= '0;
     end else begin
       valid_q <= valid_next;
-      if (read_go != '0) begin
-        plru_q[req_set] <= plru_touch(plru_q[req_set], read_way);
+      if (way_hit != '0) begin
+        plru_q[lk_set] <= plru_touch(plru_q[lk_set], hit_way);
       end
       if (alloc_any && alloc_victim.found) begin
         plru_q[alloc_set] <= plru_touch(plru_q[alloc_set], alloc_victim.way);
@@ -782,7 +866,7 @@ module mz_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit));
 
   hit_not_in_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !any_line_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !lk_in_buffer);
 
   answer_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

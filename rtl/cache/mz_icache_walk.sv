@@ -2,12 +2,13 @@
 module mz_icache_walk
   import mz_pkg::*;
 #(
-    parameter  int unsigned NumWays   = 4,
-    parameter  int unsigned NumSets   = 128,
-    parameter  int unsigned LineBytes = 64,
-    localparam int unsigned SetWidth  = $clog2(NumSets),
+    parameter int unsigned NumWays = 4,
+    parameter int unsigned NumSets = 128,
+    parameter int unsigned LineBytes = 64,
+    localparam int unsigned SetWidth = $clog2(NumSets),
     localparam int unsigned LineWidth = AddrWidth - $clog2(LineBytes),
-    localparam int unsigned TagWidth  = LineWidth - SetWidth
+    localparam int unsigned TagWidth = LineWidth - SetWidth,
+    localparam int unsigned TagRamWidth = 32
 ) (
     input logic clk_i,
     // Assertions also read the reset in their disable condition
@@ -21,15 +22,17 @@ module mz_icache_walk
     output logic poison_o,  // poison buffers in the range now
     output logic [LineWidth-1:0] base_line_o,
     output logic [LineWidth-1:0] limit_line_o,
-    output logic [SetWidth-1:0] set_o,
-    input logic [NumWays-1:0] set_valid_i,  // valid cache lines of set_o
-    input logic [NumWays-1:0][TagWidth-1:0] set_tags_i,
+    output logic read_o,  // tag RAMs read for the walk
+    output logic [SetWidth-1:0] read_set_o,
+    output logic [SetWidth-1:0] cmp_set_o,  // set whose tags arrive now
+    input logic [NumWays-1:0] set_valid_i,  // valid cache lines of cmp_set_o
+    input logic [NumWays-1:0][TagRamWidth-1:0] set_tags_i,
     output logic [NumWays-1:0] clear_o,
     output mz_fetch_inval_t fetch_inval_o
 );
 
   localparam int unsigned OffsetWidth = AddrWidth - LineWidth;
-  localparam int unsigned DrainCycles = 2;
+  localparam int unsigned DrainCycles = 3;
   localparam int unsigned DrainWidth = 2;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -50,6 +53,8 @@ module mz_icache_walk
   logic        [  SetWidth-1:0] set_q;
   logic        [  SetWidth-1:0] left_q;
   logic        [DrainWidth-1:0] drain_q;
+  logic                         cmp_q;
+  logic        [  SetWidth-1:0] cmp_set_q;
   line_t                        req_base;
   line_t                        req_limit;
   line_t                        span;
@@ -60,18 +65,31 @@ module mz_icache_walk
   assign poison_o = state_q == WalkPoison;
   assign base_line_o = base_q;
   assign limit_line_o = limit_q;
-  assign set_o = set_q;
+  assign read_o = state_q == WalkSets;
+  assign read_set_o = set_q;
+  assign cmp_set_o = cmp_set_q;
 
   assign req_base = walk_req_i.base[AddrWidth-1:OffsetWidth];
   assign req_limit = walk_req_i.limit[AddrWidth-1:OffsetWidth];
   assign span = req_limit - req_base;
 
   // LINES OF THE SET IN THE RANGE
+  // The tags of a set arrive in the cycle after its read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_q <= 1'b0;
+      cmp_set_q <= '0;
+    end else begin
+      cmp_q <= read_o;
+      cmp_set_q <= set_q;
+    end
+  end
+
   always_comb begin
     for (int unsigned way = 0; way < NumWays; way++) begin
       line_t line;
-      line = {set_tags_i[way], set_q};
-      clear_o[way] = state_q == WalkSets && set_valid_i[way] && line >= base_q && line <= limit_q;
+      line = {set_tags_i[way][TagWidth-1:0], cmp_set_q};
+      clear_o[way] = cmp_q && set_valid_i[way] && line >= base_q && line <= limit_q;
     end
   end
 
@@ -119,8 +137,8 @@ module mz_icache_walk
     end
   end
 
-  // The fetch invalidate follows the last set by two cycles, so a block that
-  // a lookup read before the clear has reached fetch's queue by then.
+  // The fetch invalidate follows the last clear by two cycles, so a block
+  // that a lookup read before the clear has reached fetch's queue by then.
   always_comb begin
     fetch_inval_o = '0;
     fetch_inval_o.valid = walk_done_o;

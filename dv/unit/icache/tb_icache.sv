@@ -692,7 +692,7 @@ module tb_icache;
 
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && dut.rsp_ram_q) ram_answers++;
+    if (rst_n && dut.way_hit != '0) ram_answers++;
     if (rst_n && dut.pf_alloc) prefetches++;
     if (rst_n && dut.demand_alloc && dut.buf_valid_q[dut.demand_idx] &&
         dut.buf_prefetch_q[dut.demand_idx] && dut.buf_ar_q[dut.demand_idx])
