@@ -53,7 +53,7 @@ Macro             Organization  Used for
 ================  ============  ================================
 fakeram_256x128   256 x 128     ITCM, I-cache data
 fakeram7_2048x39  2048 x 39     DTCM, two per 64-bit bank
-fakeram7_256x32   256 x 32      D-cache data
+fakeram7_256x32   256 x 32      D-cache data, I-cache tags
 ================  ============  ================================
 
 The macro LEF and liberty files are read from the platform folder of the

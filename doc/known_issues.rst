@@ -101,5 +101,5 @@ Weaknesses
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an
   overlay's DRAM source, so bundles that decode took from the old lines may
   still retire.
-- The I-cache tags are 10,240 flops, and mz_icache and mz_axi_arb have not
-  been synthesized.
+- A lookup in the I-cache reads all four ways, and its tag macros use half of
+  their rows.

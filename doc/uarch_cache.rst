@@ -18,14 +18,18 @@ size            32 KB, 4 ways of 8 KB, 128 sets, 64-byte lines
 address split   tag bits 31:13, set bits 12:6, block bits 5:4
 data            one mz_ram_sp of 512 x 128 per way (row = set, block),
                 two fakeram_256x128 each, eight in all
-tags            19-bit tag and a valid bit per line, in flops
+tags            one mz_ram_sp of 256 x 32 per way, one fakeram7_256x32
+                each, with the 19-bit tag in the lower 128 rows
+valid bits      one per line, 512 in flops
 replacement     tree pseudo-LRU, three bits per set, in flops
 line buffers    two, each one line with a valid and an error bit per block
 ==============  ==========================================================
 
-We keep the tags in flops so that the tag compare is done in the request
-cycle, straight from fetch's request flop. Only the way that hits is then
-read, and the data reaches fetch from the RAM output through one 4:1 mux.
+A lookup reads the tags and the block of every cache way in the request
+cycle, and the tags are compared in the next cycle, when the block of the hit
+way goes to fetch through a 4:1 mux. The valid bits stay in flops, so a core
+reset, a walk or a way release clears them at once, and the compare always
+sees their present value.
 
 mz_icache holds the lookup, the line buffers, the RAMs and the AXI read side.
 mz_icache_regs holds the core registers and chooses between the two
@@ -36,21 +40,23 @@ Lookup
 ~~~~~~
 
 Fetch presents a 16-byte block address in cycle c. The I-cache compares it in
-the same cycle with the four tags of its set and with the two line buffers.
+the same cycle with the two line buffers, and reads the tag and data RAMs of
+every cache way when no buffer holds the line.
 
-===============================  ==================================================
-Outcome in cycle c               Answer in cycle c+1
-===============================  ==================================================
-tag hit in way w                 way w is read, ``rsp.valid`` with the block
-block held by a line buffer      ``rsp.valid`` with the block from the buffer, and
-                                 ``bus_err`` set on all four words if its beat failed
-line in a buffer, block not yet  no ``rsp.valid``
+=================================  ================================================
+Case                               Answer in cycle c+1
+=================================  ================================================
+block held by a line buffer        ``rsp.valid`` with the block from the buffer, and
+                                   ``bus_err`` set on all four words if its beat
+                                   failed
+line in a buffer, block not yet    no ``rsp.valid``
 arrived
-miss                             no ``rsp.valid``, a fill starts when a buffer is
-                                 free
-way w taken by an install write  no ``rsp.valid``
-that must go first
-===============================  ==================================================
+tag hit in way w                   ``rsp.valid`` with the block of way w
+miss                               no ``rsp.valid``, a fill starts in c+1 when a
+                                   buffer is free
+RAMs taken by the walk, a tag      no ``rsp.valid``
+write or an install write
+=================================  ================================================
 
 Fetch issues a request that saw no ``rsp.valid`` again, so a miss is answered
 on the first repeat after its block has arrived. A hit updates the pseudo-LRU
@@ -59,17 +65,19 @@ bits of its set.
 Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A demand miss takes a free line buffer, picks the victim way, clears that
-way's valid bit for the set and writes the new tag. The read is a wrapping
+A demand miss takes a line buffer in the compare cycle, picks the victim way
+and clears that way's valid bit for the set. The new tag is written in the
+next cycle from registers, so the RAM enables never wait for the compare. The read is a wrapping
 burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts at the
 missing block, so that block comes first. Fetch is answered from the buffer as
 each block arrives and goes on from the buffer while the rest of the line
 comes in.
 
-Each arrived block is written into the victim way in a cycle in which fetch
-does not read that way. While both buffers are taken, a miss may be waiting
-for one, so the writes then go first and a fetch read of that way gets no
-answer. After the fourth write the valid bit is set and the buffer is
+Each arrived block is written into the victim way in a cycle without a
+lookup. While both buffers are taken, a miss may be waiting for one, so the
+writes then go first and the lookup gets no answer. A buffer that answers the
+request of the cycle is not taken for a new miss, because its data and error
+bits are read in the next cycle. After the fourth write the valid bit is set and the buffer is
 free. A buffer is never freed before its last beat has arrived.
 
 Victim choice:
@@ -88,8 +96,10 @@ Next-line prefetch
 
 A demand miss, and the first fetch hit in a prefetched buffer, start a
 prefetch of the next line when the other buffer is free, that line is
-neither in the tags nor in a buffer, and a way of its set can take it. The check reads the tags in the cycle
-after the trigger. Prefetches never run ahead of a demand miss:
+neither in the tags nor in a buffer, and a way of its set can take it. The
+check reads the tags in the first cycle after the trigger in which the tag
+RAMs are free, and compares them in the cycle after that. Prefetches never
+run ahead of a demand miss:
 
 - A demand read request is always presented before a prefetch one.
 - A prefetch whose read request the arbiter has not accepted yet is withdrawn
@@ -142,15 +152,17 @@ sequencer request goes first when both wait.
 #. The walker visits one set per cycle, from the set of the first line, for
    as many sets as the range has lines and at most 128. It clears every valid
    line of a cache way in that set whose line address lies in the range.
-#. Two cycles after the last set the walker drives the fetch invalidate
+#. Two cycles after the last clear the walker drives the fetch invalidate
    (``mz_fetch_inval_t``) with the range, so fetch drops queue, BTB and loop
    buffer words from it. The request is then done and BUSY falls.
 
-While the walk runs, a miss on a line in the range starts no fill, so fetch
-waits, and no prefetch starts. Hits outside the range go on. Blocks that fetch
-took before the walk ended are dropped by the fetch invalidate if they are
-still in fetch, and bundles already decoded may retire. After BUSY reads 0,
-software runs ISYNC before it executes code from the range.
+While the walk runs, no fill or prefetch starts, and while it reads the tag
+RAMs, one set per cycle, fetch is answered only from the line buffers. The
+walk reads the tags of a set in one cycle and clears the valid bits in the
+next. Blocks that fetch took before the walk ended are dropped by the fetch
+invalidate if they are still in fetch, and bundles already decoded may
+retire. After BUSY reads 0, software runs ISYNC before it executes code from
+the range.
 
 Region 4 and REPART
 ~~~~~~~~~~~~~~~~~~~
@@ -319,9 +331,9 @@ from 0 to 2, 3, 1, 0 and 2 ways with ITCM_WAYS and REGION_STATE read back.
 Limits
 ------
 
-- The tags are 10,240 flops (19-bit tags and valid bits of 512 lines), chosen
-  so the compare ends in the request cycle. A tag RAM would need the compare
-  in the answer cycle.
+- Every lookup reads the tags and the block of all cache ways, so a lookup
+  costs four 128-bit reads and four tag reads. The tag macros use 128 of
+  their 256 rows.
 - The OVL_COMMIT invalidate of an overlay's DRAM source runs only once
   OVL_LOAD is accepted, which needs the DMA. No test in this build reaches it.
 - OVL_COMMIT requests no commit-stage refetch, so bundles that decode took
