@@ -59,7 +59,10 @@ module mz_axi_arb
   // WRITES WAITING FOR B
   // An I-cache read of a line that a write still owes a B response waits for
   // that response, so code written through the D-cache and cleaned is never
-  // read back old, whatever the clean reports.
+  // read back old, whatever the clean reports. A write is tracked from the
+  // cycle after its AW grant, so no I-cache read is granted in the grant
+  // cycle itself, which keeps the burst's range arithmetic off the path to
+  // ARREADY.
   tracked_t [NumTracked-1:0] track_q;  // oldest first
   tracked_t                  aw_lines;
   logic                      aw_take;
@@ -84,7 +87,7 @@ module mz_axi_arb
   assign ar_load = !ar_valid_q || mst_rsp_i.ar_ready;
 
   always_comb begin
-    icache_read_blocked = aw_take && covers(1'b1, aw_lines.first, aw_lines.last, icache_read_line);
+    icache_read_blocked = aw_take;
     for (int unsigned index = 0; index < NumTracked; index++) begin
       if (covers(
               track_q[index].valid, track_q[index].first, track_q[index].last, icache_read_line
