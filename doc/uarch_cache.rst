@@ -236,8 +236,9 @@ Ordering per address:
 
 - An I-cache read of a line that a write still owes its B response waits in
   the arbiter until that response has arrived. The arbiter keeps the line
-  range of up to four writes from their AW grant to their B response, and an
-  AW waits while all four are in use. So code written through the D-cache,
+  range of up to four writes from the cycle after their AW grant to their B
+  response, grants no I-cache read in the cycle of an AW grant, and holds an
+  AW while all four entries are in use. So code written through the D-cache,
   cleaned and then invalidated in the I-cache is read back new, even where
   the clean reports done before its B responses.
 - The D-cache orders its own reads and writes, and within one ID AXI keeps
