@@ -346,6 +346,11 @@ worst setup slack         584.6 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
 worst reg2reg slack       1,578.9 ps, tag RAM to the pseudo-LRU bits
 ========================  ======================================================
 
+``make synth UNIT=mz_axi_arb`` gives 357 flops, no latch and 245.8 ps of
+worst setup slack, on the path from the I-cache read address through the
+compare with the tracked writes to ``ar_ready`` (both ends under the port
+budgets), and 1,629.1 ps between registers.
+
 Limits
 ------
 
