@@ -346,10 +346,10 @@ worst setup slack         584.6 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
 worst reg2reg slack       1,578.9 ps, tag RAM to the pseudo-LRU bits
 ========================  ======================================================
 
-``make synth UNIT=mz_axi_arb`` gives 357 flops, no latch and 245.8 ps of
-worst setup slack, on the path from the I-cache read address through the
-compare with the tracked writes to ``ar_ready`` (both ends under the port
-budgets), and 1,629.1 ps between registers.
+``make synth UNIT=mz_axi_arb`` gives 3,573 cells (457.6 um2), 357 flops, no
+latch and 245.8 ps of worst setup slack, on a path from a client request port
+to a client response port with the port budgets at both ends. Between
+registers the slack is 1,629.1 ps.
 
 Limits
 ------
