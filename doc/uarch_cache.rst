@@ -323,6 +323,9 @@ Test                   Result
 ``region4``            REPART to three ways, a loop in DRAM through the one
                        cache way left, code in the third way of region 4, a
                        core reset and the same run again
+``reset_core_dram``    a core reset 3,000 cycles into a 5,000-bundle program
+                       in DRAM, larger than the I-cache, then the program
+                       again to its end
 =====================  ======================================================
 
 ``test-host`` checks REPART against its model: BAD_ARG, REGION_IN_USE with

@@ -210,6 +210,9 @@ reset_debug        debug reset with an APB transfer offered during it,        de
 region4            REPART to three ways, a loop in DRAM through the one       R-5
                    cache way left, code in region 4, a core reset and the
                    same run again
+reset_core_dram    core reset 3,000 cycles into a 5,000-bundle program in     DR-4
+                   DRAM, larger than the I-cache, then the program again to
+                   its end
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
