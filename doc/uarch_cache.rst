@@ -66,19 +66,19 @@ Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A demand miss takes a line buffer in the compare cycle, picks the victim way
-and clears that way's valid bit for the set. The new tag is written in the
-next cycle from registers, so the RAM enables never wait for the compare. The read is a wrapping
-burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts at the
-missing block, so that block comes first. Fetch is answered from the buffer as
-each block arrives and goes on from the buffer while the rest of the line
-comes in.
+and clears that way's valid bit for the set. The new tag is written in the next
+cycle from registers, so the RAM enables never wait for the compare. The read
+is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts
+at the missing block, so that block comes first. Fetch is answered from the
+buffer as each block arrives and goes on from the buffer while the rest of the
+line comes in.
 
-Each arrived block is written into the victim way in a cycle without a
-lookup. While both buffers are taken, a miss may be waiting for one, so the
-writes then go first and the lookup gets no answer. A buffer that answers the
-request of the cycle is not taken for a new miss, because its data and error
-bits are read in the next cycle. After the fourth write the valid bit is set and the buffer is
-free. A buffer is never freed before its last beat has arrived.
+Each arrived block is written into the victim way in a cycle without a lookup.
+While both buffers are taken, a miss may be waiting for one, so the writes then
+go first and the lookup gets no answer. A buffer that answers the request of
+the cycle is not taken for a new miss, because its data and error bits are read
+in the next cycle. After the fourth write the valid bit is set and the buffer
+is free. A buffer is never freed before its last beat has arrived.
 
 Victim choice:
 
@@ -104,9 +104,8 @@ run ahead of a demand miss:
 - A demand read request is always presented before a prefetch one.
 - A prefetch whose read request the arbiter has not accepted yet is withdrawn
   when fetch misses and no other buffer is free, and its buffer serves the
-  demand miss. The I-cache port of
-  mz_axi_arb allows this, because the arbiter registers every request before it
-  reaches the AXI port.
+  demand miss. The I-cache port of mz_axi_arb allows this, because the arbiter
+  registers every request before it reaches the AXI port.
 - A prefetch that is under way completes and is installed like a demand fill.
 
 Nothing is prefetched past 0xFFFF_FFC0, during a range invalidate or while the
