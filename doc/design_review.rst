@@ -77,8 +77,8 @@ R-4    A failed store-miss fill loses the      data        The fill raises the i
        store silently and leaks its MSHR       corruption  interrupt and frees the MSHR. A failed     the line address, every MSHR free at the end)
        until the core hangs.                   and hang    load's MSHR is freed when its bundle is
                                                            abandoned.
-R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     not yet covered (no I-cache); rule in the
-       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   interface specification
+R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     ``region4`` (code in region 4 runs again
+       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   after a core reset), test-icache
 R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     not yet covered (no debug unit); rule in the
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   interface specification
        request that mz_tcm samples.                        access finishes.

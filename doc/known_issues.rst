@@ -24,6 +24,23 @@ Features not built yet
   yet, so software polls STATUS.
 - The D-cache bus error interrupt (``bus_err_irq_o``, source 26) is tied to
   nothing until the interrupt controller lands, so software polls DC_ERR.
+- D-cache: data accesses to DRAM trap with LOAD_UNMAPPED or STORE_UNMAPPED,
+  where the reference model performs them. The two store buffer entries kept for
+  TCM and register stores have no use until DRAM stores exist, and are not
+  implemented.
+- MPU: no execute or data permission check, so the MPU causes never occur.
+- Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
+  forever, RETI returns to its fall-through address, and ILEVEL reads 8.
+- DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
+  for a transfer.
+- MPU_COMMIT ends with NOT_BUILT.
+- Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
+  always traps.
+- Core-local register blocks at 0x1000 and above (interrupts, MPU, the
+  D-cache half of cache control, DMA) are reserved until their units land.
+- The OVL_COMMIT invalidate of an overlay's DRAM source is built but never
+  runs, because no OVL_LOAD is accepted without the DMA. REPART does not
+  refuse with BUSY for a transfer into region 4 for the same reason.
 
 Failing tests
 -------------
@@ -145,3 +162,11 @@ Weaknesses
 - mz_host_seq takes a DMA_ABORT during the OVL_COMMIT wait one cycle after the
   CMD write, from the ARG0 of that cycle, as the sequencer does for every
   command.
+- The reference model does not know the I-cache registers, so a program that
+  writes them mismatches in lockstep. The range invalidate and way locking are
+  tested in ``test-icache`` only.
+- OVL_COMMIT requests no commit-stage refetch after it invalidates an
+  overlay's DRAM source, so bundles that decode took from the old lines may
+  still retire.
+- A lookup in the I-cache reads all four ways, and its tag macros use half of
+  their rows.

@@ -53,5 +53,6 @@ Unit notes
 ----------
 
 Each unit has its own note: fetch, core pipeline, execute datapaths, memory
-(LSU and TCM), D-cache, host and DMA. The rules for the units that are not built yet are in
+(LSU and TCM), cache (I-cache, shared AXI master and region 4), D-cache, host
+and DMA. The rules for the units that are not built yet are in
 the note of that name.

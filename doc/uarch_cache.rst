@@ -18,34 +18,45 @@ size            32 KB, 4 ways of 8 KB, 128 sets, 64-byte lines
 address split   tag bits 31:13, set bits 12:6, block bits 5:4
 data            one mz_ram_sp of 512 x 128 per way (row = set, block),
                 two fakeram_256x128 each, eight in all
-tags            19-bit tag and a valid bit per line, in flops
+tags            one mz_ram_sp of 256 x 32 per way, one fakeram7_256x32
+                each, with the 19-bit tag in the lower 128 rows
+valid bits      one per line, 512 in flops
 replacement     tree pseudo-LRU, three bits per set, in flops
 line buffers    two, each one line with a valid and an error bit per block
 ==============  ==========================================================
 
-We keep the tags in flops so that the tag compare is done in the request
-cycle, straight from fetch's request flop. Only the way that hits is then
-read, and the data reaches fetch from the RAM output through one 4:1 mux.
+A lookup reads the tags and the block of every cache way in the request
+cycle, and the tags are compared in the next cycle, when the block of the hit
+way goes to fetch through a 4:1 mux. The valid bits stay in flops, so a core
+reset, a walk or a way release clears them at once, and the compare always
+sees their present value.
+
+mz_icache holds the lookup, the line buffers, the RAMs and the AXI read side.
+mz_icache_regs holds the core registers and chooses between the two
+invalidate requesters, mz_icache_walk walks the tags for a range invalidate,
+and mz_icache_victim picks the victim of a set.
 
 Lookup
 ~~~~~~
 
 Fetch presents a 16-byte block address in cycle c. The I-cache compares it in
-the same cycle with the four tags of its set and with the two line buffers.
+the same cycle with the two line buffers, and reads the tag and data RAMs of
+every cache way when no buffer holds the line.
 
-===============================  ==================================================
-Outcome in cycle c               Answer in cycle c+1
-===============================  ==================================================
-tag hit in way w                 way w is read, ``rsp.valid`` with the block
-block held by a line buffer      ``rsp.valid`` with the block from the buffer, and
-                                 ``bus_err`` set on all four words if its beat failed
-line in a buffer, block not yet  no ``rsp.valid``
+=================================  ================================================
+Case                               Answer in cycle c+1
+=================================  ================================================
+block held by a line buffer        ``rsp.valid`` with the block from the buffer, and
+                                   ``bus_err`` set on all four words if its beat
+                                   failed
+line in a buffer, block not yet    no ``rsp.valid``
 arrived
-miss                             no ``rsp.valid``, a fill starts when a buffer is
-                                 free
-way w taken by an install write  no ``rsp.valid``
-that must go first
-===============================  ==================================================
+tag hit in way w                   ``rsp.valid`` with the block of way w
+miss                               no ``rsp.valid``, a fill starts in c+1 when a
+                                   buffer is free
+RAMs taken by the walk, a tag      no ``rsp.valid``
+write or an install write
+=================================  ================================================
 
 Fetch issues a request that saw no ``rsp.valid`` again, so a miss is answered
 on the first repeat after its block has arrived. A hit updates the pseudo-LRU
@@ -54,18 +65,20 @@ bits of its set.
 Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A demand miss takes a free line buffer, picks the victim way, clears that
-way's valid bit for the set and writes the new tag. The read is a wrapping
-burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts at the
-missing block, so that block comes first. Fetch is answered from the buffer as
-each block arrives and goes on from the buffer while the rest of the line
-comes in.
+A demand miss takes a line buffer in the compare cycle, picks the victim way
+and clears that way's valid bit for the set. The new tag is written in the next
+cycle from registers, so the RAM enables never wait for the compare. The read
+is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts
+at the missing block, so that block comes first. Fetch is answered from the
+buffer as each block arrives and goes on from the buffer while the rest of the
+line comes in.
 
-Each arrived block is written into the victim way in a cycle in which fetch
-does not read that way. When a demand miss is waiting for a buffer, the
-writes of the buffer that will be freed go first and a fetch read of that way
-gets no answer. After the fourth write the valid bit is set and the buffer is
-free. A buffer is never freed before its last beat has arrived.
+Each arrived block is written into the victim way in a cycle without a lookup.
+While both buffers are taken, a miss may be waiting for one, so the writes then
+go first and the lookup gets no answer. A buffer that answers the request of
+the cycle is not taken for a new miss, because its data and error bits are read
+in the next cycle. After the fourth write the valid bit is set and the buffer
+is free. A buffer is never freed before its last beat has arrived.
 
 Victim choice:
 
@@ -82,15 +95,17 @@ Next-line prefetch
 ~~~~~~~~~~~~~~~~~~
 
 A demand miss, and the first fetch hit in a prefetched buffer, start a
-prefetch of the next line when the other buffer is free and that line is
-neither in the tags nor in a buffer. The check reads the tags in the cycle
-after the trigger. Prefetches never run ahead of a demand miss:
+prefetch of the next line when the other buffer is free, that line is
+neither in the tags nor in a buffer, and a way of its set can take it. The
+check reads the tags in the first cycle after the trigger in which the tag
+RAMs are free, and compares them in the cycle after that. Prefetches never
+run ahead of a demand miss:
 
 - A demand read request is always presented before a prefetch one.
 - A prefetch whose read request the arbiter has not accepted yet is withdrawn
-  when fetch misses, and its buffer serves the demand miss. The I-cache port of
-  mz_axi_arb allows this, because the arbiter registers every request before it
-  reaches the AXI port.
+  when fetch misses and no other buffer is free, and its buffer serves the
+  demand miss. The I-cache port of mz_axi_arb allows this, because the arbiter
+  registers every request before it reaches the AXI port.
 - A prefetch that is under way completes and is installed like a demand fill.
 
 Nothing is prefetched past 0xFFFF_FFC0, during a range invalidate or while the
@@ -136,15 +151,17 @@ sequencer request goes first when both wait.
 #. The walker visits one set per cycle, from the set of the first line, for
    as many sets as the range has lines and at most 128. It clears every valid
    line of a cache way in that set whose line address lies in the range.
-#. Two cycles after the last set the walker drives the fetch invalidate
+#. Two cycles after the last clear the walker drives the fetch invalidate
    (``mz_fetch_inval_t``) with the range, so fetch drops queue, BTB and loop
    buffer words from it. The request is then done and BUSY falls.
 
-While the walk runs, a miss on a line in the range starts no fill, so fetch
-waits, and no prefetch starts. Hits outside the range go on. Blocks that fetch
-took before the walk ended are dropped by the fetch invalidate if they are
-still in fetch, and bundles already decoded may retire. After BUSY reads 0,
-software runs ISYNC before it executes code from the range.
+While the walk runs, no fill or prefetch starts, and while it reads the tag
+RAMs, one set per cycle, fetch is answered only from the line buffers. The
+walk reads the tags of a set in one cycle and clears the valid bits in the
+next. Blocks that fetch took before the walk ended are dropped by the fetch
+invalidate if they are still in fetch, and bundles already decoded may
+retire. After BUSY reads 0, software runs ISYNC before it executes code from
+the range.
 
 Region 4 and REPART
 ~~~~~~~~~~~~~~~~~~~
@@ -163,12 +180,19 @@ to ``(4 - w) * 8 KB``, with row ``offset[12:4]`` of its RAM.
 
 REPART runs in the command sequencer as below (mailbox protocol, REPART):
 
-#. The checks refuse the command (BAD_ARG, REGION_IN_USE, BUSY).
-#. The sequencer asks the I-cache to release the ways that change. The
-   I-cache stops choosing them as victims at once, waits until no line buffer
-   has one of them as victim, clears their valid bits and acknowledges.
-#. The sequencer flushes region 4 from fetch, writes the new ``itcm_ways``
-   and sets region 4 LOADING.
+#. The checks refuse the command (BAD_ARG, REGION_IN_USE).
+#. In CmdRepartRelease the sequencer drives ``release_ways`` with the ways
+   that change. The I-cache stops choosing them as victims and hitting in
+   them at once, waits until no line buffer has one of them as victim, clears
+   their valid bits and raises ``release_done``.
+#. CmdRepartFlush flushes region 4 from fetch, and CmdRepartSet writes the new
+   ``itcm_ways`` and sets region 4 LOADING. ``release_ways`` stays set up to
+   and including the switch, so no fill is aimed at a way in between.
+
+mz_itcm treats region 4 as a fifth region whose RAM is reached through
+``region4_req_o``. mz_icache maps byte offset bits 14:13 to way
+``3 - offset[14:13]`` and bits 12:4 to the row, and returns the data one cycle
+later, like a region RAM.
 
 A REPART to the current count ends with OK and changes nothing.
 
@@ -211,8 +235,9 @@ Ordering per address:
 
 - An I-cache read of a line that a write still owes its B response waits in
   the arbiter until that response has arrived. The arbiter keeps the line
-  range of up to four writes from their AW grant to their B response, and an
-  AW waits while all four are in use. So code written through the D-cache,
+  range of up to four writes from the cycle after their AW grant to their B
+  response, grants no I-cache read in the cycle of an AW grant, and holds an
+  AW while all four entries are in use. So code written through the D-cache,
   cleaned and then invalidated in the I-cache is read back new, even where
   the clean reports done before its B responses.
 - The D-cache orders its own reads and writes, and within one ID AXI keeps
@@ -232,3 +257,114 @@ ARPROT       0b100 (instruction, secure, unprivileged)
 ===========  ====================================================
 
 A 64-byte wrapping burst never crosses a 4 KB boundary.
+
+Verification
+------------
+
+The unit testbench (dv/unit/icache) runs mz_icache behind mz_axi_arb. An AXI
+memory answers with random latency, random gaps in R, reordering across IDs
+and random ready on every channel, and it takes read data from the image when
+the address is accepted, so a burst in flight can carry old contents. A
+D-cache stand-in on the second client issues reads and writes with IDs 8 to
+15, some of them into the code. The fetch driver follows the fetch protocol
+(a request that sees no answer is issued again after one other request) over
+a 64 KB window with straight runs and random jumps. ``make test-icache`` runs
+seeds 1 to 3 and fails on any of these:
+
+- An answer without ``bus_err`` differs from the image, or from a value that
+  the block held before an unfinished invalidate.
+- An answer with ``bus_err`` has no failed beat left to match it, so an error
+  is never answered twice from one fill.
+- No answer comes for the wanted block within 3,000 cycles.
+- A victim is a locked, converted or released way, or a converted way holds a
+  valid line.
+- An I-cache read is accepted while a write to its line waits for its B
+  response, an AR changes before its handshake, or a read burst has other
+  than four 16-byte WRAP beats.
+- A region 4 read returns other data than the last write to that row.
+- A range or sequencer invalidate, a way release or a quiesce does not end.
+
+The scenario mixes traffic with 40 rewrites and invalidates of code that is
+being fetched (by the core registers and by the sequencer port), a tight loop
+over four lines rewritten and invalidated eight times, an invalidate of all of
+DRAM, way locks of three and of four ways, SLVERR on 40 blocks followed by a
+repair, six way conversions with region 4 traffic, a quiesce, and a core reset
+with region 4 kept. The design's own assertions run throughout.
+
+=========================  ==================================================
+Run                        Result
+=========================  ==================================================
+test-icache, seed 1        10,030 answers (5,526 from the ways), 14 error
+                           answers, 736 prefetches (4 withdrawn), 49
+                           invalidates, 11,499 D-cache beats
+test-icache, seed 2        9,863 answers (5,269 from the ways), 17 error
+                           answers, 747 prefetches (2 withdrawn), 49
+                           invalidates, 11,510 D-cache beats
+test-icache, seed 3        9,919 answers (5,163 from the ways), 26 error
+                           answers, 763 prefetches (2 withdrawn), 49
+                           invalidates, 11,563 D-cache beats
+=========================  ==================================================
+
+We checked that the testbench fails with each of these faults put into the
+RTL by hand: no valid bits cleared by the walk, a failed block answered again,
+no poisoning at the walk start, a failed line installed, and no hold of an
+I-cache read behind a write.
+
+Top-level tests:
+
+=====================  ======================================================
+Test                   Result
+=====================  ======================================================
+``straight_dram``      seeds 1 and 2, 2,000 bundles in 2,000 cycles from a
+                       warm I-cache, 1.000 bundles per cycle
+``branch_cost_dram``   0.50 extra cycles per correctly predicted taken branch,
+                       the same as ``branch_cost`` from ITCM
+``region4``            REPART to three ways, a loop in DRAM through the one
+                       cache way left, code in the third way of region 4, a
+                       core reset and the same run again
+``reset_core_dram``    a core reset 3,000 cycles into a 5,000-bundle program
+                       in DRAM, larger than the I-cache, then the program
+                       again to its end
+=====================  ======================================================
+
+``test-host`` checks REPART against its model: BAD_ARG, REGION_IN_USE with
+the committed PC in region 4, a REPART to the current count, and conversions
+from 0 to 2, 3, 1, 0 and 2 ways with ITCM_WAYS and REGION_STATE read back.
+
+Timing
+------
+
+``make synth UNIT=mz_icache`` (ORFS Yosys, then OpenSTA at the WC corner, no
+placement) gives the figures below. The area includes the twelve macros, eight
+for the data and four for the tags.
+
+========================  ======================================================
+Figure                    Result
+========================  ======================================================
+cells                     32,364, 16,014.4 um2
+flops, latches            2,317, none
+worst setup slack         584.6 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
+                          the way mask and the tag compare
+worst reg2reg slack       1,578.9 ps, tag RAM to the pseudo-LRU bits
+========================  ======================================================
+
+``make synth UNIT=mz_axi_arb`` gives 3,573 cells (457.6 um2), 357 flops, no
+latch and 245.8 ps of worst setup slack, on a path from a client request port
+to a client response port with the port budgets at both ends. Between
+registers the slack is 1,629.1 ps.
+
+Limits
+------
+
+- Every lookup reads the tags and the block of all cache ways, so a lookup
+  costs four 128-bit reads and four tag reads. The tag macros use 128 of
+  their 256 rows.
+- The OVL_COMMIT invalidate of an overlay's DRAM source runs only once
+  OVL_LOAD is accepted, which needs the DMA. No test in this build reaches it.
+- OVL_COMMIT requests no commit-stage refetch, so bundles that decode took
+  from the old DRAM lines before the commit may still retire.
+- REPART does not yet refuse with BUSY while a transfer into region 4 is open,
+  because there is no DMA to open one.
+- The D-cache client of mz_axi_arb is tied idle in mz_dsp, and the lockstep
+  model does not know the I-cache registers, so the range invalidate and way
+  locking are tested in the unit testbench only.

@@ -74,6 +74,9 @@ module mz_dsp
   logic                               flush_region;
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
+  // verilog_format: off
+  mz_fetch_inval_t                    icache_fetch_inval;
+  // verilog_format: on
 
   mz_dc_load_req_t [NumMemSlots-1:0]  dc_load_req;
   mz_dc_load_rsp_t [NumMemSlots-1:0]  dc_load_rsp;
@@ -120,7 +123,7 @@ module mz_dsp
       .dc_replay_wait_i  (dc_replay_wait),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
-      .fetch_inval_i     ('0),
+      .fetch_inval_i     (icache_fetch_inval),
       .retire_o          (retire)
   );
 
@@ -150,7 +153,6 @@ module mz_dsp
   logic                                  icache_idle;
   mz_cache_range_t                       icache_seq_inval;
   logic                                  icache_seq_inval_done;
-  mz_cache_range_t                       icache_fetch_inval;
   logic            [                1:0] itcm_ways;
   logic            [Cfg.icache_ways-1:0] icache_release_ways;
   logic                                  icache_release_done;
@@ -199,11 +201,6 @@ module mz_dsp
     if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
   end
 
-  // Way conversion, the sequencer invalidate and region 4 are not wired yet
-  assign itcm_ways = 2'd0;
-  assign icache_release_ways = '0;
-  assign icache_seq_inval = '0;
-  assign region4_req = '0;
 
   mz_icache #(
       .Cfg      (Cfg),
@@ -231,12 +228,6 @@ module mz_dsp
       .idle_o          (icache_idle)
   );
 
-  // Outputs that wait for the fetch invalidate, REPART and region 4 wiring
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_cache_outputs;
-  assign unused_cache_outputs = ^{icache_seq_inval_done, icache_fetch_inval, icache_release_done,
-                                 region4_rdata};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mz_axi_arb #(
       .axi_req_t(axi_mst_req_t),
@@ -295,7 +286,9 @@ module mz_dsp
       .region_set_idx_i  (region_set_idx),
       .region_set_state_i(region_set_state),
       .region_state_o    (region_state),
-      .itcm_ways_i       (2'd0),
+      .itcm_ways_i       (itcm_ways),
+      .region4_req_o     (region4_req),
+      .region4_rdata_i   (region4_rdata),
       .sys_write_o       (sys_write),
       .itcm_write_o      (itcm_write)
   );
@@ -335,7 +328,12 @@ module mz_dsp
       .a2d_pending_o     (a2d_pending),
       .ap_irq_o          (ap_irq_o),
       .dma_cmd_o         (dma_cmd),
-      .dma_state_i       (dma_state)
+      .dma_state_i       (dma_state),
+      .itcm_ways_o       (itcm_ways),
+      .icache_inval_o    (icache_seq_inval),
+      .inval_done_i      (icache_seq_inval_done),
+      .release_ways_o    (icache_release_ways),
+      .release_done_i    (icache_release_done)
   );
 
   // DMA

@@ -23,7 +23,7 @@ module mz_icache
     output creg_rsp_t                     creg_rsp_o,
     input  mz_cache_range_t               seq_inval_i,
     output logic                          seq_inval_done_o,
-    output mz_cache_range_t               fetch_inval_o,
+    output mz_fetch_inval_t               fetch_inval_o,
     input  logic            [        1:0] itcm_ways_i,
     input  logic            [NumWays-1:0] release_ways_i,
     output logic                          release_done_o,
@@ -50,7 +50,8 @@ module mz_icache
   localparam int unsigned CountWidth = BeatWidth + 1;
   localparam int unsigned PlruWidth = NumWays - 1;
   localparam int unsigned PrefetchIdBit = 2;
-  localparam int unsigned DrainCycles = 2;
+  localparam int unsigned TagRamDepth = 2 * NumSets;
+  localparam int unsigned TagRamWidth = 32;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -78,10 +79,6 @@ module mz_icache
 
   // PSEUDO-LRU
   // Each bit points to the half that holds the next victim.
-  function automatic way_t plru_way(plru_t bits);
-    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
-  endfunction
-
   function automatic plru_t plru_touch(plru_t bits, way_t way);
     plru_t next;
     next = bits;
@@ -89,28 +86,6 @@ module mz_icache
     if (way[1]) next[2] = !way[0];
     else next[1] = !way[0];
     return next;
-  endfunction
-
-  function automatic victim_t pick_victim(way_mask_t candidate, way_mask_t valid, plru_t bits);
-    victim_t   result;
-    way_mask_t empty;
-    way_t      lru;
-    result = '0;
-    empty = candidate & ~valid;
-    lru = plru_way(bits);
-    result.found = |candidate;
-    if (empty != '0) begin
-      for (int unsigned way = NumWays; way > 0; way--) begin
-        if (empty[way-1]) result.way = way_t'(way - 1);
-      end
-    end else if (candidate[lru]) begin
-      result.way = lru;
-    end else begin
-      for (int unsigned step = NumWays - 1; step > 0; step--) begin
-        if (candidate[lru+way_t'(step)]) result.way = lru + way_t'(step);
-      end
-    end
-    return result;
   endfunction
 
   // WAY MAP
@@ -128,7 +103,6 @@ module mz_icache
   assign cache_way = ~converted & ~release_ways_i;
 
   // STATE
-  tag_t [NumWays-1:0] tag_q[NumSets];
   way_mask_t [NumSets-1:0] valid_q;
   plru_t [NumSets-1:0] plru_q;
 
@@ -169,54 +143,41 @@ module mz_icache
   endfunction
 
   // WALK RANGE
-  typedef enum logic [2:0] {
-    WalkIdle,
-    WalkPoison,
-    WalkSets,
-    WalkDrain,
-    WalkNotify
-  } walk_state_e;
-
-  walk_state_e                  walk_state_q;
-  line_t                        walk_base_q;
-  line_t                        walk_limit_q;
-  addr_t                        walk_base_addr_q;
-  addr_t                        walk_limit_addr_q;
-  set_t                         walk_set_q;
-  logic        [  SetWidth-1:0] walk_left_q;
-  logic        [CountWidth-1:0] walk_drain_q;
-  logic                         walk_busy;
-
-  assign walk_busy = walk_state_q != WalkIdle;
+  mz_cache_range_t walk_req;
+  logic            walk_accept;
+  logic            walk_done;
+  logic            walk_busy;
+  logic            walk_poison;
+  line_t           walk_base;
+  line_t           walk_limit;
+  set_t            walk_set;
+  way_mask_t       walk_clear;
 
   function automatic logic in_walk(line_t line, line_t base, line_t limit);
     return line >= base && line <= limit;
   endfunction
 
   // LOOKUP
+  // A request is compared with the line buffers in its own cycle. Otherwise
+  // the tags and the block of every cache way are read, and the tags are
+  // compared in the next cycle, when the block of the hit way is answered.
   line_t req_line;
   set_t  req_set;
-  tag_t  req_tag;
   beat_t req_beat;
 
   assign req_line = fetch_req_i.addr[AddrWidth-1:OffsetWidth];
   assign req_set  = req_line[SetWidth-1:0];
-  assign req_tag  = req_line[LineWidth-1:SetWidth];
   assign req_beat = fetch_req_i.addr[OffsetWidth-1:BlockOffsetWidth];
 
-  way_mask_t                   way_hit;
-  logic      [ NumBuffers-1:0] buf_line_hit;
-  logic      [ NumBuffers-1:0] buf_hit;
-  logic                        any_line_hit;
-  logic                        buf_answer;
-  logic      [BufIdxWidth-1:0] buf_answer_idx;
-  logic                        miss;
+  logic [ NumBuffers-1:0] buf_line_hit;
+  logic [ NumBuffers-1:0] buf_hit;
+  logic                   any_line_hit;
+  logic                   buf_answer;
+  logic [BufIdxWidth-1:0] buf_answer_idx;
+  logic                   lookup_wanted;
+  logic                   lookup_go;
 
   always_comb begin
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      way_hit[way] = fetch_req_i.valid && valid_q[req_set][way] && cache_way[way] &&
-          tag_q[req_set][way] == req_tag;
-    end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buf_line_hit[index] = fetch_req_i.valid && buf_valid_q[index] && buf_answer_q[index] &&
           buf_line_q[index] == req_line;
@@ -227,12 +188,12 @@ module mz_icache
   assign any_line_hit = |buf_line_hit;
   assign buf_answer = |buf_hit;
   assign buf_answer_idx = BufIdxWidth'(buf_hit[1]);
-  assign miss = fetch_req_i.valid && !any_line_hit && way_hit == '0;
+  assign lookup_wanted = fetch_req_i.valid && !any_line_hit;
 
   // INSTALL
-  // A buffer writes its arrived blocks into the victim way in cycles in which
-  // fetch does not read that way. With both buffers taken a miss may be
-  // waiting for one, so the writes then go first.
+  // A buffer writes its arrived blocks into the victim way in cycles without
+  // a lookup. With both buffers taken a miss may be waiting for one, so the
+  // writes then go first and the lookup gets no answer.
   logic  [NumBuffers-1:0] install_pending;
   beat_t [NumBuffers-1:0] install_beat;
   logic                   install_urgent;
@@ -251,8 +212,6 @@ module mz_icache
 
   assign install_urgent = &buf_valid_q;
 
-  way_mask_t                                   way_read;
-  way_mask_t                                   read_go;
   way_mask_t                                   write_go;
   logic      [   NumWays-1:0][BufIdxWidth-1:0] writer;
   logic      [NumBuffers-1:0]                  buf_write;
@@ -269,11 +228,47 @@ module mz_icache
           writer[way] = BufIdxWidth'(index - 1);
         end
       end
-      way_read[way] = way_hit[way] && !any_line_hit;
-      write_go[way] = found && !converted[way] && (!way_read[way] || install_urgent);
-      read_go[way]  = way_read[way] && !write_go[way];
+      write_go[way] = found && !converted[way] && (!lookup_wanted || install_urgent);
       if (write_go[way]) buf_write[writer[way]] = 1'b1;
     end
+  end
+
+  // TAG RAMS
+  // One 256 x 32 macro per way, of which the lower 128 rows hold the tags.
+  // The walk goes first, then the tag write of an allocation, then a lookup,
+  // then the check of a prefetch.
+  logic                                alloc_wr_q;
+  set_t                                alloc_set_q;
+  way_t                                alloc_way_q;
+  tag_t                                alloc_tag_q;
+  logic                                walk_read;
+  set_t                                walk_read_set;
+  logic                                pf_read_go;
+  set_t                                pf_set;
+  logic                                tag_read;
+  set_t                                tag_set;
+  logic [NumWays-1:0][TagRamWidth-1:0] tag_rdata;
+
+  assign lookup_go = lookup_wanted && !walk_read && !alloc_wr_q && write_go == '0;
+  assign tag_read  = walk_read || lookup_go || pf_read_go;
+  assign tag_set   = walk_read ? walk_read_set : (lookup_go ? req_set : pf_set);
+
+  for (genvar way = 0; way < NumWays; way++) begin : g_tag
+    logic tag_we;
+
+    assign tag_we = alloc_wr_q && alloc_way_q == way_t'(way);
+
+    mz_ram_sp #(
+        .Depth(TagRamDepth),
+        .Width(TagRamWidth)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  ((tag_read && !converted[way]) || tag_we),
+        .we_i   (tag_we),
+        .addr_i ({1'b0, tag_we ? alloc_set_q : tag_set}),
+        .wdata_i(TagRamWidth'(alloc_tag_q)),
+        .rdata_o(tag_rdata[way])
+    );
   end
 
   // DATA RAMS
@@ -298,7 +293,7 @@ module mz_icache
         ram_addr[way] = r4_row;
         ram_wdata[way] = r4_req_i.wdata;
       end else begin
-        ram_req[way] = read_go[way] || write_go[way];
+        ram_req[way] = lookup_go || write_go[way];
         ram_we[way] = write_go[way];
         ram_addr[way] = write_go[way] ? {buf_set[source], install_beat[source]} :
             {req_set, req_beat};
@@ -334,31 +329,54 @@ module mz_icache
 
   assign r4_rdata_o = ram_rdata[r4_way_q];
 
-  // RESPONSE
-  logic                    rsp_ram_q;
-  way_t                    rsp_way_q;
-  logic                    rsp_buf_q;
-  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
-  beat_t                   rsp_beat_q;
-  way_t                    read_way;
+  // TAG COMPARE
+  logic      lk_valid_q;
+  line_t     lk_line_q;
+  beat_t     lk_beat_q;
+  set_t      lk_set;
+  tag_t      lk_tag;
+  way_mask_t way_hit;
+  way_t      hit_way;
+  logic      lk_in_buffer;
+  logic      miss;
+
+  assign lk_set = lk_line_q[SetWidth-1:0];
+  assign lk_tag = lk_line_q[LineWidth-1:SetWidth];
 
   always_comb begin
-    read_way = '0;
+    hit_way = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (read_go[way]) read_way = way_t'(way);
+      way_hit[way] = lk_valid_q && valid_q[lk_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == lk_tag;
+      if (way_hit[way]) hit_way = way_t'(way);
+    end
+    lk_in_buffer = 1'b0;
+    for (int unsigned index = 0; index < NumBuffers; index++) begin
+      if (buf_valid_q[index] && buf_answer_q[index] && buf_line_q[index] == lk_line_q) begin
+        lk_in_buffer = 1'b1;
+      end
     end
   end
 
+  assign miss = lk_valid_q && way_hit == '0 && !lk_in_buffer;
+
+  // RESPONSE
+  logic                    rsp_buf_q;
+  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
+  beat_t                   rsp_beat_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_ram_q <= 1'b0;
-      rsp_way_q <= '0;
+      lk_valid_q <= 1'b0;
+      lk_line_q <= '0;
+      lk_beat_q <= '0;
       rsp_buf_q <= 1'b0;
       rsp_buf_idx_q <= '0;
       rsp_beat_q <= '0;
     end else begin
-      rsp_ram_q <= read_go != '0;
-      rsp_way_q <= read_way;
+      lk_valid_q <= lookup_go;
+      lk_line_q <= req_line;
+      lk_beat_q <= req_beat;
       rsp_buf_q <= buf_answer;
       rsp_buf_idx_q <= buf_answer_idx;
       rsp_beat_q <= req_beat;
@@ -367,9 +385,9 @@ module mz_icache
 
   always_comb begin
     fetch_rsp_o = '0;
-    fetch_rsp_o.valid = rsp_ram_q || rsp_buf_q;
+    fetch_rsp_o.valid = rsp_buf_q || way_hit != '0;
     fetch_rsp_o.live = 1'b1;
-    fetch_rsp_o.data = rsp_ram_q ? ram_rdata[rsp_way_q] : buf_data_q[rsp_buf_idx_q][rsp_beat_q];
+    fetch_rsp_o.data = rsp_buf_q ? buf_data_q[rsp_buf_idx_q][rsp_beat_q] : ram_rdata[hit_way];
     fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err_q[rsp_buf_idx_q][rsp_beat_q]}};
   end
 
@@ -448,6 +466,8 @@ module mz_icache
   assign r_err  = axi_rsp_i.r.resp != AxiRespOkay;
 
   // DEMAND ALLOCATION
+  // A buffer that answers the request of this cycle is not taken, because
+  // its data and error bits are read in the next cycle.
   logic    [ NumBuffers-1:0] buf_free;
   logic    [ NumBuffers-1:0] buf_reclaim;
   logic    [ NumBuffers-1:0] buf_withdraw;
@@ -459,13 +479,14 @@ module mz_icache
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buf_free[index] = !buf_valid_q[index];
-      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index];
+      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index] &&
+          !buf_line_hit[index];
       buf_withdraw[index] = buf_valid_q[index] && buf_prefetch_q[index] && buf_ar_q[index] &&
           !(ar_fire && ar_idx == BufIdxWidth'(index));
     end
   end
 
-  assign demand_blocked = quiesce_i || (walk_busy && in_walk(req_line, walk_base_q, walk_limit_q));
+  assign demand_blocked = quiesce_i || walk_busy;
 
   always_comb begin
     demand_alloc = miss && !demand_blocked;
@@ -478,22 +499,29 @@ module mz_icache
     end
   end
 
-  assign demand_victim = pick_victim(
-      cache_way & ~lock & ~reserved_ways(
-          req_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
-      ),
-      valid_q[req_set],
-      plru_q[req_set]
+  mz_icache_victim #(
+      .NumWays(NumWays)
+  ) u_demand_victim (
+      .candidate_i(cache_way & ~lock & ~reserved_ways(
+          lk_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+      )),
+      .valid_i(valid_q[lk_set]),
+      .plru_i(plru_q[lk_set]),
+      .found_o(demand_victim.found),
+      .way_o(demand_victim.way)
   );
 
   // PREFETCH
-  // The tags are checked in the cycle after the trigger, through the port
-  // that the walk uses, and a demand allocation in that cycle goes first.
+  // A trigger waits for a cycle in which the tag RAMs are free, and the
+  // tags are compared in the cycle after that read.
   logic                      trigger_valid;
   line_t                     trigger_line;
-  logic                      pf_valid_q;
+  logic                      pf_pending_q;
+  logic                      pf_cmp_q;
   line_t                     pf_line_q;
-  set_t                      port_set;
+  line_t                     pf_cmp_line_q;
+  set_t                      pf_cmp_set;
+  tag_t                      pf_cmp_tag;
   logic                      pf_in_cache;
   logic                      pf_in_buffer;
   logic                      pf_alloc;
@@ -507,124 +535,92 @@ module mz_icache
     trigger_valid = 1'b0;
     trigger_line  = '0;
     if (demand_alloc) begin
-      trigger_valid = req_line != '1;
-      trigger_line  = req_line + 1'b1;
+      trigger_valid = lk_line_q != '1;
+      trigger_line  = lk_line_q + 1'b1;
     end else if (buf_first_hit) begin
       trigger_valid = buf_line_q[buf_answer_idx] != '1;
       trigger_line  = buf_line_q[buf_answer_idx] + 1'b1;
     end
   end
 
-  assign port_set = walk_busy ? walk_set_q : pf_line_q[SetWidth-1:0];
+  assign pf_set = pf_line_q[SetWidth-1:0];
+  assign pf_cmp_set = pf_cmp_line_q[SetWidth-1:0];
+  assign pf_cmp_tag = pf_cmp_line_q[LineWidth-1:SetWidth];
+  assign pf_read_go = pf_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
 
   always_comb begin
     pf_in_cache  = 1'b0;
     pf_in_buffer = 1'b0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (valid_q[port_set][way] && cache_way[way] &&
-          tag_q[port_set][way] == pf_line_q[LineWidth-1:SetWidth]) begin
+      if (valid_q[pf_cmp_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == pf_cmp_tag) begin
         pf_in_cache = 1'b1;
       end
     end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && buf_line_q[index] == pf_line_q) pf_in_buffer = 1'b1;
+      if (buf_valid_q[index] && buf_line_q[index] == pf_cmp_line_q) pf_in_buffer = 1'b1;
     end
   end
 
-  assign pf_victim = pick_victim(
-      cache_way & ~lock & ~reserved_ways(
-          port_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
-      ),
-      valid_q[port_set],
-      plru_q[port_set]
+  mz_icache_victim #(
+      .NumWays(NumWays)
+  ) u_prefetch_victim (
+      .candidate_i(cache_way & ~lock & ~reserved_ways(
+          pf_cmp_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+      )),
+      .valid_i(valid_q[pf_cmp_set]),
+      .plru_i(plru_q[pf_cmp_set]),
+      .found_o(pf_victim.found),
+      .way_o(pf_victim.way)
   );
 
   assign pf_idx = first_index(buf_free);
-  assign pf_alloc = pf_valid_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
+  assign pf_alloc = pf_cmp_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
       buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_valid_q <= 1'b0;
-      pf_line_q  <= '0;
+      pf_pending_q <= 1'b0;
+      pf_cmp_q <= 1'b0;
+      pf_line_q <= '0;
+      pf_cmp_line_q <= '0;
     end else begin
-      pf_valid_q <= trigger_valid;
+      pf_cmp_q <= pf_read_go;
+      if (pf_read_go) begin
+        pf_cmp_line_q <= pf_line_q;
+      end
       if (trigger_valid) begin
+        pf_pending_q <= 1'b1;
         pf_line_q <= trigger_line;
+      end else if (pf_read_go) begin
+        pf_pending_q <= 1'b0;
       end
     end
   end
 
   // WALK
-  mz_cache_range_t walk_req;
-  logic            walk_accept;
-  logic            walk_done;
-  way_mask_t       walk_clear;
-  line_t           walk_req_base;
-  line_t           walk_req_limit;
-  line_t           walk_span;
-
-  assign walk_accept = walk_req.valid && walk_state_q == WalkIdle;
-  assign walk_done = walk_state_q == WalkNotify;
-  assign walk_req_base = walk_req.base[AddrWidth-1:OffsetWidth];
-  assign walk_req_limit = walk_req.limit[AddrWidth-1:OffsetWidth];
-  assign walk_span = walk_req_limit - walk_req_base;
-
-  always_comb begin
-    for (int unsigned way = 0; way < NumWays; way++) begin
-      walk_clear[way] = walk_state_q == WalkSets && valid_q[walk_set_q][way] && cache_way[way] &&
-          in_walk({tag_q[walk_set_q][way], walk_set_q}, walk_base_q, walk_limit_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_state_q <= WalkIdle;
-      walk_base_q <= '0;
-      walk_limit_q <= '0;
-      walk_base_addr_q <= '0;
-      walk_limit_addr_q <= '0;
-      walk_set_q <= '0;
-      walk_left_q <= '0;
-      walk_drain_q <= '0;
-    end else begin
-      unique case (walk_state_q)
-        WalkIdle: begin
-          if (walk_accept) begin
-            walk_state_q <= WalkPoison;
-            walk_base_q <= walk_req_base;
-            walk_limit_q <= walk_req_limit;
-            walk_base_addr_q <= walk_req.base;
-            walk_limit_addr_q <= walk_req.limit;
-            walk_set_q <= walk_req_base[SetWidth-1:0];
-            walk_left_q <= (walk_span >= line_t'(NumSets)) ? '1 : walk_span[SetWidth-1:0];
-          end
-        end
-        WalkPoison: walk_state_q <= WalkSets;
-        WalkSets: begin
-          walk_set_q  <= walk_set_q + 1'b1;
-          walk_left_q <= walk_left_q - 1'b1;
-          if (walk_left_q == '0) begin
-            walk_state_q <= WalkDrain;
-            walk_drain_q <= '0;
-          end
-        end
-        WalkDrain: begin
-          walk_drain_q <= walk_drain_q + 1'b1;
-          if (walk_drain_q == CountWidth'(DrainCycles - 1)) walk_state_q <= WalkNotify;
-        end
-        WalkNotify: walk_state_q <= WalkIdle;
-        default: walk_state_q <= WalkIdle;
-      endcase
-    end
-  end
-
-  always_comb begin
-    fetch_inval_o = '0;
-    fetch_inval_o.valid = walk_done;
-    fetch_inval_o.base = walk_base_addr_q;
-    fetch_inval_o.limit = walk_limit_addr_q;
-  end
+  mz_icache_walk #(
+      .NumWays  (NumWays),
+      .NumSets  (NumSets),
+      .LineBytes(LineBytes)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .walk_req_i   (walk_req),
+      .walk_accept_o(walk_accept),
+      .walk_done_o  (walk_done),
+      .busy_o       (walk_busy),
+      .poison_o     (walk_poison),
+      .base_line_o  (walk_base),
+      .limit_line_o (walk_limit),
+      .read_o       (walk_read),
+      .read_set_o   (walk_read_set),
+      .cmp_set_o    (walk_set),
+      .set_valid_i  (valid_q[walk_set] & cache_way),
+      .set_tags_i   (tag_rdata),
+      .clear_o      (walk_clear),
+      .fetch_inval_o(fetch_inval_o)
+  );
 
   mz_icache_regs #(
       .NumWays   (NumWays),
@@ -653,8 +649,8 @@ module mz_icache
       buf_complete[index] = buf_valid_q[index] && buf_alloc_q[index] && buf_written_q[index] == '1;
       buf_release[index] = buf_complete[index] ||
           (buf_valid_q[index] && buf_done[index] && !buf_answer_q[index]);
-      buf_poison[index] = walk_state_q == WalkPoison && buf_valid_q[index] &&
-          in_walk(buf_line_q[index], walk_base_q, walk_limit_q);
+      buf_poison[index] = walk_poison && buf_valid_q[index] &&
+          in_walk(buf_line_q[index], walk_base, walk_limit);
     end
   end
 
@@ -706,13 +702,13 @@ module mz_icache
 
         if ((demand_alloc && demand_idx == this_idx) || (pf_alloc && pf_idx == this_idx)) begin
           buf_valid_q[index] <= 1'b1;
-          buf_line_q[index] <= demand_alloc ? req_line : pf_line_q;
+          buf_line_q[index] <= demand_alloc ? lk_line_q : pf_cmp_line_q;
           buf_way_q[index] <= demand_alloc ? demand_victim.way : pf_victim.way;
           buf_alloc_q[index] <= demand_alloc ? demand_victim.found : 1'b1;
           buf_prefetch_q[index] <= !demand_alloc;
           buf_ar_q[index] <= 1'b1;
           buf_answer_q[index] <= 1'b1;
-          buf_start_q[index] <= demand_alloc ? req_beat : '0;
+          buf_start_q[index] <= demand_alloc ? lk_beat_q : '0;
           buf_count_q[index] <= '0;
           buf_arrived_q[index] <= '0;
           buf_err_q[index] <= '0;
@@ -730,19 +726,29 @@ module mz_icache
   end
 
   // TAGS, VALID BITS AND PSEUDO-LRU
+  // The victim's valid bit is cleared at the allocation and its tag written
+  // in the next cycle, from registers.
   logic    alloc_any;
   set_t    alloc_set;
   victim_t alloc_victim;
   tag_t    alloc_tag;
 
   assign alloc_any = demand_alloc || pf_alloc;
-  assign alloc_set = demand_alloc ? req_set : pf_line_q[SetWidth-1:0];
+  assign alloc_set = demand_alloc ? lk_set : pf_cmp_set;
   assign alloc_victim = demand_alloc ? demand_victim : pf_victim;
-  assign alloc_tag = demand_alloc ? req_tag : pf_line_q[LineWidth-1:SetWidth];
+  assign alloc_tag = demand_alloc ? lk_tag : pf_cmp_tag;
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_any && alloc_victim.found) begin
-      tag_q[alloc_set][alloc_victim.way] <= alloc_tag;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wr_q  <= 1'b0;
+      alloc_set_q <= '0;
+      alloc_way_q <= '0;
+      alloc_tag_q <= '0;
+    end else begin
+      alloc_wr_q  <= alloc_any && alloc_victim.found;
+      alloc_set_q <= alloc_set;
+      alloc_way_q <= alloc_victim.way;
+      alloc_tag_q <= alloc_tag;
     end
   end
 
@@ -763,7 +769,7 @@ module mz_icache
         clear_bit = release_ways_i[way] ||
             (alloc_any && alloc_victim.found && alloc_set == set_t'(set) &&
              alloc_victim.way == way_t'(way)) ||
-            (walk_clear[way] && walk_set_q == set_t'(set));
+            (walk_clear[way] && walk_set == set_t'(set));
         valid_next[set][way] = (valid_q[set][way] || set_bit) && !clear_bit;
       end
     end
@@ -775,8 +781,8 @@ module mz_icache
       plru_q  <= '0;
     end else begin
       valid_q <= valid_next;
-      if (read_go != '0) begin
-        plru_q[req_set] <= plru_touch(plru_q[req_set], read_way);
+      if (way_hit != '0) begin
+        plru_q[lk_set] <= plru_touch(plru_q[lk_set], hit_way);
       end
       if (alloc_any && alloc_victim.found) begin
         plru_q[alloc_set] <= plru_touch(plru_q[alloc_set], alloc_victim.way);
@@ -860,11 +866,15 @@ module mz_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit));
 
   hit_not_in_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !any_line_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !lk_in_buffer);
 
   answer_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_buf_q |-> buf_arrived_q[rsp_buf_idx_q][rsp_beat_q]);
+
+  victim_stays_cache :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buf_valid_q[0] && buf_alloc_q[0] |-> !converted[buf_way_q[0]]);
 
   installs_only_cache_ways :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_go & converted) == '0);

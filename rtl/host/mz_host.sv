@@ -36,7 +36,12 @@ module mz_host #(
     output logic                     [                      15:0] a2d_pending_o,
     output logic                                                  ap_irq_o,
     output mz_pkg::mz_dma_cmd_t                                   dma_cmd_o,
-    input  mz_pkg::mz_dma_state_t                                 dma_state_i
+    input  mz_pkg::mz_dma_state_t                                 dma_state_i,
+    output logic                     [                       1:0] itcm_ways_o,
+    output mz_pkg::mz_cache_range_t                               icache_inval_o,
+    input  logic                                                  inval_done_i,
+    output logic                     [       Cfg.icache_ways-1:0] release_ways_o,
+    input  logic                                                  release_done_i
 );
 
   import mz_pkg::*;
@@ -310,8 +315,14 @@ module mz_host #(
       .core_wfi_i        (core_wfi_i),
       .ovl_ch_i          (ovl_ch),
       .dma_cmd_o         (dma_cmd_o),
-      .dma_state_i       (dma_state_i)
+      .dma_state_i       (dma_state_i),
+      .icache_inval_o    (icache_inval_o),
+      .inval_done_i      (inval_done_i),
+      .release_ways_o    (release_ways_o),
+      .release_done_i    (release_done_i)
   );
+
+  assign itcm_ways_o = itcm_ways;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

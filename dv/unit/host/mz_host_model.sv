@@ -338,7 +338,8 @@ package mz_host_model_pkg;
         Repart: begin
           if (arg[0] > 3) return ErrBadArg;
           if (pc_region() == 4) return ErrRegionInUse;
-          return ErrNotBuilt;
+          if (ovl_open && ovl_region == 4) return ErrBusy;
+          return ErrOk;
         end
         MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrNotBuilt;
         DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrOk;
@@ -378,6 +379,10 @@ package mz_host_model_pkg;
       if (cmd == DmaAbort && result == ErrOk && ovl_open && int'(arg[0]) == ovl_channel) begin
         ovl_open = 0;
         ovl_result[ovl_region] = ErrAborted;
+      end
+      if (cmd == Repart && result == ErrOk && int'(arg[0]) != itcm_ways) begin
+        itcm_ways = int'(arg[0]);
+        region_state[4] = Loading;
       end
     endfunction
 

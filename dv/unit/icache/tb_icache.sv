@@ -34,7 +34,7 @@ module tb_icache;
   mz_creg_rsp_t               creg_rsp;
   mz_cache_range_t            seq_inval;
   logic                       seq_inval_done;
-  mz_cache_range_t            fetch_inval;
+  mz_fetch_inval_t            fetch_inval;
   logic           [      1:0] itcm_ways;
   logic           [NumWays-1:0] release_ways;
   logic                       release_done;
@@ -692,7 +692,7 @@ module tb_icache;
 
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && dut.rsp_ram_q) ram_answers++;
+    if (rst_n && dut.way_hit != '0) ram_answers++;
     if (rst_n && dut.pf_alloc) prefetches++;
     if (rst_n && dut.demand_alloc && dut.buf_valid_q[dut.demand_idx] &&
         dut.buf_prefetch_q[dut.demand_idx] && dut.buf_ar_q[dut.demand_idx])
