@@ -41,7 +41,8 @@ reaches the bank. It is there for the testbench and for a later trace encoder.
 Retire record
 ~~~~~~~~~~~~~
 
-The record (mz_retire_t) is valid for one cycle per bundle that commits or traps.
+The record (mz_retire_t) is valid for one cycle per bundle that commits or
+traps, and for every interrupt entry.
 
 - pc, len and next_pc give the bundle's address, its length in words and the
   address of the next bundle to run, after loop back edges. word holds the
@@ -58,6 +59,10 @@ The record (mz_retire_t) is valid for one cycle per bundle that commits or traps
 - cr_we, cr_idx and cr_data give an MTC write, after bits shown as zero are
   dropped. loop[n] is set when a LOOP or a back edge changes loop n, and
   carries all three loop registers after the bundle.
+- An interrupt entry has a record of its own, with irq set and irq_source the
+  source taken. Its pc is the interrupted PC that entry pushes, len and word
+  are zero, trap and every write enable are clear, and next_pc is
+  ``VBASE + 16 * irq_source``. Every other record has irq clear.
 
 Address map
 -----------
@@ -152,6 +157,59 @@ A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
 
+Interrupt registers
+~~~~~~~~~~~~~~~~~~~
+
+The interrupt block sits at offset 0x1000 of the core-local window and only
+the core reaches it. mz_irq has 64 sources:
+
+========  ==========================  =======  ===================================
+Source    Origin                      Kind     Cleared by
+========  ==========================  =======  ===================================
+0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
+16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
+24        debug unit                  edge     entry, or W1C to IRQ_PENDING0
+25        performance counter         edge     entry, or W1C to IRQ_PENDING0
+          overflow
+26        D-cache imprecise bus       edge     entry, or W1C to IRQ_PENDING0
+          error
+27        command sequencer, command  edge     entry, or W1C to IRQ_PENDING0
+          ended
+28-31     reserved, raised only by    edge     entry, or W1C to IRQ_PENDING0
+          IRQ_SET0
+32-63     irq_i[31:0]                 level    the device lowering irq_i
+========  ==========================  =======  ===================================
+
+A level source is pending while its input is high, one cycle after the input.
+An edge source becomes pending one cycle after a rising edge of its input or a
+W1S to IRQ_SET0, and stays pending until it is cleared. Where a set and a clear
+of one edge source meet in a cycle, it stays pending.
+
+======  =============  ====  =================================================
+Offset  Name           Core  Contents
+======  =============  ====  =================================================
+0x1000  IRQ_PENDING0   W1C   pending sources 31:0. Bits 15:0 read A2D_PENDING
+                             and ignore writes.
+0x1004  IRQ_PENDING1   R     pending sources 63:32, irq_i as sampled
+0x1008  IRQ_SET0       W1S   raises edge sources 31:16, reads zero
+0x1010  IRQ_ENABLE0    RW    enables of sources 31:0, reset 0
+0x1014  IRQ_ENABLE1    RW    enables of sources 63:32, reset 0
+0x1020  IRQ_PRIO[n]    RW    priorities of sources 8n to 8n+7, n = 0..7, at
+                             0x1020 + 4n. Bits 4k+2:4k hold source 8n+k,
+                             bits 4k+3 are zero. Reset 0.
+0x1040  IRQ_ACTIVE     R     bit p set while level p is running
+======  =============  ====  =================================================
+
+Every other offset from 0x1000 to 0x1FFF is reserved and traps LOAD_UNMAPPED
+or STORE_UNMAPPED. A write to a read-only register or bit is dropped. The
+registers are in the core reset domain.
+
+A store to these registers takes effect when it leaves the store buffer, after
+the bundle has committed. A handler that clears its source must therefore load
+any core-local register before RETI, because that load waits for the store
+buffer to drain. Otherwise the source can still be pending when RETI lowers
+the level, and it is taken a second time.
+
 Core control
 ~~~~~~~~~~~~
 
@@ -222,4 +280,13 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
 a command written while another runs          refused, REFUSED set
+an interrupt and a trap of the same bundle    the interrupt is taken, the bundle runs again
+                                              after RETI
+an interrupt and a bundle held in EX2 (load   the interrupt is taken at once, the held bundle
+replay, register access, full store buffer)   is dropped and runs again after RETI
+an edge source raised and cleared in a cycle  it stays pending
+two pending sources                           the lower priority number is taken, and between
+                                              equal priorities the lower source number
+a more urgent source arriving while a less    the less urgent one may be entered first, and
+urgent one is being chosen                    the more urgent one then preempts it
 ============================================  ===================================================

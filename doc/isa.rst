@@ -547,13 +547,54 @@ operation causes the lowest slot wins.
 Interrupts
 ----------
 
-An interrupt is taken between two bundles, never inside one. mz_irq keeps a
-stack of running priorities, and entry pushes the interrupted PC, which is the
-address of the next bundle to run after loop back edges, and STATUS. Entry sets
-``STATUS.USER = 0``, leaves IE alone and jumps to ``VBASE + 16 * source``. RETI
-pops one level and restores PC, STATUS and the running priority from it. STATUS.IE masks every interrupt. WFI commits
-and then the core fetches nothing until an enabled interrupt of higher priority
-than the running one is pending, or the debugger halts it.
+Sixty-four sources reach the core through mz_irq. Each source has an enable
+and a priority from 0 to 7, where 0 is the most urgent. The sources, their
+pending rules and the registers are in the interface specification.
+
+The running level is the priority of the handler that runs, or 8 when no
+handler runs. ILEVEL reads it. A source can be taken when it is pending and
+enabled, its priority is lower than the running level, STATUS.IE is set, the
+core runs and no core-reset sequence is under way. A request whose priority is
+equal to or greater than the running level waits, so a handler is preempted
+only by a more urgent one.
+
+An interrupt is taken between two bundles, never inside one. Every older bundle
+has committed whole, and the interrupted bundle and every younger one write
+nothing and run again after RETI. The interrupt is taken in preference to a
+trap of the interrupted bundle, which then traps when it runs again. Entry does
+the following:
+
+- pushes the level, the interrupted PC and STATUS onto the level stack of
+  mz_irq. The interrupted PC is the address of the next bundle to run, after
+  loop back edges.
+- sets ``STATUS.USER = 0`` and leaves STATUS.IE alone
+- sets the running level to the source's priority
+- clears the pending bit of an edge source (16 to 31)
+- sets ``PC = VBASE + 16 * source``
+
+EPC, TSTATUS, CAUSE, FADDR, the loop registers, the immediate registers and the
+address generators are left alone, so a handler that uses them saves them
+itself. A trap inside a handler uses EPC and TSTATUS as usual. Because STATUS.IE
+stays set, a more urgent source can preempt a handler before its first bundle,
+with no software prologue.
+
+The level stack has one entry per priority, and a preempting request is always
+more urgent than the running one, so at most eight levels are running. RETI
+pops the top level. It sets PC and STATUS to the values pushed at its entry
+and the running level to the next less urgent running level, or 8. RETI with no
+handler running changes nothing and continues at its fall-through address. RETI
+is a transfer, so its bundle takes no loop back edge.
+
+STATUS.IE masks interrupt entry only. It does not stop a source from becoming
+pending and does not affect WFI.
+
+WFI commits and then no bundle issues until a source is pending and enabled
+with a priority below the running level, whatever STATUS.IE holds, or the
+debugger halts the core. A WFI that commits while such a source is pending does
+not wait. Where STATUS.IE is set, the interrupt is then taken with the bundle
+after the WFI as the interrupted PC. Where it is clear, execution goes on after
+the WFI. Software that tests a flag and then sleeps clears IE across the test
+and the WFI to avoid losing a wake-up.
 
 Control registers
 -----------------
@@ -574,7 +615,7 @@ cr    Name      RW   Contents
 10    LE1       RW   loop 1 end
 11    LC1       RW   loop 1 count
 12    AGBREV    RW   bit g selects bit-reverse mode for AGg, bits 31:8 zero
-13    ILEVEL    R    running interrupt priority, 8 when none
+13    ILEVEL    R    running interrupt level, 0 to 7, or 8 when none
 32+4g AGg.BASE  RW   base address
 33+4g AGg.LEN   RW   modulo length in bytes, 0 for linear
 34+4g AGg.STRD  RW   signed stride in bytes

@@ -85,6 +85,29 @@
 #define MZ_ERR_ABORTED        7u
 #define MZ_ERR_NOT_BUILT      8u
 
+/* Interrupt block, core side only */
+#define MZ_IRQ_PENDING0 0x1000u
+#define MZ_IRQ_PENDING1 0x1004u
+#define MZ_IRQ_SET0     0x1008u
+#define MZ_IRQ_ENABLE0  0x1010u
+#define MZ_IRQ_ENABLE1  0x1014u
+#define MZ_IRQ_PRIO(n)  (0x1020u + 4u * (uint32_t)(n))
+#define MZ_IRQ_ACTIVE   0x1040u
+#define MZ_IRQ_PRIO_SHIFT(s)  (4u * ((uint32_t)(s) & 7u))
+#define MZ_IRQ_PRIO_MASK      0x7u
+#define MZ_IRQ_EDGE_MASK      0xFFFF0000u /* edge sources 16 to 31 in IRQ_PENDING0 */
+#define MZ_IRQ_LEVEL_NONE     8u
+#define MZ_IRQ_VECTOR(vbase, s) ((vbase) + 16u * (uint32_t)(s))
+
+/* Interrupt sources */
+#define MZ_IRQ_SRC_DOORBELL(n) ((uint32_t)(n))
+#define MZ_IRQ_SRC_DMA(c)      (16u + (uint32_t)(c))
+#define MZ_IRQ_SRC_DEBUG       24u
+#define MZ_IRQ_SRC_PERF        25u
+#define MZ_IRQ_SRC_DCACHE_BUS  26u
+#define MZ_IRQ_SRC_CMD         27u
+#define MZ_IRQ_SRC_IRQ_I(n)    (32u + (uint32_t)(n))
+
 /* Address map */
 #define MZ_ITCM_BASE        0x00000000u
 #define MZ_ITCM_REGION_SIZE 0x00008000u

@@ -664,7 +664,7 @@ package mz_pkg;
     logic                 trap;
     word_t                cause;
     addr_t                faddr;
-    logic                 irq;                  // an interrupt was taken after it
+    logic                 irq;                  // record of an interrupt entry
     logic [5:0]           irq_source;
     mz_retire_slot_t [NumSlots-1:0] slot;
     mz_retire_store_t [NumMemSlots-1:0] store;
@@ -674,6 +674,35 @@ package mz_pkg;
     word_t                cr_data;
     mz_retire_loop_t [1:0] loop;
   } mz_retire_t;
+
+  // INTERRUPT CONTROLLER
+  localparam int unsigned IrqLevelWidth = 3;
+  localparam int unsigned IrqSourceWidth = 6;
+  localparam logic [11:0] IrqRegPending0 = 12'h000;
+  localparam logic [11:0] IrqRegPending1 = 12'h004;
+  localparam logic [11:0] IrqRegSet0 = 12'h008;
+  localparam logic [11:0] IrqRegEnable0 = 12'h010;
+  localparam logic [11:0] IrqRegEnable1 = 12'h014;
+  localparam logic [11:0] IrqRegPrio = 12'h020;  // eight words, four bits per source
+  localparam logic [11:0] IrqRegActive = 12'h040;
+  localparam addr_t IrqVectorStride = 32'd16;
+
+  // Candidate and top of the level stack, mz_irq to the commit stage
+  typedef struct packed {
+    logic [IrqSourceWidth-1:0] source;
+    logic [IrqLevelWidth-1:0]  level;        // priority of the candidate
+    logic [IrqLevelWidth:0]    ilevel;       // running level, 8 when none
+    addr_t                     ret_pc;       // saved by the running level
+    logic [1:0]                ret_status;
+  } mz_irq_req_t;
+
+  // Entry and RETI, commit stage to mz_irq
+  typedef struct packed {
+    logic       enter;
+    logic       reti;
+    addr_t      pc;                          // interrupted PC
+    logic [1:0] status;                      // STATUS before entry
+  } mz_irq_ack_t;
 
   // System-port write into the DTCM, as seen by the trace port
   typedef struct packed {
