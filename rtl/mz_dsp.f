@@ -25,6 +25,8 @@ rtl/core/mz_agu.sv
 rtl/core/mz_store_buffer.sv
 rtl/core/mz_lsu.sv
 rtl/core/mz_core.sv
+rtl/irq/mz_irq_arb.sv
+rtl/irq/mz_irq.sv
 rtl/mem/mz_dtcm.sv
 rtl/mem/mz_itcm.sv
 rtl/mem/mz_sys_arb.sv

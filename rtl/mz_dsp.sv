@@ -74,6 +74,9 @@ module mz_dsp
   logic                               flush_region;
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
+  logic                               irq_pending;
+  mz_irq_req_t                        irq_req;
+  mz_irq_ack_t                        irq_ack;
 
   mz_core #(
       .Cfg(Cfg)
@@ -87,7 +90,9 @@ module mz_dsp
       .running_o         (core_running),
       .wfi_o             (core_wfi),
       .committed_pc_o    (committed_pc),
-      .irq_pending_i     (1'b0),
+      .irq_pending_i     (irq_pending),
+      .irq_req_i         (irq_req),
+      .irq_ack_o         (irq_ack),
       .itcm_req_o        (itcm_fetch_req),
       .itcm_rsp_i        (itcm_fetch_rsp),
       .icache_req_o      (icache_fetch_req),
@@ -114,7 +119,7 @@ module mz_dsp
 
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
-    for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
+    for (int unsigned index = 32'(CregBlockMpu); index < NumCregBlocks; index++) begin
       creg_block_rsp[index] = '0;
       creg_block_rsp[index].err = 1'b1;
     end
@@ -211,6 +216,31 @@ module mz_dsp
       .ap_irq_o          (ap_irq_o)
   );
 
+  // INTERRUPTS
+  // The DMA, debug unit, performance counters, D-cache and command sequencer
+  // have no interrupt outputs yet.
+  logic [7:0] dma_irq;
+  logic [7:0] internal_irq;
+
+  assign dma_irq = '0;
+  assign internal_irq = '0;
+
+  mz_irq #(
+      .Cfg(Cfg)
+  ) u_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .irq_i         (irq_i),
+      .a2d_pending_i (a2d_pending),
+      .dma_irq_i     (dma_irq),
+      .internal_irq_i(internal_irq),
+      .creg_req_i    (creg_block_req[CregBlockIrq]),
+      .creg_rsp_o    (creg_block_rsp[CregBlockIrq]),
+      .irq_pending_o (irq_pending),
+      .irq_req_o     (irq_req),
+      .irq_ack_i     (irq_ack)
+  );
+
   // UNITS NOT BUILT YET
   // The caches, DMA, interrupt controller and debug unit come later. Their
   // masters stay idle and the APB port answers every transfer with an error.
@@ -220,7 +250,7 @@ module mz_dsp
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
+  assign unused_inputs = ^{creg_block_req[NumCregBlocks-1:CregBlockMpu], cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
                           sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */

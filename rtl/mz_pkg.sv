@@ -690,7 +690,6 @@ package mz_pkg;
   // Candidate and top of the level stack, mz_irq to the commit stage
   typedef struct packed {
     logic [IrqSourceWidth-1:0] source;
-    logic [IrqLevelWidth-1:0]  level;        // priority of the candidate
     logic [IrqLevelWidth:0]    ilevel;       // running level, 8 when none
     addr_t                     ret_pc;       // saved by the running level
     logic [1:0]                ret_status;

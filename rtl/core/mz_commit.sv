@@ -53,7 +53,12 @@ module mz_commit
     input  logic       irq_pending_i,
     output logic       wfi_o,
     output addr_t      committed_pc_o,
-    output mz_retire_t retire_o
+    output mz_retire_t retire_o,
+
+    // Interrupt entry and return
+    input  mz_irq_req_t irq_req_i,
+    input  logic        irq_block_i,  // not running, or the core-reset sequence
+    output mz_irq_ack_t irq_ack_o
 );
 
   localparam logic [1:0] NumLoops = 2'd2;
@@ -62,7 +67,7 @@ module mz_commit
   localparam word_t CauseMask = 32'h0000_1F7F;
   localparam word_t VbaseMask = 32'hFFFF_F800;
   localparam word_t AgBrevMask = 32'h0000_00FF;
-  localparam word_t IlevelNone = 32'd8;
+  localparam logic [IrqLevelWidth:0] LevelNone = (IrqLevelWidth + 1)'(1 << IrqLevelWidth);
 
   // CONTROL REGISTERS
   logic [1:0] status_q;
@@ -86,8 +91,19 @@ module mz_commit
   logic is_isync;
   logic is_wfi;
 
+  // INTERRUPT ENTRY
+  // Entry drops the EX2 bundle even while the LSU holds it, so neither a
+  // replay nor a full store buffer delays the handler.
+  logic take;
+  logic reti_pop;
+  addr_t irq_vector;
+
+  assign take = irq_pending_i && status_q[StatusIeBit] && !irq_block_i;
+  assign reti_pop = is_reti && (irq_req_i.ilevel != LevelNone);
+  assign irq_vector = vbase_q + (addr_t'(irq_req_i.source) << $clog2(IrqVectorStride));
+
   assign ctrl = ex2_op_i[NumSlots-1];
-  assign fire = ex2_valid_i && !hold_i;
+  assign fire = ex2_valid_i && !hold_i && !take;
   assign is_mtc = ctrl.sys && (ctrl.sys_fn == SysMtc);
   assign is_rte = ctrl.sys && (ctrl.sys_fn == SysRte);
   assign is_reti = ctrl.sys && (ctrl.sys_fn == SysReti);
@@ -197,6 +213,7 @@ module mz_commit
     if (trap) next_pc = trap_vector;
     else if (ex2_taken_i) next_pc = ex2_target_i;
     else if (is_rte) next_pc = epc_q;
+    else if (reti_pop) next_pc = irq_req_i.ret_pc;
     else if (loop_skip) next_pc = loop_op_end;
     else if (back_edge[0]) next_pc = loop_start_q[0];
     else if (back_edge[1]) next_pc = loop_start_q[1];
@@ -217,8 +234,8 @@ module mz_commit
   end
 
   assign commit_o = fire && !trap;
-  assign flush_o = fire && (trap || is_rte || refetch || (next_pc != fetched_pc));
-  assign redirect_pc_o = next_pc;
+  assign flush_o = take || (fire && (trap || is_rte || refetch || (next_pc != fetched_pc)));
+  assign redirect_pc_o = take ? irq_vector : next_pc;
 
   // MTC
   word_t mtc_data;
@@ -253,6 +270,8 @@ module mz_commit
       cause_q <= '0;
       faddr_q <= '0;
       vbase_q <= '0;
+    end else if (take) begin
+      status_q[StatusUserBit] <= 1'b0;
     end else if (fire && trap) begin
       epc_q <= (code == CauseTrap) ? fallthrough : ex2_info_i.pc;
       cause_q <= word_t'(cause_word);
@@ -261,6 +280,8 @@ module mz_commit
       status_q <= '0;
     end else if (commit_o && is_rte) begin
       status_q <= tstatus_q;
+    end else if (commit_o && reti_pop) begin
+      status_q <= irq_req_i.ret_status;
     end else if (own_we) begin
       unique case (ctrl.cr)
         CrStatus: status_q <= mtc_data[1:0];
@@ -338,7 +359,7 @@ module mz_commit
       CrLs1: mfc_data_o = loop_start_q[1];
       CrLe1: mfc_data_o = loop_end_q[1];
       CrLc1: mfc_data_o = loop_count_q[1];
-      CrIlevel: mfc_data_o = IlevelNone;
+      CrIlevel: mfc_data_o = word_t'(irq_req_i.ilevel);
       default: mfc_data_o = lsu_cr_rdata_i;
     endcase
   end
@@ -368,12 +389,22 @@ module mz_commit
       committed_pc_q <= '0;
     end else if (boot_i) begin
       committed_pc_q <= boot_pc_i;
+    end else if (take) begin
+      committed_pc_q <= irq_vector;
     end else if (fire) begin
       committed_pc_q <= next_pc;
     end
   end
 
   assign committed_pc_o = committed_pc_q;
+
+  always_comb begin
+    irq_ack_o = '0;
+    irq_ack_o.enter = take;
+    irq_ack_o.reti = commit_o && reti_pop;
+    irq_ack_o.pc = committed_pc_q;
+    irq_ack_o.status = status_q;
+  end
 
   // RETIRE RECORD
   mz_retire_t retire_d;
@@ -422,6 +453,14 @@ module mz_commit
         retire_d.loop[n].count = loop_count_d[n];
       end
     end
+    if (take) begin
+      retire_d = '0;
+      retire_d.valid = 1'b1;
+      retire_d.pc = committed_pc_q;
+      retire_d.next_pc = irq_vector;
+      retire_d.irq = 1'b1;
+      retire_d.irq_source = irq_req_i.source;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,7 +493,20 @@ module mz_commit
       retire_o.loop[1].we}));
 
   no_commit_while_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !commit_o && !flush_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i |-> !commit_o && (!flush_o || take));
+
+  ex2_is_next_bundle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex2_valid_i |-> ex2_info_i.pc == committed_pc_q);
+
+  entry_writes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_o.valid && retire_o.irq |-> !retire_o.trap && retire_o.len == '0
+      && !(|{retire_o.slot[0].rd_we, retire_o.slot[1].rd_we, retire_o.slot[2].rd_we,
+      retire_o.slot[0].imm_we, retire_o.slot[1].imm_we, retire_o.slot[2].imm_we,
+      retire_o.store[0].valid, retire_o.store[1].valid, retire_o.ag[0].we, retire_o.ag[1].we,
+      retire_o.cr_we, retire_o.loop[0].we, retire_o.loop[1].we}));
 
   taken_needs_no_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,7 +22,11 @@ module mz_core
     output logic  running_o,
     output logic  wfi_o,
     output addr_t committed_pc_o,
-    input  logic  irq_pending_i,   // tied low until mz_irq exists
+    input  logic  irq_pending_i,
+
+    // Interrupt entry and return
+    input  mz_irq_req_t irq_req_i,
+    output mz_irq_ack_t irq_ack_o,
 
     // Instruction fetch
     output fetch_req_t                      itcm_req_o,
@@ -111,6 +115,8 @@ module mz_core
       .boot_pc_i       (boot_pc_i),
       .quiesce_i       (quiesce_i),
       .irq_pending_i   (irq_pending_i),
+      .irq_req_i       (irq_req_i),
+      .irq_ack_o       (irq_ack_o),
       .sb_empty_i      (sb_empty),
       .idle_o          (idle_o),
       .running_o       (running_o),

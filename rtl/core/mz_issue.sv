@@ -24,6 +24,10 @@ module mz_issue
     output logic  wfi_o,
     output addr_t committed_pc_o,
 
+    // Interrupt entry and return
+    input  mz_irq_req_t irq_req_i,
+    output mz_irq_ack_t irq_ack_o,
+
     // Execute unit, DE side
     output mz_slot_op_t  [   NumSlots-1:0]                    de_op_o,
     output dword_t       [   NumSlots-1:0][NumPorts-1:0]      rf_data_o,
@@ -336,6 +340,11 @@ module mz_issue
         ex_valid_q[Ex1] <= issue;
       end
 
+      // Only an interrupt entry flushes a held EX2
+      if (hold_i && flush_commit) begin
+        ex_valid_q[Ex2] <= 1'b0;
+      end
+
       if (!hold_i) begin
         ex_valid_q[Ex2] <= ex_valid_q[Ex1] && !flush_commit;
         ex_op_q[Ex1] <= de_op_o;
@@ -365,6 +374,10 @@ module mz_issue
 
   // COMMIT
   addr_t commit_pc;
+  logic  irq_block;
+  logic  running_q;
+
+  assign irq_block = !running_q || boot_i || quiesce_i;
 
   mz_commit #(
       .Cfg(Cfg)
@@ -400,6 +413,9 @@ module mz_issue
       .boot_i           (boot_i),
       .boot_pc_i        (boot_pc_i),
       .irq_pending_i    (irq_pending_i),
+      .irq_req_i        (irq_req_i),
+      .irq_block_i      (irq_block),
+      .irq_ack_o        (irq_ack_o),
       .wfi_o            (wfi_o),
       .committed_pc_o   (committed_pc_o),
       .retire_o         (retire_o)
@@ -427,7 +443,6 @@ module mz_issue
   end
 
   // RUN STATE
-  logic running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

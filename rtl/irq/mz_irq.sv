@@ -1,0 +1,242 @@
+// Interrupt controller: sources, registers, candidate check and the stack of running levels.
+module mz_irq
+  import mz_pkg::*;
+#(
+    parameter mz_cfg_t Cfg = MzDefaultCfg,
+    parameter type creg_req_t = mz_creg_req_t,
+    parameter type creg_rsp_t = mz_creg_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Sources
+    input logic [31:0] irq_i,
+    input logic [15:0] a2d_pending_i,
+    input logic [ 7:0] dma_irq_i,
+    input logic [ 7:0] internal_irq_i,
+
+    // Core-local registers
+    input  creg_req_t creg_req_i,
+    output creg_rsp_t creg_rsp_o,
+
+    // Commit stage
+    output logic        irq_pending_o,
+    output mz_irq_req_t irq_req_o,
+    input  mz_irq_ack_t irq_ack_i
+);
+
+  localparam int unsigned NumSources = 1 << IrqSourceWidth;
+  localparam int unsigned NumLevels = 1 << IrqLevelWidth;
+  localparam int unsigned NumDoorbells = 16;
+  localparam int unsigned NumEdge = 16;
+  localparam int unsigned NumLevelSources = 32;
+  localparam int unsigned EdgeFirst = NumDoorbells;
+  localparam int unsigned PrioWords = NumSources / 8;
+  localparam logic [IrqLevelWidth:0] LevelNone = (IrqLevelWidth + 1)'(NumLevels);
+
+  typedef logic [IrqLevelWidth-1:0] level_t;
+
+  // SOURCE SAMPLING
+  logic [NumLevelSources-1:0] irq_q;
+  logic [NumEdge-1:0] edge_in;
+  logic [NumEdge-1:0] edge_in_q;
+  logic [NumEdge-1:0] edge_pending_q;
+  logic [NumEdge-1:0] edge_set;
+  logic [NumEdge-1:0] edge_clear;
+  logic [NumEdge-1:0] sw_set;
+  logic [NumEdge-1:0] sw_clear;
+  logic [NumEdge-1:0] entry_clear;
+  logic [NumSources-1:0] pending;
+
+  assign edge_in = {internal_irq_i, dma_irq_i};
+  assign edge_set = (edge_in & ~edge_in_q) | sw_set;
+  assign edge_clear = sw_clear | entry_clear;
+
+  // A set and a clear in one cycle leave the source pending
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+      edge_in_q <= '0;
+      edge_pending_q <= '0;
+    end else begin
+      irq_q <= irq_i;
+      edge_in_q <= edge_in;
+      edge_pending_q <= (edge_pending_q & ~edge_clear) | edge_set;
+    end
+  end
+
+  assign pending = {irq_q, edge_pending_q, a2d_pending_i};
+
+  // REGISTER ACCESS
+  logic [11:0] offset;
+  logic known;
+  logic write;
+  logic is_prio;
+  logic [$clog2(PrioWords)-1:0] prio_word;
+  logic [NumSources-1:0] enable_q;
+  level_t [NumSources-1:0] prio_q;
+  logic [NumLevels-1:0] active_q;
+
+  assign offset = {creg_req_i.offset[11:2], 2'b00};
+  assign is_prio = (offset >= IrqRegPrio) && (offset < IrqRegPrio + 12'(4 * PrioWords));
+  assign prio_word = offset[2+:$clog2(PrioWords)];
+  assign known = is_prio || (offset inside {IrqRegPending0, IrqRegPending1, IrqRegSet0,
+                                            IrqRegEnable0, IrqRegEnable1, IrqRegActive});
+  assign write = creg_req_i.valid && creg_req_i.we && known;
+
+  assign sw_clear = (write && offset == IrqRegPending0) ? creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
+  assign sw_set = (write && offset == IrqRegSet0) ? creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+      prio_q   <= '0;
+    end else if (write) begin
+      if (offset == IrqRegEnable0) begin
+        enable_q[31:0] <= creg_req_i.wdata;
+      end
+      if (offset == IrqRegEnable1) begin
+        enable_q[63:32] <= creg_req_i.wdata;
+      end
+      if (is_prio) begin
+        for (int k = 0; k < 8; k++) begin
+          prio_q[8*prio_word+k] <= creg_req_i.wdata[4*k+:IrqLevelWidth];
+        end
+      end
+    end
+  end
+
+  word_t prio_read;
+
+  always_comb begin
+    prio_read = '0;
+    for (int k = 0; k < 8; k++) begin
+      prio_read[4*k+:IrqLevelWidth] = prio_q[8*prio_word+k];
+    end
+  end
+
+  always_comb begin
+    creg_rsp_o = '0;
+    creg_rsp_o.err = creg_req_i.valid && !known;
+    if (is_prio) begin
+      creg_rsp_o.rdata = prio_read;
+    end else begin
+      unique case (offset)
+        IrqRegPending0: creg_rsp_o.rdata = pending[31:0];
+        IrqRegPending1: creg_rsp_o.rdata = pending[63:32];
+        IrqRegEnable0: creg_rsp_o.rdata = enable_q[31:0];
+        IrqRegEnable1: creg_rsp_o.rdata = enable_q[63:32];
+        IrqRegActive: creg_rsp_o.rdata = word_t'(active_q);
+        default: creg_rsp_o.rdata = '0;
+      endcase
+    end
+  end
+
+  // CANDIDATE
+  logic cand_valid;
+  logic [IrqSourceWidth-1:0] cand_source;
+  level_t cand_level;
+  logic [NumSources-1:0] cand_onehot;
+
+  mz_irq_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pending & enable_q),
+      .level_i  (prio_q),
+      .kill_i   (write && is_prio),
+      .valid_o  (cand_valid),
+      .source_o (cand_source),
+      .level_o  (cand_level),
+      .onehot_o (cand_onehot)
+  );
+
+  // The candidate is two cycles old, so it is checked against this cycle's
+  // pending and enable bits and the running level before it may be taken.
+  logic [IrqLevelWidth:0] ilevel_q;
+  logic cand_live;
+
+  assign cand_live = |(cand_onehot & pending & enable_q);
+  assign irq_pending_o = cand_valid && cand_live && ({1'b0, cand_level} < ilevel_q);
+
+  assign entry_clear = irq_ack_i.enter ? cand_onehot[EdgeFirst+:NumEdge] : '0;
+
+  // LEVEL STACK
+  addr_t [NumLevels-1:0] saved_pc_q;
+  logic [NumLevels-1:0][1:0] saved_status_q;
+  logic [NumLevels-1:0] active_d;
+  logic [IrqLevelWidth:0] ilevel_d;
+  level_t running;
+
+  assign running = ilevel_q[IrqLevelWidth-1:0];
+
+  always_comb begin
+    active_d = active_q;
+    if (irq_ack_i.enter) begin
+      active_d[cand_level] = 1'b1;
+    end else if (irq_ack_i.reti && ilevel_q != LevelNone) begin
+      active_d[running] = 1'b0;
+    end
+  end
+
+  // The running level is the most urgent active one
+  always_comb begin
+    ilevel_d = LevelNone;
+    for (int p = NumLevels - 1; p >= 0; p--) begin
+      if (active_d[p]) begin
+        ilevel_d = (IrqLevelWidth + 1)'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      ilevel_q <= LevelNone;
+      saved_pc_q <= '0;
+      saved_status_q <= '0;
+    end else begin
+      active_q <= active_d;
+      ilevel_q <= ilevel_d;
+      if (irq_ack_i.enter) begin
+        saved_pc_q[cand_level] <= {irq_ack_i.pc[31:2], 2'b00};
+        saved_status_q[cand_level] <= irq_ack_i.status;
+      end
+    end
+  end
+
+  always_comb begin
+    irq_req_o.source = cand_source;
+    irq_req_o.ilevel = ilevel_q;
+    irq_req_o.ret_pc = saved_pc_q[running];
+    irq_req_o.ret_status = saved_status_q[running];
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  enter_needs_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i.enter |-> irq_pending_o);
+
+  enter_level_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_ack_i.enter |-> !active_q[cand_level]);
+
+  enter_or_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_i.enter && irq_ack_i.reti));
+
+  reti_needs_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i.reti |-> ilevel_q != LevelNone);
+
+  running_is_most_urgent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ilevel_q == LevelNone) ? (active_q == '0)
+                              : (active_q[running] && ((active_q & ((NumLevels'(1) << running) - 1)) == '0)));
+
+  request_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) creg_req_i.valid |-> !$isunknown(
+      {creg_req_i.we, creg_req_i.offset}
+  ));
+`endif
+
+endmodule
