@@ -116,6 +116,8 @@ operand not ready           DE waits, EX1 gets a bubble
 LSU ex2_hold_o              EX2, EX1 and DE keep their bundles, EX3 gets a
                             bubble
 WFI committed               DE issues nothing until irq_pending_i
+interrupt entry             DE, EX1 and EX2 are cleared, held or not, the LSU
+                            gets flush_i
 quiesce_i                   DE issues nothing, the pipeline drains
 branch mispredict in EX1    DE and fetch are cleared, EX1 and EX2 continue
 commit-stage redirect       DE and EX1 are cleared, the LSU gets flush_i
@@ -150,7 +152,8 @@ In slot 2 a memory cause and a system cause (PRIVILEGE, TRAP, BREAKPOINT) cannot
 meet, because the slot holds one operation.
 
 A trapping bundle writes nothing, sets EPC, CAUSE, FADDR, TSTATUS and STATUS,
-and redirects to VBASE + 0x400. A committing bundle moves to EX3, writes the
+and redirects to VBASE + 0x400. An interrupt entry comes before both, and the
+interrupt controller note describes it. A committing bundle moves to EX3, writes the
 immediate registers and control registers, tells the LSU (commit_i) and may
 redirect:
 
@@ -163,7 +166,7 @@ loop back edge           LSn                         fetch went elsewhere
 loop exit                fall-through                fetch predicted LSn
 MTC, ISYNC               fall-through                younger bundles refetched
 WFI                      fall-through                refetch, then issue waits
-RETI                     fall-through                see known issues
+RETI                     saved PC of the level       transfer at commit
 =======================  ==========================  =========================
 
 We read the control registers for MFC in EX2. Every older bundle has committed
@@ -194,7 +197,7 @@ CAUSE                      12:8, 6:0
 VBASE                      31:11
 AGBREV                     7:0 (held in the LSU)
 FADDR, LC0, LC1, AG        31:0
-ILEVEL                     read only, reads 8
+ILEVEL                     read only, the running level from mz_irq
 =========================  =========================================
 
 Retire record
@@ -218,7 +221,11 @@ idle_o              out    EX1 to EX3 empty, no record pending, store buffer
                            empty, and quiescing or not started
 running_o, wfi_o    out    CORE_STATUS bits
 committed_pc_o      out    next PC after the last committed or trapped bundle
-irq_pending_i       in     ends a WFI wait, tied low by the top
+irq_pending_i       in     a source can be taken (IE not applied), ends a
+                           WFI wait
+irq_req_i           in     candidate source, running level, saved PC and
+                           STATUS of the running level
+irq_ack_o           out    entry taken, or RETI committed with a level
 retire_o            out    one mz_retire_t per committed or trapped bundle
 ==================  =====  ================================================
 
@@ -233,8 +240,6 @@ Known issues
   and forgets every count at a redirect, so such loops pay this once at exit.
   Fetch has no path from the committed loop registers, so after an MTC to LSn
   or LEn its copy of that loop stays stale until the next set-up.
-- There is no interrupt controller. RETI commits as a refetch of the
-  fall-through address, and WFI waits for irq_pending_i, which the top ties low.
 - The bundle record carries expanded slots only. For a bundle that overflows
   its slots, the word pushed past slot 2 is lost and the record's WORD field
   differs from the model. A raw word field in mz_bundle_t would fix this.
