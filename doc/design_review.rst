@@ -29,10 +29,12 @@ DR-3   REPART removes region 4 under code      hang        REPART is refused whi
 DR-4   A core reset drops DRAM stores held in  data        The sequence blocks new requests, drains   ``reset_core`` and test-host for the
        the store buffer, and cuts a prefetch   corruption  the store buffer, cleans the D-cache,      sequence with TCM stores; the D-cache part
        started after the idle check.                       waits for AXI idle, then resets.           is not yet covered
-DR-5   Eight DRAM store misses fill the store  target      Missed store data moves into its MSHR,     not yet covered (no D-cache, no interrupts)
-       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register
-       first TCM store cannot commit.                      stores, register accesses wait only for
-                                                           older TCM and register stores.
+DR-5   Eight DRAM store misses fill the store  target      Missed store data moves into its MSHR,     test-irq for the controller. Entry past a
+       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  full buffer of DRAM stores is not yet covered
+       first TCM store cannot commit.                      stores, register accesses wait only for    (no D-cache)
+                                                           older TCM and register stores. Interrupt
+                                                           entry drops a held EX2 bundle and never
+                                                           waits for the store buffer.
 DR-6   A load right after a store to the same  data        The load is compared in EX1 against the    ``dr6_store_load``, ``isa_ldst``, test-mem
        address reads the bank before the       corruption  store buffer and the EX2 bundle's stores.
        store reaches the buffer.
@@ -45,8 +47,11 @@ DR-8   Short loop bodies stall at every back   target      An 8-word buffer per 
 DR-9   A write narrower than a macro row       data        Every narrower write is merged or an       ``dr9_store_offsets``, ``host_itcm_offsets``,
        rewrites the rest of the row.           corruption  atomic read-modify-write. D-cache data     test-mem. The D-cache part is not yet covered
                                                            has 32-bit columns.
-DR-10  A preempting interrupt waits for the    target      mz_irq saves EPC and status per level in   not yet covered (no interrupt controller)
-       handler's prologue, 17 cycles.          missed      hardware and masks only the new level.
+DR-10  A preempting interrupt waits for the    target      mz_irq saves PC and status per level in    test-irq (nesting eight deep). The
+       handler's prologue, 17 cycles.          missed      hardware and masks only the new level.     top-level latency case is not yet covered
+                                                           Entry leaves IE set, so a more urgent      (lockstep does not follow entries)
+                                                           source preempts before the first handler
+                                                           bundle.
 DR-11  A DMAC reading its accumulator in EX3   minor       The accumulator is read in DE, and EX3     ``isa_dmac``, ``fir64``
        needs a fourth read port.                           has a late bypass from both multiply
                                                            slots.

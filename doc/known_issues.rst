@@ -16,16 +16,18 @@ Features not built yet
   TCM and register stores have no use until DRAM stores exist, and are not
   implemented.
 - MPU: no execute or data permission check, so the MPU causes never occur.
-- Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
-  forever, RETI returns to its fall-through address, and ILEVEL reads 8.
+- Interrupt sources of units not built yet: the DMA channels (16 to 23), the
+  debug unit (24), the performance counters (25), the D-cache bus error (26)
+  and the command sequencer (27) are tied low in mz_dsp. Software can still
+  raise them through IRQ_SET0.
 - DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
   for a transfer.
 - Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
 - MPU_COMMIT ends with NOT_BUILT.
 - Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
   always traps.
-- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
-  control, DMA) are reserved until their units land.
+- Core-local register blocks at 0x2000 and above (MPU, cache control, DMA) are
+  reserved until their units land.
 
 Failing tests
 -------------
@@ -38,7 +40,9 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Interrupt latency cannot be measured until the interrupt controller exists.
+- Interrupt latency has no make target yet. The stage count of the interrupt
+  controller note gives the first handler bundle at cycle 7 after irq_i rises
+  and at cycle 9 after the host accepts a doorbell write.
 - The slowdown of a playback loop during a 32 KB overlay load cannot be measured
   until the DMA exists.
 
@@ -49,6 +53,13 @@ Weaknesses
   reset falls, because two of them (an operand range check in mz_xshift and a
   ready check in mz_host) fire on the random state before the reset reaches the
   synchronizers.
+- The lockstep checker does not follow interrupt entries, so no test of the
+  suite takes an interrupt. mz_irq is checked in its unit test only.
+- RETI with no running level is a no-op rather than a trap, so a stray RETI
+  goes unnoticed.
+- A handler that clears its source with a store must load a core-local
+  register before RETI, or the source is taken again. The hardware does not
+  order the store against RETI.
 - The reference model has no hook for host-side writes into the mailbox
   registers, so a core read of A2D_PENDING or A2D_MSG is not compared in
   lockstep.

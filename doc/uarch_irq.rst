@@ -132,6 +132,62 @@ A doorbell enters at cycle 1 of this table in the cycle after the host writes
 A2D_PENDING. A held EX2 bundle, a full store buffer and a DMAC chain in flight
 add nothing, because entry waits for none of them.
 
+Verification
+------------
+
+``make test-irq`` runs tb_mz_irq on seeds 1 to 3 for 200,000 cycles each. The
+testbench drives every source group at random, makes random register reads and
+writes (reserved offsets included), and plays the core by taking candidates
+and returning at random. Its own model keeps the pending, enable, priority and
+stack state from the rules above and checks every cycle:
+
+- irq_pending_o and the source equal the model's best request of two cycles
+  earlier, checked against this cycle's pending, enable and level, with no
+  candidate after a priority write
+- every candidate is pending, enabled and above the running level
+- ILEVEL, the saved PC and STATUS of the running level, and every register
+  read and its error flag
+
+A ladder phase raises eight sources of falling priority one by one, so every
+level nests. The run fails when a seed makes fewer than 1,000 entries, 100
+preemptions or 1,000 reads, never reaches all eight levels, or never sets and
+clears an edge source in one cycle.
+
+=====  ========  ============  ========  ===========  =======
+Seed   Entries   Preemptions   Returns   Max depth    Errors
+=====  ========  ============  ========  ===========  =======
+1      10,397    2,992         10,389    8            0
+2      10,403    3,219         10,395    8            0
+3      10,445    2,838         10,437    8            0
+=====  ========  ============  ========  ===========  =======
+
+Four faults put into mz_irq and mz_irq_arb by hand were each caught within
+50,000 cycles of seed 1: the tie going to the higher source, a priority write
+that does not clear stage 2, a clear that wins over a set, and a wrong running
+level with an empty stack.
+
+The lockstep suite passes with the controller in place (``make test``), but no
+test in it takes an interrupt yet, because the lockstep checker does not
+follow entries.
+
+Synthesis
+---------
+
+mz_irq was synthesized alone with ``make synth UNIT=mz_irq`` (ASAP7, slow
+corner, ports at 30% of the period). Setup and hold are met and no latch is
+inferred.
+
+=========================  ==================================================
+Item                       Result
+=========================  ==================================================
+cells, area                4,757 cells, 650 um2
+flops                      719
+worst register to register 2,081 ps slack, stage 1 to the one-hot candidate
+irq_pending_o              arrives 410 ps after the clock
+worst input to output      714 ps slack, register offset to read data
+worst hold                 31 ps slack
+=========================  ==================================================
+
 Known issues
 ------------
 

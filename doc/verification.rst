@@ -334,8 +334,8 @@ cycles for one system request, is measured directly in the TCM unit test,
 where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
-Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
-not tested.
+Caches, DMA, MPU, debug and the commands other than OVL_COMMIT are not tested,
+and interrupts only in the unit test of mz_irq (``make test-irq``).
 
 Mutation
 --------

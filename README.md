@@ -46,9 +46,12 @@ What is built and runs in the tests:
 - A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
+- An interrupt controller for 64 sources with eight nesting levels, PC and
+  STATUS saved per level in hardware, vectored entry taken precisely at commit,
+  RETI and WFI.
 
 Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
-interrupt controller, DMA and debug unit, and the commands that need them.
+DMA and debug unit, and the commands that need them.
 
 ## Documents
 
@@ -84,7 +87,7 @@ Measured with the commands named, on the RTL as it stands.
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
-| interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
+| interrupt latency | <= 16 cycles | not measured, no test yet | |
 | playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
