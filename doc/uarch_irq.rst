@@ -177,16 +177,16 @@ mz_irq was synthesized alone with ``make synth UNIT=mz_irq`` (ASAP7, slow
 corner, ports at 30% of the period). Setup and hold are met and no latch is
 inferred.
 
-=========================  ==================================================
-Item                       Result
-=========================  ==================================================
-cells, area                4,757 cells, 650 um2
-flops                      719
-worst register to register 2,081 ps slack, stage 1 to the one-hot candidate
-irq_pending_o              arrives 410 ps after the clock
-worst input to output      714 ps slack, register offset to read data
-worst hold                 31 ps slack
-=========================  ==================================================
+============================  ==================================================
+Item                          Result
+============================  ==================================================
+cells, area                   4,757 cells, 650 um2
+flops                         719
+worst register to register    2,081 ps slack, stage 1 to the one-hot candidate
+irq_pending_o                 arrives 410 ps after the clock
+worst input to output         714 ps slack, register offset to read data
+worst hold                    31 ps slack
+============================  ==================================================
 
 Known issues
 ------------
