@@ -43,14 +43,14 @@ module mz_irq
   logic [NumEdge-1:0] edge_pending_q;
   logic [NumEdge-1:0] edge_set;
   logic [NumEdge-1:0] edge_clear;
-  logic [NumEdge-1:0] sw_set;
-  logic [NumEdge-1:0] sw_clear;
+  logic [NumEdge-1:0] register_set;
+  logic [NumEdge-1:0] register_clear;
   logic [NumEdge-1:0] entry_clear;
   logic [NumSources-1:0] pending;
 
   assign edge_in = {internal_irq_i, dma_irq_i};
-  assign edge_set = (edge_in & ~edge_in_q) | sw_set;
-  assign edge_clear = sw_clear | entry_clear;
+  assign edge_set = (edge_in & ~edge_in_q) | register_set;
+  assign edge_clear = register_clear | entry_clear;
 
   // A set and a clear in one cycle leave the source pending
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,8 +84,9 @@ module mz_irq
                                             IrqRegEnable0, IrqRegEnable1, IrqRegActive});
   assign write = creg_req_i.valid && creg_req_i.we && known;
 
-  assign sw_clear = (write && offset == IrqRegPending0) ? creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
-  assign sw_set = (write && offset == IrqRegSet0) ? creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
+  assign register_clear = (write && offset == IrqRegPending0) ?
+      creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
+  assign register_set = (write && offset == IrqRegSet0) ? creg_req_i.wdata[EdgeFirst+:NumEdge] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,8 +231,8 @@ module mz_irq
 
   running_is_most_urgent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ilevel_q == LevelNone) ? (active_q == '0)
-                              : (active_q[running] && ((active_q & ((NumLevels'(1) << running) - 1)) == '0)));
+      (ilevel_q == LevelNone) ? (active_q == '0) : (active_q[running]
+      && ((active_q & ((NumLevels'(1) << running) - 1)) == '0)));
 
   request_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) creg_req_i.valid |-> !$isunknown(

@@ -86,12 +86,12 @@ module tb_mz_irq;
       for (int k = 0; k < 8; k++) value[4*k+:4] = 4'(m_prio[8*((offset-'h020)/4)+k]);
     end else begin
       case (offset)
-        'h000: value = pending[31:0];
-        'h004: value = pending[63:32];
-        'h008: value = '0;
-        'h010: value = m_enable[31:0];
-        'h014: value = m_enable[63:32];
-        'h040: value = 32'(m_active);
+        'h000:   value = pending[31:0];
+        'h004:   value = pending[63:32];
+        'h008:   value = '0;
+        'h010:   value = m_enable[31:0];
+        'h014:   value = m_enable[63:32];
+        'h040:   value = 32'(m_active);
         default: err = 1'b1;
       endcase
     end
@@ -150,7 +150,9 @@ module tb_mz_irq;
     if (pick < 30) begin
       return;
     end
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: offset = 'h000;
       1: offset = 'h004;
       2: offset = 'h008;
@@ -174,7 +176,7 @@ module tb_mz_irq;
   // Sources 16 to 23 at priorities 7 down to 0, raised one by one, so every level nests
   task automatic ladder_register(input int step);
     int phase_step;
-    creg_req = '0;
+    creg_req   = '0;
     phase_step = step % 400;
     if (step < 3) begin
       creg_req.valid = 1'b1;
@@ -227,7 +229,8 @@ module tb_mz_irq;
         'h014: m_enable[63:32] = creg_req.wdata;
         default: begin
           if (offset >= 'h020 && offset < 'h040) begin
-            for (int k = 0; k < 8; k++) m_prio[8*((offset-'h020)/4)+k] = int'(creg_req.wdata[4*k+:3]);
+            for (int k = 0; k < 8; k++)
+            m_prio[8*((offset-'h020)/4)+k] = int'(creg_req.wdata[4*k+:3]);
           end
         end
       endcase
@@ -247,14 +250,19 @@ module tb_mz_irq;
     logic [31:0] value;
     logic [NumSources-1:0] pending;
 
-    level = m_level();
+    level   = m_level();
     pending = m_pending();
 
-    if (int'(irq_req.ilevel) != level) fail($sformatf("ilevel seen=%0d expected=%0d", irq_req.ilevel, level));
+    if (int'(irq_req.ilevel) != level)
+      fail($sformatf("ilevel seen=%0d expected=%0d", irq_req.ilevel, level));
     if (level != LevelNone) begin
       if (irq_req.ret_pc != m_saved_pc[level] || irq_req.ret_status != m_saved_status[level]) begin
-        fail($sformatf("top of stack level=%0d pc seen=%h expected=%h", level, irq_req.ret_pc,
-                       m_saved_pc[level]));
+        fail($sformatf(
+             "top of stack level=%0d pc seen=%h expected=%h",
+             level,
+             irq_req.ret_pc,
+             m_saved_pc[level]
+             ));
       end
     end
 
@@ -263,8 +271,12 @@ module tb_mz_irq;
     expected_pending = !kill_hist[0] && !kill_hist[1] && expected_source >= 0
         && pending[expected_source] && m_enable[expected_source] && best_prio_hist[1] < level;
     if (irq_pending !== expected_pending) begin
-      fail($sformatf("irq_pending seen=%0b expected=%0b source=%0d", irq_pending, expected_pending,
-                     expected_source));
+      fail($sformatf(
+           "irq_pending seen=%0b expected=%0b source=%0d",
+           irq_pending,
+           expected_pending,
+           expected_source
+           ));
     end else if (irq_pending && int'(irq_req.source) != expected_source) begin
       fail($sformatf("source seen=%0d expected=%0d", irq_req.source, expected_source));
     end
@@ -284,11 +296,13 @@ module tb_mz_irq;
 
     if (creg_req.valid) begin
       value = m_read(int'(creg_req.offset[11:0]) & 'hFFC, err);
-      if (creg_rsp.err !== err) fail($sformatf("err offset=%h seen=%0b", creg_req.offset, creg_rsp.err));
+      if (creg_rsp.err !== err)
+        fail($sformatf("err offset=%h seen=%0b", creg_req.offset, creg_rsp.err));
       if (!creg_req.we && !err) begin
         n_reads++;
         if (creg_rsp.rdata !== value) begin
-          fail($sformatf("read offset=%h seen=%h expected=%h", creg_req.offset, creg_rsp.rdata, value));
+          fail($sformatf(
+               "read offset=%h seen=%h expected=%h", creg_req.offset, creg_rsp.rdata, value));
         end
       end
     end
@@ -296,7 +310,7 @@ module tb_mz_irq;
 
   task automatic drive_core();
     int level;
-    level = m_level();
+    level   = m_level();
     irq_ack = '0;
     if (irq_pending && $urandom_range(99) < ie_percent) begin
       irq_ack.enter = 1'b1;
@@ -380,10 +394,13 @@ module tb_mz_irq;
       model_step();
     end
 
-    $display("tb_mz_irq: seed=%0d cycles=%0d entries=%0d preemptions=%0d returns=%0d max_depth=%0d reads=%0d prio_writes=%0d set_clear_races=%0d worst_wait=%0d",
-             seed, cycles, n_enter, n_preempt, n_reti, max_depth, n_reads, n_kill_seen,
-             n_clear_race, worst_wait);
-    if (n_enter < 1000 || n_preempt < 100 || max_depth < NumLevels || n_clear_race < 1 || n_reads < 1000) begin
+    $display("tb_mz_irq: seed=%0d cycles=%0d entries=%0d preemptions=%0d returns=%0d", seed,
+             cycles, n_enter, n_preempt, n_reti);
+    $display(
+        "tb_mz_irq: max_depth=%0d reads=%0d prio_writes=%0d set_clear_races=%0d worst_wait=%0d",
+        max_depth, n_reads, n_kill_seen, n_clear_race, worst_wait);
+    if (n_enter < 1000 || n_preempt < 100 || max_depth < NumLevels || n_clear_race < 1
+        || n_reads < 1000) begin
       fail("too little exercised");
     end
     if (errors != 0) begin
