@@ -7,7 +7,10 @@ module mz_irq
     parameter type creg_rsp_t = mz_creg_rsp_t
 ) (
     input logic clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Sources
     input logic [31:0] irq_i,
