@@ -180,8 +180,8 @@ Source    Origin                      Kind     Cleared by
 32-63     irq_i[31:0]                 level    the device lowering irq_i
 ========  ==========================  =======  ===================================
 
-A level source is pending while its input is high, one cycle after the input.
-An edge source becomes pending one cycle after a rising edge of its input or a
+A doorbell is pending while its A2D_PENDING bit is set, and a line source
+follows its irq_i bit one cycle later. An edge source becomes pending one cycle after a rising edge of its input or a
 W1S to IRQ_SET0, and stays pending until it is cleared. Where a set and a clear
 of one edge source meet in a cycle, it stays pending.
 
