@@ -185,6 +185,12 @@ follows its irq_i bit one cycle later. An edge source becomes pending one cycle 
 W1S to IRQ_SET0, and stays pending until it is cleared. Where a set and a clear
 of one edge source meet in a cycle, it stays pending.
 
+A unit whose output stays high until software clears it (the performance
+counter overflow, for example) gives one edge per rising of the output. Its
+handler clears the event at the unit and reads the unit's status again until
+it reads zero, because an event that arrives while the output is still high
+makes no new edge.
+
 ======  =============  ====  =================================================
 Offset  Name           Core  Contents
 ======  =============  ====  =================================================
