@@ -372,12 +372,10 @@ module mz_issue
   assign ex_tag_o = ex_tag_q;
   assign ex1_info_o = ex1_info_q;
 
+  logic  irq_block;  // no entry before the first boot or during the core-reset sequence
+
   // COMMIT
   addr_t commit_pc;
-  logic  irq_block;
-  logic  running_q;
-
-  assign irq_block = !running_q || boot_i || quiesce_i;
 
   mz_commit #(
       .Cfg(Cfg)
@@ -443,6 +441,7 @@ module mz_issue
   end
 
   // RUN STATE
+  logic running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,6 +453,7 @@ module mz_issue
 
   assign running_o = running_q;
   assign idle_o = !(|ex_valid_q) && !retire_o.valid && sb_empty_i && (quiesce_i || !running_q);
+  assign irq_block = !running_q || boot_i || quiesce_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
