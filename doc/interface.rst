@@ -181,9 +181,10 @@ Source    Origin                      Kind     Cleared by
 ========  ==========================  =======  ===================================
 
 A doorbell is pending while its A2D_PENDING bit is set, and a line source
-follows its irq_i bit one cycle later. An edge source becomes pending one cycle after a rising edge of its input or a
-W1S to IRQ_SET0, and stays pending until it is cleared. Where a set and a clear
-of one edge source meet in a cycle, it stays pending.
+follows its irq_i bit one cycle later. An edge source becomes pending one cycle
+after a rising edge of its input or a W1S to IRQ_SET0, and stays pending until
+it is cleared. Where a set and a clear of one edge source meet in a cycle, it
+stays pending.
 
 A unit whose output stays high until software clears it (the performance
 counter overflow, for example) gives one edge per rising of the output. Its

@@ -53,5 +53,5 @@ Unit notes
 ----------
 
 Each unit has its own note: fetch, core pipeline, execute datapaths, memory
-(LSU and TCM), host and interrupt controller. The rules for the units that are not built yet are in
-the note of that name.
+(LSU and TCM), host and interrupt controller. The rules for the units that are
+not built yet are in the note of that name.
