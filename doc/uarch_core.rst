@@ -152,8 +152,7 @@ In slot 2 a memory cause and a system cause (PRIVILEGE, TRAP, BREAKPOINT) cannot
 meet, because the slot holds one operation.
 
 A trapping bundle writes nothing, sets EPC, CAUSE, FADDR, TSTATUS and STATUS,
-and redirects to VBASE + 0x400. An interrupt entry comes before both, and the
-interrupt controller note describes it. A committing bundle moves to EX3, writes the
+and redirects to VBASE + 0x400. A committing bundle moves to EX3, writes the
 immediate registers and control registers, tells the LSU (commit_i) and may
 redirect:
 
@@ -168,6 +167,9 @@ MTC, ISYNC               fall-through                younger bundles refetched
 WFI                      fall-through                refetch, then issue waits
 RETI                     saved PC of the level       transfer at commit
 =======================  ==========================  =========================
+
+An interrupt entry takes precedence over both. The bundle in EX2 is dropped
+instead, and the interrupt controller note gives the details.
 
 We read the control registers for MFC in EX2. Every older bundle has committed
 by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
