@@ -168,8 +168,8 @@ WFI                      fall-through                refetch, then issue waits
 RETI                     saved PC of the level       transfer at commit
 =======================  ==========================  =========================
 
-An interrupt entry takes precedence over both. The bundle in EX2 is dropped
-instead, and the interrupt controller note gives the details.
+An interrupt entry takes precedence over a trap and a commit. The bundle in EX2
+is dropped instead, and the interrupt controller note gives the details.
 
 We read the control registers for MFC in EX2. Every older bundle has committed
 by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
