@@ -106,9 +106,10 @@ for a bundle in EX2 and it does not wait for the LSU hold.
   EX2 hold only.
 
 RETI commits as a transfer to the saved PC and restores STATUS, and the ack
-pops the level at the same edge. The redirect clears fetch's loop buffers like
-any commit-stage redirect, and fetch takes its loop copy again from the
-committed loop registers.
+pops the level at the same edge. Fetch sees the entry and RETI redirects like
+any other commit-stage redirect. Where its loop prediction after them is wrong,
+the commit stage repairs it as usual, because the loop registers are
+architectural and entry leaves them alone.
 
 WFI sets the wait flag at its commit unless irq_pending_o is already set, and
 irq_pending_o clears it. DE issues nothing while the flag is set.
@@ -128,9 +129,10 @@ Cycle  Step
 7      first handler bundle issues
 =====  =================================================================
 
-A doorbell enters at cycle 1 of this table in the cycle after the host writes
-A2D_PENDING. A held EX2 bundle, a full store buffer and a DMAC chain in flight
-add nothing, because entry waits for none of them.
+The host sets A2D_PENDING three cycles after it accepts the doorbell write, and
+the doorbell is pending in that cycle, so its first handler bundle issues nine
+cycles after the write is accepted. A held EX2 bundle, a full store buffer and
+a DMAC chain in flight add nothing, because entry waits for none of them.
 
 Verification
 ------------
