@@ -132,7 +132,9 @@ Cycle  Step
 The host sets A2D_PENDING three cycles after it accepts the doorbell write, and
 the doorbell is pending in that cycle, so its first handler bundle issues nine
 cycles after the write is accepted. A held EX2 bundle, a full store buffer and
-a DMAC chain in flight add nothing, because entry waits for none of them.
+a DMAC chain in flight add nothing, because entry waits for none of them. A
+write to IRQ_PRIO clears the stages, so a request that meets one waits up to
+two more cycles.
 
 Verification
 ------------
