@@ -30,6 +30,7 @@ lint:
 -include dv/unit/icache/icache.mk
 -include dv/unit/dma/dma.mk
 -include dv/unit/dcache/dcache.mk
+-include dv/unit/irq/irq.mk
 
 RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
@@ -39,7 +40,7 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache
+test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache test-irq
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests

@@ -89,6 +89,9 @@ module mz_dsp
   logic                               dc_replay_wait;
   logic                               dcache_idle;
   logic                               dcache_bus_err_irq;
+  logic                               irq_pending;
+  mz_irq_req_t                        irq_req;
+  mz_irq_ack_t                        irq_ack;
 
   mz_core #(
       .Cfg(Cfg)
@@ -102,7 +105,9 @@ module mz_dsp
       .running_o         (core_running),
       .wfi_o             (core_wfi),
       .committed_pc_o    (committed_pc),
-      .irq_pending_i     (1'b0),
+      .irq_pending_i     (irq_pending),
+      .irq_req_i         (irq_req),
+      .irq_ack_o         (irq_ack),
       .itcm_req_o        (itcm_fetch_req),
       .itcm_rsp_i        (itcm_fetch_rsp),
       .icache_req_o      (icache_fetch_req),
@@ -139,12 +144,8 @@ module mz_dsp
 
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
-    for (int unsigned index = 32'(CregBlockIrq); index < 32'(CregBlockDma); index++) begin
-      if (index != 32'(CregBlockCache)) begin
-        creg_block_rsp[index] = '0;
-        creg_block_rsp[index].err = 1'b1;
-      end
-    end
+    creg_block_rsp[CregBlockMpu] = '0;
+    creg_block_rsp[CregBlockMpu].err = 1'b1;
   end
 
   // CACHES
@@ -294,6 +295,7 @@ module mz_dsp
   );
 
   // HOST
+  logic cmd_done;
   logic          [15:0] a2d_pending;
   mz_dma_cmd_t          dma_cmd;
   mz_dma_state_t        dma_state;
@@ -327,6 +329,7 @@ module mz_dsp
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
       .ap_irq_o          (ap_irq_o),
+      .cmd_done_o        (cmd_done),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
       .itcm_ways_o       (itcm_ways),
@@ -357,15 +360,40 @@ module mz_dsp
       .irq_o     (dma_irq)
   );
 
+  // INTERRUPTS
+  // Internal sources 24 to 31, in the order of the interrupt registers
+  logic [7:0] internal_irq;
+
+  always_comb begin
+    internal_irq = '0;
+    internal_irq[IrqSrcDcacheBusErr-IrqSrcInternal] = dcache_bus_err_irq;
+    internal_irq[IrqSrcSequencer-IrqSrcInternal] = cmd_done;
+  end
+
+  mz_irq #(
+      .Cfg(Cfg)
+  ) u_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .irq_i         (irq_i),
+      .a2d_pending_i (a2d_pending),
+      .dma_irq_i     (dma_irq),
+      .internal_irq_i(internal_irq),
+      .creg_req_i    (creg_block_req[CregBlockIrq]),
+      .creg_rsp_o    (creg_block_rsp[CregBlockIrq]),
+      .irq_pending_o (irq_pending),
+      .irq_req_o     (irq_req),
+      .irq_ack_i     (irq_ack)
+  );
+
   // UNITS NOT BUILT YET
-  // The interrupt controller and debug unit come later. The APB port answers
-  // every transfer with an error.
+  // The MPU and debug unit come later. The APB port answers every transfer
+  // with an error.
 
   // Inputs of the units not built yet are read by nothing until they land
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, dma_irq,
-                          dcache_bus_err_irq, sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
+  assign unused_inputs = ^{creg_block_req[CregBlockMpu], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
                           apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -25,6 +25,10 @@ module mz_issue
     output logic  wfi_o,
     output addr_t committed_pc_o,
 
+    // Interrupt entry and return
+    input  mz_irq_req_t irq_req_i,
+    output mz_irq_ack_t irq_ack_o,
+
     // Execute unit, DE side
     output mz_slot_op_t  [   NumSlots-1:0]                    de_op_o,
     output dword_t       [   NumSlots-1:0][NumPorts-1:0]      rf_data_o,
@@ -340,6 +344,11 @@ module mz_issue
         ex_valid_q[Ex1] <= issue;
       end
 
+      // Only an interrupt entry flushes a held EX2
+      if (hold_i && flush_commit) begin
+        ex_valid_q[Ex2] <= 1'b0;
+      end
+
       if (!hold_i) begin
         ex_valid_q[Ex2] <= ex_valid_q[Ex1] && !flush_commit;
         ex_op_q[Ex1] <= de_op_o;
@@ -366,6 +375,8 @@ module mz_issue
   assign ex_op_o = ex_op_q;
   assign ex_tag_o = ex_tag_q;
   assign ex1_info_o = ex1_info_q;
+
+  logic  irq_block;  // no entry before the first boot or during the core-reset sequence
 
   // COMMIT
   addr_t commit_pc;
@@ -408,6 +419,9 @@ module mz_issue
       .boot_i           (boot_i),
       .boot_pc_i        (boot_pc_i),
       .irq_pending_i    (irq_pending_i),
+      .irq_req_i        (irq_req_i),
+      .irq_block_i      (irq_block),
+      .irq_ack_o        (irq_ack_o),
       .wfi_o            (wfi_o),
       .committed_pc_o   (committed_pc_o),
       .retire_o         (retire_o)
@@ -450,6 +464,7 @@ module mz_issue
 
   assign running_o = running_q;
   assign idle_o = !(|ex_valid_q) && !retire_o.valid && sb_empty_i && (quiesce_i || !running_q);
+  assign irq_block = !running_q || boot_i || quiesce_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

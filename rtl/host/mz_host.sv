@@ -35,6 +35,7 @@ module mz_host #(
     output logic                     [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_o,
     output logic                     [                      15:0] a2d_pending_o,
     output logic                                                  ap_irq_o,
+    output logic                                                  cmd_done_o,  // CMD_STATUS.DONE
     output mz_pkg::mz_dma_cmd_t                                   dma_cmd_o,
     input  mz_pkg::mz_dma_state_t                                 dma_state_i,
     output logic                     [                       1:0] itcm_ways_o,
@@ -323,6 +324,8 @@ module mz_host #(
   );
 
   assign itcm_ways_o = itcm_ways;
+
+  assign cmd_done_o = cmd_status[1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

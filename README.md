@@ -49,6 +49,9 @@ What is built and runs in the tests:
 - A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
+- An interrupt controller for 64 sources with eight nesting levels, PC and
+  STATUS saved per level in hardware, vectored entry taken precisely at commit,
+  RETI and WFI.
 
 - An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
   outstanding on its own 128-bit AXI master, per-channel abort, and the
