@@ -58,6 +58,27 @@ The record (mz_retire_t) is valid for one cycle per bundle that commits or traps
 - cr_we, cr_idx and cr_data give an MTC write, after bits shown as zero are
   dropped. loop[n] is set when a LOOP or a back edge changes loop n, and
   carries all three loop registers after the bundle.
+- dbg_halt is set when the core halted for the debugger right after this
+  bundle. A committed BKPT bundle with dbg_halt set entered debug and did not
+  trap.
+
+Trace events
+~~~~~~~~~~~~
+
+Two more fields of trace_o report state changes that no bundle makes. Each is
+valid for one cycle and passes the same output register as the retire record.
+The model applies them after the retire record of the same cycle.
+
+- mpu (mz_mpu_trace_t) has three write slots, in the order core write, host
+  lane 0, host lane 1. A slot gives the block offset and the value stored,
+  after dropped bits, for every write that changed an MPU register of the
+  inactive set. Later slots win where two name one register. sw_valid and
+  sw_set give a set switch, which follows the writes of its cycle. A switch
+  taken after a bundle appears with that bundle's record.
+- dbg (mz_dbg_trace_t) gives a debugger write of DPC or a core register:
+  kind (0 data register, 1 immediate register, 2 control register, 3 PC),
+  index and value. Control register writes keep only the bits that an MTC
+  keeps.
 
 Address map
 -----------
@@ -146,6 +167,27 @@ a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is high
 reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
 control) and 0x4000 (DMA channels) are given with their units.
 
+MPU registers
+~~~~~~~~~~~~~
+
+The MPU block at 0x2000 is reached by the core with 32-bit supervisor accesses
+and by the host on the slave port at ``0x0020_2000``. Both sides see the same
+registers. s is the set (0 or 1) and r the region (0 to 15).
+
+==========================  ===========  =====  =====  =============================================
+Offset                      Name         Host   Core   Contents
+==========================  ===========  =====  =====  =============================================
+0x2000                      MPU_STATUS   R      R      bit 0 ACTIVE, the active set, reset 0
+0x2100 + 0x100 s + 16 r     MPU_BASE     RW     RW     bits 31:5 first 32-byte granule, reset 0
+0x2104 + 0x100 s + 16 r     MPU_LIMIT    RW     RW     bits 31:5 last granule, inclusive, reset 0
+0x2108 + 0x100 s + 16 r     MPU_PERM     RW     RW     bits 2:0 supervisor R, W, X, bits 6:4 user
+                                                       R, W, X, bit 8 EN, reset 0
+==========================  ===========  =====  =====  =============================================
+
+Every other offset of the block is reserved. A write to a register of the
+active set is dropped and answered like a write to a read-only register. The
+region rules and the set switch are in the MPU note.
+
 Host writes to a read-only register are ignored and answered OKAY, W1S
 registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
 A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
@@ -175,6 +217,30 @@ REFUSED and ERR. The command ends by clearing BUSY and setting DONE, with ERR ze
 for success or an error code. A write to CMD while BUSY is set is refused. It
 sets REFUSED and leaves the running command, ERR and DONE alone. The codes and
 commands are in the mailbox protocol.
+
+Debug port
+----------
+
+The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. Every
+register is 32 bits, and a write with PSTRB other than 0xF or an access to a
+reserved offset gets PSLVERR. The register map and the run-control rules are
+in the debug unit note.
+
+======  ===========  =============================================================
+Offset  Name         Use
+======  ===========  =============================================================
+0x000   DCTRL        HALT, RESUME, STEP, BKPT_EN
+0x004   DSTATUS      HALTED, RUNNING, MEM_ERR, CAUSE of the last halt
+0x008   DPC          next PC of a halted core
+0x010   REGSEL       core register number for REGDATA
+0x014   REGDATA      core register access while halted
+0x020   BP_ADDR[4]   instruction breakpoints, at 0x020 + 4b
+0x040   WP[2]        watchpoint address, mask and control, at 0x040 + 16w
+0x080   MEM_ADDR     TCM address for MEM_DATA
+0x084   MEM_DATA     TCM word access through the system port
+0x0C0   PERF_CTRL    counter enable and clear, PERF_OVF and PERF_IRQ_EN follow
+0x100   PERF_CNT[8]  performance counters, at 0x100 + 4c
+======  ===========  =============================================================
 
 Reset domains
 -------------
@@ -222,4 +288,17 @@ fetch and a host read on one ITCM region      fetch is served unless the read ha
 OVL_COMMIT against fetch from its region      fetch traps until the region is LIVE, then sees
                                               only the new contents
 a command written while another runs          refused, REFUSED set
+MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the
+                                              switch follows it and every younger bundle is
+                                              fetched again
+core or host write to the active MPU set       dropped
+core and host writes to one MPU register in   the host write is kept
+one cycle
+core store to the MPU shadow set still in     checked against the set that is active when it
+the store buffer at MPU_COMMIT                drains
+debugger halt against a bundle in EX2         the bundle commits or traps, then the core halts
+breakpoint and another debug event on one     the breakpoint wins and the bundle does not run
+bundle
+debug reset while the core is halted          the halt request clears and the core resumes
+debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts
 ============================================  ===================================================

@@ -397,6 +397,10 @@ D-cache fill returned an AXI error    LOAD_BUS
 ====================================  ==============================
 
 Misalignment is checked first, then the target, then privilege, then the MPU.
+The MPU checks fetches and data accesses to every target with the privilege
+of the bundle (STATUS.USER), and where no region contains the address it
+allows supervisor accesses and refuses user ones. Its regions are described
+in the MPU note.
 For core-local registers the size is part of the target check, and a reserved
 offset is checked after privilege, so user code cannot probe which offsets
 exist.
@@ -449,6 +453,9 @@ fn   Name        Effect
 11   MTI         ``i[imm5[1:0]] = ra & 0xFFFF_F000``, imm5[4:2] zero
 12   MFI         ``rd = i[imm5[1:0]]``, imm5[4:2] zero
 ===  ======  ==  ==============================================================
+
+BKPT traps with BREAKPOINT while the debugger has not set DCTRL.BKPT_EN. With
+BKPT_EN set, the bundle commits with BKPT as a NOP and the core halts after it.
 
 MTC to a read-only register, and MTC or MFC naming a reserved cr, make the
 bundle illegal. A
@@ -540,7 +547,8 @@ Code  Name              Event                                      FADDR
 
 Fetch causes come first, because the bundle's bits cannot be trusted. They
 report the first word of the bundle, in address order, that faults, and words
-after the E word are not part of the bundle. The length of such a bundle counts
+after the E word are not part of the bundle. For one word the order is
+FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle counts
 its words up to and including the faulting word. ILLEGAL comes next. Among the
 operation causes the lowest slot wins.
 

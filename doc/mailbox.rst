@@ -99,7 +99,12 @@ MPU_COMMIT and DMA_ABORT
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 MPU_COMMIT makes the named set active between two committed bundles, after which
-younger bundles are fetched again. DMA_ABORT stops issuing for the channel, drops
+younger bundles are fetched again. A set other than 0 or 1 fails with BAD_ARG,
+and no other error occurs. While the core is not running the switch is made at
+once. While it runs, the switch follows the next bundle that commits or traps,
+or is made at once when no bundle is at the commit point, and the command ends
+in the cycle after it. Naming the set that is already active runs the same
+steps. DMA_ABORT stops issuing for the channel, drops
 its buffered and returning data, waits for its B responses, and ends when the
 channel is idle. The bytes it wrote are in the channel's status register.
 

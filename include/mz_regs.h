@@ -85,6 +85,85 @@
 #define MZ_ERR_ABORTED        7u
 #define MZ_ERR_NOT_BUILT      8u
 
+/* MPU block, offsets from MZ_REG_BASE */
+#define MZ_MPU_STATUS        (MZ_MPU_BLOCK + 0x000u)
+#define MZ_MPU_STATUS_ACTIVE (1u << 0)
+#define MZ_MPU_SETS          2u
+#define MZ_MPU_REGIONS       16u
+#define MZ_MPU_REGION(s, r)  (MZ_MPU_BLOCK + 0x100u + 0x100u * (uint32_t)(s) + 16u * (uint32_t)(r))
+#define MZ_MPU_BASE(s, r)    (MZ_MPU_REGION(s, r) + 0x0u)
+#define MZ_MPU_LIMIT(s, r)   (MZ_MPU_REGION(s, r) + 0x4u)
+#define MZ_MPU_PERM(s, r)    (MZ_MPU_REGION(s, r) + 0x8u)
+#define MZ_MPU_GRAIN_MASK    0xFFFFFFE0u
+#define MZ_MPU_PERM_SR       (1u << 0)
+#define MZ_MPU_PERM_SW       (1u << 1)
+#define MZ_MPU_PERM_SX       (1u << 2)
+#define MZ_MPU_PERM_UR       (1u << 4)
+#define MZ_MPU_PERM_UW       (1u << 5)
+#define MZ_MPU_PERM_UX       (1u << 6)
+#define MZ_MPU_PERM_EN       (1u << 8)
+#define MZ_MPU_PERM_MASK     0x177u
+
+/* Debug APB port */
+#define MZ_DBG_DCTRL       0x000u
+#define MZ_DBG_DSTATUS     0x004u
+#define MZ_DBG_DPC         0x008u
+#define MZ_DBG_REGSEL      0x010u
+#define MZ_DBG_REGDATA     0x014u
+#define MZ_DBG_BP_ADDR(b)  (0x020u + 4u * (uint32_t)(b))
+#define MZ_DBG_WP_ADDR(w)  (0x040u + 16u * (uint32_t)(w))
+#define MZ_DBG_WP_MASK(w)  (0x044u + 16u * (uint32_t)(w))
+#define MZ_DBG_WP_CTRL(w)  (0x048u + 16u * (uint32_t)(w))
+#define MZ_DBG_MEM_ADDR    0x080u
+#define MZ_DBG_MEM_DATA    0x084u
+#define MZ_DBG_PERF_CTRL   0x0C0u
+#define MZ_DBG_PERF_OVF    0x0C4u
+#define MZ_DBG_PERF_IRQ_EN 0x0C8u
+#define MZ_DBG_PERF_CNT(c) (0x100u + 4u * (uint32_t)(c))
+#define MZ_DBG_NUM_BP      4u
+#define MZ_DBG_NUM_WP      2u
+#define MZ_DBG_NUM_PERF    8u
+
+/* DCTRL */
+#define MZ_DBG_DCTRL_HALT    (1u << 0)
+#define MZ_DBG_DCTRL_RESUME  (1u << 1)
+#define MZ_DBG_DCTRL_STEP    (1u << 2)
+#define MZ_DBG_DCTRL_BKPT_EN (1u << 8)
+
+/* DSTATUS */
+#define MZ_DBG_DSTATUS_HALTED      (1u << 0)
+#define MZ_DBG_DSTATUS_RUNNING     (1u << 1)
+#define MZ_DBG_DSTATUS_MEM_ERR     (1u << 2)
+#define MZ_DBG_DSTATUS_CAUSE(s)    (((s) >> 4) & 0x7u)
+#define MZ_DBG_CAUSE_NONE       0u
+#define MZ_DBG_CAUSE_HALT       1u
+#define MZ_DBG_CAUSE_STEP       2u
+#define MZ_DBG_CAUSE_BREAKPOINT 3u
+#define MZ_DBG_CAUSE_WATCHPOINT 4u
+#define MZ_DBG_CAUSE_BKPT       5u
+
+/* REGSEL */
+#define MZ_DBG_REG_R(n)  ((uint32_t)(n))
+#define MZ_DBG_REG_I(k)  (32u + (uint32_t)(k))
+#define MZ_DBG_REG_CR(c) (64u + (uint32_t)(c))
+
+/* BP_ADDR and WP_CTRL */
+#define MZ_DBG_BP_EN    (1u << 0)
+#define MZ_DBG_WP_READ  (1u << 0)
+#define MZ_DBG_WP_WRITE (1u << 1)
+
+/* PERF_CTRL and counters */
+#define MZ_DBG_PERF_EN       (1u << 0)
+#define MZ_DBG_PERF_CLEAR    (1u << 1)
+#define MZ_PERF_CYCLES       0u
+#define MZ_PERF_BUNDLES      1u
+#define MZ_PERF_STALL_OPERAND 2u
+#define MZ_PERF_STALL_LSU    3u
+#define MZ_PERF_STALL_FETCH  4u
+#define MZ_PERF_ICACHE_MISS  5u
+#define MZ_PERF_DCACHE_MISS  6u
+#define MZ_PERF_TRAPS        7u
+
 /* Address map */
 #define MZ_ITCM_BASE        0x00000000u
 #define MZ_ITCM_REGION_SIZE 0x00008000u

@@ -673,6 +673,7 @@ package mz_pkg;
     logic [CrIdxWidth-1:0] cr_idx;
     word_t                cr_data;
     mz_retire_loop_t [1:0] loop;
+    logic                 dbg_halt;             // the core halted for the debugger after it
   } mz_retire_t;
 
   // System-port write into the DTCM, as seen by the trace port
@@ -683,9 +684,132 @@ package mz_pkg;
     logic [15:0] be;
   } mz_dtcm_write_t;
 
+  // MPU
+  localparam int unsigned MpuGrainBits = 5;  // 32-byte regions
+  localparam int unsigned MpuSets = 2;
+  localparam int unsigned MpuWriteSlots = 3;  // core, host lane 0, host lane 1
+  localparam int unsigned MpuOffsetWidth = 12;
+
+  typedef logic [AddrWidth-1:MpuGrainBits] mpu_grain_t;
+
+  // Permission bits are R, W and X in bits 0, 1 and 2
+  typedef struct packed {
+    logic       enable;
+    logic [2:0] user;
+    logic [2:0] supervisor;
+    mpu_grain_t base;
+    mpu_grain_t limit;
+  } mz_mpu_region_t;
+
+  typedef enum logic [1:0] {
+    MpuRead  = 2'd0,
+    MpuWrite = 2'd1,
+    MpuExec  = 2'd2
+  } mz_mpu_access_e;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [MpuOffsetWidth-1:0] offset;
+    word_t                     data;
+  } mz_mpu_write_t;
+
+  typedef struct packed {
+    mz_mpu_write_t [MpuWriteSlots-1:0] write;
+    logic                              sw_valid;
+    logic                              sw_set;
+  } mz_mpu_trace_t;
+
+  // HOST REGISTER LANES (host slave to a unit's register block)
+  // Offsets and strobes are valid in every cycle, so the error answers
+  // before wr_valid.
+  typedef struct packed {
+    logic                       wr_valid;
+    logic [MpuOffsetWidth-1:3]  wr_offset;
+    dword_t                     wr_data;
+    logic [7:0]                 wr_strb;
+    logic [MpuOffsetWidth-1:3]  rd_offset;
+    logic [1:0]                 rd_lanes;
+  } mz_hreg_req_t;
+
+  typedef struct packed {
+    logic   wr_err;
+    dword_t rd_data;
+    logic   rd_err;
+  } mz_hreg_rsp_t;
+
+  // DEBUG
+  localparam int unsigned NumBreakpoints = 4;
+  localparam int unsigned NumWatchpoints = 2;
+  localparam int unsigned NumPerfCounters = 8;
+
+  typedef enum logic [2:0] {
+    DbgCauseNone       = 3'd0,
+    DbgCauseHalt       = 3'd1,
+    DbgCauseStep       = 3'd2,
+    DbgCauseBreakpoint = 3'd3,
+    DbgCauseWatchpoint = 3'd4,
+    DbgCauseBkpt       = 3'd5
+  } mz_dbg_cause_e;
+
+  typedef enum logic [1:0] {
+    DbgRegData = 2'd0,
+    DbgRegImm  = 2'd1,
+    DbgRegCr   = 2'd2,
+    DbgRegPc   = 2'd3
+  } mz_dbg_reg_kind_e;
+
+  typedef struct packed {
+    logic                  enable;
+    logic [AddrWidth-1:2]  addr;
+  } mz_dbg_bp_t;
+
+  typedef struct packed {
+    addr_t addr;
+    addr_t mask;
+    logic  read;
+    logic  write;
+  } mz_dbg_wp_t;
+
+  typedef struct packed {
+    logic                               halt;       // held while the debugger wants a halt
+    logic                               step;       // pulse, one bundle while halted
+    logic                               bkpt_en;
+    mz_dbg_bp_t [NumBreakpoints-1:0]    bp;
+    mz_dbg_wp_t [NumWatchpoints-1:0]    wp;
+    logic                               reg_valid;  // one access while halted
+    logic                               reg_we;
+    mz_dbg_reg_kind_e                   reg_kind;
+    logic [CrIdxWidth-1:0]              reg_idx;
+    word_t                              reg_wdata;
+  } mz_dbg_core_req_t;
+
+  typedef struct packed {
+    logic          running;
+    logic          halted;
+    logic          event_valid;                     // pulse, a halt was taken
+    mz_dbg_cause_e event_cause;
+    addr_t         pc;                              // committed PC, DPC while halted
+    logic          reg_ready;                       // access done, rdata valid
+    word_t         reg_rdata;
+    logic          perf_bundle;
+    logic          perf_stall_operand;
+    logic          perf_stall_lsu;
+    logic          perf_stall_fetch;
+    logic          perf_trap;
+  } mz_dbg_core_rsp_t;
+
+  typedef struct packed {
+    logic                  valid;
+    mz_dbg_reg_kind_e      kind;
+    logic [CrIdxWidth-1:0] idx;
+    word_t                 data;
+  } mz_dbg_trace_t;
+
   typedef struct packed {
     mz_retire_t     retire;
     mz_dtcm_write_t sys_write;
+    mz_mpu_trace_t  mpu;
+    mz_dbg_trace_t  dbg;
   } mz_trace_t;
 
 endpackage

@@ -1,0 +1,171 @@
+Debug unit microarchitecture
+============================
+
+mz_debug is the debugger's way into the DSP. It sits behind the 4 KB APB port
+in the debug reset domain and gives run control (halt, resume and single step
+by bundle), four instruction breakpoints, two data watchpoints, access to the
+core registers while the core is halted, access to the TCMs through the system
+port (requester SysSrcDebug), and eight performance counters.
+
+Run control lives in two places. mz_debug keeps what the debugger asked for,
+and mz_commit turns it into commit-stage events, in the same way as an
+interrupt or an MPU set switch. A halt is always taken at a bundle boundary.
+
+Run control
+-----------
+
+The debugger halts the core by writing HALT. mz_debug then holds its halt
+request until RESUME. The commit stage takes the request after the next bundle
+that commits or traps, or at once when EX2 is empty (a WFI wait, a core with
+nothing to issue). It flushes DE and EX1, redirects fetch to the next PC and
+blocks issue. DPC then holds that next PC, which is also the committed PC the
+host sees.
+
+- RESUME drops the halt request. The core redirects fetch to DPC and issues
+  again.
+- STEP, while halted, lets exactly one bundle issue from DPC. The core halts
+  again after that bundle commits or traps, so a step retires one bundle or
+  takes its trap and then stops at the trap vector.
+- No interrupt is taken while the core is halted or while a step runs. A
+  pending interrupt is taken after RESUME, at the first bundle boundary.
+- A halt ends a WFI wait. After RESUME the core runs on from the bundle after
+  the WFI.
+- CORE_STATUS.HALTED reads 1 from the cycle the halt is taken until the
+  resume redirect, and at no other time.
+
+HALT, STEP and RESUME while the core is not running (held after reset or in a
+core reset) have no effect on the core. A halt request that is still held when
+RUN starts the core is taken at the first bundle boundary.
+
+Debug events
+------------
+
+=================  ===================================  ==================================
+Event              Condition                            Core state after it
+=================  ===================================  ==================================
+halt request       HALT written                         halted after the bundle in EX2
+step done          the stepped bundle left EX2          halted after it
+breakpoint b       EN set and the EX2 bundle's PC       halted before the bundle, which
+                   equals BP_ADDR[b]                    writes nothing and is not retired
+watchpoint w       a load (R) or store (W) of the       halted after the bundle, which
+                   bundle, in slot 1 or 2, with         commits
+                   ``(addr & MASK) == (ADDR & MASK)``
+BKPT               BKPT_EN set                          the bundle commits with BKPT as a
+                                                        NOP, halted after it
+=================  ===================================  ==================================
+
+The first bundle after RESUME or STEP is not stopped by a breakpoint on its
+own PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
+compares the data address of the access, and a bundle that traps sets off no
+watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as before.
+
+Where several events meet on one bundle, a breakpoint wins, because the bundle
+does not run. The others all halt after the bundle, and DSTATUS.CAUSE reports
+the first of step, watchpoint, BKPT and halt request.
+
+APB registers
+-------------
+
+Every register is 32 bits. A write with PSTRB other than 0xF, and any access
+to a reserved offset, gets PSLVERR and changes nothing. Bits not named read as
+zero.
+
+==========  ===========  ====  ===============================================================
+Offset      Name         RW    Contents
+==========  ===========  ====  ===============================================================
+0x000       DCTRL        RW    bit 0 HALT, 1 RESUME, 2 STEP (write 1, read 0), bit 8 BKPT_EN
+0x004       DSTATUS      R     bit 0 HALTED, 1 RUNNING, 2 MEM_ERR (W1C), bits 6:4 CAUSE
+0x008       DPC          RW    next PC of a halted core, bits 1:0 zero
+0x010       REGSEL       RW    bits 7:0 register: 0 to 31 r0 to r31, 32 to 35 i0 to i3,
+                               64 + cr control register cr
+0x014       REGDATA      RW    the selected register, while halted
+0x020+4b    BP_ADDR[b]   RW    b = 0 to 3, bit 0 EN, bits 31:2 bundle address
+0x040+16w   WP_ADDR[w]   RW    w = 0 or 1, data address
+0x044+16w   WP_MASK[w]   RW    address bits compared
+0x048+16w   WP_CTRL[w]   RW    bit 0 R, bit 1 W
+0x080       MEM_ADDR     RW    TCM address of the next MEM_DATA access, bits 1:0 zero
+0x084       MEM_DATA     RW    32-bit TCM read or write at MEM_ADDR, then MEM_ADDR += 4
+0x0C0       PERF_CTRL    RW    bit 0 EN, bit 1 CLEAR (write 1, read 0)
+0x0C4       PERF_OVF     W1C   bit c, counter c wrapped
+0x0C8       PERF_IRQ_EN  RW    bit c, counter c raises the overflow interrupt
+0x100+4c    PERF_CNT[c]  RW    c = 0 to 7, counter value
+==========  ===========  ====  ===============================================================
+
+DSTATUS.CAUSE is 0 none, 1 halt request, 2 step, 3 breakpoint, 4 watchpoint, 5
+BKPT. It keeps the cause of the last halt until the next one.
+
+DPC and REGDATA can be written only while the core is halted, and REGDATA read
+only then. Other accesses to them get PSLVERR. A DPC write sets the committed
+PC, so RESUME and STEP start there.
+
+MEM_DATA holds PREADY low until the system port answers. An address outside
+the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is
+not LOADING), get PSLVERR and set DSTATUS.MEM_ERR, which a write of 1 to bit 2
+of DSTATUS clears. MEM_ADDR increments after every access, failed or not.
+
+Performance counters
+--------------------
+
+=====  =========================================================================
+c      Counts one per cycle of
+=====  =========================================================================
+0      the clock, while the core runs and is not halted
+1      a bundle that commits (not traps)
+2      DE holding a bundle that waits for an operand
+3      EX2 held by the LSU (bank conflict, replay, register access, full buffer)
+4      DE empty while the core runs and is not halted or in WFI
+5      an I-cache miss started
+6      a D-cache miss started
+7      a trap taken
+=====  =========================================================================
+
+Counters run while PERF_CTRL.EN is set. A counter that wraps from 0xFFFF_FFFF
+to zero sets its PERF_OVF bit, and ``perf_irq_o`` is high while
+``PERF_OVF & PERF_IRQ_EN`` is not zero. That output is meant for an internal
+source of the interrupt controller.
+
+Debug reset
+-----------
+
+dbg_presetn_i passes mz_reset_sync, whose output is a request and not yet the
+reset. While the request is low mz_debug:
+
+1. holds PREADY low and accepts no new APB transfer,
+2. lets an accepted system-port access finish, and waits for its response,
+3. drives its system-port request, its halt request and its step pulse to
+   zero,
+4. asserts its internal reset from a flop in the next cycle.
+
+The internal reset is released by the same flop when the request rises, so the
+first APB transfer after the reset is accepted normally. The reset clears the
+halt request, the breakpoints and the watchpoints, so a core halted by the
+debugger resumes at DPC when the debug reset asserts.
+
+Lockstep model
+--------------
+
+Halts, steps and resumes change no architectural state, so the model follows
+the retire records through them. The trace carries what the model cannot see:
+
+- ``retire.dbg_halt`` is set on the record of the bundle after which the core
+  halted. A BKPT bundle that committed has it set, which tells the model that
+  BKPT was a debug entry and not a trap.
+- ``trace.dbg`` reports every debugger write to DPC or a core register with the
+  value written, in the cycle after the write.
+
+Ports of mz_debug
+-----------------
+
+==============  =====  ====================  ============================================
+Port            Dir    Type                  Use
+==============  =====  ====================  ============================================
+apb_req_i       in     apb_req_t             APB requester
+apb_rsp_o       out    apb_rsp_t
+dbg_req_ni      in     logic                 synchronized debug reset request
+sys_req_o       out    sys_req_t             system port, requester SysSrcDebug
+sys_rsp_i       in     sys_rsp_t
+core_o          out    mz_dbg_core_req_t     run control, breakpoints, register access
+core_i          in     mz_dbg_core_rsp_t     halted, events, register data, counter events
+cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
+perf_irq_o      out    logic                 counter overflow interrupt, level
+==============  =====  ====================  ============================================

@@ -1,0 +1,155 @@
+MPU microarchitecture
+=====================
+
+The memory protection unit checks every instruction fetch and every data
+access of the core against a table of 16 regions. It holds two such tables,
+the active set and the shadow set. The core's checks always read the active
+set, and only the other set can be written, so a new table is built while the
+old one stays in force. ``MPU_COMMIT set=N`` makes set N active at one bundle
+boundary.
+
+mz_mpu holds the registers, takes writes from the core and the host, and
+switches the sets. The checks themselves are three copies of mz_mpu_check, one
+in fetch and one per memory slot in the LSU, each fed with the active set from
+mz_mpu.
+
+Regions
+-------
+
+A region is a base, a limit and six permission bits. Base and limit have a
+granularity of 32 bytes, and the limit names the last granule that the region
+covers, so a region covers ``BASE <= addr[31:5] <= LIMIT``. A region whose
+limit lies below its base, or whose EN bit is clear, matches nothing.
+
+The rule for one access is:
+
+- Among the enabled regions that contain the address, the highest-numbered one
+  decides. The access is allowed when that region grants the permission for
+  the access type (R for a load, W for a store, X for a fetch) at the current
+  privilege level, supervisor or user (STATUS.USER).
+- Where no region contains the address, a supervisor access is allowed and a
+  user access faults.
+
+Every access that the MPU checks is aligned, and no access is wider than 16
+bytes, so one access never spans two granules and needs one check. The ITCM,
+the DTCM, the core-local registers and DRAM are all checked alike.
+
+After a core reset both sets are zero, so every region is disabled, set 0 is
+active, supervisor code runs unrestricted and user code faults on every access.
+
+Registers
+---------
+
+The registers sit in the core-local block at 0x2000. The core reaches them at
+``0x0020_2000`` with 32-bit supervisor accesses, and the host at the same
+address on its slave port. The offsets are within the block.
+
+==============================  ======  ===================================================
+Offset                          Name    Contents
+==============================  ======  ===================================================
+0x000                           STATUS  bit 0 ACTIVE, the active set. Read only
+0x100 + 0x100 s + 16 r          BASE    bits 31:5 first granule of region r of set s
+0x104 + 0x100 s + 16 r          LIMIT   bits 31:5 last granule
+0x108 + 0x100 s + 16 r          PERM    bits 2:0 supervisor R, W, X, bits 6:4 user R, W,
+                                        X, bit 8 EN
+==============================  ======  ===================================================
+
+s is 0 or 1 and r is 0 to 15. Bits that the table does not name read as zero
+and are dropped on a write. Offset ``0x10C + 0x100 s + 16 r`` and every offset
+not in the table are reserved, so a core access there traps with
+LOAD_UNMAPPED or STORE_UNMAPPED and a host access gets SLVERR.
+
+Both sets can be read at any time. A write to a register of the active set is
+dropped, which a core store sees like any write to a read-only register and
+the host sees as OKAY. The check is made when the write reaches mz_mpu, so a
+core store still in the store buffer when MPU_COMMIT makes its set active is
+dropped too. Software must therefore finish its writes before it asks the AP
+for the commit.
+
+Set switch
+----------
+
+MPU_COMMIT runs in the host sequencer. Set numbers above 1 fail with BAD_ARG.
+Otherwise the sequencer raises a switch request with the set number and waits.
+
+- While the core is not running (held, or in the core reset), mz_mpu switches
+  at once.
+- While it runs, the switch is a commit-stage event like an interrupt. mz_commit
+  takes it after the next bundle that commits or traps, or at once when EX2 is
+  empty. It flushes DE and EX1 and redirects fetch to the next PC, so every
+  younger bundle is fetched and checked again against the new set. The queue,
+  the F2 block and the loop buffers are dropped by this redirect.
+
+The command ends one cycle after the switch. A commit naming the set that is
+already active goes through the same steps.
+
+The bundle at the boundary is checked against the old set for fetch and data,
+because its checks were made in F1 and EX1 and registered. The one-cycle switch
+of ``active_q`` can therefore never split a bundle's checks between two sets.
+
+Checks in the pipeline
+----------------------
+
+Each check compares the address with all 16 bases and limits at once, picks
+the highest match, and reads the permission bit of that region for the access
+type and privilege. Base, limit, permissions, STATUS.USER and the access type
+all come from flops, so only the address is late.
+
+=======  ================================================  ============================
+Check    Address                                           Result
+=======  ================================================  ============================
+fetch    F1 block address (a flop)                         registered into F2, marks all
+                                                           four words of the block
+slot 1   EX1 address, after the base plus offset add or    registered into EX2 next to
+         the address generator                             the LSU cause
+slot 2   as slot 1                                         as slot 1
+=======  ================================================  ============================
+
+A 16-byte fetch block lies inside one 32-byte granule, so one fetch check
+covers the whole block. Words from a loop buffer are checked on their F1
+address like words from the ITCM, so a buffered body is checked against the
+set that is active when it is fetched, and never against an older one.
+
+The fetch result only replaces the cause of a word that has no FETCH_UNMAPPED
+cause. In F2 the order for one word is FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION,
+FETCH_BUS. The aligner then reports the first faulting word of the bundle as
+before.
+
+In the LSU the MPU result is a separate bit of the EX2 slot state, so the
+register probe still runs and a reserved register offset still traps as
+UNMAPPED. The slot's cause in EX2 is the LSU cause where there is one, and
+otherwise LOAD_MPU or STORE_MPU where the MPU refused the access. The commit
+point treats it like any other memory cause, so the bundle writes nothing, its
+address generator updates included, and FADDR gets the data address. A load
+that the MPU refuses may still read the DTCM or probe a register, which has no
+side effect. A refused store never enters the store buffer, because its bundle
+does not commit.
+
+Ports of mz_mpu
+---------------
+
+================  =====  ==============================  ==========================================
+Port              Dir    Type                            Use
+================  =====  ==============================  ==========================================
+creg_req_i        in     creg_req_t                      core-local register bus, block 0x2000
+creg_rsp_o        out    creg_rsp_t                      answered in the cycle of the request
+host_req_i        in     mz_hreg_req_t                   host register lanes, block 0x2000
+host_rsp_o        out    mz_hreg_rsp_t                   answered in the cycle of the request
+switch_req_i      in     logic                           MPU_COMMIT waits for the switch
+switch_set_i      in     logic                           the set to make active
+core_running_i    in     logic                           switch at once while low
+core_switch_o     out    logic                           request to the commit stage
+core_switch_i     in     logic                           the commit stage switches in this cycle
+switch_done_o     out    logic                           pulse, the cycle after the switch
+region_o          out    mz_mpu_region_t [15:0]          the active set, from flops and one mux
+trace_o           out    mz_mpu_trace_t                  writes and switches, registered
+================  =====  ==============================  ==========================================
+
+Timing
+------
+
+The check is 16 magnitude compares of 27 bits on each side of the address,
+then a 16-way priority choice. The data checks follow the EX1 address add and
+end at the EX2 register, beside the DTCM request rather than in front of it.
+The fetch check starts at a flop. Neither adds a cycle, so loads keep their
+latency of two and fetch keeps one bundle per cycle.
