@@ -23,6 +23,7 @@ rtl/core/mz_exu_operand.sv
 rtl/core/mz_exu.sv
 rtl/core/mz_agu.sv
 rtl/core/mz_store_buffer.sv
+rtl/mpu/mz_mpu_check.sv
 rtl/core/mz_lsu.sv
 rtl/core/mz_core.sv
 rtl/mem/mz_dtcm.sv
@@ -37,4 +38,5 @@ rtl/host/mz_host_decode.sv
 rtl/host/mz_host_fifo.sv
 rtl/host/mz_host_regs.sv
 rtl/host/mz_host_seq.sv
+rtl/mpu/mz_mpu.sv
 rtl/mz_dsp.sv

@@ -74,6 +74,9 @@ module mz_dsp
   logic                               flush_region;
   logic          [RegionIdxWidth-1:0] flush_region_idx;
   mz_retire_t                         retire;
+  mz_mpu_set_t                        mpu_region;
+  logic                               mpu_core_switch_req;
+  logic                               mpu_core_switch;
 
   mz_core #(
       .Cfg(Cfg)
@@ -99,6 +102,9 @@ module mz_dsp
       .creg_rsp_i        (creg_rsp),
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
+      .mpu_region_i      (mpu_region),
+      .mpu_switch_req_i  (mpu_core_switch_req),
+      .mpu_switch_o      (mpu_core_switch),
       .retire_o          (retire)
   );
 
@@ -115,8 +121,10 @@ module mz_dsp
   // Blocks of units not built yet answer every offset as reserved
   always_comb begin
     for (int unsigned index = 32'(CregBlockIrq); index < NumCregBlocks; index++) begin
-      creg_block_rsp[index] = '0;
-      creg_block_rsp[index].err = 1'b1;
+      if (index != 32'(CregBlockMpu)) begin
+        creg_block_rsp[index] = '0;
+        creg_block_rsp[index].err = 1'b1;
+      end
     end
   end
 
@@ -177,6 +185,33 @@ module mz_dsp
       .sys_write_o       (sys_write)
   );
 
+  // MPU
+  mz_hreg_req_t  mpu_host_req;
+  mz_hreg_rsp_t  mpu_host_rsp;
+  logic          mpu_switch_req;
+  logic          mpu_switch_set;
+  logic          mpu_switch_done;
+  mz_mpu_trace_t mpu_trace;
+
+  mz_mpu #(
+      .Cfg(Cfg)
+  ) u_mpu (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .creg_req_i    (creg_block_req[CregBlockMpu]),
+      .creg_rsp_o    (creg_block_rsp[CregBlockMpu]),
+      .host_req_i    (mpu_host_req),
+      .host_rsp_o    (mpu_host_rsp),
+      .switch_req_i  (mpu_switch_req),
+      .switch_set_i  (mpu_switch_set),
+      .core_running_i(core_running),
+      .core_switch_o (mpu_core_switch_req),
+      .core_switch_i (mpu_core_switch),
+      .switch_done_o (mpu_switch_done),
+      .region_o      (mpu_region),
+      .trace_o       (mpu_trace)
+  );
+
   // HOST
   logic [15:0] a2d_pending;
 
@@ -208,7 +243,13 @@ module mz_dsp
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq_o)
+      .ap_irq_o          (ap_irq_o),
+      .core_halted_i     (1'b0),
+      .mpu_req_o         (mpu_host_req),
+      .mpu_rsp_i         (mpu_host_rsp),
+      .mpu_switch_req_o  (mpu_switch_req),
+      .mpu_switch_set_o  (mpu_switch_set),
+      .mpu_switch_done_i (mpu_switch_done)
   );
 
   // UNITS NOT BUILT YET
@@ -241,6 +282,8 @@ module mz_dsp
     end else begin
       trace_o.retire <= retire;
       trace_o.sys_write <= sys_write;
+      trace_o.mpu <= mpu_trace;
+      trace_o.dbg <= '0;
     end
   end
 

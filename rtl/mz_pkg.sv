@@ -701,6 +701,11 @@ package mz_pkg;
     mpu_grain_t limit;
   } mz_mpu_region_t;
 
+  // The region count is fixed here so that the set travels as one type. mz_mpu
+  // checks that Cfg.mpu_regions agrees.
+  localparam int unsigned MpuRegions = 16;
+  typedef mz_mpu_region_t [MpuRegions-1:0] mz_mpu_set_t;
+
   typedef enum logic [1:0] {
     MpuRead  = 2'd0,
     MpuWrite = 2'd1,

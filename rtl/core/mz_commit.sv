@@ -51,6 +51,8 @@ module mz_commit
     input  logic       boot_i,
     input  addr_t      boot_pc_i,
     input  logic       irq_pending_i,
+    input  logic       mpu_switch_req_i,
+    output logic       mpu_switch_o,
     output logic       wfi_o,
     output addr_t      committed_pc_o,
     output mz_retire_t retire_o
@@ -65,6 +67,7 @@ module mz_commit
   localparam word_t IlevelNone = 32'd8;
 
   // CONTROL REGISTERS
+  addr_t committed_pc_q;
   logic [1:0] status_q;
   logic [1:0] tstatus_q;
   addr_t epc_q;
@@ -216,9 +219,18 @@ module mz_commit
     else fetched_pc = fallthrough;
   end
 
+  // MPU SET SWITCH
+  // The switch follows the bundle leaving EX2 in this cycle, or is taken at
+  // once when EX2 is empty. Either way every younger bundle is fetched again
+  // and checked against the new set.
+  logic mpu_idle_switch;
+
+  assign mpu_switch_o = mpu_switch_req_i && (fire || (!ex2_valid_i && !hold_i));
+  assign mpu_idle_switch = mpu_switch_o && !fire;
+
   assign commit_o = fire && !trap;
-  assign flush_o = fire && (trap || is_rte || refetch || (next_pc != fetched_pc));
-  assign redirect_pc_o = next_pc;
+  assign flush_o = (fire && (trap || is_rte || refetch || (next_pc != fetched_pc))) || mpu_switch_o;
+  assign redirect_pc_o = mpu_idle_switch ? committed_pc_q : next_pc;
 
   // MTC
   word_t mtc_data;
@@ -361,8 +373,6 @@ module mz_commit
   assign wfi_o = wfi_q;
 
   // COMMITTED PC
-  addr_t committed_pc_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_pc_q <= '0;

@@ -39,6 +39,11 @@ module mz_core
     output creg_req_t                      creg_req_o,
     input  creg_rsp_t                      creg_rsp_i,
 
+    // MPU
+    input  mz_mpu_set_t mpu_region_i,
+    input  logic        mpu_switch_req_i,
+    output logic        mpu_switch_o,
+
     output mz_retire_t retire_o
 );
 
@@ -144,6 +149,8 @@ module mz_core
       .lsu_cr_wdata_o  (lsu_cr_wdata),
       .lsu_cr_rd_idx_o (lsu_cr_rd_idx),
       .lsu_cr_rdata_i  (lsu_cr_rdata),
+      .mpu_switch_req_i(mpu_switch_req_i),
+      .mpu_switch_o    (mpu_switch_o),
       .retire_o        (retire_o)
   );
 
@@ -188,6 +195,7 @@ module mz_core
       .rst_ni          (rst_ni),
       .op_i            (mem_op),
       .user_i          (lsu_user),
+      .mpu_region_i    (mpu_region_i),
       .ex2_hold_o      (hold),
       .res_o           (mem_res),
       .commit_i        (lsu_commit),

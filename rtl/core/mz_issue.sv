@@ -62,6 +62,10 @@ module mz_issue
     output logic          [ CrIdxWidth-1:0] lsu_cr_rd_idx_o,
     input  word_t                           lsu_cr_rdata_i,
 
+    // MPU set switch at the commit point
+    input  logic mpu_switch_req_i,
+    output logic mpu_switch_o,
+
     output mz_retire_t retire_o
 );
 
@@ -400,6 +404,8 @@ module mz_issue
       .boot_i           (boot_i),
       .boot_pc_i        (boot_pc_i),
       .irq_pending_i    (irq_pending_i),
+      .mpu_switch_req_i (mpu_switch_req_i),
+      .mpu_switch_o     (mpu_switch_o),
       .wfi_o            (wfi_o),
       .committed_pc_o   (committed_pc_o),
       .retire_o         (retire_o)

@@ -38,7 +38,8 @@ module mz_lsu
     // Core-local registers
     output creg_req_t                          creg_req_o,
     input  creg_rsp_t                          creg_rsp_i,
-    output logic                               sb_empty_o
+    output logic                               sb_empty_o,
+    input  mz_mpu_set_t                        mpu_region_i
 );
 
   localparam int unsigned RowBytes = DwordWidth / 8;
@@ -66,6 +67,7 @@ module mz_lsu
     word_t              index;
     addr_t              addr;
     mz_cause_e          cause;
+    logic               mpu_fault;  // below every other cause
     logic               dtcm;
     logic               creg;
     row_t               row;
@@ -144,8 +146,9 @@ module mz_lsu
 
   // EX1 ADDRESS AND CLASSIFICATION
   // Order of causes: misaligned, then target (a register access that is not
-  // 32-bit counts as a bad target), then privilege. A reserved register
-  // offset is found by the EX2 probe.
+  // 32-bit counts as a bad target), then privilege, then the MPU. A reserved
+  // register offset is found by the EX2 probe, so the MPU result is kept
+  // apart and the probe still runs.
   slot_t [NumMemSlots-1:0] ex1;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
 
@@ -155,8 +158,19 @@ module mz_lsu
     logic                       misaligned;
     mask_t                      size_mask;
     logic       [LaneWidth-1:0] lane;
+    logic                       mpu_allow;
 
     assign addr = op_i[s].use_ag ? ag_addr[s] : op_i[s].base + op_i[s].offset;
+
+    mz_mpu_check #(
+        .NumMpuRegions(MpuRegions)
+    ) u_mpu_check (
+        .region_i(mpu_region_i),
+        .addr_i  (addr),
+        .user_i  (user_i),
+        .access_i(op_i[s].store ? MpuWrite : MpuRead),
+        .allow_o (mpu_allow)
+    );
     assign target = addr_target(addr);
     assign lane = addr[LaneWidth-1:0];
     assign misaligned = (lane & LaneWidth'((1 << op_i[s].size) - 1)) != '0;
@@ -177,6 +191,7 @@ module mz_lsu
       ex1[s].wdata = op_i[s].wdata << (8 * lane);
       ex1[s].dtcm = target == TgtDtcm;
       ex1[s].creg = target == TgtCreg;
+      ex1[s].mpu_fault = !mpu_allow;
       if (misaligned) begin
         ex1[s].cause = op_i[s].store ? CauseStoreMisalign : CauseLoadMisalign;
       end else if (target == TgtDtcm) begin
@@ -556,8 +571,16 @@ module mz_lsu
     assign shifted  = row_data >> (8 * ex2_q[s].addr[LaneWidth-1:0]);
 
     always_comb begin
-      res_o[s].cause = ex2_q[s].valid ? ex2_q[s].cause : CauseNone;
-      res_o[s].addr  = ex2_q[s].addr;
+      if (!ex2_q[s].valid) begin
+        res_o[s].cause = CauseNone;
+      end else if (ex2_q[s].cause != CauseNone) begin
+        res_o[s].cause = ex2_q[s].cause;
+      end else if (ex2_q[s].mpu_fault) begin
+        res_o[s].cause = ex2_q[s].store ? CauseStoreMpu : CauseLoadMpu;
+      end else begin
+        res_o[s].cause = CauseNone;
+      end
+      res_o[s].addr = ex2_q[s].addr;
       unique case (ex2_q[s].size)
         Size8:   res_o[s].rdata = {32'd0, {24{ex2_q[s].sign && shifted[7]}}, shifted[7:0]};
         Size16:  res_o[s].rdata = {32'd0, {16{ex2_q[s].sign && shifted[15]}}, shifted[15:0]};

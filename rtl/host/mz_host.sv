@@ -6,7 +6,9 @@ module mz_host #(
     parameter type sys_req_t = mz_pkg::mz_sys_req_t,
     parameter type sys_rsp_t = mz_pkg::mz_sys_rsp_t,
     parameter type creg_req_t = mz_pkg::mz_creg_req_t,
-    parameter type creg_rsp_t = mz_pkg::mz_creg_rsp_t
+    parameter type creg_rsp_t = mz_pkg::mz_creg_rsp_t,
+    parameter type hreg_req_t = mz_pkg::mz_hreg_req_t,
+    parameter type hreg_rsp_t = mz_pkg::mz_hreg_rsp_t
 ) (
     input  logic                                                  clk_i,
     // Assertions also read the reset in their disable condition
@@ -34,7 +36,13 @@ module mz_host #(
     output logic                                                  flush_region_o,
     output logic                     [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_o,
     output logic                     [                      15:0] a2d_pending_o,
-    output logic                                                  ap_irq_o
+    output logic                                                  ap_irq_o,
+    input  logic                                                  core_halted_i,
+    output hreg_req_t                                             mpu_req_o,
+    input  hreg_rsp_t                                             mpu_rsp_i,
+    output logic                                                  mpu_switch_req_o,
+    output logic                                                  mpu_switch_set_o,
+    input  logic                                                  mpu_switch_done_i
 );
 
   import mz_pkg::*;
@@ -238,21 +246,48 @@ module mz_host #(
   word_t cmd;
   word_t cmd_status;
 
+  // MPU BLOCK
+  // Register beats at 0x2000 to 0x2FFF go to the MPU instead of the host
+  // registers. Offsets and strobes pass in every cycle, because the write
+  // side asks for the error before it fires.
+  logic wr_mpu;
+  logic rd_mpu;
+  logic host_regs_wr_err;
+  dword_t host_regs_rd_data;
+  logic host_regs_rd_err;
+
+  assign wr_mpu = wr_reg_offset[15:12] == 4'(CregBlockMpu);
+  assign rd_mpu = rd_reg_offset[15:12] == 4'(CregBlockMpu);
+
+  always_comb begin
+    mpu_req_o = '0;
+    mpu_req_o.wr_valid = wr_reg_valid && wr_mpu;
+    mpu_req_o.wr_offset = wr_reg_offset[MpuOffsetWidth-1:3];
+    mpu_req_o.wr_data = wr_reg_data;
+    mpu_req_o.wr_strb = wr_reg_strb;
+    mpu_req_o.rd_offset = rd_reg_offset[MpuOffsetWidth-1:3];
+    mpu_req_o.rd_lanes = rd_mpu ? rd_reg_lanes : 2'b00;
+  end
+
+  assign wr_reg_err  = wr_mpu ? mpu_rsp_i.wr_err : host_regs_wr_err;
+  assign rd_reg_data = rd_mpu ? mpu_rsp_i.rd_data : host_regs_rd_data;
+  assign rd_reg_err  = rd_mpu ? mpu_rsp_i.rd_err : host_regs_rd_err;
+
   mz_host_regs #(
       .creg_req_t(creg_req_t),
       .creg_rsp_t(creg_rsp_t)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .host_wr_valid_i (wr_reg_valid),
+      .host_wr_valid_i (wr_reg_valid && !wr_mpu),
       .host_wr_offset_i(wr_reg_offset),
       .host_wr_data_i  (wr_reg_data),
       .host_wr_strb_i  (wr_reg_strb),
-      .host_wr_err_o   (wr_reg_err),
+      .host_wr_err_o   (host_regs_wr_err),
       .host_rd_offset_i(rd_reg_offset),
-      .host_rd_lanes_i (rd_reg_lanes),
-      .host_rd_data_o  (rd_reg_data),
-      .host_rd_err_o   (rd_reg_err),
+      .host_rd_lanes_i (rd_mpu ? 2'b00 : rd_reg_lanes),
+      .host_rd_data_o  (host_regs_rd_data),
+      .host_rd_err_o   (host_regs_rd_err),
       .creg_req_i      (creg_req_i),
       .creg_rsp_o      (creg_rsp_o),
       .ctrl_write_o    (ctrl_write),
@@ -303,7 +338,11 @@ module mz_host #(
       .core_rst_no       (core_rst_no),
       .committed_pc_i    (committed_pc_i),
       .core_running_i    (core_running_i),
-      .core_wfi_i        (core_wfi_i)
+      .core_wfi_i        (core_wfi_i),
+      .core_halted_i     (core_halted_i),
+      .mpu_switch_req_o  (mpu_switch_req_o),
+      .mpu_switch_set_o  (mpu_switch_set_o),
+      .mpu_switch_done_i (mpu_switch_done_i)
   );
 
   // ASSERTIONS

@@ -33,7 +33,11 @@ module mz_host_seq #(
     output logic                                                  core_rst_no,
     input  mz_pkg::addr_t                                         committed_pc_i,
     input  logic                                                  core_running_i,
-    input  logic                                                  core_wfi_i
+    input  logic                                                  core_wfi_i,
+    input  logic                                                  core_halted_i,
+    output logic                                                  mpu_switch_req_o,
+    output logic                                                  mpu_switch_set_o,
+    input  logic                                                  mpu_switch_done_i
 );
 
   import mz_pkg::*;
@@ -107,9 +111,9 @@ module mz_host_seq #(
   assign core_rst_no = core_rst_nq;
 
   assign core_ctrl_o = {30'd0, quiesce_o, core_state_q == CoreRunning};
-  // HALTED is reserved for a debugger halt and reads 0 until the debug unit
-  // drives it. A core held by the sequencer shows RUNNING and RESETTING low.
-  assign core_status_o = {28'd0, 1'b0, core_wfi_i, quiesce_o, core_running_i};
+  // HALTED is a debugger halt only. A core held by the sequencer shows
+  // RUNNING and RESETTING low.
+  assign core_status_o = {28'd0, core_halted_i, core_wfi_i, quiesce_o, core_running_i};
 
   // COMMITTED PC REGION
   mz_target_e pc_target;
@@ -127,7 +131,7 @@ module mz_host_seq #(
   assign pc_in_itcm = (pc_target == TgtItcm) && (core_state_q inside {CoreRunning, CoreQuiesce});
 
   // COMMAND STATE
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CmdIdle,
     CmdCheck,
     CmdSeal,
@@ -135,7 +139,8 @@ module mz_host_seq #(
     CmdFlush,
     CmdInvalidate,
     CmdLive,
-    CmdLiveWait
+    CmdLiveWait,
+    CmdMpuWait
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
@@ -204,7 +209,14 @@ module mz_host_seq #(
               finish_err = ErrNotBuilt;
             end
           end
-          CmdMpuCommit: finish_err = (arg_i[0] > word_t'(1)) ? ErrBadArg : ErrNotBuilt;
+          CmdMpuCommit: begin
+            if (arg_i[0] > word_t'(1)) begin
+              finish_err = ErrBadArg;
+            end else begin
+              finish = 1'b0;
+              cmd_state_next = CmdMpuWait;
+            end
+          end
           CmdDmaAbort:
           finish_err = (arg_i[0] > word_t'(Cfg.dma_channels - 1)) ? ErrBadArg : ErrNotBuilt;
           default: finish_err = ErrBadCommand;
@@ -227,6 +239,14 @@ module mz_host_seq #(
           cmd_state_next = CmdIdle;
         end
       end
+      // MPU_COMMIT
+      CmdMpuWait: begin
+        if (mpu_switch_done_i) begin
+          finish = 1'b1;
+          cmd_state_next = CmdIdle;
+        end
+      end
+
       default: cmd_state_next = CmdIdle;
     endcase
   end
@@ -272,6 +292,10 @@ module mz_host_seq #(
   assign region_set_state_o = (cmd_state_q == CmdLive) ? RegionLive : RegionSealed;
   assign flush_region_o = cmd_state_q == CmdFlush;
   assign flush_region_idx_o = region_q;
+
+  // MPU SET SWITCH
+  assign mpu_switch_req_o = cmd_state_q == CmdMpuWait;
+  assign mpu_switch_set_o = region_q[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

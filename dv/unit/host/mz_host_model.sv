@@ -329,7 +329,7 @@ package mz_host_model_pkg;
           if (pc_region() == 4) return ErrRegionInUse;
           return ErrNotBuilt;
         end
-        MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrNotBuilt;
+        MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrOk;
         DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrNotBuilt;
         default:   return ErrBadCommand;
       endcase

@@ -113,6 +113,20 @@ module tb_mz_host;
   logic [15:0] a2d_pending;
   logic ap_irq;
 
+  // The MPU block is not in this bench, so its lanes answer as reserved
+  // offsets, and the set switch completes one cycle after its request.
+  mz_hreg_req_t mpu_req;
+  mz_hreg_rsp_t mpu_rsp;
+  logic mpu_switch_req;
+  logic mpu_switch_set;
+  logic mpu_switch_done = 1'b0;
+
+  assign mpu_rsp = '{wr_err: 1'b1, rd_data: '0, rd_err: 1'b1};
+
+  always_ff @(posedge clk) begin
+    mpu_switch_done <= mpu_switch_req && !mpu_switch_done;
+  end
+
   mz_host dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -137,7 +151,13 @@ module tb_mz_host;
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
-      .ap_irq_o          (ap_irq)
+      .ap_irq_o          (ap_irq),
+      .core_halted_i     (1'b0),
+      .mpu_req_o         (mpu_req),
+      .mpu_rsp_i         (mpu_rsp),
+      .mpu_switch_req_o  (mpu_switch_req),
+      .mpu_switch_set_o  (mpu_switch_set),
+      .mpu_switch_done_i (mpu_switch_done)
   );
 
   // MODEL AND TRAFFIC STATE

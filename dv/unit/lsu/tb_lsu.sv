@@ -21,6 +21,14 @@ module tb_lsu;
   // DUT
   mz_mem_op_t       [NumMemSlots-1:0] op;
   logic                               user;
+  mz_mpu_set_t                        mpu_open;
+
+  // One region over the whole map allows every access, so the MPU never
+  // refuses here. Its rules are checked by the MPU unit test.
+  always_comb begin
+    mpu_open = '0;
+    mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
+  end
   logic                               hold;
   mz_mem_res_t      [NumMemSlots-1:0] res;
   logic                               commit;
@@ -65,7 +73,8 @@ module tb_lsu;
       .dtcm_sys_claim_i(claim),
       .creg_req_o      (creg_req),
       .creg_rsp_i      (creg_rsp),
-      .sb_empty_o      (sb_empty)
+      .sb_empty_o      (sb_empty),
+      .mpu_region_i    (mpu_open)
   );
 
   mz_tcm #(
