@@ -179,9 +179,11 @@ Offset                      Name         Host   Core   Contents
 ==========================  ===========  =====  =====  =============================================
 0x2000                      MPU_STATUS   R      R      bit 0 ACTIVE, the active set, reset 0
 0x2100 + 0x100 s + 16 r     MPU_BASE     RW     RW     bits 31:5 first 32-byte granule, reset 0
-0x2104 + 0x100 s + 16 r     MPU_LIMIT    RW     RW     bits 31:5 last granule, inclusive, reset 0
+0x2104 + 0x100 s + 16 r     MPU_LIMIT    RW     RW     bits 31:5 last granule, inclusive, reset
+                                                       0xFFFF_FFE0 for r = 0, else 0
 0x2108 + 0x100 s + 16 r     MPU_PERM     RW     RW     bits 2:0 supervisor R, W, X, bits 6:4 user
-                                                       R, W, X, bit 8 EN, reset 0
+                                                       R, W, X, bit 8 EN, reset 0x177 for r = 0,
+                                                       else 0
 ==========================  ===========  =====  =====  =============================================
 
 Every other offset of the block is reserved. A write to a register of the

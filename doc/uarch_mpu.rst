@@ -34,8 +34,11 @@ Every access that the MPU checks is aligned, and no access is wider than 16
 bytes, so one access never spans two granules and needs one check. The ITCM,
 the DTCM, the core-local registers and DRAM are all checked alike.
 
-After a core reset both sets are zero, so every region is disabled, set 0 is
-active, supervisor code runs unrestricted and user code faults on every access.
+After a core reset set 0 is active, and in both sets region 0 covers the whole
+map (BASE 0, LIMIT 0xFFFF_FFE0) with all six permissions and EN set, while
+regions 1 to 15 are zero. Code that never sets up the MPU therefore runs as if
+there were none, in either mode. A set that is to restrict user code must
+clear or narrow its region 0 before it is committed.
 
 Registers
 ---------

@@ -38,6 +38,16 @@ module mz_mpu
   localparam logic [MpuOffsetWidth-1:0] StatusOffset = '0;
   localparam word_t GrainMask = 32'hFFFF_FFE0;
 
+  // Region 0 of both sets resets to the whole map with every permission, so
+  // code that never sets up the MPU runs as before in either mode.
+  localparam mz_mpu_region_t OpenRegion = '{
+      enable: 1'b1,
+      user: 3'b111,
+      supervisor: 3'b111,
+      base: '0,
+      limit: '1
+  };
+
   typedef logic [MpuOffsetWidth-1:0] offset_t;
 
   typedef enum logic [1:0] {
@@ -127,6 +137,9 @@ module mz_mpu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       set_q <= '0;
+      for (int s = 0; s < MpuSets; s++) begin
+        set_q[s][0] <= OpenRegion;
+      end
     end else begin
       for (int w = 0; w < MpuWriteSlots; w++) begin
         if (write_hit[w]) begin

@@ -390,10 +390,20 @@ module tb_mpu;
         limit_word[s][r] = 0;
         perm_word[s][r] = 0;
       end
+      limit_word[s][0] = 32'hffff_ffe0;
+      perm_word[s][0] = 32'h0000_0177;
     end
     active = 0;
     @(negedge clk);
-    // Set 1 is the inactive one after reset
+    for (int s = 0; s < NumSets; s++) begin
+      for (int f = 0; f < 3; f++) begin
+        bit [11:0] offset = 12'h100 + 12'(s * 12'h100) + 12'(4 * f);
+        host_reg_read_check(offset, model_read(offset));
+      end
+    end
+    directed_check(32'h8000_0000, 1, MpuExec, 1, "open region 0 after reset");
+    // Set 1 is the inactive one after reset, and its region 0 is closed first
+    host_reg_write(12'h108 + 12'h100, 32'h0);
     host_reg_write(12'h100 + 12'h100, base);
     host_reg_write(12'h104 + 12'h100, base + 32'h1000);
     host_reg_write(12'h108 + 12'h100, 32'h0000_0107);
@@ -405,8 +415,8 @@ module tb_mpu;
     host_reg_write(12'h128 + 12'h100, 32'h0000_0100);
     // A write to the active set is dropped
     host_reg_write(12'h100, 32'hdead_bee0);
-    directed_check(base + 32'h400, 1, MpuRead, 0, "user before the switch");
-    directed_check(base + 32'h400, 0, MpuWrite, 1, "supervisor with no region");
+    directed_check(base + 32'h400, 1, MpuRead, 1, "user in the open region before the switch");
+    directed_check(base + 32'h400, 0, MpuWrite, 1, "supervisor in the open region");
     switch_to(1);
     directed_check(base + 32'h3ff, 1, MpuRead, 0, "user below region 1");
     directed_check(base + 32'h400, 1, MpuRead, 1, "user at the base of region 1");
@@ -418,7 +428,7 @@ module tb_mpu;
     directed_check(base + 32'h1000, 0, MpuExec, 1, "last granule of region 0");
     directed_check(base + 32'h1020, 1, MpuRead, 0, "past region 0, user");
     directed_check(base + 32'h1020, 0, MpuRead, 1, "past region 0, supervisor");
-    directed_check(32'h0000_0000, 0, MpuExec, 1, "set 0 is zero after the drop");
+    directed_check(32'h0000_0000, 0, MpuExec, 1, "set 0 unchanged after the drop");
     if (base_word[0][0] != 0) fail("model took a write to the active set");
     @(negedge clk);
     host_reg_read_check(12'h100, 32'h0);
