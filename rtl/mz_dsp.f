@@ -8,6 +8,7 @@ rtl/core/exu/mz_mul32.sv
 rtl/core/exu/mz_dmac.sv
 rtl/core/exu/mz_xshift.sv
 rtl/core/mz_fetch_pkg.sv
+rtl/mpu/mz_mpu_check.sv
 rtl/core/mz_btb.sv
 rtl/core/mz_return_stack.sv
 rtl/core/mz_loop_predict.sv
@@ -25,7 +26,6 @@ rtl/core/mz_exu_operand.sv
 rtl/core/mz_exu.sv
 rtl/core/mz_agu.sv
 rtl/core/mz_store_buffer.sv
-rtl/mpu/mz_mpu_check.sv
 rtl/core/mz_lsu.sv
 rtl/core/mz_core.sv
 rtl/mem/mz_dtcm.sv
@@ -41,4 +41,5 @@ rtl/host/mz_host_fifo.sv
 rtl/host/mz_host_regs.sv
 rtl/host/mz_host_seq.sv
 rtl/mpu/mz_mpu.sv
+rtl/debug/mz_debug.sv
 rtl/mz_dsp.sv

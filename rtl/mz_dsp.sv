@@ -40,8 +40,8 @@ module mz_dsp
       .rst_no(sys_rst_n)
   );
 
-  // The debug unit is not built yet, so its synchronized reset only feeds the
-  // idle APB responder below.
+  // The synchronized debug reset is a request to mz_debug, which drains and
+  // then resets itself from a flop.
   mz_reset_sync u_dbg_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni & dbg_presetn_i),
@@ -77,6 +77,8 @@ module mz_dsp
   mz_mpu_set_t                        mpu_region;
   logic                               mpu_core_switch_req;
   logic                               mpu_core_switch;
+  mz_dbg_req_t                        dbg_core_req;
+  mz_dbg_rsp_t                        dbg_core_rsp;
 
   mz_core #(
       .Cfg(Cfg)
@@ -105,6 +107,8 @@ module mz_dsp
       .mpu_region_i      (mpu_region),
       .mpu_switch_req_i  (mpu_core_switch_req),
       .mpu_switch_o      (mpu_core_switch),
+      .dbg_i             (dbg_core_req),
+      .dbg_o             (dbg_core_rsp),
       .retire_o          (retire)
   );
 
@@ -142,9 +146,8 @@ module mz_dsp
   mz_sys_req_t                   sys_req;
   mz_sys_rsp_t                   sys_rsp;
 
-  // DMA and debug requesters are not built yet
-  assign sys_port_req[SysSrcDma]   = '0;
-  assign sys_port_req[SysSrcDebug] = '0;
+  // The DMA requester is not built yet
+  assign sys_port_req[SysSrcDma] = '0;
 
   mz_sys_arb #(
       .Cfg     (Cfg),
@@ -244,7 +247,7 @@ module mz_dsp
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
       .ap_irq_o          (ap_irq_o),
-      .core_halted_i     (1'b0),
+      .core_halted_i     (dbg_core_rsp.halted),
       .mpu_req_o         (mpu_host_req),
       .mpu_rsp_i         (mpu_host_rsp),
       .mpu_switch_req_o  (mpu_switch_req),
@@ -252,9 +255,34 @@ module mz_dsp
       .mpu_switch_done_i (mpu_switch_done)
   );
 
+  // DEBUG
+  // The counter overflow interrupt waits for the interrupt controller, and the
+  // cache miss events for the caches.
+  logic          dbg_perf_irq;
+  mz_dbg_trace_t dbg_trace;
+
+  mz_debug #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_debug (
+      .clk_i       (clk_i),
+      .rst_ni      (sys_rst_n),
+      .dbg_req_ni  (dbg_rst_n),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .sys_req_o   (sys_port_req[SysSrcDebug]),
+      .sys_rsp_i   (sys_port_rsp[SysSrcDebug]),
+      .core_o      (dbg_core_req),
+      .core_i      (dbg_core_rsp),
+      .cache_miss_i(2'b00),
+      .perf_irq_o  (dbg_perf_irq),
+      .trace_o     (dbg_trace)
+  );
+
   // UNITS NOT BUILT YET
-  // The caches, DMA, interrupt controller and debug unit come later. Their
-  // masters stay idle and the APB port answers every transfer with an error.
+  // The caches, DMA and interrupt controller come later. Their masters stay
+  // idle.
   assign cache_req_o = '0;
   assign dma_req_o   = '0;
 
@@ -262,15 +290,8 @@ module mz_dsp
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{irq_i, creg_block_req[NumCregBlocks-1:CregBlockIrq], a2d_pending, cache_rsp_i, dma_rsp_i, icache_fetch_req.addr,
-                          sys_port_rsp[SysSrcDma], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
-                          apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
+                          sys_port_rsp[SysSrcDma], apb_req_i.pprot, dbg_perf_irq};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    apb_rsp_o = '0;
-    apb_rsp_o.pready = dbg_rst_n;
-    apb_rsp_o.pslverr = apb_req_i.psel & apb_req_i.penable;
-  end
 
   // TRACE
   // The trace leaves through a register, so the retire and write logic does
@@ -283,7 +304,7 @@ module mz_dsp
       trace_o.retire <= retire;
       trace_o.sys_write <= sys_write;
       trace_o.mpu <= mpu_trace;
-      trace_o.dbg <= '0;
+      trace_o.dbg <= dbg_trace;
     end
   end
 

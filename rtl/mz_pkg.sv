@@ -786,7 +786,7 @@ package mz_pkg;
     mz_dbg_reg_kind_e                   reg_kind;
     logic [CrIdxWidth-1:0]              reg_idx;
     word_t                              reg_wdata;
-  } mz_dbg_core_req_t;
+  } mz_dbg_req_t;
 
   typedef struct packed {
     logic          running;
@@ -795,13 +795,14 @@ package mz_pkg;
     mz_dbg_cause_e event_cause;
     addr_t         pc;                              // committed PC, DPC while halted
     logic          reg_ready;                       // access done, rdata valid
-    word_t         reg_rdata;
+    logic          reg_err;                         // the register cannot be reached
+    word_t         reg_rdata;                       // after a write, the value kept
     logic          perf_bundle;
     logic          perf_stall_operand;
     logic          perf_stall_lsu;
     logic          perf_stall_fetch;
     logic          perf_trap;
-  } mz_dbg_core_rsp_t;
+  } mz_dbg_rsp_t;
 
   typedef struct packed {
     logic                  valid;

@@ -746,6 +746,13 @@ module mz_tb
         u_apb.transfer(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? 32'(number(words[3])) : '0,
                        rdata, slverr, ok, wait_cycles);
         if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
+        if (ok && options.exists("err") && slverr != 1'(option("err", 0)))
+          fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", number(words[2]),
+                         option("err", 0), slverr));
+        if (ok && options.exists("expect") &&
+            (rdata & 32'(option("mask", '1))) != (32'(option("expect", 0)) & 32'(option("mask", '1))))
+          fail($sformatf("port=apb addr=%03h field=PRDATA expected=%0h seen=%0h mask=%0h",
+                         number(words[2]), option("expect", 0), rdata, option("mask", '1)));
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "irq": irq = 32'(number(words[1]));

@@ -55,7 +55,16 @@ module mz_commit
     output logic       mpu_switch_o,
     output logic       wfi_o,
     output addr_t      committed_pc_o,
-    output mz_retire_t retire_o
+    output mz_retire_t retire_o,
+
+    // Debug
+    input  logic        running_i,
+    // The register index is used by the issue stage only
+    // verilator lint_off UNUSEDSIGNAL
+    input  mz_dbg_req_t dbg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output mz_dbg_rsp_t dbg_o,
+    output logic        dbg_step_o
 );
 
   localparam logic [1:0] NumLoops = 2'd2;
@@ -78,6 +87,12 @@ module mz_commit
   addr_t [NumLoops-1:0] loop_end_q;
   word_t [NumLoops-1:0] loop_count_q;
 
+  // DEBUG STATE
+  logic dbg_halted_q;
+  logic dbg_step_q;
+  logic dbg_skip_bp_q;  // the first bundle after a resume passes its breakpoint
+  logic dbg_stop_before;
+
   // SLOT 2 OPERATION
   // verilator lint_off UNUSEDSIGNAL
   mz_slot_op_t ctrl;  // only the control fields of slot 2 matter here
@@ -90,7 +105,7 @@ module mz_commit
   logic is_wfi;
 
   assign ctrl = ex2_op_i[NumSlots-1];
-  assign fire = ex2_valid_i && !hold_i;
+  assign fire = ex2_valid_i && !hold_i && !dbg_stop_before;
   assign is_mtc = ctrl.sys && (ctrl.sys_fn == SysMtc);
   assign is_rte = ctrl.sys && (ctrl.sys_fn == SysRte);
   assign is_reti = ctrl.sys && (ctrl.sys_fn == SysReti);
@@ -110,7 +125,7 @@ module mz_commit
       slot2_sys_cause = CausePrivilege;
     end else if (ctrl.sys && (ctrl.sys_fn == SysTrap)) begin
       slot2_sys_cause = CauseTrap;
-    end else if (ctrl.sys && (ctrl.sys_fn == SysBkpt)) begin
+    end else if (ctrl.sys && (ctrl.sys_fn == SysBkpt) && !dbg_i.bkpt_en) begin
       slot2_sys_cause = CauseBreakpoint;
     end
   end
@@ -223,14 +238,83 @@ module mz_commit
   // The switch follows the bundle leaving EX2 in this cycle, or is taken at
   // once when EX2 is empty. Either way every younger bundle is fetched again
   // and checked against the new set.
-  logic mpu_idle_switch;
-
   assign mpu_switch_o = mpu_switch_req_i && (fire || (!ex2_valid_i && !hold_i));
-  assign mpu_idle_switch = mpu_switch_o && !fire;
 
+  // DEBUG HALT
+  // A breakpoint stops the EX2 bundle before it runs. Every other event
+  // stops after the bundle leaving EX2, or at once when EX2 is empty.
+  logic dbg_bp_hit;
+  logic dbg_wp_hit;
+  logic dbg_bkpt;
+  logic dbg_stop_after;
+  logic dbg_stop_idle;
+  logic dbg_take;
+  logic dbg_resume;
+  mz_dbg_cause_e dbg_cause;
+
+  always_comb begin
+    dbg_bp_hit = 1'b0;
+    for (int b = 0; b < NumBreakpoints; b++) begin
+      if (dbg_i.bp[b].enable && (dbg_i.bp[b].addr == ex2_info_i.pc[AddrWidth-1:2])) begin
+        dbg_bp_hit = 1'b1;
+      end
+    end
+    dbg_wp_hit = 1'b0;
+    for (int m = 0; m < NumMemSlots; m++) begin
+      for (int w = 0; w < NumWatchpoints; w++) begin
+        if (ex2_op_i[m+1].mem && (((mem_res_i[m].addr ^ dbg_i.wp[w].addr) & dbg_i.wp[w].mask) == '0)
+            && (ex2_op_i[m+1].store ? dbg_i.wp[w].write : dbg_i.wp[w].read)) begin
+          dbg_wp_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dbg_bkpt = ctrl.sys && (ctrl.sys_fn == SysBkpt) && dbg_i.bkpt_en;
+  assign dbg_stop_before = ex2_valid_i && !hold_i && running_i && !dbg_halted_q && !dbg_skip_bp_q
+      && dbg_bp_hit;
+  assign dbg_stop_after = fire && (dbg_step_q || dbg_i.halt || (commit_o && (dbg_wp_hit || dbg_bkpt)));
+  assign dbg_stop_idle = dbg_i.halt && running_i && !dbg_halted_q && !dbg_step_q && !ex2_valid_i
+      && !hold_i;
+  assign dbg_take = dbg_stop_before || dbg_stop_after || dbg_stop_idle;
+  assign dbg_resume = dbg_halted_q && (!dbg_i.halt || dbg_i.step);
+
+  always_comb begin
+    if (dbg_stop_before) dbg_cause = DbgCauseBreakpoint;
+    else if (dbg_step_q) dbg_cause = DbgCauseStep;
+    else if (commit_o && dbg_wp_hit) dbg_cause = DbgCauseWatchpoint;
+    else if (commit_o && dbg_bkpt) dbg_cause = DbgCauseBkpt;
+    else dbg_cause = DbgCauseHalt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_halted_q  <= 1'b0;
+      dbg_step_q    <= 1'b0;
+      dbg_skip_bp_q <= 1'b0;
+    end else begin
+      if (dbg_take) begin
+        dbg_halted_q <= 1'b1;
+        dbg_step_q   <= 1'b0;
+      end else if (dbg_resume) begin
+        dbg_halted_q <= 1'b0;
+        dbg_step_q   <= dbg_i.step;
+      end
+      if (dbg_resume) begin
+        dbg_skip_bp_q <= 1'b1;
+      end else if (fire) begin
+        dbg_skip_bp_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dbg_step_o = dbg_step_q;
+
+  // A redirect that no leaving bundle asks for starts at the committed PC
   assign commit_o = fire && !trap;
-  assign flush_o = (fire && (trap || is_rte || refetch || (next_pc != fetched_pc))) || mpu_switch_o;
-  assign redirect_pc_o = mpu_idle_switch ? committed_pc_q : next_pc;
+  assign flush_o = (fire && (trap || is_rte || refetch || (next_pc != fetched_pc))) || mpu_switch_o
+      || dbg_take || dbg_resume;
+  assign redirect_pc_o = fire ? next_pc : committed_pc_q;
 
   // MTC
   word_t mtc_data;
@@ -363,6 +447,8 @@ module mz_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wfi_q <= 1'b0;
+    end else if (dbg_take) begin
+      wfi_q <= 1'b0;
     end else if (commit_o && is_wfi) begin
       wfi_q <= !irq_pending_i;
     end else if (irq_pending_i) begin
@@ -373,6 +459,11 @@ module mz_commit
   assign wfi_o = wfi_q;
 
   // COMMITTED PC
+  // A debugger write of DPC lands here, so resume and step start from it.
+  logic dbg_pc_we;
+
+  assign dbg_pc_we = dbg_halted_q && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_pc_q <= '0;
@@ -380,10 +471,30 @@ module mz_commit
       committed_pc_q <= boot_pc_i;
     end else if (fire) begin
       committed_pc_q <= next_pc;
+    end else if (dbg_pc_we) begin
+      committed_pc_q <= {dbg_i.reg_wdata[AddrWidth-1:2], 2'b00};
     end
   end
 
   assign committed_pc_o = committed_pc_q;
+
+  // DEBUG RESPONSE
+  // The debugger cannot reach the control registers yet, so an access of that
+  // kind answers with an error.
+  always_comb begin
+    dbg_o = '0;
+    dbg_o.running = running_i;
+    dbg_o.halted = dbg_halted_q;
+    dbg_o.event_valid = dbg_take;
+    dbg_o.event_cause = dbg_cause;
+    dbg_o.pc = committed_pc_q;
+    if (dbg_halted_q && dbg_i.reg_valid &&
+        ((dbg_i.reg_kind == DbgRegPc) || (dbg_i.reg_kind == DbgRegCr))) begin
+      dbg_o.reg_ready = 1'b1;
+      dbg_o.reg_err   = dbg_i.reg_kind == DbgRegCr;
+      dbg_o.reg_rdata = committed_pc_q;
+    end
+  end
 
   // RETIRE RECORD
   mz_retire_t retire_d;
@@ -432,6 +543,7 @@ module mz_commit
         retire_d.loop[n].count = loop_count_d[n];
       end
     end
+    retire_d.dbg_halt = dbg_stop_after;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

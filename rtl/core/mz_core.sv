@@ -44,6 +44,10 @@ module mz_core
     input  logic        mpu_switch_req_i,
     output logic        mpu_switch_o,
 
+    // Debug
+    input  mz_dbg_req_t dbg_i,
+    output mz_dbg_rsp_t dbg_o,
+
     output mz_retire_t retire_o
 );
 
@@ -52,6 +56,7 @@ module mz_core
   mz_bp_update_t bp_update;
   mz_bundle_t bundle;
   logic bundle_ready;
+  logic fetch_user;
 
   mz_fetch #(
       .Cfg        (Cfg),
@@ -69,7 +74,9 @@ module mz_core
       .flush_region_i    (flush_region_i),
       .flush_region_idx_i(flush_region_idx_i),
       .bundle_o          (bundle),
-      .bundle_ready_i    (bundle_ready)
+      .bundle_ready_i    (bundle_ready),
+      .mpu_region_i      (mpu_region_i),
+      .user_i            (fetch_user)
   );
 
   // ISSUE
@@ -151,8 +158,12 @@ module mz_core
       .lsu_cr_rdata_i  (lsu_cr_rdata),
       .mpu_switch_req_i(mpu_switch_req_i),
       .mpu_switch_o    (mpu_switch_o),
+      .dbg_i           (dbg_i),
+      .dbg_o           (dbg_o),
       .retire_o        (retire_o)
   );
+
+  assign fetch_user = lsu_user;
 
   // EXECUTE
   mz_exu #(

@@ -23,7 +23,11 @@ module mz_fetch #(
     input  logic                                               flush_region_i,
     input  logic                  [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_i,
     output mz_pkg::mz_bundle_t                                 bundle_o,
-    input  logic                                               bundle_ready_i
+    input  logic                                               bundle_ready_i,
+
+    // MPU active set and privilege for the execute check
+    input mz_pkg::mz_mpu_set_t mpu_region_i,
+    input logic                user_i
 );
 
   import mz_pkg::*;
@@ -385,6 +389,19 @@ module mz_fetch #(
     end
   end
 
+  // MPU CHECK
+  // The F1 address is a flop, and a 16-byte block never spans two MPU
+  // granules, so one check covers the block and is registered into F2.
+  logic f1_mpu_allow;
+
+  mz_mpu_check u_mpu_check (
+      .region_i(mpu_region_i),
+      .addr_i  (f1_addr_q),
+      .user_i  (user_i),
+      .access_i(MpuExec),
+      .allow_o (f1_mpu_allow)
+  );
+
   // F2 STAGE
   mz_fetch_f2 #(
       .Cfg        (Cfg),
@@ -410,6 +427,7 @@ module mz_fetch #(
       .f1_buffer_slot_i     (buffer_slot),
       .f1_stack_checkpoint_i(stack_ptr),
       .f1_loop_checkpoint_i (loop_checkpoint),
+      .f1_mpu_fault_i       (!f1_mpu_allow),
       .valid_o              (f2_valid_q),
       .addr_o               (f2_addr_q),
       .region_o             (f2_region_q),

@@ -44,6 +44,7 @@ module mz_fetch_f2
     input logic       [                    2:0] f1_buffer_slot_i,
     input logic       [      StackPtrWidth-1:0] f1_stack_checkpoint_i,
     input logic       [LoopCheckpointWidth-1:0] f1_loop_checkpoint_i,
+    input logic                                 f1_mpu_fault_i,
 
     // F2 register
     output logic                            valid_o,
@@ -113,6 +114,7 @@ module mz_fetch_f2
   logic [2:0] f2_buffer_slot_q;
   logic [StackPtrWidth-1:0] f2_checkpoint_q;
   logic [LoopCheckpointWidth-1:0] f2_loop_checkpoint_q;
+  logic f2_mpu_fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +136,7 @@ module mz_fetch_f2
       f2_buffer_slot_q     <= '0;
       f2_checkpoint_q      <= '0;
       f2_loop_checkpoint_q <= '0;
+      f2_mpu_fault_q       <= 1'b0;
     end else begin
       f2_valid_q <= advance_i;
       if (issue_i) begin
@@ -154,6 +157,7 @@ module mz_fetch_f2
         f2_buffer_slot_q     <= f1_buffer_slot_i;
         f2_checkpoint_q      <= f1_stack_checkpoint_i;
         f2_loop_checkpoint_q <= f1_loop_checkpoint_i;
+        f2_mpu_fault_q       <= f1_mpu_fault_i;
       end
     end
   end
@@ -202,6 +206,11 @@ module mz_fetch_f2
         mz_fetch_pkg::PortBuffer: f2_cause[index] = CauseNone;
         default: f2_cause[index] = CauseFetchUnmapped;
       endcase
+
+      // The MPU ranks below an unmapped address and above the port's own causes
+      if (f2_mpu_fault_q && (f2_port_q != mz_fetch_pkg::PortNone)) begin
+        f2_cause[index] = CauseFetchMpu;
+      end
 
       f2_word[index] = (f2_port_q == mz_fetch_pkg::PortBuffer) ? buffer_word_i[index]
                                                                : f2_rsp.data[32*source+:32];

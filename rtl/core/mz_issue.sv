@@ -66,6 +66,10 @@ module mz_issue
     input  logic mpu_switch_req_i,
     output logic mpu_switch_o,
 
+    // Debug
+    input  mz_dbg_req_t dbg_i,
+    output mz_dbg_rsp_t dbg_o,
+
     output mz_retire_t retire_o
 );
 
@@ -82,6 +86,9 @@ module mz_issue
     logic                      illegal;
   } commit_info_t;
 
+  // DEBUG BLOCK
+  logic dbg_block;
+
   // DE REGISTER
   logic de_valid_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -95,7 +102,7 @@ module mz_issue
   logic flush_branch;
   logic flush_any;
 
-  assign block = wfi_o || quiesce_i;
+  assign block = wfi_o || quiesce_i || dbg_block;
   assign issue_ok = !stall && !hold_i && !block;
   assign flush_branch = ex1_redirect_i.valid;
   assign flush_any = flush_commit || flush_branch;
@@ -127,7 +134,9 @@ module mz_issue
   logic commit;
 
   // IMMEDIATE REGISTERS
+  localparam word_t ImmRegMask = 32'hFFFF_F000;
   word_t [NumImmRegs-1:0] irf_q;
+  logic dbg_imm_we;
   word_t [NumImmRegs-1:0] irf_fwd;
 
   // Fused operands read the youngest older write, which is still in EX1 or EX2
@@ -156,6 +165,8 @@ module mz_issue
           irf_q[ex_op_q[Ex2][s].imm_idx] <= ex2_imm_data_i[s];
         end
       end
+    end else if (dbg_imm_we) begin
+      irf_q[dbg_i.reg_idx[1:0]] <= dbg_i.reg_wdata & ImmRegMask;
     end
   end
 
@@ -258,6 +269,8 @@ module mz_issue
   logic [NumSlots-1:0] wr_en;
   logic [NumSlots-1:0] wr_pair;
   reg_idx_t [NumSlots-1:0] wr_idx;
+  dword_t [NumSlots-1:0] wr_data;
+  logic dbg_reg_access;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -269,6 +282,18 @@ module mz_issue
       wr_en[s]   = ex_valid_q[Ex3] && ex_op_q[Ex3][s].rd_we;
       wr_pair[s] = ex_op_q[Ex3][s].rd_pair;
       wr_idx[s]  = ex_op_q[Ex3][s].rd;
+      wr_data[s] = wb_data_i[s];
+    end
+
+    // A halted core has nothing in flight, so the debugger borrows the
+    // ports of slot 0.
+    if (dbg_reg_access) begin
+      rd_idx[0]  = dbg_i.reg_idx[RegIdxWidth-1:0];
+      rd_pair[0] = 1'b0;
+      wr_en[0]   = dbg_i.reg_we;
+      wr_pair[0] = 1'b0;
+      wr_idx[0]  = dbg_i.reg_idx[RegIdxWidth-1:0];
+      wr_data[0] = {32'b0, dbg_i.reg_wdata};
     end
   end
 
@@ -285,7 +310,7 @@ module mz_issue
       .we_i     (wr_en),
       .wr_pair_i(wr_pair),
       .wr_idx_i (wr_idx),
-      .wr_data_i(wb_data_i)
+      .wr_data_i(wr_data)
   );
 
   // SCOREBOARD
@@ -369,6 +394,9 @@ module mz_issue
 
   // COMMIT
   addr_t commit_pc;
+  mz_dbg_rsp_t commit_dbg;
+  logic dbg_step;
+  logic running_q;
 
   mz_commit #(
       .Cfg(Cfg)
@@ -406,6 +434,10 @@ module mz_issue
       .irq_pending_i    (irq_pending_i),
       .mpu_switch_req_i (mpu_switch_req_i),
       .mpu_switch_o     (mpu_switch_o),
+      .running_i        (running_q),
+      .dbg_i            (dbg_i),
+      .dbg_o            (commit_dbg),
+      .dbg_step_o       (dbg_step),
       .wfi_o            (wfi_o),
       .committed_pc_o   (committed_pc_o),
       .retire_o         (retire_o)
@@ -433,7 +465,6 @@ module mz_issue
   end
 
   // RUN STATE
-  logic running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,6 +475,45 @@ module mz_issue
   end
 
   assign running_o = running_q;
+
+  // DEBUG ACCESS AND EVENTS
+  // A step lets one bundle issue. Data and immediate registers are served
+  // here once EX1 to EX3 are empty, the rest by the commit stage.
+  logic step_issued_q;
+  logic dbg_local;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_issued_q <= 1'b0;
+    end else if (!dbg_step) begin
+      step_issued_q <= 1'b0;
+    end else if (issue) begin
+      step_issued_q <= 1'b1;
+    end
+  end
+
+  assign dbg_block = commit_dbg.halted || (dbg_step && step_issued_q);
+  assign dbg_local = commit_dbg.halted && dbg_i.reg_valid && !(|ex_valid_q) &&
+      ((dbg_i.reg_kind == DbgRegData) || (dbg_i.reg_kind == DbgRegImm));
+  assign dbg_reg_access = dbg_local && (dbg_i.reg_kind == DbgRegData);
+  assign dbg_imm_we = dbg_local && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegImm);
+
+  always_comb begin
+    dbg_o = commit_dbg;
+    if (dbg_local) begin
+      dbg_o.reg_ready = 1'b1;
+      if (dbg_i.reg_kind == DbgRegImm) begin
+        dbg_o.reg_rdata = dbg_i.reg_we ? (dbg_i.reg_wdata & ImmRegMask) : irf_q[dbg_i.reg_idx[1:0]];
+      end else begin
+        dbg_o.reg_rdata = dbg_i.reg_we ? dbg_i.reg_wdata : rd_data[0][XlenWidth-1:0];
+      end
+    end
+    dbg_o.perf_bundle = ex_valid_q[Ex3];
+    dbg_o.perf_stall_operand = de_valid_q && stall && !hold_i && !block;
+    dbg_o.perf_stall_lsu = hold_i;
+    dbg_o.perf_stall_fetch = running_q && !de_valid_q && !block;
+    dbg_o.perf_trap = retire_o.valid && retire_o.trap;
+  end
   assign idle_o = !(|ex_valid_q) && !retire_o.valid && sb_empty_i && (quiesce_i || !running_q);
 
   // ASSERTIONS

@@ -47,6 +47,14 @@ module tb_fetch;
   logic [RegionIdxWidth-1:0] flush_region_idx;
   mz_bundle_t bundle;
   logic bundle_ready;
+  mz_mpu_set_t mpu_open;
+
+  // One region over the whole map allows every fetch, so the MPU never
+  // refuses here. Its rules are checked by the MPU unit test.
+  always_comb begin
+    mpu_open = '0;
+    mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
+  end
 
   mz_fetch u_dut (
       .clk_i             (clk),
@@ -60,7 +68,9 @@ module tb_fetch;
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .bundle_o          (bundle),
-      .bundle_ready_i    (bundle_ready)
+      .bundle_ready_i    (bundle_ready),
+      .mpu_region_i      (mpu_open),
+      .user_i            (1'b0)
   );
 
   initial clk = 1'b0;

@@ -19,9 +19,9 @@ module tb_lsu;
   always #5 clk = ~clk;
 
   // DUT
-  mz_mem_op_t       [NumMemSlots-1:0] op;
-  logic                               user;
-  mz_mpu_set_t                        mpu_open;
+  mz_mem_op_t  [NumMemSlots-1:0] op;
+  logic                          user;
+  mz_mpu_set_t                   mpu_open;
 
   // One region over the whole map allows every access, so the MPU never
   // refuses here. Its rules are checked by the MPU unit test.

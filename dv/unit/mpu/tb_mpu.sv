@@ -154,13 +154,22 @@ module tb_mpu;
     int pick = $urandom_range(0, 99);
     if (pick < 3) return 12'h000;
     if (pick < 6) return 12'($urandom_range(0, 4095)) & 12'hffc;
-    return 12'h100 + 12'($urandom_range(0, 1) * 12'h100) + 12'($urandom_range(0, 15) * 16) +
-        12'($urandom_range(0, 3) * 4);
+    return 12'h100 + 12'($urandom_range(
+        0, 1
+    ) * 12'h100) + 12'($urandom_range(
+        0, 15
+    ) * 16) + 12'($urandom_range(
+        0, 3
+    ) * 4);
   endfunction
 
   function automatic bit [31:0] random_data(bit [11:0] offset);
-    if (offset[3:2] == 2'd2) return $urandom() & ($urandom_range(0, 3) == 0 ? 32'hffff_ffff : 32'h0000_0177) |
-        ($urandom_range(0, 3) != 0 ? 32'h100 : 0);
+    if (offset[3:2] == 2'd2)
+      return $urandom() & ($urandom_range(
+          0, 3
+      ) == 0 ? 32'hffff_ffff : 32'h0000_0177) | ($urandom_range(
+          0, 3
+      ) != 0 ? 32'h100 : 0);
     if ($urandom_range(0, 3) == 0) return $urandom();
     return random_grain_addr() | 32'($urandom_range(0, 31));
   endfunction
@@ -184,8 +193,8 @@ module tb_mpu;
     switch_set = 1'b0;
     core_switch = 1'b0;
     for (int c = 0; c < NumChecks; c++) begin
-      check_addr[c] = '0;
-      check_user[c] = 1'b0;
+      check_addr[c]   = '0;
+      check_user[c]   = 1'b0;
       check_access[c] = MpuRead;
     end
   endtask
@@ -207,8 +216,8 @@ module tb_mpu;
   // falling edge against the model of the set active then.
   task automatic drive_checks();
     for (int c = 0; c < NumChecks; c++) begin
-      check_addr[c] = random_check_addr();
-      check_user[c] = 1'($urandom_range(0, 1));
+      check_addr[c]   = random_check_addr();
+      check_user[c]   = 1'($urandom_range(0, 1));
       check_access[c] = mz_mpu_access_e'($urandom_range(0, 2));
     end
   endtask
@@ -222,9 +231,16 @@ module tb_mpu;
       if (hits > 1) overlaps++;
       if (hits == 0) unmatched++;
       if (check_allow[c] !== expected) begin
-        fail($sformatf("check %0d addr=%08h user=%0d access=%0d set=%0d allow=%0d expected=%0d", c,
-                       check_addr[c], check_user[c], check_access[c], active, check_allow[c],
-                       expected));
+        fail($sformatf(
+             "check %0d addr=%08h user=%0d access=%0d set=%0d allow=%0d expected=%0d",
+             c,
+             check_addr[c],
+             check_user[c],
+             check_access[c],
+             active,
+             check_allow[c],
+             expected
+             ));
       end
     end
   endtask
@@ -268,7 +284,9 @@ module tb_mpu;
     // Host beat, two lanes
     host_write = $urandom_range(0, 2) == 0;
     host_wr_base = random_offset() & 12'hff8;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: strb = 8'h0f;
       1: strb = 8'hf0;
       2: strb = 8'h03;
@@ -289,8 +307,8 @@ module tb_mpu;
       switch_wait = 0;
       switch_via_core = $urandom_range(0, 1);
     end
-    switch_req = switch_pending;
-    switch_set = 1'(switch_target);
+    switch_req   = switch_pending;
+    switch_set   = 1'(switch_target);
     core_running = switch_via_core;
 
     #1;
@@ -298,21 +316,28 @@ module tb_mpu;
     // Responses seen before the edge
     if (core_valid) begin
       bit known = model_known(core_offset);
-      if (creg_rsp.err !== !known) fail($sformatf("core offset %03h err=%0d", core_offset, creg_rsp.err));
+      if (creg_rsp.err !== !known)
+        fail($sformatf("core offset %03h err=%0d", core_offset, creg_rsp.err));
       if (!core_write && known && creg_rsp.rdata !== model_read(core_offset)) begin
-        fail($sformatf("core read %03h = %08h, expected %08h", core_offset, creg_rsp.rdata,
-                       model_read(core_offset)));
+        fail($sformatf(
+             "core read %03h = %08h, expected %08h",
+             core_offset,
+             creg_rsp.rdata,
+             model_read(
+                 core_offset
+             )
+             ));
       end
     end
     begin
       bit expected_err = 0;
       for (int l = 0; l < 2; l++) begin
         bit [11:0] offset = host_wr_base | 12'(4 * l);
-        bit [3:0] lane_strb = strb[4*l+:4];
+        bit [ 3:0] lane_strb = strb[4*l+:4];
         if (lane_strb != 0 && (!model_known(offset) || lane_strb != 4'hf)) expected_err = 1;
       end
-      if (host_rsp.wr_err !== expected_err) fail($sformatf("host write %03h strb %02h err=%0d",
-                                                       host_wr_base, strb, host_rsp.wr_err));
+      if (host_rsp.wr_err !== expected_err)
+        fail($sformatf("host write %03h strb %02h err=%0d", host_wr_base, strb, host_rsp.wr_err));
       host_write = host_write && !expected_err;
       host_req.wr_valid = host_write;
     end
@@ -323,12 +348,19 @@ module tb_mpu;
         if (rd_lanes[l]) begin
           if (!model_known(offset)) expected_err = 1;
           else if (host_rsp.rd_data[32*l+:32] !== model_read(offset))
-            fail($sformatf("host read %03h = %08h, expected %08h", offset,
-                           host_rsp.rd_data[32*l+:32], model_read(offset)));
+            fail($sformatf(
+                 "host read %03h = %08h, expected %08h",
+                 offset,
+                 host_rsp.rd_data[32*l+:32],
+                 model_read(
+                     offset
+                 )
+                 ));
         end
       end
-      if (host_rsp.rd_err !== expected_err) fail($sformatf("host read %03h lanes %0d err=%0d",
-                                                       host_rd_base, rd_lanes, host_rsp.rd_err));
+      if (host_rsp.rd_err !== expected_err)
+        fail($sformatf("host read %03h lanes %0d err=%0d", host_rd_base, rd_lanes, host_rsp.rd_err
+             ));
     end
 
     // The commit stage takes a core switch after a random wait
@@ -338,7 +370,7 @@ module tb_mpu;
         if (core_switch_req !== 1'b1) fail("core switch not requested while running");
         if (switch_wait >= 2 && $urandom_range(0, 2) == 0) begin
           core_switch = 1'b1;
-          switch_now = 1;
+          switch_now  = 1;
         end
         switch_wait++;
       end else begin
@@ -354,15 +386,22 @@ module tb_mpu;
 
     // Model update in slot order: core, host lanes, then the switch
     if (core_valid && core_write && model_write(core_offset, core_data)) begin
-      next_trace.write[0] = '{valid: 1'b1, offset: core_offset,
-                              data: model_stored(core_offset, core_data)};
+      next_trace.write[0] = '{
+          valid: 1'b1,
+          offset: core_offset,
+          data: model_stored(core_offset, core_data)
+      };
     end
     if (host_write) begin
       for (int l = 0; l < 2; l++) begin
         bit [11:0] offset = host_wr_base | 12'(4 * l);
         bit [31:0] data = host_req.wr_data[32*l+:32];
         if (strb[4*l+:4] != 0 && model_write(offset, data)) begin
-          next_trace.write[l+1] = '{valid: 1'b1, offset: offset, data: model_stored(offset, data)};
+          next_trace.write[l+1] = '{
+              valid: 1'b1,
+              offset: offset,
+              data: model_stored(offset, data)
+          };
         end
       end
     end
@@ -386,12 +425,12 @@ module tb_mpu;
     core_running = 1'b0;
     for (int s = 0; s < NumSets; s++) begin
       for (int r = 0; r < NumRegs; r++) begin
-        base_word[s][r] = 0;
+        base_word[s][r]  = 0;
         limit_word[s][r] = 0;
-        perm_word[s][r] = 0;
+        perm_word[s][r]  = 0;
       end
       limit_word[s][0] = 32'hffff_ffe0;
-      perm_word[s][0] = 32'h0000_0177;
+      perm_word[s][0]  = 32'h0000_0177;
     end
     active = 0;
     @(negedge clk);
@@ -437,9 +476,9 @@ module tb_mpu;
   task automatic host_reg_write(bit [11:0] offset, bit [31:0] data);
     idle_inputs();
     host_req.wr_offset = offset[11:3];
-    host_req.wr_strb = offset[2] ? 8'hf0 : 8'h0f;
-    host_req.wr_data = offset[2] ? {data, 32'h0} : {32'h0, data};
-    host_req.wr_valid = 1'b1;
+    host_req.wr_strb   = offset[2] ? 8'hf0 : 8'h0f;
+    host_req.wr_data   = offset[2] ? {data, 32'h0} : {32'h0, data};
+    host_req.wr_valid  = 1'b1;
     @(posedge clk);
     void'(model_write(offset, data));
     #1;
@@ -451,18 +490,22 @@ module tb_mpu;
   task automatic host_reg_read_check(bit [11:0] offset, bit [31:0] expected);
     idle_inputs();
     host_req.rd_offset = offset[11:3];
-    host_req.rd_lanes = offset[2] ? 2'b10 : 2'b01;
+    host_req.rd_lanes  = offset[2] ? 2'b10 : 2'b01;
     #1;
     if (host_rsp.rd_data[32*offset[2]+:32] !== expected) begin
-      fail($sformatf("host read %03h = %08h, expected %08h", offset,
-                     host_rsp.rd_data[32*offset[2]+:32], expected));
+      fail($sformatf(
+           "host read %03h = %08h, expected %08h",
+           offset,
+           host_rsp.rd_data[32*offset[2]+:32],
+           expected
+           ));
     end
   endtask
 
   task automatic switch_to(int target);
     idle_inputs();
-    switch_req = 1'b1;
-    switch_set = 1'(target);
+    switch_req   = 1'b1;
+    switch_set   = 1'(target);
     core_running = 1'b0;
     do @(posedge clk); while (!switch_done);
     #1;
@@ -473,8 +516,8 @@ module tb_mpu;
 
   task automatic directed_check(bit [31:0] addr, bit user, mz_mpu_access_e access, bit expected,
                                 string name);
-    check_addr[0] = addr;
-    check_user[0] = user;
+    check_addr[0]   = addr;
+    check_user[0]   = user;
     check_access[0] = access;
     #1;
     if (model_allow(addr, user, int'(access)) != expected) fail($sformatf("model: %s", name));
@@ -503,8 +546,9 @@ module tb_mpu;
       random_cycle();
     end
 
-    $display("tb_mpu: seed %0d, %0d checks, %0d refused, %0d on overlaps, %0d unmatched, %0d writes dropped",
-             seed, checks_done, refusals, overlaps, unmatched, dropped_writes);
+    $display(
+        "tb_mpu: seed %0d, %0d checks, %0d refused, %0d on overlaps, %0d unmatched, %0d writes dropped",
+        seed, checks_done, refusals, overlaps, unmatched, dropped_writes);
     if (overlaps == 0 || unmatched == 0 || refusals == 0 || dropped_writes == 0) begin
       fail("random traffic missed a case class");
     end
