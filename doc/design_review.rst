@@ -57,8 +57,10 @@ R-1    A D-cache clean walk passes a line      data        Walks wait for the co
        loses a committed store, and an
        invalidate lets an old fill install.
 R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch;
-       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate and MPU cases wait for
-       after an overlay commit.                            changes and MPU switches.                  their units
+       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate case waits for its unit.
+       after an overlay commit.                            changes and MPU switches. The MPU switch   The MPU switch is built, and the test of a
+                                                           is a commit-stage redirect, and buffered   switch under a buffered loop is not yet
+                                                           words are checked on their F1 address.     written
 R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, Murphi store-path
        store to one DTCM word lose one of the  corruption  keeps the system port's bound.             model
        two bytes.
@@ -68,9 +70,10 @@ R-4    A failed store-miss fill loses the      data        The fill raises the i
                                                            abandoned.
 R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     not yet covered (no I-cache); rule in the
        the cache while region 4 stays LIVE.    corruption  the system reset domain.                   interface specification
-R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     not yet covered (no debug unit); rule in the
-       debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   interface specification
-       request that mz_tcm samples.                        access finishes.
+R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     ``reset_debug`` (PREADY during the reset);
+       debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   a reset with a TCM access in flight is not
+       request that mz_tcm samples.                        access finishes. mz_debug drains, then     yet covered
+                                                           resets itself from a flop.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

@@ -15,16 +15,17 @@ Features not built yet
   where the reference model performs them. The two store buffer entries kept for
   TCM and register stores have no use until DRAM stores exist, and are not
   implemented.
-- MPU: no execute or data permission check, so the MPU causes never occur.
 - Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
   forever, RETI returns to its fall-through address, and ILEVEL reads 8.
 - DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
   for a transfer.
 - Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
-- MPU_COMMIT ends with NOT_BUILT.
-- Debug unit: the APB port answers every transfer with PSLVERR, and BKPT
-  always traps.
-- Core-local register blocks at 0x1000 and above (interrupts, MPU, cache
+- Debug unit: the debugger cannot read or write the control registers
+  (REGSEL 64 and up). REGDATA answers those with PSLVERR.
+- Debug unit: no interrupt controller exists yet to mask interrupts while the
+  core is halted or stepping, and the performance counter overflow interrupt
+  and the cache miss counters have nothing connected.
+- Core-local register blocks at 0x1000, 0x3000 and 0x4000 (interrupts, cache
   control, DMA) are reserved until their units land.
 
 Failing tests
@@ -75,8 +76,23 @@ Weaknesses
 - Words served from a loop buffer get no BTB lookup, so a taken branch inside
   a body of 8 words or less mispredicts on every pass. Bodies longer than 8
   words do not use the buffer.
-- Fetch has no I-cache invalidate or MPU switch input yet, so the loop buffers
-  are cleared by the commit-stage redirect of ISYNC and by region flushes.
+- Fetch has no I-cache invalidate input yet, so the loop buffers are cleared
+  by the commit-stage redirect of ISYNC and by region flushes. An MPU set
+  switch is a commit-stage redirect as well, and loop buffer words are checked
+  on their F1 address against the set active then, so a buffer never serves
+  words passed by an older set.
+- The reference model has no MPU and no debug unit yet. The lockstep suite
+  therefore runs only with region 0 open, which is the reset state, and with
+  halts, steps and resumes that change no architectural state
+  (``debug_halt``). A committed BKPT with BKPT_EN set and debugger register
+  writes are not followed by the model.
+- The MPU checks and the debug unit have not been synthesized. The data checks
+  add 16 compares and a priority choice after the EX1 address add, ending at
+  the EX2 register.
+- There is no unit test of the APB side of mz_debug. Its register access, TCM
+  access and run control are covered by ``debug_halt`` only, and breakpoints,
+  watchpoints, BKPT_EN, the performance counters and the debug reset with a
+  TCM access in flight are not exercised by any test.
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.

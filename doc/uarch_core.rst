@@ -220,6 +220,13 @@ running_o, wfi_o    out    CORE_STATUS bits
 committed_pc_o      out    next PC after the last committed or trapped bundle
 irq_pending_i       in     ends a WFI wait, tied low by the top
 retire_o            out    one mz_retire_t per committed or trapped bundle
+mpu_region_i        in     active MPU set, for the fetch and data checks
+mpu_switch_req_i    in     MPU_COMMIT waits for a bundle boundary
+mpu_switch_o        out    the commit stage switches the set in this cycle
+dbg_i               in     run control, breakpoints and register access from
+                           mz_debug
+dbg_o               out    halt state, debug events, DPC, register data and
+                           counter events
 ==================  =====  ================================================
 
 The fetch, DTCM and register ports pass through to mz_fetch and mz_lsu, and their

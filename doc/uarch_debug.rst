@@ -22,7 +22,7 @@ blocks issue. DPC then holds that next PC, which is also the committed PC the
 host sees.
 
 - RESUME drops the halt request. The core redirects fetch to DPC and issues
-  again.
+  again. Where HALT and RESUME are written together, HALT wins.
 - STEP, while halted, lets exactly one bundle issue from DPC. The core halts
   again after that bundle commits or traps, so a step retires one bundle or
   takes its trap and then stops at the trap vector.
@@ -96,7 +96,9 @@ BKPT. It keeps the cause of the last halt until the next one.
 
 DPC and REGDATA can be written only while the core is halted, and REGDATA read
 only then. Other accesses to them get PSLVERR. A DPC write sets the committed
-PC, so RESUME and STEP start there.
+PC, so RESUME and STEP start there. Data and immediate registers are reached
+through the ports of slot 0 once EX1 to EX3 are empty. The control registers
+cannot be reached yet, and REGDATA with REGSEL 64 or above gets PSLVERR.
 
 MEM_DATA holds PREADY low until the system port answers. An address outside
 the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is
@@ -137,7 +139,10 @@ reset. While the request is low mz_debug:
 4. asserts its internal reset from a flop in the next cycle.
 
 The internal reset is released by the same flop when the request rises, so the
-first APB transfer after the reset is accepted normally. The reset clears the
+first APB transfer after the reset is accepted normally. A transfer still open
+when the reset asserts is never completed before it, and the requester sees it
+answered after the reset as a new transfer, with the registers at their reset
+values. The reset clears the
 halt request, the breakpoints and the watchpoints, so a core halted by the
 debugger resumes at DPC when the debug reset asserts.
 
@@ -164,8 +169,8 @@ apb_rsp_o       out    apb_rsp_t
 dbg_req_ni      in     logic                 synchronized debug reset request
 sys_req_o       out    sys_req_t             system port, requester SysSrcDebug
 sys_rsp_i       in     sys_rsp_t
-core_o          out    mz_dbg_core_req_t     run control, breakpoints, register access
-core_i          in     mz_dbg_core_rsp_t     halted, events, register data, counter events
+core_o          out    mz_dbg_req_t     run control, breakpoints, register access
+core_i          in     mz_dbg_rsp_t     halted, events, register data, counter events
 cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
 perf_irq_o      out    logic                 counter overflow interrupt, level
 ==============  =====  ====================  ============================================

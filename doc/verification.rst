@@ -132,7 +132,9 @@ Command                                               Action
 ``latency baseline`` / ``latency check extra=N``      stores the worst host read latency so far, then
                                                       checks the later worst against it plus N
 ``gap PCT`` / ``ready PCT``                           AP gaps before valids and BREADY, RREADY duty
-``apb read|write ADDR [DATA]``                        one APB transfer, PREADY required within 200 cycles
+``apb read|write ADDR [DATA]``                        one APB transfer, PREADY required within 200 cycles.
+                                                      ``expect=V``, ``mask=M`` and ``err=E`` check PRDATA
+                                                      and PSLVERR
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
@@ -204,6 +206,10 @@ reset_core         core reset with the program storing and traffic in         DR
                    in the DTCM, RUN again
 reset_debug        debug reset with an APB transfer offered during it,        debug
                    traffic and the program unaffected                         reset
+debug_halt         halt and two steps of a running loop, DSTATUS, HALTED in
+                   CORE_STATUS, a data register read and a control register
+                   refused, TCM write and read over APB with MEM_ADDR
+                   increment, an unmapped MEM_ADDR, resume, all in lockstep
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
@@ -262,8 +268,9 @@ These tests wait for their units and are not in the suite yet:
   (DR-1), DMA abort against another channel on the same bank
 - REPART with the PC in region 4 and with a transfer open (DR-3), core reset
   with a LIVE region 4
-- MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
-  an MPU fault
+- MPU faults on fetch and both data slots, MPU_COMMIT at a bundle boundary,
+  and a fused constant in a bundle that takes an MPU fault (these need the
+  MPU in the reference model)
 - dbg_presetn_i falling in every phase of a debugger write into the DTCM
   while the DMA fills frames: the write lands whole or not at all, PREADY is
   low, and no other DTCM word changes (R-6)
@@ -334,8 +341,9 @@ cycles for one system request, is measured directly in the TCM unit test,
 where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
-Interrupts, caches, DMA, MPU, debug and the commands other than OVL_COMMIT are
-not tested.
+Interrupts, caches, DMA and the commands other than OVL_COMMIT and MPU_COMMIT
+are not tested at the top level. The MPU is tested by its unit test
+(``make test-mpu``), and the debug unit only by ``debug_halt``.
 
 Mutation
 --------

@@ -47,8 +47,13 @@ What is built and runs in the tests:
   zero-overhead loops whose back edges fetch predicts, with 8-word loop
   buffers for short bodies.
 
-Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache, MPU,
-interrupt controller, DMA and debug unit, and the commands that need them.
+- An MPU with 16 regions in an active and a shadow set, checked on fetch and on
+  both memory slots, switched at a bundle boundary by MPU_COMMIT.
+- An APB debug unit with halt, resume and single step, four breakpoints, two
+  watchpoints, core register and TCM access, and eight performance counters.
+
+Not built yet, and listed in doc/known_issues.rst: the I-cache, D-cache,
+interrupt controller and DMA, and the commands that need them.
 
 ## Documents
 
