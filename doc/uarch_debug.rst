@@ -169,8 +169,9 @@ apb_rsp_o       out    apb_rsp_t
 dbg_req_ni      in     logic                 synchronized debug reset request
 sys_req_o       out    sys_req_t             system port, requester SysSrcDebug
 sys_rsp_i       in     sys_rsp_t
-core_o          out    mz_dbg_req_t     run control, breakpoints, register access
-core_i          in     mz_dbg_rsp_t     halted, events, register data, counter events
+core_o          out    mz_dbg_req_t          run control, breakpoints, register access
+core_i          in     mz_dbg_rsp_t          halted, events, register data, counter events
 cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
 perf_irq_o      out    logic                 counter overflow interrupt, level
+trace_o         out    mz_dbg_trace_t        debugger register writes, to trace_o.dbg
 ==============  =====  ====================  ============================================
