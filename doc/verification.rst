@@ -210,6 +210,10 @@ debug_halt         halt and two steps of a running loop, DSTATUS, HALTED in
                    CORE_STATUS, a data register read and a control register
                    refused, TCM write and read over APB with MEM_ADDR
                    increment, an unmapped MEM_ADDR, resume, all in lockstep
+debug_break        a breakpoint taken before its bundle on two passes, a
+                   write watchpoint that halts after the store commits,
+                   counters held while halted, a counter wrap and its
+                   overflow bit, all in lockstep
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
