@@ -20,8 +20,6 @@ Features not built yet
 - DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
   for a transfer.
 - Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
-- Debug unit: the debugger cannot read or write the control registers
-  (REGSEL 64 and up). REGDATA answers those with PSLVERR.
 - Debug unit: no interrupt controller exists yet to mask interrupts while the
   core is halted or stepping, and the performance counter overflow interrupt
   and the cache miss counters have nothing connected.

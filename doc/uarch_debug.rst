@@ -97,8 +97,11 @@ BKPT. It keeps the cause of the last halt until the next one.
 DPC and REGDATA can be written only while the core is halted, and REGDATA read
 only then. Other accesses to them get PSLVERR. A DPC write sets the committed
 PC, so RESUME and STEP start there. Data and immediate registers are reached
-through the ports of slot 0 once EX1 to EX3 are empty. The control registers
-cannot be reached yet, and REGDATA with REGSEL 64 or above gets PSLVERR.
+through the ports of slot 0 once EX1 to EX3 are empty, and control registers
+through the MTC and MFC paths of the commit stage, which EX2 leaves free while
+the core is halted. A control register write keeps the bits an MTC keeps. A
+REGSEL that names no register (36 to 63, 128 and up, a reserved control
+register) and a write of ILEVEL get PSLVERR.
 
 MEM_DATA holds PREADY low until the system port answers. An address outside
 the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is

@@ -207,8 +207,10 @@ reset_core         core reset with the program storing and traffic in         DR
 reset_debug        debug reset with an APB transfer offered during it,        debug
                    traffic and the program unaffected                         reset
 debug_halt         halt and two steps of a running loop, DSTATUS, HALTED in
-                   CORE_STATUS, a data register read and a control register
-                   refused, TCM write and read over APB with MEM_ADDR
+                   CORE_STATUS, data, immediate and control register reads
+                   and writes with their dropped bits, reserved and
+                   read-only registers refused, TCM write and read over APB
+                   with MEM_ADDR
                    increment, an unmapped MEM_ADDR, resume, all in lockstep
 debug_break        a breakpoint taken before its bundle on two passes, a
                    write watchpoint that halts after the store commits,

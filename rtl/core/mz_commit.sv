@@ -59,10 +59,7 @@ module mz_commit
 
     // Debug
     input  logic        running_i,
-    // The register index is used by the issue stage only
-    // verilator lint_off UNUSEDSIGNAL
     input  mz_dbg_req_t dbg_i,
-    // verilator lint_on UNUSEDSIGNAL
     output mz_dbg_rsp_t dbg_o,
     output logic        dbg_step_o
 );
@@ -316,30 +313,47 @@ module mz_commit
       || dbg_take || dbg_resume;
   assign redirect_pc_o = fire ? next_pc : committed_pc_q;
 
+  // DEBUGGER CONTROL REGISTER ACCESS
+  // A halted core has no bundle in EX2, so the debugger takes over the MTC
+  // and MFC paths and their register number.
+  logic dbg_cr;
+  logic dbg_cr_legal;
+  logic dbg_cr_we;
+  logic [CrIdxWidth-1:0] cr_sel;
+  word_t cr_src;
+
+  assign dbg_cr = dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegCr);
+  assign dbg_cr_legal = (dbg_i.reg_idx <= CrIlevel) || (dbg_i.reg_idx >= CrAgFirst);
+  assign dbg_cr_we = dbg_cr && dbg_i.reg_we && dbg_cr_legal && (dbg_i.reg_idx != CrIlevel);
+  assign cr_sel = dbg_cr ? dbg_i.reg_idx : ctrl.cr;
+  assign cr_src = dbg_cr ? dbg_i.reg_wdata : ex2_ctrl_data_i;
+
   // MTC
   word_t mtc_data;
   logic  own_cr;
+  logic  cr_we;
 
   always_comb begin
-    unique case (ctrl.cr)
-      CrStatus, CrTstatus: mtc_data = ex2_ctrl_data_i & StatusMask;
-      CrEpc, CrLs0, CrLe0, CrLs1, CrLe1: mtc_data = ex2_ctrl_data_i & WordAlignMask;
-      CrCause: mtc_data = ex2_ctrl_data_i & CauseMask;
-      CrVbase: mtc_data = ex2_ctrl_data_i & VbaseMask;
-      CrAgBrev: mtc_data = ex2_ctrl_data_i & AgBrevMask;
-      default: mtc_data = ex2_ctrl_data_i;
+    unique case (cr_sel)
+      CrStatus, CrTstatus: mtc_data = cr_src & StatusMask;
+      CrEpc, CrLs0, CrLe0, CrLs1, CrLe1: mtc_data = cr_src & WordAlignMask;
+      CrCause: mtc_data = cr_src & CauseMask;
+      CrVbase: mtc_data = cr_src & VbaseMask;
+      CrAgBrev: mtc_data = cr_src & AgBrevMask;
+      default: mtc_data = cr_src;
     endcase
   end
 
-  assign own_cr = (ctrl.cr < CrAgBrev);
-  assign lsu_cr_we_o = commit_o && is_mtc && !own_cr;
-  assign lsu_cr_idx_o = ctrl.cr;
+  assign cr_we = (commit_o && is_mtc) || dbg_cr_we;
+  assign own_cr = (cr_sel < CrAgBrev);
+  assign lsu_cr_we_o = cr_we && !own_cr;
+  assign lsu_cr_idx_o = cr_sel;
   assign lsu_cr_wdata_o = mtc_data;
 
   // CONTROL REGISTER UPDATE
   logic own_we;
 
-  assign own_we = commit_o && is_mtc && own_cr;
+  assign own_we = cr_we && own_cr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,7 +372,7 @@ module mz_commit
     end else if (commit_o && is_rte) begin
       status_q <= tstatus_q;
     end else if (own_we) begin
-      unique case (ctrl.cr)
+      unique case (cr_sel)
         CrStatus: status_q <= mtc_data[1:0];
         CrEpc: epc_q <= mtc_data;
         CrCause: cause_q <= mtc_data;
@@ -399,17 +413,17 @@ module mz_commit
       loop_start_q <= '0;
       loop_end_q   <= '0;
       loop_count_q <= '0;
-    end else if (commit_o) begin
+    end else if (commit_o || dbg_cr_we) begin
       for (int n = 0; n < NumLoops; n++) begin
-        if (loop_we[n]) begin
+        if (commit_o && loop_we[n]) begin
           loop_start_q[n] <= loop_start_d[n];
           loop_end_q[n]   <= loop_end_d[n];
           loop_count_q[n] <= loop_count_d[n];
-        end else if (own_we && (ctrl.cr == CrLs0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
           loop_start_q[n] <= mtc_data;
-        end else if (own_we && (ctrl.cr == CrLe0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
           loop_end_q[n] <= mtc_data;
-        end else if (own_we && (ctrl.cr == CrLc0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
           loop_count_q[n] <= mtc_data;
         end
       end
@@ -418,10 +432,10 @@ module mz_commit
 
   // MFC READ
   // MFC reads in EX2, where every older bundle has committed, so it needs no drain.
-  assign lsu_cr_rd_idx_o = ctrl.cr;
+  assign lsu_cr_rd_idx_o = cr_sel;
 
   always_comb begin
-    unique case (ctrl.cr)
+    unique case (cr_sel)
       CrStatus: mfc_data_o = {30'b0, status_q};
       CrEpc: mfc_data_o = epc_q;
       CrCause: mfc_data_o = cause_q;
@@ -479,8 +493,7 @@ module mz_commit
   assign committed_pc_o = committed_pc_q;
 
   // DEBUG RESPONSE
-  // The debugger cannot reach the control registers yet, so an access of that
-  // kind answers with an error.
+  // A control register write answers with the value kept, as the trace needs.
   always_comb begin
     dbg_o = '0;
     dbg_o.running = running_i;
@@ -488,11 +501,13 @@ module mz_commit
     dbg_o.event_valid = dbg_take;
     dbg_o.event_cause = dbg_cause;
     dbg_o.pc = committed_pc_q;
-    if (dbg_halted_q && dbg_i.reg_valid &&
-        ((dbg_i.reg_kind == DbgRegPc) || (dbg_i.reg_kind == DbgRegCr))) begin
+    if (dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegPc)) begin
       dbg_o.reg_ready = 1'b1;
-      dbg_o.reg_err   = dbg_i.reg_kind == DbgRegCr;
       dbg_o.reg_rdata = committed_pc_q;
+    end else if (dbg_cr) begin
+      dbg_o.reg_ready = 1'b1;
+      dbg_o.reg_err   = !dbg_cr_legal || (dbg_i.reg_we && (dbg_i.reg_idx == CrIlevel));
+      dbg_o.reg_rdata = dbg_i.reg_we ? mtc_data : mfc_data_o;
     end
   end
 
