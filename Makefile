@@ -28,6 +28,7 @@ lint:
 -include dv/unit/host/host.mk
 -include dv/unit/fetch/fetch.mk
 -include dv/unit/mpu/mpu.mk
+-include dv/unit/debug/debug.mk
 
 RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
@@ -37,7 +38,7 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-mpu
+test-unit: test-model test-exu test-mem test-host test-fetch test-mpu test-debug
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests

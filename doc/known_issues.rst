@@ -87,11 +87,9 @@ Weaknesses
 - The MPU checks and the debug unit have not been synthesized. The data checks
   add 16 compares and a priority choice after the EX1 address add, ending at
   the EX2 register.
-- There is no unit test of the APB side of mz_debug. ``debug_halt`` and
-  ``debug_break`` cover run control, register and TCM access, a breakpoint, a
-  write watchpoint and two counters. Read watchpoints, BKPT_EN, the stall
-  counters and the debug reset with a TCM access in flight are not exercised
-  by any test.
+- Read watchpoints, BKPT_EN and the stall counters of the real core are not
+  exercised by any test. The debug reset with a TCM access in flight is
+  tested in ``make test-debug`` against a stand-in of the system port only.
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.

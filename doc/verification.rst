@@ -257,6 +257,33 @@ and it must also agree with the plain FIR to within one count per pair. The
 IMDCT uses a Q15 basis with the same pair rule and is held to the float IMDCT
 within the coefficient rounding.
 
+MPU and debug unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two unit testbenches check these units against models of their own, on
+random traffic with fixed seeds.
+
+=============  =====================================================================
+Target         What it checks
+=============  =====================================================================
+test-mpu       mz_mpu and three mz_mpu_check instances against a model that walks
+               the regions from 15 down, with overlapping regions in a small
+               window, edges of each granule, both privilege levels and all three
+               access types every cycle, core and host writes in one cycle,
+               writes to the active set dropped, reserved offsets, partial host
+               strobes, switches with and without a running core, and the trace
+               events. Seeds 1 to 4, 20,000 cycles each
+test-debug     the APB side of mz_debug with a TCM responder and a core stand-in:
+               every register against a model, PSLVERR on reserved offsets,
+               partial strobes and register access while running, TCM reads and
+               writes with random grant and response delays and SLVERR rows,
+               MEM_ADDR increment, counters against an independent count, an
+               overflow and its interrupt, and the debug reset falling at 12
+               offsets into a TCM write (the write lands whole or the access was
+               never issued, PREADY stays low, the registers read their reset
+               values). Seeds 1 to 3
+=============  =====================================================================
+
 Later units
 ~~~~~~~~~~~
 
@@ -348,8 +375,8 @@ where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
 Interrupts, caches, DMA and the commands other than OVL_COMMIT and MPU_COMMIT
-are not tested at the top level. The MPU is tested by its unit test
-(``make test-mpu``), and the debug unit only by ``debug_halt``.
+are not tested at the top level. The MPU is tested by ``make test-mpu``, and the
+debug unit by ``make test-debug``, ``debug_halt`` and ``debug_break``.
 
 Mutation
 --------

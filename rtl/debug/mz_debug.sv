@@ -9,8 +9,11 @@ module mz_debug
     parameter type     sys_rsp_t = mz_sys_rsp_t
 ) (
     input logic clk_i,
-    input logic rst_ni,     // system reset, synchronized
-    input logic dbg_req_ni, // synchronized debug reset request
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,  // system reset, synchronized
+    /* verilator lint_on SYNCASYNCNET */
+    input logic dbg_req_ni,  // synchronized debug reset request
 
     // PPROT is accepted and not checked
     /* verilator lint_off UNUSEDSIGNAL */
