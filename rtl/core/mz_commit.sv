@@ -600,6 +600,15 @@ module mz_commit
   pc_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> next_pc[1:0] == 2'b00);
 
+  // Redirects that no leaving bundle asks for restart at the committed PC,
+  // which is right only while EX2 holds the next bundle to run.
+  ex2_is_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex2_valid_i && running_i |-> ex2_info_i.pc == committed_pc_q);
+
+  step_blocks_halt_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_step_q |-> !dbg_halted_q);
+
   mtc_in_slot2_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex2_valid_i |-> !(ex2_op_i[0].sys || ex2_op_i[1].sys || ex2_op_i[0].loop || ex2_op_i[1].loop));
