@@ -47,7 +47,18 @@ flush_region_o     out   logic                        pulse, OVL_COMMIT fetch dr
 flush_region_idx_o out   logic [2:0]
 a2d_pending_o      out   logic [15:0]                 interrupt sources 0 to 15
 ap_irq_o           out   logic
+core_halted_i      in    logic                        CORE_STATUS.HALTED, from the core
+mpu_req_o          out   hreg_req_t                   host register lanes of block 0x2000
+mpu_rsp_i          in    hreg_rsp_t                   answered in the cycle of the request
+mpu_switch_req_o   out   logic                        MPU_COMMIT waits for the switch
+mpu_switch_set_o   out   logic                        the set named by ARG0
+mpu_switch_done_i  in    logic                        pulse, the set is active
 ================== ===== ============================ ====================================
+
+Register beats whose offset lies in 0x2000 to 0x2FFF are passed to the MPU on
+mpu_req_o instead of the host registers, with the same lanes, strobes and
+error rules. MPU_COMMIT checks its set number in the check state and then
+waits in a state of its own until mpu_switch_done_i.
 
 The type parameters default to the mz_pkg structs.
 

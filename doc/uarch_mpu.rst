@@ -144,7 +144,7 @@ core_running_i    in     logic                           switch at once while lo
 core_switch_o     out    logic                           request to the commit stage
 core_switch_i     in     logic                           the commit stage switches in this cycle
 switch_done_o     out    logic                           pulse, the cycle after the switch
-region_o          out    mz_mpu_region_t [15:0]          the active set, from flops and one mux
+region_o          out    mz_mpu_set_t                    the active set, from flops and one mux
 trace_o           out    mz_mpu_trace_t                  writes and switches, registered
 ================  =====  ==============================  ==========================================
 
