@@ -71,14 +71,15 @@ The model applies them after the retire record of the same cycle.
 
 - mpu (mz_mpu_trace_t) has three write slots, in the order core write, host
   lane 0, host lane 1. A slot gives the block offset and the value stored,
-  after dropped bits, for every write that changed an MPU register of the
-  inactive set. Later slots win where two name one register. sw_valid and
+  after dropped bits, for every write that reached a region register of the
+  inactive set, whether or not the value changed. Later slots win where two name one register. sw_valid and
   sw_set give a set switch, which follows the writes of its cycle. A switch
   taken after a bundle appears with that bundle's record.
 - dbg (mz_dbg_trace_t) gives a debugger write of DPC or a core register:
   kind (0 data register, 1 immediate register, 2 control register, 3 PC),
-  index and value. Control register writes keep only the bits that an MTC
-  keeps.
+  index and the value kept, so a control register write shows only the bits
+  that an MTC keeps. It appears two cycles after the core took the write,
+  while the core is halted.
 
 Address map
 -----------

@@ -159,7 +159,7 @@ the retire records through them. The trace carries what the model cannot see:
   halted. A BKPT bundle that committed has it set, which tells the model that
   BKPT was a debug entry and not a trap.
 - ``trace.dbg`` reports every debugger write to DPC or a core register with the
-  value written, in the cycle after the write.
+  value kept, while the core is still halted.
 
 Ports of mz_debug
 -----------------

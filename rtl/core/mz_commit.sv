@@ -274,7 +274,7 @@ module mz_commit
   assign dbg_stop_idle = dbg_i.halt && running_i && !dbg_halted_q && !dbg_step_q && !ex2_valid_i
       && !hold_i;
   assign dbg_take = dbg_stop_before || dbg_stop_after || dbg_stop_idle;
-  assign dbg_resume = dbg_halted_q && (!dbg_i.halt || dbg_i.step);
+  assign dbg_resume = dbg_halted_q && !hold_i && (!dbg_i.halt || dbg_i.step);
 
   always_comb begin
     if (dbg_stop_before) dbg_cause = DbgCauseBreakpoint;
