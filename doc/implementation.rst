@@ -114,6 +114,15 @@ mz_core          159,228  19,529.6    13,259  191.1       0        836.6
 mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
+The table predates the MPU. With the MPU data checks in the LSU, ``make synth
+UNIT=mz_lsu`` gives 35,898 cells, 4,416.3 um2, 2,691 flops and -160.2 ps of
+setup slack on the same ``op_i`` to ``dtcm_req_o`` path as below (two failing
+endpoints, 227.1 ps in total), with 1,257.3 ps of register-to-register slack.
+The EX1 address now also drives the 32 compares of each slot's MPU check,
+and the added load slows the address add that the DTCM request waits for.
+The check itself ends at the EX2 register. The top has not been synthesized
+with the MPU and the debug unit.
+
 The fetch row predates the loop buffers. With them, ``make synth UNIT=mz_fetch``
 gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from
 ``itcm_rsp_i`` through the check of a predicted word in F2 into the restore of

@@ -84,9 +84,11 @@ Weaknesses
   halts, steps and resumes that change no architectural state
   (``debug_halt``). A committed BKPT with BKPT_EN set and debugger register
   writes are not followed by the model.
-- The MPU checks and the debug unit have not been synthesized. The data checks
-  add 16 compares and a priority choice after the EX1 address add, ending at
-  the EX2 register.
+- With the MPU data checks, mz_lsu synthesized alone misses its port budget by
+  160 ps on the path from the EX1 address generator to the DTCM request,
+  against 33 ps before, because the address add now also drives the MPU
+  compares (``make synth UNIT=mz_lsu``). The top and mz_debug have not been
+  synthesized with the new units.
 - Read watchpoints, BKPT_EN and the stall counters of the real core are not
   exercised by any test. The debug reset with a TCM access in flight is
   tested in ``make test-debug`` against a stand-in of the system port only.
