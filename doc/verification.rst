@@ -345,8 +345,8 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 42 passed, 0 failed and one listed
-known issue, and every cover point is hit.
+build host. The unit tests pass, the lockstep suite ends with 44 passed, 0
+failed and one listed known issue, and every cover point is hit.
 
 ====================================  ===================  ===============================
 Measurement                           Result               Target
