@@ -396,7 +396,6 @@ module mz_issue
   addr_t commit_pc;
   mz_dbg_rsp_t commit_dbg;
   logic dbg_step;
-  logic running_q;
 
   mz_commit #(
       .Cfg(Cfg)
@@ -434,7 +433,7 @@ module mz_issue
       .irq_pending_i    (irq_pending_i),
       .mpu_switch_req_i (mpu_switch_req_i),
       .mpu_switch_o     (mpu_switch_o),
-      .running_i        (running_q),
+      .running_i        (running_o),
       .dbg_i            (dbg_i),
       .dbg_o            (commit_dbg),
       .dbg_step_o       (dbg_step),
@@ -465,6 +464,7 @@ module mz_issue
   end
 
   // RUN STATE
+  logic running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
