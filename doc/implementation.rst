@@ -120,8 +120,11 @@ setup slack on the same ``op_i`` to ``dtcm_req_o`` path as below (two failing
 endpoints, 227.1 ps in total), with 1,257.3 ps of register-to-register slack.
 The EX1 address now also drives the 32 compares of each slot's MPU check,
 and the added load slows the address add that the DTCM request waits for.
-The check itself ends at the EX2 register. The top has not been synthesized
-with the MPU and the debug unit.
+The check itself ends at the EX2 register. ``make synth UNIT=mz_debug`` gives
+5,916 cells, 764.0 um2, 801 flops and 618.6 ps of setup slack, from PADDR to
+PRDATA, with 2,123.3 ps of register-to-register slack. Its internal reset
+flop drives 798 flop resets. The top has not been synthesized with the MPU
+and the debug unit.
 
 The fetch row predates the loop buffers. With them, ``make synth UNIT=mz_fetch``
 gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from

@@ -87,8 +87,11 @@ Weaknesses
 - With the MPU data checks, mz_lsu synthesized alone misses its port budget by
   160 ps on the path from the EX1 address generator to the DTCM request,
   against 33 ps before, because the address add now also drives the MPU
-  compares (``make synth UNIT=mz_lsu``). The top and mz_debug have not been
-  synthesized with the new units.
+  compares (``make synth UNIT=mz_lsu``). The top has not been synthesized with
+  the new units.
+- The internal debug reset leaves one flop and reaches 798 flop resets in
+  mz_debug. Its buffer tree and its recovery and removal timing are for the
+  first layout to check.
 - Read watchpoints, BKPT_EN and the stall counters of the real core are not
   exercised by any test. The debug reset with a TCM access in flight is
   tested in ``make test-debug`` against a stand-in of the system port only.
