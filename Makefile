@@ -31,6 +31,8 @@ lint:
 -include dv/unit/dma/dma.mk
 -include dv/unit/dcache/dcache.mk
 -include dv/unit/irq/irq.mk
+-include dv/unit/mpu/mpu.mk
+-include dv/unit/debug/debug.mk
 
 RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
@@ -40,7 +42,8 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache test-irq
+test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache test-irq \
+	test-mpu test-debug
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests

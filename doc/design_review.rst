@@ -68,8 +68,10 @@ R-1    A D-cache clean walk passes a line      data        Walks wait for the co
        loses a committed store, and an                                                                the interrupt case: not yet covered
        invalidate lets an old fill install.
 R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch;
-       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate and MPU cases wait for
-       after an overlay commit.                            changes and MPU switches.                  their units
+       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate case waits for its unit.
+       after an overlay commit.                            changes and MPU switches. The MPU switch   The MPU switch is built, and the test of a
+                                                           is a commit-stage redirect, and buffered   switch under a buffered loop is not yet
+                                                           words are checked on their F1 address.     written
 R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, Murphi store-path
        store to one DTCM word lose one of the  corruption  keeps the system port's bound.             model
        two bytes.

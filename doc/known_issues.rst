@@ -45,6 +45,16 @@ Features not built yet
   refuse with BUSY for a transfer into region 4 for the same reason.
 - Core-local register blocks at 0x2000 and above (MPU, cache control, DMA) are
   reserved until their units land.
+- Interrupt controller: irq_i and the doorbells raise nothing, WFI waits
+  forever, RETI returns to its fall-through address, and ILEVEL reads 8.
+- DMA: OVL_LOAD and DMA_ABORT end with NOT_BUILT, and OVL_COMMIT never waits
+  for a transfer.
+- Way conversion: REPART ends with NOT_BUILT and region 4 answers DECERR.
+- Debug unit: no interrupt controller exists yet to mask interrupts while the
+  core is halted or stepping, and the performance counter overflow interrupt
+  and the cache miss counters have nothing connected.
+- Core-local register blocks at 0x1000, 0x3000 and 0x4000 (interrupts, cache
+  control, DMA) are reserved until their units land.
 
 Failing tests
 -------------
@@ -135,6 +145,35 @@ Weaknesses
   isa_loop, loop_restore, random), where the lockstep model checks results.
 - No test runs an interrupted loop, because there is no interrupt controller
   yet. Its return is a commit redirect and restores the committed loop state.
+- Fetch forgets its loop counts after any redirect, so a loop with a register
+  count, or one in which a branch mispredicted, pays one repair of about five
+  cycles at its exit. The loop copy carried with a branch bundle is not built.
+- After an MTC to a loop register, fetch keeps its old copy of the loop until
+  the next LOOP set-up, and commit repairs every wrong guess.
+- Words served from a loop buffer get no BTB lookup, so a taken branch inside
+  a body of 8 words or less mispredicts on every pass. Bodies longer than 8
+  words do not use the buffer.
+- Fetch has no I-cache invalidate input yet, so the loop buffers are cleared
+  by the commit-stage redirect of ISYNC and by region flushes. An MPU set
+  switch is a commit-stage redirect as well, and loop buffer words are checked
+  on their F1 address against the set active then, so a buffer never serves
+  words passed by an older set.
+- The reference model has no MPU and no debug unit yet. The lockstep suite
+  therefore runs only with region 0 open, which is the reset state, and with
+  halts, steps and resumes that change no architectural state
+  (``debug_halt``). A committed BKPT with BKPT_EN set and debugger register
+  writes are not followed by the model.
+- With the MPU data checks, mz_lsu synthesized alone misses its port budget by
+  160 ps on the path from the EX1 address generator to the DTCM request,
+  against 33 ps before, because the address add now also drives the MPU
+  compares (``make synth UNIT=mz_lsu``). The top has not been synthesized with
+  the new units.
+- The internal debug reset leaves one flop and reaches 798 flop resets in
+  mz_debug. Its buffer tree and its recovery and removal timing are for the
+  first layout to check.
+- Read watchpoints, BKPT_EN and the stall counters of the real core are not
+  exercised by any test. The debug reset with a TCM access in flight is
+  tested in ``make test-debug`` against a stand-in of the system port only.
 - mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.

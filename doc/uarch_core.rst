@@ -236,6 +236,13 @@ irq_req_i           in     candidate source, running level, saved PC and
                            STATUS of the running level
 irq_ack_o           out    entry taken, or RETI committed with a level
 retire_o            out    one mz_retire_t per committed or trapped bundle
+mpu_region_i        in     active MPU set, for the fetch and data checks
+mpu_switch_req_i    in     MPU_COMMIT waits for a bundle boundary
+mpu_switch_o        out    the commit stage switches the set in this cycle
+dbg_i               in     run control, breakpoints and register access from
+                           mz_debug
+dbg_o               out    halt state, debug events, DPC, register data and
+                           counter events
 ==================  =====  ================================================
 
 The fetch, DTCM and register ports pass through to mz_fetch and mz_lsu, and their

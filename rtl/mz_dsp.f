@@ -8,6 +8,7 @@ rtl/core/exu/mz_mul32.sv
 rtl/core/exu/mz_dmac.sv
 rtl/core/exu/mz_xshift.sv
 rtl/core/mz_fetch_pkg.sv
+rtl/mpu/mz_mpu_check.sv
 rtl/core/mz_btb.sv
 rtl/core/mz_return_stack.sv
 rtl/core/mz_loop_predict.sv
@@ -55,4 +56,6 @@ rtl/host/mz_host_seq.sv
 rtl/dma/mz_dma_chan.sv
 rtl/dma/mz_dma_buf.sv
 rtl/dma/mz_dma.sv
+rtl/mpu/mz_mpu.sv
+rtl/debug/mz_debug.sv
 rtl/mz_dsp.sv

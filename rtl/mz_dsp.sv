@@ -40,8 +40,8 @@ module mz_dsp
       .rst_no(sys_rst_n)
   );
 
-  // The debug unit is not built yet, so its synchronized reset only feeds the
-  // idle APB responder below.
+  // The synchronized debug reset is a request to mz_debug, which drains and
+  // then resets itself from a flop.
   mz_reset_sync u_dbg_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni & dbg_presetn_i),
@@ -92,6 +92,11 @@ module mz_dsp
   logic                               irq_pending;
   mz_irq_req_t                        irq_req;
   mz_irq_ack_t                        irq_ack;
+  mz_mpu_set_t                        mpu_region;
+  logic                               mpu_core_switch_req;
+  logic                               mpu_core_switch;
+  mz_dbg_req_t                        dbg_core_req;
+  mz_dbg_rsp_t                        dbg_core_rsp;
 
   mz_core #(
       .Cfg(Cfg)
@@ -129,6 +134,11 @@ module mz_dsp
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .fetch_inval_i     (icache_fetch_inval),
+      .mpu_region_i      (mpu_region),
+      .mpu_switch_req_i  (mpu_core_switch_req),
+      .mpu_switch_o      (mpu_core_switch),
+      .dbg_i             (dbg_core_req),
+      .dbg_o             (dbg_core_rsp),
       .retire_o          (retire)
   );
 
@@ -141,12 +151,6 @@ module mz_dsp
       .block_req_o(creg_block_req),
       .block_rsp_i(creg_block_rsp)
   );
-
-  // Blocks of units not built yet answer every offset as reserved
-  always_comb begin
-    creg_block_rsp[CregBlockMpu] = '0;
-    creg_block_rsp[CregBlockMpu].err = 1'b1;
-  end
 
   // CACHES
   mz_creg_req_t                          icache_creg_req;
@@ -199,7 +203,8 @@ module mz_dsp
     dcache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
         creg_block_req[CregBlockCache].offset[CacheHalfBit];
     creg_block_rsp[CregBlockCache] = icache_creg_rsp;
-    if (creg_block_req[CregBlockCache].offset[CacheHalfBit]) creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
+    if (creg_block_req[CregBlockCache].offset[CacheHalfBit])
+      creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
   end
 
 
@@ -248,8 +253,6 @@ module mz_dsp
   mz_sys_req_t                   sys_req;
   mz_sys_rsp_t                   sys_rsp;
 
-  // The debug requester is not built yet
-  assign sys_port_req[SysSrcDebug] = '0;
 
   mz_sys_arb #(
       .Cfg     (Cfg),
@@ -294,8 +297,35 @@ module mz_dsp
       .itcm_write_o      (itcm_write)
   );
 
+  // MPU
+  mz_hreg_req_t  mpu_host_req;
+  mz_hreg_rsp_t  mpu_host_rsp;
+  logic          mpu_switch_req;
+  logic          mpu_switch_set;
+  logic          mpu_switch_done;
+  mz_mpu_trace_t mpu_trace;
+
+  mz_mpu #(
+      .Cfg(Cfg)
+  ) u_mpu (
+      .clk_i         (clk_i),
+      .rst_ni        (core_rst_n),
+      .creg_req_i    (creg_block_req[CregBlockMpu]),
+      .creg_rsp_o    (creg_block_rsp[CregBlockMpu]),
+      .host_req_i    (mpu_host_req),
+      .host_rsp_o    (mpu_host_rsp),
+      .switch_req_i  (mpu_switch_req),
+      .switch_set_i  (mpu_switch_set),
+      .core_running_i(core_running),
+      .core_switch_o (mpu_core_switch_req),
+      .core_switch_i (mpu_core_switch),
+      .switch_done_o (mpu_switch_done),
+      .region_o      (mpu_region),
+      .trace_o       (mpu_trace)
+  );
+
   // HOST
-  logic cmd_done;
+  logic                 cmd_done;
   logic          [15:0] a2d_pending;
   mz_dma_cmd_t          dma_cmd;
   mz_dma_state_t        dma_state;
@@ -336,7 +366,13 @@ module mz_dsp
       .icache_inval_o    (icache_seq_inval),
       .inval_done_i      (icache_seq_inval_done),
       .release_ways_o    (icache_release_ways),
-      .release_done_i    (icache_release_done)
+      .release_done_i    (icache_release_done),
+      .core_halted_i     (dbg_core_rsp.halted),
+      .mpu_req_o         (mpu_host_req),
+      .mpu_rsp_i         (mpu_host_rsp),
+      .mpu_switch_req_o  (mpu_switch_req),
+      .mpu_switch_set_o  (mpu_switch_set),
+      .mpu_switch_done_i (mpu_switch_done)
   );
 
   // DMA
@@ -363,10 +399,12 @@ module mz_dsp
   // INTERRUPTS
   // Internal sources 24 to 31, in the order of the interrupt registers
   logic [7:0] internal_irq;
+  logic       dbg_perf_irq;
 
   always_comb begin
     internal_irq = '0;
     internal_irq[IrqSrcDcacheBusErr-IrqSrcInternal] = dcache_bus_err_irq;
+    internal_irq[IrqSrcPerfOverflow-IrqSrcInternal] = dbg_perf_irq;
     internal_irq[IrqSrcSequencer-IrqSrcInternal] = cmd_done;
   end
 
@@ -386,22 +424,34 @@ module mz_dsp
       .irq_ack_i     (irq_ack)
   );
 
-  // UNITS NOT BUILT YET
-  // The MPU and debug unit come later. The APB port answers every transfer
-  // with an error.
+  // DEBUG
+  // A line fill requested by either cache counts as its miss
+  logic          [1:0] cache_miss;
+  mz_dbg_trace_t       dbg_trace;
 
-  // Inputs of the units not built yet are read by nothing until they land
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{creg_block_req[CregBlockMpu], sys_port_rsp[SysSrcDebug], apb_req_i.pwrite,
-                          apb_req_i.paddr, apb_req_i.pwdata, apb_req_i.pstrb, apb_req_i.pprot};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign cache_miss = {
+    cache_client_req[1].ar_valid && cache_client_rsp[1].ar_ready,
+    cache_client_req[0].ar_valid && cache_client_rsp[0].ar_ready
+  };
 
-  always_comb begin
-    apb_rsp_o = '0;
-    apb_rsp_o.pready = dbg_rst_n;
-    apb_rsp_o.pslverr = apb_req_i.psel & apb_req_i.penable;
-  end
+  mz_debug #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_debug (
+      .clk_i       (clk_i),
+      .rst_ni      (sys_rst_n),
+      .dbg_req_ni  (dbg_rst_n),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .sys_req_o   (sys_port_req[SysSrcDebug]),
+      .sys_rsp_i   (sys_port_rsp[SysSrcDebug]),
+      .core_o      (dbg_core_req),
+      .core_i      (dbg_core_rsp),
+      .cache_miss_i(cache_miss),
+      .perf_irq_o  (dbg_perf_irq),
+      .trace_o     (dbg_trace)
+  );
 
   // TRACE
   // The trace leaves through a register, so the retire and write logic does
@@ -414,6 +464,8 @@ module mz_dsp
       trace_o.retire <= retire;
       trace_o.sys_write <= sys_write;
       trace_o.itcm_write <= itcm_write;
+      trace_o.mpu <= mpu_trace;
+      trace_o.dbg <= dbg_trace;
     end
   end
 

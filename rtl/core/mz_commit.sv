@@ -56,6 +56,8 @@ module mz_commit
     input  logic       boot_i,
     input  addr_t      boot_pc_i,
     input  logic       irq_pending_i,
+    input  logic       mpu_switch_req_i,
+    output logic       mpu_switch_o,
     output logic       wfi_o,
     output addr_t      committed_pc_o,
     output mz_retire_t retire_o,
@@ -63,7 +65,13 @@ module mz_commit
     // Interrupt entry and return
     input  mz_irq_req_t irq_req_i,
     input  logic        irq_block_i,  // not running, or the core-reset sequence
-    output mz_irq_ack_t irq_ack_o
+    output mz_irq_ack_t irq_ack_o,
+
+    // Debug
+    input  logic        running_i,
+    input  mz_dbg_req_t dbg_i,
+    output mz_dbg_rsp_t dbg_o,
+    output logic        dbg_step_o
 );
 
   localparam logic [1:0] NumLoops = 2'd2;
@@ -75,6 +83,7 @@ module mz_commit
   localparam logic [IrqLevelWidth:0] LevelNone = (IrqLevelWidth + 1)'(1 << IrqLevelWidth);
 
   // CONTROL REGISTERS
+  addr_t committed_pc_q;
   logic [1:0] status_q;
   logic [1:0] tstatus_q;
   addr_t epc_q;
@@ -84,6 +93,12 @@ module mz_commit
   addr_t [NumLoops-1:0] loop_start_q;
   addr_t [NumLoops-1:0] loop_end_q;
   word_t [NumLoops-1:0] loop_count_q;
+
+  // DEBUG STATE
+  logic dbg_halted_q;
+  logic dbg_step_q;
+  logic dbg_skip_bp_q;  // the first bundle after a resume passes its breakpoint
+  logic dbg_stop_before;
 
   // SLOT 2 OPERATION
   // verilator lint_off UNUSEDSIGNAL
@@ -103,12 +118,13 @@ module mz_commit
   logic reti_pop;
   addr_t irq_vector;
 
-  assign take = irq_pending_i && status_q[StatusIeBit] && !irq_block_i;
+  assign take = irq_pending_i && status_q[StatusIeBit] && !irq_block_i && !dbg_halted_q &&
+      !dbg_step_q;
   assign reti_pop = is_reti && (irq_req_i.ilevel != LevelNone);
   assign irq_vector = vbase_q + (addr_t'(irq_req_i.source) << $clog2(IrqVectorStride));
 
   assign ctrl = ex2_op_i[NumSlots-1];
-  assign fire = ex2_valid_i && !hold_i && !take;
+  assign fire = ex2_valid_i && !hold_i && !take && !dbg_stop_before;
   assign is_mtc = ctrl.sys && (ctrl.sys_fn == SysMtc);
   assign is_rte = ctrl.sys && (ctrl.sys_fn == SysRte);
   assign is_reti = ctrl.sys && (ctrl.sys_fn == SysReti);
@@ -128,7 +144,7 @@ module mz_commit
       slot2_sys_cause = CausePrivilege;
     end else if (ctrl.sys && (ctrl.sys_fn == SysTrap)) begin
       slot2_sys_cause = CauseTrap;
-    end else if (ctrl.sys && (ctrl.sys_fn == SysBkpt)) begin
+    end else if (ctrl.sys && (ctrl.sys_fn == SysBkpt) && !dbg_i.bkpt_en) begin
       slot2_sys_cause = CauseBreakpoint;
     end
   end
@@ -246,36 +262,138 @@ module mz_commit
     else fetched_pc = fallthrough;
   end
 
-  // A squashed bundle leaves no trace and runs again from its own address
+  // MPU SET SWITCH
+  // The switch follows the bundle leaving EX2 in this cycle, or is taken at
+  // once when EX2 is empty. Either way every younger bundle is fetched again
+  // and checked against the new set.
+  assign mpu_switch_o = mpu_switch_req_i && !take && (fire || (!ex2_valid_i && !hold_i));
+
+  // DEBUG HALT
+  // A breakpoint stops the EX2 bundle before it runs. Every other event
+  // stops after the bundle leaving EX2, or at once when EX2 is empty.
+  logic dbg_bp_hit;
+  logic dbg_wp_hit;
+  logic dbg_bkpt;
+  logic dbg_stop_after;
+  logic dbg_stop_idle;
+  logic dbg_take;
+  logic dbg_resume;
+  mz_dbg_cause_e dbg_cause;
+
+  always_comb begin
+    dbg_bp_hit = 1'b0;
+    for (int b = 0; b < NumBreakpoints; b++) begin
+      if (dbg_i.bp[b].enable && (dbg_i.bp[b].addr == ex2_info_i.pc[AddrWidth-1:2])) begin
+        dbg_bp_hit = 1'b1;
+      end
+    end
+    dbg_wp_hit = 1'b0;
+    for (int m = 0; m < NumMemSlots; m++) begin
+      for (int w = 0; w < NumWatchpoints; w++) begin
+        if (ex2_op_i[m+1].mem && (((mem_res_i[m].addr ^ dbg_i.wp[w].addr) & dbg_i.wp[w].mask) == '0)
+            && (ex2_op_i[m+1].store ? dbg_i.wp[w].write : dbg_i.wp[w].read)) begin
+          dbg_wp_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dbg_bkpt = ctrl.sys && (ctrl.sys_fn == SysBkpt) && dbg_i.bkpt_en;
+  // An interrupt entry wins over a halt at the same boundary, and a step
+  // waits for its bundle to run again after a D-cache replay.
+  assign dbg_stop_before = ex2_valid_i && !hold_i && running_i && !dbg_halted_q && !dbg_skip_bp_q
+      && dbg_bp_hit && !take;
+  assign dbg_stop_after = fire && ((dbg_step_q && !replay) || dbg_i.halt ||
+      (commit_o && (dbg_wp_hit || dbg_bkpt)));
+  assign dbg_stop_idle = dbg_i.halt && running_i && !dbg_halted_q && !dbg_step_q && !ex2_valid_i
+      && !hold_i && !take;
+  assign dbg_take = dbg_stop_before || dbg_stop_after || dbg_stop_idle;
+  assign dbg_resume = dbg_halted_q && !hold_i && (!dbg_i.halt || dbg_i.step);
+
+  always_comb begin
+    if (dbg_stop_before) dbg_cause = DbgCauseBreakpoint;
+    else if (dbg_step_q) dbg_cause = DbgCauseStep;
+    else if (commit_o && dbg_wp_hit) dbg_cause = DbgCauseWatchpoint;
+    else if (commit_o && dbg_bkpt) dbg_cause = DbgCauseBkpt;
+    else dbg_cause = DbgCauseHalt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_halted_q  <= 1'b0;
+      dbg_step_q    <= 1'b0;
+      dbg_skip_bp_q <= 1'b0;
+    end else begin
+      if (dbg_take) begin
+        dbg_halted_q <= 1'b1;
+        dbg_step_q   <= 1'b0;
+      end else if (dbg_resume) begin
+        dbg_halted_q <= 1'b0;
+        dbg_step_q   <= dbg_i.step;
+      end
+      if (dbg_resume) begin
+        dbg_skip_bp_q <= 1'b1;
+      end else if (fire) begin
+        dbg_skip_bp_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dbg_step_o = dbg_step_q;
+
+  // A squashed bundle leaves no trace and runs again from its own address. A
+  // redirect that no leaving bundle asks for starts at the committed PC.
   assign commit_o = fire && !trap && !replay;
-  assign flush_o = take || (fire && (trap || replay || is_rte || refetch || (next_pc != fetched_pc)));
+  assign flush_o = take || (fire && (trap || replay || is_rte || refetch || (next_pc != fetched_pc)))
+      || mpu_switch_o || dbg_take || dbg_resume;
   assign replay_o = fire && replay;
-  assign redirect_pc_o = take ? irq_vector : (replay ? ex2_info_i.pc : next_pc);
+  always_comb begin
+    if (take) redirect_pc_o = irq_vector;
+    else if (fire) redirect_pc_o = replay ? ex2_info_i.pc : next_pc;
+    else redirect_pc_o = committed_pc_q;
+  end
+
+  // DEBUGGER CONTROL REGISTER ACCESS
+  // A halted core has no bundle in EX2, so the debugger takes over the MTC
+  // and MFC paths and their register number.
+  logic dbg_cr;
+  logic dbg_cr_legal;
+  logic dbg_cr_we;
+  logic [CrIdxWidth-1:0] cr_sel;
+  word_t cr_src;
+
+  assign dbg_cr = dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegCr);
+  assign dbg_cr_legal = (dbg_i.reg_idx <= CrIlevel) || (dbg_i.reg_idx >= CrAgFirst);
+  assign dbg_cr_we = dbg_cr && dbg_i.reg_we && dbg_cr_legal && (dbg_i.reg_idx != CrIlevel);
+  assign cr_sel = dbg_cr ? dbg_i.reg_idx : ctrl.cr;
+  assign cr_src = dbg_cr ? dbg_i.reg_wdata : ex2_ctrl_data_i;
 
   // MTC
   word_t mtc_data;
   logic  own_cr;
+  logic  cr_we;
 
   always_comb begin
-    unique case (ctrl.cr)
-      CrStatus, CrTstatus: mtc_data = ex2_ctrl_data_i & StatusMask;
-      CrEpc, CrLs0, CrLe0, CrLs1, CrLe1: mtc_data = ex2_ctrl_data_i & WordAlignMask;
-      CrCause: mtc_data = ex2_ctrl_data_i & CauseMask;
-      CrVbase: mtc_data = ex2_ctrl_data_i & VbaseMask;
-      CrAgBrev: mtc_data = ex2_ctrl_data_i & AgBrevMask;
-      default: mtc_data = ex2_ctrl_data_i;
+    unique case (cr_sel)
+      CrStatus, CrTstatus: mtc_data = cr_src & StatusMask;
+      CrEpc, CrLs0, CrLe0, CrLs1, CrLe1: mtc_data = cr_src & WordAlignMask;
+      CrCause: mtc_data = cr_src & CauseMask;
+      CrVbase: mtc_data = cr_src & VbaseMask;
+      CrAgBrev: mtc_data = cr_src & AgBrevMask;
+      default: mtc_data = cr_src;
     endcase
   end
 
-  assign own_cr = (ctrl.cr < CrAgBrev);
-  assign lsu_cr_we_o = commit_o && is_mtc && !own_cr;
-  assign lsu_cr_idx_o = ctrl.cr;
+  assign cr_we = (commit_o && is_mtc) || dbg_cr_we;
+  assign own_cr = (cr_sel < CrAgBrev);
+  assign lsu_cr_we_o = cr_we && !own_cr;
+  assign lsu_cr_idx_o = cr_sel;
   assign lsu_cr_wdata_o = mtc_data;
 
   // CONTROL REGISTER UPDATE
   logic own_we;
 
-  assign own_we = commit_o && is_mtc && own_cr;
+  assign own_we = cr_we && own_cr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,7 +416,7 @@ module mz_commit
     end else if (commit_o && reti_pop) begin
       status_q <= irq_req_i.ret_status;
     end else if (own_we) begin
-      unique case (ctrl.cr)
+      unique case (cr_sel)
         CrStatus: status_q <= mtc_data[1:0];
         CrEpc: epc_q <= mtc_data;
         CrCause: cause_q <= mtc_data;
@@ -339,17 +457,17 @@ module mz_commit
       loop_start_q <= '0;
       loop_end_q   <= '0;
       loop_count_q <= '0;
-    end else if (commit_o) begin
+    end else if (commit_o || dbg_cr_we) begin
       for (int n = 0; n < NumLoops; n++) begin
-        if (loop_we[n]) begin
+        if (commit_o && loop_we[n]) begin
           loop_start_q[n] <= loop_start_d[n];
           loop_end_q[n]   <= loop_end_d[n];
           loop_count_q[n] <= loop_count_d[n];
-        end else if (own_we && (ctrl.cr == CrLs0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
           loop_start_q[n] <= mtc_data;
-        end else if (own_we && (ctrl.cr == CrLe0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
           loop_end_q[n] <= mtc_data;
-        end else if (own_we && (ctrl.cr == CrLc0 + CrIdxWidth'(3 * n))) begin
+        end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
           loop_count_q[n] <= mtc_data;
         end
       end
@@ -373,11 +491,11 @@ module mz_commit
         fetch_start[n] = loop_start_d[n];
         fetch_end[n]   = loop_end_d[n];
         fetch_count[n] = loop_count_d[n];
-      end else if (own_we && (ctrl.cr == CrLs0 + CrIdxWidth'(3 * n))) begin
+      end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
         fetch_start[n] = mtc_data;
-      end else if (own_we && (ctrl.cr == CrLe0 + CrIdxWidth'(3 * n))) begin
+      end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
         fetch_end[n] = mtc_data;
-      end else if (own_we && (ctrl.cr == CrLc0 + CrIdxWidth'(3 * n))) begin
+      end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
         fetch_count[n] = mtc_data;
       end
     end
@@ -413,10 +531,10 @@ module mz_commit
 
   // MFC READ
   // MFC reads in EX2, where every older bundle has committed, so it needs no drain.
-  assign lsu_cr_rd_idx_o = ctrl.cr;
+  assign lsu_cr_rd_idx_o = cr_sel;
 
   always_comb begin
-    unique case (ctrl.cr)
+    unique case (cr_sel)
       CrStatus: mfc_data_o = {30'b0, status_q};
       CrEpc: mfc_data_o = epc_q;
       CrCause: mfc_data_o = cause_q;
@@ -442,6 +560,8 @@ module mz_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wfi_q <= 1'b0;
+    end else if (dbg_take) begin
+      wfi_q <= 1'b0;
     end else if (commit_o && is_wfi) begin
       wfi_q <= !irq_pending_i;
     end else if (irq_pending_i) begin
@@ -452,7 +572,10 @@ module mz_commit
   assign wfi_o = wfi_q;
 
   // COMMITTED PC
-  addr_t committed_pc_q;
+  // A debugger write of DPC lands here, so resume and step start from it.
+  logic dbg_pc_we;
+
+  assign dbg_pc_we = dbg_halted_q && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,6 +586,8 @@ module mz_commit
       committed_pc_q <= irq_vector;
     end else if (fire && !replay) begin
       committed_pc_q <= next_pc;
+    end else if (dbg_pc_we) begin
+      committed_pc_q <= {dbg_i.reg_wdata[AddrWidth-1:2], 2'b00};
     end
   end
 
@@ -474,6 +599,25 @@ module mz_commit
     irq_ack_o.reti = commit_o && reti_pop;
     irq_ack_o.pc = committed_pc_q;
     irq_ack_o.status = status_q;
+  end
+
+  // DEBUG RESPONSE
+  // A control register write answers with the value kept, as the trace needs.
+  always_comb begin
+    dbg_o = '0;
+    dbg_o.running = running_i;
+    dbg_o.halted = dbg_halted_q;
+    dbg_o.event_valid = dbg_take;
+    dbg_o.event_cause = dbg_cause;
+    dbg_o.pc = committed_pc_q;
+    if (dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegPc)) begin
+      dbg_o.reg_ready = 1'b1;
+      dbg_o.reg_rdata = committed_pc_q;
+    end else if (dbg_cr) begin
+      dbg_o.reg_ready = 1'b1;
+      dbg_o.reg_err   = !dbg_cr_legal || (dbg_i.reg_we && (dbg_i.reg_idx == CrIlevel));
+      dbg_o.reg_rdata = dbg_i.reg_we ? mtc_data : mfc_data_o;
+    end
   end
 
   // RETIRE RECORD
@@ -523,6 +667,7 @@ module mz_commit
         retire_d.loop[n].count = loop_count_d[n];
       end
     end
+    retire_d.dbg_halt = dbg_stop_after;
     if (take) begin
       retire_d = '0;
       retire_d.valid = 1'b1;
@@ -584,6 +729,15 @@ module mz_commit
 
   pc_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> next_pc[1:0] == 2'b00);
+
+  // Redirects that no leaving bundle asks for restart at the committed PC,
+  // which is right only while EX2 holds the next bundle to run.
+  ex2_is_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex2_valid_i && running_i |-> ex2_info_i.pc == committed_pc_q);
+
+  step_blocks_halt_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_step_q |-> !dbg_halted_q);
 
   mtc_in_slot2_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,13 +3,13 @@ module mz_core
   import mz_pkg::*;
   import mz_issue_pkg::*;
 #(
-    parameter mz_cfg_t Cfg         = MzDefaultCfg,
-    parameter type     fetch_req_t = mz_fetch_req_t,
-    parameter type     fetch_rsp_t = mz_fetch_rsp_t,
-    parameter type     dtcm_req_t  = mz_dtcm_req_t,
-    parameter type     dtcm_rsp_t  = mz_dtcm_rsp_t,
-    parameter type     creg_req_t  = mz_creg_req_t,
-    parameter type     creg_rsp_t  = mz_creg_rsp_t,
+    parameter mz_cfg_t Cfg            = MzDefaultCfg,
+    parameter type     fetch_req_t    = mz_fetch_req_t,
+    parameter type     fetch_rsp_t    = mz_fetch_rsp_t,
+    parameter type     dtcm_req_t     = mz_dtcm_req_t,
+    parameter type     dtcm_rsp_t     = mz_dtcm_rsp_t,
+    parameter type     creg_req_t     = mz_creg_req_t,
+    parameter type     creg_rsp_t     = mz_creg_rsp_t,
     parameter type     dc_load_req_t  = mz_dc_load_req_t,
     parameter type     dc_load_rsp_t  = mz_dc_load_rsp_t,
     parameter type     dc_store_req_t = mz_dc_store_req_t
@@ -32,13 +32,13 @@ module mz_core
     output mz_irq_ack_t irq_ack_o,
 
     // Instruction fetch
-    output fetch_req_t                      itcm_req_o,
-    input  fetch_rsp_t                      itcm_rsp_i,
-    output fetch_req_t                      icache_req_o,
-    input  fetch_rsp_t                      icache_rsp_i,
-    input  logic                            flush_region_i,
-    input  logic       [RegionIdxWidth-1:0] flush_region_idx_i,
-    input  mz_fetch_inval_t                 fetch_inval_i,       // tied off until the I-cache exists
+    output fetch_req_t itcm_req_o,
+    input fetch_rsp_t itcm_rsp_i,
+    output fetch_req_t icache_req_o,
+    input fetch_rsp_t icache_rsp_i,
+    input logic flush_region_i,
+    input logic [RegionIdxWidth-1:0] flush_region_idx_i,
+    input mz_fetch_inval_t fetch_inval_i,  // tied off until the I-cache exists
 
     // Data
     output dtcm_req_t [   NumMemSlots-1:0] dtcm_req_o,
@@ -58,6 +58,15 @@ module mz_core
     output logic                            dc_commit_o,
     input  logic                            dc_replay_wait_i,
 
+    // MPU
+    input  mz_mpu_set_t mpu_region_i,
+    input  logic        mpu_switch_req_i,
+    output logic        mpu_switch_o,
+
+    // Debug
+    input  mz_dbg_req_t dbg_i,
+    output mz_dbg_rsp_t dbg_o,
+
     output mz_retire_t retire_o
 );
 
@@ -67,6 +76,7 @@ module mz_core
   mz_bundle_t bundle;
   logic bundle_ready;
   mz_loop_reg_count_t loop_count;
+  logic fetch_user;
 
   mz_fetch #(
       .Cfg        (Cfg),
@@ -86,7 +96,9 @@ module mz_core
       .inval_i           (fetch_inval_i),
       .loop_count_i      (loop_count),
       .bundle_o          (bundle),
-      .bundle_ready_i    (bundle_ready)
+      .bundle_ready_i    (bundle_ready),
+      .mpu_region_i      (mpu_region_i),
+      .user_i            (fetch_user)
   );
 
   // ISSUE
@@ -173,8 +185,14 @@ module mz_core
       .lsu_cr_wdata_o  (lsu_cr_wdata),
       .lsu_cr_rd_idx_o (lsu_cr_rd_idx),
       .lsu_cr_rdata_i  (lsu_cr_rdata),
+      .mpu_switch_req_i(mpu_switch_req_i),
+      .mpu_switch_o    (mpu_switch_o),
+      .dbg_i           (dbg_i),
+      .dbg_o           (dbg_o),
       .retire_o        (retire_o)
   );
+
+  assign fetch_user = lsu_user;
 
   // EXECUTE
   mz_exu #(
@@ -207,19 +225,20 @@ module mz_core
 
   // LOAD AND STORE
   mz_lsu #(
-      .Cfg       (Cfg),
-      .dtcm_req_t(dtcm_req_t),
-      .dtcm_rsp_t(dtcm_rsp_t),
-      .creg_req_t(creg_req_t),
-      .creg_rsp_t(creg_rsp_t),
-      .dc_load_req_t(dc_load_req_t),
-      .dc_load_rsp_t(dc_load_rsp_t),
+      .Cfg           (Cfg),
+      .dtcm_req_t    (dtcm_req_t),
+      .dtcm_rsp_t    (dtcm_rsp_t),
+      .creg_req_t    (creg_req_t),
+      .creg_rsp_t    (creg_rsp_t),
+      .dc_load_req_t (dc_load_req_t),
+      .dc_load_rsp_t (dc_load_rsp_t),
       .dc_store_req_t(dc_store_req_t)
   ) u_lsu (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .op_i            (mem_op),
       .user_i          (lsu_user),
+      .mpu_region_i    (mpu_region_i),
       .ex2_hold_o      (hold),
       .res_o           (mem_res),
       .commit_i        (lsu_commit),

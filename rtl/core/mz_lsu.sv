@@ -53,7 +53,8 @@ module mz_lsu
     output logic                               dc_flush_o,
     output logic                               dc_replay_o,
     output logic                               dc_commit_o,
-    input  logic                               dc_replay_wait_i
+    input  logic                               dc_replay_wait_i,
+    input  mz_mpu_set_t                        mpu_region_i
 );
 
   localparam int unsigned RowBytes = DwordWidth / 8;
@@ -82,6 +83,7 @@ module mz_lsu
     word_t              index;
     addr_t              addr;
     mz_cause_e          cause;
+    logic               mpu_fault;  // below every other cause
     logic               dtcm;
     logic               creg;
     logic               dram;
@@ -163,8 +165,9 @@ module mz_lsu
 
   // EX1 ADDRESS AND CLASSIFICATION
   // Order of causes: misaligned, then target (a register access that is not
-  // 32-bit counts as a bad target), then privilege. A reserved register
-  // offset is found by the EX2 probe.
+  // 32-bit counts as a bad target), then privilege, then the MPU. A reserved
+  // register offset is found by the EX2 probe, so the MPU result is kept
+  // apart and the probe still runs.
   slot_t [NumMemSlots-1:0] ex1;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
   logic  [NumMemSlots-1:0] ex1_dram_load;
@@ -176,8 +179,19 @@ module mz_lsu
     logic                       misaligned;
     mask_t                      size_mask;
     logic       [LaneWidth-1:0] lane;
+    logic                       mpu_allow;
 
     assign addr = op_i[s].use_ag ? ag_addr[s] : op_i[s].base + op_i[s].offset;
+
+    mz_mpu_check #(
+        .NumMpuRegions(MpuRegions)
+    ) u_mpu_check (
+        .region_i(mpu_region_i),
+        .addr_i  (addr),
+        .user_i  (user_i),
+        .access_i(op_i[s].store ? MpuWrite : MpuRead),
+        .allow_o (mpu_allow)
+    );
     assign target = addr_target(addr);
     assign lane = addr[LaneWidth-1:0];
     assign misaligned = (lane & LaneWidth'((1 << op_i[s].size) - 1)) != '0;
@@ -199,6 +213,7 @@ module mz_lsu
       ex1[s].dtcm = target == TgtDtcm;
       ex1[s].creg = target == TgtCreg;
       ex1[s].dram = target == TgtDram;
+      ex1[s].mpu_fault = !mpu_allow;
       if (misaligned) begin
         ex1[s].cause = op_i[s].store ? CauseStoreMisalign : CauseLoadMisalign;
       end else if (target == TgtDtcm || target == TgtDram) begin
@@ -711,12 +726,19 @@ module mz_lsu
     assign shifted  = row_data >> (8 * ex2_q[s].addr[LaneWidth-1:0]);
 
     always_comb begin
-      res_o[s].cause = ex2_q[s].valid ? ex2_q[s].cause : CauseNone;
-      if (ex2_q[s].valid && (dram_err_q[s] || dc_err[s])) begin
+      if (!ex2_q[s].valid) begin
+        res_o[s].cause = CauseNone;
+      end else if (ex2_q[s].cause != CauseNone) begin
+        res_o[s].cause = ex2_q[s].cause;
+      end else if (ex2_q[s].mpu_fault) begin
+        res_o[s].cause = ex2_q[s].store ? CauseStoreMpu : CauseLoadMpu;
+      end else if (dram_err_q[s] || dc_err[s]) begin
         res_o[s].cause = CauseLoadBus;
+      end else begin
+        res_o[s].cause = CauseNone;
       end
       res_o[s].replay = ex2_q[s].valid && (ex2_q[s].replay || dc_miss[s]) &&
-          !(dram_err_q[s] || dc_err[s]);
+          !(dram_err_q[s] || dc_err[s]) && ex2_q[s].cause == CauseNone && !ex2_q[s].mpu_fault;
       res_o[s].addr = ex2_q[s].addr;
       unique case (ex2_q[s].size)
         Size8:   res_o[s].rdata = {32'd0, {24{ex2_q[s].sign && shifted[7]}}, shifted[7:0]};

@@ -40,7 +40,11 @@ module mz_host_seq #(
     output mz_pkg::mz_cache_range_t                               icache_inval_o,
     input  logic                                                  inval_done_i,
     output logic                     [       Cfg.icache_ways-1:0] release_ways_o,
-    input  logic                                                  release_done_i
+    input  logic                                                  release_done_i,
+    input  logic                                                  core_halted_i,
+    output logic                                                  mpu_switch_req_o,
+    output logic                                                  mpu_switch_set_o,
+    input  logic                                                  mpu_switch_done_i
 );
 
   import mz_pkg::*;
@@ -115,9 +119,9 @@ module mz_host_seq #(
   assign core_rst_no = core_rst_nq;
 
   assign core_ctrl_o = {30'd0, quiesce_o, core_state_q == CoreRunning};
-  // HALTED is reserved for a debugger halt and reads 0 until the debug unit
-  // drives it. A core held by the sequencer shows RUNNING and RESETTING low.
-  assign core_status_o = {28'd0, 1'b0, core_wfi_i, quiesce_o, core_running_i};
+  // HALTED is a debugger halt only. A core held by the sequencer shows
+  // RUNNING and RESETTING low.
+  assign core_status_o = {28'd0, core_halted_i, core_wfi_i, quiesce_o, core_running_i};
 
   // COMMITTED PC REGION
   mz_target_e pc_target;
@@ -153,7 +157,8 @@ module mz_host_seq #(
     CmdAbortWait,
     CmdRepartRelease,
     CmdRepartFlush,
-    CmdRepartSet
+    CmdRepartSet,
+    CmdMpuWait
   } cmd_state_e;
 
   cmd_state_e cmd_state_q;
@@ -254,7 +259,14 @@ module mz_host_seq #(
               cmd_state_next = CmdRepartRelease;
             end
           end
-          CmdMpuCommit: finish_err = (arg_i[0] > word_t'(1)) ? ErrBadArg : ErrNotBuilt;
+          CmdMpuCommit: begin
+            if (arg_i[0] > word_t'(1)) begin
+              finish_err = ErrBadArg;
+            end else begin
+              finish = 1'b0;
+              cmd_state_next = CmdMpuWait;
+            end
+          end
           CmdDmaAbort: begin
             if (arg_i[0] > word_t'(Cfg.dma_channels - 1)) begin
               finish_err = ErrBadArg;
@@ -316,6 +328,14 @@ module mz_host_seq #(
       CmdAbort: cmd_state_next = CmdAbortWait;
       CmdAbortWait: begin
         if (!dma_state_i.busy[abort_channel_q]) begin
+          finish = 1'b1;
+          cmd_state_next = CmdIdle;
+        end
+      end
+
+      // MPU_COMMIT
+      CmdMpuWait: begin
+        if (mpu_switch_done_i) begin
           finish = 1'b1;
           cmd_state_next = CmdIdle;
         end
@@ -518,6 +538,10 @@ module mz_host_seq #(
     icache_inval_o.base = ovl_src[region_q];
     icache_inval_o.limit = ovl_end[AddrWidth] ? '1 : ovl_end[AddrWidth-1:0];
   end
+
+  // MPU SET SWITCH
+  assign mpu_switch_req_o = cmd_state_q == CmdMpuWait;
+  assign mpu_switch_set_o = region_q[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

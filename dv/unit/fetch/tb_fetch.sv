@@ -48,6 +48,14 @@ module tb_fetch;
   mz_fetch_inval_t inval;
   mz_bundle_t bundle;
   logic bundle_ready;
+  mz_mpu_set_t mpu_open;
+
+  // One region over the whole map allows every fetch, so the MPU never
+  // refuses here. Its rules are checked by the MPU unit test.
+  always_comb begin
+    mpu_open = '0;
+    mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
+  end
 
   mz_fetch u_dut (
       .clk_i             (clk),
@@ -63,7 +71,9 @@ module tb_fetch;
       .inval_i           (inval),
       .loop_count_i      ('0),
       .bundle_o          (bundle),
-      .bundle_ready_i    (bundle_ready)
+      .bundle_ready_i    (bundle_ready),
+      .mpu_region_i      (mpu_open),
+      .user_i            (1'b0)
   );
 
   initial clk = 1'b0;

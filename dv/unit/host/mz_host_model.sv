@@ -341,7 +341,7 @@ package mz_host_model_pkg;
           if (ovl_open && ovl_region == 4) return ErrBusy;
           return ErrOk;
         end
-        MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrNotBuilt;
+        MpuCommit: return (arg[0] > 1) ? ErrBadArg : ErrOk;
         DmaAbort:  return (arg[0] > 7) ? ErrBadArg : ErrOk;
         default:   return ErrBadCommand;
       endcase

@@ -115,6 +115,20 @@ module tb_mz_host;
   mz_dma_cmd_t dma_cmd;
   mz_dma_state_t dma_state;
 
+  // The MPU block is not in this bench, so its lanes answer as reserved
+  // offsets, and the set switch completes one cycle after its request.
+  mz_hreg_req_t mpu_req;
+  mz_hreg_rsp_t mpu_rsp;
+  logic mpu_switch_req;
+  logic mpu_switch_set;
+  logic mpu_switch_done = 1'b0;
+
+  assign mpu_rsp = '{wr_err: 1'b1, rd_data: '0, rd_err: 1'b1};
+
+  always_ff @(posedge clk) begin
+    mpu_switch_done <= mpu_switch_req && !mpu_switch_done;
+  end
+
   mz_host dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -146,7 +160,13 @@ module tb_mz_host;
       .icache_inval_o    (icache_inval),
       .inval_done_i      (inval_done),
       .release_ways_o    (release_ways),
-      .release_done_i    (release_done)
+      .release_done_i    (release_done),
+      .core_halted_i     (1'b0),
+      .mpu_req_o         (mpu_req),
+      .mpu_rsp_i         (mpu_rsp),
+      .mpu_switch_req_o  (mpu_switch_req),
+      .mpu_switch_set_o  (mpu_switch_set),
+      .mpu_switch_done_i (mpu_switch_done)
   );
 
   // DMA STAND-IN

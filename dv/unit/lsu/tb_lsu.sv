@@ -19,8 +19,16 @@ module tb_lsu;
   always #5 clk = ~clk;
 
   // DUT
-  mz_mem_op_t       [NumMemSlots-1:0] op;
-  logic                               user;
+  mz_mem_op_t  [NumMemSlots-1:0] op;
+  logic                          user;
+  mz_mpu_set_t                   mpu_open;
+
+  // One region over the whole map allows every access, so the MPU never
+  // refuses here. Its rules are checked by the MPU unit test.
+  always_comb begin
+    mpu_open = '0;
+    mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
+  end
   logic                               hold;
   mz_mem_res_t      [NumMemSlots-1:0] res;
   logic                               commit;
@@ -86,7 +94,8 @@ module tb_lsu;
       .dc_flush_o      (dc_flush),
       .dc_replay_o     (dc_replay),
       .dc_commit_o     (dc_commit),
-      .dc_replay_wait_i(1'b0)
+      .dc_replay_wait_i(1'b0),
+      .mpu_region_i    (mpu_open)
   );
 
   mz_tcm #(
