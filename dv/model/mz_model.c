@@ -29,6 +29,8 @@
 #define REG_A2D_MSG 0x080u
 #define REG_D2A_MSG 0x0C0u
 #define HOST_BLOCK_SIZE 0x1000u
+#define UNIT_BLOCK_SIZE 0x1000u
+#define IRQC_BLOCK 0x1000u
 
 #define STATUS_IE 0x1u
 #define STATUS_USER 0x2u
@@ -213,6 +215,15 @@ static void mem_put_n(uint32_t a, int size, uint64_t v) {
   for (int i = 0; i < size; i++) mem_put(a + (uint32_t)i, (uint8_t)(v >> (8 * i)));
 }
 
+/* UNIT REGISTER BLOCKS */
+static int irqc_reg_exists(uint32_t off);
+static uint32_t irqc_reg_read(uint32_t off);
+static void irqc_reg_write(uint32_t off, uint32_t v);
+static void irqc_unsettle(void);
+static void irqc_enter(int source);
+static int irqc_wake(void);
+static int irqc_wfi_resume(void);
+
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
   uint32_t v = 0;
@@ -221,6 +232,7 @@ static uint32_t region_state_word(void) {
 }
 
 static int creg_core_exists(uint32_t off) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_exists(off - IRQC_BLOCK);
   if (off == REG_REGION_STATE || off == REG_ITCM_WAYS) return 1;
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
@@ -229,6 +241,7 @@ static int creg_core_exists(uint32_t off) {
 }
 
 static uint32_t creg_core_read(uint32_t off) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_read(off - IRQC_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
   if (off == REG_A2D_PENDING) return m.a2d_pending;
@@ -239,7 +252,10 @@ static uint32_t creg_core_read(uint32_t off) {
 }
 
 static void creg_core_write(uint32_t off, uint32_t v) {
-  if (off == REG_A2D_PENDING) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) {
+    irqc_reg_write(off - IRQC_BLOCK, v);
+  } else if (off == REG_A2D_PENDING) {
+    irqc_unsettle();
     m.a2d_pending &= ~(v & 0xFFFFu);
   } else if (off == REG_D2A_SET) {
     m.d2a_pending |= v & 0xFFFFu;
@@ -275,8 +291,9 @@ static void host_write_byte(uint32_t off, uint8_t data) {
     m.a2d_pending |= bits & 0xFFFFu;
   } else if (word == REG_D2A_PENDING) {
     m.d2a_pending &= ~(bits & 0xFFFFu);
-  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING) {
-    /* read-only on the host side */
+  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING || word == REG_D2A_SET ||
+             (word >= REG_D2A_MSG && word < REG_D2A_MSG + 64u)) {
+    /* read-only or absent on the host side */
   } else {
     uint32_t *p = host_word(word);
     if (p) *p = (*p & ~(0xFFu << shift)) | bits;
@@ -306,7 +323,11 @@ static uint32_t data_fault(uint32_t a, int size, int store) {
 }
 
 static uint64_t data_read(uint32_t a, int size) {
-  if (in_creg(a)) return creg_core_read(a - CREG_BASE);
+  /* a core-local load waits until the store buffer has drained */
+  if (in_creg(a)) {
+    mzm_irq_settle();
+    return creg_core_read(a - CREG_BASE);
+  }
   return mem_get_n(a, size);
 }
 
@@ -830,6 +851,7 @@ static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
         case SYS_RETI:
           res->taken = 1;
           res->reti = 1;
+          res->target = fall;
           return;
         case SYS_RTE:
           res->taken = 1;
@@ -908,7 +930,7 @@ int mzm_step(void) {
 
   memset(&m.rec, 0, sizeof m.rec);
   if (m.error) return m.error;
-  if (m.waiting) return MZM_STEP_WAIT;
+  if (m.waiting && !irqc_wfi_resume()) return MZM_STEP_WAIT;
   m.rec.pc = pc;
 
   /* fetch */
@@ -959,11 +981,6 @@ int mzm_step(void) {
       return MZM_STEP_TRAP;
     }
   }
-  if (res[2].reti && m.irq_depth == 0) {
-    m.error = MZM_ERR_RETI_EMPTY;
-    return MZM_ERR_RETI_EMPTY;
-  }
-
   /* loop state before the bundle */
   uint32_t ls[2] = {m.cr[MZM_CR_LS0], m.cr[MZM_CR_LS1]};
   uint32_t le[2] = {m.cr[MZM_CR_LE0], m.cr[MZM_CR_LE1]};
@@ -1041,7 +1058,7 @@ int mzm_step(void) {
     next = epc_before & ~3u;
     m.cr[MZM_CR_STATUS] = tstatus_before;
   }
-  if (c->reti) {
+  if (c->reti && m.irq_depth > 0) {
     irq_frame_t *f = &m.irq_stack[--m.irq_depth];
     next = f->pc;
     m.cr[MZM_CR_STATUS] = f->status;
@@ -1073,7 +1090,7 @@ int mzm_step(void) {
 
   m.pc = next;
   m.rec.next_pc = next;
-  if (c->wfi) m.waiting = 1;
+  if (c->wfi && !irqc_wake()) m.waiting = 1;
   return MZM_STEP_OK;
 }
 
@@ -1104,6 +1121,9 @@ void mzm_clear_memory(void) {
   memset(m.d2a_msg, 0, sizeof m.d2a_msg);
   memset(m.host_reg, 0, sizeof m.host_reg);
   memset(m.irq_level, 0, sizeof m.irq_level);
+  mzm_core_reset();
+  mzm_set_irq_lines(0);
+  mzm_set_irq_recent(0);
 }
 
 void mzm_write8(unsigned int addr, unsigned char data) {
@@ -1203,4 +1223,172 @@ void mzm_irq(int source) {
   m.cr[MZM_CR_ILEVEL] = m.irq_level[source];
   m.pc = m.cr[MZM_CR_VBASE] + 16u * (uint32_t)source;
   m.waiting = 0;
+  irqc_enter(source);
 }
+
+/* INTERRUPT CONTROLLER */
+#define IRQ_REG_PENDING0 0x000u
+#define IRQ_REG_PENDING1 0x004u
+#define IRQ_REG_SET0 0x008u
+#define IRQ_REG_ENABLE0 0x010u
+#define IRQ_REG_ENABLE1 0x014u
+#define IRQ_REG_PRIO 0x020u
+#define IRQ_REG_ACTIVE 0x040u
+#define IRQ_EDGE_MASK 0xFFFF0000u
+#define IRQ_PRIO_MASK 0x77777777u
+
+typedef struct {
+  uint64_t enable;
+  uint32_t edge;    /* sticky pending bits of sources 16 to 31 */
+  uint32_t doorbell;
+  uint32_t level[64];
+} irqc_regs_t;
+
+static struct {
+  uint32_t lines;  /* irq_i as the testbench drives it, sources 32 to 63 */
+  uint32_t recent; /* lines that fell in the last cycles, still seen by the sampling flops */
+  uint64_t enable;
+  uint32_t edge;
+  /* Core stores into the block take effect when they leave the store buffer, so
+     until a core-local load or the testbench settles them, an entry that was
+     legal before the stores is accepted as well. */
+  int unsettled;
+  irqc_regs_t before;
+} irqc;
+
+static uint64_t irqc_pending(void) {
+  return (uint64_t)(m.a2d_pending & 0xFFFFu) | (uint64_t)(irqc.edge & IRQ_EDGE_MASK) | ((uint64_t)irqc.lines << 32);
+}
+
+static void irqc_unsettle(void) {
+  if (irqc.unsettled) return;
+  irqc.unsettled = 1;
+  irqc.before.enable = irqc.enable;
+  irqc.before.edge = irqc.edge;
+  irqc.before.doorbell = m.a2d_pending;
+  memcpy(irqc.before.level, m.irq_level, sizeof irqc.before.level);
+}
+
+static void irqc_reset(void) {
+  irqc.enable = 0;
+  irqc.edge = 0;
+  irqc.unsettled = 0;
+  memset(m.irq_level, 0, sizeof m.irq_level);
+}
+
+static uint32_t irqc_active(void) {
+  uint32_t mask = 0;
+  for (int i = 0; i < m.irq_depth; i++) {
+    uint32_t entered = i + 1 < m.irq_depth ? m.irq_stack[i + 1].level : m.cr[MZM_CR_ILEVEL];
+    if (entered < ILEVEL_NONE) mask |= 1u << entered;
+  }
+  return mask;
+}
+
+static int irqc_reg_exists(uint32_t off) {
+  switch (off) {
+    case IRQ_REG_PENDING0: case IRQ_REG_PENDING1: case IRQ_REG_SET0: case IRQ_REG_ENABLE0:
+    case IRQ_REG_ENABLE1: case IRQ_REG_ACTIVE: return 1;
+    default: return off >= IRQ_REG_PRIO && off < IRQ_REG_PRIO + 32u && !(off & 3u);
+  }
+}
+
+static uint32_t irqc_reg_read(uint32_t off) {
+  switch (off) {
+    case IRQ_REG_PENDING0: return (uint32_t)irqc_pending();
+    case IRQ_REG_PENDING1: return irqc.lines;
+    case IRQ_REG_ENABLE0: return (uint32_t)irqc.enable;
+    case IRQ_REG_ENABLE1: return (uint32_t)(irqc.enable >> 32);
+    case IRQ_REG_ACTIVE: return irqc_active();
+    case IRQ_REG_SET0: return 0;
+    default: {
+      uint32_t v = 0, first = 2u * (off - IRQ_REG_PRIO);
+      for (uint32_t k = 0; k < 8; k++) v |= (m.irq_level[first + k] & 7u) << (4u * k);
+      return v;
+    }
+  }
+}
+
+static void irqc_reg_write(uint32_t off, uint32_t v) {
+  irqc_unsettle();
+  switch (off) {
+    case IRQ_REG_PENDING0: irqc.edge &= ~(v & IRQ_EDGE_MASK); break;
+    case IRQ_REG_SET0: irqc.edge |= v & IRQ_EDGE_MASK; break;
+    case IRQ_REG_ENABLE0: irqc.enable = (irqc.enable & 0xFFFFFFFF00000000ull) | v; break;
+    case IRQ_REG_ENABLE1: irqc.enable = (irqc.enable & 0xFFFFFFFFull) | ((uint64_t)v << 32); break;
+    case IRQ_REG_PENDING1: case IRQ_REG_ACTIVE: break;
+    default: {
+      uint32_t first = 2u * (off - IRQ_REG_PRIO);
+      v &= IRQ_PRIO_MASK;
+      for (uint32_t k = 0; k < 8; k++) m.irq_level[first + k] = (v >> (4u * k)) & 7u;
+      break;
+    }
+  }
+}
+
+/* a source that entry could take, STATUS.IE aside */
+static int irqc_requests(int s, int relaxed) {
+  uint64_t bit = 1ull << s;
+  uint64_t pending = irqc_pending() | ((uint64_t)irqc.recent << 32);
+  uint64_t enable = irqc.enable;
+  int urgent = m.irq_level[s] < m.cr[MZM_CR_ILEVEL];
+  if (relaxed && irqc.unsettled) {
+    pending |= (uint64_t)(irqc.before.doorbell & 0xFFFFu) | (uint64_t)(irqc.before.edge & IRQ_EDGE_MASK);
+    enable |= irqc.before.enable;
+    urgent |= irqc.before.level[s] < m.cr[MZM_CR_ILEVEL];
+  }
+  if (!relaxed) pending = irqc_pending();
+  if (!(pending & bit)) return MZM_IRQ_NOT_PENDING;
+  if (!(enable & bit)) return MZM_IRQ_NOT_ENABLED;
+  if (!urgent) return MZM_IRQ_AT_LEVEL;
+  return MZM_IRQ_LEGAL;
+}
+
+static int irqc_wake(void) {
+  for (int s = 0; s < 64; s++)
+    if (irqc_requests(s, 1) == MZM_IRQ_LEGAL) return 1;
+  return 0;
+}
+
+/* a waiting WFI lets the next bundle run only where IE is clear, otherwise an entry must come first */
+static int irqc_wfi_resume(void) {
+  if (m.cr[MZM_CR_STATUS] & STATUS_IE) return 0;
+  if (!irqc_wake()) return 0;
+  m.waiting = 0;
+  return 1;
+}
+
+int mzm_irq_legal(int source) {
+  if (source < 0 || source >= 64) return MZM_IRQ_BAD_SOURCE;
+  int code = irqc_requests(source, 1);
+  if (code != MZM_IRQ_LEGAL) return code;
+  if (!(m.cr[MZM_CR_STATUS] & STATUS_IE)) return MZM_IRQ_MASKED;
+  if (m.irq_depth >= IRQ_STACK_DEPTH) return MZM_IRQ_STACK_FULL;
+  return MZM_IRQ_LEGAL;
+}
+
+int mzm_irq_best(void) {
+  int best = -1;
+  if (!(m.cr[MZM_CR_STATUS] & STATUS_IE)) return -1;
+  for (int s = 0; s < 64; s++) {
+    if (irqc_requests(s, 0) != MZM_IRQ_LEGAL) continue;
+    if (best < 0 || m.irq_level[s] < m.irq_level[best]) best = s;
+  }
+  return best;
+}
+
+static void irqc_enter(int source) {
+  if (source >= 16 && source < 32) irqc.edge &= ~(1u << source);
+}
+
+void mzm_set_irq_lines(unsigned int lines) { irqc.lines = lines; }
+
+void mzm_set_irq_recent(unsigned int lines) { irqc.recent = lines; }
+
+void mzm_irq_settle(void) { irqc.unsettled = 0; }
+
+int mzm_irq_unsettled(void) { return irqc.unsettled; }
+
+unsigned int mzm_irq_pending(int half) { return (unsigned int)(irqc_pending() >> (half ? 32 : 0)); }
+
+void mzm_core_reset(void) { irqc_reset(); }

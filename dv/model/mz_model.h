@@ -47,8 +47,18 @@ enum mzm_status {
   MZM_STEP_WAIT = 2,
   MZM_ERR_NO_MEMORY = -1,  /* DRAM backing store could not grow */
   MZM_ERR_IRQ_STACK = -2,  /* interrupt entry past the stack depth */
-  MZM_ERR_RETI_EMPTY = -3, /* RETI with no interrupt level to return to */
   MZM_ERR_IRQ_SOURCE = -4  /* mzm_irq with a source outside 0 to 63 */
+};
+
+/* INTERRUPT ENTRY CHECKS */
+enum mzm_irq_check {
+  MZM_IRQ_LEGAL = 0,
+  MZM_IRQ_BAD_SOURCE = 1,
+  MZM_IRQ_NOT_PENDING = 2,
+  MZM_IRQ_NOT_ENABLED = 3,
+  MZM_IRQ_MASKED = 4,     /* STATUS.IE clear */
+  MZM_IRQ_AT_LEVEL = 5,   /* priority not above the running level */
+  MZM_IRQ_STACK_FULL = 6
 };
 
 /* REGION STATES */
@@ -111,6 +121,16 @@ void mzm_set_itcm_ways(int ways);              /* converted I-cache ways, 0 to 3
 void mzm_set_irq_level(int source, int level); /* running priority that entry of source sets */
 int mzm_waiting(void);                         /* 1 while a WFI waits */
 int mzm_irq_depth(void);                       /* interrupt levels on the stack */
+
+/* INTERRUPT CONTROLLER */
+void mzm_set_irq_lines(unsigned int lines);  /* irq_i, sources 32 to 63 */
+void mzm_set_irq_recent(unsigned int lines); /* lines that fell within the sampling delay */
+unsigned int mzm_irq_pending(int half);      /* pending sources 31:0 or 63:32 */
+int mzm_irq_legal(int source);               /* an mzm_irq_check value */
+int mzm_irq_best(void);                      /* the source entry must take, or -1 */
+void mzm_irq_settle(void);                   /* core stores into the block have drained */
+int mzm_irq_unsettled(void);                 /* such stores may still be in the store buffer */
+void mzm_core_reset(void);                   /* core reset of the unit state */
 
 #ifdef __cplusplus
 }

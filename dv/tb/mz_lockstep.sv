@@ -78,6 +78,14 @@ module mz_lockstep
     bit trapped;
     mismatches = 0;
     record_pc = r.pc;
+    if (r.irq) begin
+      irq_entry(r);
+      if (mismatches != 0) begin
+        errors += mismatches;
+        $finish;
+      end
+      return;
+    end
     status = mzm_step();
     if (status < 0) begin
       fail($sformatf("pc=%08h field=MODEL expected=step seen=model error %0d", r.pc, status));
@@ -155,10 +163,94 @@ module mz_lockstep
       end
     end
 
-    if (r.irq) mzm_irq(int'(r.irq_source));
-
     if (mismatches != 0) begin
       errors += mismatches;
+      $finish;
+    end
+  endfunction
+
+  // INTERRUPT ENTRY
+  // The model's own controller state decides whether an entry was legal after
+  // the bundle it follows, and how long a takeable request has waited.
+  int unsigned irq_bound = 16;
+  bit irq_ready = 0;
+  longint unsigned irq_ready_since = 0;
+  longint unsigned irq_entries = 0;
+  longint unsigned irq_waited_worst = 0;
+  bit irq_entered = 0;                // an entry was seen in this cycle
+  int unsigned irq_entered_source = 0;
+  bit irq_handler_next = 0;           // the next record is the first handler bundle
+  bit irq_handler_seen = 0;           // it retired in this cycle
+  int unsigned irq_handler_source = 0;
+
+  function automatic string irq_reason(int code);
+    case (code)
+      MzmIrqBadSource: return "source out of range";
+      MzmIrqNotPending: return "not pending";
+      MzmIrqNotEnabled: return "not enabled";
+      MzmIrqMasked: return "STATUS.IE clear";
+      MzmIrqAtLevel: return "priority not above ILEVEL";
+      MzmIrqStackFull: return "level stack full";
+      default: return "legal";
+    endcase
+  endfunction
+
+  // An entry has a record of its own: the interrupted PC, no words and no writes.
+  function automatic void irq_entry(mz_retire_t r);
+    int legal = mzm_irq_legal(int'(r.irq_source));
+    bit writes = r.trap || r.cr_we || r.loop[0].we || r.loop[1].we;
+    for (int s = 0; s < 3; s++) writes |= r.slot[s].rd_we || r.slot[s].imm_we;
+    for (int m = 0; m < 2; m++) writes |= r.store[m].valid || r.ag[m].we;
+    check("PC", -1, mzm_get_pc(), r.pc);
+    check("LEN", -1, 0, r.len);
+    check("IRQ_WRITES", -1, 0, writes);
+    if (legal != MzmIrqLegal) begin
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h)",
+               test_name, seed, cycle, r.pc, r.irq_source, irq_reason(legal), mzm_get_cr(13), mzm_irq_pending(1),
+               mzm_irq_pending(0));
+      mismatches++;
+      return;
+    end
+    mzm_irq(int'(r.irq_source));
+    check("NEXT_PC", -1, mzm_get_pc(), r.next_pc);
+    irq_entries++;
+    irq_entered = 1;
+    irq_entered_source = r.irq_source;
+    irq_handler_next = 1;
+    irq_handler_source = r.irq_source;
+    irq_ready = 0;
+    cover_hit(r.irq_source < 16 ? "irq_doorbell" : r.irq_source >= 32 ? "irq_line" : "irq_internal");
+    if (mzm_irq_depth() > 1) cover_hit("irq_nested");
+  endfunction
+
+  // A request the model finds takeable must be entered within irq_bound cycles.
+  // Core stores into the interrupt block are taken as drained after
+  // irq_settle_cycles, and no wait is counted before that.
+  int unsigned irq_settle_cycles = 32;
+  longint unsigned irq_unsettled_since = 0;
+  bit irq_unsettled_seen = 0;
+
+  function automatic void irq_watch();
+    int best;
+    if (mzm_irq_unsettled() != 0) begin
+      if (!irq_unsettled_seen) irq_unsettled_since = cycle;
+      irq_unsettled_seen = 1;
+      if (cycle - irq_unsettled_since > irq_settle_cycles) mzm_irq_settle();
+    end
+    if (mzm_irq_unsettled() == 0) irq_unsettled_seen = 0;
+    best = irq_unsettled_seen ? -1 : mzm_irq_best();
+    if (best < 0 || !enabled) begin
+      irq_ready = 0;
+      return;
+    end
+    if (!irq_ready) begin
+      irq_ready = 1;
+      irq_ready_since = cycle;
+    end
+    if (cycle - irq_ready_since > irq_waited_worst) irq_waited_worst = cycle - irq_ready_since;
+    if (cycle - irq_ready_since > irq_bound) begin
+      fail($sformatf("pc=%08h field=IRQ expected=entry of source %0d within %0d cycles seen=none (ilevel %0d)",
+                     mzm_get_pc(), best, irq_bound, mzm_get_cr(13)));
       $finish;
     end
   endfunction
@@ -245,13 +337,19 @@ module mz_lockstep
       enabled = 0;
       quiet_cycles = 0;
     end else begin
+      irq_entered = 0;
+      irq_handler_seen = 0;
+      if (trace_i.retire.valid && irq_handler_next) begin
+        irq_handler_next = 0;
+        irq_handler_seen = 1;
+      end
       if (trace_i.retire.valid) begin
         if (!enabled && !end_seen)
           fail($sformatf("pc=%08h field=RETIRE expected=none (core not started) seen=bundle",
                          trace_i.retire.pc));
         else if (enabled) begin
           compare(trace_i.retire);
-          sample(trace_i.retire);
+          if (!trace_i.retire.irq) sample(trace_i.retire);
           if (bundles == 0) first_cycle = cycle;
           last_cycle = cycle;
           bundles++;
@@ -282,6 +380,8 @@ module mz_lockstep
                        mzm_get_pc()));
         $finish;
       end
+
+      if (enabled) irq_watch();
 
       // System-port DTCM writes
       if (trace_i.sys_write.valid && enabled) cover_hit("sys_write_during_run");

@@ -21,4 +21,14 @@ import "DPI-C" function void mzm_set_irq_level(input int source, input int level
 import "DPI-C" function int mzm_waiting();
 import "DPI-C" function int mzm_irq_depth();
 
+// INTERRUPT CONTROLLER
+import "DPI-C" function void mzm_set_irq_lines(input int unsigned lines);
+import "DPI-C" function void mzm_set_irq_recent(input int unsigned lines);
+import "DPI-C" function int unsigned mzm_irq_pending(input int half);
+import "DPI-C" function int mzm_irq_legal(input int source);
+import "DPI-C" function int mzm_irq_best();
+import "DPI-C" function void mzm_irq_settle();
+import "DPI-C" function int mzm_irq_unsettled();
+import "DPI-C" function void mzm_core_reset();
+
 `endif

@@ -47,6 +47,15 @@ localparam int MzmLoading = 0;
 localparam int MzmSealed = 1;
 localparam int MzmLive = 2;
 
+// INTERRUPT ENTRY CHECKS
+localparam int MzmIrqLegal = 0;
+localparam int MzmIrqBadSource = 1;
+localparam int MzmIrqNotPending = 2;
+localparam int MzmIrqNotEnabled = 3;
+localparam int MzmIrqMasked = 4;
+localparam int MzmIrqAtLevel = 5;
+localparam int MzmIrqStackFull = 6;
+
 // verilator lint_on UNUSEDPARAM
 
 `endif

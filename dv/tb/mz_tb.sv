@@ -104,6 +104,105 @@ module mz_tb
     end else reset_low_cycles = 0;
   end
 
+  // INTERRUPT LINES
+  // irq_i passes an input flop and a two-stage choice, so a line that fell in
+  // the last three cycles can still be entered legally.
+  logic [31:0] irq_history[3] = '{default: '0};
+  logic [31:0] irq_drop_at_entry = '0;
+  longint unsigned irq_raised_at[32];
+  string latency_case = "none";
+
+  function automatic void set_irq(logic [31:0] value);
+    logic [31:0] previous = irq;
+    for (int n = 0; n < 32; n++) if (value[n] && !irq[n]) irq_raised_at[n] = cycle;
+    irq = value;
+    mzm_set_irq_lines(value);
+    mzm_set_irq_recent((irq_history[0] | irq_history[1] | irq_history[2] | previous) & ~value);
+  endfunction
+
+  // A line raised for one entry falls in the cycle after its handler is entered,
+  // the way a device drops its request once serviced.
+  always @(posedge clk) begin
+    if (u_lockstep.irq_entered && u_lockstep.irq_entered_source >= 32 &&
+        irq_drop_at_entry[u_lockstep.irq_entered_source-32]) begin
+      logic [31:0] lines = irq;
+      lines[u_lockstep.irq_entered_source-32] = 1'b0;
+      irq_drop_at_entry[u_lockstep.irq_entered_source-32] = 1'b0;
+      #1 set_irq(lines);
+    end
+  end
+
+  always @(posedge clk) begin
+    irq_history[2] = irq_history[1];
+    irq_history[1] = irq_history[0];
+    irq_history[0] = irq;
+    mzm_set_irq_recent((irq_history[0] | irq_history[1] | irq_history[2]) & ~irq);
+  end
+
+  // INTERRUPT LATENCY
+  // The trace carries no issue time. A bundle issues from DE four cycles before
+  // its record is on trace_o (EX1, EX2, EX3 and the trace register), so the
+  // handler's first bundle issued at its record's cycle less four.
+  localparam int unsigned IssueToTrace = 4;
+
+  always @(posedge clk) begin
+    if (u_lockstep.irq_handler_seen) begin
+      int unsigned source = u_lockstep.irq_handler_source;
+      longint unsigned start = source >= 32 ? irq_raised_at[source-32] : source < 16 ? doorbell_accepted_at[source] : 0;
+      if (start != 0)
+        $display("IRQLAT case=%s source=%0d cycles=%0d", latency_case, source, cycle - IssueToTrace - start);
+    end
+  end
+
+  // HOST REGISTER WRITES INTO THE MODEL
+  // Register beats reach the model when the slave accepts them, not at the B
+  // response, so a doorbell is pending in the model before any entry it causes.
+  // A lane with a partial strobe is refused by the slave and skipped here.
+  mz_axi64_ax_t host_aw;
+  bit host_aw_seen = 0;
+  int unsigned host_beat = 0;
+  mz_axi64_w_t host_beats[$];
+  longint unsigned doorbell_accepted_at[16];
+
+  function automatic void host_register_beat(int unsigned addr, mz_axi64_w_t w);
+    for (int unsigned lane = 0; lane < 8; lane += 4) begin
+      int unsigned word = (addr & ~32'h7) + lane;
+      if (w.strb[lane+:4] != 4'hf) continue;
+      if (word == CregBase + 32'(RegA2dSet)) begin
+        for (int n = 0; n < 16; n++)
+          if (w.data[8*lane+n]) doorbell_accepted_at[n] = cycle;
+      end
+      for (int unsigned i = 0; i < 4; i++) mzm_write8(word + i, w.data[8*(lane+i)+:8]);
+    end
+  endfunction
+
+  function automatic void host_write_beat(mz_axi64_w_t w);
+    int unsigned addr = u_ap.beat_addr(host_aw.addr, host_aw.size, host_aw.len, host_aw.burst, host_beat);
+    if (addr >= CregBase && addr < CregBase + CregBytes && map_resp(addr & ~32'h3, 1) == AxiRespOkay)
+      host_register_beat(addr, w);
+    host_beat++;
+    if (w.last) begin
+      host_aw_seen = 0;
+      host_beat = 0;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      host_aw_seen = 0;
+      host_beat = 0;
+      host_beats.delete();
+    end else begin
+      if (host_req.aw_valid && host_rsp.aw_ready) begin
+        host_aw = host_req.aw;
+        host_aw_seen = 1;
+        host_beat = 0;
+      end
+      if (host_req.w_valid && host_rsp.w_ready) host_beats.push_back(host_req.w);
+      while (host_aw_seen && host_beats.size() != 0) host_write_beat(host_beats.pop_front());
+    end
+  end
+
   // SHARED SCRIPT STATE
   mz_region_state_e region_state[NumRegions];
   bit traffic_on = 0;
@@ -500,6 +599,7 @@ module mz_tb
     u_lockstep.stop();
     shadow.delete();
     mzm_clear_memory();
+    mzm_set_irq_lines(irq);
     mzm_reset(0);
     mzm_set_itcm_ways(0);
     converted_ways = 0;
@@ -523,6 +623,7 @@ module mz_tb
       polls++;
     end while ((status[1] || status[0]) && polls < 2000 && rst_n);
     u_lockstep.stop();
+    mzm_core_reset();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
   endtask
@@ -748,7 +849,28 @@ module mz_tb
         if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
       end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
-      "irq": irq = 32'(number(words[1]));
+      "irq": set_irq(32'(number(words[1])));
+      "irq_raise": begin
+        logic [31:0] lines = irq;
+        int unsigned line = int'(number(words[1])) - 32;
+        lines[line] = 1'b1;
+        if (!options.exists("hold")) irq_drop_at_entry[line] = 1'b1;
+        set_irq(lines);
+      end
+      "irq_drop": begin
+        logic [31:0] lines = irq;
+        lines[int'(number(words[1]))-32] = 1'b0;
+        set_irq(lines);
+      end
+      "wait_irq": begin
+        longint unsigned target = u_lockstep.irq_entries + option("count", 1);
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (u_lockstep.irq_entries < target && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.irq_entries < target && errors == 0)
+          fail($sformatf("field=IRQ expected=%0d entries seen=%0d after %0d cycles", target,
+                         u_lockstep.irq_entries, option("cycles", 10_000)));
+      end
+      "latency_case": latency_case = words[1];
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
           fail($sformatf("model CR%0d expected=%0h seen=%0h", number(words[1]), number(words[2]),

@@ -44,7 +44,8 @@ package mz_tb_pkg;
         "trap_store_unmapped", "trap_privilege", "trap_trap", "trap_breakpoint", "trap_slot_1", "trap_slot_2",
         "sys_write_during_run", "host_incr", "host_wrap", "host_fixed", "host_narrow", "host_unaligned",
         "host_long_burst", "host_okay", "host_slverr", "host_decerr", "host_exclusive",
-        "reset_system_with_traffic", "reset_core_while_running", "reset_debug_with_apb"};
+        "reset_system_with_traffic", "reset_core_while_running", "reset_debug_with_apb", "irq_doorbell", "irq_line",
+        "irq_nested"};
     foreach (names[i]) if (!cover_count.exists(names[i])) cover_count[names[i]] = 0;
   endfunction
 

@@ -71,6 +71,14 @@ def library():
         lib.mzm_set_irq_level.argtypes = [i32, i32]
         lib.mzm_waiting.restype = i32
         lib.mzm_irq_depth.restype = i32
+        lib.mzm_set_irq_lines.argtypes = [u32]
+        lib.mzm_set_irq_recent.argtypes = [u32]
+        lib.mzm_irq_pending.argtypes = [i32]
+        lib.mzm_irq_pending.restype = u32
+        lib.mzm_irq_legal.argtypes = [i32]
+        lib.mzm_irq_legal.restype = i32
+        lib.mzm_irq_best.restype = i32
+        lib.mzm_irq_unsettled.restype = i32
         _LIB = lib
     return _LIB
 

@@ -728,12 +728,16 @@ class InterruptTest(unittest.TestCase):
         self.assertEqual(model.pc(), 0x20)
 
 
+    def test_reti_without_level(self):
+        model = Model("reti\nmovi r1, 1\ntrap 31\n")
+        status, record = model.step()
+        self.assertEqual(status, 0)
+        self.assertEqual(record["NEXT_PC"], record["PC"] + 4 * record["LEN"])
+        self.assertEqual(model.run(), "end")
+        self.assertEqual(model.reg(1), 1)
+
     def test_model_errors(self):
-        model = Model("reti\n")
-        status, _ = model.step()
-        self.assertEqual(status, -3)
-        self.assertEqual(model.step()[0], -3)
-        model.lib.mzm_reset(0)
+        model = Model("nop\n")
         model.lib.mzm_irq(64)
         self.assertEqual(model.step()[0], -4)
         model.lib.mzm_reset(0)
@@ -742,6 +746,134 @@ class InterruptTest(unittest.TestCase):
         self.assertEqual(model.lib.mzm_irq_depth(), 16)
         model.lib.mzm_irq(1)
         self.assertEqual(model.step()[0], -2)
+
+
+class InterruptControllerTest(unittest.TestCase):
+    def configure(self, extra=""):
+        source = load_const(1, CREG + 0x1000) + load_const(2, 0x0000_0018) + load_const(3, 0x0000_0005) + \
+            load_const(4, 0x3000_0000) + load_const(5, 0x0000_0050) + f"""
+            sw r2, [r1+0x010]
+            sw r3, [r1+0x014]
+            sw r4, [r1+0x020]
+            sw r5, [r1+0x040]
+            sw r4, [r1+0x008]
+            lw r6, [r1+0x010] | lw r7, [r1+0x014]
+            lw r8, [r1+0x020] | lw r9, [r1+0x000]
+            lw r10, [r1+0x008]
+            {extra}
+            wfi
+        """
+        model = Model(source)
+        self.assertEqual(model.run(), "wfi")
+        return model
+
+    def test_registers(self):
+        model = self.configure()
+        self.assertEqual(model.reg(6), 0x18)
+        self.assertEqual(model.reg(7), 0x5)
+        self.assertEqual(model.reg(8), 0x3000_0000)
+        self.assertEqual(model.reg(9), 0x3000_0000)
+        self.assertEqual(model.reg(10), 0)
+
+    def test_doorbell_and_line_legality(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        self.assertEqual(lib.mzm_irq_legal(3), 2)
+        model.write32(CREG + 0x40, 0x38)
+        self.assertEqual(lib.mzm_irq_legal(3), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 0)
+        self.assertEqual(lib.mzm_irq_legal(5), 3)
+        lib.mzm_set_irq_lines(0x5)
+        self.assertEqual(lib.mzm_irq_legal(32), 0)
+        self.assertEqual(lib.mzm_irq_best(), 3)
+        lib.mzm_irq(3)
+        self.assertEqual(model.cr("ilevel"), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 5)
+        self.assertEqual(lib.mzm_irq_best(), -1)
+
+    def test_priority_order(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        model.write32(CREG + 0x40, 0x10)
+        lib.mzm_set_irq_lines(0x1)
+        self.assertEqual(lib.mzm_irq_best(), 4)
+        lib.mzm_irq(32)
+        self.assertEqual(model.cr("ilevel"), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 5)
+
+    def test_edge_source_cleared_at_entry(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        self.assertEqual(lib.mzm_irq_pending(0), 0x3000_0000)
+        lib.mzm_set_irq_lines(0)
+        lib.mzm_irq(28)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x2000_0000)
+        self.assertEqual(model.cr("ilevel"), 0)
+        model.write32(CREG + 0x40, 0x80)
+        lib.mzm_irq(7)
+        self.assertEqual(model.cr("ilevel"), 3)
+
+    def test_masked_and_wfi_wake_without_ie(self):
+        source = load_const(1, CREG + 0x1000) + """
+            movi r2, 1
+            sw r2, [r1+0x014]
+            lw r3, [r1+0x014]
+            wfi
+            movi r4, 4
+            trap 31
+        """
+        model = Model(source)
+        self.assertEqual(model.run(), "wfi")
+        self.assertEqual(model.lib.mzm_irq_legal(32), 2)
+        model.lib.mzm_set_irq_lines(1)
+        self.assertEqual(model.lib.mzm_irq_legal(32), 4)
+        self.assertEqual(model.lib.mzm_irq_best(), -1)
+        self.assertEqual(model.run(), "end")
+        self.assertEqual(model.reg(4), 4)
+
+    def test_wfi_with_request_pending_does_not_wait(self):
+        source = load_const(1, CREG + 0x1000) + """
+            movi r2, 1
+            sw r2, [r1+0x014]
+            lw r3, [r1+0x014]
+            wfi
+            movi r4, 4
+            trap 31
+        """
+        model = Model(source)
+        model.lib.mzm_set_irq_lines(1)
+        self.assertEqual(model.run(), "end")
+
+    def test_store_not_yet_drained(self):
+        model = self.configure("movi r11, 1\nmtc status, r11\nsw r0, [r1+0x010]")
+        lib = model.lib
+        model.write32(CREG + 0x40, 0x8)
+        self.assertEqual(lib.mzm_irq_unsettled(), 1)
+        self.assertEqual(lib.mzm_irq_legal(3), 0)
+        self.assertEqual(lib.mzm_irq_best(), -1)
+        lib.mzm_irq_settle()
+        self.assertEqual(lib.mzm_irq_legal(3), 3)
+
+    def test_active_mask_and_reti(self):
+        source = load_const(1, CREG + 0x1000) + load_const(9, 0x800) + """
+            mtc vbase, r9
+            movi r2, 1
+            mtc status, r2
+            nop
+            trap 31
+            .org 0x800
+            lw r5, [r1+0x040]
+            reti
+        """
+        model = Model(source)
+        for _ in range(6):
+            model.step()
+        model.lib.mzm_set_irq_level(0, 6)
+        model.lib.mzm_irq(0)
+        model.step()
+        self.assertEqual(model.reg(5), 0x40)
+        model.step()
+        self.assertEqual(model.cr("ilevel"), 8)
 
 
 class MailboxTest(unittest.TestCase):
