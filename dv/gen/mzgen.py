@@ -22,6 +22,7 @@ ZERO = 25                 # always zero
 RESUME = 26               # trap handler resume address
 COUNTER = 27              # backward loop count
 TRAP_NAMES = 28           # handler copies of CAUSE
+STACK = 30                # interrupt frame pointer, frames grow down
 
 
 def header(lines, handler=True):
@@ -113,6 +114,7 @@ class RandomProgram:
     def operation(self, slot, written, stores):
         """One legal operation for a slot, or None. written holds registers the bundle already writes."""
         rng = self.rng
+        plain = getattr(self, "in_handler", False)
         kinds = ["alu", "alu", "imm", "lih"]
         if slot < 2:
             kinds += ["mul", "dmac", "xsh"]
@@ -190,13 +192,13 @@ class RandomProgram:
             rd = dest(pair=size == 8)
             if rd is None:
                 return None
-            if rng.random() < 0.3:
+            if rng.random() < 0.3 and not plain:
                 return f"{name} r{rd}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
             return f"{name} r{rd}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
         name = rng.choice(list(STORE_SIZES))
         size = STORE_SIZES[name]
         source = rng.randrange(0, 20, 2) if size == 8 else self.reg()
-        if rng.random() < 0.3:
+        if rng.random() < 0.3 and not plain:
             return f"{name} r{source}, ag{size.bit_length() - 1}" if self.ag_free(size, stores) else None
         return f"{name} r{source}, [r{BASE}+{rng.randrange(0, WINDOW, size)}]"
 
@@ -363,6 +365,202 @@ class RandomProgram:
         return lines
 
 
+# RANDOM PROGRAMS WITH INTERRUPTS
+CREG = 0x0020_0000
+IRQ_BLOCK = CREG + 0x1000
+VBASE = 0x800
+HANDLERS = 0x1000
+MAIN = 0x2000
+STACK_TOP = DTCM + 0x7000
+FRAME = 64
+DOORBELLS = (0, 1, 2)
+SOFT_SOURCES = (28, 29)   # edge sources raised through IRQ_SET0
+LINES = (32, 33, 34)
+
+
+class InterruptProgram(RandomProgram):
+    """Random main code under random interrupts, with one handler per source at its own priority."""
+
+    def __init__(self, rng, blocks):
+        super().__init__(rng, blocks)
+        self.sources = DOORBELLS + SOFT_SOURCES + LINES
+        levels = list(range(8))
+        rng.shuffle(levels)
+        self.priority = dict(zip(self.sources, levels))
+
+    def creg(self, reg, base=CREG):
+        self.lines.append(f"        lih i3, hi(0x{base:08x})")
+        self.lines.append(f"        movi r{reg}, i3:lo(0x{base:08x})")
+
+    def soft_interrupt(self, reg, scratch):
+        source = self.rng.choice(SOFT_SOURCES)
+        self.creg(reg, IRQ_BLOCK)
+        constant(self.lines, scratch, 1 << source)
+        self.lines.append(f"        . | sw r{scratch}, [r{reg}+0x008]")
+
+    def save(self, pairs):
+        """Stores control and immediate state into the frame, one move per bundle."""
+        held = None
+        for offset, move in pairs:
+            reg = 28 if held != 28 else 29
+            store = f"sw r{held}, [r{STACK}+{held_offset}] | " if held is not None else ""
+            self.lines.append(f"        . | {store}{move.format(reg=reg)}")
+            held, held_offset = reg, offset
+        self.lines.append(f"        . | sw r{held}, [r{STACK}+{held_offset}]")
+
+    def restore(self, pairs):
+        for offset, move in pairs:
+            self.lines.append(f"        . | lw r28, [r{STACK}+{offset}]")
+            self.lines.append(f"        {move.format(reg=28)}")
+
+    def handler(self, source):
+        rng = self.rng
+        lines = self.lines
+        lines.append(f"handler{source}:")
+        lines.append(f"        addi r{STACK}, r{STACK}, -{FRAME}")
+        lines.append(f"        . | sw r28, [r{STACK}+0] | sw r29, [r{STACK}+4]")
+        state = [(8, "mfi r{reg}, i3"), (12, "mfc r{reg}, ls0"), (16, "mfc r{reg}, le0"), (20, "mfc r{reg}, lc0"),
+                 (24, "mfc r{reg}, ag4.base"), (28, "mfc r{reg}, ag4.len"), (32, "mfc r{reg}, ag4.strd"),
+                 (36, "mfc r{reg}, ag4.idx")]
+        self.save(state)
+
+        # Source service
+        self.creg(28)
+        if source in DOORBELLS:
+            lines.append(f"        . | lw r{self.reg()}, [r28+0x{0x80 + 4 * source:x}]")
+            lines.append(f"        movi r29, {1 << source}")
+            lines.append("        . | sw r29, [r28+0x044]")
+        self.creg(28, IRQ_BLOCK)
+        lines.append("        . | lw r29, [r28+0x040]")
+
+        # Work with an address generator, a loop and a fused constant
+        constant(lines, 29, DTCM + 0x6000 + 0x100 * (source % 8))
+        lines.append("        mtc ag4.base, r29")
+        lines.append("        movi r29, 32")
+        lines.append("        mtc ag4.len, r29")
+        lines.append("        movi r29, 4")
+        lines.append("        mtc ag4.strd, r29")
+        lines.append(f"        mtc ag4.idx, r{ZERO}")
+        body_end = self.label("handler_body")
+        lines.append(self.bundle(f"loop0 {rng.randrange(1, 5)}, {body_end}"))
+        lines.append(f"        . | lw r{self.reg()}, ag4")
+        value = rng.getrandbits(32)
+        lines.append(f"        lih i3, 0x{value >> 12:05x}")
+        lines.append(f"        addi r{self.reg()}, r{self.reg()}, i3:0x{value & 0xFFF:03x} | sw r{self.reg()}, ag4")
+        for _ in range(rng.randrange(0, 3)):
+            lines.append(self.bundle())
+        lines.append(f"{body_end}:")
+        if rng.random() < 0.4:
+            self.soft_interrupt(28, 29)
+        for _ in range(rng.randrange(0, 4)):
+            lines.append(self.bundle())
+
+        # Restore, loop count last so no bundle here meets the interrupted loop's end
+        self.restore([(24, "mtc ag4.base, r{reg}"), (28, "mtc ag4.len, r{reg}"), (32, "mtc ag4.strd, r{reg}"),
+                      (36, "mtc ag4.idx, r{reg}"), (8, "mti i3, r{reg}"), (12, "mtc ls0, r{reg}"),
+                      (16, "mtc le0, r{reg}"), (20, "mtc lc0, r{reg}")])
+        lines.append(f"        . | lw r28, [r{STACK}+0] | lw r29, [r{STACK}+4]")
+        lines.append(f"        addi r{STACK}, r{STACK}, {FRAME} | reti")
+
+    def emit(self):
+        rng = self.rng
+        lines = self.lines
+        lines += [
+            "        .org 0",
+            "        .entry start",
+            "start:  j main",
+            f"        .org 0x{VBASE:x}",
+        ]
+        for source in self.sources:
+            lines.append(f"        .org 0x{VBASE + 16 * source:x}")
+            lines.append(f"        j handler{source}")
+        lines += [
+            f"        .org 0x{VBASE + 0x400:x}",
+            f"        mfc r{TRAP_NAMES}, cause",
+            "        mfc r29, faddr",
+            f"        mtc epc, r{RESUME}",
+            "        rte",
+            f"        .org 0x{HANDLERS:x}",
+        ]
+        self.in_handler = True
+        for source in self.sources:
+            self.handler(source)
+        self.in_handler = False
+        lines.append(f"        .org 0x{MAIN:x}")
+        lines.append("main:")
+
+        # Data, vectors and the interrupt controller
+        for r in DATA_REGS + [20, 21, 22, 23]:
+            constant(lines, r, interesting(rng))
+        constant(lines, BASE, DTCM)
+        constant(lines, STACK, STACK_TOP)
+        lines.append(f"        movi r{ZERO}, 0")
+        constant(lines, 29, VBASE)
+        lines.append("        mtc vbase, r29")
+        self.creg(28, IRQ_BLOCK)
+        words = {}
+        for source, level in self.priority.items():
+            words[source // 8] = words.get(source // 8, 0) | level << (4 * (source % 8))
+        for index, word in sorted(words.items()):
+            constant(lines, 29, word)
+            lines.append(f"        . | sw r29, [r28+0x{0x020 + 4 * index:x}]")
+        enable = sum(1 << s for s in self.sources)
+        constant(lines, 29, enable & 0xFFFF_FFFF)
+        lines.append("        . | sw r29, [r28+0x010]")
+        constant(lines, 29, enable >> 32)
+        lines.append("        . | sw r29, [r28+0x014]")
+        lines.append("        . | lw r29, [r28+0x014]")
+        lines.append("        movi r29, 1")
+        lines.append("        mtc status, r29")
+        for k in range(3):
+            lines.append(f"        lih i{k}, 0x{rng.getrandbits(20):05x}")
+        for ag, size in enumerate((1, 2, 4, 8)):
+            constant(lines, 29, DTCM + 0x1000 + 0x400 * ag)
+            lines.append(f"        mtc ag{ag}.base, r29")
+            constant(lines, 29, size * 16)
+            lines.append(f"        mtc ag{ag}.len, r29")
+            constant(lines, 29, size)
+            lines.append(f"        mtc ag{ag}.strd, r29")
+
+        for _ in range(self.blocks):
+            choice = rng.random()
+            if choice < 0.1:
+                self.zero_overhead_loop()
+            elif choice < 0.6:
+                for _ in range(rng.randrange(1, 6)):
+                    lines.append(self.bundle())
+            elif choice < 0.72:
+                skip = self.label("skip")
+                lines.append(self.bundle(f"{rng.choice(BRANCHES)} r{self.reg()}, r{self.reg()}, {skip}"))
+                for _ in range(rng.randrange(1, 4)):
+                    lines.append(self.bundle())
+                lines.append(f"{skip}:")
+            elif choice < 0.8:
+                top = self.label("back")
+                lines.append(f"        movi r{COUNTER}, {rng.randrange(1, 5)}")
+                lines.append(f"{top}:")
+                for _ in range(rng.randrange(1, 4)):
+                    lines.append(self.bundle())
+                lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+                lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
+            elif choice < 0.86:
+                function = self.label("leaf")
+                self.functions.append(function)
+                lines.append(self.bundle(f"call {function}"))
+            elif choice < 0.93:
+                self.soft_interrupt(29, 28)
+            else:
+                self.trap_case()
+        lines.append("        trap 31")
+
+        for function in self.functions:
+            lines.append(f"{function}:")
+            for _ in range(rng.randrange(0, 3)):
+                lines.append(self.bundle())
+            lines.append(self.bundle("ret"))
+        return lines
+
+
 # DIRECTED: STORE THEN LOAD IN CONSECUTIVE BUNDLES
 def store_load(rng):
     """Every store size against every load size at the same, overlapping and adjacent addresses."""
@@ -474,6 +672,7 @@ def ag_branch(rng):
 GENERATORS = {
     "straight": lambda rng, size: straight(rng, size or 2000),
     "random": lambda rng, size: RandomProgram(rng, size or 250).emit(),
+    "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
     "ag_branch": lambda rng, size: ag_branch(rng),

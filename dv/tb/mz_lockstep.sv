@@ -195,6 +195,53 @@ module mz_lockstep
     endcase
   endfunction
 
+  // Retires of one PC, which the testbench uses to time interrupts
+  int unsigned watch_pc = '1;
+  longint unsigned watch_hits = 0;
+
+  // Where an entry lands, for the cover points of the directed tests
+  logic [3:0] last_imm_written = '0;
+  bit last_loop_setup = 0;
+  bit last_back_edge = 0;
+
+  function automatic void note_bundle(mz_retire_t r);
+    last_imm_written = '0;
+    for (int s = 0; s < 3; s++) if (r.slot[s].imm_we) last_imm_written[r.slot[s].imm_idx] = 1'b1;
+    last_loop_setup = !r.trap && r.word[r.len-1][29:25] == MajLoop;
+    last_back_edge = !r.trap && !last_loop_setup && (r.loop[0].we || r.loop[1].we);
+  endfunction
+
+  function automatic word_t model_word(int unsigned addr);
+    return {mzm_read8(addr + 3), mzm_read8(addr + 2), mzm_read8(addr + 1), mzm_read8(addr)};
+  endfunction
+
+  // A word of the interrupted bundle fuses an immediate register written by the bundle before.
+  function automatic bit consumer_next(int unsigned pc);
+    for (int i = 0; i < 3; i++) begin
+      word_t w = model_word(pc + 4 * i);
+      logic [4:0] major = w[29:25];
+      if ((major inside {[MajAddi : MajMovi]} || major inside {[5'd13 : 5'd22]}) && w[14] &&
+          last_imm_written[w[13:12]])
+        return 1;
+      if (w[30]) break;
+    end
+    return 0;
+  endfunction
+
+  function automatic void irq_cover(int unsigned pc);
+    int unsigned start = mzm_get_cr(6);
+    int unsigned end_addr = mzm_get_cr(7);
+    int unsigned count = mzm_get_cr(8);
+    bit in_body = count != 0 && pc >= start && pc < end_addr;
+    if (mzm_waiting() != 0) cover_hit("irq_in_wfi");
+    if (in_body) cover_hit("irq_in_loop_body");
+    if (in_body && end_addr - start <= 32) cover_hit("irq_in_buffered_body");
+    if (in_body && count == 1) cover_hit("irq_in_last_pass");
+    if (last_back_edge && in_body && pc == start) cover_hit("irq_after_back_edge");
+    if (last_loop_setup && in_body) cover_hit("irq_after_loop_setup");
+    if (consumer_next(pc)) cover_hit("irq_between_lih_and_consumer");
+  endfunction
+
   // An entry has a record of its own: the interrupted PC, no words and no writes.
   function automatic void irq_entry(mz_retire_t r);
     int legal = mzm_irq_legal(int'(r.irq_source));
@@ -211,6 +258,7 @@ module mz_lockstep
       mismatches++;
       return;
     end
+    irq_cover(r.pc);
     mzm_irq(int'(r.irq_source));
     check("NEXT_PC", -1, mzm_get_pc(), r.next_pc);
     irq_entries++;
@@ -349,7 +397,11 @@ module mz_lockstep
                          trace_i.retire.pc));
         else if (enabled) begin
           compare(trace_i.retire);
-          if (!trace_i.retire.irq) sample(trace_i.retire);
+          if (!trace_i.retire.irq) begin
+            sample(trace_i.retire);
+            if (trace_i.retire.pc == watch_pc) watch_hits++;
+            note_bundle(trace_i.retire);
+          end
           if (bundles == 0) first_cycle = cycle;
           last_cycle = cycle;
           bundles++;

@@ -154,6 +154,59 @@ module mz_tb
     end
   end
 
+  // INTERRUPT STORM
+  // Random lines and doorbells while the program runs. A doorbell is rung
+  // again only once the model has seen its last clear drained, as the mailbox
+  // protocol asks of the AP.
+  task automatic irq_storm(int unsigned count, int unsigned gap, logic [15:0] doorbells, logic [31:0] lines);
+    for (int unsigned event_index = 0; event_index < count && rst_n && errors == 0; event_index++) begin
+      int unsigned pick;
+      logic [15:0] doorbell_pending;
+      repeat ($urandom_range(gap)) @(posedge clk);
+      if (u_lockstep.end_seen || !u_lockstep.enabled) break;
+      pick = $urandom_range(31);
+      if (doorbells != 0 && (lines == 0 || $urandom_range(1) == 0)) begin
+        while (!doorbells[pick%16]) pick++;
+        pick %= 16;
+        doorbell_pending = 16'(mzm_irq_pending(0));
+        if (mzm_irq_unsettled() == 0 && !doorbell_pending[pick]) begin
+          host_write(CregBase + 32'(RegA2dMsg) + 4 * pick, $urandom, 4, AxiRespOkay);
+          host_write(CregBase + 32'(RegA2dSet), 1 << pick, 4, AxiRespOkay);
+        end
+      end else if (lines != 0) begin
+        while (!lines[pick%32]) pick++;
+        pick %= 32;
+        if (!irq[pick]) begin
+          logic [31:0] raised = irq;
+          raised[pick] = 1'b1;
+          irq_drop_at_entry[pick] = 1'b1;
+          @(posedge clk);
+          #1 set_irq(raised);
+        end
+      end
+    end
+  endtask
+
+  // INTERRUPT SWEEP
+  // Each retire of the watched PC raises the line after a delay one longer than
+  // the last, so entries land on every bundle that follows within the sweep.
+  task automatic irq_sweep(int unsigned pc, int unsigned source, int unsigned delays, int unsigned count);
+    longint unsigned seen;
+    u_lockstep.watch_pc = pc;
+    seen = u_lockstep.watch_hits;
+    for (int unsigned shot = 0; shot < count && rst_n && errors == 0 && !u_lockstep.end_seen; shot++) begin
+      logic [31:0] raised;
+      while (u_lockstep.watch_hits == seen && rst_n && !u_lockstep.end_seen) @(posedge clk);
+      seen = u_lockstep.watch_hits;
+      repeat (shot % (delays + 1)) @(posedge clk);
+      #1;
+      raised = irq;
+      raised[source-32] = 1'b1;
+      irq_drop_at_entry[source-32] = 1'b1;
+      set_irq(raised);
+    end
+  endtask
+
   // HOST REGISTER WRITES INTO THE MODEL
   // Register beats reach the model when the slave accepts them, not at the B
   // response, so a doorbell is pending in the model before any entry it causes.
@@ -871,6 +924,25 @@ module mz_tb
                          u_lockstep.irq_entries, option("cycles", 10_000)));
       end
       "latency_case": latency_case = words[1];
+      "irq_sweep":
+      fork
+        irq_sweep(int'(number(words[1])), int'(option("source", 32)), int'(option("delays", 12)),
+                  int'(option("count", 64)));
+      join_none
+      "expect_irq": begin
+        if (u_lockstep.irq_entries != option("count", 0))
+          fail($sformatf("field=IRQ_ENTRIES expected=%0d seen=%0d", option("count", 0), u_lockstep.irq_entries));
+      end
+      "wait_ap_irq": begin
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (!ap_irq && cycle < limit) @(posedge clk);
+        if (!ap_irq) fail($sformatf("field=ap_irq_o expected=1 seen=0 after %0d cycles", option("cycles", 10_000)));
+      end
+      "irq_storm":
+      fork
+        irq_storm(int'(option("count", 50)), int'(option("gap", 200)), 16'(option("doorbells", 0)),
+                  32'(option("lines", 0)));
+      join_none
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
           fail($sformatf("model CR%0d expected=%0h seen=%0h", number(words[1]), number(words[2]),
