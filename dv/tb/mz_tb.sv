@@ -837,7 +837,16 @@ module mz_tb
           $display("END bundles=%0d cycles=%0d", u_lockstep.bundles,
                    u_lockstep.end_cycle - u_lockstep.first_cycle + 1);
       end
-      "wait": repeat (int'(number(words[1]))) @(posedge clk);
+      "wait": repeat (int'(number(words[1])) + $urandom_range(int'(option("random", 0)))) @(posedge clk);
+      "wait_pc": begin
+        longint unsigned seen = u_lockstep.watch_hits;
+        longint unsigned limit = cycle + option("cycles", 100_000);
+        u_lockstep.watch_pc = int'(number(words[1]));
+        while (u_lockstep.watch_hits == seen && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.watch_hits == seen && errors == 0)
+          fail($sformatf("field=RETIRE expected=pc %08h seen=none after %0d cycles", number(words[1]),
+                         option("cycles", 100_000)));
+      end
       "reset": begin
         case (words[1])
           "system": system_reset(int'(option("cycles", 8)));
@@ -904,11 +913,19 @@ module mz_tb
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "irq": set_irq(32'(number(words[1])));
       "irq_raise": begin
-        logic [31:0] lines = irq;
         int unsigned line = int'(number(words[1])) - 32;
-        lines[line] = 1'b1;
+        int unsigned delay = int'(option("delay", 0));
         if (!options.exists("hold")) irq_drop_at_entry[line] = 1'b1;
-        set_irq(lines);
+        fork
+          begin
+            logic [31:0] lines;
+            repeat (delay) @(posedge clk);
+            if (delay != 0) #1;
+            lines = irq;
+            lines[line] = 1'b1;
+            set_irq(lines);
+          end
+        join_none
       end
       "irq_drop": begin
         logic [31:0] lines = irq;
