@@ -31,6 +31,7 @@
 #define HOST_BLOCK_SIZE 0x1000u
 #define UNIT_BLOCK_SIZE 0x1000u
 #define IRQC_BLOCK 0x1000u
+#define MPU_BLOCK 0x2000u
 
 #define STATUS_IE 0x1u
 #define STATUS_USER 0x2u
@@ -129,6 +130,9 @@ static struct {
   record_t rec;
 } m;
 
+/* MPU ACCESS TYPES, the permission bit of each */
+enum { MPU_READ = 0, MPU_WRITE = 1, MPU_EXEC = 2 };
+
 /* ARITHMETIC HELPERS */
 static int64_t asr64(int64_t x, unsigned n) {
   if (n > 63) n = 63;
@@ -223,6 +227,14 @@ static void irqc_unsettle(void);
 static void irqc_enter(int source);
 static int irqc_wake(void);
 static int irqc_wfi_resume(void);
+static int mpu_reg_exists(uint32_t off);
+static uint32_t mpu_reg_read(uint32_t off);
+static void mpu_reg_write(uint32_t off, uint32_t v);
+static void mpu_host_write_byte(uint32_t off, uint8_t data);
+static int mpu_allows(uint32_t addr, int access);
+static int dbg_bkpt_nop(void);
+static void dbg_note_access(uint32_t addr, int store);
+static void dbg_clear(void);
 
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
@@ -233,6 +245,7 @@ static uint32_t region_state_word(void) {
 
 static int creg_core_exists(uint32_t off) {
   if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_exists(off - IRQC_BLOCK);
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_exists(off - MPU_BLOCK);
   if (off == REG_REGION_STATE || off == REG_ITCM_WAYS) return 1;
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
@@ -242,6 +255,7 @@ static int creg_core_exists(uint32_t off) {
 
 static uint32_t creg_core_read(uint32_t off) {
   if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_read(off - IRQC_BLOCK);
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
   if (off == REG_A2D_PENDING) return m.a2d_pending;
@@ -254,6 +268,8 @@ static uint32_t creg_core_read(uint32_t off) {
 static void creg_core_write(uint32_t off, uint32_t v) {
   if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) {
     irqc_reg_write(off - IRQC_BLOCK, v);
+  } else if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) {
+    mpu_reg_write(off - MPU_BLOCK, v);
   } else if (off == REG_A2D_PENDING) {
     irqc_unsettle();
     m.a2d_pending &= ~(v & 0xFFFFu);
@@ -273,6 +289,7 @@ static uint32_t *host_word(uint32_t off) {
 }
 
 static uint32_t host_read_word(uint32_t off) {
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
   if (off == REG_A2D_PENDING) return m.a2d_pending;
@@ -287,7 +304,9 @@ static void host_write_byte(uint32_t off, uint8_t data) {
   uint32_t word = off & ~3u;
   unsigned shift = 8u * (off & 3u);
   uint32_t bits = (uint32_t)data << shift;
-  if (word == REG_A2D_SET) {
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) {
+    mpu_host_write_byte(off - MPU_BLOCK, data);
+  } else if (word == REG_A2D_SET) {
     m.a2d_pending |= bits & 0xFFFFu;
   } else if (word == REG_D2A_PENDING) {
     m.d2a_pending &= ~(bits & 0xFFFFu);
@@ -320,6 +339,21 @@ static uint32_t data_fault(uint32_t a, int size, int store) {
     return 0;
   }
   return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
+}
+
+/* The MPU comes after every other check, except that an unmapped fetch stays unmapped. */
+static uint32_t fetch_check(uint32_t a) {
+  uint32_t code = fetch_fault(a);
+  if (code == MZM_CAUSE_FETCH_UNMAPPED) return code;
+  if (!mpu_allows(a, MPU_EXEC)) return MZM_CAUSE_FETCH_MPU;
+  return code;
+}
+
+static uint32_t data_check(uint32_t a, int size, int store) {
+  uint32_t code = data_fault(a, size, store);
+  if (code) return code;
+  if (!mpu_allows(a, store ? MPU_WRITE : MPU_READ)) return store ? MZM_CAUSE_STORE_MPU : MZM_CAUSE_LOAD_MPU;
+  return 0;
 }
 
 static uint64_t data_read(uint32_t a, int size) {
@@ -677,11 +711,12 @@ static void set_trap(result_t *res, uint32_t code, uint32_t faddr) {
 }
 
 static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uint32_t addr) {
-  uint32_t code = data_fault(addr, size, !load);
+  uint32_t code = data_check(addr, size, !load);
   if (code) {
     set_trap(res, code, addr);
     return;
   }
+  dbg_note_access(addr, !load);
   if (load) {
     uint64_t v = data_read(addr, size);
     res->rd_we = 1;
@@ -864,7 +899,9 @@ static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
           return;
         case SYS_ISYNC: return;
         case SYS_WFI: res->wfi = 1; return;
-        case SYS_BKPT: set_trap(res, MZM_CAUSE_BREAKPOINT, pc); return;
+        case SYS_BKPT:
+          if (!dbg_bkpt_nop()) set_trap(res, MZM_CAUSE_BREAKPOINT, pc);
+          return;
         case SYS_MTC:
           res->cr_we = 1;
           res->cr_idx = (int)cr;
@@ -929,6 +966,7 @@ int mzm_step(void) {
   int len = 0, ended = 0;
 
   memset(&m.rec, 0, sizeof m.rec);
+  dbg_clear();
   if (m.error) return m.error;
   if (m.waiting && !irqc_wfi_resume()) return MZM_STEP_WAIT;
   m.rec.pc = pc;
@@ -936,7 +974,7 @@ int mzm_step(void) {
   /* fetch */
   while (len < 3 && !ended) {
     uint32_t addr = pc + 4u * (uint32_t)len;
-    uint32_t code = fetch_fault(addr);
+    uint32_t code = fetch_check(addr);
     if (code) {
       m.rec.len = (uint32_t)len + 1u;
       enter_trap(code, 0, 0, addr, pc);
@@ -1391,4 +1429,142 @@ int mzm_irq_unsettled(void) { return irqc.unsettled; }
 
 unsigned int mzm_irq_pending(int half) { return (unsigned int)(irqc_pending() >> (half ? 32 : 0)); }
 
-void mzm_core_reset(void) { irqc_reset(); }
+static void mpu_reset(void);
+
+void mzm_core_reset(void) {
+  irqc_reset();
+  mpu_reset();
+}
+
+/* MPU */
+#define MPU_REG_STATUS 0x000u
+#define MPU_REG_REGIONS 0x100u
+#define MPU_SET_STRIDE 0x100u
+#define MPU_GRAIN_MASK 0xFFFFFFE0u
+#define MPU_PERM_MASK 0x177u
+#define MPU_PERM_EN 0x100u
+#define MPU_USER_SHIFT 4
+
+static struct {
+  uint32_t base[2][16], limit[2][16], perm[2][16];
+  int active;
+} mpu;
+
+/* the register behind an offset of the block, or NULL for a reserved one */
+static uint32_t *mpu_reg(uint32_t off, uint32_t *mask, int *set) {
+  if (off < MPU_REG_REGIONS || off >= MPU_REG_REGIONS + 2u * MPU_SET_STRIDE || (off & 3u)) return NULL;
+  uint32_t rel = off - MPU_REG_REGIONS;
+  int s = (int)(rel / MPU_SET_STRIDE), r = (int)((rel % MPU_SET_STRIDE) / 16u);
+  *set = s;
+  switch (rel & 15u) {
+    case 0: *mask = MPU_GRAIN_MASK; return &mpu.base[s][r];
+    case 4: *mask = MPU_GRAIN_MASK; return &mpu.limit[s][r];
+    case 8: *mask = MPU_PERM_MASK; return &mpu.perm[s][r];
+    default: return NULL;
+  }
+}
+
+static int mpu_reg_exists(uint32_t off) {
+  uint32_t mask;
+  int set;
+  return off == MPU_REG_STATUS || mpu_reg(off, &mask, &set) != NULL;
+}
+
+static uint32_t mpu_reg_read(uint32_t off) {
+  uint32_t mask;
+  int set;
+  if (off == MPU_REG_STATUS) return (uint32_t)mpu.active;
+  uint32_t *p = mpu_reg(off, &mask, &set);
+  return p ? *p : 0;
+}
+
+static void mpu_reg_write(uint32_t off, uint32_t v) {
+  uint32_t mask;
+  int set;
+  uint32_t *p = mpu_reg(off, &mask, &set);
+  if (p && set != mpu.active) *p = v & mask;
+}
+
+/* host lanes with a partial strobe are refused before they get here, so bytes merge */
+static void mpu_host_write_byte(uint32_t off, uint8_t data) {
+  uint32_t word = off & ~3u, shift = 8u * (off & 3u);
+  uint32_t v = (mpu_reg_read(word) & ~(0xFFu << shift)) | ((uint32_t)data << shift);
+  mpu_reg_write(word, v);
+}
+
+static int mpu_allows(uint32_t addr, int access) {
+  int user = (m.cr[MZM_CR_STATUS] & STATUS_USER) != 0;
+  int s = mpu.active;
+  uint32_t grain = addr & MPU_GRAIN_MASK;
+  for (int r = 15; r >= 0; r--) {
+    if (!(mpu.perm[s][r] & MPU_PERM_EN)) continue;
+    if (grain < mpu.base[s][r] || grain > mpu.limit[s][r]) continue;
+    return (mpu.perm[s][r] >> (access + (user ? MPU_USER_SHIFT : 0))) & 1u;
+  }
+  return !user;
+}
+
+void mzm_mpu_switch(int set) { mpu.active = set & 1; }
+
+int mzm_mpu_active(void) { return mpu.active; }
+
+static void mpu_reset(void) { memset(&mpu, 0, sizeof mpu); }
+
+/* DEBUG */
+static struct {
+  int bkpt_en;
+  uint32_t wp_addr[2], wp_mask[2], wp_ctrl[2];
+  int bkpt_hit;   /* the last bundle ran BKPT as a debug entry */
+  int watch_hit;  /* an access of the last bundle matched a watchpoint */
+} dbg;
+
+static int dbg_bkpt_nop(void) {
+  if (dbg.bkpt_en) dbg.bkpt_hit = 1;
+  return dbg.bkpt_en;
+}
+
+static void dbg_note_access(uint32_t addr, int store) {
+  for (int w = 0; w < 2; w++) {
+    uint32_t wanted = store ? 2u : 1u;
+    if ((dbg.wp_ctrl[w] & wanted) && ((addr ^ dbg.wp_addr[w]) & dbg.wp_mask[w]) == 0) dbg.watch_hit = 1;
+  }
+}
+
+static void dbg_clear(void) {
+  dbg.bkpt_hit = 0;
+  dbg.watch_hit = 0;
+}
+
+void mzm_dbg_set_bkpt(int enable) { dbg.bkpt_en = enable != 0; }
+
+void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl) {
+  if (w < 0 || w > 1) return;
+  dbg.wp_addr[w] = addr;
+  dbg.wp_mask[w] = mask;
+  dbg.wp_ctrl[w] = ctrl & 3u;
+}
+
+/* a bundle that traps sets off no watchpoint */
+int mzm_dbg_events(void) {
+  int trapped = m.rec.trap != 0;
+  return (dbg.bkpt_hit && !trapped ? 1 : 0) | (dbg.watch_hit && !trapped ? 2 : 0);
+}
+
+/* a debugger write of a register or the PC while the core is halted */
+void mzm_dbg_write(int kind, int index, unsigned int value) {
+  switch (kind) {
+    case 0:
+      if (index >= 0 && index < 32) m.r[index] = value;
+      break;
+    case 1:
+      if (index >= 0 && index < 4) m.imm[index] = value & 0xFFFFF000u;
+      break;
+    case 2:
+      if (index >= 0 && index < 64 && cr_exists((unsigned)index) && index != MZM_CR_ILEVEL)
+        m.cr[index] = value & cr_write_mask((unsigned)index);
+      break;
+    default: m.pc = value & ~3u; break;
+  }
+}
+
+void mzm_dbg_reset(void) { memset(&dbg, 0, sizeof dbg); }

@@ -132,6 +132,17 @@ void mzm_irq_settle(void);                   /* core stores into the block have 
 int mzm_irq_unsettled(void);                 /* such stores may still be in the store buffer */
 void mzm_core_reset(void);                   /* core reset of the unit state */
 
+/* MPU */
+void mzm_mpu_switch(int set); /* the set MPU_COMMIT made active */
+int mzm_mpu_active(void);
+
+/* DEBUG */
+void mzm_dbg_set_bkpt(int enable);                             /* DCTRL.BKPT_EN */
+void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl);
+int mzm_dbg_events(void);                                      /* bit 0 BKPT entered debug, bit 1 watchpoint */
+void mzm_dbg_write(int kind, int index, unsigned int value);   /* 0 data, 1 immediate, 2 control register, 3 PC */
+void mzm_dbg_reset(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -31,4 +31,14 @@ import "DPI-C" function void mzm_irq_settle();
 import "DPI-C" function int mzm_irq_unsettled();
 import "DPI-C" function void mzm_core_reset();
 
+// MPU AND DEBUG
+import "DPI-C" function void mzm_mpu_switch(input int set);
+import "DPI-C" function int mzm_mpu_active();
+import "DPI-C" function void mzm_dbg_set_bkpt(input int enable);
+import "DPI-C" function void mzm_dbg_set_watch(input int w, input int unsigned addr, input int unsigned mask,
+                                               input int unsigned ctrl);
+import "DPI-C" function int mzm_dbg_events();
+import "DPI-C" function void mzm_dbg_write(input int kind, input int index, input int unsigned value);
+import "DPI-C" function void mzm_dbg_reset();
+
 `endif

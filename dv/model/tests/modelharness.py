@@ -79,6 +79,8 @@ def library():
         lib.mzm_irq_legal.restype = i32
         lib.mzm_irq_best.restype = i32
         lib.mzm_irq_unsettled.restype = i32
+        lib.mzm_mpu_switch.argtypes = [i32]
+        lib.mzm_mpu_active.restype = i32
         _LIB = lib
     return _LIB
 
@@ -108,6 +110,14 @@ class Model:
             self.lib.mzm_set_region_state(region, state)
         self.lib.mzm_reset(boot)
         self.records = []
+
+    def allow_user(self):
+        """One MPU region over the whole map with every permission, in set 1, made active."""
+        region = CREG + 0x2200
+        self.write32(region, 0)
+        self.write32(region + 4, 0xFFFF_FFE0)
+        self.write32(region + 8, 0x177)
+        self.lib.mzm_mpu_switch(1)
 
     def write32(self, address, value):
         for i in range(4):

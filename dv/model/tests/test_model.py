@@ -633,6 +633,7 @@ class SystemTest(unittest.TestCase):
     def test_trap_entry(self):
         source = load_const(1, 0x800) + "mtc vbase, r1\nmovi r2, 3\nmtc status, r2\nnop\naddi r3, r0, 1 | trap 5\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         record = model.records[-1]
         self.assertEqual(record["LEN"], 2)
@@ -656,6 +657,7 @@ class SystemTest(unittest.TestCase):
         for op in ("mfc r1, status", "mtc epc, r0", "rte", "wfi", "reti"):
             source = "movi r2, 2\nmtc status, r2\nnop\n" + op + "\n"
             model = Model(source)
+            model.allow_user()
             self.assertEqual(model.run(stop_on_trap=True), "trap", op)
             record = model.records[-1]
             self.assertEqual(record["CAUSE"], 13 | (2 << 5), op)
@@ -666,6 +668,7 @@ class SystemTest(unittest.TestCase):
     def test_rte(self):
         source = load_const(1, 0x40) + "movi r2, 3\nmovi r5, 1 | mtc epc, r1\nmtc tstatus, r2\nrte\ntrap 31\n.org 0x40\nmovi r4, 4\ntrap 31\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(), "end")
         self.assertEqual(model.reg(4), 4)
         self.assertEqual(model.cr("tstatus"), 3)
@@ -717,6 +720,7 @@ class InterruptTest(unittest.TestCase):
     def test_entry_clears_user(self):
         source = load_const(1, 0x800) + "mtc vbase, r1\nmovi r2, 3\nmtc status, r2\nnop\nnop\n.org 0x800\nmfc r6, status\nreti\n"
         model = Model(source)
+        model.allow_user()
         for _ in range(6):
             model.step()
         self.assertEqual(model.cr("status"), 3)
@@ -876,6 +880,57 @@ class InterruptControllerTest(unittest.TestCase):
         self.assertEqual(model.cr("ilevel"), 8)
 
 
+class MpuTest(unittest.TestCase):
+    def region(self, model, set_, index, base, limit, perm):
+        address = CREG + 0x2100 + 0x100 * set_ + 16 * index
+        model.write32(address, base)
+        model.write32(address + 4, limit)
+        model.write32(address + 8, perm)
+
+    def test_registers_and_active_set(self):
+        model = Model("nop\n")
+        self.region(model, 0, 3, 0x1234_5678, 0xFFFF_FFFF, 0xFFF)
+        self.assertEqual(model.read(CREG + 0x2130, 4), 0)
+        self.region(model, 1, 3, 0x1234_5678, 0xFFFF_FFFF, 0xFFF)
+        self.assertEqual(model.read(CREG + 0x2230, 4), 0x1234_5660)
+        self.assertEqual(model.read(CREG + 0x2234, 4), 0xFFFF_FFE0)
+        self.assertEqual(model.read(CREG + 0x2238, 4), 0x177)
+        model.lib.mzm_mpu_switch(1)
+        self.assertEqual(model.read(CREG + 0x2000, 4), 1)
+
+    def test_data_faults_highest_region_wins(self):
+        source = load_const(1, DTCM + 0x100) + """
+            lw r2, [r1+0]
+            . | sw r2, [r1+0x40]
+            . | lw r3, [r1+0x20] | sw r2, [r1+0x60]
+            trap 31
+        """
+        model = Model(source)
+        self.region(model, 1, 0, DTCM, DTCM + 0xFFE0, 0x107)
+        self.region(model, 1, 5, DTCM + 0x140, DTCM + 0x140, 0x105)
+        self.region(model, 1, 6, DTCM + 0x160, DTCM + 0x160, 0x100)
+        model.lib.mzm_mpu_switch(1)
+        self.assertEqual(model.run(stop_on_trap=True), "trap")
+        self.assertEqual(model.records[-1]["CAUSE"], CAUSE["STORE_MPU"] | (1 << 5))
+        self.assertEqual(model.records[-1]["FADDR"], DTCM + 0x140)
+
+    def test_fetch_fault(self):
+        model = Model("nop\nj 0x40\n.org 0x40\nnop\n")
+        self.region(model, 1, 0, 0x40, 0x40, 0x103)
+        model.lib.mzm_mpu_switch(1)
+        model.step()
+        model.step()
+        status, record = model.step()
+        self.assertEqual(status, 1)
+        self.assertEqual((record["CAUSE"], record["FADDR"], record["LEN"]), (CAUSE["FETCH_MPU"], 0x40, 1))
+
+    def test_user_without_region_faults(self):
+        source = "movi r2, 2\nmtc status, r2\nnop\n"
+        model = Model(source)
+        self.assertEqual(model.run(stop_on_trap=True), "trap")
+        self.assertEqual(model.records[-1]["CAUSE"], CAUSE["FETCH_MPU"])
+
+
 class MailboxTest(unittest.TestCase):
     def test_core_view(self):
         source = load_const(1, CREG) + load_const(2, 0xDEAD_BEEF) + """
@@ -917,21 +972,25 @@ class MailboxTest(unittest.TestCase):
     def test_user_register_access(self):
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x080]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         self.assertEqual(model.records[-1]["FADDR"], CREG + 0x80)
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x084] | lw r4, [r1+0x004]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         # A reserved offset is checked after privilege, so user mode sees PRIVILEGE
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x004]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         # The size is part of the target check, so it still comes first
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlh r3, [r1+0x080]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["LOAD_UNMAPPED"] | (1 << 5))
 
