@@ -48,6 +48,22 @@ module mz_apb_bfm
     req_o = '0;
   endtask
 
+  // A write left in flight, as a debugger reset along with the port abandons it
+  task automatic start_write(input logic [11:0] addr, input word_t wdata);
+    req_o = '0;
+    req_o.psel = 1'b1;
+    req_o.pwrite = 1'b1;
+    req_o.paddr = addr;
+    req_o.pwdata = wdata;
+    req_o.pstrb = 4'hf;
+    next_cycle();
+    req_o.penable = 1'b1;
+  endtask
+
+  task automatic abandon();
+    req_o = '0;
+  endtask
+
   // PREADY during the debug reset
   // The reset passes a synchronizer, so the first two cycles after dbg_rst_ni
   // falls are not checked.

@@ -163,9 +163,89 @@ module mz_lockstep
       end
     end
 
+    debug_check(r);
+
     if (mismatches != 0) begin
       errors += mismatches;
       $finish;
+    end
+  endfunction
+
+  // DEBUG EVENTS
+  // The testbench mirrors what the debugger wrote over APB. A bundle at an
+  // enabled breakpoint must not retire unless it is the first after RESUME or
+  // STEP, and a BKPT entry or a watchpoint hit must halt after its bundle.
+  bit debug_hold = 0;                 // a halt or step is requested, no interrupt is due
+  bit debug_resumed = 0;              // the next bundle may sit on a breakpoint
+  logic [31:0] breakpoint[4] = '{default: '0};
+  longint unsigned debug_halts = 0;
+
+  function automatic void debug_check(mz_retire_t r);
+    int events = mzm_dbg_events();
+    for (int b = 0; b < 4; b++) begin
+      if (breakpoint[b][0] && r.pc[31:2] == breakpoint[b][31:2] && !debug_resumed) begin
+        $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_BREAKPOINT expected=halt before the bundle seen=retired",
+                 test_name, seed, cycle, r.pc);
+        mismatches++;
+      end
+    end
+    debug_resumed = 0;
+    if (events != 0) check("DBG_HALT", -1, 1, r.dbg_halt);
+    if (r.dbg_halt && events == 0 && !debug_hold) begin
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_HALT expected=0 (no request or event) seen=1",
+               test_name, seed, cycle, r.pc);
+      mismatches++;
+    end
+    if (r.dbg_halt) begin
+      debug_halts++;
+      cover_hit((events & 1) != 0 ? "dbg_halt_bkpt" : (events & 2) != 0 ? "dbg_halt_watchpoint" : "dbg_halt_request");
+    end
+  endfunction
+
+  // Debugger register writes and MPU set switches reach the model after the record of their cycle.
+  bit debug_write_expected = 0;
+  int debug_write_kind = 0;
+  int debug_write_index = 0;
+  int unsigned debug_write_value = 0;
+
+  function automatic int unsigned model_register(int kind, int index);
+    case (kind)
+      0: return mzm_get_reg(index);
+      1: return mzm_get_imm(index);
+      2: return mzm_get_cr(index);
+      default: return mzm_get_pc();
+    endcase
+  endfunction
+
+  function automatic void trace_events(mz_trace_t t);
+    if (t.dbg.valid) begin
+      if (!debug_write_expected)
+        fail($sformatf("field=DBG_WRITE expected=none seen=kind %0d index %0d", t.dbg.kind, t.dbg.idx));
+      else begin
+        mzm_dbg_write(debug_write_kind, debug_write_index, debug_write_value);
+        if (int'(t.dbg.kind) != debug_write_kind || int'(t.dbg.idx) != debug_write_index ||
+            t.dbg.data != model_register(debug_write_kind, debug_write_index))
+          fail($sformatf("field=DBG_WRITE expected=kind %0d index %0d data %08h seen=kind %0d index %0d data %08h",
+                         debug_write_kind, debug_write_index, model_register(debug_write_kind, debug_write_index),
+                         t.dbg.kind, t.dbg.idx, t.dbg.data));
+        cover_hit("dbg_register_write");
+      end
+      debug_write_expected = 0;
+    end
+    for (int slot = 0; slot < MpuWriteSlots; slot++) begin
+      if (t.mpu.write[slot].valid) begin
+        word_t expected = {mzm_read8(CregBase + 32'h2003 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2002 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2001 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2000 + 32'(t.mpu.write[slot].offset))};
+        if (expected != t.mpu.write[slot].data)
+          fail($sformatf("field=MPU_WRITE[%0d] offset=%03h expected=%08h seen=%08h", slot,
+                         t.mpu.write[slot].offset, expected, t.mpu.write[slot].data));
+      end
+    end
+    if (t.mpu.sw_valid) begin
+      mzm_mpu_switch(int'(t.mpu.sw_set));
+      cover_hit("mpu_switch");
     end
   endfunction
 
@@ -286,7 +366,7 @@ module mz_lockstep
       if (cycle - irq_unsettled_since > irq_settle_cycles) mzm_irq_settle();
     end
     if (mzm_irq_unsettled() == 0) irq_unsettled_seen = 0;
-    best = irq_unsettled_seen ? -1 : mzm_irq_best();
+    best = irq_unsettled_seen || debug_hold ? -1 : mzm_irq_best();
     if (best < 0 || !enabled) begin
       irq_ready = 0;
       return;
@@ -339,6 +419,9 @@ module mz_lockstep
         CauseLoadUnmapped: cover_hit("trap_load_unmapped");
         CauseStoreUnmapped: cover_hit("trap_store_unmapped");
         CausePrivilege: cover_hit("trap_privilege");
+        CauseFetchMpu: cover_hit("trap_fetch_mpu");
+        CauseLoadMpu: cover_hit("trap_load_mpu");
+        CauseStoreMpu: cover_hit("trap_store_mpu");
         CauseTrap: cover_hit("trap_trap");
         CauseBreakpoint: cover_hit("trap_breakpoint");
         default: cover_hit($sformatf("trap_cause_%0d", r.cause[4:0]));
@@ -433,6 +516,7 @@ module mz_lockstep
         $finish;
       end
 
+      trace_events(trace_i);
       if (enabled) irq_watch();
 
       // System-port DTCM writes

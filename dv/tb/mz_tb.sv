@@ -642,6 +642,88 @@ module mz_tb
     mzm_set_region_state(int'(region), int'(state));
   endfunction
 
+  // DEBUGGER
+  // What the debugger wrote is mirrored into the lockstep checker and the model,
+  // and reads of registers and TCM words are checked against the model.
+  int unsigned debug_regsel = 0;
+  int unsigned debug_mem_addr = 0;
+  word_t debug_watch[2][3];
+
+  function automatic void debug_forget();
+    debug_regsel = 0;
+    debug_mem_addr = 0;
+    debug_watch = '{default: '0};
+    u_lockstep.breakpoint = '{default: '0};
+    u_lockstep.debug_hold = 0;
+    u_lockstep.debug_resumed = 0;
+    u_lockstep.debug_write_expected = 0;
+    mzm_dbg_reset();
+  endfunction
+
+  function automatic word_t debug_expected(logic [11:0] addr);
+    if (addr == 12'h008) return mzm_get_pc();
+    if (addr == 12'h014) return u_lockstep.model_register(debug_regsel < 32 ? 0 : debug_regsel < 64 ? 1 : 2,
+                                                          debug_regsel < 32 ? debug_regsel : debug_regsel < 64 ?
+                                                          debug_regsel - 32 : debug_regsel - 64);
+    if (addr == 12'h084) return {mzm_read8(debug_mem_addr + 3), mzm_read8(debug_mem_addr + 2),
+                                 mzm_read8(debug_mem_addr + 1), mzm_read8(debug_mem_addr)};
+    return '0;
+  endfunction
+
+  task automatic debugger_access(bit write, logic [11:0] addr, string value, bit error_expected, word_t mask);
+    word_t wdata = write || value != "model" && value != "-" ? 32'(number(value)) : '0;
+    word_t expected;
+    word_t rdata;
+    bit slverr;
+    bit ok;
+    int unsigned wait_cycles;
+    if (!write && value == "model") expected = debug_expected(addr);
+    else expected = wdata;
+
+    // A register or DPC write reaches the model through the trace
+    if (write && (addr == 12'h008 || addr == 12'h014)) begin
+      u_lockstep.debug_write_kind = addr == 12'h008 ? 3 : debug_regsel < 32 ? 0 : debug_regsel < 64 ? 1 : 2;
+      u_lockstep.debug_write_index = addr == 12'h008 ? 0 : debug_regsel < 32 ? int'(debug_regsel) :
+          debug_regsel < 64 ? int'(debug_regsel) - 32 : int'(debug_regsel) - 64;
+      u_lockstep.debug_write_value = wdata;
+      u_lockstep.debug_write_expected = !error_expected;
+    end
+    if (write && addr == 12'h000 && (wdata[1] || wdata[2])) u_lockstep.debug_resumed = 1;
+
+    u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
+    if (!ok) begin
+      fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", addr));
+      return;
+    end
+    if (slverr != error_expected)
+      fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", addr, error_expected, slverr));
+    if (!write && value != "-" && (rdata & mask) != (expected & mask))
+      fail($sformatf("port=apb addr=%03h field=PRDATA expected=%08h seen=%08h mask=%08h", addr, expected, rdata, mask));
+    if (addr == 12'h084) begin
+      if (write && !slverr && is_itcm(debug_mem_addr))
+        for (int unsigned i = 0; i < 4; i++) mzm_write8(debug_mem_addr + i, wdata[8*i+:8]);
+      debug_mem_addr += 4;
+    end
+    if (!write || slverr) return;
+
+    case (addr) inside
+      12'h000: begin
+        if (wdata[0]) u_lockstep.debug_hold = 1;
+        if (wdata[2]) u_lockstep.debug_hold = 1;
+        if (wdata[1]) u_lockstep.debug_hold = 0;
+        mzm_dbg_set_bkpt(int'(wdata[8]));
+      end
+      12'h010: debug_regsel = wdata[7:0];
+      [12'h020 : 12'h02c]: u_lockstep.breakpoint[addr[3:2]] = wdata;
+      [12'h040 : 12'h05c]: begin
+        if (addr[3:2] < 3) debug_watch[addr[4]][addr[3:2]] = wdata;
+        mzm_dbg_set_watch(int'(addr[4]), debug_watch[addr[4]][0], debug_watch[addr[4]][1], debug_watch[addr[4]][2]);
+      end
+      12'h080: debug_mem_addr = wdata;
+      default: ;
+    endcase
+  endtask
+
   // RESETS
   task automatic system_reset(int unsigned length);
     @(posedge clk);
@@ -653,6 +735,7 @@ module mz_tb
     shadow.delete();
     mzm_clear_memory();
     mzm_set_irq_lines(irq);
+    debug_forget();
     mzm_reset(0);
     mzm_set_itcm_ways(0);
     converted_ways = 0;
@@ -701,10 +784,36 @@ module mz_tb
       u_apb.transfer(0, 12'h000, '0, rdata, slverr, ok, wait_cycles);
     join
     cover_hit("reset_debug_with_apb");
+    debug_forget();
     if (!ok) fail("port=apb field=PREADY expected=1 seen=0 after debug reset");
     else if (wait_cycles + 3 < length)
       fail($sformatf("port=apb field=PREADY expected=0 seen=1 after %0d of %0d reset cycles", wait_cycles,
                      length));
+  endtask
+
+  // A MEM_DATA write is in flight when dbg_presetn_i falls, and the debugger,
+  // reset along with the port, drops it. The first transfer after the reset is
+  // offered in the cycle the reset ends.
+  task automatic debug_reset_busy(int unsigned length, int unsigned addr, word_t data);
+    word_t rdata;
+    bit slverr;
+    bit ok;
+    int unsigned wait_cycles;
+    debugger_access(1, 12'h080, $sformatf("%0d", addr), 0, '1);
+    u_apb.start_write(12'h084, data);
+    repeat ($urandom_range(2)) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b0;
+    u_apb.abandon();
+    repeat (length) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b1;
+    debug_forget();
+    u_apb.transfer(0, 12'h004, '0, rdata, slverr, ok, wait_cycles);
+    cover_hit("reset_debug_with_write");
+    if (!ok) fail("port=apb field=PREADY expected=1 seen=0 in the first transfer after the debug reset");
+    else if (slverr || rdata[1:0] != 2'b10)
+      fail($sformatf("port=apb addr=004 field=DSTATUS expected=running seen=%08h slverr=%0d", rdata, slverr));
   endtask
 
   // BACKGROUND TRAFFIC
@@ -851,6 +960,8 @@ module mz_tb
         case (words[1])
           "system": system_reset(int'(option("cycles", 8)));
           "debug": debug_reset(int'(option("cycles", 8)));
+          "debug_busy": debug_reset_busy(int'(option("cycles", 8)), int'(option("addr", 32'h0011_0000)),
+                                         32'(option("data", 32'h5a5a_a5a5)));
           "core": core_reset();
           default: fail($sformatf("script: bad reset %s", words[1]));
         endcase
@@ -901,15 +1012,8 @@ module mz_tb
         if (ap_irq !== 1'(number(words[1])))
           fail($sformatf("field=ap_irq_o expected=%0d seen=%0d", number(words[1]), ap_irq));
       end
-      "apb": begin
-        word_t rdata;
-        bit slverr;
-        bit ok;
-        int unsigned wait_cycles;
-        u_apb.transfer(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? 32'(number(words[3])) : '0,
-                       rdata, slverr, ok, wait_cycles);
-        if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
-      end
+      "apb": debugger_access(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? words[3] : "-",
+                             option("err", 0) != 0, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "irq": set_irq(32'(number(words[1])));
       "irq_raise": begin
