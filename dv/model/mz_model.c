@@ -1508,7 +1508,14 @@ void mzm_mpu_switch(int set) { mpu.active = set & 1; }
 
 int mzm_mpu_active(void) { return mpu.active; }
 
-static void mpu_reset(void) { memset(&mpu, 0, sizeof mpu); }
+/* region 0 of both sets covers the whole map with every permission */
+static void mpu_reset(void) {
+  memset(&mpu, 0, sizeof mpu);
+  for (int set = 0; set < 2; set++) {
+    mpu.limit[set][0] = MPU_GRAIN_MASK;
+    mpu.perm[set][0] = MPU_PERM_MASK;
+  }
+}
 
 /* DEBUG */
 static struct {

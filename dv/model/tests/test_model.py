@@ -924,9 +924,17 @@ class MpuTest(unittest.TestCase):
         self.assertEqual(status, 1)
         self.assertEqual((record["CAUSE"], record["FADDR"], record["LEN"]), (CAUSE["FETCH_MPU"], 0x40, 1))
 
+    def test_reset_regions(self):
+        model = Model("nop\n")
+        self.assertEqual(model.read(CREG + 0x2104, 4), 0xFFFF_FFE0)
+        self.assertEqual(model.read(CREG + 0x2208, 4), 0x177)
+        self.assertEqual(model.read(CREG + 0x2218, 4), 0)
+
     def test_user_without_region_faults(self):
         source = "movi r2, 2\nmtc status, r2\nnop\n"
         model = Model(source)
+        self.region(model, 1, 0, 0, 0, 0)
+        model.lib.mzm_mpu_switch(1)
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["FETCH_MPU"])
 
