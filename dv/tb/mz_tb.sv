@@ -125,7 +125,8 @@ module mz_tb
   always @(posedge clk) begin
     if (u_lockstep.irq_entered && u_lockstep.irq_entered_source >= 32 &&
         irq_drop_at_entry[u_lockstep.irq_entered_source-32]) begin
-      logic [31:0] lines = irq;
+      logic [31:0] lines;
+      lines = irq;
       lines[u_lockstep.irq_entered_source-32] = 1'b0;
       irq_drop_at_entry[u_lockstep.irq_entered_source-32] = 1'b0;
       #1 set_irq(lines);
@@ -147,8 +148,10 @@ module mz_tb
 
   always @(posedge clk) begin
     if (u_lockstep.irq_handler_seen) begin
-      int unsigned source = u_lockstep.irq_handler_source;
-      longint unsigned start = source >= 32 ? irq_raised_at[source-32] : source < 16 ? doorbell_accepted_at[source] : 0;
+      int unsigned source;
+      longint unsigned start;
+      source = u_lockstep.irq_handler_source;
+      start = source >= 32 ? irq_raised_at[source-32] : source < 16 ? doorbell_accepted_at[source] : 0;
       if (start != 0)
         $display("IRQLAT case=%s source=%0d cycles=%0d", latency_case, source, cycle - IssueToTrace - start);
     end
@@ -1045,11 +1048,16 @@ module mz_tb
                          u_lockstep.irq_entries, option("cycles", 10_000)));
       end
       "latency_case": latency_case = words[1];
-      "irq_sweep":
-      fork
-        irq_sweep(int'(number(words[1])), int'(option("source", 32)), int'(option("delays", 12)),
-                  int'(option("count", 64)));
-      join_none
+      // Arguments are taken before the fork, because the next script line replaces words and options
+      "irq_sweep": begin
+        int unsigned pc = int'(number(words[1]));
+        int unsigned source = int'(option("source", 32));
+        int unsigned delays = int'(option("delays", 12));
+        int unsigned count = int'(option("count", 64));
+        fork
+          irq_sweep(pc, source, delays, count);
+        join_none
+      end
       "expect_irq": begin
         if (u_lockstep.irq_entries != option("count", 0))
           fail($sformatf("field=IRQ_ENTRIES expected=%0d seen=%0d", option("count", 0), u_lockstep.irq_entries));
@@ -1059,11 +1067,15 @@ module mz_tb
         while (!ap_irq && cycle < limit) @(posedge clk);
         if (!ap_irq) fail($sformatf("field=ap_irq_o expected=1 seen=0 after %0d cycles", option("cycles", 10_000)));
       end
-      "irq_storm":
-      fork
-        irq_storm(int'(option("count", 50)), int'(option("gap", 200)), 16'(option("doorbells", 0)),
-                  32'(option("lines", 0)));
-      join_none
+      "irq_storm": begin
+        int unsigned count = int'(option("count", 50));
+        int unsigned gap = int'(option("gap", 200));
+        logic [15:0] doorbells = 16'(option("doorbells", 0));
+        logic [31:0] lines = 32'(option("lines", 0));
+        fork
+          irq_storm(count, gap, doorbells, lines);
+        join_none
+      end
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
           fail($sformatf("model CR%0d expected=%0h seen=%0h", number(words[1]), number(words[2]),
