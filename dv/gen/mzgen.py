@@ -392,8 +392,8 @@ class InterruptProgram(RandomProgram):
         self.lines.append(f"        lih i3, hi(0x{base:08x})")
         self.lines.append(f"        movi r{reg}, i3:lo(0x{base:08x})")
 
-    def soft_interrupt(self, reg, scratch):
-        source = self.rng.choice(SOFT_SOURCES)
+    def soft_interrupt(self, reg, scratch, choices=SOFT_SOURCES):
+        source = self.rng.choice(choices)
         self.creg(reg, IRQ_BLOCK)
         constant(self.lines, scratch, 1 << source)
         self.lines.append(f"        . | sw r{scratch}, [r{reg}+0x008]")
@@ -450,8 +450,10 @@ class InterruptProgram(RandomProgram):
         for _ in range(rng.randrange(0, 3)):
             lines.append(self.bundle())
         lines.append(f"{body_end}:")
-        if rng.random() < 0.4:
-            self.soft_interrupt(28, 29)
+        # Only a more urgent source, so software interrupts cannot chase each other for ever
+        urgent = [t for t in SOFT_SOURCES if self.priority[t] < self.priority[source]]
+        if urgent and rng.random() < 0.5:
+            self.soft_interrupt(28, 29, urgent)
         for _ in range(rng.randrange(0, 4)):
             lines.append(self.bundle())
 

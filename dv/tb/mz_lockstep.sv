@@ -13,6 +13,7 @@ module mz_lockstep
   bit end_seen = 0;                   // trap 31 retired
   bit quiet_ok = 0;                   // the core is being quiesced
   int unsigned stall_limit = 20000;
+  bit print_records = 0;              // +records lists every record, for debugging a test
 
   // STATISTICS
   longint unsigned bundles = 0;
@@ -32,6 +33,8 @@ module mz_lockstep
   longint unsigned measure_last = 0;
   longint unsigned measure_bundles = 0;
   longint unsigned measure_bundles_at_last = 0;
+
+  initial print_records = $test$plusargs("records");
 
   // Starts a program run on the model from its own reset state.
   function automatic void start(int unsigned boot_pc);
@@ -349,6 +352,7 @@ module mz_lockstep
     irq_ready = 0;
     cover_hit(r.irq_source < 16 ? "irq_doorbell" : r.irq_source >= 32 ? "irq_line" : "irq_internal");
     if (mzm_irq_depth() > 1) cover_hit("irq_nested");
+    cover_hit($sformatf("irq_depth_%0d", mzm_irq_depth()));
   endfunction
 
   // A request the model finds takeable must be entered within irq_bound cycles.
@@ -479,6 +483,10 @@ module mz_lockstep
           fail($sformatf("pc=%08h field=RETIRE expected=none (core not started) seen=bundle",
                          trace_i.retire.pc));
         else if (enabled) begin
+          if (print_records)
+            $display("RECORD cycle=%0d pc=%08h len=%0d next=%08h irq=%0d/%0d trap=%0d", cycle, trace_i.retire.pc,
+                     trace_i.retire.len, trace_i.retire.next_pc, trace_i.retire.irq, trace_i.retire.irq_source,
+                     trace_i.retire.trap);
           compare(trace_i.retire);
           if (!trace_i.retire.irq) begin
             sample(trace_i.retire);

@@ -111,6 +111,8 @@ module mz_tb
   logic [31:0] irq_drop_at_entry = '0;
   longint unsigned irq_raised_at[32];
   string latency_case = "none";
+  longint unsigned irq_marked = 0;   // entries counted when the script marked them
+  bit irq_mark_set = 0;
 
   function automatic void set_irq(logic [31:0] value);
     logic [31:0] previous = irq;
@@ -153,7 +155,8 @@ module mz_tb
       source = u_lockstep.irq_handler_source;
       start = source >= 32 ? irq_raised_at[source-32] : source < 16 ? doorbell_accepted_at[source] : 0;
       if (start != 0)
-        $display("IRQLAT case=%s source=%0d cycles=%0d", latency_case, source, cycle - IssueToTrace - start);
+        $display("IRQLAT case=%s source=%0d cycles=%0d start=%0d", latency_case, source, cycle - IssueToTrace - start,
+                 start);
     end
   end
 
@@ -574,6 +577,8 @@ module mz_tb
     return 0;
   endfunction
 
+  longint unsigned command_start = 0;
+
   task automatic mailbox(string command);
     int unsigned code;
     int unsigned arguments[3] = '{0, 0, 0};
@@ -607,10 +612,29 @@ module mz_tb
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
+    command_start = cycle;
+
+    // A line raised while the command runs, irq_delay cycles after the CMD write's response
+    if (options.exists("irq")) begin
+      int unsigned line = int'(option("irq", 32)) - 32;
+      int unsigned delay = int'(option("irq_delay", 0));
+      irq_drop_at_entry[line] = 1'b1;
+      fork
+        begin
+          logic [31:0] lines;
+          repeat (delay) @(posedge clk);
+          #1;
+          lines = irq;
+          lines[line] = 1'b1;
+          set_irq(lines);
+        end
+      join_none
+    end
     do begin
       host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
       polls++;
     end while (status[0] && polls < 1000 && rst_n);
+    $display("COMMAND %s written=%0d done_seen=%0d polls=%0d", command, command_start, cycle, polls);
     if (status[0]) begin
       fail($sformatf("field=CMD_STATUS.BUSY expected=0 seen=1 after %0d polls (%s)", polls, command));
       return;
@@ -1039,13 +1063,23 @@ module mz_tb
         lines[int'(number(words[1]))-32] = 1'b0;
         set_irq(lines);
       end
+      "irq_mark": begin
+        irq_marked = u_lockstep.irq_entries;
+        irq_mark_set = 1;
+      end
+      "wait_idle": begin
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (mzm_irq_depth() != 0 && cycle < limit && errors == 0) @(posedge clk);
+        if (mzm_irq_depth() != 0) fail("field=ILEVEL expected=no handler running seen=handlers running");
+      end
       "wait_irq": begin
-        longint unsigned target = u_lockstep.irq_entries + option("count", 1);
+        longint unsigned target = (irq_mark_set ? irq_marked : u_lockstep.irq_entries) + option("count", 1);
         longint unsigned limit = cycle + option("cycles", 10_000);
         while (u_lockstep.irq_entries < target && cycle < limit && errors == 0) @(posedge clk);
         if (u_lockstep.irq_entries < target && errors == 0)
           fail($sformatf("field=IRQ expected=%0d entries seen=%0d after %0d cycles", target,
                          u_lockstep.irq_entries, option("cycles", 10_000)));
+        irq_mark_set = 0;
       end
       "latency_case": latency_case = words[1];
       // Arguments are taken before the fork, because the next script line replaces words and options
