@@ -737,7 +737,7 @@ module mz_tb
       12'h000: begin
         if (wdata[0]) u_lockstep.debug_hold = 1;
         if (wdata[2]) u_lockstep.debug_hold = 1;
-        if (wdata[1]) u_lockstep.debug_hold = 0;
+        if (wdata[1] && !wdata[0]) u_lockstep.debug_hold = 0;
         mzm_dbg_set_bkpt(int'(wdata[8]));
       end
       12'h010: debug_regsel = wdata[7:0];
