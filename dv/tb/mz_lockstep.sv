@@ -181,12 +181,14 @@ module mz_lockstep
   bit debug_hold = 0;                 // a halt or step is requested, no interrupt is due
   bit debug_resumed = 0;              // the next bundle may sit on a breakpoint
   logic [31:0] breakpoint[4] = '{default: '0};
+  longint unsigned breakpoint_armed[4] = '{default: 0}; // first record cycle the breakpoint applies to
   longint unsigned debug_halts = 0;
 
   function automatic void debug_check(mz_retire_t r);
     int events = mzm_dbg_events();
     for (int b = 0; b < 4; b++) begin
-      if (breakpoint[b][0] && r.pc[31:2] == breakpoint[b][31:2] && !debug_resumed) begin
+      if (breakpoint[b][0] && r.pc[31:2] == breakpoint[b][31:2] && !debug_resumed && cycle >= breakpoint_armed[b])
+      begin
         $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_BREAKPOINT expected=halt before the bundle seen=retired",
                  test_name, seed, cycle, r.pc);
         mismatches++;

@@ -718,6 +718,9 @@ module mz_tb
     if (write && addr == 12'h000 && (wdata[1] || wdata[2])) u_lockstep.debug_resumed = 1;
 
     u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
+    if (u_lockstep.print_records)
+      $display("APB cycle=%0d %s addr=%03h data=%08h slverr=%0d", cycle, write ? "write" : "read", addr,
+               write ? wdata : rdata, slverr);
     if (!ok) begin
       fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", addr));
       return;
@@ -741,7 +744,11 @@ module mz_tb
         mzm_dbg_set_bkpt(int'(wdata[8]));
       end
       12'h010: debug_regsel = wdata[7:0];
-      [12'h020 : 12'h02c]: u_lockstep.breakpoint[addr[3:2]] = wdata;
+      // A bundle in EX2 or past it when the register changes still retires
+      [12'h020 : 12'h02c]: begin
+        u_lockstep.breakpoint[addr[3:2]] = wdata;
+        u_lockstep.breakpoint_armed[addr[3:2]] = cycle + 3;
+      end
       [12'h040 : 12'h05c]: begin
         if (addr[3:2] < 3) debug_watch[addr[4]][addr[3:2]] = wdata;
         mzm_dbg_set_watch(int'(addr[4]), debug_watch[addr[4]][0], debug_watch[addr[4]][1], debug_watch[addr[4]][2]);
@@ -828,7 +835,7 @@ module mz_tb
     int unsigned wait_cycles;
     debugger_access(1, 12'h080, $sformatf("%0d", addr), 0, '1);
     u_apb.start_write(12'h084, data);
-    repeat ($urandom_range(2)) @(posedge clk);
+    repeat ($urandom_range(8)) @(posedge clk);
     #1;
     dbg_rst_n = 1'b0;
     u_apb.abandon();
@@ -1039,7 +1046,8 @@ module mz_tb
         if (ap_irq !== 1'(number(words[1])))
           fail($sformatf("field=ap_irq_o expected=%0d seen=%0d", number(words[1]), ap_irq));
       end
-      "apb": debugger_access(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? words[3] : "-",
+      "apb": debugger_access(words[1] == "write", 12'(number(words[2])),
+                             words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
                              option("err", 0) != 0, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "irq": set_irq(32'(number(words[1])));
