@@ -281,8 +281,8 @@ module mz_lockstep
   endfunction
 
   // Retires of one PC, which the testbench uses to time interrupts
-  int unsigned watch_pc = '1;
-  longint unsigned watch_hits = 0;
+  int unsigned trigger_pc = '1;
+  longint unsigned trigger_hits = 0;
 
   // Where an entry lands, for the cover points of the directed tests
   logic [3:0] last_imm_written = '0;
@@ -492,7 +492,7 @@ module mz_lockstep
           compare(trace_i.retire);
           if (!trace_i.retire.irq) begin
             sample(trace_i.retire);
-            if (trace_i.retire.pc == watch_pc) watch_hits++;
+            if (trace_i.retire.pc == trigger_pc) trigger_hits++;
             note_bundle(trace_i.retire);
           end
           if (bundles == 0) first_cycle = cycle;

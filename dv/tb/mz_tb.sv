@@ -198,12 +198,12 @@ module mz_tb
   // the last, so entries land on every bundle that follows within the sweep.
   task automatic irq_sweep(int unsigned pc, int unsigned source, int unsigned delays, int unsigned count);
     longint unsigned seen;
-    u_lockstep.watch_pc = pc;
-    seen = u_lockstep.watch_hits;
+    u_lockstep.trigger_pc = pc;
+    seen = u_lockstep.trigger_hits;
     for (int unsigned shot = 0; shot < count && rst_n && errors == 0 && !u_lockstep.end_seen; shot++) begin
       logic [31:0] raised;
-      while (u_lockstep.watch_hits == seen && rst_n && !u_lockstep.end_seen) @(posedge clk);
-      seen = u_lockstep.watch_hits;
+      while (u_lockstep.trigger_hits == seen && rst_n && !u_lockstep.end_seen) @(posedge clk);
+      seen = u_lockstep.trigger_hits;
       repeat (shot % (delays + 1)) @(posedge clk);
       #1;
       raised = irq;
@@ -982,11 +982,11 @@ module mz_tb
       end
       "wait": repeat (int'(number(words[1])) + $urandom_range(int'(option("random", 0)))) @(posedge clk);
       "wait_pc": begin
-        longint unsigned seen = u_lockstep.watch_hits;
+        longint unsigned seen = u_lockstep.trigger_hits;
         longint unsigned limit = cycle + option("cycles", 100_000);
-        u_lockstep.watch_pc = int'(number(words[1]));
-        while (u_lockstep.watch_hits == seen && cycle < limit && errors == 0) @(posedge clk);
-        if (u_lockstep.watch_hits == seen && errors == 0)
+        u_lockstep.trigger_pc = int'(number(words[1]));
+        while (u_lockstep.trigger_hits == seen && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.trigger_hits == seen && errors == 0)
           fail($sformatf("field=RETIRE expected=pc %08h seen=none after %0d cycles", number(words[1]),
                          option("cycles", 100_000)));
       end
