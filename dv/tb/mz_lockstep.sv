@@ -34,8 +34,6 @@ module mz_lockstep
   longint unsigned measure_bundles = 0;
   longint unsigned measure_bundles_at_last = 0;
 
-  initial print_records = $test$plusargs("records");
-
   // Starts a program run on the model from its own reset state.
   function automatic void start(int unsigned boot_pc);
     mzm_reset(boot_pc);
@@ -54,6 +52,8 @@ module mz_lockstep
   function automatic void stop();
     enabled = 0;
   endfunction
+
+  initial print_records = $test$plusargs("records");
 
   // COMPARISON
   int unsigned mismatches;

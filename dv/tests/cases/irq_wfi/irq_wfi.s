@@ -70,4 +70,8 @@ main:
         nop
         nop
         nop
+
+# RETI with no handler running goes on at its fall-through address
+        reti
+        addi r25, r25, 1
         trap 31
