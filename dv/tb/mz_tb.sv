@@ -1050,6 +1050,7 @@ module mz_tb
                              words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
                              option("err", 0) != 0, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
+      "model_irq_lines": mzm_set_irq_lines(32'(number(words[1])));
       "irq": set_irq(32'(number(words[1])));
       "irq_raise": begin
         int unsigned line = int'(number(words[1])) - 32;
