@@ -398,6 +398,26 @@ class InterruptProgram(RandomProgram):
         constant(self.lines, scratch, 1 << source)
         self.lines.append(f"        . | sw r{scratch}, [r{reg}+0x008]")
 
+    def priorities(self, levels):
+        """IRQ_PRIO words for a source-to-level map, with the sync load that drains them."""
+        words = {}
+        for source, level in levels.items():
+            words[source // 8] = words.get(source // 8, 0) | level << (4 * (source % 8))
+        self.creg(28, IRQ_BLOCK)
+        for index, word in sorted(words.items()):
+            constant(self.lines, 29, word)
+            self.lines.append(f"        . | sw r29, [r28+0x{0x020 + 4 * index:x}]")
+        self.lines.append("        . | lw r29, [r28+0x020]")
+
+    def reprioritize(self):
+        """New priorities with IE clear, so no entry meets a priority write still in the store buffer."""
+        levels = list(range(8))
+        self.rng.shuffle(levels)
+        self.lines.append(f"        mtc status, r{ZERO}")
+        self.priorities(dict(zip(self.sources, levels)))
+        self.lines.append("        movi r29, 1")
+        self.lines.append("        mtc status, r29")
+
     def save(self, pairs):
         """Stores control and immediate state into the frame, one move per bundle."""
         held = None
@@ -499,13 +519,7 @@ class InterruptProgram(RandomProgram):
         lines.append(f"        movi r{ZERO}, 0")
         constant(lines, 29, VBASE)
         lines.append("        mtc vbase, r29")
-        self.creg(28, IRQ_BLOCK)
-        words = {}
-        for source, level in self.priority.items():
-            words[source // 8] = words.get(source // 8, 0) | level << (4 * (source % 8))
-        for index, word in sorted(words.items()):
-            constant(lines, 29, word)
-            lines.append(f"        . | sw r29, [r28+0x{0x020 + 4 * index:x}]")
+        self.priorities(self.priority)
         enable = sum(1 << s for s in self.sources)
         constant(lines, 29, enable & 0xFFFF_FFFF)
         lines.append("        . | sw r29, [r28+0x010]")
@@ -549,8 +563,10 @@ class InterruptProgram(RandomProgram):
                 function = self.label("leaf")
                 self.functions.append(function)
                 lines.append(self.bundle(f"call {function}"))
-            elif choice < 0.93:
+            elif choice < 0.91:
                 self.soft_interrupt(29, 28)
+            elif choice < 0.93:
+                self.reprioritize()
             else:
                 self.trap_case()
         lines.append("        trap 31")

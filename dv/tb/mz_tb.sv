@@ -183,11 +183,13 @@ module mz_tb
         while (!lines[pick%32]) pick++;
         pick %= 32;
         if (!irq[pick]) begin
-          logic [31:0] raised = irq;
-          raised[pick] = 1'b1;
+          logic [31:0] raised;
           irq_drop_at_entry[pick] = 1'b1;
           @(posedge clk);
-          #1 set_irq(raised);
+          #1;
+          raised = irq;
+          raised[pick] = 1'b1;
+          set_irq(raised);
         end
       end
     end
