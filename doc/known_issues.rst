@@ -40,9 +40,9 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Interrupt latency has no make target yet. The stage count of the interrupt
-  controller note gives the first handler bundle at cycle 7 after irq_i rises
-  and at cycle 9 after the host accepts a doorbell write.
+- Interrupt latency is measured by ``make test TEST=irq_latency`` only while
+  the core runs from ITCM. The case of a stream of DRAM store misses waits for
+  the D-cache.
 - The slowdown of a playback loop during a 32 KB overlay load cannot be measured
   until the DMA exists.
 
@@ -53,16 +53,40 @@ Weaknesses
   reset falls, because two of them (an operand range check in mz_xshift and a
   ready check in mz_host) fire on the random state before the reset reaches the
   synchronizers.
-- The lockstep checker does not follow interrupt entries, so no test of the
-  suite takes an interrupt. mz_irq is checked in its unit test only.
 - RETI with no running level is a no-op rather than a trap, so a stray RETI
   goes unnoticed.
 - A handler that clears its source with a store must load a core-local
   register before RETI, or the source is taken again. The hardware does not
   order the store against RETI.
-- The reference model has no hook for host-side writes into the mailbox
-  registers, so a core read of A2D_PENDING or A2D_MSG is not compared in
-  lockstep.
+- AP writes to host registers reach the model when the slave accepts the
+  beat, while the design performs them a cycle or two later. A core read of an
+  A2D register is therefore compared only where the protocol orders it after
+  the write, such as a message word read by the handler of its doorbell. The
+  random handlers read neither A2D_PENDING nor IRQ_PENDING1.
+- The checker accepts an entry that was legal before core stores into the
+  interrupt block drained, until a core-local load or for 32 cycles, and an
+  entry of a line that fell in the last three cycles. A wrong entry inside those
+  windows is not caught.
+- The interrupt latency test takes the issue cycle of the first handler bundle
+  as its record's cycle less four, because the trace carries no issue time. A
+  handler whose first bundle stalls after issue would read as slower, never as
+  faster.
+- The store case of the latency test runs two stores per bundle into one bank
+  with host traffic on the same banks, but no probe shows that the store buffer
+  was full when the request arrived.
+- Random interrupt programs nest to a depth of 4 at most. Deeper nesting, up to
+  8 levels, is not reached.
+- The model applies a core store to the MPU shadow set when the store retires,
+  while the design drops a store still in the store buffer when MPU_COMMIT
+  makes its set active. Tests finish their MPU writes with a load before asking
+  for the commit. The point of a set switch and of a debugger halt is taken
+  from the trace.
+- Interrupts have not run together with MPU set switches or debug halts. The
+  interrupt work and the MPU and debug work conflict in the core pipeline, so
+  the interrupt tests ran on a tree with the interrupt controller only and the
+  MPU and debug tests on one with the MPU and debug unit only. ``mpu_faults``,
+  ``debug_session`` and ``debug_reset_halted`` fail on a tree without the MPU
+  and debug unit.
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.

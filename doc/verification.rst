@@ -58,8 +58,51 @@ The model is kept in step with everything the core does not do itself:
   the same cycle.
 - A successful OVL_COMMIT sets the region LIVE in the model, and a system reset
   clears the model's memory and sets every region LOADING.
+- AP writes into the host registers and the MPU block reach the model in the
+  cycle the slave accepts the beat, so a doorbell is pending in the model
+  before any entry it causes. A lane with a partial strobe is skipped, as the
+  slave refuses it.
+- The testbench's irq_i value reaches the model in the cycle it changes.
+- An MPU set switch (``trace_o.mpu.sw_valid``) and a debugger write of a
+  register or DPC (``trace_o.dbg``) are applied after the retire record of
+  their cycle. The debugger write is applied with the value the testbench
+  wrote over APB, and the trace must show the same register and the value the
+  model kept.
 - RUN resets the model's core state at BOOT_PC and enables the checker, and a
   core reset disables it until the next RUN.
+
+Interrupts
+~~~~~~~~~~
+
+The model keeps its own copy of mz_irq: enables, priorities, the edge pending
+bits, the level stack, the doorbells and the lines. An entry has a record of
+its own (irq set), and the checker first asks the model whether the entry was
+legal after the last bundle: pending, enabled, more urgent than ILEVEL and
+with STATUS.IE set. It then compares the interrupted PC, checks that the
+record writes nothing, enters the handler in the model and compares next_pc
+with the vector. An illegal entry fails the run::
+
+   FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000)
+
+In every cycle the checker also asks the model which request it would take.
+A request that stays takeable for more than 16 cycles without an entry fails
+the run. Three allowances follow the specification:
+
+- Core stores into the interrupt block and W1C stores to A2D_PENDING take
+  effect when they leave the store buffer. Until a core-local load retires, or
+  32 cycles have passed, an entry that was legal before those stores is also
+  accepted, and no wait is counted.
+- irq_i is registered and then chosen in two stages, so a line that fell in
+  the last three cycles still counts as pending for an entry.
+- A WFI lets the next bundle run only where IE is clear and a request would
+  wake it. With IE set an entry must come first.
+
+The debug checks are made from the records as well. A bundle at an enabled
+breakpoint must not retire unless it is the first after RESUME or STEP, from
+three cycles after the breakpoint register was written. A committed BKPT with
+BKPT_EN set, and a bundle whose load or store matches a watchpoint, must have
+dbg_halt set. dbg_halt on any other bundle needs a halt or step request from
+the script. No wait for an interrupt is counted from HALT to RESUME.
 
 A program ends with ``trap 31``. The retire record of that bundle, which the
 model must trap on as well, ends the program, and the checker stops stepping.
@@ -136,6 +179,30 @@ Command                                               Action
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
+``irq VALUE``                                         drives irq_i
+``irq_raise SRC [delay=N] [hold=1]``                  raises line SRC (32 to 63) after N cycles. Without
+                                                      ``hold`` the line falls once its handler is entered
+``irq_drop SRC``                                      lowers line SRC
+``irq_storm count=N gap=G doorbells=M lines=M``       background requests at random gaps up to G: lines,
+                                                      and doorbells with a message word, each rung only
+                                                      once its last clear has drained in the model
+``irq_sweep ADDR source=SRC delays=D count=N``        raises SRC after each retire of ADDR, the delay
+                                                      stepping from 0 to D cycles
+``irq_mark`` / ``wait_irq [count=N]``                 waits for N entries after the mark, or after the
+                                                      command when no mark is set
+``wait_idle``                                         waits until no handler runs in the model
+``expect_irq count=N``                                checks the number of entries so far
+``latency_case NAME``                                 labels the latency lines that follow
+``wait_pc ADDR``                                      waits for the next retire of ADDR
+``wait N random=M``                                   idles N plus up to M cycles
+``wait_ap_irq``                                       waits for ap_irq_o
+``OVL_COMMIT ... irq=SRC irq_delay=N``                raises SRC N cycles after the CMD write
+``apb read ADDR model``                               checks DPC, REGDATA or MEM_DATA against the model
+``reset debug_busy addr=A data=D``                    a MEM_DATA write to A left in flight when
+                                                      dbg_presetn_i falls, then DSTATUS read in the
+                                                      first cycle after the reset
+``model_irq_lines VALUE``                             tells the model a line value the design does not
+                                                      see (checker self-test only)
 ====================================================  ====================================================
 
 Expected responses of a burst follow the interface specification. Writes to a
@@ -204,6 +271,53 @@ reset_core         core reset with the program storing and traffic in         DR
                    in the DTCM, RUN again
 reset_debug        debug reset with an APB transfer offered during it,        debug
                    traffic and the program unaffected                         reset
+irq_selftest_entry line 32 high in the design and low in the model, the
+                   run must fail on the illegal entry
+irq_selftest_wait  doorbell 0 pending in the model only, the run must fail
+                   on the wait bound
+irq_wfi            WFI woken by a doorbell with IE set, by irq_i with IE
+                   clear and no entry, a WFI that does not wait because a
+                   request is pending, CORE_STATUS.WFI, RETI with no
+                   running level
+irq_mailbox        both mailbox directions: the AP rings, the handler
+                   reads the message, answers in D2A_MSG and D2A_SET, the
+                   AP checks ap_irq_o and the answer; a doorbell rung again
+                   while still pending gives one entry
+irq_loops          48 passes over a buffered and a long loop body with
+                   LIH and consumers, a line raised 0 to 31 cycles after
+                   the pass starts; fails unless entries landed in a
+                   body, a buffered body, the last pass, right after a
+                   back edge, right after a LOOP and between an LIH and
+                   its consumer
+irq_latency        latency from irq_i, or from the accepted doorbell
+                   write, to the first handler bundle issuing, per case:
+                   idle, doorbell, DMAC chain, load replay, stores with
+                   host traffic on the banks, preemption at all 28 level
+                   pairs, WFI, OVL_COMMIT running; fails above 16 cycles
+irq_random         the random programs with eight sources at shuffled
+                   priorities, handlers that save their state on a stack
+                   and use a loop, an AG and LIH before RETI, software
+                   interrupts and priority rewrites, under a storm of
+                   lines and doorbells
+irq_core_reset     core reset during a storm with nested handlers, RUN
+                   again
+mpu_faults         set 1 written by the core, MPU_COMMIT while a loop
+                   runs from its buffer in a granule the new set cannot
+                   execute, overlapping regions, store faults in slot 1
+                   and slot 2 as supervisor, user loads, stores and
+                   fetches, an AG access refused with its INDEX kept, a
+                   fused constant from an earlier LIH and from one in
+                   the faulting bundle, host writes to both sets; the
+                   trap log is checked against the rules by hand
+debug_session      halt, registers and DPC read against the model,
+                   debugger writes followed by the model, a refused
+                   write of ILEVEL, three steps, a breakpoint hit on two
+                   passes, a load watchpoint, TCM writes and reads, BKPT
+                   with BKPT_EN, all in lockstep
+debug_reset_halted debug reset with the core halted, AP traffic on and a
+                   MEM_DATA write in flight, DSTATUS read in the first
+                   cycle after; the word holds its old or its new value
+                   and the window matches the model
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
@@ -250,9 +364,9 @@ Later units
 
 These tests wait for their units and are not in the suite yet:
 
-- interrupt latency from irq_i to the first handler bundle, an interrupt on the
-  last bundle of a loop body, two requests of rising priority (DR-10) and
-  during a stream of DRAM store misses (DR-5)
+- interrupt latency during a stream of DRAM store misses (DR-5)
+- interrupts together with MPU set switches and debug halts, which needs the
+  interrupt and MPU work in one tree
 - error injection on data fills, instruction fills and prefetches (DR-2), D-cache
   maintenance against MSHRs still filling and a store-miss fill with SLVERR
   (the D-cache cases of the rules for units not built yet)
@@ -299,6 +413,19 @@ host_okay, _slverr, _decerr           each response seen by the AP
 reset_system_with_traffic,            each reset applied while its kind of work was in
 reset_core_while_running,             flight
 reset_debug_with_apb
+irq_doorbell, _line, _internal        an entry from that kind of source
+irq_nested, irq_depth_N               an entry with a handler already running, and the
+                                      depth after it
+irq_in_wfi, _in_loop_body,            where an entry lands: in WFI, inside loop 0's body,
+_in_buffered_body, _in_last_pass,     a body of 8 words or less, its last pass, right
+_after_back_edge, _after_loop_setup,  after a back edge or a LOOP, or before a bundle
+_between_lih_and_consumer             that fuses the immediate written just before
+trap_fetch_mpu, _load_mpu,            an MPU fault of each kind
+_store_mpu
+mpu_switch                            a set switch in the trace
+dbg_halt_request, _bkpt,              a halt after a request or step, a BKPT, a
+_watchpoint, dbg_register_write       watchpoint, and a debugger register write
+reset_debug_with_write                a debug reset with a MEM_DATA write in flight
 ====================================  ==================================================
 
 Results
@@ -334,8 +461,40 @@ cycles for one system request, is measured directly in the TCM unit test,
 where no request waited longer. Whether the test should allow for the queued
 write or the host should let reads pass writes is not settled.
 
-Caches, DMA, MPU, debug and the commands other than OVL_COMMIT are not tested,
-and interrupts only in the unit test of mz_irq (``make test-irq``).
+Caches, DMA and the commands other than OVL_COMMIT and MPU_COMMIT are not
+tested at the top level.
+
+Interrupt, MPU and debug results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interrupt tests ran on the interrupt controller alone, and the MPU and
+debug tests on the MPU and debug unit alone, because the two do not merge
+cleanly in the pipeline. Both trees also passed ``random`` and ``isa_sys``,
+and the loop work passed ``random`` seeds 1 to 10, ``loop_restore``,
+``isa_loop``, ``dr7_ag_branch``, ``loop_cost`` and ``straight`` with this
+checker.
+
+====================================  ==========================  ================
+Test                                  Result                      Target
+====================================  ==========================  ================
+irq_latency, idle, DMAC chain, load   7 cycles in every case      at most 16
+replay, stores, 28 preemption pairs,
+WFI, OVL_COMMIT running
+irq_latency, doorbell                 9 cycles from the accepted  at most 16
+                                      write
+irq_random, seeds 1 to 9              75 to 99 entries each, up   in lockstep
+                                      to 4 levels deep
+irq_loops                             47 entries, each place hit  every place
+irq_core_reset, seeds 1 to 3          in lockstep                 in lockstep
+mpu_faults                            10 traps as expected        in lockstep
+debug_reset_halted, seeds 1 to 6      write landed in 4, dropped  old or new
+                                      in 2                        value
+====================================  ==========================  ================
+
+The latency test takes the issue cycle as the cycle of the handler's first
+record less four (EX1, EX2, EX3 and the trace register), because the trace
+carries no issue time. The idle figure equals the stage count of the
+interrupt controller note, which places the first handler bundle at cycle 7.
 
 Mutation
 --------

@@ -87,7 +87,7 @@ Measured with the commands named, on the RTL as it stands.
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
-| interrupt latency | <= 16 cycles | not measured, no test yet | |
+| interrupt latency | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write, in every case of the test | `make test TEST=irq_latency` |
 | playback slowdown during an overlay load | <= 5% | not measured, no DMA | |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
