@@ -699,7 +699,8 @@ module mz_tb
     return '0;
   endfunction
 
-  task automatic debugger_access(bit write, logic [11:0] addr, string value, bit error_expected, word_t mask);
+  // error_expected is 0 or 1 where the script names PSLVERR, and -1 where it does not.
+  task automatic debugger_access(bit write, logic [11:0] addr, string value, int error_expected, word_t mask);
     word_t wdata = write || value != "model" && value != "-" ? 32'(number(value)) : '0;
     word_t expected;
     word_t rdata;
@@ -715,7 +716,7 @@ module mz_tb
       u_lockstep.debug_write_index = addr == 12'h008 ? 0 : debug_regsel < 32 ? int'(debug_regsel) :
           debug_regsel < 64 ? int'(debug_regsel) - 32 : int'(debug_regsel) - 64;
       u_lockstep.debug_write_value = wdata;
-      u_lockstep.debug_write_expected = !error_expected;
+      u_lockstep.debug_write_expected = error_expected != 1;
     end
     if (write && addr == 12'h000 && (wdata[1] || wdata[2])) u_lockstep.debug_resumed = 1;
 
@@ -727,7 +728,7 @@ module mz_tb
       fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", addr));
       return;
     end
-    if (slverr != error_expected)
+    if (error_expected >= 0 && slverr != error_expected[0])
       fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", addr, error_expected, slverr));
     if (!write && value != "-" && (rdata & mask) != (expected & mask))
       fail($sformatf("port=apb addr=%03h field=PRDATA expected=%08h seen=%08h mask=%08h", addr, expected, rdata, mask));
@@ -1050,7 +1051,7 @@ module mz_tb
       end
       "apb": debugger_access(words[1] == "write", 12'(number(words[2])),
                              words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
-                             option("err", 0) != 0, 32'(option("mask", 32'hffff_ffff)));
+                             options.exists("err") ? int'(option("err", 0)) : -1, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "model_irq_lines": mzm_set_irq_lines(32'(number(words[1])));
       "irq": set_irq(32'(number(words[1])));
