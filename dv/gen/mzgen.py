@@ -579,6 +579,93 @@ class InterruptProgram(RandomProgram):
         return lines
 
 
+# RANDOM MPU REGIONS
+MPU_BLOCK = CREG + 0x2000
+MPU_WINDOW = DTCM + 0x3000
+MPU_GRANULES = 64
+
+
+def mpu_program(rng):
+    """Random regions of set 1 over a 2 KB window, then loads and stores at both ends of every
+    granule, first as supervisor and then as user, each resumed after its trap."""
+    lines = [
+        "        .org 0",
+        "        .entry start",
+        "start:  j main",
+        "        .org 0x400",
+        f"        mfc r{TRAP_NAMES}, cause",
+        "        mfc r29, faddr",
+        f"        mtc epc, r{RESUME}",
+        "        rte",
+        "        .org 0x1000",
+        "main:",
+    ]
+    constant(lines, 20, MPU_BLOCK)
+    constant(lines, 21, CREG)
+    constant(lines, 22, MPU_WINDOW)
+    lines.append(f"        movi r{ZERO}, 0 | movi r1, 0x3c")
+
+    # Region 0 keeps the code and the handler usable in both modes
+    regions = [(0, 0xFFFF_FFE0, 0x147)]
+    for _ in range(15):
+        first = MPU_WINDOW + 32 * rng.randrange(MPU_GRANULES)
+        last = MPU_WINDOW + 32 * rng.randrange(MPU_GRANULES)
+        if rng.random() < 0.7 and last < first:
+            first, last = last, first
+        perm = rng.getrandbits(3) | rng.getrandbits(3) << 4 | (0x100 if rng.random() < 0.85 else 0)
+        regions.append((first, last, perm))
+    for index, (first, last, perm) in enumerate(regions):
+        offset = 0x200 + 16 * index
+        constant(lines, 2, first)
+        constant(lines, 3, last)
+        constant(lines, 4, perm)
+        lines.append(f"        . | sw r2, [r20+0x{offset:x}] | sw r3, [r20+0x{offset + 4:x}]")
+        lines.append(f"        . | sw r4, [r20+0x{offset + 8:x}]")
+    lines.append("        . | lw r5, [r20+0x000]")
+
+    # The AP commits set 1 once the doorbell rings
+    lines.append("        movi r6, 1")
+    lines.append("        . | sw r6, [r21+0x048]")
+    lines.append("wait_switch:")
+    lines.append("        . | lw r5, [r20+0x000]")
+    lines.append(f"        beq r5, r{ZERO}, wait_switch")
+
+    labels = [0]
+
+    def access(offset):
+        labels[0] += 1
+        resume = f"next{labels[0]}"
+        lines.append(f"        lih i3, hi({resume})")
+        lines.append(f"        movi r{RESUME}, i3:lo({resume})")
+        kind = rng.randrange(4)
+        if kind == 0:
+            lines.append(f"        . | lw r7, [r22+{offset}]")
+        elif kind == 1:
+            lines.append(f"        . | sw r1, [r22+{offset}]")
+        elif kind == 2:
+            lines.append(f"        . | lw r7, [r22+{offset}] | sw r1, [r22+{(offset + 0x100) % 0x800}]")
+        else:
+            lines.append(f"        . | sb r1, [r22+{offset + 3}] | lb r8, [r22+{(offset + 0x40) % 0x800}]")
+        lines.append(f"{resume}:")
+
+    def sweep():
+        for granule in range(MPU_GRANULES):
+            access(32 * granule)
+            access(32 * granule + 28)
+
+    sweep()
+    lines.append("        lih i3, hi(user)")
+    lines.append("        movi r2, i3:lo(user)")
+    lines.append("        mtc epc, r2")
+    lines.append("        movi r2, 2")
+    lines.append("        mtc tstatus, r2")
+    lines.append("        rte")
+    lines.append("user:")
+    sweep()
+    lines.append("        trap 31")
+    return lines
+
+
 # DIRECTED: STORE THEN LOAD IN CONSECUTIVE BUNDLES
 def store_load(rng):
     """Every store size against every load size at the same, overlapping and adjacent addresses."""
@@ -691,6 +778,7 @@ GENERATORS = {
     "straight": lambda rng, size: straight(rng, size or 2000),
     "random": lambda rng, size: RandomProgram(rng, size or 250).emit(),
     "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
+    "mpu": lambda rng, size: mpu_program(rng),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
     "ag_branch": lambda rng, size: ag_branch(rng),
