@@ -309,6 +309,10 @@ mpu_faults         set 1 written by the core, MPU_COMMIT while a loop
                    fused constant from an earlier LIH and from one in
                    the faulting bundle, host writes to both sets; the
                    trap log is checked against the rules by hand
+mpu_random         15 random regions of set 1 over a 2 KB window, some
+                   empty or disabled, committed by the AP, then a load or
+                   store at both ends of every granule as supervisor and
+                   as user, each resumed after its trap
 debug_session      halt, registers and DPC read against the model,
                    debugger writes followed by the model, a refused
                    write of ILEVEL, three steps, a breakpoint hit on two
@@ -487,6 +491,8 @@ irq_random, seeds 1 to 9              75 to 99 entries each, up   in lockstep
 irq_loops                             47 entries, each place hit  every place
 irq_core_reset, seeds 1 to 3          in lockstep                 in lockstep
 mpu_faults                            10 traps as expected        in lockstep
+mpu_random, seeds 1 to 4              in lockstep, 98 MPU faults  in lockstep
+                                      in seed 1
 debug_reset_halted, seeds 1 to 6      write landed in 4, dropped  old or new
                                       in 2                        value
 ====================================  ==========================  ================
