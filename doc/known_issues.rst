@@ -74,8 +74,8 @@ Weaknesses
 - The store case of the latency test runs two stores per bundle into one bank
   with host traffic on the same banks, but no probe shows that the store buffer
   was full when the request arrived.
-- Random interrupt programs nest to a depth of 4 at most. Deeper nesting, up to
-  8 levels, is not reached.
+- Random interrupt programs nest to a depth of 5 at most (seeds 1 to 9), so
+  the deepest three levels of the stack are not reached.
 - The model applies a core store to the MPU shadow set when the store retires,
   while the design drops a store still in the store buffer when MPU_COMMIT
   makes its set active. Tests finish their MPU writes with a load before asking

@@ -486,8 +486,8 @@ replay, stores, 28 preemption pairs,
 WFI, OVL_COMMIT running
 irq_latency, doorbell                 9 cycles from the accepted  at most 16
                                       write
-irq_random, seeds 1 to 9              75 to 99 entries each, up   in lockstep
-                                      to 4 levels deep
+irq_random, seeds 1 to 9              75 to 95 entries each, up   in lockstep
+                                      to 5 levels deep
 irq_loops                             47 entries, each place hit  every place
 irq_core_reset, seeds 1 to 3          in lockstep                 in lockstep
 mpu_faults                            10 traps as expected        in lockstep
