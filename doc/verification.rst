@@ -350,6 +350,14 @@ copies. Every faulting bundle is preceded by a move of its resume point into
 r26, and the handler writes it into EPC before RTE, so a program runs through
 any number of traps.
 
+The interrupt programs (``mzgen.py irq``) add r30 as a frame pointer into a
+DTCM stack. Every handler lowers it by a 64-byte frame before it saves r28,
+r29, i3, loop 0 and AG4, so a handler preempted before its first store loses
+nothing. Handlers may clobber r0 to r23, which only changes the data the main
+program works on. A handler raises only software sources more urgent than its
+own in the generator's first priority map, so software interrupts cannot chase
+each other for ever after a priority rewrite.
+
 Kernels
 ~~~~~~~
 
