@@ -74,11 +74,11 @@ The model is kept in step with everything the core does not do itself:
 Interrupts
 ~~~~~~~~~~
 
-The model keeps its own copy of mz_irq: enables, priorities, the edge pending
-bits, the level stack, the doorbells and the lines. An entry has a record of
+The model keeps its own copy of mz_irq, with the enables, priorities, edge
+pending bits, level stack, doorbells and lines. An entry has a record of
 its own (irq set), and the checker first asks the model whether the entry was
-legal after the last bundle: pending, enabled, more urgent than ILEVEL and
-with STATUS.IE set. It then compares the interrupted PC, checks that the
+legal after the last bundle, which needs the source pending, enabled and more
+urgent than ILEVEL, and STATUS.IE set. It then compares the interrupted PC, checks that the
 record writes nothing, enters the handler in the model and compares next_pc
 with the vector. An illegal entry fails the run::
 
@@ -183,9 +183,9 @@ Command                                               Action
 ``irq_raise SRC [delay=N] [hold=1]``                  raises line SRC (32 to 63) after N cycles. Without
                                                       ``hold`` the line falls once its handler is entered
 ``irq_drop SRC``                                      lowers line SRC
-``irq_storm count=N gap=G doorbells=M lines=M``       background requests at random gaps up to G: lines,
-                                                      and doorbells with a message word, each rung only
-                                                      once its last clear has drained in the model
+``irq_storm count=N gap=G doorbells=M lines=M``       background requests at random gaps up to G, lines
+                                                      and doorbells with a message word, each doorbell
+                                                      rung only once its last clear has drained
 ``irq_sweep ADDR source=SRC delays=D count=N``        raises SRC after each retire of ADDR, the delay
                                                       stepping from 0 to D cycles
 ``irq_mark`` / ``wait_irq [count=N]``                 waits for N entries after the mark, or after the
@@ -279,13 +279,13 @@ irq_wfi            WFI woken by a doorbell with IE set, by irq_i with IE
                    clear and no entry, a WFI that does not wait because a
                    request is pending, CORE_STATUS.WFI, RETI with no
                    running level
-irq_mailbox        both mailbox directions: the AP rings, the handler
-                   reads the message, answers in D2A_MSG and D2A_SET, the
-                   AP checks ap_irq_o and the answer; a doorbell rung again
-                   while still pending gives one entry
+irq_mailbox        both mailbox directions, where the AP rings, the
+                   handler reads the message and answers in D2A_MSG and
+                   D2A_SET, and the AP checks ap_irq_o and the answer. A
+                   doorbell rung again while still pending gives one entry
 irq_loops          48 passes over a buffered and a long loop body with
                    LIH and consumers, a line raised 0 to 31 cycles after
-                   the pass starts; fails unless entries landed in a
+                   the pass starts. It fails unless entries landed in a
                    body, a buffered body, the last pass, right after a
                    back edge, right after a LOOP and between an LIH and
                    its consumer
@@ -293,7 +293,8 @@ irq_latency        latency from irq_i, or from the accepted doorbell
                    write, to the first handler bundle issuing, per case:
                    idle, doorbell, DMAC chain, load replay, stores with
                    host traffic on the banks, preemption at all 28 level
-                   pairs, WFI, OVL_COMMIT running; fails above 16 cycles
+                   pairs, WFI and OVL_COMMIT running. It fails above 16
+                   cycles
 irq_random         the random programs with eight sources at shuffled
                    priorities, handlers that save their state on a stack
                    and use a loop, an AG and LIH before RETI, software
@@ -307,7 +308,7 @@ mpu_faults         set 1 written by the core, MPU_COMMIT while a loop
                    and slot 2 as supervisor, user loads, stores and
                    fetches, an AG access refused with its INDEX kept, a
                    fused constant from an earlier LIH and from one in
-                   the faulting bundle, host writes to both sets; the
+                   the faulting bundle, and host writes to both sets. The
                    trap log is checked against the rules by hand
 mpu_random         15 random regions of set 1 over a 2 KB window, some
                    empty or disabled, committed by the AP, then a load or
@@ -320,8 +321,8 @@ debug_session      halt, registers and DPC read against the model,
                    with BKPT_EN, all in lockstep
 debug_reset_halted debug reset with the core halted, AP traffic on and a
                    MEM_DATA write in flight, DSTATUS read in the first
-                   cycle after; the word holds its old or its new value
-                   and the window matches the model
+                   cycle after. The word must hold its old or its new
+                   value and the window must match the model
 straight           2,000 random bundles of every slot pattern, crossing
                    blocks and lines, timed
 branch_cost        three-bundle loop closed by a taken branch whose target
@@ -428,7 +429,7 @@ reset_debug_with_apb
 irq_doorbell, _line, _internal        an entry from that kind of source
 irq_nested, irq_depth_N               an entry with a handler already running, and the
                                       depth after it
-irq_in_wfi, _in_loop_body,            where an entry lands: in WFI, inside loop 0's body,
+irq_in_wfi, _in_loop_body,            where an entry lands, in WFI, inside loop 0's body,
 _in_buffered_body, _in_last_pass,     a body of 8 words or less, its last pass, right
 _after_back_edge, _after_loop_setup,  after a back edge or a LOOP, or before a bundle
 _between_lih_and_consumer             that fuses the immediate written just before
