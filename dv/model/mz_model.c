@@ -1575,3 +1575,6 @@ void mzm_dbg_write(int kind, int index, unsigned int value) {
 }
 
 void mzm_dbg_reset(void) { memset(&dbg, 0, sizeof dbg); }
+
+/* a debugger halt ends a WFI wait, and the core resumes after the WFI */
+void mzm_dbg_halt(void) { m.waiting = 0; }

@@ -142,6 +142,7 @@ void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int
 int mzm_dbg_events(void);                                      /* bit 0 BKPT entered debug, bit 1 watchpoint */
 void mzm_dbg_write(int kind, int index, unsigned int value);   /* 0 data, 1 immediate, 2 control register, 3 PC */
 void mzm_dbg_reset(void);
+void mzm_dbg_halt(void);                                       /* a halt taken, which ends a WFI wait */
 
 #ifdef __cplusplus
 }

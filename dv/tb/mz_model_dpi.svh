@@ -40,5 +40,6 @@ import "DPI-C" function void mzm_dbg_set_watch(input int w, input int unsigned a
 import "DPI-C" function int mzm_dbg_events();
 import "DPI-C" function void mzm_dbg_write(input int kind, input int index, input int unsigned value);
 import "DPI-C" function void mzm_dbg_reset();
+import "DPI-C" function void mzm_dbg_halt();
 
 `endif

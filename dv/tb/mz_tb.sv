@@ -741,7 +741,11 @@ module mz_tb
 
     case (addr) inside
       12'h000: begin
-        if (wdata[0]) u_lockstep.debug_hold = 1;
+        // A core waiting in WFI halts with no bundle in EX2, so no record reports it
+        if (wdata[0]) begin
+          u_lockstep.debug_hold = 1;
+          mzm_dbg_halt();
+        end
         if (wdata[2]) u_lockstep.debug_hold = 1;
         if (wdata[1] && !wdata[0]) u_lockstep.debug_hold = 0;
         mzm_dbg_set_bkpt(int'(wdata[8]));
