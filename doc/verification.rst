@@ -319,6 +319,8 @@ debug_session      halt, registers and DPC read against the model,
                    write of ILEVEL, three steps, a breakpoint hit on two
                    passes, a load watchpoint, TCM writes and reads, BKPT
                    with BKPT_EN, all in lockstep
+debug_wfi          a halt ends a WFI wait, DPC and CORE_STATUS while
+                   halted, and RESUME goes on after the WFI
 debug_reset_halted debug reset with the core halted, AP traffic on and a
                    MEM_DATA write in flight, DSTATUS read in the first
                    cycle after. The word must hold its old or its new
