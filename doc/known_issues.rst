@@ -85,8 +85,8 @@ Weaknesses
   interrupt work and the MPU and debug work conflict in the core pipeline, so
   the interrupt tests ran on a tree with the interrupt controller only and the
   MPU and debug tests on one with the MPU and debug unit only. ``mpu_faults``,
-  ``debug_session`` and ``debug_reset_halted`` fail on a tree without the MPU
-  and debug unit.
+  ``mpu_random``, ``debug_session``, ``debug_wfi`` and ``debug_reset_halted``
+  fail on a tree without the MPU and debug unit.
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order follows from the buffer's structure and is
   checked in the Murphi store-path model only.
