@@ -289,6 +289,10 @@ irq_loops          48 passes over a buffered and a long loop body with
                    body, a buffered body, the last pass, right after a
                    back edge, right after a LOOP and between an LIH and
                    its consumer
+irq_traps          80 passes over bundles holding TRAP in slots 0 and 2
+                   with a line raised 0 to 19 cycles into the pass. It
+                   fails unless an entry landed on a bundle holding TRAP,
+                   which must then trap after RETI
 irq_latency        latency from irq_i, or from the accepted doorbell
                    write, to the first handler bundle issuing, per case:
                    idle, doorbell, DMAC chain, load replay, stores with
@@ -433,8 +437,9 @@ irq_nested, irq_depth_N               an entry with a handler already running, a
                                       depth after it
 irq_in_wfi, _in_loop_body,            where an entry lands, in WFI, inside loop 0's body,
 _in_buffered_body, _in_last_pass,     a body of 8 words or less, its last pass, right
-_after_back_edge, _after_loop_setup,  after a back edge or a LOOP, or before a bundle
-_between_lih_and_consumer             that fuses the immediate written just before
+_after_back_edge, _after_loop_setup,  after a back edge or a LOOP, before a bundle that
+_between_lih_and_consumer,            fuses the immediate written just before, or on a
+irq_before_trap                       bundle holding TRAP
 trap_fetch_mpu, _load_mpu,            an MPU fault of each kind
 _store_mpu
 mpu_switch                            a set switch in the trace

@@ -313,6 +313,16 @@ module mz_lockstep
     return 0;
   endfunction
 
+  // The interrupted bundle holds TRAP, so the entry is taken ahead of its trap.
+  function automatic bit trap_next(int unsigned pc);
+    for (int i = 0; i < 3; i++) begin
+      word_t w = model_word(pc + 4 * i);
+      if (w[29:25] == MajSys && w[14:11] == 4'd5) return 1;
+      if (w[30]) break;
+    end
+    return 0;
+  endfunction
+
   function automatic void irq_cover(int unsigned pc);
     int unsigned start = mzm_get_cr(6);
     int unsigned end_addr = mzm_get_cr(7);
@@ -325,6 +335,7 @@ module mz_lockstep
     if (last_back_edge && in_body && pc == start) cover_hit("irq_after_back_edge");
     if (last_loop_setup && in_body) cover_hit("irq_after_loop_setup");
     if (consumer_next(pc)) cover_hit("irq_between_lih_and_consumer");
+    if (trap_next(pc)) cover_hit("irq_before_trap");
   endfunction
 
   // An entry has a record of its own: the interrupted PC, no words and no writes.
