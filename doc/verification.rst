@@ -289,8 +289,8 @@ irq_loops          48 passes over a buffered and a long loop body with
                    body, a buffered body, the last pass, right after a
                    back edge, right after a LOOP and between an LIH and
                    its consumer
-irq_traps          80 passes over bundles holding TRAP in slots 0 and 2
-                   with a line raised 0 to 19 cycles into the pass. It
+irq_traps          80 passes over two bundles holding TRAP, with a line
+                   raised 0 to 19 cycles into the pass. It
                    fails unless an entry landed on a bundle holding TRAP,
                    which must then trap after RETI
 irq_latency        latency from irq_i, or from the accepted doorbell
