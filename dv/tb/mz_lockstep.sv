@@ -175,9 +175,7 @@ module mz_lockstep
   endfunction
 
   // DEBUG EVENTS
-  // The testbench mirrors what the debugger wrote over APB. A bundle at an
-  // enabled breakpoint must not retire unless it is the first after RESUME or
-  // STEP, and a BKPT entry or a watchpoint hit must halt after its bundle.
+  // A bundle at an enabled breakpoint retires only as the first after RESUME or STEP.
   bit debug_hold = 0;                 // a halt or step is requested, no interrupt is due
   bit debug_resumed = 0;              // the next bundle may sit on a breakpoint
   logic [31:0] breakpoint[4] = '{default: '0};
@@ -207,7 +205,7 @@ module mz_lockstep
     end
   endfunction
 
-  // Debugger register writes and MPU set switches reach the model after the record of their cycle.
+  // Trace events after the record
   bit debug_write_expected = 0;
   int debug_write_kind = 0;
   int debug_write_index = 0;
@@ -255,8 +253,6 @@ module mz_lockstep
   endfunction
 
   // INTERRUPT ENTRY
-  // The model's own controller state decides whether an entry was legal after
-  // the bundle it follows, and how long a takeable request has waited.
   int unsigned irq_bound = 16;
   bit irq_ready = 0;
   longint unsigned irq_ready_since = 0;
@@ -280,11 +276,11 @@ module mz_lockstep
     endcase
   endfunction
 
-  // Retires of one PC, which the testbench uses to time interrupts
+  // Retire trigger
   int unsigned trigger_pc = '1;
   longint unsigned trigger_hits = 0;
 
-  // Where an entry lands, for the cover points of the directed tests
+  // Entry placement
   logic [3:0] last_imm_written = '0;
   bit last_loop_setup = 0;
   bit last_back_edge = 0;
@@ -300,7 +296,7 @@ module mz_lockstep
     return {mzm_read8(addr + 3), mzm_read8(addr + 2), mzm_read8(addr + 1), mzm_read8(addr)};
   endfunction
 
-  // A word of the interrupted bundle fuses an immediate register written by the bundle before.
+  // Fused consumer of the last LIH
   function automatic bit consumer_next(int unsigned pc);
     for (int i = 0; i < 3; i++) begin
       word_t w = model_word(pc + 4 * i);
@@ -313,7 +309,7 @@ module mz_lockstep
     return 0;
   endfunction
 
-  // The interrupted bundle holds TRAP, so the entry is taken ahead of its trap.
+  // TRAP in the interrupted bundle
   function automatic bit trap_next(int unsigned pc);
     for (int i = 0; i < 3; i++) begin
       word_t w = model_word(pc + 4 * i);
@@ -338,7 +334,7 @@ module mz_lockstep
     if (trap_next(pc)) cover_hit("irq_before_trap");
   endfunction
 
-  // An entry has a record of its own: the interrupted PC, no words and no writes.
+  // Entry record
   function automatic void irq_entry(mz_retire_t r);
     int legal = mzm_irq_legal(int'(r.irq_source));
     bit writes = r.trap || r.cr_we || r.loop[0].we || r.loop[1].we;

@@ -122,8 +122,7 @@ module mz_tb
     mzm_set_irq_recent((irq_history[0] | irq_history[1] | irq_history[2] | previous) & ~value);
   endfunction
 
-  // A line raised for one entry falls in the cycle after its handler is entered,
-  // the way a device drops its request once serviced.
+  // Lines dropped at entry
   always @(posedge clk) begin
     if (u_lockstep.irq_entered && u_lockstep.irq_entered_source >= 32 &&
         irq_drop_at_entry[u_lockstep.irq_entered_source-32]) begin
@@ -161,9 +160,8 @@ module mz_tb
   end
 
   // INTERRUPT STORM
-  // Random lines and doorbells while the program runs. A doorbell is rung
-  // again only once the model has seen its last clear drained, as the mailbox
-  // protocol asks of the AP.
+  // A doorbell is rung again only once the model has seen its last clear
+  // drained, as the mailbox protocol asks of the AP.
   task automatic irq_storm(int unsigned count, int unsigned gap, logic [15:0] doorbells, logic [31:0] lines);
     for (int unsigned event_index = 0; event_index < count && rst_n && errors == 0; event_index++) begin
       int unsigned pick;
@@ -616,7 +614,7 @@ module mz_tb
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
     command_start = cycle;
 
-    // A line raised while the command runs, irq_delay cycles after the CMD write's response
+    // Request while the command runs
     if (options.exists("irq")) begin
       int unsigned line = int'(option("irq", 32)) - 32;
       int unsigned delay = int'(option("irq_delay", 0));
@@ -672,8 +670,6 @@ module mz_tb
   endfunction
 
   // DEBUGGER
-  // What the debugger wrote is mirrored into the lockstep checker and the model,
-  // and reads of registers and TCM words are checked against the model.
   int unsigned debug_regsel = 0;
   int unsigned debug_mem_addr = 0;
   word_t debug_watch[2][3];
@@ -710,7 +706,7 @@ module mz_tb
     if (!write && value == "model") expected = debug_expected(addr);
     else expected = wdata;
 
-    // A register or DPC write reaches the model through the trace
+    // Register and DPC writes
     if (write && (addr == 12'h008 || addr == 12'h014)) begin
       u_lockstep.debug_write_kind = addr == 12'h008 ? 3 : debug_regsel < 32 ? 0 : debug_regsel < 64 ? 1 : 2;
       u_lockstep.debug_write_index = addr == 12'h008 ? 0 : debug_regsel < 32 ? int'(debug_regsel) :
