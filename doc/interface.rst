@@ -92,6 +92,8 @@ The model applies them after the retire record of the same cycle.
   index and the value kept, so a control register write shows only the bits
   that an MTC keeps. It appears two cycles after the core took the write,
   while the core is halted.
+  index and value. Control register writes keep only the bits that an MTC
+  keeps.
 
 Address map
 -----------
@@ -570,6 +572,7 @@ a fetch invalidate (I-cache range or          fetch drops every word it holds an
 OVL_COMMIT) against fetch                     at the next bundle decode has not taken, clears
                                               both loop buffers and drops the BTB entries of
                                               branches in the range one cycle later
+a command written while another runs          refused, REFUSED set
 an interrupt and a trap of the same bundle    the interrupt is taken, the bundle runs again
                                               after RETI
 an interrupt and a bundle held in EX2 (load   the interrupt is taken at once, the held bundle
@@ -585,6 +588,10 @@ MPU_COMMIT against a bundle in EX2            the bundle is checked against the 
                                               switch follows it and every younger bundle is
                                               fetched again
 core or host write to the active MPU set      dropped
+MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the
+                                              switch follows it and every younger bundle is
+                                              fetched again
+core or host write to the active MPU set       dropped
 core and host writes to one MPU register in   the host write is kept
 one cycle
 core store to the MPU shadow set still in     checked against the set that is active when it

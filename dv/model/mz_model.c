@@ -29,6 +29,9 @@
 #define REG_A2D_MSG 0x080u
 #define REG_D2A_MSG 0x0C0u
 #define HOST_BLOCK_SIZE 0x1000u
+#define UNIT_BLOCK_SIZE 0x1000u
+#define IRQC_BLOCK 0x1000u
+#define MPU_BLOCK 0x2000u
 
 #define STATUS_IE 0x1u
 #define STATUS_USER 0x2u
@@ -126,6 +129,9 @@ static struct {
 
   record_t rec;
 } m;
+
+/* MPU ACCESS TYPES, the permission bit of each */
+enum { MPU_READ = 0, MPU_WRITE = 1, MPU_EXEC = 2 };
 
 /* ARITHMETIC HELPERS */
 static int64_t asr64(int64_t x, unsigned n) {
@@ -311,6 +317,22 @@ static void mem_creg_write(uint32_t off, uint32_t v) {
     default: break;
   }
 }
+/* UNIT REGISTER BLOCKS */
+static int irqc_reg_exists(uint32_t off);
+static uint32_t irqc_reg_read(uint32_t off);
+static void irqc_reg_write(uint32_t off, uint32_t v);
+static void irqc_unsettle(void);
+static void irqc_enter(int source);
+static int irqc_wake(void);
+static int irqc_wfi_resume(void);
+static int mpu_reg_exists(uint32_t off);
+static uint32_t mpu_reg_read(uint32_t off);
+static void mpu_reg_write(uint32_t off, uint32_t v);
+static void mpu_host_write_byte(uint32_t off, uint8_t data);
+static int mpu_allows(uint32_t addr, int access);
+static int dbg_bkpt_nop(void);
+static void dbg_note_access(uint32_t addr, int store);
+static void dbg_clear(void);
 
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
@@ -320,6 +342,8 @@ static uint32_t region_state_word(void) {
 }
 
 static int creg_core_exists(uint32_t off) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_exists(off - IRQC_BLOCK);
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_exists(off - MPU_BLOCK);
   if (off == REG_REGION_STATE || off == REG_ITCM_WAYS) return 1;
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
@@ -328,6 +352,8 @@ static int creg_core_exists(uint32_t off) {
 }
 
 static uint32_t creg_core_read(uint32_t off) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_read(off - IRQC_BLOCK);
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
   if (off == REG_A2D_PENDING) return m.a2d_pending;
@@ -338,7 +364,12 @@ static uint32_t creg_core_read(uint32_t off) {
 }
 
 static void creg_core_write(uint32_t off, uint32_t v) {
-  if (off == REG_A2D_PENDING) {
+  if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) {
+    irqc_reg_write(off - IRQC_BLOCK, v);
+  } else if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) {
+    mpu_reg_write(off - MPU_BLOCK, v);
+  } else if (off == REG_A2D_PENDING) {
+    irqc_unsettle();
     m.a2d_pending &= ~(v & 0xFFFFu);
   } else if (off == REG_D2A_SET) {
     m.d2a_pending |= v & 0xFFFFu;
@@ -358,6 +389,7 @@ static uint32_t *host_word(uint32_t off) {
 }
 
 static uint32_t host_read_word(uint32_t off) {
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
   if (off == REG_A2D_PENDING) return m.a2d_pending;
@@ -372,12 +404,15 @@ static void host_write_byte(uint32_t off, uint8_t data) {
   uint32_t word = off & ~3u;
   unsigned shift = 8u * (off & 3u);
   uint32_t bits = (uint32_t)data << shift;
-  if (word == REG_A2D_SET) {
+  if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) {
+    mpu_host_write_byte(off - MPU_BLOCK, data);
+  } else if (word == REG_A2D_SET) {
     m.a2d_pending |= bits & 0xFFFFu;
   } else if (word == REG_D2A_PENDING) {
     m.d2a_pending &= ~(bits & 0xFFFFu);
-  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING) {
-    /* read-only on the host side */
+  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING || word == REG_D2A_SET ||
+             (word >= REG_D2A_MSG && word < REG_D2A_MSG + 64u)) {
+    /* read-only or absent on the host side */
   } else {
     uint32_t *p = host_word(word);
     if (p) *p = (*p & ~(0xFFu << shift)) | bits;
@@ -407,8 +442,27 @@ static uint32_t data_fault(uint32_t a, int size, int store) {
   return store ? MZM_CAUSE_STORE_UNMAPPED : MZM_CAUSE_LOAD_UNMAPPED;
 }
 
+/* The MPU comes after every other check, except that an unmapped fetch stays unmapped. */
+static uint32_t fetch_check(uint32_t a) {
+  uint32_t code = fetch_fault(a);
+  if (code == MZM_CAUSE_FETCH_UNMAPPED) return code;
+  if (!mpu_allows(a, MPU_EXEC)) return MZM_CAUSE_FETCH_MPU;
+  return code;
+}
+
+static uint32_t data_check(uint32_t a, int size, int store) {
+  uint32_t code = data_fault(a, size, store);
+  if (code) return code;
+  if (!mpu_allows(a, store ? MPU_WRITE : MPU_READ)) return store ? MZM_CAUSE_STORE_MPU : MZM_CAUSE_LOAD_MPU;
+  return 0;
+}
+
 static uint64_t data_read(uint32_t a, int size) {
-  if (in_creg(a)) return creg_core_read(a - CREG_BASE);
+  /* a core-local load waits until the store buffer has drained */
+  if (in_creg(a)) {
+    mzm_irq_settle();
+    return creg_core_read(a - CREG_BASE);
+  }
   return mem_get_n(a, size);
 }
 
@@ -758,7 +812,7 @@ static void set_trap(result_t *res, uint32_t code, uint32_t faddr) {
 }
 
 static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uint32_t addr) {
-  uint32_t code = data_fault(addr, size, !load);
+  uint32_t code = data_check(addr, size, !load);
   if (code) {
     set_trap(res, code, addr);
     return;
@@ -767,6 +821,7 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
     set_trap(res, MZM_CAUSE_LOAD_BUS, addr);
     return;
   }
+  dbg_note_access(addr, !load);
   if (load) {
     volatile_read = 0;
     uint64_t v = data_read(addr, size);
@@ -938,6 +993,7 @@ static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
         case SYS_RETI:
           res->taken = 1;
           res->reti = 1;
+          res->target = fall;
           return;
         case SYS_RTE:
           res->taken = 1;
@@ -950,7 +1006,9 @@ static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
           return;
         case SYS_ISYNC: return;
         case SYS_WFI: res->wfi = 1; return;
-        case SYS_BKPT: set_trap(res, MZM_CAUSE_BREAKPOINT, pc); return;
+        case SYS_BKPT:
+          if (!dbg_bkpt_nop()) set_trap(res, MZM_CAUSE_BREAKPOINT, pc);
+          return;
         case SYS_MTC:
           res->cr_we = 1;
           res->cr_idx = (int)cr;
@@ -1016,14 +1074,15 @@ int mzm_step(void) {
 
   memset(&m.rec, 0, sizeof m.rec);
   volatile_regs = 0;
+  dbg_clear();
   if (m.error) return m.error;
-  if (m.waiting) return MZM_STEP_WAIT;
+  if (m.waiting && !irqc_wfi_resume()) return MZM_STEP_WAIT;
   m.rec.pc = pc;
 
   /* fetch */
   while (len < 3 && !ended) {
     uint32_t addr = pc + 4u * (uint32_t)len;
-    uint32_t code = fetch_fault(addr);
+    uint32_t code = fetch_check(addr);
     if (code) {
       m.rec.len = (uint32_t)len + 1u;
       enter_trap(code, 0, 0, addr, pc);
@@ -1068,11 +1127,6 @@ int mzm_step(void) {
       return MZM_STEP_TRAP;
     }
   }
-  if (res[2].reti && m.irq_depth == 0) {
-    m.error = MZM_ERR_RETI_EMPTY;
-    return MZM_ERR_RETI_EMPTY;
-  }
-
   /* loop state before the bundle */
   uint32_t ls[2] = {m.cr[MZM_CR_LS0], m.cr[MZM_CR_LS1]};
   uint32_t le[2] = {m.cr[MZM_CR_LE0], m.cr[MZM_CR_LE1]};
@@ -1150,7 +1204,7 @@ int mzm_step(void) {
     next = epc_before & ~3u;
     m.cr[MZM_CR_STATUS] = tstatus_before;
   }
-  if (c->reti) {
+  if (c->reti && m.irq_depth > 0) {
     irq_frame_t *f = &m.irq_stack[--m.irq_depth];
     next = f->pc;
     m.cr[MZM_CR_STATUS] = f->status;
@@ -1182,7 +1236,7 @@ int mzm_step(void) {
 
   m.pc = next;
   m.rec.next_pc = next;
-  if (c->wfi) m.waiting = 1;
+  if (c->wfi && !irqc_wake()) m.waiting = 1;
   return MZM_STEP_OK;
 }
 
@@ -1214,6 +1268,9 @@ void mzm_clear_memory(void) {
   memset(m.d2a_msg, 0, sizeof m.d2a_msg);
   memset(m.host_reg, 0, sizeof m.host_reg);
   memset(m.irq_level, 0, sizeof m.irq_level);
+  mzm_core_reset();
+  mzm_set_irq_lines(0);
+  mzm_set_irq_recent(0);
 }
 
 void mzm_write8(unsigned int addr, unsigned char data) {
@@ -1313,6 +1370,7 @@ void mzm_irq(int source) {
   m.cr[MZM_CR_ILEVEL] = m.irq_level[source];
   m.pc = m.cr[MZM_CR_VBASE] + 16u * (uint32_t)source;
   m.waiting = 0;
+  irqc_enter(source);
 }
 
 unsigned int mzm_volatile_regs(void) { return volatile_regs; }
@@ -1330,3 +1388,317 @@ void mzm_bus_error(int kind, unsigned int addr) {
 void mzm_sync_word(unsigned int addr) {
   if (sync_count < SYNC_WORDS) sync_words[sync_count++] = addr & ~3u;
 }
+/* INTERRUPT CONTROLLER */
+#define IRQ_REG_PENDING0 0x000u
+#define IRQ_REG_PENDING1 0x004u
+#define IRQ_REG_SET0 0x008u
+#define IRQ_REG_ENABLE0 0x010u
+#define IRQ_REG_ENABLE1 0x014u
+#define IRQ_REG_PRIO 0x020u
+#define IRQ_REG_ACTIVE 0x040u
+#define IRQ_EDGE_MASK 0xFFFF0000u
+#define IRQ_PRIO_MASK 0x77777777u
+
+typedef struct {
+  uint64_t enable;
+  uint32_t edge;    /* sticky pending bits of sources 16 to 31 */
+  uint32_t doorbell;
+  uint32_t level[64];
+} irqc_regs_t;
+
+static struct {
+  uint32_t lines;  /* irq_i as the testbench drives it, sources 32 to 63 */
+  uint32_t recent; /* lines that fell in the last cycles, still seen by the sampling flops */
+  uint64_t enable;
+  uint32_t edge;
+  /* Core stores into the block take effect when they leave the store buffer, so
+     until a core-local load or the testbench settles them, an entry that was
+     legal before the stores is accepted as well. */
+  int unsettled;
+  irqc_regs_t before;
+} irqc;
+
+static uint64_t irqc_pending(void) {
+  return (uint64_t)(m.a2d_pending & 0xFFFFu) | (uint64_t)(irqc.edge & IRQ_EDGE_MASK) | ((uint64_t)irqc.lines << 32);
+}
+
+static void irqc_unsettle(void) {
+  if (irqc.unsettled) return;
+  irqc.unsettled = 1;
+  irqc.before.enable = irqc.enable;
+  irqc.before.edge = irqc.edge;
+  irqc.before.doorbell = m.a2d_pending;
+  memcpy(irqc.before.level, m.irq_level, sizeof irqc.before.level);
+}
+
+static void irqc_reset(void) {
+  irqc.enable = 0;
+  irqc.edge = 0;
+  irqc.unsettled = 0;
+  memset(m.irq_level, 0, sizeof m.irq_level);
+}
+
+static uint32_t irqc_active(void) {
+  uint32_t mask = 0;
+  for (int i = 0; i < m.irq_depth; i++) {
+    uint32_t entered = i + 1 < m.irq_depth ? m.irq_stack[i + 1].level : m.cr[MZM_CR_ILEVEL];
+    if (entered < ILEVEL_NONE) mask |= 1u << entered;
+  }
+  return mask;
+}
+
+static int irqc_reg_exists(uint32_t off) {
+  switch (off) {
+    case IRQ_REG_PENDING0: case IRQ_REG_PENDING1: case IRQ_REG_SET0: case IRQ_REG_ENABLE0:
+    case IRQ_REG_ENABLE1: case IRQ_REG_ACTIVE: return 1;
+    default: return off >= IRQ_REG_PRIO && off < IRQ_REG_PRIO + 32u && !(off & 3u);
+  }
+}
+
+static uint32_t irqc_reg_read(uint32_t off) {
+  switch (off) {
+    case IRQ_REG_PENDING0: return (uint32_t)irqc_pending();
+    case IRQ_REG_PENDING1: return irqc.lines;
+    case IRQ_REG_ENABLE0: return (uint32_t)irqc.enable;
+    case IRQ_REG_ENABLE1: return (uint32_t)(irqc.enable >> 32);
+    case IRQ_REG_ACTIVE: return irqc_active();
+    case IRQ_REG_SET0: return 0;
+    default: {
+      uint32_t v = 0, first = 2u * (off - IRQ_REG_PRIO);
+      for (uint32_t k = 0; k < 8; k++) v |= (m.irq_level[first + k] & 7u) << (4u * k);
+      return v;
+    }
+  }
+}
+
+static void irqc_reg_write(uint32_t off, uint32_t v) {
+  irqc_unsettle();
+  switch (off) {
+    case IRQ_REG_PENDING0: irqc.edge &= ~(v & IRQ_EDGE_MASK); break;
+    case IRQ_REG_SET0: irqc.edge |= v & IRQ_EDGE_MASK; break;
+    case IRQ_REG_ENABLE0: irqc.enable = (irqc.enable & 0xFFFFFFFF00000000ull) | v; break;
+    case IRQ_REG_ENABLE1: irqc.enable = (irqc.enable & 0xFFFFFFFFull) | ((uint64_t)v << 32); break;
+    case IRQ_REG_PENDING1: case IRQ_REG_ACTIVE: break;
+    default: {
+      uint32_t first = 2u * (off - IRQ_REG_PRIO);
+      v &= IRQ_PRIO_MASK;
+      for (uint32_t k = 0; k < 8; k++) m.irq_level[first + k] = (v >> (4u * k)) & 7u;
+      break;
+    }
+  }
+}
+
+/* a source that entry could take, STATUS.IE aside */
+static int irqc_requests(int s, int relaxed) {
+  uint64_t bit = 1ull << s;
+  uint64_t pending = irqc_pending() | ((uint64_t)irqc.recent << 32);
+  uint64_t enable = irqc.enable;
+  int urgent = m.irq_level[s] < m.cr[MZM_CR_ILEVEL];
+  if (relaxed && irqc.unsettled) {
+    pending |= (uint64_t)(irqc.before.doorbell & 0xFFFFu) | (uint64_t)(irqc.before.edge & IRQ_EDGE_MASK);
+    enable |= irqc.before.enable;
+    urgent |= irqc.before.level[s] < m.cr[MZM_CR_ILEVEL];
+  }
+  if (!relaxed) pending = irqc_pending();
+  if (!(pending & bit)) return MZM_IRQ_NOT_PENDING;
+  if (!(enable & bit)) return MZM_IRQ_NOT_ENABLED;
+  if (!urgent) return MZM_IRQ_AT_LEVEL;
+  return MZM_IRQ_LEGAL;
+}
+
+static int irqc_wake(void) {
+  for (int s = 0; s < 64; s++)
+    if (irqc_requests(s, 1) == MZM_IRQ_LEGAL) return 1;
+  return 0;
+}
+
+/* a waiting WFI lets the next bundle run only where IE is clear, otherwise an entry must come first */
+static int irqc_wfi_resume(void) {
+  if (m.cr[MZM_CR_STATUS] & STATUS_IE) return 0;
+  if (!irqc_wake()) return 0;
+  m.waiting = 0;
+  return 1;
+}
+
+int mzm_irq_legal(int source) {
+  if (source < 0 || source >= 64) return MZM_IRQ_BAD_SOURCE;
+  int code = irqc_requests(source, 1);
+  if (code != MZM_IRQ_LEGAL) return code;
+  if (!(m.cr[MZM_CR_STATUS] & STATUS_IE)) return MZM_IRQ_MASKED;
+  if (m.irq_depth >= IRQ_STACK_DEPTH) return MZM_IRQ_STACK_FULL;
+  return MZM_IRQ_LEGAL;
+}
+
+int mzm_irq_best(void) {
+  int best = -1;
+  if (!(m.cr[MZM_CR_STATUS] & STATUS_IE)) return -1;
+  for (int s = 0; s < 64; s++) {
+    if (irqc_requests(s, 0) != MZM_IRQ_LEGAL) continue;
+    if (best < 0 || m.irq_level[s] < m.irq_level[best]) best = s;
+  }
+  return best;
+}
+
+static void irqc_enter(int source) {
+  if (source >= 16 && source < 32) irqc.edge &= ~(1u << source);
+}
+
+void mzm_set_irq_lines(unsigned int lines) { irqc.lines = lines; }
+
+void mzm_set_irq_recent(unsigned int lines) { irqc.recent = lines; }
+
+void mzm_irq_settle(void) { irqc.unsettled = 0; }
+
+int mzm_irq_unsettled(void) { return irqc.unsettled; }
+
+unsigned int mzm_irq_pending(int half) { return (unsigned int)(irqc_pending() >> (half ? 32 : 0)); }
+
+static void mpu_reset(void);
+
+void mzm_core_reset(void) {
+  irqc_reset();
+  mpu_reset();
+}
+
+/* MPU */
+#define MPU_REG_STATUS 0x000u
+#define MPU_REG_REGIONS 0x100u
+#define MPU_SET_STRIDE 0x100u
+#define MPU_GRAIN_MASK 0xFFFFFFE0u
+#define MPU_PERM_MASK 0x177u
+#define MPU_PERM_EN 0x100u
+#define MPU_USER_SHIFT 4
+
+static struct {
+  uint32_t base[2][16], limit[2][16], perm[2][16];
+  int active;
+} mpu;
+
+/* the register behind an offset of the block, or NULL for a reserved one */
+static uint32_t *mpu_reg(uint32_t off, uint32_t *mask, int *set) {
+  if (off < MPU_REG_REGIONS || off >= MPU_REG_REGIONS + 2u * MPU_SET_STRIDE || (off & 3u)) return NULL;
+  uint32_t rel = off - MPU_REG_REGIONS;
+  int s = (int)(rel / MPU_SET_STRIDE), r = (int)((rel % MPU_SET_STRIDE) / 16u);
+  *set = s;
+  switch (rel & 15u) {
+    case 0: *mask = MPU_GRAIN_MASK; return &mpu.base[s][r];
+    case 4: *mask = MPU_GRAIN_MASK; return &mpu.limit[s][r];
+    case 8: *mask = MPU_PERM_MASK; return &mpu.perm[s][r];
+    default: return NULL;
+  }
+}
+
+static int mpu_reg_exists(uint32_t off) {
+  uint32_t mask;
+  int set;
+  return off == MPU_REG_STATUS || mpu_reg(off, &mask, &set) != NULL;
+}
+
+static uint32_t mpu_reg_read(uint32_t off) {
+  uint32_t mask;
+  int set;
+  if (off == MPU_REG_STATUS) return (uint32_t)mpu.active;
+  uint32_t *p = mpu_reg(off, &mask, &set);
+  return p ? *p : 0;
+}
+
+static void mpu_reg_write(uint32_t off, uint32_t v) {
+  uint32_t mask;
+  int set;
+  uint32_t *p = mpu_reg(off, &mask, &set);
+  if (p && set != mpu.active) *p = v & mask;
+}
+
+/* host lanes with a partial strobe are refused before they get here, so bytes merge */
+static void mpu_host_write_byte(uint32_t off, uint8_t data) {
+  uint32_t word = off & ~3u, shift = 8u * (off & 3u);
+  uint32_t v = (mpu_reg_read(word) & ~(0xFFu << shift)) | ((uint32_t)data << shift);
+  mpu_reg_write(word, v);
+}
+
+static int mpu_allows(uint32_t addr, int access) {
+  int user = (m.cr[MZM_CR_STATUS] & STATUS_USER) != 0;
+  int s = mpu.active;
+  uint32_t grain = addr & MPU_GRAIN_MASK;
+  for (int r = 15; r >= 0; r--) {
+    if (!(mpu.perm[s][r] & MPU_PERM_EN)) continue;
+    if (grain < mpu.base[s][r] || grain > mpu.limit[s][r]) continue;
+    return (mpu.perm[s][r] >> (access + (user ? MPU_USER_SHIFT : 0))) & 1u;
+  }
+  return !user;
+}
+
+void mzm_mpu_switch(int set) { mpu.active = set & 1; }
+
+int mzm_mpu_active(void) { return mpu.active; }
+
+/* region 0 of both sets covers the whole map with every permission */
+static void mpu_reset(void) {
+  memset(&mpu, 0, sizeof mpu);
+  for (int set = 0; set < 2; set++) {
+    mpu.limit[set][0] = MPU_GRAIN_MASK;
+    mpu.perm[set][0] = MPU_PERM_MASK;
+  }
+}
+
+/* DEBUG */
+static struct {
+  int bkpt_en;
+  uint32_t wp_addr[2], wp_mask[2], wp_ctrl[2];
+  int bkpt_hit;   /* the last bundle ran BKPT as a debug entry */
+  int watch_hit;  /* an access of the last bundle matched a watchpoint */
+} dbg;
+
+static int dbg_bkpt_nop(void) {
+  if (dbg.bkpt_en) dbg.bkpt_hit = 1;
+  return dbg.bkpt_en;
+}
+
+static void dbg_note_access(uint32_t addr, int store) {
+  for (int w = 0; w < 2; w++) {
+    uint32_t wanted = store ? 2u : 1u;
+    if ((dbg.wp_ctrl[w] & wanted) && ((addr ^ dbg.wp_addr[w]) & dbg.wp_mask[w]) == 0) dbg.watch_hit = 1;
+  }
+}
+
+static void dbg_clear(void) {
+  dbg.bkpt_hit = 0;
+  dbg.watch_hit = 0;
+}
+
+void mzm_dbg_set_bkpt(int enable) { dbg.bkpt_en = enable != 0; }
+
+void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl) {
+  if (w < 0 || w > 1) return;
+  dbg.wp_addr[w] = addr;
+  dbg.wp_mask[w] = mask;
+  dbg.wp_ctrl[w] = ctrl & 3u;
+}
+
+/* a bundle that traps sets off no watchpoint */
+int mzm_dbg_events(void) {
+  int trapped = m.rec.trap != 0;
+  return (dbg.bkpt_hit && !trapped ? 1 : 0) | (dbg.watch_hit && !trapped ? 2 : 0);
+}
+
+/* a debugger write of a register or the PC while the core is halted */
+void mzm_dbg_write(int kind, int index, unsigned int value) {
+  switch (kind) {
+    case 0:
+      if (index >= 0 && index < 32) m.r[index] = value;
+      break;
+    case 1:
+      if (index >= 0 && index < 4) m.imm[index] = value & 0xFFFFF000u;
+      break;
+    case 2:
+      if (index >= 0 && index < 64 && cr_exists((unsigned)index) && index != MZM_CR_ILEVEL)
+        m.cr[index] = value & cr_write_mask((unsigned)index);
+      break;
+    default: m.pc = value & ~3u; break;
+  }
+}
+
+void mzm_dbg_reset(void) { memset(&dbg, 0, sizeof dbg); }
+
+/* a debugger halt ends a WFI wait, and the core resumes after the WFI */
+void mzm_dbg_halt(void) { m.waiting = 0; }

@@ -47,8 +47,18 @@ enum mzm_status {
   MZM_STEP_WAIT = 2,
   MZM_ERR_NO_MEMORY = -1,  /* DRAM backing store could not grow */
   MZM_ERR_IRQ_STACK = -2,  /* interrupt entry past the stack depth */
-  MZM_ERR_RETI_EMPTY = -3, /* RETI with no interrupt level to return to */
   MZM_ERR_IRQ_SOURCE = -4  /* mzm_irq with a source outside 0 to 63 */
+};
+
+/* INTERRUPT ENTRY CHECKS */
+enum mzm_irq_check {
+  MZM_IRQ_LEGAL = 0,
+  MZM_IRQ_BAD_SOURCE = 1,
+  MZM_IRQ_NOT_PENDING = 2,
+  MZM_IRQ_NOT_ENABLED = 3,
+  MZM_IRQ_MASKED = 4,     /* STATUS.IE clear */
+  MZM_IRQ_AT_LEVEL = 5,   /* priority not above the running level */
+  MZM_IRQ_STACK_FULL = 6
 };
 
 /* REGION STATES */
@@ -117,6 +127,27 @@ unsigned int mzm_volatile_regs(void);          /* registers the last bundle load
 void mzm_set_reg(int r, unsigned int value);   /* takes such a value from the design */
 void mzm_bus_error(int kind, unsigned int addr); /* next step fails fetch (0) or a DRAM load (1) there, -1 disarms */
 void mzm_sync_word(unsigned int addr);          /* loads of this word take the design's value */
+/* INTERRUPT CONTROLLER */
+void mzm_set_irq_lines(unsigned int lines);  /* irq_i, sources 32 to 63 */
+void mzm_set_irq_recent(unsigned int lines); /* lines that fell within the sampling delay */
+unsigned int mzm_irq_pending(int half);      /* pending sources 31:0 or 63:32 */
+int mzm_irq_legal(int source);               /* an mzm_irq_check value */
+int mzm_irq_best(void);                      /* the source entry must take, or -1 */
+void mzm_irq_settle(void);                   /* core stores into the block have drained */
+int mzm_irq_unsettled(void);                 /* such stores may still be in the store buffer */
+void mzm_core_reset(void);                   /* core reset of the unit state */
+
+/* MPU */
+void mzm_mpu_switch(int set); /* the set MPU_COMMIT made active */
+int mzm_mpu_active(void);
+
+/* DEBUG */
+void mzm_dbg_set_bkpt(int enable);                             /* DCTRL.BKPT_EN */
+void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl);
+int mzm_dbg_events(void);                                      /* bit 0 BKPT entered debug, bit 1 watchpoint */
+void mzm_dbg_write(int kind, int index, unsigned int value);   /* 0 data, 1 immediate, 2 control register, 3 PC */
+void mzm_dbg_reset(void);
+void mzm_dbg_halt(void);                                       /* a halt taken, which ends a WFI wait */
 
 #ifdef __cplusplus
 }

@@ -14,6 +14,7 @@ module mz_lockstep
   bit end_seen = 0;                   // trap 31 retired
   bit quiet_ok = 0;                   // the core is being quiesced
   int unsigned stall_limit = 20000;
+  bit print_records = 0;              // +records lists every record, for debugging a test
 
   // STATISTICS
   longint unsigned bundles = 0;
@@ -58,6 +59,8 @@ module mz_lockstep
     enabled = 0;
   endfunction
 
+  initial print_records = $test$plusargs("records");
+
   // COMPARISON
   int unsigned mismatches;
   int unsigned record_pc;
@@ -86,6 +89,14 @@ module mz_lockstep
     record_pc = r.pc;
     if (r.trap && r.cause[4:0] == CauseFetchBus && read_error_seen(r.faddr, 16)) mzm_bus_error(0, r.faddr);
     if (r.trap && r.cause[4:0] == CauseLoadBus && read_error_seen(r.faddr, 64)) mzm_bus_error(1, r.faddr);
+    if (r.irq) begin
+      irq_entry(r);
+      if (mismatches != 0) begin
+        errors += mismatches;
+        $finish;
+      end
+      return;
+    end
     status = mzm_step();
     mzm_bus_error(-1, 0);
     if (status < 0) begin
@@ -169,10 +180,232 @@ module mz_lockstep
       end
     end
 
-    if (r.irq) mzm_irq(int'(r.irq_source));
+    debug_check(r);
 
     if (mismatches != 0) begin
       errors += mismatches;
+      $finish;
+    end
+  endfunction
+
+  // DEBUG EVENTS
+  // A bundle at an enabled breakpoint retires only as the first after RESUME or STEP.
+  bit debug_hold = 0;                 // a halt or step is requested, no interrupt is due
+  bit debug_resumed = 0;              // the next bundle may sit on a breakpoint
+  logic [31:0] breakpoint[4] = '{default: '0};
+  longint unsigned breakpoint_armed[4] = '{default: 0}; // first record cycle the breakpoint applies to
+  longint unsigned debug_halts = 0;
+
+  function automatic void debug_check(mz_retire_t r);
+    int events = mzm_dbg_events();
+    for (int b = 0; b < 4; b++) begin
+      if (breakpoint[b][0] && r.pc[31:2] == breakpoint[b][31:2] && !debug_resumed && cycle >= breakpoint_armed[b])
+      begin
+        $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_BREAKPOINT expected=halt before the bundle seen=retired",
+                 test_name, seed, cycle, r.pc);
+        mismatches++;
+      end
+    end
+    debug_resumed = 0;
+    if (events != 0) check("DBG_HALT", -1, 1, r.dbg_halt);
+    if (r.dbg_halt && events == 0 && !debug_hold) begin
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_HALT expected=0 (no request or event) seen=1",
+               test_name, seed, cycle, r.pc);
+      mismatches++;
+    end
+    if (r.dbg_halt) begin
+      debug_halts++;
+      cover_hit((events & 1) != 0 ? "dbg_halt_bkpt" : (events & 2) != 0 ? "dbg_halt_watchpoint" : "dbg_halt_request");
+    end
+  endfunction
+
+  // Trace events after the record
+  bit debug_write_expected = 0;
+  int debug_write_kind = 0;
+  int debug_write_index = 0;
+  int unsigned debug_write_value = 0;
+
+  function automatic int unsigned model_register(int kind, int index);
+    case (kind)
+      0: return mzm_get_reg(index);
+      1: return mzm_get_imm(index);
+      2: return mzm_get_cr(index);
+      default: return mzm_get_pc();
+    endcase
+  endfunction
+
+  function automatic void trace_events(mz_trace_t t);
+    if (t.dbg.valid) begin
+      if (!debug_write_expected)
+        fail($sformatf("field=DBG_WRITE expected=none seen=kind %0d index %0d", t.dbg.kind, t.dbg.idx));
+      else begin
+        mzm_dbg_write(debug_write_kind, debug_write_index, debug_write_value);
+        if (int'(t.dbg.kind) != debug_write_kind || int'(t.dbg.idx) != debug_write_index ||
+            t.dbg.data != model_register(debug_write_kind, debug_write_index))
+          fail($sformatf("field=DBG_WRITE expected=kind %0d index %0d data %08h seen=kind %0d index %0d data %08h",
+                         debug_write_kind, debug_write_index, model_register(debug_write_kind, debug_write_index),
+                         t.dbg.kind, t.dbg.idx, t.dbg.data));
+        cover_hit("dbg_register_write");
+      end
+      debug_write_expected = 0;
+    end
+    for (int slot = 0; slot < MpuWriteSlots; slot++) begin
+      if (t.mpu.write[slot].valid) begin
+        word_t expected = {mzm_read8(CregBase + 32'h2003 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2002 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2001 + 32'(t.mpu.write[slot].offset)),
+                           mzm_read8(CregBase + 32'h2000 + 32'(t.mpu.write[slot].offset))};
+        if (expected != t.mpu.write[slot].data)
+          fail($sformatf("field=MPU_WRITE[%0d] offset=%03h expected=%08h seen=%08h", slot,
+                         t.mpu.write[slot].offset, expected, t.mpu.write[slot].data));
+      end
+    end
+    if (t.mpu.sw_valid) begin
+      mzm_mpu_switch(int'(t.mpu.sw_set));
+      cover_hit("mpu_switch");
+    end
+  endfunction
+
+  // INTERRUPT ENTRY
+  int unsigned irq_bound = 16;
+  bit irq_ready = 0;
+  longint unsigned irq_ready_since = 0;
+  longint unsigned irq_entries = 0;
+  longint unsigned irq_waited_worst = 0;
+  bit irq_entered = 0;                // an entry was seen in this cycle
+  int unsigned irq_entered_source = 0;
+  bit irq_handler_next = 0;           // the next record is the first handler bundle
+  bit irq_handler_seen = 0;           // it retired in this cycle
+  int unsigned irq_handler_source = 0;
+
+  function automatic string irq_reason(int code);
+    case (code)
+      MzmIrqBadSource: return "source out of range";
+      MzmIrqNotPending: return "not pending";
+      MzmIrqNotEnabled: return "not enabled";
+      MzmIrqMasked: return "STATUS.IE clear";
+      MzmIrqAtLevel: return "priority not above ILEVEL";
+      MzmIrqStackFull: return "level stack full";
+      default: return "legal";
+    endcase
+  endfunction
+
+  // Retire trigger
+  int unsigned trigger_pc = '1;
+  longint unsigned trigger_hits = 0;
+
+  // Entry placement
+  logic [3:0] last_imm_written = '0;
+  bit last_loop_setup = 0;
+  bit last_back_edge = 0;
+
+  function automatic void note_bundle(mz_retire_t r);
+    last_imm_written = '0;
+    for (int s = 0; s < 3; s++) if (r.slot[s].imm_we) last_imm_written[r.slot[s].imm_idx] = 1'b1;
+    last_loop_setup = !r.trap && r.word[r.len-1][29:25] == MajLoop;
+    last_back_edge = !r.trap && !last_loop_setup && (r.loop[0].we || r.loop[1].we);
+  endfunction
+
+  function automatic word_t model_word(int unsigned addr);
+    return {mzm_read8(addr + 3), mzm_read8(addr + 2), mzm_read8(addr + 1), mzm_read8(addr)};
+  endfunction
+
+  // Fused consumer of the last LIH
+  function automatic bit consumer_next(int unsigned pc);
+    for (int i = 0; i < 3; i++) begin
+      word_t w = model_word(pc + 4 * i);
+      logic [4:0] major = w[29:25];
+      if ((major inside {[MajAddi : MajMovi]} || major inside {[5'd13 : 5'd22]}) && w[14] &&
+          last_imm_written[w[13:12]])
+        return 1;
+      if (w[30]) break;
+    end
+    return 0;
+  endfunction
+
+  // TRAP in the interrupted bundle
+  function automatic bit trap_next(int unsigned pc);
+    for (int i = 0; i < 3; i++) begin
+      word_t w = model_word(pc + 4 * i);
+      if (w[29:25] == MajSys && w[14:11] == 4'd5) return 1;
+      if (w[30]) break;
+    end
+    return 0;
+  endfunction
+
+  function automatic void irq_cover(int unsigned pc);
+    int unsigned start = mzm_get_cr(6);
+    int unsigned end_addr = mzm_get_cr(7);
+    int unsigned count = mzm_get_cr(8);
+    bit in_body = count != 0 && pc >= start && pc < end_addr;
+    if (mzm_waiting() != 0) cover_hit("irq_in_wfi");
+    if (in_body) cover_hit("irq_in_loop_body");
+    if (in_body && end_addr - start <= 32) cover_hit("irq_in_buffered_body");
+    if (in_body && count == 1) cover_hit("irq_in_last_pass");
+    if (last_back_edge && in_body && pc == start) cover_hit("irq_after_back_edge");
+    if (last_loop_setup && in_body) cover_hit("irq_after_loop_setup");
+    if (consumer_next(pc)) cover_hit("irq_between_lih_and_consumer");
+    if (trap_next(pc)) cover_hit("irq_before_trap");
+  endfunction
+
+  // Entry record
+  function automatic void irq_entry(mz_retire_t r);
+    int legal = mzm_irq_legal(int'(r.irq_source));
+    bit writes = r.trap || r.cr_we || r.loop[0].we || r.loop[1].we;
+    for (int s = 0; s < 3; s++) writes |= r.slot[s].rd_we || r.slot[s].imm_we;
+    for (int m = 0; m < 2; m++) writes |= r.store[m].valid || r.ag[m].we;
+    check("PC", -1, mzm_get_pc(), r.pc);
+    check("LEN", -1, 0, r.len);
+    check("IRQ_WRITES", -1, 0, writes);
+    if (legal != MzmIrqLegal) begin
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h)",
+               test_name, seed, cycle, r.pc, r.irq_source, irq_reason(legal), mzm_get_cr(13), mzm_irq_pending(1),
+               mzm_irq_pending(0));
+      mismatches++;
+      return;
+    end
+    irq_cover(r.pc);
+    mzm_irq(int'(r.irq_source));
+    check("NEXT_PC", -1, mzm_get_pc(), r.next_pc);
+    irq_entries++;
+    irq_entered = 1;
+    irq_entered_source = r.irq_source;
+    irq_handler_next = 1;
+    irq_handler_source = r.irq_source;
+    irq_ready = 0;
+    cover_hit(r.irq_source < 16 ? "irq_doorbell" : r.irq_source >= 32 ? "irq_line" : "irq_internal");
+    if (mzm_irq_depth() > 1) cover_hit("irq_nested");
+    cover_hit($sformatf("irq_depth_%0d", mzm_irq_depth()));
+  endfunction
+
+  // A request the model finds takeable must be entered within irq_bound cycles.
+  // Core stores into the interrupt block are taken as drained after
+  // irq_settle_cycles, and no wait is counted before that.
+  int unsigned irq_settle_cycles = 32;
+  longint unsigned irq_unsettled_since = 0;
+  bit irq_unsettled_seen = 0;
+
+  function automatic void irq_watch();
+    int best;
+    if (mzm_irq_unsettled() != 0) begin
+      if (!irq_unsettled_seen) irq_unsettled_since = cycle;
+      irq_unsettled_seen = 1;
+      if (cycle - irq_unsettled_since > irq_settle_cycles) mzm_irq_settle();
+    end
+    if (mzm_irq_unsettled() == 0) irq_unsettled_seen = 0;
+    best = irq_unsettled_seen || debug_hold ? -1 : mzm_irq_best();
+    if (best < 0 || !enabled) begin
+      irq_ready = 0;
+      return;
+    end
+    if (!irq_ready) begin
+      irq_ready = 1;
+      irq_ready_since = cycle;
+    end
+    if (cycle - irq_ready_since > irq_waited_worst) irq_waited_worst = cycle - irq_ready_since;
+    if (cycle - irq_ready_since > irq_bound) begin
+      fail($sformatf("pc=%08h field=IRQ expected=entry of source %0d within %0d cycles seen=none (ilevel %0d)",
+                     mzm_get_pc(), best, irq_bound, mzm_get_cr(13)));
       $finish;
     end
   endfunction
@@ -213,6 +446,9 @@ module mz_lockstep
         CauseLoadUnmapped: cover_hit("trap_load_unmapped");
         CauseStoreUnmapped: cover_hit("trap_store_unmapped");
         CausePrivilege: cover_hit("trap_privilege");
+        CauseFetchMpu: cover_hit("trap_fetch_mpu");
+        CauseLoadMpu: cover_hit("trap_load_mpu");
+        CauseStoreMpu: cover_hit("trap_store_mpu");
         CauseTrap: cover_hit("trap_trap");
         CauseBreakpoint: cover_hit("trap_breakpoint");
         default: cover_hit($sformatf("trap_cause_%0d", r.cause[4:0]));
@@ -259,14 +495,28 @@ module mz_lockstep
       enabled = 0;
       quiet_cycles = 0;
     end else begin
+      irq_entered = 0;
+      irq_handler_seen = 0;
+      if (trace_i.retire.valid && irq_handler_next) begin
+        irq_handler_next = 0;
+        irq_handler_seen = 1;
+      end
       if (trace_i.retire.valid) begin
         if (!enabled && !end_seen)
           fail($sformatf("pc=%08h field=RETIRE expected=none (core not started) seen=bundle",
                          trace_i.retire.pc));
         else if (enabled) begin
+          if (print_records)
+            $display("RECORD cycle=%0d pc=%08h len=%0d next=%08h irq=%0d/%0d trap=%0d", cycle, trace_i.retire.pc,
+                     trace_i.retire.len, trace_i.retire.next_pc, trace_i.retire.irq, trace_i.retire.irq_source,
+                     trace_i.retire.trap);
           compare(trace_i.retire);
           last_pc = trace_i.retire.pc;
-          sample(trace_i.retire);
+          if (!trace_i.retire.irq) begin
+            sample(trace_i.retire);
+            if (trace_i.retire.pc == trigger_pc) trigger_hits++;
+            note_bundle(trace_i.retire);
+          end
           if (bundles == 0) first_cycle = cycle;
           if (!trace_i.retire.trap && bundles != 0) begin
             foreach (watch_pc[i]) begin
@@ -312,6 +562,8 @@ module mz_lockstep
             mzm_write8(32'(trace_i.itcm_write.addr) + lane, trace_i.itcm_write.data[8*lane+:8]);
         end
       end
+      trace_events(trace_i);
+      if (enabled) irq_watch();
 
       // System-port DTCM writes
       if (trace_i.sys_write.valid && enabled) cover_hit("sys_write_during_run");

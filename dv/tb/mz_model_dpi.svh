@@ -26,5 +26,25 @@ import "DPI-C" function int unsigned mzm_volatile_regs();
 import "DPI-C" function void mzm_set_reg(input int r, input int unsigned value);
 import "DPI-C" function void mzm_bus_error(input int kind, input int unsigned addr);
 import "DPI-C" function void mzm_sync_word(input int unsigned addr);
+// INTERRUPT CONTROLLER
+import "DPI-C" function void mzm_set_irq_lines(input int unsigned lines);
+import "DPI-C" function void mzm_set_irq_recent(input int unsigned lines);
+import "DPI-C" function int unsigned mzm_irq_pending(input int half);
+import "DPI-C" function int mzm_irq_legal(input int source);
+import "DPI-C" function int mzm_irq_best();
+import "DPI-C" function void mzm_irq_settle();
+import "DPI-C" function int mzm_irq_unsettled();
+import "DPI-C" function void mzm_core_reset();
+
+// MPU AND DEBUG
+import "DPI-C" function void mzm_mpu_switch(input int set);
+import "DPI-C" function int mzm_mpu_active();
+import "DPI-C" function void mzm_dbg_set_bkpt(input int enable);
+import "DPI-C" function void mzm_dbg_set_watch(input int w, input int unsigned addr, input int unsigned mask,
+                                               input int unsigned ctrl);
+import "DPI-C" function int mzm_dbg_events();
+import "DPI-C" function void mzm_dbg_write(input int kind, input int index, input int unsigned value);
+import "DPI-C" function void mzm_dbg_reset();
+import "DPI-C" function void mzm_dbg_halt();
 
 `endif

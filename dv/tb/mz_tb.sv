@@ -107,6 +107,164 @@ module mz_tb
     end
   end
 
+  // INTERRUPT LINES
+  // irq_i passes an input flop and a two-stage choice, so a line that fell in
+  // the last three cycles can still be entered legally.
+  logic [31:0] irq_history[3] = '{default: '0};
+  logic [31:0] irq_drop_at_entry = '0;
+  longint unsigned irq_raised_at[32];
+  string latency_case = "none";
+  longint unsigned irq_marked = 0;   // entries counted when the script marked them
+  bit irq_mark_set = 0;
+
+  function automatic void set_irq(logic [31:0] value);
+    logic [31:0] previous = irq;
+    for (int n = 0; n < 32; n++) if (value[n] && !irq[n]) irq_raised_at[n] = cycle;
+    irq = value;
+    mzm_set_irq_lines(value);
+    mzm_set_irq_recent((irq_history[0] | irq_history[1] | irq_history[2] | previous) & ~value);
+  endfunction
+
+  // Lines dropped at entry
+  always @(posedge clk) begin
+    if (u_lockstep.irq_entered && u_lockstep.irq_entered_source >= 32 &&
+        irq_drop_at_entry[u_lockstep.irq_entered_source-32]) begin
+      logic [31:0] lines;
+      lines = irq;
+      lines[u_lockstep.irq_entered_source-32] = 1'b0;
+      irq_drop_at_entry[u_lockstep.irq_entered_source-32] = 1'b0;
+      #1 set_irq(lines);
+    end
+  end
+
+  always @(posedge clk) begin
+    irq_history[2] = irq_history[1];
+    irq_history[1] = irq_history[0];
+    irq_history[0] = irq;
+    mzm_set_irq_recent((irq_history[0] | irq_history[1] | irq_history[2]) & ~irq);
+  end
+
+  // INTERRUPT LATENCY
+  // The trace carries no issue time. A bundle issues from DE four cycles before
+  // its record is on trace_o (EX1, EX2, EX3 and the trace register), so the
+  // handler's first bundle issued at its record's cycle less four.
+  localparam int unsigned IssueToTrace = 4;
+
+  always @(posedge clk) begin
+    if (u_lockstep.irq_handler_seen) begin
+      int unsigned source;
+      longint unsigned start;
+      source = u_lockstep.irq_handler_source;
+      start = source >= 32 ? irq_raised_at[source-32] : source < 16 ? doorbell_accepted_at[source] : 0;
+      if (start != 0)
+        $display("IRQLAT case=%s source=%0d cycles=%0d start=%0d", latency_case, source, cycle - IssueToTrace - start,
+                 start);
+    end
+  end
+
+  // INTERRUPT STORM
+  // A doorbell is rung again only once the model has seen its last clear
+  // drained, as the mailbox protocol asks of the AP.
+  task automatic irq_storm(int unsigned count, int unsigned gap, logic [15:0] doorbells, logic [31:0] lines);
+    for (int unsigned event_index = 0; event_index < count && rst_n && errors == 0; event_index++) begin
+      int unsigned pick;
+      logic [15:0] doorbell_pending;
+      repeat ($urandom_range(gap)) @(posedge clk);
+      if (u_lockstep.end_seen || !u_lockstep.enabled) break;
+      pick = $urandom_range(31);
+      if (doorbells != 0 && (lines == 0 || $urandom_range(1) == 0)) begin
+        while (!doorbells[pick%16]) pick++;
+        pick %= 16;
+        doorbell_pending = 16'(mzm_irq_pending(0));
+        if (mzm_irq_unsettled() == 0 && !doorbell_pending[pick]) begin
+          host_write(CregBase + 32'(RegA2dMsg) + 4 * pick, $urandom, 4, AxiRespOkay);
+          host_write(CregBase + 32'(RegA2dSet), 1 << pick, 4, AxiRespOkay);
+        end
+      end else if (lines != 0) begin
+        while (!lines[pick%32]) pick++;
+        pick %= 32;
+        if (!irq[pick]) begin
+          logic [31:0] raised;
+          irq_drop_at_entry[pick] = 1'b1;
+          @(posedge clk);
+          #1;
+          raised = irq;
+          raised[pick] = 1'b1;
+          set_irq(raised);
+        end
+      end
+    end
+  endtask
+
+  // INTERRUPT SWEEP
+  // Each retire of the watched PC raises the line after a delay one longer than
+  // the last, so entries land on every bundle that follows within the sweep.
+  task automatic irq_sweep(int unsigned pc, int unsigned source, int unsigned delays, int unsigned count);
+    longint unsigned seen;
+    u_lockstep.trigger_pc = pc;
+    seen = u_lockstep.trigger_hits;
+    for (int unsigned shot = 0; shot < count && rst_n && errors == 0 && !u_lockstep.end_seen; shot++) begin
+      logic [31:0] raised;
+      while (u_lockstep.trigger_hits == seen && rst_n && !u_lockstep.end_seen) @(posedge clk);
+      seen = u_lockstep.trigger_hits;
+      repeat (shot % (delays + 1)) @(posedge clk);
+      #1;
+      raised = irq;
+      raised[source-32] = 1'b1;
+      irq_drop_at_entry[source-32] = 1'b1;
+      set_irq(raised);
+    end
+  endtask
+
+  // HOST REGISTER WRITES INTO THE MODEL
+  // Register beats reach the model when the slave accepts them, not at the B
+  // response, so a doorbell is pending in the model before any entry it causes.
+  // A lane with a partial strobe is refused by the slave and skipped here.
+  mz_axi64_ax_t host_aw;
+  bit host_aw_seen = 0;
+  int unsigned host_beat = 0;
+  mz_axi64_w_t host_beats[$];
+  longint unsigned doorbell_accepted_at[16];
+
+  function automatic void host_register_beat(int unsigned addr, mz_axi64_w_t w);
+    for (int unsigned lane = 0; lane < 8; lane += 4) begin
+      int unsigned word = (addr & ~32'h7) + lane;
+      if (w.strb[lane+:4] != 4'hf) continue;
+      if (word == CregBase + 32'(RegA2dSet)) begin
+        for (int n = 0; n < 16; n++)
+          if (w.data[8*lane+n]) doorbell_accepted_at[n] = cycle;
+      end
+      for (int unsigned i = 0; i < 4; i++) mzm_write8(word + i, w.data[8*(lane+i)+:8]);
+    end
+  endfunction
+
+  function automatic void host_write_beat(mz_axi64_w_t w);
+    int unsigned addr = u_ap.beat_addr(host_aw.addr, host_aw.size, host_aw.len, host_aw.burst, host_beat);
+    if (addr >= CregBase && addr < CregBase + CregBytes && map_resp(addr & ~32'h3, 1) == AxiRespOkay)
+      host_register_beat(addr, w);
+    host_beat++;
+    if (w.last) begin
+      host_aw_seen = 0;
+      host_beat = 0;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      host_aw_seen = 0;
+      host_beat = 0;
+      host_beats.delete();
+    end else begin
+      if (host_req.aw_valid && host_rsp.aw_ready) begin
+        host_aw = host_req.aw;
+        host_aw_seen = 1;
+        host_beat = 0;
+      end
+      if (host_req.w_valid && host_rsp.w_ready) host_beats.push_back(host_req.w);
+      while (host_aw_seen && host_beats.size() != 0) host_write_beat(host_beats.pop_front());
+    end
+  end
+
   // SHARED SCRIPT STATE
   mz_region_state_e region_state[NumRegions];
   bit region_settling[NumRegions];    // an overlay transfer may have sealed the region
@@ -425,6 +583,8 @@ module mz_tb
     return 0;
   endfunction
 
+  longint unsigned command_start = 0;
+
   task automatic mailbox(string command);
     int unsigned code;
     int unsigned arguments[3] = '{0, 0, 0};
@@ -456,6 +616,24 @@ module mz_tb
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
     if (code == 2) icache_release_epoch++;
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
+    command_start = cycle;
+
+    // Request while the command runs
+    if (options.exists("irq")) begin
+      int unsigned line = int'(option("irq", 32)) - 32;
+      int unsigned delay = int'(option("irq_delay", 0));
+      irq_drop_at_entry[line] = 1'b1;
+      fork
+        begin
+          logic [31:0] lines;
+          repeat (delay) @(posedge clk);
+          #1;
+          lines = irq;
+          lines[line] = 1'b1;
+          set_irq(lines);
+        end
+      join_none
+    end
     if (option("during", 0) != 0) begin
       command_during(command);
       return;
@@ -477,6 +655,7 @@ module mz_tb
       host_read(CregBase + 32'(RegCmdStatus), 4, AxiRespOkay, status);
       polls++;
     end while (status[0] && polls < option("polls", 1000) && rst_n);
+    $display("COMMAND %s written=%0d done_seen=%0d polls=%0d", command, command_start, cycle, polls);
     if (status[0]) begin
       fail($sformatf("field=CMD_STATUS.BUSY expected=0 seen=1 after %0d polls (%s)", polls, command));
       return;
@@ -519,6 +698,98 @@ module mz_tb
     mzm_set_region_state(int'(region), int'(state));
   endfunction
 
+  // DEBUGGER
+  int unsigned debug_regsel = 0;
+  int unsigned debug_mem_addr = 0;
+  word_t debug_watch[2][3];
+
+  function automatic void debug_forget();
+    debug_regsel = 0;
+    debug_mem_addr = 0;
+    debug_watch = '{default: '0};
+    u_lockstep.breakpoint = '{default: '0};
+    u_lockstep.debug_hold = 0;
+    u_lockstep.debug_resumed = 0;
+    u_lockstep.debug_write_expected = 0;
+    mzm_dbg_reset();
+  endfunction
+
+  function automatic word_t debug_expected(logic [11:0] addr);
+    if (addr == 12'h008) return mzm_get_pc();
+    if (addr == 12'h014) return u_lockstep.model_register(debug_regsel < 32 ? 0 : debug_regsel < 64 ? 1 : 2,
+                                                          debug_regsel < 32 ? debug_regsel : debug_regsel < 64 ?
+                                                          debug_regsel - 32 : debug_regsel - 64);
+    if (addr == 12'h084) return {mzm_read8(debug_mem_addr + 3), mzm_read8(debug_mem_addr + 2),
+                                 mzm_read8(debug_mem_addr + 1), mzm_read8(debug_mem_addr)};
+    return '0;
+  endfunction
+
+  // error_expected is 0 or 1 where the script names PSLVERR, and -1 where it does not.
+  task automatic debugger_access(bit write, logic [11:0] addr, string value, int error_expected, word_t mask);
+    word_t wdata = write || value != "model" && value != "-" ? 32'(number(value)) : '0;
+    word_t expected;
+    word_t rdata;
+    bit slverr;
+    bit ok;
+    int unsigned wait_cycles;
+    if (!write && value == "model") expected = debug_expected(addr);
+    else expected = wdata;
+
+    // Register and DPC writes
+    if (write && (addr == 12'h008 || addr == 12'h014)) begin
+      u_lockstep.debug_write_kind = addr == 12'h008 ? 3 : debug_regsel < 32 ? 0 : debug_regsel < 64 ? 1 : 2;
+      u_lockstep.debug_write_index = addr == 12'h008 ? 0 : debug_regsel < 32 ? int'(debug_regsel) :
+          debug_regsel < 64 ? int'(debug_regsel) - 32 : int'(debug_regsel) - 64;
+      u_lockstep.debug_write_value = wdata;
+      u_lockstep.debug_write_expected = error_expected != 1;
+    end
+    if (write && addr == 12'h000 && (wdata[1] || wdata[2])) u_lockstep.debug_resumed = 1;
+
+    u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
+    if (u_lockstep.print_records)
+      $display("APB cycle=%0d %s addr=%03h data=%08h slverr=%0d", cycle, write ? "write" : "read", addr,
+               write ? wdata : rdata, slverr);
+    if (!ok) begin
+      fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", addr));
+      return;
+    end
+    if (error_expected >= 0 && slverr != error_expected[0])
+      fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", addr, error_expected, slverr));
+    if (!write && value != "-" && (rdata & mask) != (expected & mask))
+      fail($sformatf("port=apb addr=%03h field=PRDATA expected=%08h seen=%08h mask=%08h", addr, expected, rdata, mask));
+    if (addr == 12'h084) begin
+      if (write && !slverr && is_itcm(debug_mem_addr))
+        for (int unsigned i = 0; i < 4; i++) mzm_write8(debug_mem_addr + i, wdata[8*i+:8]);
+      debug_mem_addr += 4;
+    end
+    if (!write || slverr) return;
+
+    case (addr) inside
+      12'h000: begin
+        // A core waiting in WFI halts with no bundle in EX2, so no record reports it
+        if (wdata[0]) begin
+          u_lockstep.debug_hold = 1;
+          mzm_dbg_halt();
+        end
+        if (wdata[2]) u_lockstep.debug_hold = 1;
+        if (wdata[1] && !wdata[0]) u_lockstep.debug_hold = 0;
+        mzm_dbg_set_bkpt(int'(wdata[8]));
+      end
+      12'h010: debug_regsel = wdata[7:0];
+      // A bundle in EX2 or past it when the register changes still retires
+      [12'h020 : 12'h02c]: begin
+        u_lockstep.breakpoint[addr[3:2]] = wdata;
+        u_lockstep.breakpoint_armed[addr[3:2]] = cycle + 3;
+      end
+      [12'h040 : 12'h05c]: begin
+        if (addr[3:2] < 3) debug_watch[addr[4]][addr[3:2]] = wdata;
+        mzm_dbg_set_watch(int'(addr[4]), debug_watch[addr[4]][0], debug_watch[addr[4]][1], debug_watch[addr[4]][2]);
+      end
+      12'h080: debug_mem_addr = wdata;
+      default: ;
+    endcase
+  endtask
+
   // RESETS
   task automatic system_reset(int unsigned length);
     @(posedge clk);
@@ -530,6 +801,8 @@ module mz_tb
     shadow.delete();
     mzm_clear_memory();
     dram_resync();
+    mzm_set_irq_lines(irq);
+    debug_forget();
     mzm_reset(0);
     mzm_set_itcm_ways(0);
     converted_ways = 0;
@@ -554,6 +827,7 @@ module mz_tb
       polls++;
     end while ((status[1] || status[0]) && polls < 2000 && rst_n);
     u_lockstep.stop();
+    mzm_core_reset();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
   endtask
@@ -578,10 +852,36 @@ module mz_tb
       u_apb.transfer(0, 12'h000, '0, rdata, slverr, ok, wait_cycles);
     join
     cover_hit("reset_debug_with_apb");
+    debug_forget();
     if (!ok) fail("port=apb field=PREADY expected=1 seen=0 after debug reset");
     else if (wait_cycles + 3 < length)
       fail($sformatf("port=apb field=PREADY expected=0 seen=1 after %0d of %0d reset cycles", wait_cycles,
                      length));
+  endtask
+
+  // A MEM_DATA write is in flight when dbg_presetn_i falls, and the debugger,
+  // reset along with the port, drops it. The first transfer after the reset is
+  // offered in the cycle the reset ends.
+  task automatic debug_reset_busy(int unsigned length, int unsigned addr, word_t data);
+    word_t rdata;
+    bit slverr;
+    bit ok;
+    int unsigned wait_cycles;
+    debugger_access(1, 12'h080, $sformatf("%0d", addr), 0, '1);
+    u_apb.start_write(12'h084, data);
+    repeat ($urandom_range(8)) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b0;
+    u_apb.abandon();
+    repeat (length) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b1;
+    debug_forget();
+    u_apb.transfer(0, 12'h004, '0, rdata, slverr, ok, wait_cycles);
+    cover_hit("reset_debug_with_write");
+    if (!ok) fail("port=apb field=PREADY expected=1 seen=0 in the first transfer after the debug reset");
+    else if (slverr || rdata[1:0] != 2'b10)
+      fail($sformatf("port=apb addr=004 field=DSTATUS expected=running seen=%08h slverr=%0d", rdata, slverr));
   endtask
 
   // BACKGROUND TRAFFIC
@@ -716,11 +1016,22 @@ module mz_tb
           $display("END bundles=%0d cycles=%0d", u_lockstep.bundles,
                    u_lockstep.end_cycle - u_lockstep.first_cycle + 1);
       end
-      "wait": repeat (int'(number(words[1]))) @(posedge clk);
+      "wait": repeat (int'(number(words[1])) + $urandom_range(int'(option("random", 0)))) @(posedge clk);
+      "wait_pc": begin
+        longint unsigned seen = u_lockstep.trigger_hits;
+        longint unsigned limit = cycle + option("cycles", 100_000);
+        u_lockstep.trigger_pc = int'(number(words[1]));
+        while (u_lockstep.trigger_hits == seen && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.trigger_hits == seen && errors == 0)
+          fail($sformatf("field=RETIRE expected=pc %08h seen=none after %0d cycles", number(words[1]),
+                         option("cycles", 100_000)));
+      end
       "reset": begin
         case (words[1])
           "system": system_reset(int'(option("cycles", 8)));
           "debug": debug_reset(int'(option("cycles", 8)));
+          "debug_busy": debug_reset_busy(int'(option("cycles", 8)), int'(option("addr", 32'h0011_0000)),
+                                         32'(option("data", 32'h5a5a_a5a5)));
           "core": core_reset();
           default: fail($sformatf("script: bad reset %s", words[1]));
         endcase
@@ -772,28 +1083,83 @@ module mz_tb
         if (ap_irq !== 1'(number(words[1])))
           fail($sformatf("field=ap_irq_o expected=%0d seen=%0d", number(words[1]), ap_irq));
       end
-      "apb": begin
-        word_t rdata;
-        bit slverr;
-        bit ok;
-        int unsigned wait_cycles;
-        u_apb.transfer(words[1] == "write", 12'(number(words[2])), words.size() > 3 ? 32'(number(words[3])) : '0,
-                       rdata, slverr, ok, wait_cycles);
-        if (!ok) fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", number(words[2])));
-        if (ok && options.exists("err") && slverr != 1'(option("err", 0)))
-          fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", number(words[2]),
-                         option("err", 0), slverr));
-        if (ok && options.exists("expect") &&
-            (rdata & 32'(option("mask", '1))) != (32'(option("expect", 0)) & 32'(option("mask", '1))))
-          fail($sformatf("port=apb addr=%03h field=PRDATA expected=%0h seen=%0h mask=%0h",
-                         number(words[2]), option("expect", 0), rdata, option("mask", '1)));
-      end
+      "apb": debugger_access(words[1] == "write", 12'(number(words[2])),
+                             words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
+                             options.exists("err") ? int'(option("err", 0)) : -1, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
+      "model_irq_lines": mzm_set_irq_lines(32'(number(words[1])));
+      "irq": set_irq(32'(number(words[1])));
+      "irq_raise": begin
+        int unsigned line = int'(number(words[1])) - 32;
+        int unsigned delay = int'(option("delay", 0));
+        if (!options.exists("hold")) irq_drop_at_entry[line] = 1'b1;
+        fork
+          begin
+            logic [31:0] lines;
+            repeat (delay) @(posedge clk);
+            if (delay != 0) #1;
+            lines = irq;
+            lines[line] = 1'b1;
+            set_irq(lines);
+          end
+        join_none
+      end
+      "irq_drop": begin
+        logic [31:0] lines = irq;
+        lines[int'(number(words[1]))-32] = 1'b0;
+        set_irq(lines);
+      end
+      "irq_mark": begin
+        irq_marked = u_lockstep.irq_entries;
+        irq_mark_set = 1;
+      end
+      "wait_idle": begin
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (mzm_irq_depth() != 0 && cycle < limit && errors == 0) @(posedge clk);
+        if (mzm_irq_depth() != 0) fail("field=ILEVEL expected=no handler running seen=handlers running");
+      end
+      "wait_irq": begin
+        longint unsigned target = (irq_mark_set ? irq_marked : u_lockstep.irq_entries) + option("count", 1);
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (u_lockstep.irq_entries < target && cycle < limit && errors == 0) @(posedge clk);
+        if (u_lockstep.irq_entries < target && errors == 0)
+          fail($sformatf("field=IRQ expected=%0d entries seen=%0d after %0d cycles", target,
+                         u_lockstep.irq_entries, option("cycles", 10_000)));
+        irq_mark_set = 0;
+      end
+      "latency_case": latency_case = words[1];
+      // Arguments are taken before the fork, because the next script line replaces words and options
+      "irq_sweep": begin
+        int unsigned pc = int'(number(words[1]));
+        int unsigned source = int'(option("source", 32));
+        int unsigned delays = int'(option("delays", 12));
+        int unsigned count = int'(option("count", 64));
+        fork
+          irq_sweep(pc, source, delays, count);
+        join_none
+      end
+      "expect_irq": begin
+        if (u_lockstep.irq_entries != option("count", 0))
+          fail($sformatf("field=IRQ_ENTRIES expected=%0d seen=%0d", option("count", 0), u_lockstep.irq_entries));
+      end
+      "wait_ap_irq": begin
+        longint unsigned limit = cycle + option("cycles", 10_000);
+        while (!ap_irq && cycle < limit) @(posedge clk);
+        if (!ap_irq) fail($sformatf("field=ap_irq_o expected=1 seen=0 after %0d cycles", option("cycles", 10_000)));
+      end
+      "irq_storm": begin
+        int unsigned count = int'(option("count", 50));
+        int unsigned gap = int'(option("gap", 200));
+        logic [15:0] doorbells = 16'(option("doorbells", 0));
+        logic [31:0] lines = 32'(option("lines", 0));
+        fork
+          irq_storm(count, gap, doorbells, lines);
+        join_none
+      end
       "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc",
           "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "sync_word",
           "order_poke":
         memory_command(command);
-      "irq": irq = 32'(number(words[1]));
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))
           fail($sformatf("model CR%0d expected=%0h seen=%0h", number(words[1]), number(words[2]),

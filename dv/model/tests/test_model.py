@@ -633,6 +633,7 @@ class SystemTest(unittest.TestCase):
     def test_trap_entry(self):
         source = load_const(1, 0x800) + "mtc vbase, r1\nmovi r2, 3\nmtc status, r2\nnop\naddi r3, r0, 1 | trap 5\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         record = model.records[-1]
         self.assertEqual(record["LEN"], 2)
@@ -656,6 +657,7 @@ class SystemTest(unittest.TestCase):
         for op in ("mfc r1, status", "mtc epc, r0", "rte", "wfi", "reti"):
             source = "movi r2, 2\nmtc status, r2\nnop\n" + op + "\n"
             model = Model(source)
+            model.allow_user()
             self.assertEqual(model.run(stop_on_trap=True), "trap", op)
             record = model.records[-1]
             self.assertEqual(record["CAUSE"], 13 | (2 << 5), op)
@@ -666,6 +668,7 @@ class SystemTest(unittest.TestCase):
     def test_rte(self):
         source = load_const(1, 0x40) + "movi r2, 3\nmovi r5, 1 | mtc epc, r1\nmtc tstatus, r2\nrte\ntrap 31\n.org 0x40\nmovi r4, 4\ntrap 31\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(), "end")
         self.assertEqual(model.reg(4), 4)
         self.assertEqual(model.cr("tstatus"), 3)
@@ -717,6 +720,7 @@ class InterruptTest(unittest.TestCase):
     def test_entry_clears_user(self):
         source = load_const(1, 0x800) + "mtc vbase, r1\nmovi r2, 3\nmtc status, r2\nnop\nnop\n.org 0x800\nmfc r6, status\nreti\n"
         model = Model(source)
+        model.allow_user()
         for _ in range(6):
             model.step()
         self.assertEqual(model.cr("status"), 3)
@@ -728,12 +732,16 @@ class InterruptTest(unittest.TestCase):
         self.assertEqual(model.pc(), 0x20)
 
 
+    def test_reti_without_level(self):
+        model = Model("reti\nmovi r1, 1\ntrap 31\n")
+        status, record = model.step()
+        self.assertEqual(status, 0)
+        self.assertEqual(record["NEXT_PC"], record["PC"] + 4 * record["LEN"])
+        self.assertEqual(model.run(), "end")
+        self.assertEqual(model.reg(1), 1)
+
     def test_model_errors(self):
-        model = Model("reti\n")
-        status, _ = model.step()
-        self.assertEqual(status, -3)
-        self.assertEqual(model.step()[0], -3)
-        model.lib.mzm_reset(0)
+        model = Model("nop\n")
         model.lib.mzm_irq(64)
         self.assertEqual(model.step()[0], -4)
         model.lib.mzm_reset(0)
@@ -742,6 +750,193 @@ class InterruptTest(unittest.TestCase):
         self.assertEqual(model.lib.mzm_irq_depth(), 16)
         model.lib.mzm_irq(1)
         self.assertEqual(model.step()[0], -2)
+
+
+class InterruptControllerTest(unittest.TestCase):
+    def configure(self, extra=""):
+        source = load_const(1, CREG + 0x1000) + load_const(2, 0x0000_0018) + load_const(3, 0x0000_0005) + \
+            load_const(4, 0x3000_0000) + load_const(5, 0x0000_0050) + f"""
+            sw r2, [r1+0x010]
+            sw r3, [r1+0x014]
+            sw r4, [r1+0x020]
+            sw r5, [r1+0x040]
+            sw r4, [r1+0x008]
+            lw r6, [r1+0x010] | lw r7, [r1+0x014]
+            lw r8, [r1+0x020] | lw r9, [r1+0x000]
+            lw r10, [r1+0x008]
+            {extra}
+            wfi
+        """
+        model = Model(source)
+        self.assertEqual(model.run(), "wfi")
+        return model
+
+    def test_registers(self):
+        model = self.configure()
+        self.assertEqual(model.reg(6), 0x18)
+        self.assertEqual(model.reg(7), 0x5)
+        self.assertEqual(model.reg(8), 0x3000_0000)
+        self.assertEqual(model.reg(9), 0x3000_0000)
+        self.assertEqual(model.reg(10), 0)
+
+    def test_doorbell_and_line_legality(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        self.assertEqual(lib.mzm_irq_legal(3), 2)
+        model.write32(CREG + 0x40, 0x38)
+        self.assertEqual(lib.mzm_irq_legal(3), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 0)
+        self.assertEqual(lib.mzm_irq_legal(5), 3)
+        lib.mzm_set_irq_lines(0x5)
+        self.assertEqual(lib.mzm_irq_legal(32), 0)
+        self.assertEqual(lib.mzm_irq_best(), 3)
+        lib.mzm_irq(3)
+        self.assertEqual(model.cr("ilevel"), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 5)
+        self.assertEqual(lib.mzm_irq_best(), -1)
+
+    def test_priority_order(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        model.write32(CREG + 0x40, 0x10)
+        lib.mzm_set_irq_lines(0x1)
+        self.assertEqual(lib.mzm_irq_best(), 4)
+        lib.mzm_irq(32)
+        self.assertEqual(model.cr("ilevel"), 0)
+        self.assertEqual(lib.mzm_irq_legal(4), 5)
+
+    def test_edge_source_cleared_at_entry(self):
+        model = self.configure("movi r11, 1\nmtc status, r11")
+        lib = model.lib
+        self.assertEqual(lib.mzm_irq_pending(0), 0x3000_0000)
+        lib.mzm_set_irq_lines(0)
+        lib.mzm_irq(28)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x2000_0000)
+        self.assertEqual(model.cr("ilevel"), 0)
+        model.write32(CREG + 0x40, 0x80)
+        lib.mzm_irq(7)
+        self.assertEqual(model.cr("ilevel"), 3)
+
+    def test_masked_and_wfi_wake_without_ie(self):
+        source = load_const(1, CREG + 0x1000) + """
+            movi r2, 1
+            sw r2, [r1+0x014]
+            lw r3, [r1+0x014]
+            wfi
+            movi r4, 4
+            trap 31
+        """
+        model = Model(source)
+        self.assertEqual(model.run(), "wfi")
+        self.assertEqual(model.lib.mzm_irq_legal(32), 2)
+        model.lib.mzm_set_irq_lines(1)
+        self.assertEqual(model.lib.mzm_irq_legal(32), 4)
+        self.assertEqual(model.lib.mzm_irq_best(), -1)
+        self.assertEqual(model.run(), "end")
+        self.assertEqual(model.reg(4), 4)
+
+    def test_wfi_with_request_pending_does_not_wait(self):
+        source = load_const(1, CREG + 0x1000) + """
+            movi r2, 1
+            sw r2, [r1+0x014]
+            lw r3, [r1+0x014]
+            wfi
+            movi r4, 4
+            trap 31
+        """
+        model = Model(source)
+        model.lib.mzm_set_irq_lines(1)
+        self.assertEqual(model.run(), "end")
+
+    def test_store_not_yet_drained(self):
+        model = self.configure("movi r11, 1\nmtc status, r11\nsw r0, [r1+0x010]")
+        lib = model.lib
+        model.write32(CREG + 0x40, 0x8)
+        self.assertEqual(lib.mzm_irq_unsettled(), 1)
+        self.assertEqual(lib.mzm_irq_legal(3), 0)
+        self.assertEqual(lib.mzm_irq_best(), -1)
+        lib.mzm_irq_settle()
+        self.assertEqual(lib.mzm_irq_legal(3), 3)
+
+    def test_active_mask_and_reti(self):
+        source = load_const(1, CREG + 0x1000) + load_const(9, 0x800) + """
+            mtc vbase, r9
+            movi r2, 1
+            mtc status, r2
+            nop
+            trap 31
+            .org 0x800
+            lw r5, [r1+0x040]
+            reti
+        """
+        model = Model(source)
+        for _ in range(6):
+            model.step()
+        model.lib.mzm_set_irq_level(0, 6)
+        model.lib.mzm_irq(0)
+        model.step()
+        self.assertEqual(model.reg(5), 0x40)
+        model.step()
+        self.assertEqual(model.cr("ilevel"), 8)
+
+
+class MpuTest(unittest.TestCase):
+    def region(self, model, set_, index, base, limit, perm):
+        address = CREG + 0x2100 + 0x100 * set_ + 16 * index
+        model.write32(address, base)
+        model.write32(address + 4, limit)
+        model.write32(address + 8, perm)
+
+    def test_registers_and_active_set(self):
+        model = Model("nop\n")
+        self.region(model, 0, 3, 0x1234_5678, 0xFFFF_FFFF, 0xFFF)
+        self.assertEqual(model.read(CREG + 0x2130, 4), 0)
+        self.region(model, 1, 3, 0x1234_5678, 0xFFFF_FFFF, 0xFFF)
+        self.assertEqual(model.read(CREG + 0x2230, 4), 0x1234_5660)
+        self.assertEqual(model.read(CREG + 0x2234, 4), 0xFFFF_FFE0)
+        self.assertEqual(model.read(CREG + 0x2238, 4), 0x177)
+        model.lib.mzm_mpu_switch(1)
+        self.assertEqual(model.read(CREG + 0x2000, 4), 1)
+
+    def test_data_faults_highest_region_wins(self):
+        source = load_const(1, DTCM + 0x100) + """
+            lw r2, [r1+0]
+            . | sw r2, [r1+0x40]
+            . | lw r3, [r1+0x20] | sw r2, [r1+0x60]
+            trap 31
+        """
+        model = Model(source)
+        self.region(model, 1, 0, DTCM, DTCM + 0xFFE0, 0x107)
+        self.region(model, 1, 5, DTCM + 0x140, DTCM + 0x140, 0x105)
+        self.region(model, 1, 6, DTCM + 0x160, DTCM + 0x160, 0x100)
+        model.lib.mzm_mpu_switch(1)
+        self.assertEqual(model.run(stop_on_trap=True), "trap")
+        self.assertEqual(model.records[-1]["CAUSE"], CAUSE["STORE_MPU"] | (1 << 5))
+        self.assertEqual(model.records[-1]["FADDR"], DTCM + 0x140)
+
+    def test_fetch_fault(self):
+        model = Model("nop\nj 0x40\n.org 0x40\nnop\n")
+        self.region(model, 1, 0, 0x40, 0x40, 0x103)
+        model.lib.mzm_mpu_switch(1)
+        model.step()
+        model.step()
+        status, record = model.step()
+        self.assertEqual(status, 1)
+        self.assertEqual((record["CAUSE"], record["FADDR"], record["LEN"]), (CAUSE["FETCH_MPU"], 0x40, 1))
+
+    def test_reset_regions(self):
+        model = Model("nop\n")
+        self.assertEqual(model.read(CREG + 0x2104, 4), 0xFFFF_FFE0)
+        self.assertEqual(model.read(CREG + 0x2208, 4), 0x177)
+        self.assertEqual(model.read(CREG + 0x2218, 4), 0)
+
+    def test_user_without_region_faults(self):
+        source = "movi r2, 2\nmtc status, r2\nnop\n"
+        model = Model(source)
+        self.region(model, 1, 0, 0, 0, 0)
+        model.lib.mzm_mpu_switch(1)
+        self.assertEqual(model.run(stop_on_trap=True), "trap")
+        self.assertEqual(model.records[-1]["CAUSE"], CAUSE["FETCH_MPU"])
 
 
 class MailboxTest(unittest.TestCase):
@@ -785,21 +980,25 @@ class MailboxTest(unittest.TestCase):
     def test_user_register_access(self):
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x080]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         self.assertEqual(model.records[-1]["FADDR"], CREG + 0x80)
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x084] | lw r4, [r1+0x004]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         # A reserved offset is checked after privilege, so user mode sees PRIVILEGE
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlw r3, [r1+0x004]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["PRIVILEGE"] | (1 << 5))
         # The size is part of the target check, so it still comes first
         source = load_const(1, CREG) + "movi r2, 2\nmtc status, r2\nnop\nlh r3, [r1+0x080]\n"
         model = Model(source)
+        model.allow_user()
         self.assertEqual(model.run(stop_on_trap=True), "trap")
         self.assertEqual(model.records[-1]["CAUSE"], CAUSE["LOAD_UNMAPPED"] | (1 << 5))
 
