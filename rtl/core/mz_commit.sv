@@ -711,6 +711,8 @@ module mz_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_i |-> !commit_o && (!flush_o || take));
 
+  // Redirects that no leaving bundle asks for restart at the committed PC,
+  // which is right only while EX2 holds the next bundle to run.
   ex2_is_next_bundle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex2_valid_i |-> ex2_info_i.pc == committed_pc_q);
@@ -729,12 +731,6 @@ module mz_commit
 
   pc_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> next_pc[1:0] == 2'b00);
-
-  // Redirects that no leaving bundle asks for restart at the committed PC,
-  // which is right only while EX2 holds the next bundle to run.
-  ex2_is_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex2_valid_i && running_i |-> ex2_info_i.pc == committed_pc_q);
 
   step_blocks_halt_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_step_q |-> !dbg_halted_q);
