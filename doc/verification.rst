@@ -324,7 +324,7 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host. The lockstep suite ends with 42 passed, 0 failed and one listed
+build host. The lockstep suite ends with 47 passed, 0 failed and one listed
 known issue, and every cover point is hit.
 
 ====================================  ===================  ===============================
