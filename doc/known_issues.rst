@@ -66,7 +66,6 @@ Weaknesses
   bundle reaches commit then.
 - The reference model has no D-cache registers, so ``dram_smoke`` uses none,
   and a test that polls DC_STATUS cannot run in lockstep yet.
-- mz_dcache has not been synthesized.
 - The synchronized system reset also gates data logic in mz_dtcm (the grants
   that keep ports closed during reset), so its buffer tree is on data paths
   that the first top-level layout must time.

@@ -298,6 +298,25 @@ evicted dirty and filled again, and reads it back with two loads per bundle.
 Every load is compared with the reference model. It does not use the D-cache
 registers, which the model does not know yet.
 
+Timing
+------
+
+``make synth UNIT=mz_dcache`` (ORFS Yosys, OpenSTA at the WC corner, no
+placement, 30 % port budgets) gives these figures.
+
+=============================  ===============================================
+Item                           Result
+=============================  ===============================================
+cells, area                    93,246 cells, 17,139 um2 with the 16 macros
+flops                          9,488
+worst setup slack              49.5 ps, ``store_req_i`` to ``store_gnt_o``
+                               (port budgets on both ends)
+worst register to register     1054 ps slack, the EX2 set of slot 1 through
+                               the tag compare and the MSHR allocation into a
+                               line buffer
+worst hold slack               58.5 ps
+=============================  ===============================================
+
 Limits
 ------
 
@@ -314,5 +333,3 @@ Limits
   drain, which may wait for an MSHR and so for DRAM.
 - When a failed fill and a failed write-back end in one cycle, DC_ERR_ADDR
   keeps the fill's line.
-- mz_dcache has not been synthesized, and its EX2 path from the tag compare
-  through the MSHR allocation is not timed.
