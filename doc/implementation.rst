@@ -119,6 +119,16 @@ gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from
 ``itcm_rsp_i`` through the check of a predicted word in F2 into the restore of
 the return stack. Its worst register-to-register slack is 229 ps.
 
+With the loop state restore, the invalidate and the second BTB read, ``make
+synth UNIT=mz_fetch`` gives 83,055 cells, 9,759.2 um2 and 6,567 flops. The
+worst setup slack is -258.4 ps, on a path from ``itcm_rsp_i`` through the F2
+checks into the return stack, and paths of the same kind into the loop counts
+miss by up to 199 ps. The worst register-to-register slack is -54.2 ps, from
+the loop start to the loop end in mz_loop_predict. The paths into the F1
+address register keep 54.9 ps, where the RTL before this work had 162.1 ps in
+the same flow. Most of the added area is the range compare of the invalidate
+on every BTB entry and the second BTB read.
+
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.
 

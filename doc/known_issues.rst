@@ -92,6 +92,9 @@ Weaknesses
   isa_loop, loop_restore, random), where the lockstep model checks results.
 - No test runs an interrupted loop, because there is no interrupt controller
   yet. Its return is a commit redirect and restores the committed loop state.
-- mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
-  (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
-  of logic the house style allows for one file.
+- mz_fetch synthesized alone misses 2.78 ns by 258 ps at the slow corner
+  (``make synth UNIT=mz_fetch``), on paths from ``itcm_rsp_i`` through the F2
+  checks into the return stack and the loop counts, and by 54 ps from register
+  to register. Before the loop state restore and the second BTB read it met
+  by 34 ps. The paths into the F1 address register still meet, by 55 ps
+  against 162 ps before. The paths have not been reworked yet.
