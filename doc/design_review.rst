@@ -36,9 +36,9 @@ DR-5   Eight DRAM store misses fill the store  target      Missed store data mov
 DR-6   A load right after a store to the same  data        The load is compared in EX1 against the    ``dr6_store_load``, ``isa_ldst``, test-mem
        address reads the bank before the       corruption  store buffer and the EX2 bundle's stores.
        store reaches the buffer.
-DR-7   A mispredicting branch bundle with an   data        An EX1 flush leaves the AGs alone and      ``dr7_ag_branch``, ``random``
-       AG post-modify loses its own update.    corruption  restores loop state from a copy carried
-                                                           with the branch.
+DR-7   A mispredicting branch bundle with an   data        An EX1 flush leaves the AGs alone and      ``dr7_ag_branch``, ``random``, the loop
+       AG post-modify loses its own update.    corruption  restores loop state from a copy carried    exits after EX1 mispredicts in
+                                                           with the branch.                           ``loop_cost``
 DR-8   Short loop bodies stall at every back   target      An 8-word buffer per loop feeds the        ``loop_cost`` (bodies of 1 to 6 bundles at
        edge, and an inner loop set up again    missed      aligner, loop set-up is predecoded, the    every start offset, nested, the inner loop
        pays its first pass every time.                     back edge is predicted taken.              set up on every outer pass), test-fetch
