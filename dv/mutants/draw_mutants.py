@@ -25,6 +25,12 @@ UNITS = {
              "rtl/core/mz_store_buffer.sv"], "test-mem"),
     "tcm": (["rtl/mem/*.sv"], "test-mem"),
     "host": (["rtl/host/*.sv"], "test-host"),
+    "irq": (["rtl/irq/*.sv"], "test-irq"),
+    "icache": (["rtl/cache/mz_icache*.sv", "rtl/cache/mz_axi_arb.sv"], "test-icache"),
+    "dcache": (["rtl/cache/mz_dcache*.sv"], "test-dcache"),
+    "dma": (["rtl/dma/*.sv"], "test-dma"),
+    "mpu": (["rtl/mpu/*.sv"], "test-mpu"),
+    "debug": (["rtl/debug/*.sv"], "test-debug"),
 }
 
 # Operators in order of preference: the first that applies to a line is used

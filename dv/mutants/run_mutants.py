@@ -118,6 +118,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--units", nargs="+", help="run only the rows of these units")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -125,7 +126,9 @@ def main():
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
     units = listed(CI_UNITS)
-    if not args.all:
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    elif not args.all:
         rows = [row for row in rows if row["unit"] in units]
     if not rows:
         sys.exit("mutants: no rows selected")
