@@ -325,7 +325,6 @@ module mz_dsp
   );
 
   // HOST
-  logic                 cmd_done;
   logic          [15:0] a2d_pending;
   mz_dma_cmd_t          dma_cmd;
   mz_dma_state_t        dma_state;
@@ -359,7 +358,6 @@ module mz_dsp
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
       .ap_irq_o          (ap_irq_o),
-      .cmd_done_o        (cmd_done),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
       .itcm_ways_o       (itcm_ways),
@@ -405,7 +403,6 @@ module mz_dsp
     internal_irq = '0;
     internal_irq[IrqSrcDcacheBusErr-IrqSrcInternal] = dcache_bus_err_irq;
     internal_irq[IrqSrcPerfOverflow-IrqSrcInternal] = dbg_perf_irq;
-    internal_irq[IrqSrcSequencer-IrqSrcInternal] = cmd_done;
   end
 
   mz_irq #(
@@ -471,10 +468,12 @@ module mz_dsp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A flop whose reset is already low when simulation starts takes it at the
+  // first clock, so the check starts one edge into the reset.
   masters_quiet_in_reset :
-  assert property (@(posedge clk_i) !sys_rst_n |->
-    !cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid &&
-    !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid);
+  assert property (@(posedge clk_i) !sys_rst_n |=> sys_rst_n ||
+    (!cache_req_o.aw_valid && !cache_req_o.ar_valid && !cache_req_o.w_valid &&
+    !dma_req_o.aw_valid && !dma_req_o.ar_valid && !dma_req_o.w_valid));
 `endif
 
 endmodule

@@ -37,7 +37,6 @@ module mz_host #(
     output logic [mz_pkg::RegionIdxWidth-1:0] flush_region_idx_o,
     output logic [15:0] a2d_pending_o,
     output logic ap_irq_o,
-    output logic cmd_done_o,  // CMD_STATUS.DONE
     output mz_pkg::mz_dma_cmd_t dma_cmd_o,
     input mz_pkg::mz_dma_state_t dma_state_i,
     output logic [1:0] itcm_ways_o,
@@ -364,7 +363,6 @@ module mz_host #(
 
   assign itcm_ways_o = itcm_ways;
 
-  assign cmd_done_o  = cmd_status[1];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
