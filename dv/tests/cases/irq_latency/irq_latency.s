@@ -20,6 +20,8 @@ start:  j main
         j handler38
         .org 0xa70
         j handler39
+        .org 0xa80
+        j handler40
 
         .org 0xc00
 trap:   j trap
@@ -143,6 +145,11 @@ spin39:
         mtc lc1, r28
         addi r30, r30, 16 | reti
 
+; First bundle stores to the DTCM behind a store buffer full of DRAM misses
+handler40:
+        addi r22, r22, 1 | sw r29, [r24+0x200]
+        addi r21, r21, 1 | reti
+
         .org 0x2000
 main:
         movi r29, zx:0x800
@@ -157,7 +164,7 @@ main:
         movi r30, i3:lo(0x00107000)
         movi r29, 1
         . | sw r29, [r27+0x010]
-        movi r29, 255
+        movi r29, 511
         . | sw r29, [r27+0x014]
         . | sw r0, [r27+0x020]
         lih i3, 0x76543
@@ -211,4 +218,76 @@ phase_commands:
         loop0 r23, commands_end
         add r10, r10, r1 | xor r11, r11, r2
 commands_end:
+
+; Each phase below runs until the AP moves the word at 0x107f00 on
+phase_host:
+        lih i3, hi(0x00107f00)
+        movi r25, i3:lo(0x00107f00) | movi r9, 1
+host_spin:
+        add r10, r10, r1 | xor r11, r11, r2 | lw r5, [r25+0]
+        bne r5, r9, host_spin
+
+phase_load_miss:
+        lih i3, hi(0x80100000)
+        movi r8, i3:lo(0x80100000) | movi r12, 0 | movi r13, 64
+        mtc ag0.base, r8
+        mtc ag0.len, r12
+        mtc ag0.strd, r13
+        movi r9, 2
+miss_pass:
+        mtc ag0.idx, r12
+        loop0 512, miss_end
+        . | lw r14, ag0
+        add r10, r10, r14
+miss_end:
+        . | lw r5, [r25+0]
+        bne r5, r9, miss_pass
+
+phase_store_miss:
+        lih i3, hi(0x80140000)
+        movi r8, i3:lo(0x80140000) | movi r13, 128
+        addi r15, r8, 64
+        mtc ag0.base, r8
+        mtc ag0.strd, r13
+        mtc ag1.base, r15
+        mtc ag1.len, r12
+        mtc ag1.strd, r13
+        movi r9, 3
+store_pass:
+        mtc ag0.idx, r12
+        mtc ag1.idx, r12
+        loop0 128, store_end
+        . | sw r1, ag0 | sw r2, ag1
+        . | sw r3, ag0 | sw r4, ag1
+store_end:
+        . | lw r5, [r25+0]
+        bne r5, r9, store_pass
+
+; Descriptors A and B name each other with CTRL 0, so the chain streams until aborted
+phase_pingpong:
+        lih i0, hi(0x00204000) | lih i1, hi(0x00110000) | lih i2, hi(0x80200000)
+        movi r16, i0:lo(0x00204000) | movi r17, i1:lo(0x00110000) | movi r18, i2:lo(0x80200000)
+        lih i0, hi(0x00111000) | lih i1, hi(0x00112000) | lih i3, 0x00010
+        movi r19, i0:lo(0x00111000) | movi r22, i1:lo(0x00112000) | movi r23, i3:1920
+        addi r15, r17, 32 | addi r14, r18, 1920 | movi r9, 4
+        . | sw r18, [r17+0] | sw r19, [r17+4]
+        . | sw r23, [r17+8] | sw r12, [r17+12]
+        . | sw r15, [r17+16] | sw r12, [r17+20]
+        . | sw r14, [r15+0] | sw r22, [r15+4]
+        . | sw r23, [r15+8] | sw r12, [r15+12]
+        . | sw r17, [r15+16] | sw r12, [r15+20]
+        movi r13, 1 | movi r22, 0
+        . | sw r17, [r16+8]
+        . | sw r13, [r16+0]
+stream_spin:
+        add r10, r10, r1 | xor r11, r11, r2 | lw r5, [r25+0]
+        bne r5, r9, stream_spin
+        movi r13, 2
+        . | sw r13, [r16+0]
+stream_idle:
+        . | lw r5, [r16+4]
+        andi r5, r5, 1
+        bne r5, r12, stream_idle
+        . | lw r5, [r16+4] | lw r6, [r16+16]
+        . | sw r5, [r25+16] | sw r6, [r25+20]
         trap 31
