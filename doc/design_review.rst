@@ -42,8 +42,10 @@ DR-4   A core reset drops DRAM stores held in  data        The sequence blocks n
                                                                                                       at a core reset in lockstep
 DR-5   Eight DRAM store misses fill the store  target      Missed store data moves into its MSHR,     test-mem (DRAM store bursts fill the 6 DRAM
        buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  entries while TCM stores among them commit);
-       first TCM store cannot commit.                      stores, register accesses wait only for    the interrupt: not yet covered (no
-                                                           older TCM and register stores.             interrupt controller)
+       first TCM store cannot commit.                      stores, register accesses wait only for    the interrupt: ``irq_latency`` (a handler
+                                                           older TCM and register stores.             whose first bundle stores to the DTCM,
+                                                                                                      entered behind DRAM store misses in 7
+                                                                                                      cycles)
 DR-6   A load right after a store to the same  data        The load is compared in EX1 against the    ``dr6_store_load``, ``isa_ldst``, test-mem
        address reads the bank before the       corruption  store buffer and the EX2 bundle's stores.
        store reaches the buffer.
@@ -64,9 +66,11 @@ DR-11  A DMAC reading its accumulator in EX3   minor       The accumulator is re
 DR-12  Two full-scale products sum to 2^47,    data        The sum is kept to 49 bits.                ``isa_dmac``, test-exu
        which wraps a 48-bit sum.               corruption
 R-1    A D-cache clean walk passes a line      data        Walks wait for the covered MSHRs and hold  test-dcache (walks during traffic, lines
-       still in an MSHR, so a core reset       corruption  new misses in the range.                   invalidated after DRAM changed behind them);
-       loses a committed store, and an                                                                the interrupt case: not yet covered
-       invalidate lets an old fill install.
+       still in an MSHR, so a core reset       corruption  new misses in the range.                   invalidated after DRAM changed behind them),
+       loses a committed store, and an                                                                ``dcache_walk``; the interrupt case:
+       invalidate lets an old fill install.                                                           ``dcache_r1`` (a squashed load's line
+                                                                                                      rewritten by the AXI memory or the DMA,
+                                                                                                      invalidated and read by the handler)
 R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch;
        code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate case waits for its unit.
        after an overlay commit.                            changes and MPU switches. The MPU switch   The MPU switch is built, and the test of a

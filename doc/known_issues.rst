@@ -73,13 +73,9 @@ Failing tests
 Missed or unmeasured targets
 ----------------------------
 
-- Interrupt latency cannot be measured until the interrupt controller exists.
-- Interrupt latency has no make target yet. The stage count of the interrupt
-  controller note gives the first handler bundle at cycle 7 after irq_i rises
-  and at cycle 9 after the host accepts a doorbell write.
-- Interrupt latency is measured by ``make test TEST=irq_latency`` only while
-  the core runs from ITCM. The case of a stream of DRAM store misses waits for
-  the D-cache.
+- Interrupt latency is measured by ``make test TEST=irq_latency`` with the
+  program and handlers in the ITCM. A handler fetched from DRAM through the
+  I-cache is not measured.
 - The slowdown of a playback loop during a 32 KB overlay load cannot be measured
   until the DMA exists.
 
@@ -90,6 +86,13 @@ Weaknesses
   reset falls, because two of them (an operand range check in mz_xshift and a
   ready check in mz_host) fire on the random state before the reset reaches the
   synchronizers.
+- The DR-5 case of ``irq_latency`` does not observe the store buffer. That its
+  six DRAM entries are full when a request lands follows from the store rate
+  and the fill latency, not from a probe.
+- At seeds 2 and 3, ``dram_data``, ``irq_latency`` and ``dcache_r1`` stop at
+  simulation time 1000, before the program starts, on the
+  ``masters_quiet_in_reset`` assertion of mz_dsp. ``dram_data 2`` is in the
+  suite. The new latency cases and ``dcache_r1`` have passed at seed 1 only.
 - RETI with no running level is a no-op rather than a trap, so a stray RETI
   goes unnoticed.
 - A handler that clears its source with a store must load a core-local

@@ -403,12 +403,19 @@ irq_traps          80 passes over two bundles holding TRAP, with a line
                    raised 0 to 19 cycles into the pass. It
                    fails unless an entry landed on a bundle holding TRAP,
                    which must then trap after RETI
-irq_latency        latency from irq_i, or from the accepted doorbell
+irq_latency        latency from irq_i, or from the accepted doorbell          DR-5
                    write, to the first handler bundle issuing, per case:
                    idle, doorbell, DMAC chain, load replay, stores with
                    host traffic on the banks, preemption at all 28 level
-                   pairs, WFI and OVL_COMMIT running. It fails above 16
-                   cycles
+                   pairs, WFI, each host command running (OVL_COMMIT,
+                   OVL_LOAD, its DMA transfer under the commit that waits
+                   for it, REPART, MPU_COMMIT, DMA_ABORT), a DRAM load
+                   miss out, a handler whose first bundle stores to the
+                   DTCM behind a stream of DRAM store misses, and a DMA
+                   ping-pong chain streaming frames into the DTCM. It
+                   fails above 16 cycles, when a command case has no
+                   request inside the command's window, or when the
+                   chain did not complete four frames and end ABORTED
 irq_random         the random programs with eight sources at shuffled
                    priorities, handlers that save their state on a stack
                    and use a loop, an AG and LIH before RETI, software
@@ -485,6 +492,15 @@ dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR
                    their line, then four fills open at once
 dcache_walk        a CLEAN walk written while the store-miss fills of its     R-1
                    lines are out, DRAM compared as soon as BUSY falls
+dcache_r1          a DRAM load misses, and while its fill is out the AXI      R-1
+                   memory (four rounds) or a DMA write (one round) changes
+                   the line and the interrupt arrives, in the cycle the
+                   fill is accepted or up to 20 cycles apart.
+                   The handler invalidates the line, waits for BUSY to
+                   fall and reads it, and must read the new data, as must
+                   the replayed load. Fills return the data of the AR
+                   cycle, and every entry must come before the fill can
+                   return
 dcache_reset       core reset with dirty lines, store misses and a load       DR-4
                    miss in flight, DRAM compared, run and reset again
 dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
@@ -716,6 +732,13 @@ Test                                  Result                      Target
 irq_latency, idle, DMAC chain, load   7 cycles in every case      at most 16
 replay, stores, 28 preemption pairs,
 WFI, OVL_COMMIT running
+irq_latency, OVL_LOAD, its transfer,  7 cycles in every case      at most 16
+REPART, MPU_COMMIT, DMA_ABORT, DRAM
+load miss, DRAM store misses (DR-5),
+DMA ping-pong stream (8 frames)
+dcache_r1                             new data read in all 5      new data
+                                      rounds, entry 7 cycles
+                                      after the request
 irq_latency, doorbell                 9 cycles from the accepted  at most 16
                                       write
 irq_random, seeds 1 to 9              75 to 95 entries each, up   in lockstep
@@ -732,6 +755,16 @@ The latency test takes the issue cycle as the cycle of the handler's first
 record less four (EX1, EX2, EX3 and the trace register), because the trace
 carries no issue time. The idle figure equals the stage count of the
 interrupt controller note, which places the first handler bundle at cycle 7.
+
+The rows for the host commands, the DRAM misses, the DMA stream and
+``dcache_r1`` ran on the merged tree at seed 1 (``make test TEST=irq_latency``
+and ``make test TEST=dcache_r1``). In each command case the request is raised
+0 to 6 cycles after the CMD write, and for the transfer 60 to 400 cycles into
+the commit that waits for it, so every case has requests inside the command's
+window. Each request of the DR-5 case meets a loop whose bundles each hold two
+DRAM stores to lines that miss, with fills taking 150 to 200 cycles. We
+checked that ``dcache_r1`` fails with RD_DATA when the handler's invalidate is
+left out, both in the first round and in the DMA round alone.
 
 Mutation
 --------
