@@ -2,6 +2,7 @@ import re
 
 # Fills take at least 150 cycles, so an entry sooner than that lands while the load waits
 FILL_MIN = 150
+REQUEST_DELAY_MAX = 20
 ROUNDS = 5
 
 
@@ -10,7 +11,7 @@ def check(run):
     run.notes.append("entries=" + ",".join(str(cycles) for cycles in samples))
     if len(samples) != ROUNDS:
         return False, f"{len(samples)} of {ROUNDS} handler entries measured"
-    late = [cycles for cycles in samples if cycles + 20 >= FILL_MIN]
+    late = [cycles for cycles in samples if cycles + REQUEST_DELAY_MAX >= FILL_MIN]
     if late:
         return False, f"entry after the fill could have returned: {late}"
     return True, ""
