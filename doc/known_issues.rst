@@ -87,8 +87,8 @@ Weaknesses
   ready check in mz_host) fire on the random state before the reset reaches the
   synchronizers.
 - The DR-5 case of ``irq_latency`` does not observe the store buffer. That its
-  six DRAM entries are full when a request lands follows from the store rate
-  and the fill latency, not from a probe.
+  six DRAM entries are full when a request lands follows from the stores being
+  held to the fill rate of the MSHRs, not from a probe.
 - At seeds 2 and 3, ``dram_data``, ``irq_latency`` and ``dcache_r1`` stop at
   simulation time 1000, before the program starts, on the
   ``masters_quiet_in_reset`` assertion of mz_dsp. ``dram_data 2`` is in the

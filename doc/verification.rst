@@ -761,8 +761,11 @@ The rows for the host commands, the DRAM misses, the DMA stream and
 and ``make test TEST=dcache_r1``). In each command case the request is raised
 0 to 6 cycles after the CMD write, and for the transfer 60 to 400 cycles into
 the commit that waits for it, so every case has requests inside the command's
-window. Each request of the DR-5 case meets a loop whose bundles each hold two
-DRAM stores to lines that miss, with fills taking 150 to 200 cycles. We
+window. The load-miss requests are raised in the cycle a missing load's fill
+is accepted on the cache port, 60 to 100 cycles before it returns. The DR-5
+requests are raised in the cycle a store-miss fill is accepted, while a loop
+whose bundles each hold two DRAM stores to lines that miss runs at one line per
+48 cycles, the rate of four MSHRs with fills of 150 to 200 cycles. We
 checked that ``dcache_r1`` fails with RD_DATA when the handler's invalidate is
 left out, both in the first round and in the DMA round alone.
 
