@@ -1398,6 +1398,8 @@ module tb_mz_host;
     begin
       int start;
       int beats;
+      // A response stall drawn in the last phase runs for up to 80 cycles
+      wait (b_stall == 0 && r_stall == 0);
       start = cycle;
       beats = 0;
       data.delete();

@@ -6,21 +6,24 @@ RTL, the reference model and testbench, the specification and the synthesis
 set-up.
 
 ```
-                                             64-bit AXI4 slave (AP)
-                                                      |
-                                            +-------------------+
-                                            | mz_host           |
-                                            | registers, mailbox|
-                                            | boot, commands    |
-                                            +-------------------+
-                                                 | system port
-  +-------------------------------------+        v
-  | mz_core                             |   +-----------+
-  |  mz_fetch -> mz_issue -> mz_exu x3  |   | mz_tcm    |
-  |     |                    mz_lsu     |   | ITCM 4x32K|
-  +-----|-----------------------|-------+   | DTCM 8 bk |
-        | fetch                 | 2 ports   +-----------+
-        +------------>----------+---->------^
+   irq_i[31:0]        APB debug                     64-bit AXI4 slave (AP)
+        |                 |                                   |
+   +--------+       +----------+                +-------------------------+
+   | mz_irq |       | mz_debug |                | mz_host                 |
+   +--------+       +----------+                | registers, mailbox,     |
+        |   halt, step, bp, wp |                | boot, command sequencer |
+  +-----v----------------------v-----------+    +-------------------------+
+  | mz_core                                |        | system port  | commands
+  |  mz_fetch -> mz_issue -> mz_exu x3     |        v              v
+  |     |          mz_mpu      mz_lsu      |   +-----------+   +--------+
+  +-----|-------------------------|--------+   | mz_tcm    |<--| mz_dma |--> 128-bit AXI4
+        | fetch                   | 2 ports    | ITCM 4+1  |   +--------+    master (DMA)
+        +--------> mz_tcm <-------+            | DTCM 8 bk |
+        |                         |            +-----------+
+   mz_icache                 mz_dcache
+        +------> mz_axi_arb <-----+
+                     |
+            128-bit AXI4 master (caches)
 ```
 
 ## Features
@@ -30,51 +33,52 @@ What is built and runs in the tests:
 - Bundles of one to three 32-bit operations with two compression bits per word,
   fetched as 16-byte blocks into an 8-word queue and aligned at one bundle per
   cycle, including bundles that cross blocks and lines.
+- A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
+  zero-overhead loops whose back edges and exits fetch predicts, with 8-word
+  loop buffers for short bodies and the loop state restored at every redirect.
 - Three issue slots with ALUs in all of them, and in slots 0 and 1 a two-stage
   32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with a 49-bit
   sum and a complex shifter. 32 data registers with nine read and three write
   ports, four immediate registers fused into consumers, full bypass, precise
   bundle-atomic traps at the end of EX2.
 - Two loads or stores of up to 64 bits per cycle, eight address generators
-  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
-- A 16 KB two-way write-back D-cache for DRAM data with four MSHRs, hit under
-  miss, a two-line write-back buffer and range clean and invalidate. A load
-  miss squashes its bundle, which runs again once the beat it needs is in.
+  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding,
+  two of its entries kept for TCM and register stores.
 - 128 KB ITCM in four regions with LOADING, SEALED and LIVE states and 128 KB
   DTCM in eight banks, with bank-conflict replay and a four-cycle starvation
   bound for the system port.
-- A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers,
-  doorbells, boot and core reset control, and the OVL_COMMIT command.
-
-- A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
-  zero-overhead loops whose back edges fetch predicts, with 8-word loop
-  buffers for short bodies.
+- A 32 KB four-way I-cache for code in DRAM with critical-block-first fills,
+  next-line prefetch, way locking and range invalidate. REPART converts up to
+  three of its ways into ITCM region 4.
+- A 16 KB two-way write-back D-cache for DRAM data with four MSHRs, hit under
+  miss, a two-line write-back buffer and range clean and invalidate. A load
+  miss squashes its bundle, which runs again once the beat it needs is in.
+  Both caches share one 128-bit AXI4 master.
+- An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
+  outstanding on its own 128-bit AXI4 master and per-channel abort.
 - An interrupt controller for 64 sources with eight nesting levels, PC and
   STATUS saved per level in hardware, vectored entry taken precisely at commit,
   RETI and WFI.
+- An MPU with two sets of 16 regions, checks on fetch and both data slots, and
+  a set switch at one bundle boundary.
+- An APB debug unit with halt, resume, single step, four breakpoints, two
+  watchpoints, register and TCM access and performance counters.
+- A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16
+  doorbells each way, boot and core reset control, and the OVL_LOAD,
+  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands.
 
-- An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
-  outstanding on its own 128-bit AXI master, per-channel abort, and the
-  OVL_LOAD and DMA_ABORT commands.
-
-Not built yet, and listed in doc/known_issues.rst: the I-cache, MPU,
-interrupt controller and debug unit, and the commands that need them.
-- A 32 KB four-way I-cache for code in DRAM with critical-block-first fills,
-  next-line prefetch, way locking and range invalidate, and a shared 128-bit
-  AXI master. REPART converts up to three of its ways into ITCM region 4.
-
-Not built yet, and listed in doc/known_issues.rst: the D-cache, MPU,
-interrupt controller, DMA and debug unit, and the commands that need them.
+The known issues, including the paths that miss timing, are listed in
+doc/known_issues.rst.
 
 ## Documents
 
 doc/isa.rst (instruction set), doc/interface.rst (ports, address map,
 registers, resets), doc/mailbox.rst (commands), doc/microarchitecture.rst with
-the unit notes doc/uarch_*.rst and doc/future_units.rst (rules for the units
-not built yet), doc/assembler.rst, doc/verification.rst (test plan and
-results), doc/model_checking.rst (Murphi models), doc/implementation.rst
-(synthesis and timing), doc/design_review.rst and doc/known_issues.rst.
-include/mz_regs.h is the C register header.
+the unit notes doc/uarch_*.rst, doc/future_units.rst (rules the units were
+built to), doc/assembler.rst, doc/verification.rst (test plan and results),
+doc/model_checking.rst (Murphi models), doc/implementation.rst (synthesis and
+timing), doc/design_review.rst and doc/known_issues.rst. include/mz_regs.h is
+the C register header.
 
 ## Running
 
@@ -94,7 +98,8 @@ Measured with the commands named, on the RTL as it stands.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| 64-tap FIR, 1,024 samples | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
+| 64-tap FIR, 1,024 samples, DTCM buffers | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
+| 64-tap FIR, DRAM buffers, second pass | none | 3.37 MACs/cycle, 19,424 cycles | `make test TEST=fir64_dram` |
 | straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
 | straight-line compressed code from DRAM, warm I-cache | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight_dram` |
 | correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
@@ -103,8 +108,8 @@ Measured with the commands named, on the RTL as it stands.
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
-| interrupt latency | <= 16 cycles | not measured, no interrupt controller | |
-| playback slowdown during an overlay load | <= 5% | 0.61% and 0.88% (seeds 1 and 2) | `make test TEST=overlay_playback` |
+| interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
+| playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout | >= 0 at 2.78 ns | see doc/implementation.rst | `make synth` |
 
 The lockstep suite, the unit tests and the mutation table are described in
