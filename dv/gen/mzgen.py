@@ -99,10 +99,13 @@ def straight(rng, bundles):
 
 # CONSTRAINED RANDOM PROGRAMS
 class RandomProgram:
+    pair_registers = range(20, 24, 2)
+
     def __init__(self, rng, blocks, dram=False):
         self.rng = rng
         self.blocks = blocks
         self.dram = dram
+        self.dram_base = DRAM_BASE
         self.lines = []
         self.labels = 0
         self.functions = []
@@ -126,7 +129,7 @@ class RandomProgram:
         kind = rng.choice(kinds)
 
         def dest(pair=False):
-            choices = [r for r in (range(20, 24, 2) if pair else DATA_REGS)
+            choices = [r for r in (self.pair_registers if pair else DATA_REGS)
                        if r not in written and not (pair and r + 1 in written)]
             if not choices:
                 return None
@@ -206,7 +209,7 @@ class RandomProgram:
         return f"{name} r{source}, [r{self.base()}+{rng.randrange(0, WINDOW, size)}]"
 
     def base(self):
-        return DRAM_BASE if self.dram and self.rng.random() < 0.5 else BASE
+        return self.dram_base if self.dram and self.rng.random() < 0.5 else BASE
 
     def ag_free(self, size, used):
         ag = size.bit_length() - 1
@@ -271,7 +274,7 @@ class RandomProgram:
         self.lines.append(f"        movi r{RESUME}, i3:lo({resume})")
         case = rng.randrange(6 if self.dram else 5)
         if case == 5:
-            self.lines.append(f"        . | lw r{self.reg()}, [r{DRAM_BASE}+{rng.randrange(1, 4) + 4 * rng.randrange(8)}]")
+            self.lines.append(f"        . | lw r{self.reg()}, [r{self.dram_base}+{rng.randrange(1, 4) + 4 * rng.randrange(8)}]")
         elif case == 0:
             self.lines.append(f"        trap {rng.randrange(31)}")
         elif case == 1:
@@ -501,8 +504,7 @@ class InterruptProgram(RandomProgram):
         lines.append(f"        . | lw r28, [r{STACK}+0] | lw r29, [r{STACK}+4]")
         lines.append(f"        addi r{STACK}, r{STACK}, {FRAME} | reti")
 
-    def emit(self):
-        rng = self.rng
+    def vectors(self):
         lines = self.lines
         lines += [
             "        .org 0",
@@ -528,7 +530,10 @@ class InterruptProgram(RandomProgram):
         lines.append(f"        .org 0x{MAIN:x}")
         lines.append("main:")
 
-        # Data, vectors and the interrupt controller
+    def setup(self, ag_buffers):
+        """Data, vectors, the interrupt controller and the address generators."""
+        rng = self.rng
+        lines = self.lines
         for r in DATA_REGS + [20, 21, 22, 23]:
             constant(lines, r, interesting(rng))
         constant(lines, BASE, DTCM)
@@ -548,51 +553,161 @@ class InterruptProgram(RandomProgram):
         for k in range(3):
             lines.append(f"        lih i{k}, 0x{rng.getrandbits(20):05x}")
         for ag, size in enumerate((1, 2, 4, 8)):
-            constant(lines, 29, DTCM + 0x1000 + 0x400 * ag)
+            constant(lines, 29, ag_buffers[ag])
             lines.append(f"        mtc ag{ag}.base, r29")
             constant(lines, 29, size * 16)
             lines.append(f"        mtc ag{ag}.len, r29")
             constant(lines, 29, size)
             lines.append(f"        mtc ag{ag}.strd, r29")
 
-        for _ in range(self.blocks):
-            choice = rng.random()
-            if choice < 0.1:
-                self.zero_overhead_loop()
-            elif choice < 0.6:
-                for _ in range(rng.randrange(1, 6)):
-                    lines.append(self.bundle())
-            elif choice < 0.72:
-                skip = self.label("skip")
-                lines.append(self.bundle(f"{rng.choice(BRANCHES)} r{self.reg()}, r{self.reg()}, {skip}"))
-                for _ in range(rng.randrange(1, 4)):
-                    lines.append(self.bundle())
-                lines.append(f"{skip}:")
-            elif choice < 0.8:
-                top = self.label("back")
-                lines.append(f"        movi r{COUNTER}, {rng.randrange(1, 5)}")
-                lines.append(f"{top}:")
-                for _ in range(rng.randrange(1, 4)):
-                    lines.append(self.bundle())
-                lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
-                lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
-            elif choice < 0.86:
-                function = self.label("leaf")
-                self.functions.append(function)
-                lines.append(self.bundle(f"call {function}"))
-            elif choice < 0.91:
-                self.soft_interrupt(29, 28)
-            elif choice < 0.93:
-                self.reprioritize()
-            else:
-                self.trap_case()
-        lines.append("        trap 31")
+    def call(self, function):
+        self.lines.append(self.bundle(f"call {function}"))
 
-        for function in self.functions:
-            lines.append(f"{function}:")
-            for _ in range(rng.randrange(0, 3)):
+    def block(self):
+        rng = self.rng
+        lines = self.lines
+        choice = rng.random()
+        if choice < 0.1:
+            self.zero_overhead_loop()
+        elif choice < 0.6:
+            for _ in range(rng.randrange(1, 6)):
                 lines.append(self.bundle())
-            lines.append(self.bundle("ret"))
+        elif choice < 0.72:
+            skip = self.label("skip")
+            lines.append(self.bundle(f"{rng.choice(BRANCHES)} r{self.reg()}, r{self.reg()}, {skip}"))
+            for _ in range(rng.randrange(1, 4)):
+                lines.append(self.bundle())
+            lines.append(f"{skip}:")
+        elif choice < 0.8:
+            top = self.label("back")
+            lines.append(f"        movi r{COUNTER}, {rng.randrange(1, 5)}")
+            lines.append(f"{top}:")
+            for _ in range(rng.randrange(1, 4)):
+                lines.append(self.bundle())
+            lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+            lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
+        elif choice < 0.86:
+            function = self.label("leaf")
+            self.functions.append(function)
+            self.call(function)
+        elif choice < 0.91:
+            self.soft_interrupt(29, 28)
+        elif choice < 0.93:
+            self.reprioritize()
+        else:
+            self.trap_case()
+
+    def function_bodies(self, functions):
+        for function in functions:
+            self.lines.append(f"{function}:")
+            for _ in range(self.rng.randrange(0, 3)):
+                self.lines.append(self.bundle())
+            self.lines.append(self.bundle("ret"))
+
+    def emit(self):
+        self.vectors()
+        self.setup([DTCM + 0x1000 + 0x400 * ag for ag in range(4)])
+        for _ in range(self.blocks):
+            self.block()
+        self.lines.append("        trap 31")
+        self.function_bodies(self.functions)
+        return self.lines
+
+
+# MIXED PROGRAMS OVER EVERY UNIT
+DRAM_DATA = 22            # DRAM window base in mixed programs, r30 being the frame pointer and r31 the link
+DRAM_CODE = 0x8001_0000
+DMA_CHANNEL = CREG + 0x4000
+DESCRIPTORS = DTCM + 0x1_0000
+FRAME_BUFFERS = (DTCM + 0x1_1000, DTCM + 0x1_2000)
+FRAMES_SOURCE = 0x8020_0000
+FRAME_ROWS = 3
+FRAME_ROW_BYTES = 640
+
+
+class MixedProgram(InterruptProgram):
+    """Interrupt programs split between ITCM and DRAM code, with DRAM data and a free-running DMA chain."""
+
+    pair_registers = (20,)
+
+    def __init__(self, rng, blocks):
+        super().__init__(rng, blocks)
+        self.dram = True
+        self.dram_base = DRAM_DATA
+        self.dram_functions = []
+
+    def call(self, function):
+        # Code in the other memory is out of branch reach, so every call goes through a register
+        if self.rng.random() < 0.5:
+            self.functions.remove(function)
+            self.dram_functions.append(function)
+        self.lines.append(f"        lih i3, hi({function})")
+        self.lines.append(f"        movi r29, i3:lo({function})")
+        self.lines.append(self.bundle("callr r29"))
+
+    def dma_start(self):
+        """Descriptors A and B name each other without WAIT or LAST, so channel 0 streams until aborted."""
+        lines = self.lines
+        frame_bytes = FRAME_ROWS * FRAME_ROW_BYTES
+        constant(lines, 1, DESCRIPTORS)
+        constant(lines, 2, DESCRIPTORS + 32)
+        constant(lines, 3, FRAME_ROWS << 16 | FRAME_ROW_BYTES)
+        constant(lines, 4, FRAME_ROW_BYTES << 16 | FRAME_ROW_BYTES)
+        constant(lines, 5, DMA_CHANNEL)
+        for descriptor, other, frame in ((1, 2, 0), (2, 1, 1)):
+            constant(lines, 6, FRAMES_SOURCE + frame * frame_bytes)
+            constant(lines, 7, FRAME_BUFFERS[frame])
+            lines.append(f"        . | sw r6, [r{descriptor}+0] | sw r7, [r{descriptor}+4]")
+            lines.append(f"        . | sw r3, [r{descriptor}+8] | sw r4, [r{descriptor}+12]")
+            lines.append(f"        . | sw r{other}, [r{descriptor}+16] | sw r{ZERO}, [r{descriptor}+20]")
+        lines.append("        movi r6, 1")
+        lines.append("        . | sw r1, [r5+8]")
+        lines.append("        . | sw r6, [r5+0]")
+        for r in range(1, 8):
+            constant(lines, r, interesting(self.rng))
+
+    def dma_stop(self):
+        lines = self.lines
+        self.creg(28, DMA_CHANNEL)
+        lines.append("        movi r29, 2")
+        lines.append("        . | sw r29, [r28+0]")
+        lines.append("dma_idle:")
+        lines.append("        . | lw r29, [r28+4]")
+        lines.append("        andi r29, r29, 1")
+        lines.append(f"        bne r29, r{ZERO}, dma_idle")
+
+    def emit(self):
+        rng = self.rng
+        lines = self.lines
+        self.vectors()
+        self.setup([DTCM + 0x1000, DTCM + 0x1400, DRAM_WINDOW + 0x1_0800, DRAM_WINDOW + 0x1_0C00])
+        constant(lines, DRAM_DATA, DRAM_WINDOW)
+        self.dma_start()
+
+        # ITCM half
+        for _ in range(self.blocks // 2):
+            self.block()
+        lines.append("        lih i3, hi(dram_main)")
+        lines.append("        movi r29, i3:lo(dram_main)")
+        lines.append("        . | . | jr r29")
+        itcm_functions = list(self.functions)
+        self.function_bodies(itcm_functions)
+
+        # DRAM half
+        self.functions = []
+        lines.append(f"        .org 0x{DRAM_CODE:08x}")
+        lines.append("dram_main:")
+        for _ in range(self.blocks - self.blocks // 2):
+            self.block()
+        self.dma_stop()
+
+        # Interrupts off before the end, so no handler writes memory the model no longer follows
+        lines.append(f"        mtc status, r{ZERO}")
+        lines.append("        lih i3, hi(done)")
+        lines.append(f"        movi r{RESUME}, i3:lo(done)")
+        lines.append("        trap 31")
+        lines.append("done:   j done")
+        self.function_bodies(self.functions + self.dram_functions)
         return lines
 
 
@@ -796,6 +911,7 @@ GENERATORS = {
     "random": lambda rng, size: RandomProgram(rng, size or 250).emit(),
     "random_dram": lambda rng, size: RandomProgram(rng, size or 250, dram=True).emit(),
     "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
+    "mixed": lambda rng, size: MixedProgram(rng, size or 300).emit(),
     "mpu": lambda rng, size: mpu_program(rng),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
