@@ -1188,11 +1188,13 @@ module mz_tb
     $fclose(fd);
   endtask
 
-  // Design assertions start when the power-on reset is first asserted, because before
-  // that every flop holds a random value. The synchronizers assert at once.
+  // Design assertions start four cycles into the power-on reset, because before
+  // that every flop holds a random value. The synchronizers assert at once, but
+  // a master's valid flop can hold its random value up to the first edge.
   initial begin
     $assertoff;
     @(negedge rst_n);
+    repeat (4) @(posedge clk);
     $asserton;
   end
 
