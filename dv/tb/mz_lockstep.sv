@@ -380,7 +380,9 @@ module mz_lockstep
 
   // A request the model finds takeable must be entered within irq_bound cycles.
   // Core stores into the interrupt block are taken as drained after
-  // irq_settle_cycles, and no wait is counted before that.
+  // irq_settle_cycles, and no wait is counted before that. Nor is one counted
+  // from the CORE_CTRL.RESET write on, because the commit stage takes no entry
+  // during the core-reset sequence.
   int unsigned irq_settle_cycles = 32;
   longint unsigned irq_unsettled_since = 0;
   bit irq_unsettled_seen = 0;
@@ -393,7 +395,7 @@ module mz_lockstep
       if (cycle - irq_unsettled_since > irq_settle_cycles) mzm_irq_settle();
     end
     if (mzm_irq_unsettled() == 0) irq_unsettled_seen = 0;
-    best = irq_unsettled_seen || debug_hold ? -1 : mzm_irq_best();
+    best = irq_unsettled_seen || debug_hold || quiet_ok ? -1 : mzm_irq_best();
     if (best < 0 || !enabled) begin
       irq_ready = 0;
       return;
