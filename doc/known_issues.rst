@@ -70,6 +70,14 @@ Failing tests
   ``icache_repart`` passed once on the I-cache RTL that has REPART, without the
   D-cache and the DMA, with this testbench.
 
+- ``random_mixed`` seed 2 stops on the loop predictor's own assertion
+  ``inner_count_above_zero`` at about cycle 25,860, in a LOOP0 body with a
+  register count of 3 run from DRAM after REPART and two overlay commits. The
+  model and the design agree up to that bundle (pc 0x8001_01F8). The same
+  program stops the same way in ``reset_mixed_system`` and ``reset_mixed_debug``
+  seed 2, which the suite does not list, and seeds 11 and 19 of
+  ``random_mixed`` hit the same assertion.
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -254,5 +262,14 @@ Weaknesses
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an
   overlay's DRAM source, so bundles that decode took from the old lines may
   still retire.
+- The mixed programs leave the DMA channel sources (16 to 23) disabled,
+  because the model does not follow their edges, and never read the DMA
+  buffers while the channel runs. The frames are checked only at the end.
+- MPU set 1 in the mixed tests differs from set 0 only in a granule the
+  program never reaches, so MPU_COMMIT during a run changes no permission and
+  the mixed programs take no MPU faults.
+- The mixed reset tests place the reset after a random wait, not at an
+  observed event, so a run does not show that a cache fill or a DMA burst was
+  open at that cycle.
 - A lookup in the I-cache reads all four ways, and its tag macros use half of
   their rows.

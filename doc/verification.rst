@@ -153,7 +153,7 @@ with the vector. An illegal entry fails the run::
 
 In every cycle the checker also asks the model which request it would take.
 A request that stays takeable for more than 16 cycles without an entry fails
-the run. Three allowances follow the specification:
+the run. Four allowances follow the specification:
 
 - Core stores into the interrupt block and W1C stores to A2D_PENDING take
   effect when they leave the store buffer. Until a core-local load retires, or
@@ -163,6 +163,8 @@ the run. Three allowances follow the specification:
   the last three cycles still counts as pending for an entry.
 - A WFI lets the next bundle run only where IE is clear and a request would
   wake it. With IE set an entry must come first.
+- No wait is counted from the CORE_CTRL.RESET write on, because the commit
+  stage takes no entry during the core-reset sequence.
 
 The debug checks are made from the records as well. A bundle at an enabled
 breakpoint must not retire unless it is the first after RESUME or STEP, from
@@ -525,6 +527,57 @@ program works on. A handler raises only software sources more urgent than its
 own in the generator's first priority map, so software interrupts cannot chase
 each other for ever after a priority rewrite.
 
+Mixed programs and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mixed programs (``mzgen.py mixed``) are interrupt programs whose main code
+is split in two. The first half runs from ITCM region 0 and jumps to the second
+half at 0x8001_0000, which runs from DRAM through the I-cache. Leaf functions
+are placed in either memory at random and called through ``callr``, because the
+other memory is out of branch reach. Half of the window accesses, and the word
+and pair address generators, go to DRAM through the D-cache. The DRAM window
+base is held in r22, because r30 is the frame pointer and r31 the link
+register, so wide results go only to r20 and r21.
+
+Before the first block the program starts DMA channel 0 on two descriptors that
+name each other, without WAIT or LAST. The channel copies 1,920-byte frames
+from 0x8020_0000 into DTCM buffers at 0x0011_1000 and 0x0011_2000 as three rows
+of 640 bytes until the program aborts it at the end. The program never reads
+those buffers. It then clears STATUS.IE, so no handler writes memory after the
+final ``trap 31``.
+
+=====================  =====================================================
+Test                   What it checks
+=====================  =====================================================
+random_mixed           a mixed program in lockstep under an interrupt storm
+                       and AP traffic, while the AP loads and commits
+                       regions 2 and 4, switches the MPU to set 1 and back,
+                       converts two I-cache ways and returns them, aborts the
+                       overlay channel during a waiting OVL_COMMIT and aborts
+                       an idle channel. At the end DRAM, the program's DTCM
+                       and the DMA buffers are compared with the model, and
+                       the buffers and regions 2 and 4 with their DRAM
+                       sources
+reset_mixed_system     the system reset 500 to 2,500 cycles after an
+                       OVL_LOAD into region 2, with set 1 active, one way
+                       converted and the same traffic, a burst in the first
+                       cycle after it,
+                       then REGION_STATE, ITCM_WAYS, OVL_CH, MPU_STATUS,
+                       CORE_STATUS, A2D_PENDING and DSTATUS at their reset
+                       values, then a second boot run to its end and checked
+                       as in random_mixed
+reset_mixed_core       the core reset at the same point, MPU_STATUS read in
+                       the first cycle after it, region states, the way map
+                       and OVL_CH kept, the overlay transfer and the DMA chain
+                       carried on through it, DRAM and DTCM compared, then
+                       RUN again to the end
+reset_mixed_debug      the debug reset with a breakpoint and the counters
+                       enabled, both read back at their reset values, the
+                       core and region states unaffected, then a second
+                       debug reset with a MEM_DATA write in flight, and the
+                       run to its end checked as in random_mixed
+=====================  =====================================================
+
 Kernels
 ~~~~~~~
 
@@ -732,6 +785,35 @@ The latency test takes the issue cycle as the cycle of the handler's first
 record less four (EX1, EX2, EX3 and the trace register), because the trace
 carries no issue time. The idle figure equals the stage count of the
 interrupt controller note, which places the first handler bundle at cycle 7.
+
+Mixed random and reset results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These ran with ``make test TEST=<test> SEED=<seed>`` on the merged tree. Each
+run takes 3 to 9 s.
+
+====================  =====  ===================================================
+Test                  Seeds  Result
+====================  =====  ===================================================
+random_mixed          1, 3,  in lockstep to the end, 113 to 128 interrupt
+                      4, 5   entries of which 92 to 102 nested, every memory
+                             check equal
+random_mixed          2      stops on ``inner_count_above_zero`` in
+                             mz_loop_predict, listed as a known issue
+reset_mixed_system    1, 3,  pass
+                      4
+reset_mixed_core      1, 3,  pass
+                      4
+reset_mixed_debug     1, 3,  pass
+                      4
+====================  =====  ===================================================
+
+Seeds 6 to 25 of random_mixed and reset_mixed_core also ran. The same
+assertion stopped random_mixed at seeds 11 and 19 and reset_mixed_core at seed
+11, and the other runs passed. Before the checker stopped counting interrupt
+waits during the core-reset sequence, reset_mixed_core failed the wait bound at
+seeds 1, 9, 16 and 19 a few cycles after the RESET write. Those four pass with
+the checker as it is.
 
 Mutation
 --------
