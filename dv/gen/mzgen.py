@@ -701,7 +701,7 @@ class MixedProgram(InterruptProgram):
             self.block()
         self.dma_stop()
 
-        # Interrupts off before the end, so no handler writes memory the model no longer follows
+        # Interrupts off before the end, because the model stops at trap 31
         lines.append(f"        mtc status, r{ZERO}")
         lines.append("        lih i3, hi(done)")
         lines.append(f"        movi r{RESUME}, i3:lo(done)")

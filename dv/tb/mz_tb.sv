@@ -1188,9 +1188,9 @@ module mz_tb
     $fclose(fd);
   endtask
 
-  // Design assertions start four cycles into the power-on reset, because before
-  // that every flop holds a random value. The synchronizers assert at once, but
-  // a master's valid flop can hold its random value up to the first edge.
+  // Design assertions start four cycles into the power-on reset. Before that
+  // every flop holds a random value, and the check that the masters are quiet in
+  // reset fired at the first edge on some seeds.
   initial begin
     $assertoff;
     @(negedge rst_n);
