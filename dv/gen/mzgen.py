@@ -637,7 +637,7 @@ class MixedProgram(InterruptProgram):
         self.dram_functions = []
 
     def call(self, function):
-        # Code in the other memory is out of branch reach, so every call goes through a register
+        # Calls go through a register, because code in the other memory is out of branch reach
         if self.rng.random() < 0.5:
             self.functions.remove(function)
             self.dram_functions.append(function)
@@ -646,7 +646,7 @@ class MixedProgram(InterruptProgram):
         self.lines.append(self.bundle("callr r29"))
 
     def dma_start(self):
-        """Descriptors A and B name each other without WAIT or LAST, so channel 0 streams until aborted."""
+        """Descriptors A and B name each other without WAIT or LAST, and channel 0 streams until aborted."""
         lines = self.lines
         frame_bytes = FRAME_ROWS * FRAME_ROW_BYTES
         constant(lines, 1, DESCRIPTORS)
@@ -677,7 +677,6 @@ class MixedProgram(InterruptProgram):
         lines.append(f"        bne r29, r{ZERO}, dma_idle")
 
     def emit(self):
-        rng = self.rng
         lines = self.lines
         self.vectors()
         self.setup([DTCM + 0x1000, DTCM + 0x1400, DRAM_WINDOW + 0x1_0800, DRAM_WINDOW + 0x1_0C00])
