@@ -537,7 +537,7 @@ are placed in either memory at random and called through ``callr``, because the
 other memory is out of branch reach. Half of the window accesses, and the word
 and pair address generators, go to DRAM through the D-cache. The DRAM window
 base is held in r22, because r30 is the frame pointer and r31 the link
-register, so wide results go only to r20 and r21.
+register. Wide results therefore go only to r20 and r21.
 
 Before the first block the program starts DMA channel 0 on two descriptors that
 name each other, without WAIT or LAST. The channel copies 1,920-byte frames
@@ -560,12 +560,11 @@ random_mixed           a mixed program in lockstep under an interrupt storm
                        sources
 reset_mixed_system     the system reset 500 to 2,500 cycles after an
                        OVL_LOAD into region 2, with set 1 active, one way
-                       converted and the same traffic, a burst in the first
-                       cycle after it,
-                       then REGION_STATE, ITCM_WAYS, OVL_CH, MPU_STATUS,
-                       CORE_STATUS, A2D_PENDING and DSTATUS at their reset
-                       values, then a second boot run to its end and checked
-                       as in random_mixed
+                       converted and the same traffic. A burst is offered in
+                       the first cycle after it, REGION_STATE, ITCM_WAYS,
+                       OVL_CH, MPU_STATUS, CORE_STATUS, A2D_PENDING and
+                       DSTATUS must read their reset values, and a second
+                       boot runs to its end and is checked as in random_mixed
 reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        the first cycle after it, region states, the way map
                        and OVL_CH kept, the overlay transfer and the DMA chain
