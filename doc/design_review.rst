@@ -5,9 +5,7 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
 added the cases marked R. Each finding below holds for the plan as it was, and
-the table gives the fix and the test or run that covers it. "Not yet covered"
-means the unit is not built, so the rule is in the specification and the test is
-in the test plan.
+the table gives the fix and the test or run that covers it.
 
 Findings
 --------
@@ -58,8 +56,8 @@ DR-8   Short loop bodies stall at every back   target      An 8-word buffer per 
 DR-9   A write narrower than a macro row       data        Every narrower write is merged or an       ``dr9_store_offsets``, ``host_itcm_offsets``,
        rewrites the rest of the row.           corruption  atomic read-modify-write. D-cache data     test-mem, test-dcache (the history of every
                                                            has 32-bit columns.                        byte written back)
-DR-10  A preempting interrupt waits for the    target      mz_irq saves EPC and status per level in   not yet covered (no interrupt controller)
-       handler's prologue, 17 cycles.          missed      hardware and masks only the new level.
+DR-10  A preempting interrupt waits for the    target      mz_irq saves EPC and status per level in   ``irq_latency`` (all 28 preemption pairs,
+       handler's prologue, 17 cycles.          missed      hardware and masks only the new level.     7 cycles each), ``irq_random``, test-irq
 DR-11  A DMAC reading its accumulator in EX3   minor       The accumulator is read in DE, and EX3     ``isa_dmac``, ``fir64``
        needs a fourth read port.                           has a late bypass from both multiply
                                                            slots.
@@ -71,11 +69,11 @@ R-1    A D-cache clean walk passes a line      data        Walks wait for the co
        invalidate lets an old fill install.                                                           ``dcache_r1`` (a squashed load's line
                                                                                                       rewritten by the AXI memory or the DMA,
                                                                                                       invalidated and read by the handler)
-R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch;
-       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     the invalidate case waits for its unit.
-       after an overlay commit.                            changes and MPU switches. The MPU switch   The MPU switch is built, and the test of a
-                                                           is a commit-stage redirect, and buffered   switch under a buffered loop is not yet
-                                                           words are checked on their F1 address.     written
+R-2    A loop buffer keeps another loop's      data        Each buffer has a valid bit cleared by     ``loop_restore``, ``loop_cost``, test-fetch
+       code after a handler reuses LOOP0, and  corruption  loop-state writes, invalidates, region     (random invalidates), ``dma_overlay``
+       after an overlay commit.                            changes and MPU switches. The MPU switch   (OVL_COMMIT over cached code),
+                                                           is a commit-stage redirect, and buffered   ``mpu_faults`` (a switch under a buffered
+                                                           words are checked on their F1 address.     loop)
 R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, Murphi store-path
        store to one DTCM word lose one of the  corruption  keeps the system port's bound.             model
        two bytes.
@@ -85,9 +83,10 @@ R-4    A failed store-miss fill loses the      data        The fill raises the i
                                                            abandoned.
 R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     ``region4`` (code in region 4 runs again
        the cache while region 4 stays LIVE.    corruption  the system reset domain.                   after a core reset), test-icache
-R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     not yet covered (no debug unit); rule in the
-       debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   interface specification
-       request that mz_tcm samples.                        access finishes.
+R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     ``debug_reset_halted`` (the core halted, AP
+       debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   writes and a debugger write in flight, an
+       request that mz_tcm samples.                        access finishes.                           APB access in the first cycle after),
+                                                                                                      ``reset_mixed_debug``, test-debug
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

@@ -16,17 +16,19 @@ FILE_LIST = ROOT / "rtl" / "mz_dsp.f"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.txt"
 
 SCRIPT = """
-read_slang -D SYNTHESIS {gold} --top {top}
+read_slang -D SYNTHESIS {blackbox} {gold} --top {top}
 hierarchy -top {top}
 proc
+memory_map
 async2sync
 flatten
 opt_clean
 rename {top} gold
 design -stash gold
-read_slang -D SYNTHESIS {gate} --top {top}
+read_slang -D SYNTHESIS {blackbox} {gate} --top {top}
 hierarchy -top {top}
 proc
+memory_map
 async2sync
 flatten
 opt_clean
@@ -46,7 +48,7 @@ def rtl_files():
     return [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
 
 
-def fingerprint(row, top, depth):
+def fingerprint(row, top, depth, blackbox=()):
     """Hash of every source the proof reads: the row, the script, the packages and
     the file of each module in the compared top's hierarchy."""
     declared, instances, packages = {}, {}, []
@@ -68,6 +70,7 @@ def fingerprint(row, top, depth):
         pending.extend(instances[module])
     digest = hashlib.sha256()
     digest.update(f"{row['file']}|{row['old']}|{row['new']}|{top}|{depth}|{SCRIPT}".encode())
+    digest.update(" ".join(blackbox).encode())
     for name in sorted(set(packages) | {declared[module] for module in hierarchy}):
         digest.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
     return digest.hexdigest()
@@ -98,6 +101,9 @@ def main():
     parser.add_argument("row", help="mutation row, for example M04")
     parser.add_argument("--top", required=True, help="module whose ports are compared")
     parser.add_argument("--depth", type=int, default=2)
+    parser.add_argument("--blackbox", nargs="*", default=[],
+                        help="modules left as black boxes, such as the RAM wrapper, so that their"
+                             " ports are compared as nets")
     parser.add_argument("--build", default="build/mutants/equiv")
     parser.add_argument("--record", action="store_true",
                         help="write the fingerprint of a passing proof to proofs.txt")
@@ -114,7 +120,7 @@ def main():
 
     # The proof is deterministic in its sources, so a recorded fingerprint
     # that still matches stands for a proof of the same sources
-    digest = fingerprint(row, args.top, args.depth)
+    digest = fingerprint(row, args.top, args.depth, args.blackbox)
     if digest is None:
         sys.exit(f"equiv: no module {args.top} in the file list")
     if recorded_proofs().get(args.row) == digest and not args.record:
@@ -135,7 +141,9 @@ def main():
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(mutated) if f == row["file"] else str(ROOT / f) for f in files)
     script = work / "equiv.ys"
-    script.write_text(SCRIPT.format(gold=gold, gate=gate, top=args.top, depth=args.depth))
+    blackbox = " ".join(f"--blackboxed-module {name}" for name in args.blackbox)
+    script.write_text(SCRIPT.format(gold=gold, gate=gate, top=args.top, depth=args.depth,
+                                    blackbox=blackbox))
     log = work / "equiv.log"
     status = subprocess.run(["yosys", "-q", "-l", str(log), str(script)],
                             env=dict(os.environ, TMPDIR="/tmp")).returncode

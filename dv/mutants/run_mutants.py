@@ -84,12 +84,16 @@ def mutate(row, copy):
     return True
 
 
-def prove_row(row, top, work):
+def prove_row(row, words, work):
     # A survivor listed as equivalent is proved again on every run, so a change
     # to the design that breaks the equivalence shows up as a failure
     log = work / f"{row['id']}.equiv.log"
-    status = run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv_mutant.py"), row["id"],
-                  "--top", top, "--build", str(work / "equiv")], ROOT, log)
+    # The first word names the compared module, any further ones the black boxes
+    command = [sys.executable, str(ROOT / "dv" / "mutants" / "equiv_mutant.py"), row["id"],
+               "--top", words[0], "--build", str(work / "equiv")]
+    if len(words) > 1:
+        command += ["--blackbox"] + words[1:]
+    status = run(command, ROOT, log)
     if status is None:
         return row["id"], "timeout"
     return row["id"], "equivalent" if status == 0 else "not-proven"
@@ -97,14 +101,15 @@ def prove_row(row, top, work):
 
 def run_row(row, work, equivalent):
     if row["id"] in equivalent:
-        return prove_row(row, equivalent[row["id"]].split()[0], work)
+        return prove_row(row, equivalent[row["id"]].split(), work)
     copy = work / row["id"]
     make_copy(copy)
     if not mutate(row, copy):
         return row["id"], "line-gone"
     if not lint_ok(copy, copy / "lint.log"):
         return row["id"], "no-build"
-    status = run(["make", row["test"], "BUILD=build"], copy, copy / "test.log")
+    # A lockstep test is named as "test TEST=<name>"
+    status = run(["make"] + row["test"].split() + ["BUILD=build"], copy, copy / "test.log")
     if status is None:
         return row["id"], "timeout"
     result = "killed" if status != 0 else "survived"
@@ -119,6 +124,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--units", nargs="+", help="run only the rows of these units")
+    parser.add_argument("--rows", nargs="+", help="run only these rows")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -126,7 +132,9 @@ def main():
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
     units = listed(CI_UNITS)
-    if args.units:
+    if args.rows:
+        rows = [row for row in rows if row["id"] in args.rows]
+    elif args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     elif not args.all:
         rows = [row for row in rows if row["unit"] in units]
@@ -142,7 +150,7 @@ def main():
     base = work / "baseline"
     make_copy(base)
     for test in sorted({row["test"] for row in rows if row["id"] not in equivalent}):
-        if run(["make", test, "BUILD=build"], base, base / f"{test}.log") != 0:
+        if run(["make"] + test.split() + ["BUILD=build"], base, base / f"{test.replace(' ', '_')}.log") != 0:
             sys.exit(f"mutants: baseline {test} fails, see {base}/{test}.log")
 
     results = {}

@@ -753,6 +753,8 @@ module tb_dma;
     reg_read(7, DmaRegStatus, status);
     reg_read(7, DmaRegBytes, bytes);
     classify(7, d, state_of);
+    // The overlay descriptor has IRQ clear, so FRAME stays clear too
+    if (status[4]) fail($sformatf("overlay: FRAME set, status %08h", status));
     if (abort_after == 0) begin
       if (!state.done[7] || status[2] || status[3]) fail($sformatf("overlay: status %08h", status));
       if (bytes != length) fail($sformatf("overlay: BYTES %0d for %0d", bytes, length));
