@@ -318,8 +318,8 @@ module mz_fetch #(
   assign f1_pred_return = btb_return && btb_hit && !loop_hit;
   assign btb_index = btb_offset - f1_addr_q[3:2];
   assign f1_return_addr = f1_addr_q[AddrWidth-1:2] + word_addr_t'(btb_index) + word_addr_t'(1);
-  assign stack_push = f1_advance && f1_pred && f1_pred_call;
-  assign stack_pop = f1_advance && f1_pred && f1_pred_return;
+  assign stack_push = f1_issue && f1_pred && f1_pred_call;
+  assign stack_pop = f1_issue && f1_pred && f1_pred_return;
 
   // The bundle that decode takes moves the aligner copies of the stack pointer
   // and the loop counts.
@@ -341,6 +341,7 @@ module mz_fetch #(
       .rst_ni              (rst_ni),
       .push_i              (stack_push),
       .pop_i               (stack_pop),
+      .keep_i              (f1_advance),
       .push_value_i        (f1_return_addr),
       .top_o               (stack_top),
       .ptr_o               (stack_ptr),
@@ -666,7 +667,7 @@ module mz_fetch #(
   stack_agrees_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !f2_valid_q && !hold_valid_q && queue_count == '0
-      |-> u_return_stack.ptr_q == u_return_stack.align_ptr_q);
+      |-> stack_ptr == u_return_stack.align_ptr_q);
 
   predicted_pc_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

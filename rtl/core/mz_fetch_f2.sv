@@ -236,7 +236,18 @@ module mz_fetch_f2
   logic [PushWidth-1:0] f2_count;
 
   assign f2_mark_index = f2_mark_q - f2_addr_q[3:2];
-  assign f2_mark_end = f2_word[f2_mark_index][BitE];
+  // The marked word is read from the response at its block word, so the
+  // check does not wait for the word alignment.
+  always_comb begin
+    if (f2_port_q == mz_fetch_pkg::PortBuffer) begin
+      f2_mark_end = buffer_word_i[f2_mark_index][BitE];
+    end else begin
+      f2_mark_end = f2_rsp.data[32*f2_mark_q+BitE];
+    end
+    if (f2_cause[f2_mark_index] != CauseNone) begin
+      f2_mark_end = 1'b1;
+    end
+  end
   assign f2_unpredict = f2_arrive && f2_pred_q && !f2_mark_end;
   assign f2_land = f2_arrive && !f2_unpredict;
   assign f2_count = f2_pred_q ? PushWidth'(f2_mark_index) + PushWidth'(1) : f2_span_q;

@@ -72,7 +72,6 @@ module mz_loop_predict #(
 
   localparam int unsigned BitE = 30;
   localparam logic [4:0] MajorLoop = 5'd29;
-  localparam int unsigned LenWidth = 13;
 
   import mz_fetch_pkg::count_left;
 
@@ -147,7 +146,12 @@ module mz_loop_predict #(
   count_t [NumLoops-1:0] new_count;
   word_addr_t [NumLoops-1:0] new_start;
   word_addr_t [NumLoops-1:0] new_last;
-  logic [NumLoops-1:0][LenWidth:0] edge_index;
+  logic [BlockWords-1:0][2:0] word_edge;
+  logic [BlockWords-1:0] word_near;
+  logic [NumLoops-1:0][2:0] found_edge;
+  logic [NumLoops-1:0] found_near;
+  logic [NumLoops-1:0] reach;
+  logic [NumLoops-1:0][2:0] edge_index;  // only read where it lies in the block
   logic [NumLoops-1:0] setup_candidate;
   word_addr_t [NumLoops-1:0] stale_distance;
   logic [NumLoops-1:0] stale_candidate;
@@ -156,8 +160,13 @@ module mz_loop_predict #(
   logic self_loop;
   logic [NumLoops-1:0] write_setup;
 
+  // A first back edge in this block is at most three words after its set-up,
+  // so the edge is found per word from the low length bits, before the
+  // set-up word is chosen.
   always_comb begin
     for (int k = 0; k < BlockWords; k++) begin
+      word_edge[k] = 3'(k) + {1'b0, word_i[k][1:0]};
+      word_near[k] = word_i[k][12:2] == '0;
       is_setup[k] = land_i && (PushWidth'(k) < count_i) && word_i[k][BitE]
           && (word_i[k][29:25] == MajorLoop) && (word_i[k][12:0] != '0)
           && (word_i[k][23] || (word_i[k][17:13] == '0));
@@ -169,11 +178,15 @@ module mz_loop_predict #(
       found[n] = 1'b0;
       found_index[n] = '0;
       found_word[n] = '0;
+      found_edge[n] = '0;
+      found_near[n] = 1'b0;
       for (int k = 0; k < BlockWords; k++) begin
         if (is_setup[k] && (word_i[k][24] == n[0])) begin
           found[n] = 1'b1;
           found_index[n] = 2'(k);
           found_word[n] = word_i[k];
+          found_edge[n] = word_edge[k];
+          found_near[n] = word_near[k];
         end
       end
 
@@ -185,7 +198,8 @@ module mz_loop_predict #(
       new_valid[n] = !(new_known[n] && (new_count[n] == '0));
 
       // The first back edge may lie in the same block, after the set-up
-      edge_index[n] = {1'b0, found_word[n][12:0]} + (LenWidth + 1)'(found_index[n]);
+      edge_index[n] = found_edge[n];
+      reach[n] = found_near[n];
       setup_candidate[n] = found[n] && !applied_i[n] && new_valid[n]
           && (!new_known[n] || (new_count[n] != count_t'(1)));
 
@@ -197,14 +211,15 @@ module mz_loop_predict #(
           && (stale_distance[n] < word_addr_t'(BlockWords))
           && (!found[n] || applied_i[n] || (stale_distance[n][1:0] < found_index[n]));
       if (stale_candidate[n]) begin
-        edge_index[n] = (LenWidth + 1)'(stale_distance[n][1:0]);
+        edge_index[n] = {1'b0, stale_distance[n][1:0]};
+        reach[n] = 1'b1;
       end
 
       self_start[n] = stale_candidate[n] ? start_q[n] : new_start[n];
-      self_candidate[n] = (setup_candidate[n] || stale_candidate[n])
-          && (edge_index[n] < (LenWidth + 1)'(count_i))
-          && (!marked_i || (edge_index[n] < (LenWidth + 1)'(mark_index_i))
-              || (mark_loop_i && (edge_index[n] == (LenWidth + 1)'(mark_index_i))))
+      self_candidate[n] = (setup_candidate[n] || stale_candidate[n]) && reach[n]
+          && (edge_index[n] < 3'(count_i))
+          && (!marked_i || (edge_index[n] < {1'b0, mark_index_i})
+              || (mark_loop_i && (edge_index[n] == {1'b0, mark_index_i})))
           && word_i[edge_index[n][1:0]][BitE];
     end
   end
@@ -222,7 +237,7 @@ module mz_loop_predict #(
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
       buffer_setup[n] = found[n]
-          && (!self_mark_o || ((LenWidth + 1)'(found_index[n]) < edge_index[self_loop]));
+          && (!self_mark_o || ({1'b0, found_index[n]} < edge_index[self_loop]));
       write_setup[n] = buffer_setup[n] && !applied_i[n];
     end
   end

@@ -12,8 +12,9 @@ module mz_return_stack #(
     input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
     // F1 prediction
-    input  logic                     push_i,
-    input  logic                     pop_i,
+    input  logic                     push_i,                // before the F2 checks
+    input  logic                     pop_i,                 // before the F2 checks
+    input  logic                     keep_i,                // F1 moves on, late in the cycle
     input  logic [WordAddrWidth-1:0] push_value_i,
     output logic [WordAddrWidth-1:0] top_o,
     output logic [     PtrWidth-1:0] ptr_o,
@@ -71,23 +72,50 @@ module mz_return_stack #(
   end
 
   // SPECULATIVE COPY
-  // Wrong-path pushes only write above the top, so the repairs below F1 need
-  // the pointer alone. A redirect copies the whole resolved stack.
+  // The F2 checks settle late in the cycle, so they only reach flops here.
+  // F1 moves the pointer as if its block went on, and the next cycle reads
+  // the pointer through a correction: the F2 checkpoint when F2 restored it,
+  // or the old pointer when F1 was held. The push is written one cycle late
+  // for the same reason, and the top is bypassed from the pending write.
+  logic restore_q;
+  logic [PtrWidth-1:0] restore_ptr_q;
+  logic undo_q;
+  logic [PtrWidth-1:0] undo_ptr_q;
+  logic write_q;
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [WordAddrWidth-1:0] write_value_q;
+  logic [PtrWidth-1:0] ptr;
+  logic write;
+  logic repair;
+
+  always_comb begin
+    if (restore_q) begin
+      ptr = restore_ptr_q;
+    end else if (undo_q) begin
+      ptr = undo_ptr_q;
+    end else begin
+      ptr = ptr_q;
+    end
+  end
+
+  assign write  = write_q && !restore_q && !undo_q;
+  assign repair = restore_resolved_i || restore_align_i;
+
   always_comb begin
     stack_d = stack_q;
-    ptr_d   = ptr_q;
+    if (write) begin
+      stack_d[write_ptr_q] = write_value_q;
+    end
+    ptr_d = ptr;
     if (restore_resolved_i) begin
       stack_d = resolved_stack_d;
       ptr_d   = resolved_ptr_d;
     end else if (restore_align_i) begin
       ptr_d = align_ptr_d;
-    end else if (restore_checkpoint_i) begin
-      ptr_d = checkpoint_i;
     end else if (push_i) begin
-      ptr_d = ptr_q + PtrWidth'(1);
-      stack_d[ptr_d] = push_value_i;
+      ptr_d = ptr + PtrWidth'(1);
     end else if (pop_i) begin
-      ptr_d = ptr_q - PtrWidth'(1);
+      ptr_d = ptr - PtrWidth'(1);
     end
   end
 
@@ -100,17 +128,31 @@ module mz_return_stack #(
       resolved_stack_q <= '0;
       resolved_ptr_q   <= '0;
       align_ptr_q      <= '0;
+      restore_q        <= 1'b0;
+      restore_ptr_q    <= '0;
+      undo_q           <= 1'b0;
+      undo_ptr_q       <= '0;
+      write_q          <= 1'b0;
+      write_ptr_q      <= '0;
+      write_value_q    <= '0;
     end else begin
       stack_q          <= stack_d;
       ptr_q            <= ptr_d;
       resolved_stack_q <= resolved_stack_d;
       resolved_ptr_q   <= resolved_ptr_d;
       align_ptr_q      <= align_ptr_d;
+      restore_q        <= restore_checkpoint_i && !repair;
+      restore_ptr_q    <= checkpoint_i;
+      undo_q           <= (push_i || pop_i) && !keep_i && !repair;
+      undo_ptr_q       <= ptr;
+      write_q          <= push_i && !repair;
+      write_ptr_q      <= ptr + PtrWidth'(1);
+      write_value_q    <= push_value_i;
     end
   end
 
-  assign top_o = stack_q[ptr_q];
-  assign ptr_o = ptr_q;
+  assign top_o = (write && (write_ptr_q == ptr)) ? write_value_q : stack_q[ptr];
+  assign ptr_o = ptr;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -134,8 +176,8 @@ module mz_return_stack #(
 
   speculative_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !restore_resolved_i && !restore_align_i && !restore_checkpoint_i
-      |-> ptr_d == ptr_q + PtrWidth'(push_i) - PtrWidth'(pop_i));
+      !restore_resolved_i && !restore_align_i
+      |-> ptr_d == ptr + PtrWidth'(push_i) - PtrWidth'(pop_i));
 
   redirect_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -144,8 +186,13 @@ module mz_return_stack #(
 
   pushed_on_top :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i && !restore_resolved_i && !restore_align_i && !restore_checkpoint_i
-      |-> stack_d[ptr_d] == push_value_i);
+      push_i && keep_i && !restore_resolved_i && !restore_align_i && !restore_checkpoint_i
+      |=> top_o == $past(
+      push_value_i
+  ));
+
+  kept_move_has_no_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep_i |-> !restore_checkpoint_i);
 `endif
 
 endmodule
