@@ -293,6 +293,15 @@ before the update travels with the block into F2. Repair is as follows:
 Wrong-path pushes only write above the top, so the last two repairs need the
 pointer alone.
 
+The F2 checks (a dropped response, a failed E check, a self mark) settle late
+in the cycle, so they reach only a few flops of the stack. F1 moves the
+speculative pointer whenever it requests, as if its block went on, and the
+stack registers whether F2 restored the pointer or held F1. In the next cycle
+the pointer is read through that correction, which picks the F2 checkpoint or
+the pointer F1 started from. A push is written one cycle late for the same
+reason. Until it lands, the top is taken from the pending write, and a push
+that F1 did not keep is never written.
+
 We repair from the resolved copy rather than carry a checkpoint with each
 bundle, because ``mz_bundle_t`` has no field for one and the resolved copy
 also covers every redirect kind. The resolved copy is exact for a mispredict
@@ -344,6 +353,10 @@ looked up the words behind it is handled as follows:
   block itself, or the block checked again), F2 marks that word, cuts the
   block after it and sends F1 to LSn. A back edge of the other loop that F1
   had marked further on is undone.
+- That back edge lies at most three words after the set-up. F2 checks every
+  word for it in parallel, using the low two length bits where the others are
+  zero, and picks the set-up word afterwards. This keeps the 13-bit length
+  out of the path from the response to the queue.
 - The count and valid bit of each loop travel with the block into F2, and a
   dropped block or a failed E check restores them.
 

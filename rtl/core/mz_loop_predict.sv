@@ -147,12 +147,11 @@ module mz_loop_predict #(
   word_addr_t [NumLoops-1:0] new_start;
   word_addr_t [NumLoops-1:0] new_last;
   logic [BlockWords-1:0][2:0] word_edge;
-  logic [BlockWords-1:0] word_near;
   logic [NumLoops-1:0][2:0] found_edge;
-  logic [NumLoops-1:0] found_near;
-  logic [NumLoops-1:0] reach;
+  logic [BlockWords-1:0] word_self;  // set-up whose first back edge is marked here
+  logic [NumLoops-1:0] found_self;
+  logic [NumLoops-1:0] stale_self;
   logic [NumLoops-1:0][2:0] edge_index;  // only read where it lies in the block
-  logic [NumLoops-1:0] setup_candidate;
   word_addr_t [NumLoops-1:0] stale_distance;
   logic [NumLoops-1:0] stale_candidate;
   logic [NumLoops-1:0] self_candidate;
@@ -160,13 +159,20 @@ module mz_loop_predict #(
   logic self_loop;
   logic [NumLoops-1:0] write_setup;
 
-  // A first back edge in this block is at most three words after its set-up,
-  // so the edge is found per word from the low length bits, before the
-  // set-up word is chosen.
+  // The self mark is decided for every word in parallel and only then is
+  // the set-up word chosen, because this path starts at the response. A first
+  // back edge in this block lies at most three words after its set-up.
+  function automatic logic mark_allows(input logic [2:0] index);
+    return !marked_i || (index < {1'b0, mark_index_i})
+        || (mark_loop_i && (index == {1'b0, mark_index_i}));
+  endfunction
+
   always_comb begin
     for (int k = 0; k < BlockWords; k++) begin
       word_edge[k] = 3'(k) + {1'b0, word_i[k][1:0]};
-      word_near[k] = word_i[k][12:2] == '0;
+      word_self[k] = (word_i[k][12:2] == '0) && (word_edge[k] < 3'(count_i)) &&
+          mark_allows(word_edge[k]) && word_i[word_edge[k][1:0]][BitE] &&
+          (!word_i[k][23] || (word_i[k][22:14] != '0));
       is_setup[k] = land_i && (PushWidth'(k) < count_i) && word_i[k][BitE]
           && (word_i[k][29:25] == MajorLoop) && (word_i[k][12:0] != '0)
           && (word_i[k][23] || (word_i[k][17:13] == '0));
@@ -179,14 +185,14 @@ module mz_loop_predict #(
       found_index[n] = '0;
       found_word[n] = '0;
       found_edge[n] = '0;
-      found_near[n] = 1'b0;
+      found_self[n] = 1'b0;
       for (int k = 0; k < BlockWords; k++) begin
         if (is_setup[k] && (word_i[k][24] == n[0])) begin
           found[n] = 1'b1;
           found_index[n] = 2'(k);
           found_word[n] = word_i[k];
           found_edge[n] = word_edge[k];
-          found_near[n] = word_near[k];
+          found_self[n] = word_self[k];
         end
       end
 
@@ -199,9 +205,6 @@ module mz_loop_predict #(
 
       // The first back edge may lie in the same block, after the set-up
       edge_index[n] = found_edge[n];
-      reach[n] = found_near[n];
-      setup_candidate[n] = found[n] && !applied_i[n] && new_valid[n]
-          && (!new_known[n] || (new_count[n] != count_t'(1)));
 
       // A block that F1 looked up while a set-up of loop n landed is checked
       // here against the new state, so F1 need not fetch it again.
@@ -210,17 +213,15 @@ module mz_loop_predict #(
           && (!known_q[n] || (count_q[n] != count_t'(1)))
           && (stale_distance[n] < word_addr_t'(BlockWords))
           && (!found[n] || applied_i[n] || (stale_distance[n][1:0] < found_index[n]));
+      stale_self[n] = ({1'b0, stale_distance[n][1:0]} < 3'(count_i)) &&
+          mark_allows({1'b0, stale_distance[n][1:0]}) && word_i[stale_distance[n][1:0]][BitE];
       if (stale_candidate[n]) begin
         edge_index[n] = {1'b0, stale_distance[n][1:0]};
-        reach[n] = 1'b1;
       end
 
       self_start[n] = stale_candidate[n] ? start_q[n] : new_start[n];
-      self_candidate[n] = (setup_candidate[n] || stale_candidate[n]) && reach[n]
-          && (edge_index[n] < 3'(count_i))
-          && (!marked_i || (edge_index[n] < {1'b0, mark_index_i})
-              || (mark_loop_i && (edge_index[n] == {1'b0, mark_index_i})))
-          && word_i[edge_index[n][1:0]][BitE];
+      self_candidate[n] = stale_candidate[n] ? stale_self[n]
+                                             : (found[n] && !applied_i[n] && found_self[n]);
     end
   end
 
