@@ -126,10 +126,27 @@ PRDATA, with 2,123.3 ps of register-to-register slack. Its internal reset
 flop drives 798 flop resets. The top has not been synthesized with the MPU
 and the debug unit.
 
-The fetch row predates the loop buffers. With them, ``make synth UNIT=mz_fetch``
-gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from
-``itcm_rsp_i`` through the check of a predicted word in F2 into the restore of
-the return stack. Its worst register-to-register slack is 229 ps.
+The fetch row predates the loop buffers. With the loop buffers, loop restore
+and invalidate, ``make synth UNIT=mz_fetch`` gave -55.8 ps of setup slack and
+409 failing endpoints (7,124 ps in total). The failing paths ran from
+``itcm_rsp_i`` through the predecode of a loop set-up and its self mark in F2
+into the queue entries, the return stack and the loop counts. We shortened
+them in two ways, neither of which adds a cycle to any fetch path:
+
+- The F2 checks reach the return stack only through a few registers. F1
+  moves the speculative pointer before the checks are known, the next cycle
+  reads the pointer through a registered correction, and a push is written
+  one cycle late (Fetch microarchitecture, Return stack).
+- F2 decides the self mark of a set-up for every word in parallel from the
+  low length bits and picks the set-up word afterwards, so the 13-bit length
+  add and its compares left the path.
+
+With both changes, ``make synth UNIT=mz_fetch`` gives 85,847 cells,
+10,058.6 um2, 6,610 flops and 36.6 ps of setup slack with no failing
+endpoint. The worst path now runs from register to register, from the last
+word of a loop in mz_loop_predict through the F1 lookup and the F1 predecode
+of a buffered set-up into the last-word register (53 cells). The worst path
+from ``itcm_rsp_i`` meets by 65.4 ps and ends at the same register.
 
 The DMA came after these runs and is not in the mz_dsp row. ``make synth
 UNIT=mz_dma`` gives 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096

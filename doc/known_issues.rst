@@ -201,7 +201,7 @@ Weaknesses
 - Read watchpoints, BKPT_EN and the stall counters of the real core are not
   exercised by any test. The debug reset with a TCM access in flight is
   tested in ``make test-debug`` against a stand-in of the system port only.
-- mz_fetch synthesized alone meets 2.78 ns by 34 ps at the slow corner
+- mz_fetch synthesized alone meets 2.78 ns by 36.6 ps at the slow corner
   (``make synth UNIT=mz_fetch``), and mz_fetch.sv is longer than the 600 lines
   of logic the house style allows for one file.
 - The interrupt controller is not in the tree the memory tests run on, so the

@@ -512,7 +512,10 @@ counter_steps               a counter moves by at most one per update
 speculative_step,           each stack pointer moves by one push or pop, or by a
 resolved_step               repair
 redirect_copies             a redirect copies the resolved stack
-pushed_on_top               a push is read back as the top
+pushed_on_top               a kept push is read back as the top in the next
+                            cycle
+kept_move_has_no_restore    F1 never keeps its move in a cycle that restores
+                            the checkpoint
 hit_is_taken,               a loop hit is a taken back edge and lies before any
 hit_before_btb              BTB hit
 known_count_above_zero      a known count of the aligner copy is never zero
