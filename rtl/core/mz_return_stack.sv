@@ -72,11 +72,9 @@ module mz_return_stack #(
   end
 
   // SPECULATIVE COPY
-  // The F2 checks settle late in the cycle, so they only reach flops here.
-  // F1 moves the pointer as if its block went on, and the next cycle reads
-  // the pointer through a correction: the F2 checkpoint when F2 restored it,
-  // or the old pointer when F1 was held. The push is written one cycle late
-  // for the same reason, and the top is bypassed from the pending write.
+  // The F2 checks arrive late, so they only reach registers here. The pointer
+  // moves as if F1 went on and is corrected where it is read in the next
+  // cycle. A push is written one cycle late, and the top is bypassed from it.
   logic restore_q;
   logic [PtrWidth-1:0] restore_ptr_q;
   logic undo_q;
