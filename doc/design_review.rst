@@ -30,9 +30,7 @@ DR-2   A load whose fill returns SLVERR        hang        The MSHR records the 
                                                                                                       replay, a failing prefetch dropped)
 DR-3   REPART removes region 4 under code      hang        REPART is refused while the committed PC   ``icache_repart`` (PC in region 4) and
        running from it.                                    is in region 4 or a transfer into it is    ``dma_abort_commit`` (transfer into region 4
-                                                           open.                                      open), both failing while REPART ends with
-                                                                                                      NOT_BUILT in this tree; the argument checks
-                                                                                                      run in test-host
+                                                           open.                                      open), test-host (the argument checks)
 DR-4   A core reset drops DRAM stores held in  data        The sequence blocks new requests, drains   ``reset_core`` and test-host for the sequence
        the store buffer, and cuts a prefetch   corruption  the store buffer, cleans the D-cache,      with TCM stores, test-dcache for the clean
        started after the idle check.                       waits for AXI idle, then resets.           (DRAM equal to every store once the D-cache
