@@ -17,6 +17,7 @@ WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 COPY_ITEMS = ["Makefile", "rtl", "dv", "syn", "include"]
 TIMEOUT = 900
+PROOF_TIMEOUT = 2400  # a proof of mz_fetch takes about 10 CPU minutes
 
 
 def listed(path):
@@ -43,11 +44,11 @@ def make_copy(dest):
             shutil.copy2(src, dest / item)
 
 
-def run(cmd, cwd, log):
+def run(cmd, cwd, log, timeout=TIMEOUT):
     with open(log, "w") as handle:
         try:
             proc = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT, env=dict(os.environ, TMPDIR="/tmp"))
+                                  timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
             return proc.returncode
         except subprocess.TimeoutExpired:
             return None
@@ -93,7 +94,7 @@ def prove_row(row, words, work):
                "--top", words[0], "--build", str(work / "equiv")]
     if len(words) > 1:
         command += ["--blackbox"] + words[1:]
-    status = run(command, ROOT, log)
+    status = run(command, ROOT, log, PROOF_TIMEOUT)
     if status is None:
         return row["id"], "timeout"
     return row["id"], "equivalent" if status == 0 else "not-proven"
