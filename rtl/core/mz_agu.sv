@@ -12,7 +12,8 @@ module mz_agu
     input  logic     [NumMemSlots-1:0][AgWidth-1:0] ex1_ag_i,
     input  mz_size_e [NumMemSlots-1:0]              ex1_size_i,
     input  logic                                    ex1_advance_i,   // EX1 moves on to EX2
-    output addr_t    [NumMemSlots-1:0]              ex1_addr_o,
+    output word_t    [NumMemSlots-1:0]              ex1_base_o,
+    output word_t    [NumMemSlots-1:0]              ex1_offset_o,    // index before the access
     output word_t    [NumMemSlots-1:0]              ex1_index_o,     // index after the access
     // Commit
     input  logic     [NumMemSlots-1:0]              commit_we_i,
@@ -78,7 +79,8 @@ module mz_agu
 
   // EX1
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_slot
-    assign ex1_addr_o[s] = base_q[ex1_ag_i[s]] + spec_index_q[ex1_ag_i[s]];
+    assign ex1_base_o[s] = base_q[ex1_ag_i[s]];
+    assign ex1_offset_o[s] = spec_index_q[ex1_ag_i[s]];
     assign ex1_index_o[s] = next_index(
         spec_index_q[ex1_ag_i[s]],
         stride_q[ex1_ag_i[s]],

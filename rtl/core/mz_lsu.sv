@@ -114,7 +114,8 @@ module mz_lsu
   dword_t   [NumMemSlots-1:0]              data_q;
 
   // ADDRESS GENERATORS
-  addr_t    [NumMemSlots-1:0]              ag_addr;
+  word_t    [NumMemSlots-1:0]              ag_base;
+  word_t    [NumMemSlots-1:0]              ag_offset;
   word_t    [NumMemSlots-1:0]              ag_index;
   logic     [NumMemSlots-1:0]              ag_use;
   logic     [NumMemSlots-1:0][AgWidth-1:0] ag_sel;
@@ -150,7 +151,8 @@ module mz_lsu
       .ex1_ag_i      (ag_sel),
       .ex1_size_i    (ag_size),
       .ex1_advance_i (ex1_advance),
-      .ex1_addr_o    (ag_addr),
+      .ex1_base_o    (ag_base),
+      .ex1_offset_o  (ag_offset),
       .ex1_index_o   (ag_index),
       .commit_we_i   (ag_commit_we),
       .commit_ag_i   (ag_commit_sel),
@@ -164,16 +166,36 @@ module mz_lsu
   );
 
   // EX1 ADDRESS AND CLASSIFICATION
+  // Each upper bit of a sum inside the window fixes the carry that bit must
+  // receive, so a window hit is checked bit by bit from the operands. Only
+  // the carry out of the offset bits still needs a carry chain.
+  function automatic logic sum_in_dtcm(input word_t a, input word_t b);
+    logic [AddrWidth-1:DtcmOffsetWidth] carry_in;
+    logic [          DtcmOffsetWidth:0] low_sum;
+    logic                               hit;
+    carry_in = a[AddrWidth-1:DtcmOffsetWidth] ^ b[AddrWidth-1:DtcmOffsetWidth] ^
+        DtcmBase[AddrWidth-1:DtcmOffsetWidth];
+    low_sum = {1'b0, a[DtcmOffsetWidth-1:0]} + {1'b0, b[DtcmOffsetWidth-1:0]};
+    hit = carry_in[DtcmOffsetWidth] == low_sum[DtcmOffsetWidth];
+    for (int i = DtcmOffsetWidth; i < AddrWidth - 1; i++) begin
+      hit &= carry_in[i+1] == (a[i] && b[i] || (a[i] || b[i]) && carry_in[i]);
+    end
+    return hit;
+  endfunction
+
   // Order of causes: misaligned, then target (a register access that is not
   // 32-bit counts as a bad target), then privilege, then the MPU. A reserved
   // register offset is found by the EX2 probe, so the MPU result is kept
   // apart and the probe still runs.
   slot_t [NumMemSlots-1:0] ex1;
+  logic  [NumMemSlots-1:0] ex1_in_dtcm;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
   logic  [NumMemSlots-1:0] ex1_dram_load;
   logic  [NumMemSlots-1:0] ex1_load;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_ex1
+    word_t                      addr_base;
+    word_t                      addr_offset;
     addr_t                      addr;
     mz_target_e                 target;
     logic                       misaligned;
@@ -181,7 +203,10 @@ module mz_lsu
     logic       [LaneWidth-1:0] lane;
     logic                       mpu_allow;
 
-    assign addr = op_i[s].use_ag ? ag_addr[s] : op_i[s].base + op_i[s].offset;
+    assign addr_base = op_i[s].use_ag ? ag_base[s] : op_i[s].base;
+    assign addr_offset = op_i[s].use_ag ? ag_offset[s] : op_i[s].offset;
+    assign addr = addr_base + addr_offset;
+    assign ex1_in_dtcm[s] = sum_in_dtcm(addr_base, addr_offset);
 
     mz_mpu_check #(
         .NumMpuRegions(MpuRegions)
@@ -225,10 +250,10 @@ module mz_lsu
       end
     end
 
-    // The request valids decode the two aligned windows straight from the sum,
-    // which gives the same answer as addr_target with a shorter path.
-    assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned &&
-        addr[AddrWidth-1:DtcmOffsetWidth] == DtcmBase[AddrWidth-1:DtcmOffsetWidth];
+    // The request valids decode the two aligned windows without addr_target.
+    // The DTCM window is tested on the operands, because the sum also loads
+    // the MPU compares and is too late for the port valid.
+    assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && ex1_in_dtcm[s];
     assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && addr[AddrWidth-1];
     assign ex1_load[s] = ex1_dtcm_load[s] || ex1_dram_load[s];
   end
@@ -764,6 +789,11 @@ module mz_lsu
       (read_q[1] |-> (ex2_q[1].dram ? dc_load_rsp_i[1].rvalid : dtcm_rsp_i[1].rvalid)));
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_window_checks
+    operand_window_matches_sum :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ex1_in_dtcm[s] == (ex1[s].addr[AddrWidth-1:DtcmOffsetWidth] ==
+        DtcmBase[AddrWidth-1:DtcmOffsetWidth]));
+
     window_decode_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ex1_dtcm_load[s] == (op_i[s].valid && !op_i[s].store && ex1[s].dtcm &&
