@@ -441,25 +441,40 @@ module mz_lsu
 
   // DTCM REQUESTS
   // The port fields follow the early claim, so only the valid bit waits for
-  // the address classification.
+  // the address classification. The EX1 offset comes out of the address add
+  // and is muxed in last, after the held and drain choices.
+  dtcm_req_t [NumMemSlots-1:0] early_req;
+  logic      [NumMemSlots-1:0] ex1_offset_sel;
+
   always_comb begin
     for (int p = 0; p < NumMemSlots; p++) begin
-      dtcm_req_o[p] = '0;
+      early_req[p] = '0;
       if (port_claimed[p]) begin
-        dtcm_req_o[p].valid = load_req[p];
-        dtcm_req_o[p].we = 1'b0;
-        dtcm_req_o[p].offset = load_addr[p][DtcmOffsetWidth-1:0];
-        dtcm_req_o[p].be = hold_q ? ex2_q[p].mask : ex1[p].mask;
+        early_req[p].valid = load_req[p];
+        early_req[p].we = 1'b0;
+        early_req[p].offset = ex2_q[p].addr[DtcmOffsetWidth-1:0];
+        early_req[p].be = hold_q ? ex2_q[p].mask : ex1[p].mask;
       end else begin
         for (int h = 0; h < NumMemSlots; h++) begin
           if (drain_req[h] && drain_port_of_head[h] == p[0]) begin
-            dtcm_req_o[p].valid = 1'b1;
-            dtcm_req_o[p].we = 1'b1;
-            dtcm_req_o[p].offset = {head_row[h][DtcmOffsetWidth-LaneWidth-1:0], LaneWidth'(0)};
-            dtcm_req_o[p].wdata = head_data[h];
-            dtcm_req_o[p].be = head_mask[h];
+            early_req[p].valid = 1'b1;
+            early_req[p].we = 1'b1;
+            early_req[p].offset = {head_row[h][DtcmOffsetWidth-LaneWidth-1:0], LaneWidth'(0)};
+            early_req[p].wdata = head_data[h];
+            early_req[p].be = head_mask[h];
           end
         end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumMemSlots; p++) begin : g_dtcm_req
+    assign ex1_offset_sel[p] = !hold_q && port_claimed[p];
+
+    always_comb begin
+      dtcm_req_o[p] = early_req[p];
+      if (ex1_offset_sel[p]) begin
+        dtcm_req_o[p].offset = ex1[p].addr[DtcmOffsetWidth-1:0];
       end
     end
   end
