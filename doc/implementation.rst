@@ -114,13 +114,36 @@ mz_core          159,228  19,529.6    13,259  191.1       0        836.6
 mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
-The table predates the MPU. With the MPU data checks in the LSU, ``make synth
-UNIT=mz_lsu`` gives 35,898 cells, 4,416.3 um2, 2,691 flops and -160.2 ps of
-setup slack on the same ``op_i`` to ``dtcm_req_o`` path as below (two failing
-endpoints, 227.1 ps in total), with 1,257.3 ps of register-to-register slack.
-The EX1 address now also drives the 32 compares of each slot's MPU check,
-and the added load slows the address add that the DTCM request waits for.
-The check itself ends at the EX2 register. ``make synth UNIT=mz_debug`` gives
+The table predates the MPU. The EX1 address now also drives the 32 compares
+of each slot's MPU check, which end at the EX2 register. Synthesis buffers
+each sum bit for that load with a chain of up to eight buffers, about 480 ps,
+and the DTCM request waited for the sum. We made two changes in mz_lsu, and
+each row below is one run of ``make synth UNIT=mz_lsu``:
+
+* The DTCM window is tested on the two add operands, one bit of the sum at a
+  time from the carry that bit must receive. Only the carry out of the low 17
+  bits needs a carry chain, so the request valid no longer waits for the sum.
+  The operands are muxed before a single add, and mz_agu now gives the
+  selected BASE and INDEX instead of their sum.
+* The EX1 offset of a DTCM load is muxed into the request last, after the
+  held and drain choices, which are ready early.
+
+==========================  ======  ==========  ==========  =========  ========
+Run                         Cells   Area (um2)  Slack (ps)  TNS (ps)   Failing
+==========================  ======  ==========  ==========  =========  ========
+before                      37,792  4,592.0     -130.1      -268.0     5
+window on the operands      37,294  4,539.1     -4.1        -4.1       1
+and the offset muxed last   38,023  4,619.2     27.0        0.0        0
+==========================  ======  ==========  ==========  =========  ========
+
+Every run has 2,706 flops. Before the changes the worst path ran from
+``op_i[1].ag`` to ``dtcm_req_o[1].valid``. After the first change it ran from
+the same input to bit 14 of ``dtcm_req_o[1].offset``, through the buffer
+chain of sum bit 14. After the second it runs from ``op_i[1].ag`` to bit 30
+of ``dc_load_req_o[1].addr``, again through a chain of six buffers on a
+loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
+
+``make synth UNIT=mz_debug`` gives
 5,916 cells, 764.0 um2, 801 flops and 618.6 ps of setup slack, from PADDR to
 PRDATA, with 2,123.3 ps of register-to-register slack. Its internal reset
 flop drives 798 flop resets. The top has not been synthesized with the MPU
@@ -211,7 +234,8 @@ We found one failing path in the units and two thin margins in the top.
   decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
   row above is ``make synth UNIT=mz_lsu`` after that change, with the
   D-cache port in the unit, and its worst path (``op_i[0]`` to
-  ``dtcm_req_o[0].valid``) meets with 109.2 ps.
+  ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
+  margin, and the operand window test above brought it back.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.

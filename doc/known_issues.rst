@@ -190,11 +190,12 @@ Weaknesses
   halts, steps and resumes that change no architectural state
   (``debug_halt``). A committed BKPT with BKPT_EN set and debugger register
   writes are not followed by the model.
-- With the MPU data checks, mz_lsu synthesized alone misses its port budget by
-  160 ps on the path from the EX1 address generator to the DTCM request,
-  against 33 ps before, because the address add now also drives the MPU
-  compares (``make synth UNIT=mz_lsu``). The top has not been synthesized with
-  the new units.
+- mz_lsu synthesized alone meets its port budgets by 27 ps at the slow corner
+  (``make synth UNIT=mz_lsu``). The worst paths run from the EX1 address
+  generator select to the D-cache and DTCM request addresses, and each passes
+  a chain of six to eight buffers on a sum bit that also drives the 32 MPU
+  compares of its slot. Placement must build a buffer tree that keeps the
+  request taps near the adder.
 - The internal debug reset leaves one flop and reaches 798 flop resets in
   mz_debug. Its buffer tree and its recovery and removal timing are for the
   first layout to check.

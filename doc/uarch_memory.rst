@@ -20,9 +20,11 @@ EX1
   The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the new
   index is computed beside it. The address is classified, checked for alignment
   and privilege, and a DTCM load is put on its core port in the same cycle, so the
-  macro takes the address at the EX1/EX2 edge. The load is also compared with the
-  store buffer and with the stores of the bundle in EX2. Every reason to hold is
-  known by the end of EX1 and goes into the ``ex2_hold_o`` flop.
+  macro takes the address at the EX1/EX2 edge. The DTCM window is tested on the
+  two operands beside the add, so the request valid does not wait for the sum.
+  The load is also compared with the store buffer and with the stores of the
+  bundle in EX2. Every reason to hold is known by the end of EX1 and goes into
+  the ``ex2_hold_o`` flop.
 
 EX2
   The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
@@ -46,7 +48,7 @@ D-cache note describes both. Causes are decided in this order:
 #. core-local register at a reserved offset, found by the EX2 probe below
    (LOAD/STORE_UNMAPPED)
 
-The MPU check will follow the target check when the MPU is built.
+An MPU refusal (LOAD/STORE_MPU) counts only where none of these applies.
 
 Address generators
 ------------------
@@ -351,22 +353,22 @@ grant and the bank select into the macro inputs is timed as a register path.
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
 ===================  ==========  =====================  ========================
-mz_lsu               32,803      1338 ps                109 ps (op_i to
-                                                        dtcm_req_o valid, port
+mz_lsu               38,023      1301 ps                27 ps (op_i to
+                                                        dc_load_req_o addr, port
                                                         budgets on both ends)
 mz_tcm (48 macros)   23,874      1862 ps                446 ps
 mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the drain
-choice from registered state and the direct window decode. The other rows were
-measured before those changes. The worst mz_lsu path is a port-to-port path,
-where both ends take 30 % of the period.
+The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the MPU
+data checks, the drain choice from registered state, the DTCM window tested on
+the add operands and the EX1 offset muxed last. The other rows were measured
+before those changes. The worst mz_lsu path is a port-to-port path, where
+both ends take 30 % of the period.
 
 Limits
 ------
 
-- The MPU check is not in the LSU yet.
 - ``dtcm_sys_claim_i`` is not used by the LSU, because a claimed bank is already
   refused through the grant and the hold is derived from the grant.
 - The path from the EX1 address through the TCM grant into the hold flop crosses

@@ -154,5 +154,8 @@ Timing
 The check is 16 magnitude compares of 27 bits on each side of the address,
 then a 16-way priority choice. The data checks follow the EX1 address add and
 end at the EX2 register, beside the DTCM request rather than in front of it.
+Each address bit then drives 32 compares in its slot, and the buffering of
+that load delays the sum. The LSU therefore tests the DTCM window on the add
+operands, so the DTCM request valid never waits for the loaded sum.
 The fetch check starts at a flop. Neither adds a cycle, so loads keep their
 latency of two and fetch keeps one bundle per cycle.
