@@ -146,8 +146,13 @@ loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 ``make synth UNIT=mz_debug`` gives
 5,916 cells, 764.0 um2, 801 flops and 618.6 ps of setup slack, from PADDR to
 PRDATA, with 2,123.3 ps of register-to-register slack. Its internal reset
-flop drives 798 flop resets. The top has not been synthesized with the MPU
-and the debug unit.
+flop drives 798 flop resets.
+
+The top has not been synthesized with the MPU, the debug unit and the DMA. We
+started ``make synth`` on the top at the slow corner, and after 48 minutes on
+a shared machine it was still in the ABC mapping step, so it gave no figures.
+The mz_dsp row above is therefore still from before those units, and the
+mz_lsu figures in this section come from ``make synth UNIT=mz_lsu`` alone.
 
 The fetch row predates the loop buffers. With them, ``make synth UNIT=mz_fetch``
 gives 65,874 cells, 7,916.6 um2 and 34.2 ps of setup slack, on a path from

@@ -196,6 +196,10 @@ Weaknesses
   a chain of six to eight buffers on a sum bit that also drives the 32 MPU
   compares of its slot. Placement must build a buffer tree that keeps the
   request taps near the adder.
+- The top has not been synthesized with the MPU, the debug unit and the DMA.
+  A ``make synth`` run of the top was still in its ABC mapping step after 48
+  minutes, so the worst top-level paths, the cell count and the macro count of
+  the current design are not known.
 - The internal debug reset leaves one flop and reaches 798 flop resets in
   mz_debug. Its buffer tree and its recovery and removal timing are for the
   first layout to check.
