@@ -143,10 +143,9 @@ chain of sum bit 14. After the second it runs from ``op_i[1].ag`` to bit 30
 of ``dc_load_req_o[1].addr``, again through a chain of six buffers on a
 loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 
-``make synth UNIT=mz_debug`` gives
-5,916 cells, 764.0 um2, 801 flops and 618.6 ps of setup slack, from PADDR to
-PRDATA, with 2,123.3 ps of register-to-register slack. Its internal reset
-flop drives 798 flop resets.
+``make synth UNIT=mz_debug`` gives 5,916 cells, 764.0 um2, 801 flops and
+618.6 ps of setup slack, from PADDR to PRDATA, with 2,123.3 ps of
+register-to-register slack. Its internal reset flop drives 798 flop resets.
 
 The top has not been synthesized with the MPU, the debug unit and the DMA. We
 started ``make synth`` on the top at the slow corner, and after 48 minutes on
@@ -240,7 +239,7 @@ We found one failing path in the units and two thin margins in the top.
   row above is ``make synth UNIT=mz_lsu`` after that change, with the
   D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  margin, and the operand window test above brought it back.
+  margin, and after the two changes above the unit meets with 27.0 ps.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
