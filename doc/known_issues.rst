@@ -48,9 +48,9 @@ Failing tests
 Missed targets
 --------------
 
-- Timing at 2.78 ns is not met by every unit synthesized alone at the slow
-  corner. The figures, with the make target that measured each, are in the
-  implementation note.
+- Every unit synthesized alone meets 2.78 ns at the slow corner, but the whole
+  top with every unit in has not been synthesized to the end, so its worst
+  slack is not measured (see Weaknesses).
 
 Weaknesses
 ----------
@@ -135,4 +135,14 @@ Design:
 - The synchronized system reset gates data logic in mz_dtcm, and the internal
   debug reset leaves one flop and reaches about 800 flop resets in mz_debug.
   Both buffer trees are for the first layout to time.
+- mz_lsu meets 2.78 ns alone by 27 ps, and the margin depends on the buffer
+  chains that synthesis builds on the address sum bits that also feed the MPU
+  compares. Placement must keep the request connections close to the adder.
+- mz_lsu.sv holds about 830 lines and mz_fetch.sv about 700, past the 600
+  lines of logic the house style allows for one file.
+- ``make synth`` on the whole top with every unit in did not finish on this
+  machine while other jobs ran (its ABC mapping ran for over 50 minutes), so
+  the top's worst paths, cell count and macro count with the DMA, MPU and
+  debug unit are not measured. The implementation note gives the units one by
+  one and the last complete top run.
 - ``make pnr`` has not been run on the current design.
