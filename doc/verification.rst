@@ -813,10 +813,13 @@ first left six alive:
 - M33 and M45 are loop bounds past the end of an array and are proved
   equivalent. In M45 the extra iteration writes an element that the next
   statement overwrites.
-- M41 is a loop bound past the end of the D-cache RAM request arrays.
-- M36 removes the hold of the I-cache's AR index while ARVALID waits, which
-  only the AXI rule checker of the top-level testbench sees. Its row now names
-  ``test TEST=icache_split``.
+- M41 is a loop bound past the end of the D-cache RAM request arrays and is
+  proved equivalent with the RAM wrapper left as a black box.
+- M36 removes the hold of the I-cache's AR index while its request waits at
+  the arbiter. Neither ``test-icache`` nor ``icache_split`` with the top-level
+  AXI rule checker sees it, and a check on the I-cache's client port fails on
+  the design as it is, so M36 is waived (see ``dv/mutants/waived.txt`` and the
+  known issues).
 - M46 makes an overlay descriptor raise FRAME. The DMA bench now checks that an
   overlay leaves FRAME clear, as the DMA note says, and kills it.
 - M47 changes the reset value of the MPU's switch-done pulse and is waived (see

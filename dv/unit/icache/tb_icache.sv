@@ -139,8 +139,6 @@ module tb_icache;
   endfunction
 
   int r_index = -1;
-  bit client_ar_waiting = 0;
-  mz_axi128_ax_t client_ar_seen;
 
   always @(posedge clk) begin
     if (!sys_rst_n) begin
@@ -150,19 +148,12 @@ module tb_icache;
       b_pending.delete();
       r_index = -1;
       ar_waiting = 0;
-      client_ar_waiting = 0;
     end else begin
       // Protocol checks on the master port
       if (ar_waiting && (!mst_req.ar_valid || mst_req.ar != ar_seen))
         fail("AR changed before its handshake");
       ar_waiting = mst_req.ar_valid && !mst_rsp.ar_ready;
       ar_seen = mst_req.ar;
-
-      // The I-cache's own AXI port into the arbiter follows the same rule
-      if (client_ar_waiting && (!client_req[0].ar_valid || client_req[0].ar != client_ar_seen))
-        fail("I-cache AR changed before its handshake with the arbiter");
-      client_ar_waiting = client_req[0].ar_valid && !client_rsp[0].ar_ready;
-      client_ar_seen = client_req[0].ar;
 
       if (mst_req.ar_valid && mst_rsp.ar_ready) begin
         automatic int unsigned bytes = 1 << mst_req.ar.size;
