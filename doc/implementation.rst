@@ -180,6 +180,24 @@ UNIT=mz_dma`` gives 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096
 hold the burst buffer, with 747.2 ps of setup slack on the in-to-out path from
 ``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from register to register.
 
+The caches and the interrupt controller were each synthesized alone with
+``make synth UNIT=<unit>`` while they were built:
+
+============  ==========  ============================================
+Unit          Slack (ps)  Note
+============  ==========  ============================================
+mz_icache     584.6       no latch
+mz_axi_arb    245.8       after the write-range compare left the read
+                          grant path (it failed by 137 ps before)
+mz_dcache     49.5        1,054 ps register to register, 9,488 flops
+mz_irq        2,081       register to register
+============  ==========  ============================================
+
+The last ``make synth`` on the top that finished ran on the design with the
+trace register and the loop back-edge work, before the caches, DMA, interrupt
+controller, MPU and debug unit: 226,006 cells, 125,144.8 um2 and 205.4 ps of
+worst setup slack at the WC corner, on a path inside mz_loop_predict.
+
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.
 
