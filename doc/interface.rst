@@ -388,7 +388,9 @@ Interrupt registers
 The interrupt block sits at offset 0x1000 of the core-local window and only
 the core reaches it. mz_irq has 64 sources:
 
+========  ==========================  =======  ===================================
 Source    Origin                      Kind     Cleared by
+========  ==========================  =======  ===================================
 0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
 16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
 24        debug unit                  edge     entry, or W1C to IRQ_PENDING0
@@ -401,6 +403,7 @@ Source    Origin                      Kind     Cleared by
 28-31     reserved, raised only by    edge     entry, or W1C to IRQ_PENDING0
           IRQ_SET0
 32-63     irq_i[31:0]                 level    the device lowering irq_i
+========  ==========================  =======  ===================================
 
 A doorbell is pending while its A2D_PENDING bit is set, and a line source
 follows its irq_i bit one cycle later. An edge source becomes pending one cycle

@@ -134,7 +134,7 @@ Format   24:20    19:15    14:10    9:5      4:0
 =======  =======  =======  =======  =======  ==================================
 R        rd       ra       rb       fn[9:5]  fn[4:0]
 R4       rd       ra       rb       rc       fn5
-I        rd       ra       fz[14:12], imm12[11:0]
+I        rd       ra                          fz in 14:12, imm12 in 11:0
 =======  =======  =======  =======  =======  ==================================
 
 The other formats are given with their operations.
@@ -607,28 +607,28 @@ and the WFI to avoid losing a wake-up.
 Control registers
 -----------------
 
-====  ========  ===  ==============================================================
-cr    Name      RW   Contents
-====  ========  ===  ==============================================================
-0     STATUS    RW   bit 0 IE, bit 1 USER, other bits zero
-1     EPC       RW   trap return address, bits 1:0 zero
-2     CAUSE     RW   last trap cause
-3     FADDR     RW   last fault address
-4     TSTATUS   RW   STATUS before the last trap
-5     VBASE     RW   vector base, bits 10:0 zero
-6     LS0       RW   loop 0 start, bits 1:0 zero
-7     LE0       RW   loop 0 end, bits 1:0 zero
-8     LC0       RW   loop 0 count
-9     LS1       RW   loop 1 start
-10    LE1       RW   loop 1 end
-11    LC1       RW   loop 1 count
-12    AGBREV    RW   bit g selects bit-reverse mode for AGg, bits 31:8 zero
-13    ILEVEL    R    running interrupt level, 0 to 7, or 8 when none
-32+4g AGg.BASE  RW   base address
-33+4g AGg.LEN   RW   modulo length in bytes, 0 for linear
-34+4g AGg.STRD  RW   signed stride in bytes
-35+4g AGg.IDX   RW   index in bytes
-====  ========  ===  ==============================================================
+=====  ========  ===  ==============================================================
+cr     Name      RW   Contents
+=====  ========  ===  ==============================================================
+0      STATUS    RW   bit 0 IE, bit 1 USER, other bits zero
+1      EPC       RW   trap return address, bits 1:0 zero
+2      CAUSE     RW   last trap cause
+3      FADDR     RW   last fault address
+4      TSTATUS   RW   STATUS before the last trap
+5      VBASE     RW   vector base, bits 10:0 zero
+6      LS0       RW   loop 0 start, bits 1:0 zero
+7      LE0       RW   loop 0 end, bits 1:0 zero
+8      LC0       RW   loop 0 count
+9      LS1       RW   loop 1 start
+10     LE1       RW   loop 1 end
+11     LC1       RW   loop 1 count
+12     AGBREV    RW   bit g selects bit-reverse mode for AGg, bits 31:8 zero
+13     ILEVEL    R    running interrupt level, 0 to 7, or 8 when none
+32+4g  AGg.BASE  RW   base address
+33+4g  AGg.LEN   RW   modulo length in bytes, 0 for linear
+34+4g  AGg.STRD  RW   signed stride in bytes
+35+4g  AGg.IDX   RW   index in bytes
+=====  ========  ===  ==============================================================
 
 Writes to bits shown as zero are dropped, so CAUSE keeps bits 12:8 and 6:0.
 AGBREV is not a register of an address generator for the bundle rules.

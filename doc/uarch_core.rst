@@ -302,14 +302,14 @@ outside these units.
 mz_core was synthesized alone with the project flow (ASAP7, slow corner, ports
 at 30% of the period). Setup and hold are met, and no latch is inferred.
 
-=========================  ==============================================
-Item                       Result
-=========================  ==============================================
-cells, area                126,316 cells, 15,112 um2
-flops                      8,289
-worst register to register 880 ps slack, from the DE bundle register
-                           through the stall and bundle_ready_o into the
-                           fetch address
-worst register to output   190 ps slack, DMAC result of EX3 to retire_o
-worst hold                 39 ps slack
-=========================  ==============================================
+===========================  ==============================================
+Item                         Result
+===========================  ==============================================
+cells, area                  126,316 cells, 15,112 um2
+flops                        8,289
+worst register to register   880 ps slack, from the DE bundle register
+                             through the stall and bundle_ready_o into the
+                             fetch address
+worst register to output     190 ps slack, DMAC result of EX3 to retire_o
+worst hold                   39 ps slack
+===========================  ==============================================

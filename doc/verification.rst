@@ -317,215 +317,215 @@ until the next OVL_COMMIT of the region.
 Tests
 -----
 
-=================  =========================================================  ========
-Test               What it checks                                             Findings
-=================  =========================================================  ========
-lockstep_selftest  one model byte is changed, the run must fail on RD_DATA
-dram_selftest      one model byte of a stored DRAM word is changed after
-                   the clean, the DRAM compare must fail
-order_selftest     the newest stored value of a dirty DRAM byte is changed
-                   in the order list, the write-back must fail WRITE_ORDER
-boot               reset states, host writes into region 0, OVL_COMMIT,       DR-1
-                   SLVERR on the LIVE region, second commit refused, RUN,
-                   a DSP-to-AP doorbell with its message and ap_irq_o
-host_reset_values  host register values after the system reset
-isa_alu            every ALU and immediate form on edge values, fused and
-                   zero-extended immediates, dependent chains
-isa_mul            all 32x32 multiplies and their latency to a consumer
-isa_dmac           DMAC, DMACS and DMUL corners, the 2^47 sum at shifts 0     DR-11,
-                   to 63 against NumPy, back-to-back accumulators in both     DR-12
-                   slots mixed with DMUL
-isa_xsh            funnel shifts, CLS, EXTS, EXTU and chained INS
-isa_ldst           every load and store size, linear, modulo and
-                   bit-reversed AGs, two AGs in one bundle
-isa_ctrl           every branch condition both ways, J, CALL, CALLR, JR, RET
-isa_sys            LIH, MTI, MFI, fusion after LIH, MTC and MFC with dropped
-                   bits, ISYNC
-isa_loop           zero-overhead loops, nested, register counts, zero count
-isa_traps          misaligned, unmapped, privilege, illegal bundles of each
-                   kind, TRAP codes, BKPT, fetch from a LOADING region and
-                   from unmapped space, with RTE back
-dr6_store_load     every store size then every load size on the same,         DR-6
-                   overlapping and adjacent addresses, in consecutive
-                   bundles, one bundle apart and in one bundle
-dr7_ag_branch      AG post-modify in bundles with taken and not-taken         DR-7
-                   branches, and in the last bundle of a loop body that
-                   branches out
-dr9_store_offsets  every store size at every offset of a 16-byte row, the     DR-9
-                   row read back by the core and the host
-bank_conflict      worst host read latency with two core accesses per
-                   bundle, against the latency without them plus 12 cycles
-dtcm_rmw           host byte writes into words whose other bytes the core     DTCM
-                   is storing, every byte checked at the end                  RMW
-dram_smoke         stores of every size over 28 KB of DRAM, so D-cache lines  D-cache
-                   are evicted dirty and filled again, read back with two
-                   loads per bundle through misses and replays
-loop_restore       loop A is left mid-body, loop B runs, loop A's registers   loop
-                   are restored and its back edge must fetch loop A's code    buffer
-host_bursts        every burst type, size and length into the DTCM, a
-                   LOADING ITCM region and the host registers
-host_itcm_offsets  every write size at every offset of a LOADING ITCM row     DR-9
-                   from the host, the whole row compared each time, and
-                   beat pairs that merge into one row
-host_read_b2b      back-to-back read bursts without gaps
-host_errors        DECERR, SLVERR on a LIVE region, reserved offsets,
-                   partial register lanes, a burst with beats of both
-                   responses, command errors
-host_backpressure  10% BREADY and RREADY, 70% gaps, then full rate
-host_parallel      reads and writes in flight together while a program
-                   stores to the DTCM
-reset_system       system reset with the core running and traffic in          DR-1
-                   flight, a burst in the first cycle after it, boot again
-reset_core         core reset with the program storing and traffic in         DR-4
-                   flight, an access right after, every retired store found
-                   in the DTCM, RUN again
-reset_debug        debug reset with an APB transfer offered during it,        debug
-                   traffic and the program unaffected                         reset
-region4            REPART to three ways, a loop in DRAM through the one       R-5
-                   cache way left, code in region 4, a core reset and the
-                   same run again
-reset_core_dram    core reset 3,000 cycles into a 5,000-bundle program in     DR-4
-                   DRAM, larger than the I-cache, then the program again to
-                   its end
-irq_selftest_entry line 32 high in the design and low in the model, the
-                   run must fail on the illegal entry
-irq_selftest_wait  doorbell 0 pending in the model only, the run must fail
-                   on the wait bound
-irq_wfi            WFI woken by a doorbell with IE set, by irq_i with IE
-                   clear and no entry, a WFI that does not wait because a
-                   request is pending, CORE_STATUS.WFI, RETI with no
-                   running level
-irq_mailbox        both mailbox directions, where the AP rings, the
-                   handler reads the message and answers in D2A_MSG and
-                   D2A_SET, and the AP checks ap_irq_o and the answer. A
-                   doorbell rung again while still pending gives one entry
-irq_loops          48 passes over a buffered and a long loop body with
-                   LIH and consumers, a line raised 0 to 31 cycles after
-                   the pass starts. It fails unless entries landed in a
-                   body, a buffered body, the last pass, right after a
-                   back edge, right after a LOOP and between an LIH and
-                   its consumer
-irq_traps          80 passes over two bundles holding TRAP, with a line
-                   raised 0 to 19 cycles into the pass. It
-                   fails unless an entry landed on a bundle holding TRAP,
-                   which must then trap after RETI
-irq_latency        latency from irq_i, or from the accepted doorbell          DR-5
-                   write, to the first handler bundle issuing, per case:
-                   idle, doorbell, DMAC chain, load replay, stores with
-                   host traffic on the banks, preemption at all 28 level
-                   pairs, WFI, each host command running (OVL_COMMIT,
-                   OVL_LOAD, its DMA transfer under the commit that waits
-                   for it, REPART, MPU_COMMIT, DMA_ABORT), a DRAM load
-                   miss out, a handler whose first bundle stores to the
-                   DTCM behind a stream of DRAM store misses, and a DMA
-                   ping-pong chain streaming frames into the DTCM. It
-                   fails above 16 cycles, when a command case has no
-                   request inside the command's window, or when the
-                   chain did not complete four frames and end ABORTED
-irq_random         the random programs with eight sources at shuffled
-                   priorities, handlers that save their state on a stack
-                   and use a loop, an AG and LIH before RETI, software
-                   interrupts and priority rewrites, under a storm of
-                   lines and doorbells
-irq_core_reset     core reset during a storm with nested handlers, RUN
-                   again
-mpu_faults         set 1 written by the core, MPU_COMMIT while a loop
-                   runs from its buffer in a granule the new set cannot
-                   execute, overlapping regions, store faults in slot 1
-                   and slot 2 as supervisor, user loads, stores and
-                   fetches, an AG access refused with its INDEX kept, a
-                   fused constant from an earlier LIH and from one in
-                   the faulting bundle, and host writes to both sets. The
-                   trap log is checked against the rules by hand
-mpu_random         15 random regions of set 1 over a 2 KB window, some
-                   empty or disabled, committed by the AP, then a load or
-                   store at both ends of every granule as supervisor and
-                   as user, each resumed after its trap
-debug_session      halt, registers and DPC read against the model,
-                   debugger writes followed by the model, a refused
-                   write of ILEVEL, three steps, a breakpoint hit on two
-                   passes, a load watchpoint, TCM writes and reads, BKPT
-                   with BKPT_EN, all in lockstep
-debug_wfi          a halt ends a WFI wait, DPC and CORE_STATUS while
-                   halted, and RESUME goes on after the WFI
-debug_reset_halted debug reset with the core halted, AP traffic on and a
-                   MEM_DATA write in flight, DSTATUS read in the first
-                   cycle after. The word must hold its old or its new
-                   value and the window must match the model
-straight           2,000 random bundles of every slot pattern, crossing
-                   blocks and lines, timed
-branch_cost        three-bundle loop closed by a taken branch whose target
-                   crosses a block, extra cycles per taken branch timed
-straight_dram      the straight kernel placed in DRAM and run twice, the
-                   second pass timed from a warm I-cache
-branch_cost_dram   the branch_cost loop placed in DRAM at the same block
-                   offset, timed after two passes
-call_return        calls from two sites into one function, fails when a
-                   predicted call or return costs more than one cycle
-loop_cost          nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
-                   start offset, the inner loop set up on every outer pass,
-                   fails on any cycle lost at a back edge. Then loops with
-                   register counts, with a branch that mispredicts in EX1
-                   and with a jump in a buffered body, failing on any cycle
-                   lost at a loop exit or at a jump after its first pass
-random             constrained random programs of about 600 bundles with
-                   branches, counted backward loops, calls, AGs and traps
-fir64              the FIR kernel, timed and checked against NumPy
-imdct              a 64-point IMDCT by direct sums with nested loops,
-                   checked against NumPy
-dram_data          every load and store size on DRAM lines, dirty victims
-                   in one set, a 32 KB sweep, a clean and invalidate walk
-                   polled to its end, DRAM compared after it and after the
-                   core-reset clean
-fir64_dram         the FIR kernel on DRAM buffers, run twice with the
-                   second pass timed, outputs read from DRAM
-imdct_dram         the IMDCT on DRAM buffers, the same way
-random_dram        random programs with half of the window accesses and
-                   two AG buffers in DRAM, sometimes a generator that
-                   misses on every access, DRAM compared after the reset
-icache_split       a bundle split over two DRAM lines, the second line        fetch
-                   invalidated by the core while its fill is in flight and    side
-                   changed in DRAM, the new word must retire
-icache_repart      REPART to one way while fills into every way are in        DR-3,
-                   flight, region 4 loaded and committed, REPART refused      R-5
-                   with the PC in region 4, a core reset, then code in
-                   region 4 run again
-icache_errors      a failing demand block traps FETCH_BUS precisely once      DR-2
-                   and its replay runs, a failing prefetch is dropped and
-                   the line fetched again without a trap
-dcache_errors      a failing load fill traps LOAD_BUS once, a failing         DR-2,
-                   store-miss fill and write-back show in DC_ERR with         R-4
-                   their line, then four fills open at once
-dcache_walk        a CLEAN walk written while the store-miss fills of its     R-1
-                   lines are out, DRAM compared as soon as BUSY falls
-dcache_r1          a DRAM load misses, and while its fill is out the AXI      R-1
-                   memory (four rounds) or a DMA write (one round) changes
-                   the line and the interrupt arrives, in the cycle the
-                   fill is accepted or up to 20 cycles apart.
-                   The handler invalidates the line, waits for BUSY to
-                   fall and reads it, and must read the new data, as must
-                   the replayed load. Fills return the data of the AR
-                   cycle, and every entry must come before the fill can
-                   return
-dcache_reset       core reset with dirty lines, store misses and a load       DR-4
-                   miss in flight, DRAM compared, run and reset again
-dma_pingpong       eight 1,920-byte frames from DRAM into two DTCM
-                   buffers by linked descriptors with FRAME and WAIT,
-                   each frame summed, the channel aborted in WAIT
-dma_overlay        an overlay first run from DRAM, then replaced in DRAM,     DR-1
-                   an OVL_LOAD failing half way and its commit failing
-                   with TRANSFER, a second load and commit, then the
-                   region and the DRAM image must both run the new code
-dma_abort_commit   DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,     DR-1,
-                   the channel loads the region again, REPART refused         DR-3
-                   while a transfer into region 4 is open
-dma_abort_bank     channel 0 aborted while channel 1 bursts to the same
-                   banks and channel 2 writes to DRAM, the landed prefix
-                   of channel 0 matches BYTES, the rest unchanged
-overlay_playback   a playback kernel on ping-pong DMA frames, run alone and   DR-1
-                   again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
-                   fails above 5 % slowdown or on differing checksums
-=================  =========================================================  ========
+=====================  =========================================================  ========
+Test                   What it checks                                             Findings
+=====================  =========================================================  ========
+lockstep_selftest      one model byte is changed, the run must fail on RD_DATA
+dram_selftest          one model byte of a stored DRAM word is changed after
+                       the clean, the DRAM compare must fail
+order_selftest         the newest stored value of a dirty DRAM byte is changed
+                       in the order list, the write-back must fail WRITE_ORDER
+boot                   reset states, host writes into region 0, OVL_COMMIT,       DR-1
+                       SLVERR on the LIVE region, second commit refused, RUN,
+                       a DSP-to-AP doorbell with its message and ap_irq_o
+host_reset_values      host register values after the system reset
+isa_alu                every ALU and immediate form on edge values, fused and
+                       zero-extended immediates, dependent chains
+isa_mul                all 32x32 multiplies and their latency to a consumer
+isa_dmac               DMAC, DMACS and DMUL corners, the 2^47 sum at shifts 0     DR-11,
+                       to 63 against NumPy, back-to-back accumulators in both     DR-12
+                       slots mixed with DMUL
+isa_xsh                funnel shifts, CLS, EXTS, EXTU and chained INS
+isa_ldst               every load and store size, linear, modulo and
+                       bit-reversed AGs, two AGs in one bundle
+isa_ctrl               every branch condition both ways, J, CALL, CALLR, JR, RET
+isa_sys                LIH, MTI, MFI, fusion after LIH, MTC and MFC with dropped
+                       bits, ISYNC
+isa_loop               zero-overhead loops, nested, register counts, zero count
+isa_traps              misaligned, unmapped, privilege, illegal bundles of each
+                       kind, TRAP codes, BKPT, fetch from a LOADING region and
+                       from unmapped space, with RTE back
+dr6_store_load         every store size then every load size on the same,         DR-6
+                       overlapping and adjacent addresses, in consecutive
+                       bundles, one bundle apart and in one bundle
+dr7_ag_branch          AG post-modify in bundles with taken and not-taken         DR-7
+                       branches, and in the last bundle of a loop body that
+                       branches out
+dr9_store_offsets      every store size at every offset of a 16-byte row, the     DR-9
+                       row read back by the core and the host
+bank_conflict          worst host read latency with two core accesses per
+                       bundle, against the latency without them plus 12 cycles
+dtcm_rmw               host byte writes into words whose other bytes the core     DTCM
+                       is storing, every byte checked at the end                  RMW
+dram_smoke             stores of every size over 28 KB of DRAM, so D-cache lines  D-cache
+                       are evicted dirty and filled again, read back with two
+                       loads per bundle through misses and replays
+loop_restore           loop A is left mid-body, loop B runs, loop A's registers   loop
+                       are restored and its back edge must fetch loop A's code    buffer
+host_bursts            every burst type, size and length into the DTCM, a
+                       LOADING ITCM region and the host registers
+host_itcm_offsets      every write size at every offset of a LOADING ITCM row     DR-9
+                       from the host, the whole row compared each time, and
+                       beat pairs that merge into one row
+host_read_b2b          back-to-back read bursts without gaps
+host_errors            DECERR, SLVERR on a LIVE region, reserved offsets,
+                       partial register lanes, a burst with beats of both
+                       responses, command errors
+host_backpressure      10% BREADY and RREADY, 70% gaps, then full rate
+host_parallel          reads and writes in flight together while a program
+                       stores to the DTCM
+reset_system           system reset with the core running and traffic in          DR-1
+                       flight, a burst in the first cycle after it, boot again
+reset_core             core reset with the program storing and traffic in         DR-4
+                       flight, an access right after, every retired store found
+                       in the DTCM, RUN again
+reset_debug            debug reset with an APB transfer offered during it,        debug
+                       traffic and the program unaffected                         reset
+region4                REPART to three ways, a loop in DRAM through the one       R-5
+                       cache way left, code in region 4, a core reset and the
+                       same run again
+reset_core_dram        core reset 3,000 cycles into a 5,000-bundle program in     DR-4
+                       DRAM, larger than the I-cache, then the program again to
+                       its end
+irq_selftest_entry     line 32 high in the design and low in the model, the
+                       run must fail on the illegal entry
+irq_selftest_wait      doorbell 0 pending in the model only, the run must fail
+                       on the wait bound
+irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
+                       clear and no entry, a WFI that does not wait because a
+                       request is pending, CORE_STATUS.WFI, RETI with no
+                       running level
+irq_mailbox            both mailbox directions, where the AP rings, the
+                       handler reads the message and answers in D2A_MSG and
+                       D2A_SET, and the AP checks ap_irq_o and the answer. A
+                       doorbell rung again while still pending gives one entry
+irq_loops              48 passes over a buffered and a long loop body with
+                       LIH and consumers, a line raised 0 to 31 cycles after
+                       the pass starts. It fails unless entries landed in a
+                       body, a buffered body, the last pass, right after a
+                       back edge, right after a LOOP and between an LIH and
+                       its consumer
+irq_traps              80 passes over two bundles holding TRAP, with a line
+                       raised 0 to 19 cycles into the pass. It
+                       fails unless an entry landed on a bundle holding TRAP,
+                       which must then trap after RETI
+irq_latency            latency from irq_i, or from the accepted doorbell          DR-5
+                       write, to the first handler bundle issuing, per case:
+                       idle, doorbell, DMAC chain, load replay, stores with
+                       host traffic on the banks, preemption at all 28 level
+                       pairs, WFI, each host command running (OVL_COMMIT,
+                       OVL_LOAD, its DMA transfer under the commit that waits
+                       for it, REPART, MPU_COMMIT, DMA_ABORT), a DRAM load
+                       miss out, a handler whose first bundle stores to the
+                       DTCM behind a stream of DRAM store misses, and a DMA
+                       ping-pong chain streaming frames into the DTCM. It
+                       fails above 16 cycles, when a command case has no
+                       request inside the command's window, or when the
+                       chain did not complete four frames and end ABORTED
+irq_random             the random programs with eight sources at shuffled
+                       priorities, handlers that save their state on a stack
+                       and use a loop, an AG and LIH before RETI, software
+                       interrupts and priority rewrites, under a storm of
+                       lines and doorbells
+irq_core_reset         core reset during a storm with nested handlers, RUN
+                       again
+mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
+                       runs from its buffer in a granule the new set cannot
+                       execute, overlapping regions, store faults in slot 1
+                       and slot 2 as supervisor, user loads, stores and
+                       fetches, an AG access refused with its INDEX kept, a
+                       fused constant from an earlier LIH and from one in
+                       the faulting bundle, and host writes to both sets. The
+                       trap log is checked against the rules by hand
+mpu_random             15 random regions of set 1 over a 2 KB window, some
+                       empty or disabled, committed by the AP, then a load or
+                       store at both ends of every granule as supervisor and
+                       as user, each resumed after its trap
+debug_session          halt, registers and DPC read against the model,
+                       debugger writes followed by the model, a refused
+                       write of ILEVEL, three steps, a breakpoint hit on two
+                       passes, a load watchpoint, TCM writes and reads, BKPT
+                       with BKPT_EN, all in lockstep
+debug_wfi              a halt ends a WFI wait, DPC and CORE_STATUS while
+                       halted, and RESUME goes on after the WFI
+debug_reset_halted     debug reset with the core halted, AP traffic on and a
+                       MEM_DATA write in flight, DSTATUS read in the first
+                       cycle after. The word must hold its old or its new
+                       value and the window must match the model
+straight               2,000 random bundles of every slot pattern, crossing
+                       blocks and lines, timed
+branch_cost            three-bundle loop closed by a taken branch whose target
+                       crosses a block, extra cycles per taken branch timed
+straight_dram          the straight kernel placed in DRAM and run twice, the
+                       second pass timed from a warm I-cache
+branch_cost_dram       the branch_cost loop placed in DRAM at the same block
+                       offset, timed after two passes
+call_return            calls from two sites into one function, fails when a
+                       predicted call or return costs more than one cycle
+loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
+                       start offset, the inner loop set up on every outer pass,
+                       fails on any cycle lost at a back edge. Then loops with
+                       register counts, with a branch that mispredicts in EX1
+                       and with a jump in a buffered body, failing on any cycle
+                       lost at a loop exit or at a jump after its first pass
+random                 constrained random programs of about 600 bundles with
+                       branches, counted backward loops, calls, AGs and traps
+fir64                  the FIR kernel, timed and checked against NumPy
+imdct                  a 64-point IMDCT by direct sums with nested loops,
+                       checked against NumPy
+dram_data              every load and store size on DRAM lines, dirty victims
+                       in one set, a 32 KB sweep, a clean and invalidate walk
+                       polled to its end, DRAM compared after it and after the
+                       core-reset clean
+fir64_dram             the FIR kernel on DRAM buffers, run twice with the
+                       second pass timed, outputs read from DRAM
+imdct_dram             the IMDCT on DRAM buffers, the same way
+random_dram            random programs with half of the window accesses and
+                       two AG buffers in DRAM, sometimes a generator that
+                       misses on every access, DRAM compared after the reset
+icache_split           a bundle split over two DRAM lines, the second line        fetch
+                       invalidated by the core while its fill is in flight and    side
+                       changed in DRAM, the new word must retire
+icache_repart          REPART to one way while fills into every way are in        DR-3,
+                       flight, region 4 loaded and committed, REPART refused      R-5
+                       with the PC in region 4, a core reset, then code in
+                       region 4 run again
+icache_errors          a failing demand block traps FETCH_BUS precisely once      DR-2
+                       and its replay runs, a failing prefetch is dropped and
+                       the line fetched again without a trap
+dcache_errors          a failing load fill traps LOAD_BUS once, a failing         DR-2,
+                       store-miss fill and write-back show in DC_ERR with         R-4
+                       their line, then four fills open at once
+dcache_walk            a CLEAN walk written while the store-miss fills of its     R-1
+                       lines are out, DRAM compared as soon as BUSY falls
+dcache_r1              a DRAM load misses, and while its fill is out the AXI      R-1
+                       memory (four rounds) or a DMA write (one round) changes
+                       the line and the interrupt arrives, in the cycle the
+                       fill is accepted or up to 20 cycles apart.
+                       The handler invalidates the line, waits for BUSY to
+                       fall and reads it, and must read the new data, as must
+                       the replayed load. Fills return the data of the AR
+                       cycle, and every entry must come before the fill can
+                       return
+dcache_reset           core reset with dirty lines, store misses and a load       DR-4
+                       miss in flight, DRAM compared, run and reset again
+dma_pingpong           eight 1,920-byte frames from DRAM into two DTCM
+                       buffers by linked descriptors with FRAME and WAIT,
+                       each frame summed, the channel aborted in WAIT
+dma_overlay            an overlay first run from DRAM, then replaced in DRAM,     DR-1
+                       an OVL_LOAD failing half way and its commit failing
+                       with TRANSFER, a second load and commit, then the
+                       region and the DRAM image must both run the new code
+dma_abort_commit       DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,     DR-1,
+                       the channel loads the region again, REPART refused         DR-3
+                       while a transfer into region 4 is open
+dma_abort_bank         channel 0 aborted while channel 1 bursts to the same
+                       banks and channel 2 writes to DRAM, the landed prefix
+                       of channel 0 matches BYTES, the rest unchanged
+overlay_playback       a playback kernel on ping-pong DMA frames, run alone and   DR-1
+                       again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
+                       fails above 5 % slowdown or on differing checksums
+=====================  =========================================================  ========
 
 The findings are those of the design review. DTCM RMW, loop buffer and debug
 reset are the later cases on read-modify-write atomicity, loop buffers restored
@@ -727,43 +727,43 @@ build host with every unit in the top. The lockstep suite ends with 118
 passed, 0 failed and one listed known issue (``random_mixed`` seed 2), and
 every unit test passes.
 
-====================================  ===========================  ============================
-Measurement                           Result                       Target
-====================================  ===========================  ============================
-fir64 kernel, seeds 1 and 2           18,755 cycles, 3.49 MACs     at least 2.5 MACs per
-                                      per cycle                    cycle, at most 26,215 cycles
-fir64_dram kernel, second pass,       19,424 and 19,296 cycles,    none
+====================================  ==============================  ============================
+Measurement                           Result                          Target
+====================================  ==============================  ============================
+fir64 kernel, seeds 1 and 2           18,755 cycles, 3.49 MACs        at least 2.5 MACs per
+                                      per cycle                       cycle, at most 26,215 cycles
+fir64_dram kernel, second pass,       19,424 and 19,296 cycles,       none
 seeds 1 and 2                         3.37 and 3.40 MACs per cycle
-straight, seeds 1 and 2               1.000 bundles per cycle      1.0
-straight_dram, warm I-cache           1.000 bundles per cycle      1.0
-branch_cost, after two passes         0.50 extra cycles per taken  at most 1
+straight, seeds 1 and 2               1.000 bundles per cycle         1.0
+straight_dram, warm I-cache           1.000 bundles per cycle         1.0
+branch_cost, after two passes         0.50 extra cycles per taken     at most 1
                                       branch
-branch_cost_dram, after two passes    0.50 extra cycles per taken  at most 1
+branch_cost_dram, after two passes    0.50 extra cycles per taken     at most 1
                                       branch
-call_return, after two passes         0.00 extra cycles per taken  at most 1
+call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
-loop_cost, seeds 1 and 2              0.000 extra cycles per back  no bubble at loop end
+loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
                                       edge, 0 at 144 loop exits
-imdct and imdct_dram kernels          2,177 cycles                 none
-overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown     at most 5%
-irq_latency, idle, DMAC chain, load   7 cycles in every case       at most 16
+imdct and imdct_dram kernels          2,177 cycles                    none
+overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
+irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
 replay, stores, 28 preemption pairs,
 WFI, every host command, its DMA
 transfer, a DRAM load miss, DRAM
 store misses (DR-5), a DMA stream
-irq_latency, doorbell                 9 cycles from the accepted   at most 16
+irq_latency, doorbell                 9 cycles from the accepted      at most 16
                                       write
-dcache_r1                             new data read in all 5       new data
+dcache_r1                             new data read in all 5          new data
                                       rounds, entry 7 cycles after
                                       the request
-irq_random, seeds 1 to 5              in lockstep, up to 5 levels  in lockstep
+irq_random, seeds 1 to 5              in lockstep, up to 5 levels     in lockstep
                                       deep
-mpu_random, seeds 1 to 4              in lockstep                  in lockstep
-debug_reset_halted, seeds 1 to 3      the write in flight lands    old or new value
+mpu_random, seeds 1 to 4              in lockstep                     in lockstep
+debug_reset_halted, seeds 1 to 3      the write in flight lands       old or new value
                                       whole or not at all
-random_mixed, seeds 1, 3, 4 and 5     in lockstep, every memory    in lockstep
+random_mixed, seeds 1, 3, 4 and 5     in lockstep, every memory       in lockstep
                                       check equal
-====================================  ===========================  ============================
+====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
 record less four (EX1, EX2, EX3 and the trace register), because the trace
