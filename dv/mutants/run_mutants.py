@@ -147,12 +147,20 @@ def main():
     work = (ROOT / args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
-    # Baseline: each test must pass on the unmutated tree first
+    # Baseline: each test must pass on the unmutated tree first. Each test has
+    # a build folder of its own, so the baselines run side by side.
     base = work / "baseline"
     make_copy(base)
-    for test in sorted({row["test"] for row in rows if row["id"] not in equivalent}):
-        if run(["make"] + test.split() + ["BUILD=build"], base, base / f"{test.replace(' ', '_')}.log") != 0:
-            sys.exit(f"mutants: baseline {test} fails, see {base}/{test}.log")
+    tests = sorted({row["test"] for row in rows if row["id"] not in equivalent})
+
+    def baseline(test):
+        name = test.replace(" ", "_").replace("=", "_")
+        return test, run(["make"] + test.split() + [f"BUILD=build/{name}"], base, base / f"{name}.log")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, status in pool.map(baseline, tests):
+            if status != 0:
+                sys.exit(f"mutants: baseline {test} fails, see {base}")
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
