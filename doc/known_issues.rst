@@ -38,12 +38,7 @@ Missing or incomplete features
 Failing tests
 -------------
 
-- ``random_mixed`` seed 2 stops on the assertion ``inner_count_above_zero`` of
-  mz_loop_predict at about cycle 25,860, in a LOOP0 body with a register count
-  of 3 run from DRAM at 0x8001_01F8 after REPART and two overlay commits. The
-  model and the design agree up to that bundle. Seeds 11 and 19 stop in the same
-  way. The fetch-side loop copy is wrong in a case that no directed test
-  reaches, and the cause has not been traced.
+No test in the suite is known to fail.
 
 Missed targets
 --------------
@@ -125,7 +120,9 @@ Design:
 - A register loop count of 1024 or more, or one no larger than the back edges
   fetch predicted before the LOOP committed, stays unknown to fetch and costs
   one repair of about five cycles at the loop exit. So does the exit of a loop
-  whose register count had not reached fetch when a branch in it mispredicted.
+  whose register count had not reached fetch when a branch in it mispredicted,
+  and of one whose register count reached fetch in the cycle before a dropped
+  block restored an older checkpoint.
 - An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the

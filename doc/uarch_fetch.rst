@@ -357,8 +357,8 @@ looked up the words behind it is handled as follows:
   word for it in parallel, using the low two length bits where the others are
   zero, and picks the set-up word afterwards. This keeps the 13-bit length
   out of the path from the response to the queue.
-- The count and valid bit of each loop travel with the block into F2, and a
-  dropped block or a failed E check restores them.
+- The count, valid and known bits of each loop travel with the block into F2,
+  and a dropped block or a failed E check restores them.
 
 A count that fetch does not know still counts the back edges it predicts, down
 from zero, so that a later register count can be set against them.
@@ -412,7 +412,9 @@ cycle, so it adds no logic behind the next-state mux of the count. It is
 taken only in a cycle in which the count stays or goes one edge down. In any
 other cycle (an EX1 restore, a cancelled block) the count is held and taken
 later. A commit redirect drops it, because its restore already holds it, and
-so does a new set-up of the loop.
+so does a new set-up of the loop. A cancelled block whose checkpoint predates
+the subtraction restores the count as unknown, because the checkpoint holds
+the edge count of that time with its known bit clear.
 
 Loop buffers
 ~~~~~~~~~~~~

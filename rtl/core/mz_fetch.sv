@@ -42,7 +42,7 @@ module mz_fetch #(
   localparam int unsigned BlockIdxWidth = $clog2(BlockWords);
   localparam int unsigned CreditWidth = CountWidth + 2;
   localparam int unsigned StackPtrWidth = $clog2(Cfg.return_stack_entries);
-  localparam int unsigned LoopCheckpointWidth = 22;
+  localparam int unsigned LoopCheckpointWidth = 24;
 
   typedef mz_fetch_pkg::word_addr_t word_addr_t;
   typedef mz_fetch_pkg::port_e port_e;

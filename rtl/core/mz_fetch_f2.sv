@@ -16,7 +16,7 @@ module mz_fetch_f2
     localparam int unsigned PushWidth = mz_fetch_pkg::PushWidth,
     localparam int unsigned BlockIdxWidth = mz_fetch_pkg::BlockIdxWidth,
     localparam int unsigned StackPtrWidth = $clog2(Cfg.return_stack_entries),
-    localparam int unsigned LoopCheckpointWidth = 22
+    localparam int unsigned LoopCheckpointWidth = 24
 ) (
     input logic clk_i,
     // The assertions sample rst_ni in disable iff, which Verilator counts as a

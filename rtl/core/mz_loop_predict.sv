@@ -9,7 +9,7 @@ module mz_loop_predict #(
     localparam int unsigned WordAddrWidth = mz_pkg::AddrWidth - 2,
     localparam int unsigned NumLoops = 2,
     localparam int unsigned LoopCountWidth = 10,
-    localparam int unsigned CheckpointWidth = NumLoops * (LoopCountWidth + 1)
+    localparam int unsigned CheckpointWidth = NumLoops * (LoopCountWidth + 2)
 ) (
     input logic clk_i,
     // The assertions sample rst_ni in disable iff, which Verilator counts as a
@@ -301,9 +301,11 @@ module mz_loop_predict #(
   // holds the set-up, because the block follows it.
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
-      checkpoint_o[n*(LoopCountWidth+1)+:LoopCountWidth+1] = {valid_q[n], count_q[n]};
+      checkpoint_o[n*(LoopCountWidth+2)+:LoopCountWidth+2] = {valid_q[n], known_q[n], count_q[n]};
       if (write_setup[n]) begin
-        checkpoint_o[n*(LoopCountWidth+1)+:LoopCountWidth+1] = {new_valid[n], new_count[n]};
+        checkpoint_o[n*(LoopCountWidth+2)+:LoopCountWidth+2] = {
+          new_valid[n], new_known[n], new_count[n]
+        };
       end
     end
   end
@@ -394,8 +396,11 @@ module mz_loop_predict #(
         end
       end
     end else if (cancel_i) begin
+      // The known bit is restored with the count, because a register count
+      // taken since the checkpoint was set against the edges of that time.
+      // The register count is then lost, and EX2 repairs the exit.
       for (int n = 0; n < NumLoops; n++) begin
-        {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+        {valid_d[n], known_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+2)+:LoopCountWidth+2];
       end
     end else begin
       for (int n = 0; n < NumLoops; n++) begin
@@ -411,7 +416,8 @@ module mz_loop_predict #(
             count_d[n] = new_count[n] - count_t'(1);
           end
         end else if (undo[n]) begin
-          {valid_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+1)+:LoopCountWidth+1];
+          {valid_d[n], known_d[n], count_d[n]} =
+              checkpoint_i[n*(LoopCountWidth+2)+:LoopCountWidth+2];
         end else if (self_mark_o && (self_loop == n[0]) && stale_candidate[n]) begin
           steps[n]   = 1'b1;
           count_d[n] = take_step[n] ? left_step[n].count : count_q[n] - count_t'(1);
