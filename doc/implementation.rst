@@ -168,9 +168,10 @@ them in two ways, neither of which adds a cycle to any fetch path:
   low length bits and picks the set-up word afterwards, so the 13-bit length
   add and its compares left the path.
 
-With both changes, ``make synth UNIT=mz_fetch`` gives 85,847 cells,
+With both changes, ``make synth UNIT=mz_fetch`` gave 85,847 cells,
 10,058.6 um2, 6,610 flops and 36.6 ps of setup slack with no failing
-endpoint. The worst path now runs from register to register, from the last
+endpoint. After the loop checkpoint gained its known bit it gives 85,510
+cells and 80.5 ps of setup slack on the same worst path. The worst path now runs from register to register, from the last
 word of a loop in mz_loop_predict through the F1 lookup and the F1 predecode
 of a buffered set-up into the last-word register (53 cells). The worst path
 from ``itcm_rsp_i`` meets by 65.4 ps and ends at the same register.

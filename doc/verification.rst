@@ -723,9 +723,11 @@ Results
 -------
 
 These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host with every unit in the top. The lockstep suite ends with 118
-passed, 0 failed and one listed known issue (``random_mixed`` seed 2), and
-every unit test passes.
+build host with every unit in the top, before the loop checkpoint repair.
+The lockstep suite ended with 118 passed, 0 failed and one listed known issue
+(``random_mixed`` seed 2, the loop checkpoint), and every unit test passed.
+After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch unit test
+and the loop tests passed, and the known-failure list is empty.
 
 ====================================  ==============================  ============================
 Measurement                           Result                          Target
@@ -761,7 +763,7 @@ irq_random, seeds 1 to 5              in lockstep, up to 5 levels     in lockste
 mpu_random, seeds 1 to 4              in lockstep                     in lockstep
 debug_reset_halted, seeds 1 to 3      the write in flight lands       old or new value
                                       whole or not at all
-random_mixed, seeds 1, 3, 4 and 5     in lockstep, every memory       in lockstep
+random_mixed, seeds 1 to 5            in lockstep, every memory       in lockstep
                                       check equal
 ====================================  ==============================  ============================
 
@@ -777,8 +779,10 @@ at the rate four MSHRs allow. ``dcache_r1`` fails with RD_DATA when the
 handler's invalidate is left out.
 
 Seeds 6 to 25 of ``random_mixed`` and ``reset_mixed_core`` also ran once, by
-hand. The loop predictor assertion stopped ``random_mixed`` at seeds 11 and 19
-and ``reset_mixed_core`` at seed 11, and the other runs passed.
+hand. Before the loop checkpoint repair the loop predictor assertion stopped
+``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
+because a block that F2 dropped restored a loop's count without its known
+bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
 Mutation
 --------
