@@ -150,3 +150,8 @@ Design:
   debug unit are not measured. The implementation note gives the units one by
   one and the last complete top run.
 - ``make pnr`` has not been run on the current design.
+- With every unit in the top, the requirements add coverage and formal targets
+  to CI. Neither exists yet. A run of ``.ci/run`` on a clean clone took 26
+  minutes on 8 cores (lint, ``make test``, elab and the 53 mutation rows, with
+  two equivalence proofs run again because their fingerprints were not yet
+  recorded), and takes longer on fewer cores.
