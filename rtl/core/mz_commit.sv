@@ -452,63 +452,54 @@ module mz_commit
     end
   end
 
+  // Next loop registers, from a committed loop update or an MTC
+  addr_t [NumLoops-1:0] loop_start_next;
+  addr_t [NumLoops-1:0] loop_end_next;
+  word_t [NumLoops-1:0] loop_count_next;
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      loop_start_next[n] = loop_start_q[n];
+      loop_end_next[n]   = loop_end_q[n];
+      loop_count_next[n] = loop_count_q[n];
+      if (commit_o && loop_we[n]) begin
+        loop_start_next[n] = loop_start_d[n];
+        loop_end_next[n]   = loop_end_d[n];
+        loop_count_next[n] = loop_count_d[n];
+      end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
+        loop_start_next[n] = mtc_data;
+      end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
+        loop_end_next[n] = mtc_data;
+      end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
+        loop_count_next[n] = mtc_data;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_start_q <= '0;
       loop_end_q   <= '0;
       loop_count_q <= '0;
-    end else if (commit_o || dbg_cr_we) begin
-      for (int n = 0; n < NumLoops; n++) begin
-        if (commit_o && loop_we[n]) begin
-          loop_start_q[n] <= loop_start_d[n];
-          loop_end_q[n]   <= loop_end_d[n];
-          loop_count_q[n] <= loop_count_d[n];
-        end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
-          loop_start_q[n] <= mtc_data;
-        end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
-          loop_end_q[n] <= mtc_data;
-        end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
-          loop_count_q[n] <= mtc_data;
-        end
-      end
+    end else begin
+      loop_start_q <= loop_start_next;
+      loop_end_q   <= loop_end_next;
+      loop_count_q <= loop_count_next;
     end
   end
 
   // FETCH LOOP STATE
-  // A commit redirect carries the loop registers after its bundle, so they
-  // repeat the register update above. The register count of a LOOP that
-  // commits without a redirect follows one cycle later, from the registers.
-  addr_t [NumLoops-1:0] fetch_start;
-  addr_t [NumLoops-1:0] fetch_end;
-  word_t [NumLoops-1:0] fetch_count;
-
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      fetch_start[n] = loop_start_q[n];
-      fetch_end[n]   = loop_end_q[n];
-      fetch_count[n] = loop_count_q[n];
-      if (commit_o && loop_we[n]) begin
-        fetch_start[n] = loop_start_d[n];
-        fetch_end[n]   = loop_end_d[n];
-        fetch_count[n] = loop_count_d[n];
-      end else if (own_we && (cr_sel == CrLs0 + CrIdxWidth'(3 * n))) begin
-        fetch_start[n] = mtc_data;
-      end else if (own_we && (cr_sel == CrLe0 + CrIdxWidth'(3 * n))) begin
-        fetch_end[n] = mtc_data;
-      end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
-        fetch_count[n] = mtc_data;
-      end
-    end
-  end
-
+  // A commit redirect carries the loop registers after its bundle. The
+  // register count of a LOOP that commits without a redirect follows one
+  // cycle later, from the registers.
   always_comb begin
     fetch_loop_o = '0;
     fetch_loop_o.counts = 1'b1;
     fetch_loop_o.regs = 1'b1;
     for (int n = 0; n < NumLoops; n++) begin
-      fetch_loop_o.count[n] = fetch_loop_count(fetch_count[n]);
-      fetch_loop_o.start[n] = fetch_start[n];
-      fetch_loop_o.end_addr[n] = fetch_end[n];
+      fetch_loop_o.count[n] = fetch_loop_count(loop_count_next[n]);
+      fetch_loop_o.start[n] = loop_start_next[n];
+      fetch_loop_o.end_addr[n] = loop_end_next[n];
     end
   end
 
