@@ -591,10 +591,6 @@ MPU_COMMIT against a bundle in EX2            the bundle is checked against the 
                                               switch follows it and every younger bundle is
                                               fetched again
 core or host write to the active MPU set      dropped
-MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the
-                                              switch follows it and every younger bundle is
-                                              fetched again
-core or host write to the active MPU set       dropped
 core and host writes to one MPU register in   the host write is kept
 one cycle
 core store to the MPU shadow set still in     checked against the set that is active when it

@@ -441,6 +441,16 @@ mpu_random             15 random regions of set 1 over a 2 KB window, some
                        empty or disabled, committed by the AP, then a load or
                        store at both ends of every granule as supervisor and
                        as user, each resumed after its trap
+debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
+                       in CORE_STATUS, data, immediate and control register
+                       reads and writes with their dropped bits, reserved and
+                       read-only registers refused, TCM write and read over
+                       APB with MEM_ADDR increment, an unmapped MEM_ADDR,
+                       resume, all in lockstep
+debug_break            a breakpoint taken before its bundle on two passes, a
+                       write watchpoint that halts after the store commits,
+                       counters held while halted, a counter wrap and its
+                       overflow bit, all in lockstep
 debug_session          halt, registers and DPC read against the model,
                        debugger writes followed by the model, a refused
                        write of ILEVEL, three steps, a breakpoint hit on two
