@@ -13,6 +13,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) 
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
+.PHONY: coverage
 
 all: lint test elab
 
@@ -55,6 +56,14 @@ test-top:
 # Lockstep subset for the mutants of the core pipeline
 test-core:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --suite dv/tests/core_smoke.txt
+
+# COVERAGE
+# The runs share make's -j count, or take every core when make has none
+COVERAGE_JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
+
+coverage:
+	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --coverage --jobs $(COVERAGE_JOBS)
+	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD))/coverage
 
 # ELABORATION CHECK
 elab:

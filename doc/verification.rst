@@ -784,6 +784,53 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
+Code coverage
+-------------
+
+``make coverage`` builds the top-level testbench a second time in
+``$BUILD/coverage`` with Verilator's line coverage (``--coverage-line``) and
+runs the whole lockstep suite on it. Only the RTL is counted, because
+``dv/coverage/scope.vlt`` turns coverage off for the testbench files, and the C
+model has none. Each run writes its own ``coverage.dat``. The runner merges
+them with ``verilator_coverage`` into ``coverage.dat`` and an lcov file
+(``coverage.info``), and ``dv/coverage/report.py`` gives the figures per unit
+(the folder under ``rtl/``) and in total. ``--files`` adds a line per file.
+
+The line figure counts source lines that hold a coverage point. The branch
+figure counts the points that verilator_coverage writes as lcov branches,
+which are the arms of every ``if``, ``case`` and ``?:`` together with the
+statement blocks that share a line with them. A point inside a module that is
+instantiated several times counts once, with the hits of every instance
+added. Concurrent assertions carry no line points.
+
+The targets are:
+
+- 90% of the lines and 90% of the branches in total, after exclusions
+- every cover point of the test plan hit at least once in the suite
+
+The unit testbenches are not part of the figures.
+
+Exclusions and misses
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds the code that no test can reach in the
+top level, one range per line with the text of its first line and the reason::
+
+   rtl/core/mz_decode.sv:410-412 "default: begin" the case is full, so no opcode reaches it
+
+The report fails when the first line of a range no longer holds the quoted
+text, so a range that moved with an edit has to be moved as well. Code that a
+test could reach is never excluded. It stays in the figures and, where it is
+a large hole, in the known issues.
+
+A figure below its target is printed as ``MISSED``. The target still passes
+when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
+figure it must not fall below and the reason) and in the "Missed targets" list
+of the known issues. A cover point is listed as ``cover:<point>`` with ``-``
+in place of the figure. The target fails when a tool is missing, a run fails
+or leaves no coverage data, the data or the cover point counts cannot be
+read, a figure falls below its listed floor, or a miss is not listed.
+
 Mutation
 --------
 

@@ -84,7 +84,7 @@ def load_hooks(run):
 
 
 # BUILD
-def build_tb(build, file_list):
+def build_tb(build, file_list, coverage=False):
     out = os.path.join(build, "tb")
     os.makedirs(out, exist_ok=True)
     model_obj = os.path.join(out, "mz_model.o")
@@ -94,6 +94,8 @@ def build_tb(build, file_list):
                "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-O2", "--top-module", "mz_tb", "-Mdir", os.path.join(out, "obj"), "-o", "mz_tb",
                "-I" + os.path.join(ROOT, "dv", "tb"), "-f", file_list]
+    if coverage:
+        command[2:2] = ["--coverage-line", os.path.join(ROOT, "dv", "coverage", "scope.vlt")]
     command += [os.path.join(ROOT, "dv", "tb", f) for f in TB_FILES] + [model_obj]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
@@ -175,10 +177,12 @@ def parse_log(run):
         run.measure.setdefault("end_cycles", int(match.group(2)))
 
 
-def run_rtl(run, binary):
+def run_rtl(run, binary, coverage=False):
     script = prepare_script(run)
     command = [binary, f"+script={script}", f"+test={run.name}", f"+seed={run.seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{run.seed}"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{os.path.join(run.dir, 'coverage.dat')}")
     started = time.time()
     try:
         result = subprocess.run(command, cwd=run.dir, capture_output=True, text=True, timeout=SIM_TIMEOUT)
@@ -205,6 +209,8 @@ def run_rtl(run, binary):
     if not passed:
         failures = [l for l in run.log.splitlines() if l.startswith("FAIL") or "%Error" in l]
         return False, failures[0] if failures else f"simulator exit code {code}, no RESULT PASS line"
+    if coverage and not os.path.exists(os.path.join(run.dir, "coverage.dat")):
+        return False, "simulator wrote no coverage data"
     return True, ""
 
 
@@ -252,7 +258,7 @@ def run_model(run, mzsim):
     return True, ""
 
 
-def run_one(name, seed, build, binary, model_mode):
+def run_one(name, seed, build, binary, model_mode, coverage=False):
     run = Run(name, seed, build)
     shutil.rmtree(run.dir, ignore_errors=True)
     os.makedirs(run.dir)
@@ -265,7 +271,7 @@ def run_one(name, seed, build, binary, model_mode):
             if passed is None:
                 return run, None, reason
         else:
-            passed, reason = run_rtl(run, binary)
+            passed, reason = run_rtl(run, binary, coverage)
         if passed and hooks and hasattr(hooks, "check"):
             passed, reason = hooks.check(run)
         if hooks and hasattr(hooks, "report"):
@@ -273,6 +279,29 @@ def run_one(name, seed, build, binary, model_mode):
     except Exception as error:  # a broken test is a failed test
         passed, reason = False, f"{type(error).__name__}: {error}"
     return run, passed, reason
+
+
+# COVERAGE
+def merge_coverage(build, jobs):
+    """Merges the data of every run into coverage.dat and an lcov file for the report."""
+    data = [os.path.join(build, "tb", "run", f"{name}_{seed}", "coverage.dat") for name, seed in jobs]
+    data = [path for path in data if os.path.exists(path)]
+    if not data:
+        print("FAIL     coverage: no run wrote coverage data")
+        return False
+    command = ["verilator_coverage", "--write", os.path.join(build, "coverage.dat"),
+               "--write-info", os.path.join(build, "coverage.info")] + data
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except FileNotFoundError:
+        print("FAIL     coverage: verilator_coverage is not installed")
+        return False
+    if result.returncode != 0:
+        print(f"FAIL     coverage: verilator_coverage exited with {result.returncode}")
+        sys.stdout.write(result.stdout[-2000:] + result.stderr[-2000:])
+        return False
+    print(f"coverage: {len(data)} runs merged into {os.path.join(build, 'coverage.info')}")
+    return True
 
 
 # MAIN
@@ -285,6 +314,8 @@ def main():
     parser.add_argument("--suite", default=SUITE, help="suite file, dv/tests/suite.txt by default")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--filelist", default=RTL_LIST, help="design file list, rtl/mz_dsp.f by default")
+    parser.add_argument("--coverage", action="store_true",
+                        help="line and branch coverage of the RTL, built and merged in $BUILD/coverage")
     args = parser.parse_args()
 
     suite = read_suite(args.suite)
@@ -305,13 +336,15 @@ def main():
         suite = [(name, [args.seed]) for name, _ in suite]
 
     build = os.path.abspath(os.environ.get("BUILD", "build"))
-    binary = build_model(build) if args.model else build_tb(build, os.path.abspath(args.filelist))
+    if args.coverage:
+        build = os.path.join(build, "coverage")
+    binary = build_model(build) if args.model else build_tb(build, os.path.abspath(args.filelist), args.coverage)
 
     jobs = [(name, seed) for name, seeds in suite for seed in seeds]
     passed = failed = not_run = known_count = 0
     cover = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, seed, build, binary, args.model) for name, seed in jobs]
+        futures = [pool.submit(run_one, name, seed, build, binary, args.model, args.coverage) for name, seed in jobs]
         for future in futures:
             run, ok, reason = future.result()
             for name, count in re.findall(r"^COVER (\S+) (\d+)", run.log, re.M):
@@ -349,6 +382,8 @@ def main():
         print(f"{known_count} known issues ran and failed as listed")
     if not_run:
         print(f"{not_run} not run on the model")
+    if args.coverage and not merge_coverage(build, jobs):
+        failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

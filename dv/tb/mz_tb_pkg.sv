@@ -45,7 +45,11 @@ package mz_tb_pkg;
         "sys_write_during_run", "host_incr", "host_wrap", "host_fixed", "host_narrow", "host_unaligned",
         "host_long_burst", "host_okay", "host_slverr", "host_decerr", "host_exclusive",
         "reset_system_with_traffic", "reset_core_while_running", "reset_debug_with_apb", "irq_doorbell", "irq_line",
-        "irq_nested"};
+        "irq_nested", "irq_internal", "irq_depth_1", "irq_depth_2", "irq_depth_3", "irq_depth_4", "irq_depth_5",
+        "irq_depth_6", "irq_depth_7", "irq_depth_8", "irq_in_wfi", "irq_in_loop_body", "irq_in_buffered_body",
+        "irq_in_last_pass", "irq_after_back_edge", "irq_after_loop_setup", "irq_between_lih_and_consumer",
+        "irq_before_trap", "trap_fetch_mpu", "trap_load_mpu", "trap_store_mpu", "mpu_switch", "dbg_halt_request",
+        "dbg_halt_bkpt", "dbg_halt_watchpoint", "dbg_register_write", "reset_debug_with_write"};
     foreach (names[i]) if (!cover_count.exists(names[i])) cover_count[names[i]] = 0;
   endfunction
 
