@@ -65,8 +65,9 @@ Verification:
   Latency is measured only with the program and handlers in the ITCM.
 - The DR-5 case of the latency test and its store case do not show the store
   buffer full when the request arrives. It is inferred from the store rate.
-- Random interrupt programs nest to a depth of 5 at most, so the deepest three
-  levels are reached only in ``test-irq``.
+- In the suite the random interrupt programs nest 6 levels deep at most.
+  Depths 7 and 8 are reached only in ``irq_nest8``, a fixed chain of software
+  sources, and in ``test-irq``.
 - The model applies a core store to the MPU shadow set when the store retires,
   while the design drops a store still in the store buffer when MPU_COMMIT
   makes its set active. Tests finish their MPU writes with a load before asking

@@ -429,6 +429,10 @@ irq_random             the random programs with eight sources at shuffled
                        lines and doorbells
 irq_core_reset         core reset during a storm with nested handlers, RUN
                        again
+irq_nest8              eight software sources at the eight priorities, each
+                       handler raising the next more urgent one, so eight
+                       levels run at once. IRQ_ACTIVE logged at every entry
+                       and ILEVEL in the deepest handler are read back
 mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        runs from its buffer in a granule the new set cannot
                        execute, overlapping regions, store faults in slot 1
@@ -678,7 +682,9 @@ Cover points
 ------------
 
 Each run prints its cover points and the runner adds them up in
-``$BUILD/tb/cover.txt``. A point no run reached is printed after the results.
+``$BUILD/tb/cover.txt``. Every point of the table is registered at the start
+of a run, so a point no run reached is in the file with a count of 0 and is
+printed after the results.
 
 ====================================  ==================================================
 Points                                Hit when

@@ -64,8 +64,24 @@ def read_exclusions(path):
                 lines = s.read().splitlines()
             if first > len(lines) or anchor not in lines[first - 1]:
                 raise ReportError(f"{path}:{number}: line {first} of {name} no longer holds \"{anchor}\"")
+            if not match.group(3) and lines[first - 1].strip().startswith("`ifndef SYNTHESIS"):
+                last = block_end(lines, first)
             rows.append((name, first, last, reason))
     return rows
+
+
+def block_end(lines, first):
+    """Line of the `endif that closes the conditional block opened at first."""
+    depth = 0
+    for number in range(first, len(lines) + 1):
+        text = lines[number - 1].strip()
+        if text.startswith(("`ifdef", "`ifndef")):
+            depth += 1
+        elif text.startswith("`endif"):
+            depth -= 1
+            if depth == 0:
+                return number
+    raise ReportError(f"no `endif closes line {first}")
 
 
 def read_misses(path):
