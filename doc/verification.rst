@@ -374,6 +374,12 @@ host_errors            DECERR, SLVERR on a LIVE region, reserved offsets,
 host_backpressure      10% BREADY and RREADY, 70% gaps, then full rate
 host_parallel          reads and writes in flight together while a program
                        stores to the DTCM
+host_cmd_errors        every argument error of OVL_LOAD, REPART, MPU_COMMIT and
+                       DMA_ABORT, REGION_IN_USE and BUSY, a commit of a region
+                       already SEALED, a REPART to the current split, overlays
+                       on another OVL_CH, a core reset before the first RUN, and
+                       a CMD refused while a commit waits. The core reads
+                       REGION_STATE, ITCM_WAYS and D2A_PENDING after boot
 reset_system           system reset with the core running and traffic in          DR-1
                        flight, a burst in the first cycle after it, boot again
 reset_core             core reset with the program storing and traffic in         DR-4

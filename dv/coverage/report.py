@@ -99,6 +99,16 @@ def read_misses(path):
     return misses
 
 
+def read_missed_targets(path):
+    """Text of the Missed targets section of the known issues."""
+    with open(path) as f:
+        text = f.read()
+    match = re.search(r"^Missed targets\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+    if not match:
+        raise ReportError(f"{path} has no Missed targets section")
+    return match.group(1)
+
+
 def read_cover(path):
     if not os.path.exists(path):
         raise ReportError(f"no cover point counts {path}")
@@ -160,6 +170,7 @@ def main():
         exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
         misses = read_misses(os.path.join(HERE, "known_misses.txt"))
         points = read_cover(os.path.join(args.build, "tb", "cover.txt"))
+        missed_text = read_missed_targets(os.path.join(ROOT, "doc", "known_issues.rst"))
         units, excluded = summarize(files, exclusions)
     except (ReportError, OSError, ValueError) as error:
         print(f"coverage: FAIL {error}")
@@ -195,6 +206,10 @@ def main():
         elif figure < floor:
             print(f"{metric}: MISSED {figure:.1f}% below {target:.0f}% and below its listed floor {floor:.1f}%")
             failed = True
+        elif f"{metric} coverage" not in missed_text:
+            print(f"{metric}: MISSED {figure:.1f}% below {target:.0f}%, listed but not named as "
+                  f"\"{metric} coverage\" in the missed targets of the known issues")
+            failed = True
         else:
             print(f"{metric}: MISSED {figure:.1f}% below {target:.0f}% (known miss: {reason})")
 
@@ -204,7 +219,10 @@ def main():
         if points[name]:
             continue
         listed = misses.get(f"cover:{name}")
-        if listed:
+        if listed and name not in missed_text:
+            print(f"cover:{name}: MISSED, listed but not named in the missed targets of the known issues")
+            failed = True
+        elif listed:
             print(f"cover:{name}: MISSED (known miss: {listed[1]})")
         else:
             print(f"cover:{name}: MISSED, not listed as a known miss")
