@@ -377,8 +377,8 @@ host_parallel          reads and writes in flight together while a program
 host_cmd_errors        every argument error of OVL_LOAD, REPART, MPU_COMMIT and
                        DMA_ABORT, REGION_IN_USE and BUSY, a commit of a region
                        already SEALED, a REPART to the current split, overlays
-                       on another OVL_CH, a core reset before the first RUN, and
-                       a CMD refused while a commit waits. The core reads
+                       on another OVL_CH, a load of no bytes, a core reset before
+                       the first RUN, and a CMD refused while a commit waits. The core reads
                        REGION_STATE, ITCM_WAYS and D2A_PENDING after boot
 reset_system           system reset with the core running and traffic in          DR-1
                        flight, a burst in the first cycle after it, boot again
@@ -532,6 +532,11 @@ dma_abort_commit       DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,   
 dma_abort_bank         channel 0 aborted while channel 1 bursts to the same
                        banks and channel 2 writes to DRAM, the landed prefix
                        of channel 0 matches BYTES, the rest unchanged
+dma_errors             one channel started on a descriptor outside the DTCM, a
+                       misaligned SRC, DTCM to DTCM, a second row below
+                       0x8000_0000, no rows, a LIVE ITCM region as destination
+                       and a DRAM write answered SLVERR. STATUS and COUNT of
+                       each are read back against the error codes
 overlay_playback       a playback kernel on ping-pong DMA frames, run alone and   DR-1
                        again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
                        fails above 5 % slowdown or on differing checksums
