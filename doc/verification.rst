@@ -438,7 +438,9 @@ irq_core_reset         core reset during a storm with nested handlers, RUN
 irq_nest8              eight software sources at the eight priorities, each
                        handler raising the next more urgent one, so eight
                        levels run at once. IRQ_ACTIVE logged at every entry
-                       and ILEVEL in the deepest handler are read back
+                       and ILEVEL in the deepest handler are read back, and
+                       before that the core sets and clears source 28 through
+                       IRQ_SET0 and IRQ_PENDING0
 mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        runs from its buffer in a granule the new set cannot
                        execute, overlapping regions, store faults in slot 1
@@ -462,6 +464,10 @@ debug_reset_halted     debug reset with the core halted, AP traffic on and a
                        MEM_DATA write in flight, DSTATUS read in the first
                        cycle after. The word must hold its old or its new
                        value and the window must match the model
+debug_dpc              a halted spin loop left by a debugger write of DPC, the
+                       program must go on at the new PC. REGDATA refused while
+                       the core runs, a reserved APB offset, MEM_DATA outside
+                       both TCMs and a host read of a reserved MPU offset
 straight               2,000 random bundles of every slot pattern, crossing
                        blocks and lines, timed
 branch_cost            three-bundle loop closed by a taken branch whose target
@@ -534,9 +540,10 @@ dma_abort_bank         channel 0 aborted while channel 1 bursts to the same
                        of channel 0 matches BYTES, the rest unchanged
 dma_errors             one channel started on a descriptor outside the DTCM, a
                        misaligned SRC, DTCM to DTCM, a second row below
-                       0x8000_0000, no rows, a LIVE ITCM region as destination
-                       and a DRAM write answered SLVERR. STATUS and COUNT of
-                       each are read back against the error codes
+                       0x8000_0000, no rows, a LIVE ITCM region or region 4
+                       without ways as destination, and a DRAM write answered
+                       SLVERR. STATUS and COUNT of each are read back against
+                       the error codes
 overlay_playback       a playback kernel on ping-pong DMA frames, run alone and   DR-1
                        again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
                        fails above 5 % slowdown or on differing checksums

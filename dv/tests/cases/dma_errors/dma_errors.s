@@ -148,6 +148,28 @@ wait6:  . | lw r10, [r20+4]
         bne r11, r25, wait6
         . | lw r12, [r20+16]
         . | sw r10, [r7+48] | sw r12, [r7+52]
+
+; Into region 4, which has no ways
+        lih i3, hi(0x80200000)
+        movi r1, i3:lo(0x80200000)
+        lih i3, hi(0x00020000)
+        movi r2, i3:lo(0x00020000)
+        lih i3, hi(0x00010040)
+        movi r3, i3:lo(0x00010040)
+        movi r4, 0
+        movi r5, 0
+        movi r6, 2
+        . | sw r1, [r21+0] | sw r2, [r21+4]
+        . | sw r3, [r21+8] | sw r4, [r21+12]
+        . | sw r5, [r21+16] | sw r6, [r21+20]
+        addi r8, r21, 0
+        . | sw r8, [r20+8]
+        . | sw r9, [r20+0]
+wait7:  . | lw r10, [r20+4]
+        andi r11, r10, 1
+        bne r11, r25, wait7
+        . | lw r12, [r20+16]
+        . | sw r10, [r7+56] | sw r12, [r7+60]
         trap 31
 
 ; Trap vector: spin once the program has ended

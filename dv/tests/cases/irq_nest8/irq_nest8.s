@@ -105,6 +105,15 @@ main:
         movi r25, i3:lo(0x00100400)
         movi r20, 0 | movi r21, 8
 
+# Source 28 raised and cleared again by the core, with IE still clear
+        lih i3, hi(0x10000000)
+        movi r29, i3:lo(0x10000000)
+        . | sw r29, [r27+0x008]
+        . | lw r28, [r27+0x000]
+        . | sw r29, [r27+0x000]
+        . | lw r24, [r27+0x000]
+        . | sw r28, [r25+0x028] | sw r24, [r25+0x02c]
+
 # Source 24+k at priority 7-k
         lih i3, hi(0xff000000)
         movi r29, i3:lo(0xff000000)
