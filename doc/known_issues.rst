@@ -99,6 +99,20 @@ Verification:
   only.
 - The fetch unit testbench drives neither the loop state of a redirect nor
   register counts. Those paths run only in the top-level tests.
+- Code coverage is measured on the lockstep suite only, because the unit
+  testbenches are built without it.
+- Verilator counts a block as covered whenever it runs, and expression and
+  toggle coverage are not measured. A combinational block evaluated every
+  cycle therefore counts in full, and the line and branch figures of ``make
+  coverage`` say more about which code ran than about which cases it saw.
+- No unit is below 80% of its lines or branches. The holes that are left (IC_LOCK
+  writes, D-cache stores to a line with a failed fill, DMA descriptor reads
+  with an error, user-mode core-register accesses, the sequencer's waits and a
+  few pipeline corners) are listed in the verification note under "Coverage
+  results".
+- In ``debug_dpc`` a DPC read just after a debugger write of DPC returned the
+  new value from the design and the old one from the model, so that read is
+  checked against the written value. The run after RESUME is in lockstep.
 
 Design:
 
@@ -152,7 +166,8 @@ Design:
   one and the last complete top run.
 - ``make pnr`` has not been run on the current design.
 - With every unit in the top, the requirements add coverage and formal targets
-  to CI. Neither exists yet. A run of ``.ci/run`` on a clean clone took 26
+  to CI. ``make coverage`` runs in ``.ci/run`` after ``make test``, and the
+  formal target does not exist yet. A run of ``.ci/run`` on a clean clone took 26
   minutes on 8 cores (lint, ``make test``, elab and the 53 mutation rows, with
   two equivalence proofs run again because their fingerprints were not yet
   recorded), and takes longer on fewer cores.

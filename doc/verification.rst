@@ -377,9 +377,10 @@ host_parallel          reads and writes in flight together while a program
 host_cmd_errors        every argument error of OVL_LOAD, REPART, MPU_COMMIT and
                        DMA_ABORT, REGION_IN_USE and BUSY, a commit of a region
                        already SEALED, a REPART to the current split, overlays
-                       on another OVL_CH, a load of no bytes, a core reset before
-                       the first RUN, and a CMD refused while a commit waits. The core reads
-                       REGION_STATE, ITCM_WAYS and D2A_PENDING after boot
+                       on another OVL_CH, a load of no bytes, a core reset
+                       before the first RUN, and a CMD refused while a commit
+                       waits. The core reads REGION_STATE, ITCM_WAYS and
+                       D2A_PENDING after boot
 reset_system           system reset with the core running and traffic in          DR-1
                        flight, a burst in the first cycle after it, boot again
 reset_core             core reset with the program storing and traffic in         DR-4
@@ -811,28 +812,30 @@ bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 Code coverage
 -------------
 
-``make coverage`` builds the top-level testbench a second time in
-``$BUILD/coverage`` with Verilator's line coverage (``--coverage-line``) and
-runs the whole lockstep suite on it. Only the RTL is counted, because
-``dv/coverage/scope.vlt`` turns coverage off for the testbench files, and the C
-model has none. Each run writes its own ``coverage.dat``. The runner merges
-them with ``verilator_coverage`` into ``coverage.dat`` and an lcov file
-(``coverage.info``), and ``dv/coverage/report.py`` gives the figures per unit
+``make coverage`` builds the top-level testbench a second time, in
+``$BUILD/coverage``, with Verilator's line coverage (``--coverage-line``) and
+runs the whole lockstep suite on it. ``dv/coverage/scope.vlt`` turns coverage
+off for the testbench files, so only the RTL is counted, and the C model has no
+points. Each run writes its own ``coverage.dat``. The runner merges them with
+``verilator_coverage`` into ``coverage.dat`` and an lcov file,
+``coverage.info``, and ``dv/coverage/report.py`` gives the figures per unit
 (the folder under ``rtl/``) and in total. ``--files`` adds a line per file.
+``dv/run_tests.py --coverage --test NAME`` runs one test the same way while a
+test is written. It writes no cover point counts, so the report needs the
+whole suite.
 
-The line figure counts source lines that hold a coverage point. The branch
-figure counts the points that verilator_coverage writes as lcov branches,
-which are the arms of every ``if``, ``case`` and ``?:`` together with the
-statement blocks that share a line with them. A point inside a module that is
-instantiated several times counts once, with the hits of every instance
-added. Concurrent assertions carry no line points.
+The line figure counts the source lines that hold a coverage point. The branch
+figure counts what verilator_coverage writes as lcov branches, which are the
+arms of every ``if``, ``case`` and ``?:`` together with the statement blocks
+that share a line with them. A module with several instances counts once, with
+the hits of all instances added. Verilator marks a block as hit whenever it
+runs, so a combinational block that is evaluated every cycle counts all of its
+lines whatever values it saw. Expression and toggle coverage are not measured.
 
 The targets are:
 
 - 90% of the lines and 90% of the branches in total, after exclusions
 - every cover point of the test plan hit at least once in the suite
-
-The unit testbenches are not part of the figures.
 
 Exclusions and misses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -840,20 +843,89 @@ Exclusions and misses
 ``dv/coverage/exclusions.txt`` holds the code that no test can reach in the
 top level, one range per line with the text of its first line and the reason::
 
-   rtl/core/mz_decode.sv:410-412 "default: begin" the case is full, so no opcode reaches it
+   rtl/dma/mz_dma_chan.sv:246 "default: state_q <= ChIdle;" all eight channel states have their own arms
 
-The report fails when the first line of a range no longer holds the quoted
-text, so a range that moved with an edit has to be moved as well. Code that a
-test could reach is never excluded. It stays in the figures and, where it is
-a large hole, in the known issues.
+A range that starts at ```ifndef SYNTHESIS`` runs to its ```endif``. The report
+fails when the first line of a range no longer holds the quoted text, so a
+range that moved with an edit has to be moved as well. Code that a test could
+reach is never excluded. It stays in the figures, and the holes are listed
+below.
 
 A figure below its target is printed as ``MISSED``. The target still passes
 when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
-figure it must not fall below and the reason) and in the "Missed targets" list
-of the known issues. A cover point is listed as ``cover:<point>`` with ``-``
-in place of the figure. The target fails when a tool is missing, a run fails
-or leaves no coverage data, the data or the cover point counts cannot be
-read, a figure falls below its listed floor, or a miss is not listed.
+figure it must not fall below and the reason) and named in the "Missed
+targets" list of the known issues, as "line coverage", "branch coverage" or
+the cover point's name. A cover point is listed as ``cover:<point>`` with
+``-`` in place of the figure. The target fails when a tool is missing, a run
+fails or leaves no coverage data, the data or the cover point counts cannot
+be read, a figure falls below its listed floor, or a miss is not listed in
+both places.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+These are the figures of ``make coverage`` on the RTL as committed, over the
+123 runs of the suite, all of which passed.
+
+=========  ======================  ======================
+Unit       Lines                   Branches
+=========  ======================  ======================
+cache      1,056 of 1,059, 99.7%   478 of 481, 99.4%
+common     24 of 24, 100%          15 of 15, 100%
+core       2,038 of 2,049, 99.5%   1,030 of 1,041, 98.9%
+core/exu   138 of 138, 100%        53 of 53, 100%
+debug      218 of 218, 100%        80 of 82, 97.6%
+dma        501 of 502, 99.8%       220 of 222, 99.1%
+host       559 of 559, 100%        292 of 298, 98.0%
+irq        102 of 102, 100%        46 of 46, 100%
+mem        282 of 282, 100%        107 of 108, 99.1%
+mpu        97 of 97, 100%          37 of 38, 97.4%
+top        21 of 21, 100%          4 of 4, 100%
+total      5,036 of 5,051, 99.7%   2,362 of 2,388, 98.9%
+=========  ======================  ======================
+
+All 86 cover points were hit. The 17 exclusions remove 122 points: the
+assertion code of eight files, seven case defaults whose case already names
+every state, and two arms of the cache master's write tracking that need an
+I-cache write or a WRAP write, neither of which the clients make.
+
+``irq_nest8``, ``host_cmd_errors``, ``dma_errors`` and ``debug_dpc`` were
+written for holes of the first measurement, which were the two deepest
+interrupt levels, the sequencer's argument errors, the DMA error paths and the
+debugger's DPC write. These holes are left:
+
+=====  =====================  =====================================================
+Unit   File                   Not reached by the suite
+=====  =====================  =====================================================
+cache  mz_dcache.sv           the invalidate of the line a walk evicts at its start
+cache  mz_dcache_mshr.sv      a store to a line whose MSHR still holds a fill error
+cache  mz_icache_regs.sv      a core write of IC_LOCK
+core   mz_agu.sv              an MTC of an AG index in a cycle without a flush
+core   mz_exu.sv              a late DMAC result caught in EX2 while EX2 holds
+core   mz_fetch.sv            an aligner length code of 0, and F2's unpredict
+                              request
+core   mz_loop_predict.sv     a commit redirect to a loop's start or past its end
+                              during a flush, and the stale self-mark step taken
+                              from the step table
+core   mz_lsu.sv              a user-mode word access to a core register, a
+                              D-cache error answer in EX2, and an error answer
+                              from a core register
+debug  mz_debug.sv            a core register access or a MEM_DATA read that is not
+                              answered in its first cycle
+dma    mz_dma_chan.sv         a descriptor read answered with an error
+host   mz_host_seq.sv         the waits of OVL_COMMIT and OVL_LOAD for a region
+                              state that has not changed yet, and OVL_LOAD's BUSY
+                              when the channel did not take the start
+mem    mz_tcm.sv              a starved system request that is not granted
+mpu    mz_mpu_check.sv        an access that no region matches
+=====  =====================  =====================================================
+
+From an empty ``$BUILD/coverage``, ``MAKEFLAGS=-j2 make coverage`` took 367 s
+of wall time on this machine while other jobs shared its 8 cores. The
+testbench build took about 260 s of it, because Verilator builds with two jobs
+whatever make is given, and the runs add up to 173 s of simulation. On 8 free
+cores we estimate about 5 minutes, most of it the build. The first measurement,
+with 119 runs and a heavier load, took 484 s.
 
 Mutation
 --------
