@@ -382,10 +382,9 @@ def main():
         print(f"{known_count} known issues ran and failed as listed")
     if not_run:
         print(f"{not_run} not run on the model")
-    if args.coverage and not merge_coverage(build, jobs):
-        failed += 1
+    merged = merge_coverage(build, jobs) if args.coverage else True
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or not merged else 0
 
 
 if __name__ == "__main__":

@@ -63,7 +63,9 @@ def read_exclusions(path):
             with open(source) as s:
                 lines = s.read().splitlines()
             if first > len(lines) or anchor not in lines[first - 1]:
-                raise ReportError(f"{path}:{number}: line {first} of {name} no longer holds \"{anchor}\"")
+                found = [str(i) for i, text in enumerate(lines, 1) if anchor in text]
+                raise ReportError(f"{path}:{number}: line {first} of {name} no longer holds \"{anchor}\"" +
+                                  (f", which is now on line {', '.join(found)}" if found else ""))
             if not match.group(3) and lines[first - 1].strip().startswith("`ifndef SYNTHESIS"):
                 last = block_end(lines, first)
             rows.append((name, first, last, reason))
