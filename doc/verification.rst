@@ -345,6 +345,11 @@ isa_loop               zero-overhead loops, nested, register counts, zero count
 isa_traps              misaligned, unmapped, privilege, illegal bundles of each
                        kind, TRAP codes, BKPT, fetch from a LOADING region and
                        from unmapped space, with RTE back
+user_creg              core-local register accesses that trap: supervisor
+                       loads and stores at a reserved offset, user word loads
+                       and stores at a register and a reserved offset, and a
+                       user halfword load. CAUSE and FADDR of each are read
+                       back
 dr6_store_load         every store size then every load size on the same,         DR-6
                        overlapping and adjacent addresses, in consecutive
                        bundles, one bundle apart and in one bundle
