@@ -459,6 +459,9 @@ mpu_random             15 random regions of set 1 over a 2 KB window, some
                        empty or disabled, committed by the AP, then a load or
                        store at both ends of every granule as supervisor and
                        as user, each resumed after its trap
+mpu_nomatch            set 1 committed with every region disabled, so no region
+                       matches: supervisor loads and stores go on and the first
+                       user bundle traps FETCH_MPU
 debug_session          halt, registers and DPC read against the model,
                        debugger writes followed by the model, a refused
                        write of ILEVEL, three steps, a breakpoint hit on two
