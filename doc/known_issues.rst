@@ -105,11 +105,10 @@ Verification:
   toggle coverage are not measured. A combinational block evaluated every
   cycle therefore counts in full, and the line and branch figures of ``make
   coverage`` say more about which code ran than about which cases it saw.
-- No unit is below 80% of its lines or branches. The holes that are left (IC_LOCK
-  writes, D-cache stores to a line with a failed fill, DMA descriptor reads
-  with an error, user-mode core-register accesses, the sequencer's waits and a
-  few pipeline corners) are listed in the verification note under "Coverage
-  results".
+- No unit is below 80% of its lines or branches. The holes that are left
+  (IC_LOCK writes, D-cache stores to a line with a failed fill, DMA descriptor
+  reads with an error, the sequencer's waits and a few pipeline corners) are
+  listed in the verification note under "Coverage results".
 - In ``debug_dpc`` a DPC read just after a debugger write of DPC returned the
   new value from the design and the old one from the model, so that read is
   checked against the written value. The run after RESUME is in lockstep.

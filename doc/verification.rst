@@ -873,23 +873,23 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These are the figures of ``make coverage`` on the RTL as committed, over the
-123 runs of the suite, all of which passed.
+125 runs of the suite, all of which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
 cache      1,056 of 1,059, 99.7%   478 of 481, 99.4%
 common     24 of 24, 100%          15 of 15, 100%
-core       2,038 of 2,049, 99.5%   1,030 of 1,041, 98.9%
+core       2,039 of 2,049, 99.5%   1,035 of 1,041, 99.4%
 core/exu   138 of 138, 100%        53 of 53, 100%
 debug      218 of 218, 100%        80 of 82, 97.6%
 dma        501 of 502, 99.8%       220 of 222, 99.1%
 host       559 of 559, 100%        292 of 298, 98.0%
 irq        102 of 102, 100%        46 of 46, 100%
 mem        282 of 282, 100%        107 of 108, 99.1%
-mpu        97 of 97, 100%          37 of 38, 97.4%
+mpu        97 of 97, 100%          38 of 38, 100%
 top        21 of 21, 100%          4 of 4, 100%
-total      5,036 of 5,051, 99.7%   2,362 of 2,388, 98.9%
+total      5,037 of 5,051, 99.7%   2,368 of 2,388, 99.2%
 =========  ======================  ======================
 
 All 86 cover points were hit. The 17 exclusions remove 122 points: the
@@ -897,10 +897,12 @@ assertion code of eight files, seven case defaults whose case already names
 every state, and two arms of the cache master's write tracking that need an
 I-cache write or a WRAP write, neither of which the clients make.
 
-``irq_nest8``, ``host_cmd_errors``, ``dma_errors`` and ``debug_dpc`` were
-written for holes of the first measurement, which were the two deepest
-interrupt levels, the sequencer's argument errors, the DMA error paths and the
-debugger's DPC write. These holes are left:
+``irq_nest8``, ``host_cmd_errors``, ``dma_errors``, ``debug_dpc``,
+``user_creg`` and ``mpu_nomatch`` were written for holes of the first
+measurement. Those were the two deepest interrupt levels, the sequencer's
+argument errors, the DMA error paths, the debugger's DPC write, core-local
+accesses that trap and an access that no MPU region matches. These holes are
+left:
 
 =====  =====================  =====================================================
 Unit   File                   Not reached by the suite
@@ -915,9 +917,7 @@ core   mz_fetch.sv            an aligner length code of 0, and F2's unpredict
 core   mz_loop_predict.sv     a commit redirect to a loop's start or past its end
                               during a flush, and the stale self-mark step taken
                               from the step table
-core   mz_lsu.sv              a user-mode word access to a core register, a
-                              D-cache error answer in EX2, and an error answer
-                              from a core register
+core   mz_lsu.sv              a D-cache error answer in EX2
 debug  mz_debug.sv            a core register access or a MEM_DATA read that is not
                               answered in its first cycle
 dma    mz_dma_chan.sv         a descriptor read answered with an error
@@ -925,15 +925,14 @@ host   mz_host_seq.sv         the waits of OVL_COMMIT and OVL_LOAD for a region
                               state that has not changed yet, and OVL_LOAD's BUSY
                               when the channel did not take the start
 mem    mz_tcm.sv              a starved system request that is not granted
-mpu    mz_mpu_check.sv        an access that no region matches
 =====  =====================  =====================================================
 
-From an empty ``$BUILD/coverage``, ``MAKEFLAGS=-j2 make coverage`` took 367 s
-of wall time on this machine while other jobs shared its 8 cores. The
-testbench build took about 260 s of it, because Verilator builds with two jobs
-whatever make is given, and the runs add up to 173 s of simulation. On 8 free
-cores we estimate about 5 minutes, most of it the build. The first measurement,
-with 119 runs and a heavier load, took 484 s.
+From an empty ``$BUILD/coverage``, ``MAKEFLAGS=-j2 make coverage`` took 403 s
+of wall time on this machine while other jobs kept its 8 cores busy (a load
+average of about 12). The testbench build took 190 s of it, because Verilator
+builds with two jobs whatever make is given, and the 125 runs took 216 s and
+add up to 370 s of simulation. On 8 free cores we estimate about 4 minutes,
+most of it the build.
 
 Mutation
 --------
