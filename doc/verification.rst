@@ -345,6 +345,11 @@ isa_loop               zero-overhead loops, nested, register counts, zero count
 isa_traps              misaligned, unmapped, privilege, illegal bundles of each
                        kind, TRAP codes, BKPT, fetch from a LOADING region and
                        from unmapped space, with RTE back
+user_creg              core-local register accesses that trap: supervisor
+                       loads and stores at a reserved offset, user word loads
+                       and stores at a register and a reserved offset, and a
+                       user halfword load. CAUSE and FADDR of each are read
+                       back
 dr6_store_load         every store size then every load size on the same,         DR-6
                        overlapping and adjacent addresses, in consecutive
                        bundles, one bundle apart and in one bundle
@@ -374,6 +379,13 @@ host_errors            DECERR, SLVERR on a LIVE region, reserved offsets,
 host_backpressure      10% BREADY and RREADY, 70% gaps, then full rate
 host_parallel          reads and writes in flight together while a program
                        stores to the DTCM
+host_cmd_errors        every argument error of OVL_LOAD, REPART, MPU_COMMIT and
+                       DMA_ABORT, REGION_IN_USE and BUSY, a commit of a region
+                       already SEALED, a REPART to the current split, overlays
+                       on another OVL_CH, a load of no bytes, a core reset
+                       before the first RUN, and a CMD refused while a commit
+                       waits. The core reads REGION_STATE, ITCM_WAYS and
+                       D2A_PENDING after boot
 reset_system           system reset with the core running and traffic in          DR-1
                        flight, a burst in the first cycle after it, boot again
 reset_core             core reset with the program storing and traffic in         DR-4
@@ -429,6 +441,12 @@ irq_random             the random programs with eight sources at shuffled
                        lines and doorbells
 irq_core_reset         core reset during a storm with nested handlers, RUN
                        again
+irq_nest8              eight software sources at the eight priorities, each
+                       handler raising the next more urgent one, so eight
+                       levels run at once. IRQ_ACTIVE logged at every entry
+                       and ILEVEL in the deepest handler are read back, and
+                       before that the core sets and clears source 28 through
+                       IRQ_SET0 and IRQ_PENDING0
 mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        runs from its buffer in a granule the new set cannot
                        execute, overlapping regions, store faults in slot 1
@@ -441,6 +459,9 @@ mpu_random             15 random regions of set 1 over a 2 KB window, some
                        empty or disabled, committed by the AP, then a load or
                        store at both ends of every granule as supervisor and
                        as user, each resumed after its trap
+mpu_nomatch            set 1 committed with every region disabled, so no region
+                       matches: supervisor loads and stores go on and the first
+                       user bundle traps FETCH_MPU
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
@@ -462,6 +483,10 @@ debug_reset_halted     debug reset with the core halted, AP traffic on and a
                        MEM_DATA write in flight, DSTATUS read in the first
                        cycle after. The word must hold its old or its new
                        value and the window must match the model
+debug_dpc              a halted spin loop left by a debugger write of DPC, the
+                       program must go on at the new PC. REGDATA refused while
+                       the core runs, a reserved APB offset, MEM_DATA outside
+                       both TCMs and a host read of a reserved MPU offset
 straight               2,000 random bundles of every slot pattern, crossing
                        blocks and lines, timed
 branch_cost            three-bundle loop closed by a taken branch whose target
@@ -532,6 +557,12 @@ dma_abort_commit       DMA_ABORT during a waiting OVL_COMMIT ends it ABORTED,   
 dma_abort_bank         channel 0 aborted while channel 1 bursts to the same
                        banks and channel 2 writes to DRAM, the landed prefix
                        of channel 0 matches BYTES, the rest unchanged
+dma_errors             one channel started on a descriptor outside the DTCM, a
+                       misaligned SRC, DTCM to DTCM, a second row below
+                       0x8000_0000, no rows, a LIVE ITCM region or region 4
+                       without ways as destination, and a DRAM write answered
+                       SLVERR. STATUS and COUNT of each are read back against
+                       the error codes
 overlay_playback       a playback kernel on ping-pong DMA frames, run alone and   DR-1
                        again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
                        fails above 5 % slowdown or on differing checksums
@@ -688,7 +719,9 @@ Cover points
 ------------
 
 Each run prints its cover points and the runner adds them up in
-``$BUILD/tb/cover.txt``. A point no run reached is printed after the results.
+``$BUILD/tb/cover.txt``. Every point of the table is registered at the start
+of a run, so a point no run reached is in the file with a count of 0 and is
+printed after the results.
 
 ====================================  ==================================================
 Points                                Hit when
@@ -793,6 +826,123 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 ``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
+
+Code coverage
+-------------
+
+``make coverage`` builds the top-level testbench a second time, in
+``$BUILD/coverage``, with Verilator's line coverage (``--coverage-line``) and
+runs the whole lockstep suite on it. ``dv/coverage/scope.vlt`` turns coverage
+off for the testbench files, so only the RTL is counted, and the C model has no
+points. Each run writes its own ``coverage.dat``. The runner merges them with
+``verilator_coverage`` into ``coverage.dat`` and an lcov file,
+``coverage.info``, and ``dv/coverage/report.py`` gives the figures per unit
+(the folder under ``rtl/``) and in total. ``--files`` adds a line per file.
+``dv/run_tests.py --coverage --test NAME`` runs one test the same way while a
+test is written. It writes no cover point counts, so the report needs the
+whole suite.
+
+The line figure counts the source lines that hold a coverage point. The branch
+figure counts what verilator_coverage writes as lcov branches, which are the
+arms of every ``if``, ``case`` and ``?:`` together with the statement blocks
+that share a line with them. A module with several instances counts once, with
+the hits of all instances added. Verilator marks a block as hit whenever it
+runs, so a combinational block that is evaluated every cycle counts all of its
+lines whatever values it saw. Expression and toggle coverage are not measured.
+
+The targets are:
+
+- 90% of the lines and 90% of the branches in total, after exclusions
+- every cover point of the test plan hit at least once in the suite
+
+Exclusions and misses
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds the code that no test can reach in the
+top level, one range per line with the text of its first line and the reason::
+
+   rtl/dma/mz_dma_chan.sv:246 "default: state_q <= ChIdle;" all eight channel states have their own arms
+
+A range that starts at ```ifndef SYNTHESIS`` runs to its ```endif``. The report
+fails when the first line of a range no longer holds the quoted text, so a
+range that moved with an edit has to be moved as well. Code that a test could
+reach is never excluded. It stays in the figures, and the holes are listed
+below.
+
+A figure below its target is printed as ``MISSED``. The target still passes
+when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
+figure it must not fall below and the reason) and named in the "Missed
+targets" list of the known issues, as "line coverage", "branch coverage" or
+the cover point's name. A cover point is listed as ``cover:<point>`` with
+``-`` in place of the figure. The target fails when a tool is missing, a run
+fails or leaves no coverage data, the data or the cover point counts cannot
+be read, a figure falls below its listed floor, or a miss is not listed in
+both places.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+These are the figures of ``make coverage`` on the RTL as committed, over the
+125 runs of the suite, all of which passed.
+
+=========  ======================  ======================
+Unit       Lines                   Branches
+=========  ======================  ======================
+cache      1,056 of 1,059, 99.7%   478 of 481, 99.4%
+common     24 of 24, 100%          15 of 15, 100%
+core       2,039 of 2,049, 99.5%   1,035 of 1,041, 99.4%
+core/exu   138 of 138, 100%        53 of 53, 100%
+debug      218 of 218, 100%        80 of 82, 97.6%
+dma        501 of 502, 99.8%       220 of 222, 99.1%
+host       559 of 559, 100%        292 of 298, 98.0%
+irq        102 of 102, 100%        46 of 46, 100%
+mem        282 of 282, 100%        107 of 108, 99.1%
+mpu        97 of 97, 100%          38 of 38, 100%
+top        21 of 21, 100%          4 of 4, 100%
+total      5,037 of 5,051, 99.7%   2,368 of 2,388, 99.2%
+=========  ======================  ======================
+
+All 86 cover points were hit. The 17 exclusions remove 122 points: the
+assertion code of eight files, seven case defaults whose case already names
+every state, and two arms of the cache master's write tracking that need an
+I-cache write or a WRAP write, neither of which the clients make.
+
+``irq_nest8``, ``host_cmd_errors``, ``dma_errors``, ``debug_dpc``,
+``user_creg`` and ``mpu_nomatch`` were written for holes of the first
+measurement. Those were the two deepest interrupt levels, the sequencer's
+argument errors, the DMA error paths, the debugger's DPC write, core-local
+accesses that trap and an access that no MPU region matches. These holes are
+left:
+
+=====  =====================  =====================================================
+Unit   File                   Not reached by the suite
+=====  =====================  =====================================================
+cache  mz_dcache.sv           the invalidate of the line a walk evicts at its start
+cache  mz_dcache_mshr.sv      a store to a line whose MSHR still holds a fill error
+cache  mz_icache_regs.sv      a core write of IC_LOCK
+core   mz_agu.sv              an MTC of an AG index in a cycle without a flush
+core   mz_exu.sv              a late DMAC result caught in EX2 while EX2 holds
+core   mz_fetch.sv            an aligner length code of 0, and F2's unpredict
+                              request
+core   mz_loop_predict.sv     a commit redirect to a loop's start or past its end
+                              during a flush, and the stale self-mark step taken
+                              from the step table
+core   mz_lsu.sv              a D-cache error answer in EX2
+debug  mz_debug.sv            a core register access or a MEM_DATA read that is not
+                              answered in its first cycle
+dma    mz_dma_chan.sv         a descriptor read answered with an error
+host   mz_host_seq.sv         the waits of OVL_COMMIT and OVL_LOAD for a region
+                              state that has not changed yet, and OVL_LOAD's BUSY
+                              when the channel did not take the start
+mem    mz_tcm.sv              a starved system request that is not granted
+=====  =====================  =====================================================
+
+From an empty ``$BUILD/coverage``, ``MAKEFLAGS=-j2 make coverage`` took 403 s
+of wall time on this machine while other jobs kept its 8 cores busy (a load
+average of about 12). The testbench build took 190 s of it, because Verilator
+builds with two jobs whatever make is given, and the 125 runs took 216 s and
+add up to 370 s of simulation. On 8 free cores we estimate about 4 minutes,
+most of it the build.
 
 Mutation
 --------
