@@ -563,8 +563,10 @@ a walk and an MSHR filling a line of the      the walk starts after the install
 range
 a DRAM miss in the range of a running walk    the MSHR is allocated after the walk ends
 DC_CMD written while a walk runs              dropped
-I-cache demand miss and D-cache read on the   they take turns, a prefetch goes only when
-cache master                                  the D-cache presents no read
+I-cache demand miss and D-cache read on the   they take turns, a prefetch yields to one
+cache master                                  D-cache read and then takes its turn
+I-cache demand miss and a presented prefetch  the prefetch request holds until its handshake,
+read request                                  the demand request follows it
 I-cache range invalidate and a fill of a      the fill is poisoned, its words are never
 covered line                                  installed, fetch misses again
 core START and an OVL_COMMIT invalidate       the OVL_COMMIT range is walked first, BUSY stays

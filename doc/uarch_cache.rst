@@ -31,7 +31,8 @@ way goes to fetch through a 4:1 mux. The valid bits stay in flops, so a core
 reset, a walk or a way release clears them at once, and the compare always
 sees their present value.
 
-mz_icache holds the lookup, the line buffers, the RAMs and the AXI read side.
+mz_icache holds the lookup, the RAMs, the allocation and the prefetch check.
+mz_icache_fill holds the two line buffers and drives the AXI read channels.
 mz_icache_regs holds the core registers and chooses between the two
 invalidate requesters, mz_icache_walk walks the tags for a range invalidate,
 and mz_icache_victim picks the victim of a set.
@@ -101,12 +102,17 @@ check reads the tags in the first cycle after the trigger in which the tag
 RAMs are free, and compares them in the cycle after that. Prefetches never
 run ahead of a demand miss:
 
-- A demand read request is always presented before a prefetch one.
-- A prefetch whose read request the arbiter has not accepted yet is withdrawn
-  when fetch misses and no other buffer is free, and its buffer serves the
-  demand miss. The I-cache port of mz_axi_arb allows this, because the arbiter
-  registers every request before it reaches the AXI port.
-- A prefetch that is under way completes and is installed like a demand fill.
+- When a demand and a prefetch read request both wait for the port, the
+  demand one is presented first.
+- A read request on the I-cache port of mz_axi_arb holds with its payload
+  from the cycle it is presented to its handshake, as AXI requires. A demand
+  miss never displaces a presented prefetch request, so it waits for that
+  handshake.
+- A prefetch whose read request is not presented yet, because the other
+  buffer's demand request holds the port, is withdrawn when fetch misses and
+  no other buffer is free. Its buffer then serves the demand miss.
+- A prefetch whose request has been accepted completes and is installed like
+  a demand fill.
 
 Nothing is prefetched past 0xFFFF_FFC0, during a range invalidate or while the
 core-reset sequence quiesces the caches.
@@ -221,11 +227,11 @@ D-cache         8 to 15   the D-cache's own assignment
 
 - AR and AW each pass through a register in front of the port, so every
   valid held at the port stays until its handshake, whatever a client does.
-- AR: D-cache requests and I-cache demand requests take turns, starting after
-  the client last granted. An I-cache prefetch (ID bit 2 set) is granted only
-  when the D-cache presents no read. A demand request therefore waits at most
-  for one D-cache grant, or for the address handshake of a prefetch already in
-  the register.
+- AR: the clients take turns, starting after the client last granted. An
+  I-cache prefetch (ID bit 2 set) yields to a D-cache read once, in the first
+  grant cycle in which both are presented, and takes its turn after that. A
+  demand request therefore waits at most for two D-cache grants and the
+  prefetch request presented ahead of it.
 - AW: the clients take turns. W beats follow the granted AW order, through a
   queue of four grants, and a client's W beats pass only once its AW has been
   granted.
