@@ -74,11 +74,13 @@ module mz_axi_arb
   assign icache_read_line = client_req_i[IcacheClient].ar.addr[AddrWidth-1:LineOffsetWidth];
 
   // READ ADDRESS
-  // A prefetch of the I-cache goes only when the D-cache presents no read.
-  // Otherwise the clients take turns, starting after the last one granted.
+  // The clients take turns, starting after the last one granted. A prefetch
+  // of the I-cache yields to a D-cache read once and then takes its turn,
+  // because the I-cache holds a demand miss behind a presented prefetch.
   logic                           ar_valid_q;
   mz_axi128_ax_t                  ar_q;
   logic                           ar_last_q;
+  logic                           pf_yielded_q;
   logic                           ar_load;
   logic          [NumClients-1:0] ar_request;
   logic                           ar_grant_valid;
@@ -101,8 +103,11 @@ module mz_axi_arb
     ar_request[IcacheClient] = client_req_i[IcacheClient].ar_valid && !icache_read_blocked;
     ar_grant_valid = ar_request != '0;
     if (ar_request == 2'b11) begin
-      if (client_req_i[IcacheClient].ar.id[PrefetchIdBit]) ar_grant = 1'(DcacheClient);
-      else ar_grant = !ar_last_q;
+      if (client_req_i[IcacheClient].ar.id[PrefetchIdBit] && !pf_yielded_q) begin
+        ar_grant = 1'(DcacheClient);
+      end else begin
+        ar_grant = !ar_last_q;
+      end
     end else begin
       ar_grant = ar_request[1];
     end
@@ -119,6 +124,15 @@ module mz_axi_arb
         ar_q <= client_req_i[ar_grant].ar;
         ar_last_q <= ar_grant;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_yielded_q <= 1'b0;
+    end else if (ar_load && ar_grant_valid) begin
+      pf_yielded_q <= ar_grant == 1'(DcacheClient) && ar_request[IcacheClient] &&
+          client_req_i[IcacheClient].ar.id[PrefetchIdBit];
     end
   end
 
@@ -281,6 +295,10 @@ module mz_axi_arb
   w_queue_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_count_q <= (QueueIdxWidth + 1)'(WQueueDepth));
+
+  prefetch_yields_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_load && ar_request == 2'b11 && pf_yielded_q |-> ar_grant == 1'(IcacheClient));
 
   demand_not_behind_prefetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -403,8 +403,8 @@ module mz_icache
   logic [BufIdxWidth-1:0] ar_idx;
   logic                   ar_fire;
 
-  // A presented request stays until taken. Only a prefetch may give way, to a
-  // demand miss, and the arbiter registers requests before the AXI port.
+  // A presented request holds until its handshake, even a prefetch with a
+  // demand miss waiting behind it, because the arbiter's client port is AXI.
   logic                   ar_held_q;
   logic [BufIdxWidth-1:0] ar_held_idx_q;
   logic [ NumBuffers-1:0] demand_wait;
@@ -417,8 +417,7 @@ module mz_icache
       prefetch_wait[index] = ar_wait[index] && buf_prefetch_q[index];
     end
     ar_valid = ar_wait != '0;
-    if (ar_held_q && ar_wait[ar_held_idx_q] &&
-        (demand_wait[ar_held_idx_q] || demand_wait == '0)) begin
+    if (ar_held_q) begin
       ar_idx = ar_held_idx_q;
     end else if (demand_wait != '0) begin
       ar_idx = first_index(demand_wait);
@@ -481,8 +480,7 @@ module mz_icache
       buf_free[index] = !buf_valid_q[index];
       buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index] &&
           !buf_line_hit[index];
-      buf_withdraw[index] = buf_valid_q[index] && buf_prefetch_q[index] && buf_ar_q[index] &&
-          !(ar_fire && ar_idx == BufIdxWidth'(index));
+      buf_withdraw[index] = prefetch_wait[index] && ar_idx != BufIdxWidth'(index);
     end
   end
 
@@ -836,10 +834,12 @@ module mz_icache
 
   ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid && !axi_rsp_i.ar_ready && !axi_req_o.ar.id[PrefetchIdBit] |=>
-      ar_valid && $stable(
+      ar_valid && !axi_rsp_i.ar_ready |=> ar_valid && $stable(
       axi_req_o.ar
   ));
+
+  ar_held_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held_q |-> ar_wait[ar_held_idx_q]);
 
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
