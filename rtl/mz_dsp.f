@@ -39,6 +39,7 @@ rtl/cache/mz_axi_arb.sv
 rtl/cache/mz_icache_regs.sv
 rtl/cache/mz_icache_walk.sv
 rtl/cache/mz_icache_victim.sv
+rtl/cache/mz_icache_fill.sv
 rtl/cache/mz_icache.sv
 rtl/cache/mz_dcache_wb.sv
 rtl/cache/mz_dcache_regs.sv

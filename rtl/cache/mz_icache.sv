@@ -47,9 +47,7 @@ module mz_icache
   localparam int unsigned WayIdxWidth = $clog2(NumWays);
   localparam int unsigned NumBuffers = 2;
   localparam int unsigned BufIdxWidth = 1;
-  localparam int unsigned CountWidth = BeatWidth + 1;
   localparam int unsigned PlruWidth = NumWays - 1;
-  localparam int unsigned PrefetchIdBit = 2;
   localparam int unsigned TagRamDepth = 2 * NumSets;
   localparam int unsigned TagRamWidth = 32;
 
@@ -106,27 +104,24 @@ module mz_icache
   way_mask_t [NumSets-1:0] valid_q;
   plru_t [NumSets-1:0] plru_q;
 
-  logic [NumBuffers-1:0] buf_valid_q;
-  line_t [NumBuffers-1:0] buf_line_q;
-  way_t [NumBuffers-1:0] buf_way_q;
-  logic [NumBuffers-1:0] buf_alloc_q;  // a victim way will receive the line
-  logic [NumBuffers-1:0] buf_prefetch_q;
-  logic [NumBuffers-1:0] buf_ar_q;  // read request not accepted yet
-  logic [NumBuffers-1:0] buf_answer_q;  // fetch may be answered from it
-  beat_t [NumBuffers-1:0] buf_start_q;
-  logic [NumBuffers-1:0][CountWidth-1:0] buf_count_q;
-  beat_mask_t [NumBuffers-1:0] buf_arrived_q;
-  beat_mask_t [NumBuffers-1:0] buf_err_q;
-  beat_mask_t [NumBuffers-1:0] buf_written_q;
-  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buf_data_q;
-
+  // LINE BUFFER STATE
+  logic [NumBuffers-1:0] buf_valid;
+  line_t [NumBuffers-1:0] buf_line;
+  way_t [NumBuffers-1:0] buf_way;
+  logic [NumBuffers-1:0] buf_install;  // a victim way will receive the line
+  logic [NumBuffers-1:0] buf_prefetch;
+  logic [NumBuffers-1:0] buf_answers;  // fetch may be answered from it
+  beat_mask_t [NumBuffers-1:0] buf_arrived;
+  beat_mask_t [NumBuffers-1:0] buf_err;
+  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buf_data;
   logic [NumBuffers-1:0] buf_done;
+  logic [NumBuffers-1:0] buf_complete;
+  logic [NumBuffers-1:0] buf_withdraw;
   set_t [NumBuffers-1:0] buf_set;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_done[index] = buf_count_q[index] == CountWidth'(BeatsPerLine);
-      buf_set[index]  = buf_line_q[index][SetWidth-1:0];
+      buf_set[index] = buf_line[index][SetWidth-1:0];
     end
   end
 
@@ -153,17 +148,13 @@ module mz_icache
   set_t            walk_set;
   way_mask_t       walk_clear;
 
-  function automatic logic in_walk(line_t line, line_t base, line_t limit);
-    return line >= base && line <= limit;
-  endfunction
-
   // LOOKUP
   // A request is compared with the line buffers in its own cycle. Otherwise
   // the tags and the block of every cache way are read, and the tags are
   // compared in the next cycle, when the block of the hit way is answered.
-  line_t req_line;
-  set_t  req_set;
-  beat_t req_beat;
+  line_t           req_line;
+  set_t            req_set;
+  beat_t           req_beat;
 
   assign req_line = fetch_req_i.addr[AddrWidth-1:OffsetWidth];
   assign req_set  = req_line[SetWidth-1:0];
@@ -179,9 +170,9 @@ module mz_icache
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_line_hit[index] = fetch_req_i.valid && buf_valid_q[index] && buf_answer_q[index] &&
-          buf_line_q[index] == req_line;
-      buf_hit[index] = buf_line_hit[index] && buf_arrived_q[index][req_beat];
+      buf_line_hit[index] = fetch_req_i.valid && buf_valid[index] && buf_answers[index] &&
+          buf_line[index] == req_line;
+      buf_hit[index] = buf_line_hit[index] && buf_arrived[index][req_beat];
     end
   end
 
@@ -198,19 +189,7 @@ module mz_icache
   beat_t [NumBuffers-1:0] install_beat;
   logic                   install_urgent;
 
-  always_comb begin
-    for (int unsigned index = 0; index < NumBuffers; index++) begin
-      beat_mask_t open_beats;
-      open_beats = buf_arrived_q[index] & ~buf_written_q[index];
-      install_pending[index] = buf_valid_q[index] && buf_alloc_q[index] && open_beats != '0;
-      install_beat[index] = '0;
-      for (int unsigned beat = BeatsPerLine; beat > 0; beat--) begin
-        if (open_beats[beat-1]) install_beat[index] = beat_t'(beat - 1);
-      end
-    end
-  end
-
-  assign install_urgent = &buf_valid_q;
+  assign install_urgent = &buf_valid;
 
   way_mask_t                                   write_go;
   logic      [   NumWays-1:0][BufIdxWidth-1:0] writer;
@@ -223,7 +202,7 @@ module mz_icache
       found = 1'b0;
       writer[way] = '0;
       for (int unsigned index = NumBuffers; index > 0; index--) begin
-        if (install_pending[index-1] && buf_way_q[index-1] == way_t'(way)) begin
+        if (install_pending[index-1] && buf_way[index-1] == way_t'(way)) begin
           found = 1'b1;
           writer[way] = BufIdxWidth'(index - 1);
         end
@@ -297,7 +276,7 @@ module mz_icache
         ram_we[way] = write_go[way];
         ram_addr[way] = write_go[way] ? {buf_set[source], install_beat[source]} :
             {req_set, req_beat};
-        ram_wdata[way] = buf_data_q[source][install_beat[source]];
+        ram_wdata[way] = buf_data[source][install_beat[source]];
       end
     end
   end
@@ -352,7 +331,7 @@ module mz_icache
     end
     lk_in_buffer = 1'b0;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && buf_answer_q[index] && buf_line_q[index] == lk_line_q) begin
+      if (buf_valid[index] && buf_answers[index] && buf_line[index] == lk_line_q) begin
         lk_in_buffer = 1'b1;
       end
     end
@@ -387,89 +366,21 @@ module mz_icache
     fetch_rsp_o = '0;
     fetch_rsp_o.valid = rsp_buf_q || way_hit != '0;
     fetch_rsp_o.live = 1'b1;
-    fetch_rsp_o.data = rsp_buf_q ? buf_data_q[rsp_buf_idx_q][rsp_beat_q] : ram_rdata[hit_way];
-    fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err_q[rsp_buf_idx_q][rsp_beat_q]}};
+    fetch_rsp_o.data = rsp_buf_q ? buf_data[rsp_buf_idx_q][rsp_beat_q] : ram_rdata[hit_way];
+    fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err[rsp_buf_idx_q][rsp_beat_q]}};
   end
 
   // An error block stops its buffer answering, so the fetch after the trap
   // handler reads DRAM again instead of finding the same error.
   logic error_answered;
 
-  assign error_answered = buf_answer && buf_err_q[buf_answer_idx][req_beat];
-
-  // AXI READ ADDRESS
-  logic [ NumBuffers-1:0] ar_wait;
-  logic                   ar_valid;
-  logic [BufIdxWidth-1:0] ar_idx;
-  logic                   ar_fire;
-
-  // A presented request holds until its handshake, even a prefetch with a
-  // demand miss waiting behind it, because the arbiter's client port is AXI.
-  logic                   ar_held_q;
-  logic [BufIdxWidth-1:0] ar_held_idx_q;
-  logic [ NumBuffers-1:0] demand_wait;
-  logic [ NumBuffers-1:0] prefetch_wait;
-
-  always_comb begin
-    for (int unsigned index = 0; index < NumBuffers; index++) begin
-      ar_wait[index] = buf_valid_q[index] && buf_ar_q[index];
-      demand_wait[index] = ar_wait[index] && !buf_prefetch_q[index];
-      prefetch_wait[index] = ar_wait[index] && buf_prefetch_q[index];
-    end
-    ar_valid = ar_wait != '0;
-    if (ar_held_q) begin
-      ar_idx = ar_held_idx_q;
-    end else if (demand_wait != '0) begin
-      ar_idx = first_index(demand_wait);
-    end else begin
-      ar_idx = first_index(prefetch_wait);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_held_q <= 1'b0;
-      ar_held_idx_q <= '0;
-    end else begin
-      ar_held_q <= ar_valid && !axi_rsp_i.ar_ready;
-      ar_held_idx_q <= ar_idx;
-    end
-  end
-
-  assign ar_fire = ar_valid && axi_rsp_i.ar_ready;
-
-  always_comb begin
-    axi_req_o = '0;
-    axi_req_o.ar_valid = ar_valid;
-    axi_req_o.ar.id = AxiMstIdWidth'(ar_idx);
-    axi_req_o.ar.id[PrefetchIdBit] = buf_prefetch_q[ar_idx];
-    axi_req_o.ar.addr = {buf_line_q[ar_idx], buf_start_q[ar_idx], BlockOffsetWidth'(0)};
-    axi_req_o.ar.len = 8'(BeatsPerLine - 1);
-    axi_req_o.ar.size = 3'(BlockOffsetWidth);
-    axi_req_o.ar.burst = AxiBurstWrap;
-    axi_req_o.ar.cache = 4'b0011;
-    axi_req_o.ar.prot = 3'b100;
-    axi_req_o.r_ready = 1'b1;
-    axi_req_o.b_ready = 1'b1;
-  end
-
-  // AXI READ DATA
-  logic                    r_fire;
-  logic  [BufIdxWidth-1:0] r_idx;
-  beat_t                   r_beat;
-  logic                    r_err;
-
-  assign r_fire = axi_rsp_i.r_valid;
-  assign r_idx  = axi_rsp_i.r.id[BufIdxWidth-1:0];
-  assign r_beat = buf_start_q[r_idx] + beat_t'(buf_count_q[r_idx]);
-  assign r_err  = axi_rsp_i.r.resp != AxiRespOkay;
+  assign error_answered = buf_answer && buf_err[buf_answer_idx][req_beat];
 
   // DEMAND ALLOCATION
   // A buffer that answers the request of this cycle is not taken, because
   // its data and error bits are read in the next cycle.
   logic    [ NumBuffers-1:0] buf_free;
   logic    [ NumBuffers-1:0] buf_reclaim;
-  logic    [ NumBuffers-1:0] buf_withdraw;
   logic                      demand_blocked;
   logic                      demand_alloc;
   logic    [BufIdxWidth-1:0] demand_idx;
@@ -477,10 +388,9 @@ module mz_icache
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_free[index] = !buf_valid_q[index];
-      buf_reclaim[index] = buf_valid_q[index] && buf_done[index] && !buf_alloc_q[index] &&
+      buf_free[index] = !buf_valid[index];
+      buf_reclaim[index] = buf_valid[index] && buf_done[index] && !buf_install[index] &&
           !buf_line_hit[index];
-      buf_withdraw[index] = prefetch_wait[index] && ar_idx != BufIdxWidth'(index);
     end
   end
 
@@ -501,7 +411,7 @@ module mz_icache
       .NumWays(NumWays)
   ) u_demand_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          lk_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+          lk_set, buf_valid, buf_install, buf_set, buf_way
       )),
       .valid_i(valid_q[lk_set]),
       .plru_i(plru_q[lk_set]),
@@ -527,7 +437,7 @@ module mz_icache
   victim_t                   pf_victim;
   logic                      buf_first_hit;
 
-  assign buf_first_hit = buf_answer && buf_prefetch_q[buf_answer_idx] && !error_answered;
+  assign buf_first_hit = buf_answer && buf_prefetch[buf_answer_idx] && !error_answered;
 
   always_comb begin
     trigger_valid = 1'b0;
@@ -536,8 +446,8 @@ module mz_icache
       trigger_valid = lk_line_q != '1;
       trigger_line  = lk_line_q + 1'b1;
     end else if (buf_first_hit) begin
-      trigger_valid = buf_line_q[buf_answer_idx] != '1;
-      trigger_line  = buf_line_q[buf_answer_idx] + 1'b1;
+      trigger_valid = buf_line[buf_answer_idx] != '1;
+      trigger_line  = buf_line[buf_answer_idx] + 1'b1;
     end
   end
 
@@ -556,7 +466,7 @@ module mz_icache
       end
     end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && buf_line_q[index] == pf_cmp_line_q) pf_in_buffer = 1'b1;
+      if (buf_valid[index] && buf_line[index] == pf_cmp_line_q) pf_in_buffer = 1'b1;
     end
   end
 
@@ -564,7 +474,7 @@ module mz_icache
       .NumWays(NumWays)
   ) u_prefetch_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          pf_cmp_set, buf_valid_q, buf_alloc_q, buf_set, buf_way_q
+          pf_cmp_set, buf_valid, buf_install, buf_set, buf_way
       )),
       .valid_i(valid_q[pf_cmp_set]),
       .plru_i(plru_q[pf_cmp_set]),
@@ -638,90 +548,46 @@ module mz_icache
   );
 
   // LINE BUFFERS
-  logic [NumBuffers-1:0] buf_complete;
-  logic [NumBuffers-1:0] buf_release;
-  logic [NumBuffers-1:0] buf_poison;
-
-  always_comb begin
-    for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_complete[index] = buf_valid_q[index] && buf_alloc_q[index] && buf_written_q[index] == '1;
-      buf_release[index] = buf_complete[index] ||
-          (buf_valid_q[index] && buf_done[index] && !buf_answer_q[index]);
-      buf_poison[index] = walk_poison && buf_valid_q[index] &&
-          in_walk(buf_line_q[index], walk_base, walk_limit);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_valid_q <= '0;
-      buf_line_q <= '0;
-      buf_way_q <= '0;
-      buf_alloc_q <= '0;
-      buf_prefetch_q <= '0;
-      buf_ar_q <= '0;
-      buf_answer_q <= '0;
-      buf_start_q <= '0;
-      buf_count_q <= '0;
-      buf_arrived_q <= '0;
-      buf_err_q <= '0;
-      buf_written_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < NumBuffers; index++) begin
-        logic [BufIdxWidth-1:0] this_idx;
-        this_idx = BufIdxWidth'(index);
-
-        if (buf_release[index]) begin
-          buf_valid_q[index] <= 1'b0;
-        end
-        if (ar_fire && ar_idx == this_idx) begin
-          buf_ar_q[index] <= 1'b0;
-        end
-        if (buf_write[index]) begin
-          buf_written_q[index][install_beat[index]] <= 1'b1;
-        end
-        if (r_fire && r_idx == this_idx) begin
-          buf_count_q[index] <= buf_count_q[index] + 1'b1;
-          buf_arrived_q[index][r_beat] <= 1'b1;
-          buf_err_q[index][r_beat] <= r_err;
-          if (r_err) begin
-            buf_alloc_q[index] <= 1'b0;
-            if (buf_prefetch_q[index]) buf_answer_q[index] <= 1'b0;
-          end
-        end
-        if (buf_answer && buf_answer_idx == this_idx) begin
-          buf_prefetch_q[index] <= 1'b0;
-          if (error_answered) buf_answer_q[index] <= 1'b0;
-        end
-        if (buf_poison[index]) begin
-          buf_alloc_q[index]  <= 1'b0;
-          buf_answer_q[index] <= 1'b0;
-        end
-
-        if ((demand_alloc && demand_idx == this_idx) || (pf_alloc && pf_idx == this_idx)) begin
-          buf_valid_q[index] <= 1'b1;
-          buf_line_q[index] <= demand_alloc ? lk_line_q : pf_cmp_line_q;
-          buf_way_q[index] <= demand_alloc ? demand_victim.way : pf_victim.way;
-          buf_alloc_q[index] <= demand_alloc ? demand_victim.found : 1'b1;
-          buf_prefetch_q[index] <= !demand_alloc;
-          buf_ar_q[index] <= 1'b1;
-          buf_answer_q[index] <= 1'b1;
-          buf_start_q[index] <= demand_alloc ? lk_beat_q : '0;
-          buf_count_q[index] <= '0;
-          buf_arrived_q[index] <= '0;
-          buf_err_q[index] <= '0;
-          buf_written_q[index] <= '0;
-        end
-      end
-    end
-  end
-
-  // Data is qualified by the arrived bits, so it needs no reset
-  always_ff @(posedge clk_i) begin
-    if (r_fire) begin
-      buf_data_q[r_idx][r_beat] <= axi_rsp_i.r.data;
-    end
-  end
+  mz_icache_fill #(
+      .NumWays  (NumWays),
+      .NumSets  (NumSets),
+      .LineBytes(LineBytes),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_fill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i),
+      .alloc_i         (demand_alloc || pf_alloc),
+      .alloc_idx_i     (demand_alloc ? demand_idx : pf_idx),
+      .alloc_line_i    (demand_alloc ? lk_line_q : pf_cmp_line_q),
+      .alloc_way_i     (demand_alloc ? demand_victim.way : pf_victim.way),
+      .alloc_install_i (demand_alloc ? demand_victim.found : 1'b1),
+      .alloc_prefetch_i(!demand_alloc),
+      .alloc_start_i   (demand_alloc ? lk_beat_q : '0),
+      .answer_i        (buf_answer),
+      .answer_idx_i    (buf_answer_idx),
+      .answer_error_i  (error_answered),
+      .write_i         (buf_write),
+      .poison_i        (walk_poison),
+      .poison_base_i   (walk_base),
+      .poison_limit_i  (walk_limit),
+      .valid_o         (buf_valid),
+      .line_o          (buf_line),
+      .way_o           (buf_way),
+      .install_o       (buf_install),
+      .prefetch_o      (buf_prefetch),
+      .answers_o       (buf_answers),
+      .arrived_o       (buf_arrived),
+      .err_o           (buf_err),
+      .data_o          (buf_data),
+      .done_o          (buf_done),
+      .complete_o      (buf_complete),
+      .withdraw_o      (buf_withdraw),
+      .write_pending_o (install_pending),
+      .write_beat_o    (install_beat)
+  );
 
   // TAGS, VALID BITS AND PSEUDO-LRU
   // The victim's valid bit is cleared at the allocation and its tag written
@@ -760,7 +626,7 @@ module mz_icache
         set_bit = 1'b0;
         for (int unsigned index = 0; index < NumBuffers; index++) begin
           if (buf_complete[index] && buf_set[index] == set_t'(set) &&
-              buf_way_q[index] == way_t'(way)) begin
+              buf_way[index] == way_t'(way)) begin
             set_bit = 1'b1;
           end
         end
@@ -795,7 +661,7 @@ module mz_icache
   always_comb begin
     release_busy = 1'b0;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && buf_alloc_q[index] && release_ways_i[buf_way_q[index]]) begin
+      if (buf_valid[index] && buf_install[index] && release_ways_i[buf_way[index]]) begin
         release_busy = 1'b1;
       end
     end
@@ -815,15 +681,9 @@ module mz_icache
   always_comb begin
     idle_o = 1'b1;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid_q[index] && !buf_done[index]) idle_o = 1'b0;
+      if (buf_valid[index] && !buf_done[index]) idle_o = 1'b0;
     end
   end
-
-  // The I-cache never writes, so its write channels are only checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_write_channels;
-  assign unused_write_channels = ^{axi_rsp_i.aw_ready, axi_rsp_i.w_ready, axi_rsp_i.b};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -831,36 +691,6 @@ module mz_icache
     assert (NumWays == 4 && BeatsPerLine == 4 && NumBuffers == 2)
     else $fatal(1, "mz_icache: the pseudo-LRU tree and the IDs assume 4 ways, 4 beats, 2 buffers");
   end
-
-  ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid && !axi_rsp_i.ar_ready |=> ar_valid && $stable(
-      axi_req_o.ar
-  ));
-
-  ar_held_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held_q |-> ar_wait[ar_held_idx_q]);
-
-  r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.r_valid |-> buf_valid_q[r_idx] && !buf_ar_q[r_idx] && !buf_done[r_idx]);
-
-  r_last_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.r_valid |-> axi_rsp_i.r.last == (buf_count_q[r_idx] == CountWidth'(BeatsPerLine - 1)));
-
-  no_b_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !axi_rsp_i.b_valid);
-
-  one_buffer_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid_q[0] && buf_valid_q[1] && buf_answer_q[0] && buf_answer_q[1] |->
-      buf_line_q[0] != buf_line_q[1]);
-
-  no_shared_victim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid_q[0] && buf_valid_q[1] && buf_alloc_q[0] && buf_alloc_q[1] &&
-      buf_set[0] == buf_set[1] |-> buf_way_q[0] != buf_way_q[1]);
 
   one_hit_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit));
@@ -870,11 +700,11 @@ module mz_icache
 
   answer_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_buf_q |-> buf_arrived_q[rsp_buf_idx_q][rsp_beat_q]);
+      rsp_buf_q |-> buf_arrived[rsp_buf_idx_q][rsp_beat_q]);
 
   victim_stays_cache :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid_q[0] && buf_alloc_q[0] |-> !converted[buf_way_q[0]]);
+      buf_valid[0] && buf_install[0] |-> !converted[buf_way[0]]);
 
   installs_only_cache_ways :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_go & converted) == '0);

@@ -694,8 +694,8 @@ module tb_icache;
     cycle++;
     if (rst_n && dut.way_hit != '0) ram_answers++;
     if (rst_n && dut.pf_alloc) prefetches++;
-    if (rst_n && dut.demand_alloc && dut.buf_valid_q[dut.demand_idx] &&
-        dut.buf_prefetch_q[dut.demand_idx] && dut.buf_ar_q[dut.demand_idx])
+    if (rst_n && dut.demand_alloc && dut.buf_valid[dut.demand_idx] &&
+        dut.buf_prefetch[dut.demand_idx] && dut.u_fill.buf_ar_q[dut.demand_idx])
       withdrawals++;
   end
 
