@@ -151,14 +151,20 @@ module mz_axi_arb
   logic                              w_head;
   logic                              w_pop;
 
+  // No write is granted while an I-cache read waits in the AR register,
+  // because that read was checked against the tracked writes at its grant
+  // only, and a write granted after it must not reach the port first.
+  logic                              icache_read_queued;
+
   assign aw_load = !aw_valid_q || mst_rsp_i.aw_ready;
+  assign icache_read_queued = ar_valid_q && ar_q.id[ClientIdBit] == 1'(IcacheClient);
 
   always_comb begin
     for (int unsigned client = 0; client < NumClients; client++) begin
       aw_request[client] = client_req_i[client].aw_valid;
     end
     aw_grant_valid = aw_request != '0 && w_count_q != (QueueIdxWidth + 1)'(WQueueDepth) &&
-        !track_full;
+        !track_full && !icache_read_queued;
     aw_grant = (aw_request == 2'b11) ? !aw_last_q : aw_request[1];
   end
 
@@ -288,6 +294,9 @@ module mz_axi_arb
       mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
       mst_req_o.aw
   ));
+
+  icache_read_before_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) icache_read_queued |-> !aw_take);
 
   b_matches_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> track_q[0].valid);

@@ -106,6 +106,7 @@ module tb_icache;
   burst_t writes[$];
   burst_t b_pending[$];
   int ready_percent = 60;
+  int ar_pause = 0;  // when set, AR is refused in every other window of this many cycles
   int latency_max = 30;
   int r_gap_percent = 20;
   mz_axi128_ax_t ar_seen;
@@ -213,7 +214,8 @@ module tb_icache;
         end else reads[r_index].beat++;
       end
 
-      mst_rsp.ar_ready <= $urandom_range(99) < ready_percent;
+      if (ar_pause != 0 && (cycle / ar_pause) % 2 == 0) mst_rsp.ar_ready <= 1'b0;
+      else mst_rsp.ar_ready <= $urandom_range(99) < ready_percent;
       mst_rsp.aw_ready <= $urandom_range(99) < ready_percent;
       // Write data is taken only once its address is in
       mst_rsp.w_ready <= $urandom_range(99) < ready_percent && writes.size() != 0;
@@ -351,6 +353,7 @@ module tb_icache;
   int error_seen = 0;
   int fetch_enable = 1;
   int jump_percent = 20;
+  int redirect_percent = 0;  // an unanswered request is given up, as on a fetch redirect
   int window_blocks = CodeBlocks;
 
   function automatic addr_t random_block();
@@ -400,6 +403,10 @@ module tb_icache;
         end
       end else if (kind == KindWant) begin
         next_kind = KindFiller;
+        if (redirect_percent != 0 && $urandom_range(99) < redirect_percent) begin
+          want_addr = random_block();
+          stuck = 0;
+        end
       end
       stuck++;
       if (stuck == Watchdog) fail($sformatf("no answer for %h in %0d cycles", want_addr, Watchdog));
@@ -631,6 +638,15 @@ module tb_icache;
     bad.delete();
     wait_cycles(3000);
 
+    // Pauses on the read address channel and fetch redirects, so that a demand
+    // miss finds both buffers taken while a prefetch is not presented yet
+    core_invalidate(32'h8000_0000, 32'h8000_0000);
+    ar_pause = 60;
+    redirect_percent = 10;
+    wait_cycles(8000);
+    ar_pause = 0;
+    redirect_percent = 0;
+
     // Way conversion with traffic on both sides
     for (int step = 0; step < 6; step++) begin
       int unsigned ways;
@@ -681,6 +697,7 @@ module tb_icache;
     if (prefetches == 0 || ram_answers == 0) fail("no prefetch or no answer from the ways");
     if (answers < 5000) fail($sformatf("only %0d answers", answers));
     if (invals_seen < 20) fail($sformatf("only %0d invalidates", invals_seen));
+    if (withdrawals == 0) fail("no prefetch was withdrawn");
     if (errors == 0) $display("tb_icache: PASSED");
     else $display("tb_icache: FAILED with %0d errors", errors);
     $finish(errors != 0);
