@@ -117,13 +117,10 @@ Design:
   the row is written.
 - A lookup in the I-cache reads all four ways, and its tag macros use half of
   their rows.
-- The I-cache changes or withdraws its AR request on the arbiter's client port
-  before the handshake in a few cases per run of ``test-icache`` (4 to 7 per
-  seed, found with a check on that port that was then taken out again). The
-  cache master port stays within the AXI rules in every run, which the
-  master-port checks of ``test-icache`` and of the top-level testbench show.
-  Mutation row M36, which removes the AR hold, survives and is waived for this
-  reason.
+- A demand miss that arrives while a prefetch read request waits at the
+  arbiter waits for that request's handshake, and for a free buffer after it.
+- No write is granted on the cache master while an I-cache read waits in the
+  arbiter's AR register, even a write to another line.
 - A register loop count of 1024 or more, or one no larger than the back edges
   fetch predicted before the LOOP committed, stays unknown to fetch and costs
   one repair of about five cycles at the loop exit. So does the exit of a loop

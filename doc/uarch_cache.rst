@@ -246,6 +246,9 @@ Ordering per address:
   AW while all four entries are in use. So code written through the D-cache,
   cleaned and then invalidated in the I-cache is read back new, even where
   the clean reports done before its B responses.
+- No AW is granted while an I-cache read waits in the AR register, because
+  that read was checked against the tracked writes at its grant only. A write
+  granted after the read therefore never reaches the port before it.
 - The D-cache orders its own reads and writes, and within one ID AXI keeps
   the order.
 - The I-cache never has two reads of one line outstanding in buffers that
@@ -289,32 +292,39 @@ seeds 1 to 3 and fails on any of these:
   than four 16-byte WRAP beats.
 - A region 4 read returns other data than the last write to that row.
 - A range or sequencer invalidate, a way release or a quiesce does not end.
+- No prefetch is withdrawn in the whole run.
 
 The scenario mixes traffic with 40 rewrites and invalidates of code that is
 being fetched (by the core registers and by the sequencer port), a tight loop
 over four lines rewritten and invalidated eight times, an invalidate of all of
 DRAM, way locks of three and of four ways, SLVERR on 40 blocks followed by a
-repair, six way conversions with region 4 traffic, a quiesce, and a core reset
-with region 4 kept. The design's own assertions run throughout.
+repair, a second invalidate of all of DRAM followed by 8,000 cycles in which
+the master refuses AR in every other window of 60 cycles while fetch gives up
+10% of its unanswered requests (this phase withdraws prefetches), six way
+conversions with region 4 traffic, a quiesce, and a core reset with region 4
+kept. The design's own assertions run throughout. Among them, ``ar_stable``
+in mz_icache_fill requires that a read request on the I-cache's client port
+keeps its valid and payload until its handshake.
 
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        10,030 answers (5,526 from the ways), 14 error
-                           answers, 736 prefetches (4 withdrawn), 49
-                           invalidates, 11,499 D-cache beats
-test-icache, seed 2        9,863 answers (5,269 from the ways), 17 error
-                           answers, 747 prefetches (2 withdrawn), 49
-                           invalidates, 11,510 D-cache beats
-test-icache, seed 3        9,919 answers (5,163 from the ways), 26 error
-                           answers, 763 prefetches (2 withdrawn), 49
-                           invalidates, 11,563 D-cache beats
+test-icache, seed 1        8,293 answers (4,423 from the ways), 6 error
+                           answers, 731 prefetches (5 withdrawn), 50
+                           invalidates, 10,894 D-cache beats
+test-icache, seed 2        8,384 answers (4,685 from the ways), 9 error
+                           answers, 759 prefetches (5 withdrawn), 50
+                           invalidates, 10,998 D-cache beats
+test-icache, seed 3        8,673 answers (4,937 from the ways), 17 error
+                           answers, 716 prefetches (13 withdrawn), 50
+                           invalidates, 11,002 D-cache beats
 =========================  ==================================================
 
 We checked that the testbench fails with each of these faults put into the
 RTL by hand: no valid bits cleared by the walk, a failed block answered again,
-no poisoning at the walk start, a failed line installed, and no hold of an
-I-cache read behind a write.
+no poisoning at the walk start, a failed line installed, no hold of an
+I-cache read behind a write, and the AR hold of mz_icache_fill never set
+(mutation row M36, which ``ar_stable`` reports on seeds 1 to 3).
 
 Top-level tests:
 
@@ -347,17 +357,18 @@ for the data and four for the tags.
 ========================  ======================================================
 Figure                    Result
 ========================  ======================================================
-cells                     32,364, 16,014.4 um2
+cells                     32,882, 16,060.5 um2
 flops, latches            2,317, none
-worst setup slack         584.6 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
+worst setup slack         516.2 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
                           the way mask and the tag compare
-worst reg2reg slack       1,578.9 ps, tag RAM to the pseudo-LRU bits
+worst reg2reg slack       1,617.5 ps, lookup line register to the pseudo-LRU
+                          bits
 ========================  ======================================================
 
-``make synth UNIT=mz_axi_arb`` gives 3,573 cells (457.6 um2), 357 flops, no
-latch and 245.8 ps of worst setup slack, on a path from a client request port
+``make synth UNIT=mz_axi_arb`` gives 3,618 cells (463.2 um2), 358 flops, no
+latch and 271.7 ps of worst setup slack, on a path from a client request port
 to a client response port with the port budgets at both ends. Between
-registers the slack is 1,629.1 ps.
+registers the slack is 1,646.8 ps.
 
 Limits
 ------
