@@ -297,7 +297,7 @@ seeds 1 to 3 and fails on any of these:
 The scenario mixes traffic with 40 rewrites and invalidates of code that is
 being fetched (by the core registers and by the sequencer port), a tight loop
 over four lines rewritten and invalidated eight times, an invalidate of all of
-DRAM, way locks of three and of four ways, SLVERR on 40 blocks followed by a
+DRAM, way locks of three and of four ways, SLVERR on 80 blocks followed by a
 repair, a second invalidate of all of DRAM followed by 8,000 cycles in which
 the master refuses AR in every other window of 60 cycles while fetch gives up
 10% of its unanswered requests (this phase withdraws prefetches), six way
@@ -309,15 +309,18 @@ keeps its valid and payload until its handshake.
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        8,293 answers (4,423 from the ways), 6 error
-                           answers, 731 prefetches (5 withdrawn), 50
-                           invalidates, 10,894 D-cache beats
-test-icache, seed 2        8,384 answers (4,685 from the ways), 9 error
-                           answers, 759 prefetches (5 withdrawn), 50
-                           invalidates, 10,998 D-cache beats
-test-icache, seed 3        8,673 answers (4,937 from the ways), 17 error
-                           answers, 716 prefetches (13 withdrawn), 50
-                           invalidates, 11,002 D-cache beats
+test-icache, seed 1        8,198 answers (4,456 from the ways), 30 error
+                           answers, 718 prefetches (8 withdrawn), 50
+                           invalidates, 10,999 D-cache beats
+test-icache, seed 2        8,370 answers (4,868 from the ways), 40 error
+                           answers, 691 prefetches (4 withdrawn), 50
+                           invalidates, 11,011 D-cache beats
+test-icache, seed 3        8,584 answers (4,818 from the ways), 23 error
+                           answers, 720 prefetches (5 withdrawn), 50
+                           invalidates, 10,993 D-cache beats
+test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 3 to 12
+                           prefetches withdrawn and 11 to 50 error answers per
+                           seed
 =========================  ==================================================
 
 We checked that the testbench fails with each of these faults put into the

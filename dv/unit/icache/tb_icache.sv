@@ -633,7 +633,7 @@ module tb_icache;
     creg_write(RegIcLock, 32'h0);
 
     // AXI errors on some blocks, then repaired
-    for (int i = 0; i < 40; i++) bad[random_block()] = 1;
+    for (int i = 0; i < 80; i++) bad[random_block()] = 1;
     wait_cycles(6000);
     bad.delete();
     wait_cycles(3000);
