@@ -31,7 +31,8 @@ way goes to fetch through a 4:1 mux. The valid bits stay in flops, so a core
 reset, a walk or a way release clears them at once, and the compare always
 sees their present value.
 
-mz_icache holds the lookup, the line buffers, the RAMs and the AXI read side.
+mz_icache holds the lookup, the RAMs, the allocation and the prefetch check.
+mz_icache_fill holds the two line buffers and drives the AXI read channels.
 mz_icache_regs holds the core registers and chooses between the two
 invalidate requesters, mz_icache_walk walks the tags for a range invalidate,
 and mz_icache_victim picks the victim of a set.
@@ -101,12 +102,17 @@ check reads the tags in the first cycle after the trigger in which the tag
 RAMs are free, and compares them in the cycle after that. Prefetches never
 run ahead of a demand miss:
 
-- A demand read request is always presented before a prefetch one.
-- A prefetch whose read request the arbiter has not accepted yet is withdrawn
-  when fetch misses and no other buffer is free, and its buffer serves the
-  demand miss. The I-cache port of mz_axi_arb allows this, because the arbiter
-  registers every request before it reaches the AXI port.
-- A prefetch that is under way completes and is installed like a demand fill.
+- When a demand and a prefetch read request both wait for the port, the
+  demand one is presented first.
+- A read request on the I-cache port of mz_axi_arb holds with its payload
+  from the cycle it is presented to its handshake, as AXI requires. A demand
+  miss never displaces a presented prefetch request, so it waits for that
+  handshake.
+- A prefetch whose read request is not presented yet, because the other
+  buffer's demand request holds the port, is withdrawn when fetch misses and
+  no other buffer is free. Its buffer then serves the demand miss.
+- A prefetch whose request has been accepted completes and is installed like
+  a demand fill.
 
 Nothing is prefetched past 0xFFFF_FFC0, during a range invalidate or while the
 core-reset sequence quiesces the caches.
@@ -221,11 +227,11 @@ D-cache         8 to 15   the D-cache's own assignment
 
 - AR and AW each pass through a register in front of the port, so every
   valid held at the port stays until its handshake, whatever a client does.
-- AR: D-cache requests and I-cache demand requests take turns, starting after
-  the client last granted. An I-cache prefetch (ID bit 2 set) is granted only
-  when the D-cache presents no read. A demand request therefore waits at most
-  for one D-cache grant, or for the address handshake of a prefetch already in
-  the register.
+- AR: the clients take turns, starting after the client last granted. An
+  I-cache prefetch (ID bit 2 set) yields to a D-cache read once, in the first
+  grant cycle in which both are presented, and takes its turn after that. A
+  demand request therefore waits at most for two D-cache grants and the
+  prefetch request presented ahead of it.
 - AW: the clients take turns. W beats follow the granted AW order, through a
   queue of four grants, and a client's W beats pass only once its AW has been
   granted.
@@ -240,6 +246,9 @@ Ordering per address:
   AW while all four entries are in use. So code written through the D-cache,
   cleaned and then invalidated in the I-cache is read back new, even where
   the clean reports done before its B responses.
+- No AW is granted while an I-cache read waits in the AR register, because
+  that read was checked against the tracked writes at its grant only. A write
+  granted after the read therefore never reaches the port before it.
 - The D-cache orders its own reads and writes, and within one ID AXI keeps
   the order.
 - The I-cache never has two reads of one line outstanding in buffers that
@@ -283,32 +292,42 @@ seeds 1 to 3 and fails on any of these:
   than four 16-byte WRAP beats.
 - A region 4 read returns other data than the last write to that row.
 - A range or sequencer invalidate, a way release or a quiesce does not end.
+- No prefetch is withdrawn in the whole run.
 
 The scenario mixes traffic with 40 rewrites and invalidates of code that is
 being fetched (by the core registers and by the sequencer port), a tight loop
 over four lines rewritten and invalidated eight times, an invalidate of all of
-DRAM, way locks of three and of four ways, SLVERR on 40 blocks followed by a
-repair, six way conversions with region 4 traffic, a quiesce, and a core reset
-with region 4 kept. The design's own assertions run throughout.
+DRAM, way locks of three and of four ways, SLVERR on 80 blocks followed by a
+repair, a second invalidate of all of DRAM followed by 8,000 cycles in which
+the master refuses AR in every other window of 60 cycles while fetch gives up
+10% of its unanswered requests (this phase withdraws prefetches), six way
+conversions with region 4 traffic, a quiesce, and a core reset with region 4
+kept. The design's own assertions run throughout. Among them, ``ar_stable``
+in mz_icache_fill requires that a read request on the I-cache's client port
+keeps its valid and payload until its handshake.
 
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        10,030 answers (5,526 from the ways), 14 error
-                           answers, 736 prefetches (4 withdrawn), 49
-                           invalidates, 11,499 D-cache beats
-test-icache, seed 2        9,863 answers (5,269 from the ways), 17 error
-                           answers, 747 prefetches (2 withdrawn), 49
-                           invalidates, 11,510 D-cache beats
-test-icache, seed 3        9,919 answers (5,163 from the ways), 26 error
-                           answers, 763 prefetches (2 withdrawn), 49
-                           invalidates, 11,563 D-cache beats
+test-icache, seed 1        8,198 answers (4,456 from the ways), 30 error
+                           answers, 718 prefetches (8 withdrawn), 50
+                           invalidates, 10,999 D-cache beats
+test-icache, seed 2        8,370 answers (4,868 from the ways), 40 error
+                           answers, 691 prefetches (4 withdrawn), 50
+                           invalidates, 11,011 D-cache beats
+test-icache, seed 3        8,584 answers (4,818 from the ways), 23 error
+                           answers, 720 prefetches (5 withdrawn), 50
+                           invalidates, 10,993 D-cache beats
+test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 3 to 12
+                           prefetches withdrawn and 11 to 50 error answers per
+                           seed
 =========================  ==================================================
 
 We checked that the testbench fails with each of these faults put into the
 RTL by hand: no valid bits cleared by the walk, a failed block answered again,
-no poisoning at the walk start, a failed line installed, and no hold of an
-I-cache read behind a write.
+no poisoning at the walk start, a failed line installed, no hold of an
+I-cache read behind a write, and the AR hold of mz_icache_fill never set
+(mutation row M36, which ``ar_stable`` reports on seeds 1 to 3).
 
 Top-level tests:
 
@@ -341,17 +360,18 @@ for the data and four for the tags.
 ========================  ======================================================
 Figure                    Result
 ========================  ======================================================
-cells                     32,364, 16,014.4 um2
+cells                     32,882, 16,060.5 um2
 flops, latches            2,317, none
-worst setup slack         584.6 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
+worst setup slack         516.2 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
                           the way mask and the tag compare
-worst reg2reg slack       1,578.9 ps, tag RAM to the pseudo-LRU bits
+worst reg2reg slack       1,617.5 ps, lookup line register to the pseudo-LRU
+                          bits
 ========================  ======================================================
 
-``make synth UNIT=mz_axi_arb`` gives 3,573 cells (457.6 um2), 357 flops, no
-latch and 245.8 ps of worst setup slack, on a path from a client request port
+``make synth UNIT=mz_axi_arb`` gives 3,618 cells (463.2 um2), 358 flops, no
+latch and 271.7 ps of worst setup slack, on a path from a client request port
 to a client response port with the port budgets at both ends. Between
-registers the slack is 1,629.1 ps.
+registers the slack is 1,646.8 ps.
 
 Limits
 ------
