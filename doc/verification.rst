@@ -980,10 +980,10 @@ first left six alive:
 - M41 is a loop bound past the end of the D-cache RAM request arrays and is
   proved equivalent with the RAM wrapper left as a black box.
 - M36 removes the hold of the I-cache's AR index while its request waits at
-  the arbiter. Neither ``test-icache`` nor ``icache_split`` with the top-level
-  AXI rule checker sees it, and a check on the I-cache's client port fails on
-  the design as it is, so M36 is waived (see ``dv/mutants/waived.txt`` and the
-  known issues).
+  the arbiter. It was waived while the I-cache itself still changed that
+  request before its handshake. Since that was repaired, the ``ar_stable``
+  assertion on the client port fails under the mutant in ``test-icache``, and
+  M36 is killed.
 - M46 makes an overlay descriptor raise FRAME. The DMA bench now checks that an
   overlay leaves FRAME clear, as the DMA note says, and kills it.
 - M47 changes the reset value of the MPU's switch-done pulse and is waived (see
