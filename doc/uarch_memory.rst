@@ -50,6 +50,24 @@ D-cache note describes both. Causes are decided in this order:
 
 An MPU refusal (LOAD/STORE_MPU) counts only where none of these applies.
 
+The unit is split into the modules below. mz_lsu keeps every flop of the EX2
+state and instantiates the others, so the split changes no cycle of behaviour.
+The slot record that EX1 hands to EX2 and the byte merge are declared in
+mz_lsu_pkg.
+
+================  ==============================================================
+Module            Contents
+================  ==============================================================
+mz_lsu            EX2 state and hold, forwarding from the store buffer and the
+                  EX2 stores, D-cache replay wait, EX2 results
+mz_lsu_ex1        address add, DTCM window on the operands, MPU checks of both
+                  slots, target, cause, byte mask and shifted store data
+mz_lsu_port       port claims, drain choice, DTCM requests, D-cache load and
+                  store requests, register probe and register drain
+mz_agu            AG registers and the EX1 index update
+mz_store_buffer   entries, heads, removal and lookups
+================  ==============================================================
+
 Address generators
 ------------------
 
