@@ -27,6 +27,9 @@ rtl/core/mz_exu_operand.sv
 rtl/core/mz_exu.sv
 rtl/core/mz_agu.sv
 rtl/core/mz_store_buffer.sv
+rtl/core/mz_lsu_pkg.sv
+rtl/core/mz_lsu_ex1.sv
+rtl/core/mz_lsu_port.sv
 rtl/core/mz_lsu.sv
 rtl/core/mz_core.sv
 rtl/irq/mz_irq_arb.sv

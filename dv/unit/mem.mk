@@ -8,7 +8,8 @@ MEM_PKG   := rtl/mz_pkg.sv
 MEM_RAM   := rtl/common/mz_ram_sp.sv
 TCM_RTL   := rtl/mem/mz_dtcm.sv rtl/mem/mz_itcm.sv rtl/mem/mz_tcm.sv
 ARB_RTL   := rtl/mem/mz_sys_arb.sv
-LSU_RTL   := rtl/core/mz_agu.sv rtl/core/mz_store_buffer.sv rtl/mpu/mz_mpu_check.sv rtl/core/mz_lsu.sv
+LSU_RTL   := rtl/core/mz_lsu_pkg.sv rtl/core/mz_agu.sv rtl/core/mz_store_buffer.sv rtl/mpu/mz_mpu_check.sv \
+  rtl/core/mz_lsu_ex1.sv rtl/core/mz_lsu_port.sv rtl/core/mz_lsu.sv
 MEM_VLT   := dv/unit/tcm/lint.vlt
 
 # Flops and RAMs start from random values

@@ -1,6 +1,7 @@
-// Load/store unit: address generation, classification, DTCM access and store buffer.
+// Load/store unit with its EX2 state, forwarding and results.
 module mz_lsu
   import mz_pkg::*;
+  import mz_lsu_pkg::*;
 #(
     parameter mz_cfg_t Cfg = MzDefaultCfg,
     parameter type dtcm_req_t = mz_dtcm_req_t,
@@ -57,52 +58,10 @@ module mz_lsu
     input  mz_mpu_set_t                        mpu_region_i
 );
 
-  localparam int unsigned RowBytes = DwordWidth / 8;
-  localparam int unsigned LaneWidth = $clog2(RowBytes);
-  localparam int unsigned RowAddrWidth = AddrWidth - LaneWidth;
-  localparam int unsigned BankWidth = $clog2(Cfg.dtcm_banks);
-  localparam int unsigned DtcmOffsetWidth = $clog2(Cfg.dtcm_bytes);
   localparam int unsigned NumEntries = Cfg.store_buffer_entries;
   localparam int unsigned CountWidth = $clog2(NumEntries + 1);
-  localparam int unsigned AgWidth = $clog2(NumAgs);
   localparam int unsigned NumLookups = 2 * NumMemSlots;
   localparam int unsigned DramEntries = NumEntries - Cfg.store_buffer_kept;
-
-  typedef logic [RowAddrWidth-1:0] row_t;
-  typedef logic [RowBytes-1:0] mask_t;
-  typedef logic [BankWidth-1:0] bank_t;
-
-  // EX2 operation state
-  typedef struct packed {
-    logic               valid;
-    logic               store;
-    mz_size_e           size;
-    logic               sign;
-    logic               use_ag;
-    logic [AgWidth-1:0] ag;
-    word_t              index;
-    addr_t              addr;
-    mz_cause_e          cause;
-    logic               mpu_fault;  // below every other cause
-    logic               dtcm;
-    logic               creg;
-    logic               dram;
-    logic               replay;
-    row_t               row;
-    mask_t              mask;
-    dword_t             wdata;
-    mask_t              fwd_mask;
-    dword_t             fwd_data;
-  } slot_t;
-
-  function automatic dword_t merge_bytes(input dword_t old_data, input dword_t new_data,
-                                         input mask_t mask);
-    dword_t merged;
-    for (int b = 0; b < RowBytes; b++) begin
-      merged[b*8+:8] = mask[b] ? new_data[b*8+:8] : old_data[b*8+:8];
-    end
-    return merged;
-  endfunction
 
   logic                                    hold_q;
   slot_t    [NumMemSlots-1:0]              ex2_q;
@@ -166,97 +125,27 @@ module mz_lsu
   );
 
   // EX1 ADDRESS AND CLASSIFICATION
-  // Each upper bit of a sum inside the window fixes the carry that bit must
-  // receive, so a window hit is checked bit by bit from the operands. Only
-  // the carry out of the offset bits still needs a carry chain.
-  function automatic logic sum_in_dtcm(input word_t a, input word_t b);
-    logic [AddrWidth-1:DtcmOffsetWidth] carry_in;
-    logic [          DtcmOffsetWidth:0] low_sum;
-    logic                               hit;
-    carry_in = a[AddrWidth-1:DtcmOffsetWidth] ^ b[AddrWidth-1:DtcmOffsetWidth] ^
-        DtcmBase[AddrWidth-1:DtcmOffsetWidth];
-    low_sum = {1'b0, a[DtcmOffsetWidth-1:0]} + {1'b0, b[DtcmOffsetWidth-1:0]};
-    hit = carry_in[DtcmOffsetWidth] == low_sum[DtcmOffsetWidth];
-    for (int i = DtcmOffsetWidth; i < AddrWidth - 1; i++) begin
-      hit &= carry_in[i+1] == (a[i] && b[i] || (a[i] || b[i]) && carry_in[i]);
-    end
-    return hit;
-  endfunction
-
-  // Order of causes: misaligned, then target (a register access that is not
-  // 32-bit counts as a bad target), then privilege, then the MPU. A reserved
-  // register offset is found by the EX2 probe, so the MPU result is kept
-  // apart and the probe still runs.
   slot_t [NumMemSlots-1:0] ex1;
-  logic  [NumMemSlots-1:0] ex1_in_dtcm;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
   logic  [NumMemSlots-1:0] ex1_dram_load;
   logic  [NumMemSlots-1:0] ex1_load;
 
-  for (genvar s = 0; s < NumMemSlots; s++) begin : g_ex1
-    word_t                      addr_base;
-    word_t                      addr_offset;
-    addr_t                      addr;
-    mz_target_e                 target;
-    logic                       misaligned;
-    mask_t                      size_mask;
-    logic       [LaneWidth-1:0] lane;
-    logic                       mpu_allow;
-
-    assign addr_base = op_i[s].use_ag ? ag_base[s] : op_i[s].base;
-    assign addr_offset = op_i[s].use_ag ? ag_offset[s] : op_i[s].offset;
-    assign addr = addr_base + addr_offset;
-    assign ex1_in_dtcm[s] = sum_in_dtcm(addr_base, addr_offset);
-
-    mz_mpu_check #(
-        .NumMpuRegions(MpuRegions)
-    ) u_mpu_check (
-        .region_i(mpu_region_i),
-        .addr_i  (addr),
-        .user_i  (user_i),
-        .access_i(op_i[s].store ? MpuWrite : MpuRead),
-        .allow_o (mpu_allow)
-    );
-    assign target = addr_target(addr);
-    assign lane = addr[LaneWidth-1:0];
-    assign misaligned = (lane & LaneWidth'((1 << op_i[s].size) - 1)) != '0;
-    assign size_mask = mask_t'((9'd1 << (9'd1 << op_i[s].size)) - 9'd1);
-
-    always_comb begin
-      ex1[s] = '0;
-      ex1[s].valid = op_i[s].valid;
-      ex1[s].store = op_i[s].store;
-      ex1[s].size = op_i[s].size;
-      ex1[s].sign = op_i[s].sign;
-      ex1[s].use_ag = op_i[s].use_ag;
-      ex1[s].ag = op_i[s].ag;
-      ex1[s].index = ag_index[s];
-      ex1[s].addr = addr;
-      ex1[s].row = addr[AddrWidth-1:LaneWidth];
-      ex1[s].mask = size_mask << lane;
-      ex1[s].wdata = op_i[s].wdata << (8 * lane);
-      ex1[s].dtcm = target == TgtDtcm;
-      ex1[s].creg = target == TgtCreg;
-      ex1[s].dram = target == TgtDram;
-      ex1[s].mpu_fault = !mpu_allow;
-      if (misaligned) begin
-        ex1[s].cause = op_i[s].store ? CauseStoreMisalign : CauseLoadMisalign;
-      end else if (target == TgtDtcm || target == TgtDram) begin
-        ex1[s].cause = CauseNone;
-      end else if (target == TgtCreg && op_i[s].size == Size32) begin
-        ex1[s].cause = user_i ? CausePrivilege : CauseNone;
-      end else begin
-        ex1[s].cause = op_i[s].store ? CauseStoreUnmapped : CauseLoadUnmapped;
-      end
-    end
-
-    // The request valids decode the two aligned windows without addr_target.
-    // The DTCM window is tested on the operands, because the sum also loads
-    // the MPU compares and is too late for the port valid.
-    assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && ex1_in_dtcm[s];
-    assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && addr[AddrWidth-1];
-    assign ex1_load[s] = ex1_dtcm_load[s] || ex1_dram_load[s];
-  end
+  mz_lsu_ex1 #(
+      .Cfg(Cfg)
+  ) u_ex1 (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .op_i        (op_i),
+      .user_i      (user_i),
+      .mpu_region_i(mpu_region_i),
+      .ag_base_i   (ag_base),
+      .ag_offset_i (ag_offset),
+      .ag_index_i  (ag_index),
+      .ex1_o       (ex1),
+      .dtcm_load_o (ex1_dtcm_load),
+      .dram_load_o (ex1_dram_load),
+      .load_o      (ex1_load)
+  );
 
   // STORE BUFFER
   logic   [NumMemSlots-1:0] sb_push;
@@ -350,204 +239,50 @@ module mz_lsu
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_overlap
     assign still_overlaps[s] = (lookup_hit[NumMemSlots+s] & ex2_q[s].mask) != '0;
   end
-
-  // PORT USE
-  // Loads own their slot's port. Drains take the ports and banks loads leave.
-  // A load waiting for a partial overlap claims nothing, so the stores it
-  // waits for can drain.
-  logic  [NumMemSlots-1:0] load_req;
-  addr_t [NumMemSlots-1:0] load_addr;
-  logic  [NumMemSlots-1:0] port_claimed;
-  logic  [NumMemSlots-1:0] ex2_issue;
-
-  for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_req
-    assign ex2_issue[s] = need_read_q[s] || (drain_wait_q[s] && !still_overlaps[s]);
-    assign load_req[s] = hold_q ? ex2_issue[s] && !ex2_q[s].dram : ex1_dtcm_load[s];
-    assign load_addr[s] = hold_q ? ex2_q[s].addr : ex1[s].addr;
-    assign port_claimed[s] = hold_q ? ex2_issue[s] : (op_i[s].valid && !op_i[s].store);
-  end
-
-  // DRAIN
-  // Entry 1 may pass entry 0 only when both are DTCM stores in different
-  // banks, or when one of them goes to DRAM, so stores to one address stay in
-  // order and a register write never passes an older store.
-  //
-  // The choice uses registered state only. Beside EX1 a drain takes a port
-  // that no load claims, and port 0 only while port 1 has no load either,
-  // because port 0 wins a shared bank and would refuse the load. A held EX2
-  // asks again from registered addresses, so its banks are compared directly.
-  logic  [NumMemSlots-1:0] drain_req;
-  logic  [NumMemSlots-1:0] drain_port_free;
-  logic  [NumMemSlots-1:0] head_bank_free;
-  bank_t [NumMemSlots-1:0] head_bank;
-  logic  [NumMemSlots-1:0] drain_port_of_head;  // port index used by each head
-  logic                    creg_drain;
-  logic                    creg_probe;
-  logic                    dc_store_head;  // entry drained to the D-cache
-
-  function automatic logic bank_free(input bank_t bank, input logic [NumMemSlots-1:0] claimed,
-                                     input addr_t [NumMemSlots-1:0] addrs);
-    logic free;
-    free = 1'b1;
-    for (int s = 0; s < NumMemSlots; s++) begin
-      if (claimed[s] && addrs[s][LaneWidth+:BankWidth] == bank) begin
-        free = 1'b0;
-      end
-    end
-    return free;
-  endfunction
-
-  for (genvar h = 0; h < NumMemSlots; h++) begin : g_head_bank
-    assign head_bank[h] = head_row[h][BankWidth-1:0];
-    assign head_bank_free[h] = !hold_q || bank_free(head_bank[h], port_claimed, load_addr);
-  end
-
-  always_comb begin
-    if (hold_q) begin
-      drain_port_free = ~port_claimed;
-    end else begin
-      drain_port_free[1] = !port_claimed[1];
-      drain_port_free[0] = !port_claimed[0] && !port_claimed[1];
-    end
-  end
-
-  always_comb begin
-    drain_req = '0;
-    drain_port_of_head = '0;
-    creg_drain = 1'b0;
-
-    if (head_valid[0] && head_creg[0]) begin
-      creg_drain = !creg_probe;
-    end else begin
-      if (head_valid[0] && !head_dram[0] && head_bank_free[0]) begin
-        for (int p = NumMemSlots - 1; p >= 0; p--) begin
-          if (drain_port_free[p]) begin
-            drain_req[0] = 1'b1;
-            drain_port_of_head[0] = p[0];
-          end
-        end
-      end
-      if (head_valid[1] && !head_creg[1] && !head_dram[1] && head_valid[0] &&
-          (head_dram[0] || head_bank[1] != head_bank[0]) && head_bank_free[1]) begin
-        for (int p = NumMemSlots - 1; p >= 0; p--) begin
-          if (drain_port_free[p] && !(drain_req[0] && drain_port_of_head[0] == p[0])) begin
-            drain_req[1] = 1'b1;
-            drain_port_of_head[1] = p[0];
-          end
-        end
-      end
-    end
-  end
-
-  // DTCM REQUESTS
-  // The port fields follow the early claim, so only the valid bit waits for
-  // the address classification. The EX1 offset comes out of the address add
-  // and is muxed in last, after the held and drain choices.
-  dtcm_req_t [NumMemSlots-1:0] early_req;
-  logic      [NumMemSlots-1:0] ex1_offset_sel;
-
-  always_comb begin
-    for (int p = 0; p < NumMemSlots; p++) begin
-      early_req[p] = '0;
-      if (port_claimed[p]) begin
-        early_req[p].valid = load_req[p];
-        early_req[p].we = 1'b0;
-        early_req[p].offset = ex2_q[p].addr[DtcmOffsetWidth-1:0];
-        early_req[p].be = hold_q ? ex2_q[p].mask : ex1[p].mask;
-      end else begin
-        for (int h = 0; h < NumMemSlots; h++) begin
-          if (drain_req[h] && drain_port_of_head[h] == p[0]) begin
-            early_req[p].valid = 1'b1;
-            early_req[p].we = 1'b1;
-            early_req[p].offset = {head_row[h][DtcmOffsetWidth-LaneWidth-1:0], LaneWidth'(0)};
-            early_req[p].wdata = head_data[h];
-            early_req[p].be = head_mask[h];
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NumMemSlots; p++) begin : g_dtcm_req
-    assign ex1_offset_sel[p] = !hold_q && port_claimed[p];
-
-    always_comb begin
-      dtcm_req_o[p] = early_req[p];
-      if (ex1_offset_sel[p]) begin
-        dtcm_req_o[p].offset = ex1[p].addr[DtcmOffsetWidth-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    head_done = '0;
-    if (creg_drain) begin
-      head_done[0] = 1'b1;
-    end
-    for (int h = 0; h < NumMemSlots; h++) begin
-      if (drain_req[h] && dtcm_rsp_i[drain_port_of_head[h]].gnt) begin
-        head_done[h] = 1'b1;
-      end
-    end
-    if (dc_store_gnt_i) begin
-      head_done[dc_store_head] = 1'b1;
-    end
-  end
-
-  // D-CACHE STORE DRAIN
-  // The oldest entry, or entry 1 behind a DTCM store. Stores to DRAM and
-  // DTCM never share an address, and a DRAM store never passes a register
-  // write.
-  always_comb begin
-    dc_store_head  = !(head_valid[0] && head_dram[0]);
-    dc_store_req_o = '0;
-    if (head_valid[0] && head_dram[0]) begin
-      dc_store_req_o.valid = 1'b1;
-    end else if (head_valid[1] && head_dram[1] && !head_creg[0]) begin
-      dc_store_req_o.valid = 1'b1;
-    end
-    dc_store_req_o.addr = {head_row[dc_store_head], LaneWidth'(0)};
-    dc_store_req_o.wdata = head_data[dc_store_head];
-    dc_store_req_o.be = head_mask[dc_store_head];
-  end
-
-  // REGISTER ACCESS
-  // A register load or store probe runs in a held EX2 cycle once no TCM or
-  // register store is left in the buffer. Older DRAM stores may still wait
-  // for an MSHR, and a register access never waits for DRAM. The probe finds
-  // a reserved offset before the store commits.
-  logic                   creg_slot;
+  // PORT CHOICE
+  logic [NumMemSlots-1:0] ex2_issue;
   logic [NumMemSlots-1:0] creg_grant;
+  logic [NumMemSlots-1:0] dtcm_gnt;
 
-  always_comb begin
-    creg_grant = '0;
-    creg_probe = 1'b0;
-    creg_slot  = 1'b0;
-    if (hold_q && sb_count == sb_dram_count) begin
-      for (int s = NumMemSlots - 1; s >= 0; s--) begin
-        if (creg_wait_q[s]) begin
-          creg_slot  = s[0];
-          creg_probe = 1'b1;
-        end
-      end
-      creg_grant[creg_slot] = creg_probe;
-    end
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_state
+    assign ex2_issue[s] = need_read_q[s] || (drain_wait_q[s] && !still_overlaps[s]);
+    assign dtcm_gnt[s]  = dtcm_rsp_i[s].gnt;
   end
 
-  always_comb begin
-    creg_req_o = '0;
-    if (creg_probe) begin
-      creg_req_o.valid = 1'b1;
-      creg_req_o.we = 1'b0;
-      creg_req_o.offset = {ex2_q[creg_slot].addr[15:2], 2'b00};
-    end else if (creg_drain) begin
-      creg_req_o.valid = 1'b1;
-      creg_req_o.we = 1'b1;
-      creg_req_o.offset = {head_row[0][12:0], head_mask[0][4], 2'b00};
-      creg_req_o.wdata = head_mask[0][4] ? head_data[0][XlenWidth+:XlenWidth] :
-          head_data[0][0+:XlenWidth];
-    end
-  end
+  mz_lsu_port #(
+      .Cfg           (Cfg),
+      .dtcm_req_t    (dtcm_req_t),
+      .creg_req_t    (creg_req_t),
+      .dc_load_req_t (dc_load_req_t),
+      .dc_store_req_t(dc_store_req_t)
+  ) u_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_i         (hold_q),
+      .op_i           (op_i),
+      .ex1_i          (ex1),
+      .ex1_dtcm_load_i(ex1_dtcm_load),
+      .ex1_dram_load_i(ex1_dram_load),
+      .ex2_i          (ex2_q),
+      .ex2_issue_i    (ex2_issue),
+      .creg_wait_i    (creg_wait_q),
+      .creg_grant_o   (creg_grant),
+      .sb_count_i     (sb_count),
+      .sb_dram_count_i(sb_dram_count),
+      .head_valid_i   (head_valid),
+      .head_creg_i    (head_creg),
+      .head_dram_i    (head_dram),
+      .head_row_i     (head_row),
+      .head_data_i    (head_data),
+      .head_mask_i    (head_mask),
+      .head_done_o    (head_done),
+      .dtcm_req_o     (dtcm_req_o),
+      .dtcm_gnt_i     (dtcm_gnt),
+      .creg_req_o     (creg_req_o),
+      .dc_load_req_o  (dc_load_req_o),
+      .dc_store_req_o (dc_store_req_o),
+      .dc_store_gnt_i (dc_store_gnt_i)
+  );
 
   // HOLD AND EX2 STATE
   // DRAM stores may fill only DramEntries entries. A bundle whose DRAM stores
@@ -620,17 +355,11 @@ module mz_lsu
   end
 
   // D-CACHE LOADS
-  // A DRAM load asks in EX1 like a DTCM load, and a held EX2 asks again
-  // while refused. Only a lookup whose data is used may allocate an MSHR.
+  // Only a lookup whose data is used may allocate an MSHR.
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
-    always_comb begin
-      dc_load_req_o[s] = '0;
-      dc_load_req_o[s].valid = hold_q ? ex2_issue[s] && ex2_q[s].dram : ex1_dram_load[s];
-      dc_load_req_o[s].addr = {(hold_q ? ex2_q[s].row : ex1[s].row), LaneWidth'(0)};
-      dc_load_req_o[s].be = hold_q ? ex2_q[s].mask : ex1[s].mask;
-    end
     assign dc_load_use_o[s] = read_q[s] && ex2_q[s].dram;
   end
+
 
   assign dc_flush_o  = flush_i;
   assign dc_replay_o = replay_i;
@@ -803,28 +532,8 @@ module mz_lsu
       (read_q[0] |-> (ex2_q[0].dram ? dc_load_rsp_i[0].rvalid : dtcm_rsp_i[0].rvalid)) and
       (read_q[1] |-> (ex2_q[1].dram ? dc_load_rsp_i[1].rvalid : dtcm_rsp_i[1].rvalid)));
 
-  for (genvar s = 0; s < NumMemSlots; s++) begin : g_window_checks
-    operand_window_matches_sum :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ex1_in_dtcm[s] == (ex1[s].addr[AddrWidth-1:DtcmOffsetWidth] ==
-        DtcmBase[AddrWidth-1:DtcmOffsetWidth]));
-
-    window_decode_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ex1_dtcm_load[s] == (op_i[s].valid && !op_i[s].store && ex1[s].dtcm &&
-        ex1[s].cause == CauseNone) && ex1_dram_load[s] == (op_i[s].valid && !op_i[s].store &&
-        ex1[s].dram && ex1[s].cause == CauseNone));
-  end
-
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
-
-  creg_one_user :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(creg_probe && creg_drain));
-
-  drain_ports_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (&drain_req) |-> drain_port_of_head[0] != drain_port_of_head[1]);
 `endif
 
 endmodule
