@@ -143,6 +143,29 @@ chain of sum bit 14. After the second it runs from ``op_i[1].ag`` to bit 30
 of ``dc_load_req_o[1].addr``, again through a chain of six buffers on a
 loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 
+We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port with no change
+of behaviour. The flattened split maps differently and failed from
+``op_i[1].ag`` to ``dc_load_req_o[1].valid``, which decoded the DRAM window
+from bit 31 of the loaded sum. mz_lsu_port now forms its own address add,
+with the held EX2 address and zero muxed onto the operands, and takes the
+D-cache request and the DTCM load offset from it. Each row below is one run
+of ``make synth UNIT=mz_lsu``:
+
+=================================  ======  ==========  ==========  ========  =======
+Run                                Cells   Area (um2)  Slack (ps)  TNS (ps)  Failing
+=================================  ======  ==========  ==========  ========  =======
+split                              36,953  4,510.5     -30.9       -30.9     1
+port add for the D-cache only      37,552  4,551.9     -35.6       -43.7     2
+port add for both ports            37,494  4,571.5     26.7        0.0       0
+=================================  ======  ==========  ==========  ========  =======
+
+The last row is the design. Its worst path runs from ``op_i[1].ag`` to bit 12
+of ``dtcm_req_o[1].offset`` through a chain of seven buffers on a net of about
+90 loads, most of them MPU compare cells. ABC has therefore merged that bit of
+the port add with the EX1 sum. The worst register-to-register slack is
+1,333.0 ps. The rows differ by about 60 ps for small changes of structure, so
+the margin is not robust.
+
 ``make synth UNIT=mz_debug`` gives 5,916 cells, 764.0 um2, 801 flops and
 618.6 ps of setup slack, from PADDR to PRDATA, with 2,123.3 ps of
 register-to-register slack. Its internal reset flop drives 798 flop resets.
@@ -275,7 +298,8 @@ We found one failing path in the units and two thin margins in the top.
   row above is ``make synth UNIT=mz_lsu`` after that change, with the
   D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  margin, and after the two changes above the unit meets with 27.0 ps.
+  margin, and after the two changes above the unit met with 27.0 ps. After
+  the split and the port add it meets with 26.7 ps.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.

@@ -139,11 +139,14 @@ Design:
 - The synchronized system reset gates data logic in mz_dtcm, and the internal
   debug reset leaves one flop and reaches about 800 flop resets in mz_debug.
   Both buffer trees are for the first layout to time.
-- mz_lsu meets 2.78 ns alone by 27 ps, and the margin depends on the buffer
+- mz_lsu meets 2.78 ns alone by 26.7 ps, and the margin depends on the buffer
   chains that synthesis builds on the address sum bits that also feed the MPU
-  compares. Placement must keep the request connections close to the adder.
-- mz_lsu.sv holds about 830 lines and mz_fetch.sv about 700, past the 600
-  lines of logic the house style allows for one file.
+  compares. The port add of mz_lsu_port is meant to keep the requests off
+  those chains, but ABC merges some of its bits with the EX1 sum, and small
+  changes of structure move the slack by about 60 ps. Placement must keep the
+  request connections close to the adder.
+- mz_fetch.sv holds about 700 lines, past the 600 lines of logic the house
+  style allows for one file.
 - ``make synth`` on the whole top with every unit in did not finish on this
   machine while other jobs ran (its ABC mapping ran for over 50 minutes), so
   the top's worst paths, cell count and macro count with the DMA, MPU and

@@ -126,25 +126,29 @@ module mz_lsu
 
   // EX1 ADDRESS AND CLASSIFICATION
   slot_t [NumMemSlots-1:0] ex1;
+  word_t [NumMemSlots-1:0] ex1_base;
+  word_t [NumMemSlots-1:0] ex1_offset;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
-  logic  [NumMemSlots-1:0] ex1_dram_load;
+  logic  [NumMemSlots-1:0] ex1_aligned_load;
   logic  [NumMemSlots-1:0] ex1_load;
 
   mz_lsu_ex1 #(
       .Cfg(Cfg)
   ) u_ex1 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .op_i        (op_i),
-      .user_i      (user_i),
-      .mpu_region_i(mpu_region_i),
-      .ag_base_i   (ag_base),
-      .ag_offset_i (ag_offset),
-      .ag_index_i  (ag_index),
-      .ex1_o       (ex1),
-      .dtcm_load_o (ex1_dtcm_load),
-      .dram_load_o (ex1_dram_load),
-      .load_o      (ex1_load)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_i          (op_i),
+      .user_i        (user_i),
+      .mpu_region_i  (mpu_region_i),
+      .ag_base_i     (ag_base),
+      .ag_offset_i   (ag_offset),
+      .ag_index_i    (ag_index),
+      .ex1_o         (ex1),
+      .addr_base_o   (ex1_base),
+      .addr_offset_o (ex1_offset),
+      .dtcm_load_o   (ex1_dtcm_load),
+      .aligned_load_o(ex1_aligned_load),
+      .load_o        (ex1_load)
   );
 
   // STORE BUFFER
@@ -239,6 +243,7 @@ module mz_lsu
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_overlap
     assign still_overlaps[s] = (lookup_hit[NumMemSlots+s] & ex2_q[s].mask) != '0;
   end
+
   // PORT CHOICE
   logic [NumMemSlots-1:0] ex2_issue;
   logic [NumMemSlots-1:0] creg_grant;
@@ -256,32 +261,34 @@ module mz_lsu
       .dc_load_req_t (dc_load_req_t),
       .dc_store_req_t(dc_store_req_t)
   ) u_port (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .hold_i         (hold_q),
-      .op_i           (op_i),
-      .ex1_i          (ex1),
-      .ex1_dtcm_load_i(ex1_dtcm_load),
-      .ex1_dram_load_i(ex1_dram_load),
-      .ex2_i          (ex2_q),
-      .ex2_issue_i    (ex2_issue),
-      .creg_wait_i    (creg_wait_q),
-      .creg_grant_o   (creg_grant),
-      .sb_count_i     (sb_count),
-      .sb_dram_count_i(sb_dram_count),
-      .head_valid_i   (head_valid),
-      .head_creg_i    (head_creg),
-      .head_dram_i    (head_dram),
-      .head_row_i     (head_row),
-      .head_data_i    (head_data),
-      .head_mask_i    (head_mask),
-      .head_done_o    (head_done),
-      .dtcm_req_o     (dtcm_req_o),
-      .dtcm_gnt_i     (dtcm_gnt),
-      .creg_req_o     (creg_req_o),
-      .dc_load_req_o  (dc_load_req_o),
-      .dc_store_req_o (dc_store_req_o),
-      .dc_store_gnt_i (dc_store_gnt_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hold_i            (hold_q),
+      .op_i              (op_i),
+      .ex1_i             (ex1),
+      .ex1_base_i        (ex1_base),
+      .ex1_offset_i      (ex1_offset),
+      .ex1_dtcm_load_i   (ex1_dtcm_load),
+      .ex1_aligned_load_i(ex1_aligned_load),
+      .ex2_i             (ex2_q),
+      .ex2_issue_i       (ex2_issue),
+      .creg_wait_i       (creg_wait_q),
+      .creg_grant_o      (creg_grant),
+      .sb_count_i        (sb_count),
+      .sb_dram_count_i   (sb_dram_count),
+      .head_valid_i      (head_valid),
+      .head_creg_i       (head_creg),
+      .head_dram_i       (head_dram),
+      .head_row_i        (head_row),
+      .head_data_i       (head_data),
+      .head_mask_i       (head_mask),
+      .head_done_o       (head_done),
+      .dtcm_req_o        (dtcm_req_o),
+      .dtcm_gnt_i        (dtcm_gnt),
+      .creg_req_o        (creg_req_o),
+      .dc_load_req_o     (dc_load_req_o),
+      .dc_store_req_o    (dc_store_req_o),
+      .dc_store_gnt_i    (dc_store_gnt_i)
   );
 
   // HOLD AND EX2 STATE

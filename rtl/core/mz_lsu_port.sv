@@ -19,10 +19,12 @@ module mz_lsu_port
     input  logic                            hold_i,
     input  mz_mem_op_t    [NumMemSlots-1:0] op_i,
     input  slot_t         [NumMemSlots-1:0] ex1_i,
+    input  word_t         [NumMemSlots-1:0] ex1_base_i,
+    input  word_t         [NumMemSlots-1:0] ex1_offset_i,
     input  logic          [NumMemSlots-1:0] ex1_dtcm_load_i,
-    input  logic          [NumMemSlots-1:0] ex1_dram_load_i,
+    input  logic          [NumMemSlots-1:0] ex1_aligned_load_i,
     input  slot_t         [NumMemSlots-1:0] ex2_i,
-    input  logic          [NumMemSlots-1:0] ex2_issue_i,      // held EX2 read to ask again
+    input  logic          [NumMemSlots-1:0] ex2_issue_i,         // held EX2 read to ask again
     input  logic          [NumMemSlots-1:0] creg_wait_i,
     output logic          [NumMemSlots-1:0] creg_grant_o,
     // Store buffer
@@ -50,6 +52,17 @@ module mz_lsu_port
   localparam int unsigned DtcmOffsetWidth = $clog2(Cfg.dtcm_bytes);
 
   typedef logic [BankWidth-1:0] bank_t;
+
+  // PORT ADDRESS
+  // Each port adds its own copy of the address, with the held EX2 address
+  // muxed onto the operands. The EX1 sum also loads the MPU compares and the
+  // store-buffer lookups, and its buffer chains would set the port budget.
+  addr_t [NumMemSlots-1:0] port_addr;
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_addr
+    assign port_addr[s] = (hold_i ? ex2_i[s].addr : ex1_base_i[s]) +
+        (hold_i ? '0 : ex1_offset_i[s]);
+  end
 
   // PORT USE
   // Loads own their slot's port. Drains take the ports and banks loads leave.
@@ -139,10 +152,9 @@ module mz_lsu_port
 
   // DTCM REQUESTS
   // The port fields follow the early claim, so only the valid bit waits for
-  // the address classification. The EX1 offset comes out of the address add
-  // and is muxed in last, after the held and drain choices.
+  // the address classification. The load offset comes out of the port add
+  // and is muxed in last, after the drain choice.
   dtcm_req_t [NumMemSlots-1:0] early_req;
-  logic      [NumMemSlots-1:0] ex1_offset_sel;
 
   always_comb begin
     for (int p = 0; p < NumMemSlots; p++) begin
@@ -150,7 +162,6 @@ module mz_lsu_port
       if (port_claimed[p]) begin
         early_req[p].valid = load_req[p];
         early_req[p].we = 1'b0;
-        early_req[p].offset = ex2_i[p].addr[DtcmOffsetWidth-1:0];
         early_req[p].be = hold_i ? ex2_i[p].mask : ex1_i[p].mask;
       end else begin
         for (int h = 0; h < NumMemSlots; h++) begin
@@ -167,12 +178,10 @@ module mz_lsu_port
   end
 
   for (genvar p = 0; p < NumMemSlots; p++) begin : g_dtcm_req
-    assign ex1_offset_sel[p] = !hold_i && port_claimed[p];
-
     always_comb begin
       dtcm_req_o[p] = early_req[p];
-      if (ex1_offset_sel[p]) begin
-        dtcm_req_o[p].offset = ex1_i[p].addr[DtcmOffsetWidth-1:0];
+      if (port_claimed[p]) begin
+        dtcm_req_o[p].offset = port_addr[p][DtcmOffsetWidth-1:0];
       end
     end
   end
@@ -199,8 +208,9 @@ module mz_lsu_port
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
     always_comb begin
       dc_load_req_o[s] = '0;
-      dc_load_req_o[s].valid = hold_i ? ex2_issue_i[s] && ex2_i[s].dram : ex1_dram_load_i[s];
-      dc_load_req_o[s].addr = {(hold_i ? ex2_i[s].row : ex1_i[s].row), LaneWidth'(0)};
+      dc_load_req_o[s].valid = hold_i ? ex2_issue_i[s] && ex2_i[s].dram :
+          ex1_aligned_load_i[s] && port_addr[s][AddrWidth-1];
+      dc_load_req_o[s].addr = {port_addr[s][AddrWidth-1:LaneWidth], LaneWidth'(0)};
       dc_load_req_o[s].be = hold_i ? ex2_i[s].mask : ex1_i[s].mask;
     end
   end

@@ -110,7 +110,7 @@ Measured with the commands named, on the RTL as it stands.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
-| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 27.0 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
+| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 26.7 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top | >= 0 at 2.78 ns | not measured, the run did not finish (see doc/known_issues.rst) | `make synth` |
 
 The lockstep suite, the unit tests and the mutation table are described in
