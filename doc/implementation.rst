@@ -143,8 +143,8 @@ chain of sum bit 14. After the second it runs from ``op_i[1].ag`` to bit 30
 of ``dc_load_req_o[1].addr``, again through a chain of six buffers on a
 loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 
-We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port with no change
-of behaviour. The flattened split maps differently and failed from
+We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port, with every flop
+left in place. The flattened split maps differently and failed from
 ``op_i[1].ag`` to ``dc_load_req_o[1].valid``, which decoded the DRAM window
 from bit 31 of the loaded sum. mz_lsu_port now forms its own address add,
 with the held EX2 address and zero muxed onto the operands, and takes the

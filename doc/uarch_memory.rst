@@ -54,9 +54,9 @@ D-cache note describes both. Causes are decided in this order:
 An MPU refusal (LOAD/STORE_MPU) counts only where none of these applies.
 
 The unit is split into the modules below. mz_lsu keeps every flop of the EX2
-state and instantiates the others, so the split changes no cycle of behaviour.
-The slot record that EX1 hands to EX2 and the byte merge are declared in
-mz_lsu_pkg.
+state and instantiates the others, and mz_lsu_ex1 and mz_lsu_port hold no
+flops. The slot record that EX1 hands to EX2 and the byte merge are declared
+in mz_lsu_pkg.
 
 ================  ==============================================================
 Module            Contents
