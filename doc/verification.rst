@@ -784,6 +784,90 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
+Formal proofs
+-------------
+
+``make formal`` proves a few small blocks with SymbiYosys where the property is
+easy for random simulation to miss: order, a value lost or duplicated,
+ownership of a shared port and a bound on waiting. Each block sits in a
+harness in ``dv/formal/<name>``, a wrapper that turns free stimulus bits into
+legal traffic, keeps a small shadow of what the specification says must
+happen and checks the block against it. Masking the stimulus keeps the
+assumptions down to the reset, which is low in the first cycle only.
+
+Every property is written twice in its harness. Under ``FORMAL`` it is an
+immediate assertion in a clocked block, which is what Yosys reads, and
+otherwise the same check is a concurrent assertion. ``make formal-sim`` builds
+each harness with Verilator around ``dv/formal/mz_formal_tb.sv``, which drives
+random stimulus at the production sizes and fails when an assertion fires or
+a harness counts no checked event.
+
+Data-independent values are used where order matters. The harness follows one
+freely chosen entry (the watched entry) and counts the entries ahead of it, so
+a proof for every choice of watched entry covers every entry. Where the
+data width is cut, the watched entry's value is still free, so a swapped or
+duplicated entry shows up as a wrong value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Property
+     - Checks
+   * - host_fifo
+     - ``valid_matches_count``, ``ready_has_space``, ``ready_matches_count``
+     - valid and ready follow the number of words held. Ready may stay low in
+       the first cycle after reset, because it is a register.
+   * - host_fifo
+     - ``watched_inside``, ``head_is_watched``
+     - the watched word is popped exactly when the words pushed before it are
+       gone, with the value it was pushed with
+   * - store_buffer
+     - ``count_matches``, ``watched_at_position``
+     - the count follows pushes and removals, and the watched store reaches
+       the head that its age gives, with its row, data, mask and flags
+   * - store_buffer
+     - ``same_row_in_order``
+     - two stores to one row leave oldest first, when the LSU removes entry 1
+       ahead of entry 0 only for different rows
+   * - store_buffer
+     - ``forward_youngest``, ``forward_hit``
+     - a lookup of the watched store's row returns its bytes unless a younger
+       store covers them, and a byte hits exactly when a held store covers it
+   * - axi_arb
+     - ``w_owner``, ``w_single_client``
+     - W beats on the master come from the client of the oldest granted AW
+       whose burst has not ended, and only that client sees WREADY
+   * - axi_arb
+     - ``ar_one_grant``, ``ar_forwarded``
+     - one client at most is granted AR per cycle, and each granted AR
+       reaches the master once, unchanged and in grant order
+   * - axi_arb
+     - ``demand_wait``
+     - an I-cache demand read that no write blocks waits for at most one
+       D-cache grant
+   * - axi_arb
+     - ``read_after_write``
+     - no I-cache read of a line in the watched write is granted from the
+       write's AW grant to its B response
+   * - irq_arb
+     - ``candidate_exact``, ``kill_clears``
+     - two cycles after the requests, the candidate is valid exactly when a
+       source requested, and it is the requesting source of the lowest
+       priority number, the lowest source number on a tie. A kill in either
+       of the two cycles before leaves no candidate.
+   * - sys_arb
+     - ``grant_single``, ``grant_forwarded``
+     - at most one port is granted per cycle, and the request on the system
+       port is the granted port's own with its source
+   * - sys_arb
+     - ``starvation``
+     - a waiting port sees at most two grants to other ports before its own
+   * - sys_arb
+     - ``response_routed``
+     - the watched request's response goes to its own port, after exactly the
+       responses of the requests granted before it
+
 Mutation
 --------
 
