@@ -13,6 +13,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) 
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
+.PHONY: formal formal-prove formal-sim
 
 all: lint test elab
 
@@ -61,6 +62,17 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# FORMAL
+# formal-prove runs every harness in dv/formal with SymbiYosys, and formal-sim
+# runs the same harnesses in Verilator with random stimulus.
+formal: formal-prove formal-sim
+
+formal-prove:
+	$(PYTHON) dv/formal/run_formal.py prove --build $(BUILD)
+
+formal-sim: formal-prove
+	$(PYTHON) dv/formal/run_formal.py sim --build $(BUILD)
 
 # MODEL CHECKING (outside CI)
 -include dv/murphi/model.mk

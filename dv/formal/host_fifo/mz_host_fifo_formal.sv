@@ -1,11 +1,12 @@
 // Checks that mz_host_fifo delivers every pushed word once and in order.
 module mz_host_fifo_formal #(
-    parameter int unsigned Depth = 2,
+    parameter int unsigned Depth = 8,
     parameter int unsigned StimulusWidth = 64
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic [StimulusWidth-1:0] stimulus_i
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic [StimulusWidth-1:0] stimulus_i,
+    output logic                     checked_o
 );
 
   localparam int unsigned DataWidth = 8;
@@ -66,23 +67,21 @@ module mz_host_fifo_formal #(
   end
 
   // WATCHED WORD
-  // One push chosen freely is followed through the FIFO. The words ahead of
+  // A push chosen freely is followed through the FIFO. The words ahead of
   // it are counted down on every pop, so it must be at the head when the
   // count reaches zero.
   logic                  watched_q;
-  logic                  watched_done_q;
   logic [CountWidth-1:0] ahead_q;
   data_t                 watched_data_q;
   logic                  watch_start;
   logic                  watched_at_head;
 
-  assign watch_start     = push && watch && !watched_q && !watched_done_q;
+  assign watch_start     = push && watch && !watched_q;
   assign watched_at_head = watched_q && ahead_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watched_q      <= 1'b0;
-      watched_done_q <= 1'b0;
       ahead_q        <= '0;
       watched_data_q <= '0;
     end else if (watch_start) begin
@@ -91,13 +90,14 @@ module mz_host_fifo_formal #(
       watched_data_q <= data_in;
     end else if (watched_q && pop) begin
       if (watched_at_head) begin
-        watched_q      <= 1'b0;
-        watched_done_q <= 1'b1;
+        watched_q <= 1'b0;
       end else begin
         ahead_q <= ahead_q - 1'b1;
       end
     end
   end
+
+  assign checked_o = watched_at_head && pop;
 
   // PROPERTIES
 `ifdef FORMAL

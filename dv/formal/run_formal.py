@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Runs the SymbiYosys harnesses in dv/formal, or their Verilator simulations."""
+
+import argparse
+import csv
+import io
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FORMAL_DIR = ROOT / "dv" / "formal"
+TESTBENCH = FORMAL_DIR / "mz_formal_tb.sv"
+PROVE_TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc"]
+SIM_TOOLS = ["verilator"]
+HARNESS_TIMEOUT = 600
+SIM_TIMEOUT = 300
+
+
+class FormalError(Exception):
+    pass
+
+
+def harnesses(selected):
+    names = sorted(path.parent.name for path in FORMAL_DIR.glob("*/*.sby"))
+    if selected:
+        unknown = [name for name in selected if name not in names]
+        if unknown:
+            raise FormalError(f"no harness named {', '.join(unknown)}")
+        names = [name for name in names if name in selected]
+    if not names:
+        raise FormalError("no harness found under dv/formal")
+    return names
+
+
+def require_tools(tools):
+    missing = [tool for tool in tools if shutil.which(tool) is None]
+    if missing:
+        raise FormalError(f"missing tool {', '.join(missing)}")
+
+
+def read_sby(path):
+    """Returns the sections of an .sby file as lists of lines."""
+    sections = {}
+    current = None
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        match = re.fullmatch(r"\[(\w+)(?: [^\]]*)?\]", stripped)
+        if match:
+            current = match.group(1)
+            sections.setdefault(current, [])
+        elif current and stripped and not stripped.startswith("#"):
+            sections[current].append(stripped)
+    return sections
+
+
+def task_settings(workdir):
+    """Mode and depth of one task, read from the expanded configuration."""
+    config = read_sby(workdir / "config.sby")
+    mode = None
+    depth = None
+    for line in config.get("options", []):
+        words = line.split()
+        if words[0] == "mode":
+            mode = words[1]
+        elif words[0] == "depth":
+            depth = int(words[1])
+    if mode is None:
+        raise FormalError(f"{workdir / 'config.sby'} names no mode")
+    if mode == "bmc" and depth is None:
+        depth = 20
+    return mode, depth
+
+
+def elapsed_seconds(workdir):
+    log = (workdir / "logfile.txt").read_text()
+    match = re.search(r"summary: Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
+    if not match:
+        raise FormalError(f"{workdir / 'logfile.txt'} gives no elapsed time")
+    return int(match.group(1))
+
+
+def prove(name, build):
+    harness_dir = FORMAL_DIR / name
+    sby_file = harness_dir / f"{name}.sby"
+    sections = read_sby(sby_file)
+    tasks = sections.get("tasks", [])
+    if not tasks:
+        raise FormalError(f"{sby_file} lists no task")
+    solvers = set()
+    for line in sections.get("engines", []):
+        words = line.split(":")[-1].split()
+        if words[:1] == ["smtbmc"]:
+            solver = next((word for word in words[1:] if not word.startswith("-")), "yices")
+            solvers.add({"yices": "yices-smt2"}.get(solver, solver))
+    require_tools(sorted(solvers))
+
+    prefix = build / "formal" / name
+    for stale in [prefix] + [Path(f"{prefix}_{task.split()[0]}") for task in tasks]:
+        shutil.rmtree(stale, ignore_errors=True)
+    prefix.mkdir(parents=True)
+    log_path = build / "formal" / f"{name}.log"
+    command = ["sby", "-f", "--prefix", str(prefix), sby_file.name]
+    start = time.monotonic()
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, cwd=harness_dir, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=HARNESS_TIMEOUT, check=False)
+    except subprocess.TimeoutExpired:
+        raise FormalError(f"{name} did not finish within {HARNESS_TIMEOUT} s, see {log_path}")
+    wall = time.monotonic() - start
+
+    status = subprocess.run(["sby", "--prefix", str(prefix), "--statusfmt", "csv", "--latest",
+                             sby_file.name], cwd=harness_dir, capture_output=True, text=True, check=False)
+    rows = list(csv.DictReader(io.StringIO(status.stdout)))
+    if status.returncode != 0 or not rows:
+        raise FormalError(f"{name}: the status database gave no property, see {log_path}")
+
+    lines = []
+    failed = 0
+    for task_line in tasks:
+        task = task_line.split()[0]
+        workdir = Path(f"{prefix}_{task}")
+        task_rows = [row for row in rows if row["task_name"] == task]
+        if not task_rows or not (workdir / "config.sby").exists():
+            raise FormalError(f"{name} {task}: no result, see {log_path}")
+        mode, depth = task_settings(workdir)
+        kind = "proof" if mode == "prove" else f"bounded, depth {depth}"
+        seconds = elapsed_seconds(workdir)
+        passed_task = (workdir / "PASS").exists()
+        for row in sorted(task_rows, key=lambda row: row["name"]):
+            if row["kind"] != "ASSERT":
+                continue
+            prop = row["name"].split(".")[-1]
+            good = passed_task and row["status"] == "PASS"
+            failed += not good
+            lines.append(f"formal: {name} {task} {prop}: {row['status']} ({kind}, task {seconds} s)")
+    if result.returncode != 0 and failed == 0:
+        raise FormalError(f"{name}: sby exited with {result.returncode}, see {log_path}")
+    for line in lines:
+        print(line, flush=True)
+    print(f"formal: {name} took {wall:.0f} s", flush=True)
+    return len(lines), failed
+
+
+def simulate(name, build, seed):
+    harness_dir = FORMAL_DIR / name
+    sections = read_sby(harness_dir / f"{name}.sby")
+    sources = [str((harness_dir / line).resolve()) for line in sections.get("files", [])]
+    harness = next((Path(path) for path in sources if path.endswith("_formal.sv")), None)
+    if harness is None:
+        raise FormalError(f"{name}: the .sby file lists no *_formal.sv harness")
+    text = harness.read_text()
+    width = re.search(r"parameter int unsigned StimulusWidth = (\d+)", text)
+    if not width:
+        raise FormalError(f"{harness} declares no StimulusWidth")
+    top = harness.stem
+    obj_dir = build / "formal" / "sim" / name
+    shutil.rmtree(obj_dir, ignore_errors=True)
+    obj_dir.mkdir(parents=True)
+    log_path = build / "formal" / "sim" / f"{name}.log"
+    build_cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+                 "--top-module", "mz_formal_tb", "--Mdir", str(obj_dir), "-o", "sim",
+                 f"+define+MZ_FORMAL_HARNESS={top}", f"+define+MZ_FORMAL_STIMULUS={width.group(1)}",
+                 *sources, str(TESTBENCH)]
+    with open(log_path, "w") as log:
+        result = subprocess.run(build_cmd, stdout=log, stderr=subprocess.STDOUT, check=False)
+        if result.returncode != 0:
+            raise FormalError(f"{name}: Verilator build failed, see {log_path}")
+        try:
+            result = subprocess.run([str(obj_dir / "sim"), f"+seed={seed}"], capture_output=True, text=True,
+                                    timeout=SIM_TIMEOUT, check=False)
+        except subprocess.TimeoutExpired:
+            raise FormalError(f"{name}: simulation did not finish within {SIM_TIMEOUT} s")
+        log.write(result.stdout + result.stderr)
+    summary = re.search(r"^formal-sim: (\d+) cycles, (\d+) checked events", result.stdout, re.M)
+    if result.returncode != 0 or not summary:
+        print(f"formal-sim: {name} FAIL, see {log_path}", flush=True)
+        return False
+    print(f"formal-sim: {name} {summary.group(1)} cycles, {summary.group(2)} checked events, "
+          f"seed {seed}: PASS", flush=True)
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("action", choices=["prove", "sim"])
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--harness", action="append", default=[])
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    os.environ.setdefault("TMPDIR", "/tmp")
+
+    try:
+        names = harnesses(args.harness)
+        if args.action == "prove":
+            require_tools(PROVE_TOOLS)
+            total = 0
+            failed = 0
+            for name in names:
+                count, bad = prove(name, build)
+                total += count
+                failed += bad
+            print(f"formal: {total - failed} of {total} properties hold", flush=True)
+            return 1 if failed else 0
+        require_tools(SIM_TOOLS)
+        results = [simulate(name, build, args.seed) for name in names]
+        print(f"formal-sim: {sum(results)} of {len(results)} harnesses ran clean", flush=True)
+        return 0 if all(results) else 1
+    except FormalError as error:
+        print(f"formal: {error}", file=sys.stderr, flush=True)
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
