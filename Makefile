@@ -71,7 +71,7 @@ formal: formal-prove formal-sim
 formal-prove:
 	$(PYTHON) dv/formal/run_formal.py prove --build $(BUILD)
 
-formal-sim: formal-prove
+formal-sim:
 	$(PYTHON) dv/formal/run_formal.py sim --build $(BUILD)
 
 # MODEL CHECKING (outside CI)

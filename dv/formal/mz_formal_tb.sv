@@ -6,13 +6,13 @@ module mz_formal_tb;
   localparam int unsigned NumCycles = 40000;
   localparam int unsigned ResetPeriod = 10000;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic [  StimulusWidth-1:0] stimulus;
-  logic [32*NumWords-1:0]     random_bits;
-  logic                       checked;
-  int unsigned                checks;
-  int unsigned                seed;
+  logic                            clk;
+  logic                            rst_n;
+  logic        [StimulusWidth-1:0] stimulus;
+  logic        [  32*NumWords-1:0] random_bits;
+  logic                            checked;
+  int unsigned                     checks;
+  int unsigned                     seed;
 
   `MZ_FORMAL_HARNESS u_harness (
       .clk_i     (clk),

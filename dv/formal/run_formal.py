@@ -163,7 +163,7 @@ def simulate(name, build, seed):
     shutil.rmtree(obj_dir, ignore_errors=True)
     obj_dir.mkdir(parents=True)
     log_path = build / "formal" / "sim" / f"{name}.log"
-    build_cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+    build_cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
                  "--top-module", "mz_formal_tb", "--Mdir", str(obj_dir), "-o", "sim",
                  f"+define+MZ_FORMAL_HARNESS={top}", f"+define+MZ_FORMAL_STIMULUS={width.group(1)}",
                  *sources, str(TESTBENCH)]

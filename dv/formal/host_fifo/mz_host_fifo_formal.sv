@@ -70,11 +70,11 @@ module mz_host_fifo_formal #(
   // A push chosen freely is followed through the FIFO. The words ahead of
   // it are counted down on every pop, so it must be at the head when the
   // count reaches zero.
-  logic                  watched_q;
-  logic [CountWidth-1:0] ahead_q;
-  data_t                 watched_data_q;
-  logic                  watch_start;
-  logic                  watched_at_head;
+  logic                   watched_q;
+  logic  [CountWidth-1:0] ahead_q;
+  data_t                  watched_data_q;
+  logic                   watch_start;
+  logic                   watched_at_head;
 
   assign watch_start     = push && watch && !watched_q;
   assign watched_at_head = watched_q && ahead_q == '0;
