@@ -7,6 +7,7 @@ import io
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -106,12 +107,17 @@ def prove(name, build):
     log_path = build / "formal" / f"{name}.log"
     command = ["sby", "-f", "--prefix", str(prefix), sby_file.name]
     start = time.monotonic()
-    try:
-        with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=harness_dir, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=HARNESS_TIMEOUT, check=False)
-    except subprocess.TimeoutExpired:
-        raise FormalError(f"{name} did not finish within {HARNESS_TIMEOUT} s, see {log_path}")
+    # The solvers run in sby's process group, which is ended as a whole on a time-out
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=harness_dir, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=HARNESS_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            raise FormalError(f"{name} did not finish within {HARNESS_TIMEOUT} s, see {log_path}")
+    result = process
     wall = time.monotonic() - start
 
     status = subprocess.run(["sby", "--prefix", str(prefix), "--statusfmt", "csv", "--latest",
