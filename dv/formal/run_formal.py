@@ -85,6 +85,12 @@ def elapsed_seconds(workdir):
     return int(match.group(1))
 
 
+def failing_step(workdir, label):
+    log = (workdir / "logfile.txt").read_text()
+    match = re.search(rf"failed assertion \S*\.{label} at \S+ step (\d+)", log)
+    return match.group(1) if match else None
+
+
 def prove(name, build):
     harness_dir = FORMAL_DIR / name
     sby_file = harness_dir / f"{name}.sby"
@@ -126,25 +132,37 @@ def prove(name, build):
     if status.returncode != 0 or not rows:
         raise FormalError(f"{name}: the status database gave no property, see {log_path}")
 
+    harness = harness_file(name, sections)
+    labels = sorted(set(re.findall(r"^\s*(\w+) : assert \(", harness.read_text(), re.M)))
+    if not labels:
+        raise FormalError(f"{harness} has no labelled immediate assertion")
+
     lines = []
     failed = 0
     for task_line in tasks:
         task = task_line.split()[0]
         workdir = Path(f"{prefix}_{task}")
-        task_rows = [row for row in rows if row["task_name"] == task]
-        if not task_rows or not (workdir / "config.sby").exists():
+        if not (workdir / "config.sby").exists():
             raise FormalError(f"{name} {task}: no result, see {log_path}")
         mode, depth = task_settings(workdir)
         kind = "proof" if mode == "prove" else f"bounded, depth {depth}"
         seconds = elapsed_seconds(workdir)
         passed_task = (workdir / "PASS").exists()
-        for row in sorted(task_rows, key=lambda row: row["name"]):
-            if row["kind"] != "ASSERT":
-                continue
-            prop = row["name"].split(".")[-1]
-            good = passed_task and row["status"] == "PASS"
-            failed += not good
-            lines.append(f"formal: {name} {task} {prop}: {row['status']} ({kind}, task {seconds} s)")
+        task_failed = 0
+        task_rows = {row["name"].split(".")[-1]: row for row in rows
+                     if row["task_name"] == task and row["kind"] == "ASSERT"}
+        for label in labels:
+            row = task_rows.get(label)
+            verdict = row["status"] if row else "UNKNOWN"
+            failed += verdict != "PASS"
+            task_failed += verdict != "PASS"
+            detail = ""
+            if verdict == "FAIL":
+                step = row["depth"] or failing_step(workdir, label)
+                detail = f", trace depth {step}" if step else ""
+            lines.append(f"formal: {name} {task} {label}: {verdict} ({kind}, task {seconds} s{detail})")
+        if not passed_task and task_failed == 0:
+            raise FormalError(f"{name} {task}: sby reports no pass although every property did, see {log_path}")
     if result.returncode != 0 and failed == 0:
         raise FormalError(f"{name}: sby exited with {result.returncode}, see {log_path}")
     for line in lines:
@@ -153,13 +171,18 @@ def prove(name, build):
     return len(lines), failed
 
 
+def harness_file(name, sections):
+    harness = FORMAL_DIR / name / f"mz_{name}_formal.sv"
+    if harness.name not in sections.get("files", []) or not harness.exists():
+        raise FormalError(f"{name}: the .sby file does not list {harness.name}")
+    return harness
+
+
 def simulate(name, build, seed):
     harness_dir = FORMAL_DIR / name
     sections = read_sby(harness_dir / f"{name}.sby")
     sources = [str((harness_dir / line).resolve()) for line in sections.get("files", [])]
-    harness = next((Path(path) for path in sources if path.endswith("_formal.sv")), None)
-    if harness is None:
-        raise FormalError(f"{name}: the .sby file lists no *_formal.sv harness")
+    harness = harness_file(name, sections)
     text = harness.read_text()
     width = re.search(r"parameter int unsigned StimulusWidth = (\d+)", text)
     if not width:
@@ -185,7 +208,9 @@ def simulate(name, build, seed):
         log.write(result.stdout + result.stderr)
     summary = re.search(r"^formal-sim: (\d+) cycles, (\d+) checked events", result.stdout, re.M)
     if result.returncode != 0 or not summary:
-        print(f"formal-sim: {name} FAIL, see {log_path}", flush=True)
+        failure = re.search(r"Assertion failed in \S*\.(\w+):", result.stdout + result.stderr)
+        reason = f"assertion {failure.group(1)}" if failure else "no summary line"
+        print(f"formal-sim: {name} FAIL, {reason}, see {log_path}", flush=True)
         return False
     print(f"formal-sim: {name} {summary.group(1)} cycles, {summary.group(2)} checked events, "
           f"seed {seed}: PASS", flush=True)

@@ -3,7 +3,7 @@ sources64
 
 [options]
 mode prove
-depth 4
+depth 6
 
 [engines]
 smtbmc yices
