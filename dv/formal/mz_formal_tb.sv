@@ -1,45 +1,87 @@
-// Random stimulus for one formal harness under Verilator.
+// Random stimulus for every formal harness under Verilator.
 module mz_formal_tb;
 
-  localparam int unsigned StimulusWidth = `MZ_FORMAL_STIMULUS;
-  localparam int unsigned NumWords = (StimulusWidth + 31) / 32;
+  localparam int unsigned NumHarnesses = 5;
+  localparam int unsigned StimulusWidth = 352;
+  localparam int unsigned NumWords = StimulusWidth / 32;
   localparam int unsigned NumCycles = 40000;
   localparam int unsigned ResetPeriod = 10000;
+  localparam string Names[NumHarnesses] = '{
+      "host_fifo",
+      "store_buffer",
+      "axi_arb",
+      "irq_arb",
+      "sys_arb"
+  };
 
-  logic                            clk;
-  logic                            rst_n;
-  logic        [StimulusWidth-1:0] stimulus;
-  logic        [  32*NumWords-1:0] random_bits;
-  logic                            checked;
-  int unsigned                     checks;
-  int unsigned                     seed;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic        [NumHarnesses-1:0][StimulusWidth-1:0] stimulus;
+  logic        [NumHarnesses-1:0]                    checked;
+  int unsigned                                       checks   [NumHarnesses];
+  int unsigned                                       seed;
+  int unsigned                                       missing;
 
-  `MZ_FORMAL_HARNESS u_harness (
+  // HARNESSES
+  // Each harness gets its own random bits and takes the low ones it needs.
+  mz_host_fifo_formal u_host_fifo (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .stimulus_i(stimulus),
-      .checked_o (checked)
+      .stimulus_i(stimulus[0][63:0]),
+      .checked_o (checked[0])
+  );
+
+  mz_store_buffer_formal u_store_buffer (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[1][223:0]),
+      .checked_o (checked[1])
+  );
+
+  mz_axi_arb_formal u_axi_arb (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[2][95:0]),
+      .checked_o (checked[2])
+  );
+
+  mz_irq_arb_formal u_irq_arb (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[3][329:0]),
+      .checked_o (checked[3])
+  );
+
+  mz_sys_arb_formal u_sys_arb (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[4][63:0]),
+      .checked_o (checked[4])
   );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // CHECK COUNT
+  // CHECK COUNTS
   always @(posedge clk) begin
-    if (rst_n && checked) begin
-      checks <= checks + 1;
+    for (int h = 0; h < NumHarnesses; h++) begin
+      if (rst_n && checked[h]) begin
+        checks[h] <= checks[h] + 1;
+      end
     end
   end
 
   // STIMULUS
-  // The reset is applied again now and then so that each run also starts
-  // from a reset with traffic in flight.
+  // The reset is applied again now and then, so that the harnesses also
+  // start from a reset with traffic in flight.
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
-    checks   = 0;
+    for (int h = 0; h < NumHarnesses; h++) begin
+      checks[h] = 0;
+    end
     rst_n    = 1'b0;
     stimulus = '0;
     repeat (3) @(posedge clk);
@@ -47,17 +89,25 @@ module mz_formal_tb;
     for (int unsigned cycle = 0; cycle < NumCycles; cycle++) begin
       @(negedge clk);
       rst_n = (cycle % ResetPeriod) >= 2;
-      for (int unsigned word = 0; word < NumWords; word++) begin
-        random_bits[32*word+:32] = $urandom;
+      for (int h = 0; h < NumHarnesses; h++) begin
+        for (int unsigned word = 0; word < NumWords; word++) begin
+          stimulus[h][32*word+:32] = $urandom;
+        end
       end
-      stimulus = random_bits[StimulusWidth-1:0];
     end
 
     @(negedge clk);
-    if (checks == 0) begin
-      $fatal(1, "formal-sim: %m counted no checked event");
+    missing = 0;
+    for (int h = 0; h < NumHarnesses; h++) begin
+      $display("formal-sim: %s %0d cycles, %0d checked events, seed %0d", Names[h], NumCycles,
+               checks[h], seed);
+      if (checks[h] == 0) begin
+        missing++;
+      end
     end
-    $display("formal-sim: %0d cycles, %0d checked events, seed %0d", NumCycles, checks, seed);
+    if (missing != 0) begin
+      $fatal(1, "formal-sim: %0d harnesses counted no checked event", missing);
+    end
     $finish;
   end
 

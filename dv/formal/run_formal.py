@@ -178,43 +178,54 @@ def harness_file(name, sections):
     return harness
 
 
-def simulate(name, build, seed):
-    harness_dir = FORMAL_DIR / name
-    sections = read_sby(harness_dir / f"{name}.sby")
-    sources = [str((harness_dir / line).resolve()) for line in sections.get("files", [])]
-    harness = harness_file(name, sections)
-    text = harness.read_text()
-    width = re.search(r"parameter int unsigned StimulusWidth = (\d+)", text)
-    if not width:
-        raise FormalError(f"{harness} declares no StimulusWidth")
-    top = harness.stem
-    obj_dir = build / "formal" / "sim" / name
+def simulate(names, build, seed):
+    """Builds every harness into one Verilator model and runs it once."""
+    sources = []
+    for name in names:
+        harness_dir = FORMAL_DIR / name
+        sections = read_sby(harness_dir / f"{name}.sby")
+        harness_file(name, sections)
+        for line in sections.get("files", []):
+            path = str((harness_dir / line).resolve())
+            if path not in sources:
+                sources.append(path)
+    obj_dir = build / "formal" / "sim" / "obj"
     shutil.rmtree(obj_dir, ignore_errors=True)
     obj_dir.mkdir(parents=True)
-    log_path = build / "formal" / "sim" / f"{name}.log"
+    log_path = build / "formal" / "sim" / "formal_sim.log"
+    # The run is short, so the C++ is built without optimization to save build time
     build_cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
+                 "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                  "--top-module", "mz_formal_tb", "--Mdir", str(obj_dir), "-o", "sim",
-                 f"+define+MZ_FORMAL_HARNESS={top}", f"+define+MZ_FORMAL_STIMULUS={width.group(1)}",
                  *sources, str(TESTBENCH)]
     with open(log_path, "w") as log:
         result = subprocess.run(build_cmd, stdout=log, stderr=subprocess.STDOUT, check=False)
         if result.returncode != 0:
-            raise FormalError(f"{name}: Verilator build failed, see {log_path}")
+            raise FormalError(f"Verilator build failed, see {log_path}")
         try:
             result = subprocess.run([str(obj_dir / "sim"), f"+seed={seed}"], capture_output=True, text=True,
                                     timeout=SIM_TIMEOUT, check=False)
         except subprocess.TimeoutExpired:
-            raise FormalError(f"{name}: simulation did not finish within {SIM_TIMEOUT} s")
+            raise FormalError(f"simulation did not finish within {SIM_TIMEOUT} s")
         log.write(result.stdout + result.stderr)
-    summary = re.search(r"^formal-sim: (\d+) cycles, (\d+) checked events", result.stdout, re.M)
-    if result.returncode != 0 or not summary:
-        failure = re.search(r"Assertion failed in \S*\.(\w+):", result.stdout + result.stderr)
-        reason = f"assertion {failure.group(1)}" if failure else "no summary line"
-        print(f"formal-sim: {name} FAIL, {reason}, see {log_path}", flush=True)
-        return False
-    print(f"formal-sim: {name} {summary.group(1)} cycles, {summary.group(2)} checked events, "
-          f"seed {seed}: PASS", flush=True)
-    return True
+
+    output = result.stdout + result.stderr
+    summaries = dict(re.findall(r"^formal-sim: (\w+) (\d+ cycles, \d+ checked events), seed", output, re.M))
+    failures = re.findall(r"Assertion failed in mz_formal_tb\.u_(\w+)\.(\w+):", output)
+    passed = 0
+    for name in names:
+        failed_here = sorted({prop for harness, prop in failures if harness == name})
+        if failed_here:
+            print(f"formal-sim: {name} FAIL, assertion {', '.join(failed_here)}, see {log_path}", flush=True)
+        elif name not in summaries:
+            reason = "the run stopped at another harness's assertion" if failures else "no result line"
+            print(f"formal-sim: {name} FAIL, {reason}, see {log_path}", flush=True)
+        elif result.returncode != 0:
+            print(f"formal-sim: {name} {summaries[name]}, but the run failed, see {log_path}", flush=True)
+        else:
+            print(f"formal-sim: {name} {summaries[name]}, seed {seed}: PASS", flush=True)
+            passed += 1
+    return passed
 
 
 def main():
@@ -240,9 +251,9 @@ def main():
             print(f"formal: {total - failed} of {total} properties hold", flush=True)
             return 1 if failed else 0
         require_tools(SIM_TOOLS)
-        results = [simulate(name, build, args.seed) for name in names]
-        print(f"formal-sim: {sum(results)} of {len(results)} harnesses ran clean", flush=True)
-        return 0 if all(results) else 1
+        passed = simulate(names, build, args.seed)
+        print(f"formal-sim: {passed} of {len(names)} harnesses ran clean", flush=True)
+        return 0 if passed == len(names) else 1
     except FormalError as error:
         print(f"formal: {error}", file=sys.stderr, flush=True)
         return 1

@@ -1,5 +1,5 @@
 [tasks]
-entries4
+entries8
 
 [options]
 mode prove
@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -G Entries=4 -G NumLookups=1 -G ByteBits=1 --top mz_store_buffer_formal mz_pkg.sv mz_store_buffer.sv mz_store_buffer_formal.sv
+read_slang -D FORMAL -G Entries=8 -G NumLookups=1 -G ByteBits=1 --top mz_store_buffer_formal mz_pkg.sv mz_store_buffer.sv mz_store_buffer_formal.sv
 prep -top mz_store_buffer_formal
 
 [files]
