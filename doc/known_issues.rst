@@ -151,7 +151,17 @@ Design:
   one and the last complete top run.
 - ``make pnr`` has not been run on the current design.
 - With every unit in the top, the requirements add coverage and formal targets
-  to CI. Neither exists yet. A run of ``.ci/run`` on a clean clone took 26
-  minutes on 8 cores (lint, ``make test``, elab and the 53 mutation rows, with
-  two equivalence proofs run again because their fingerprints were not yet
-  recorded), and takes longer on fewer cores.
+  to CI. ``make formal`` runs in CI after elaboration, and the coverage target
+  does not exist yet. A run of ``.ci/run`` on a clean clone took 26 minutes on
+  8 cores before ``make formal`` was added (lint, ``make test``, elab and the
+  53 mutation rows, with two equivalence proofs run again because their
+  fingerprints were not yet recorded), and takes longer on fewer cores.
+- The formal harnesses cover five blocks. mz_dcache_mshr, the take check and
+  level stack of mz_irq, and the LSU's choice of which store buffer entries
+  drain have no proof. The store buffer harness assumes the LSU's rule that
+  entry 1 leaves alone only for another row, so order per address is proved
+  for the buffer under that rule, not for mz_lsu.
+- The AXI arbiter harness holds every AR until its handshake, so the I-cache's
+  withdrawn request described above is outside it. It leaves R idle, uses
+  write IDs with bits 2 and 1 clear, and bounds a demand read's wait only
+  while no write is open.

@@ -787,26 +787,36 @@ bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 Formal proofs
 -------------
 
-``make formal`` proves a few small blocks with SymbiYosys where the property is
-easy for random simulation to miss: order, a value lost or duplicated,
-ownership of a shared port and a bound on waiting. Each block sits in a
-harness in ``dv/formal/<name>``, a wrapper that turns free stimulus bits into
-legal traffic, keeps a small shadow of what the specification says must
-happen and checks the block against it. Masking the stimulus keeps the
-assumptions down to the reset, which is low in the first cycle only.
+``make formal`` proves properties of five small blocks with SymbiYosys and then
+runs the same properties in Verilator. The blocks are those whose faults random
+simulation reaches rarely: order, an entry lost or duplicated, ownership of a
+shared port and a bound on waiting. Each block sits in a harness in
+``dv/formal/<name>``, which holds the block, a shadow of what the unit note says
+must happen and the assertions that compare the two.
 
-Every property is written twice in its harness. Under ``FORMAL`` it is an
-immediate assertion in a clocked block, which is what Yosys reads, and
-otherwise the same check is a concurrent assertion. ``make formal-sim`` builds
-each harness with Verilator around ``dv/formal/mz_formal_tb.sv``, which drives
-random stimulus at the production sizes and fails when an assertion fires or
-a harness counts no checked event.
+- The harness takes the clock, the reset and a vector of free stimulus bits,
+  and masks the bits into legal traffic. Valids are held with their payload
+  until the handshake, a push needs room and a removal needs a held entry. The
+  only assumption is the reset, which is low in the first cycle and high after
+  it.
+- The shadow is a reference queue (store buffer), a linear scan of the requests
+  (interrupt arbiter) or one watched entry, chosen freely by the solver, with
+  the number of entries ahead of it. A proof for every choice of watched entry
+  holds for every entry, so a lost, duplicated or reordered entry fails it.
+- Data are cut to a few bits where only their identity matters. The solver
+  still picks them freely, so a swapped entry shows up as a wrong value.
+- Under ``FORMAL`` each property is an immediate assertion in a clocked block,
+  the form SymbiYosys reads. Otherwise the same check is a concurrent assertion
+  of the same name, and Verilator runs it.
 
-Data-independent values are used where order matters. The harness follows one
-freely chosen entry (the watched entry) and counts the entries ahead of it, so
-a proof for every choice of watched entry covers every entry. Where the
-data width is cut, the watched entry's value is still free, so a swapped or
-duplicated entry shows up as a wrong value.
+The proofs use ``abc pdr``, which finds its own inductive invariant, so the
+harnesses hold no invariant about the block's internal state. The interrupt
+arbiter has no state beyond its two stages and closes with k-induction
+(``smtbmc yices``). Note that Yosys checks an immediate assertion of a clocked
+block one step after the values it reads, so its induction depth is 6 for a
+two-stage pipeline.
+
+The properties are these.
 
 .. list-table::
    :header-rows: 1
@@ -816,57 +826,185 @@ duplicated entry shows up as a wrong value.
      - Checks
    * - host_fifo
      - ``valid_matches_count``, ``ready_has_space``, ``ready_matches_count``
-     - valid and ready follow the number of words held. Ready may stay low in
-       the first cycle after reset, because it is a register.
+     - valid and ready follow the number of words held. Ready may still be low
+       in the first cycle after reset, because it is a register.
    * - host_fifo
      - ``watched_inside``, ``head_is_watched``
-     - the watched word is popped exactly when the words pushed before it are
-       gone, with the value it was pushed with
+     - the watched word is at the head exactly when the words pushed before it
+       are gone, and it has the value it was pushed with
    * - store_buffer
-     - ``count_matches``, ``watched_at_position``
-     - the count follows pushes and removals, and the watched store reaches
-       the head that its age gives, with its row, data, mask and flags
+     - ``count_matches``
+     - ``count_o``, ``dram_count_o`` and the head valids follow the pushes and
+       removals
    * - store_buffer
-     - ``same_row_in_order``
-     - two stores to one row leave oldest first, when the LSU removes entry 1
-       ahead of entry 0 only for different rows
+     - ``heads_match``
+     - the two heads are the two oldest held stores, with their row, data,
+       mask and flags, so no store is lost, duplicated or moved
    * - store_buffer
      - ``forward_youngest``, ``forward_hit``
-     - a lookup of the watched store's row returns its bytes unless a younger
-       store covers them, and a byte hits exactly when a held store covers it
+     - a lookup hits exactly the bytes that held stores of its row write, and
+       each byte comes from the youngest of them
+   * - axi_arb
+     - ``ar_one_grant``
+     - at most one client has an AR handshake, and one an AW handshake, per
+       cycle
+   * - axi_arb
+     - ``ar_forwarded``
+     - every AR and AW granted to a client reaches the master once, unchanged
+       and in grant order, through one register
    * - axi_arb
      - ``w_owner``, ``w_single_client``
-     - W beats on the master come from the client of the oldest granted AW
-       whose burst has not ended, and only that client sees WREADY
-   * - axi_arb
-     - ``ar_one_grant``, ``ar_forwarded``
-     - one client at most is granted AR per cycle, and each granted AR
-       reaches the master once, unchanged and in grant order
+     - the W channel of the master carries exactly the W of the client at the
+       front of the AW grant order, which holds at most ``WQueueDepth``
+       grants, and only that client sees WREADY
    * - axi_arb
      - ``demand_wait``
-     - an I-cache demand read that no write blocks waits for at most one
-       D-cache grant
+     - while an I-cache demand read waits and no write is open, the D-cache is
+       granted at most once
    * - axi_arb
-     - ``read_after_write``
-     - no I-cache read of a line in the watched write is granted from the
-       write's AW grant to its B response
+     - ``no_read_in_aw_grant``, ``read_after_write``
+     - no I-cache read is granted in the cycle of an AW grant, nor for a line
+       of the watched write from its AW grant to the B response that retires
+       it (the oldest open write of its ID)
    * - irq_arb
-     - ``candidate_exact``, ``kill_clears``
+     - ``candidate_exact``, ``kill_clears``, ``onehot_source``
      - two cycles after the requests, the candidate is valid exactly when a
        source requested, and it is the requesting source of the lowest
        priority number, the lowest source number on a tie. A kill in either
-       of the two cycles before leaves no candidate.
+       of the two cycles before leaves no candidate. The one-hot output
+       matches the source.
    * - sys_arb
      - ``grant_single``, ``grant_forwarded``
-     - at most one port is granted per cycle, and the request on the system
-       port is the granted port's own with its source
+     - a grant reaches exactly the port whose request is on the system port,
+       and that request is the port's own with the port as its source
+   * - sys_arb
+     - ``refused_stays``
+     - a request the TCM refused is presented again in the next cycle,
+       unchanged
    * - sys_arb
      - ``starvation``
-     - a waiting port sees at most two grants to other ports before its own
+     - a waiting port is passed over by at most two grants to other ports
    * - sys_arb
      - ``response_routed``
-     - the watched request's response goes to its own port, after exactly the
-       responses of the requests granted before it
+     - every response goes to exactly one port, and the watched request's
+       response goes to its own port after exactly the responses of the
+       requests taken before it
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs ``make formal-prove`` and then ``make formal-sim``. Both
+call ``dv/formal/run_formal.py``, and CI runs ``make formal`` after ``make
+elab``.
+
+- ``formal-prove`` runs every ``dv/formal/*/*.sby`` with ``sby -f`` in
+  ``$(BUILD)/formal``, with a limit of 600 s per harness, and prints one line
+  per task and property with its status, its kind and the task's run time. It
+  fails when a property is not PASS (FAIL, or UNKNOWN when undecided), when
+  sby, yosys-abc, yosys-smtbmc or a named solver is missing, when the status
+  database lists no property or a task gives no result, and on the time limit.
+- ``formal-sim`` builds every harness at its default sizes, which are the
+  sizes of the design, into one Verilator model with
+  ``dv/formal/mz_formal_tb.sv`` and runs it for 40,000 cycles with a reset
+  every 10,000 cycles (seed 1, ``SEED`` is not read). Each harness gets its own
+  random bits. The run fails when an assertion fires and when a harness
+  flagged no checked event, for example a popped watched word or a routed
+  watched response.
+
+Results
+~~~~~~~
+
+We measured these with ``make formal`` on the 8-core build host while other
+jobs ran. Every property below is a full proof (PASS in prove mode) at the
+sizes given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness and task
+     - Kind
+     - Sizes
+     - Time
+     - Left out
+   * - host_fifo depth2
+     - proof
+     - 2 entries, 8-bit words
+     - 1 s
+     - the width of the real payloads
+   * - host_fifo depth8
+     - proof
+     - 8 entries, 8-bit words
+     - 32 s
+     - as above
+   * - store_buffer entries8
+     - proof
+     - 8 entries, one lookup port of four, one data bit per byte, rows 0 to 3
+       pushed and 0 to 7 looked up
+     - 186 s
+     - the LSU's choice of drains (entry 1 leaves alone only for another row
+       is assumed), the limit of six DRAM entries
+   * - axi_arb queue2
+     - proof
+     - W order queue of 2 and 2 tracked writes (4 and 4 in the design), two W
+       data bits, addresses below 512
+     - 40 s
+     - R, write IDs other than 0, 1, 8 and 9, withdrawn AR requests, the
+       demand bound while a write is open, the sizes of the design
+   * - irq_arb sources64
+     - proof, k-induction depth 6
+     - 64 sources, 8 priorities, as built
+     - 10 s
+     - pending and enable bits, the take check and the level stack of mz_irq
+   * - sys_arb depth2
+     - proof
+     - 3 ports, response queue of 2, 4 data bits
+     - 14 s
+     - the TCM's own starvation count
+   * - sys_arb depth4
+     - proof
+     - 3 ports, response queue of 4 as built
+     - 23 s
+     - as above
+
+The whole target took 5 min 24 s, with the harnesses proved one after the
+other and one Verilator build and run of about 80 s. At the arbiter's design
+sizes (a W queue of 4 and 4 tracked writes) neither a proof nor a useful bound
+finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
+for its tenth step, so those sizes run in ``formal-sim`` only.
+
+Each harness was run once against a deliberate fault in a scratch copy of the
+RTL, which was not committed. Each fault was caught by the property named,
+with the counterexample depth that SymbiYosys reported (steps from reset), and
+by the same property in Verilator at the cycle given, counted from the start
+of the run with its three reset cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Fault in the scratch copy
+     - SymbiYosys
+     - Verilator
+   * - host_fifo
+     - a push writes the entry at the read pointer
+     - ``head_is_watched``, depth 5 at both sizes
+     - ``head_is_watched``, cycle 11
+   * - store_buffer
+     - the lookup scans the entries youngest first, so the oldest hit wins
+     - ``forward_youngest``, depth 3
+     - ``forward_youngest``, cycle 12
+   * - axi_arb
+     - the range of a tracked write leaves out its last line
+     - ``read_after_write``, depth 3
+     - ``read_after_write``, cycle 32
+   * - irq_arb
+     - a tie goes to the higher source number
+     - ``candidate_exact``, depth 4
+     - ``candidate_exact``, cycle 11
+   * - sys_arb
+     - a refused request is not locked to its port
+     - ``refused_stays``, depth 4 with a queue of 2 and 3 with a queue of 4
+     - ``refused_stays``, cycle 15
 
 Mutation
 --------

@@ -92,6 +92,10 @@ compiler. The test command is
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
 synth` synthesizes for ASAP7, and `make mutants` runs the mutation table.
 
+`make formal` proves small blocks (host FIFO, store buffer, both arbiters of
+the memory ports and the interrupt arbiter) with SymbiYosys and runs the same
+properties in Verilator. It needs SymbiYosys, Yosys with ABC and yices.
+
 ## Results
 
 Measured with the commands named, on the RTL as it stands.
