@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Runs the SymbiYosys harnesses in dv/formal, or their Verilator simulations."""
 
 import argparse
 import csv
@@ -73,7 +72,7 @@ def task_settings(workdir):
     if mode is None:
         raise FormalError(f"{workdir / 'config.sby'} names no mode")
     if mode == "bmc" and depth is None:
-        depth = 20
+        raise FormalError(f"{workdir / 'config.sby'} runs bmc without stating its depth")
     return mode, depth
 
 
@@ -229,7 +228,7 @@ def simulate(names, build, seed):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Runs the formal harnesses with SymbiYosys or Verilator.")
     parser.add_argument("action", choices=["prove", "sim"])
     parser.add_argument("--build", default="build")
     parser.add_argument("--harness", action="append", default=[])
