@@ -151,11 +151,12 @@ Design:
   one and the last complete top run.
 - ``make pnr`` has not been run on the current design.
 - With every unit in the top, the requirements add coverage and formal targets
-  to CI. ``make formal`` runs in CI after elaboration, and the coverage target
-  does not exist yet. A run of ``.ci/run`` on a clean clone took 26 minutes on
-  8 cores before ``make formal`` was added (lint, ``make test``, elab and the
+  to CI. ``make coverage`` runs in ``.ci/run`` after ``make test``, and ``make
+  formal`` after ``make elab``. A run of ``.ci/run`` on a clean clone took 26
+  minutes on 8 cores before both were added (lint, ``make test``, elab and the
   53 mutation rows, with two equivalence proofs run again because their
   fingerprints were not yet recorded), and takes longer on fewer cores.
+  ``make formal`` took 5 min 24 s on its own.
 - The formal harnesses cover five blocks. mz_dcache_mshr, the take check and
   level stack of mz_irq, and the LSU's choice of which store buffer entries
   drain have no proof. The store buffer harness assumes the LSU's rule that

@@ -784,6 +784,79 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
+Mutation
+--------
+
+``dv/mutants/table.csv`` holds one-line faults drawn with shuf by
+``dv/mutants/draw_mutants.py``. The first 30 rows cover fetch, issue and
+execute, the execute leaf units, the LSU, the TCMs and the host, and a later
+draw added four rows for each of the interrupt controller, the I-cache and
+cache master, the D-cache, the DMA, the MPU and the debug unit, half of them
+in control logic. One of those, M50, did not build (the fault turned a
+nonblocking assignment into a comparison) and left the table. Each row names
+the test that must catch it, a unit test target or a lockstep test written as
+``test TEST=<name>``. ``make mutants`` applies each to a copy of the tree and
+runs that test, and ``make mutants-ci`` does the same for the units listed in
+``dv/mutants/ci_units.txt``, which are all twelve.
+
+A row whose test still passes is proved equivalent with
+``dv/mutants/equiv_mutant.py`` (a Yosys equivalence check of the enclosing
+module, RAM wrappers left as black boxes where named) and listed in
+``dv/mutants/equivalent.txt``, or waived with its reason in
+``dv/mutants/waived.txt``. A proof is deterministic in what it reads, so
+``equiv_mutant.py --record`` writes a SHA-256 fingerprint of its sources to
+``dv/mutants/proofs.txt``: the row, the proof script, the black boxes, every
+package and the file of every module in the compared module's hierarchy. CI
+proves the row again only when that fingerprint has changed, and otherwise
+reports the recorded proof.
+
+The first 30 rows gave 27 killed and 3 proved equivalent (M04, M05 and M18,
+loop bounds moved one past the end of an array). The draw for the new units
+first left six alive:
+
+- M33 and M45 are loop bounds past the end of an array and are proved
+  equivalent. In M45 the extra iteration writes an element that the next
+  statement overwrites.
+- M41 is a loop bound past the end of the D-cache RAM request arrays and is
+  proved equivalent with the RAM wrapper left as a black box.
+- M36 removes the hold of the I-cache's AR index while its request waits at
+  the arbiter. Neither ``test-icache`` nor ``icache_split`` with the top-level
+  AXI rule checker sees it, and a check on the I-cache's client port fails on
+  the design as it is, so M36 is waived (see ``dv/mutants/waived.txt`` and the
+  known issues).
+- M46 makes an overlay descriptor raise FRAME. The DMA bench now checks that an
+  overlay leaves FRAME clear, as the DMA note says, and kills it.
+- M47 changes the reset value of the MPU's switch-done pulse and is waived (see
+  ``dv/mutants/waived.txt`` and the known issues).
+
+Decisions
+~~~~~~~~~
+
+The specification left these open, and the tests take them as follows:
+
+- CORE_STATUS.HALTED is set only by a debugger halt, so a core held after the
+  system reset reads CORE_STATUS = 0.
+- The store data of a retire record is compared only in the bytes the store
+  writes.
+- Cause and fault address are compared only for a trapped bundle.
+- A retire record and a system-port DTCM write in the same cycle reach the
+  model in that order. Tests never let the core read a byte that the host
+  writes while the program runs, except a word named by ``sync_word``, whose
+  loads the model takes from the retire record. A load can read the bank just
+  before the host write lands and retire after its trace record, so the
+  model cannot predict which value it sees.
+- The system port's starvation bound is checked from the AXI side as at most
+  12 cycles of extra read latency over the worst latency without core
+  traffic. That is the bound of the interface specification for a read queued
+  behind two host requests, each of the three waiting 4 cycles at a bank.
+- After the system reset the contents of the TCMs are unknown, so every test
+  writes the memory it reads.
+
+The directed tests derived from the Murphi counterexamples and deliberate bugs
+are listed in the model checking note under "Directed tests for the RTL
+testbench". Those that need the caches, the DMA or the loop buffers join the
+suite with their units. The DTCM flag-byte case runs now as ``dtcm_rmw``.
+
 Formal proofs
 -------------
 
@@ -911,8 +984,8 @@ elab``.
   flagged no checked event, for example a popped watched word or a routed
   watched response.
 
-Results
-~~~~~~~
+Proof results
+~~~~~~~~~~~~~
 
 We measured these with ``make formal`` on the 8-core build host while other
 jobs ran. Every property below is a full proof (PASS in prove mode) at the
@@ -1005,76 +1078,3 @@ of the run with its three reset cycles.
      - a refused request is not locked to its port
      - ``refused_stays``, depth 4 with a queue of 2 and 3 with a queue of 4
      - ``refused_stays``, cycle 15
-
-Mutation
---------
-
-``dv/mutants/table.csv`` holds one-line faults drawn with shuf by
-``dv/mutants/draw_mutants.py``. The first 30 rows cover fetch, issue and
-execute, the execute leaf units, the LSU, the TCMs and the host, and a later
-draw added four rows for each of the interrupt controller, the I-cache and
-cache master, the D-cache, the DMA, the MPU and the debug unit, half of them
-in control logic. One of those, M50, did not build (the fault turned a
-nonblocking assignment into a comparison) and left the table. Each row names
-the test that must catch it, a unit test target or a lockstep test written as
-``test TEST=<name>``. ``make mutants`` applies each to a copy of the tree and
-runs that test, and ``make mutants-ci`` does the same for the units listed in
-``dv/mutants/ci_units.txt``, which are all twelve.
-
-A row whose test still passes is proved equivalent with
-``dv/mutants/equiv_mutant.py`` (a Yosys equivalence check of the enclosing
-module, RAM wrappers left as black boxes where named) and listed in
-``dv/mutants/equivalent.txt``, or waived with its reason in
-``dv/mutants/waived.txt``. A proof is deterministic in what it reads, so
-``equiv_mutant.py --record`` writes a SHA-256 fingerprint of its sources to
-``dv/mutants/proofs.txt``: the row, the proof script, the black boxes, every
-package and the file of every module in the compared module's hierarchy. CI
-proves the row again only when that fingerprint has changed, and otherwise
-reports the recorded proof.
-
-The first 30 rows gave 27 killed and 3 proved equivalent (M04, M05 and M18,
-loop bounds moved one past the end of an array). The draw for the new units
-first left six alive:
-
-- M33 and M45 are loop bounds past the end of an array and are proved
-  equivalent. In M45 the extra iteration writes an element that the next
-  statement overwrites.
-- M41 is a loop bound past the end of the D-cache RAM request arrays and is
-  proved equivalent with the RAM wrapper left as a black box.
-- M36 removes the hold of the I-cache's AR index while its request waits at
-  the arbiter. Neither ``test-icache`` nor ``icache_split`` with the top-level
-  AXI rule checker sees it, and a check on the I-cache's client port fails on
-  the design as it is, so M36 is waived (see ``dv/mutants/waived.txt`` and the
-  known issues).
-- M46 makes an overlay descriptor raise FRAME. The DMA bench now checks that an
-  overlay leaves FRAME clear, as the DMA note says, and kills it.
-- M47 changes the reset value of the MPU's switch-done pulse and is waived (see
-  ``dv/mutants/waived.txt`` and the known issues).
-
-Decisions
-~~~~~~~~~
-
-The specification left these open, and the tests take them as follows:
-
-- CORE_STATUS.HALTED is set only by a debugger halt, so a core held after the
-  system reset reads CORE_STATUS = 0.
-- The store data of a retire record is compared only in the bytes the store
-  writes.
-- Cause and fault address are compared only for a trapped bundle.
-- A retire record and a system-port DTCM write in the same cycle reach the
-  model in that order. Tests never let the core read a byte that the host
-  writes while the program runs, except a word named by ``sync_word``, whose
-  loads the model takes from the retire record. A load can read the bank just
-  before the host write lands and retire after its trace record, so the
-  model cannot predict which value it sees.
-- The system port's starvation bound is checked from the AXI side as at most
-  12 cycles of extra read latency over the worst latency without core
-  traffic. That is the bound of the interface specification for a read queued
-  behind two host requests, each of the three waiting 4 cycles at a bank.
-- After the system reset the contents of the TCMs are unknown, so every test
-  writes the memory it reads.
-
-The directed tests derived from the Murphi counterexamples and deliberate bugs
-are listed in the model checking note under "Directed tests for the RTL
-testbench". Those that need the caches, the DMA or the loop buffers join the
-suite with their units. The DTCM flag-byte case runs now as ``dtcm_rmw``.

@@ -92,10 +92,6 @@ compiler. The test command is
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
 synth` synthesizes for ASAP7, and `make mutants` runs the mutation table.
 
-`make formal` proves small blocks (host FIFO, store buffer, both arbiters of
-the memory ports and the interrupt arbiter) with SymbiYosys and runs the same
-properties in Verilator. It needs SymbiYosys, Yosys with ABC and yices.
-
 ## Results
 
 Measured with the commands named, on the RTL as it stands.
@@ -116,6 +112,8 @@ Measured with the commands named, on the RTL as it stands.
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 27.0 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top | >= 0 at 2.78 ns | not measured, the run did not finish (see doc/known_issues.rst) | `make synth` |
+| formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved at small sizes, the same checks clean in Verilator at the design sizes | `make formal` |
 
-The lockstep suite, the unit tests and the mutation table are described in
-doc/verification.rst, and the known issues in doc/known_issues.rst.
+The lockstep suite, the unit tests, the mutation table and the formal proofs
+are described in doc/verification.rst, and the known issues in
+doc/known_issues.rst.
