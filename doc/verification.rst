@@ -1078,3 +1078,19 @@ of the run with its three reset cycles.
      - a refused request is not locked to its port
      - ``refused_stays``, depth 4 with a queue of 2 and 3 with a queue of 4
      - ``refused_stays``, cycle 15
+
+Seven further faults were run through ``formal-prove`` only, and each failed
+the properties named:
+
+- host_fifo, ready set with the FIFO full: ``ready_has_space`` and
+  ``ready_matches_count`` at 8 entries, ``head_is_watched`` at 2.
+- store_buffer, entry 0 shifted out when entry 1 leaves alone:
+  ``count_matches`` and ``heads_match``.
+- axi_arb, the D-cache always wins a tie of demand reads: ``demand_wait``.
+- axi_arb, the W order queue pops on every beat instead of the last:
+  ``w_owner``.
+- irq_arb, a kill leaves stage 2 valid: ``kill_clears`` and
+  ``onehot_source``.
+- sys_arb, round robin restarts at port 0 after each grant: ``starvation``.
+- sys_arb, responses routed by the write pointer of the order queue:
+  ``response_routed``.
