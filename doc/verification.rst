@@ -988,8 +988,9 @@ Proof results
 ~~~~~~~~~~~~~
 
 We measured these with ``make formal`` on the 8-core build host while other
-jobs ran. Every property below is a full proof (PASS in prove mode) at the
-sizes given.
+jobs ran. Every property of every task below is a full proof (PASS in prove
+mode) at the sizes given. SymbiYosys runs the two tasks of one harness side by
+side, so a harness uses at most two cores.
 
 .. list-table::
    :header-rows: 1
