@@ -112,7 +112,7 @@ Measured with the commands named, on the RTL as it stands.
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 27.0 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top | >= 0 at 2.78 ns | not measured, the run did not finish (see doc/known_issues.rst) | `make synth` |
-| formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved at small sizes, the same checks clean in Verilator at the design sizes | `make formal` |
+| formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved, the cache arbiter at half its queue sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
 
 The lockstep suite, the unit tests, the mutation table and the formal proofs
 are described in doc/verification.rst, and the known issues in
