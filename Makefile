@@ -14,6 +14,7 @@ SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
 .PHONY: coverage
+.PHONY: formal formal-prove formal-sim
 
 all: lint test elab
 
@@ -70,6 +71,17 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# FORMAL
+# formal-prove runs every harness in dv/formal with SymbiYosys, and formal-sim
+# runs the same harnesses in Verilator with random stimulus.
+formal: formal-prove formal-sim
+
+formal-prove:
+	$(PYTHON) dv/formal/run_formal.py prove --build $(BUILD)
+
+formal-sim:
+	$(PYTHON) dv/formal/run_formal.py sim --build $(BUILD)
 
 # MODEL CHECKING (outside CI)
 -include dv/murphi/model.mk

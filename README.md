@@ -115,6 +115,8 @@ Measured with the commands named, on the RTL as it stands.
 | line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.2% of branches, 86 of 86 cover points | `make coverage` |
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 26.7 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top | >= 0 at 2.78 ns | not measured, the run did not finish (see doc/known_issues.rst) | `make synth` |
+| formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved, the cache arbiter at half its queue sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
 
-The lockstep suite, the unit tests and the mutation table are described in
-doc/verification.rst, and the known issues in doc/known_issues.rst.
+The lockstep suite, the unit tests, the mutation table and the formal proofs
+are described in doc/verification.rst, and the known issues in
+doc/known_issues.rst.
