@@ -142,8 +142,8 @@ Design:
 - mz_lsu meets 2.78 ns alone by 27 ps, and the margin depends on the buffer
   chains that synthesis builds on the address sum bits that also feed the MPU
   compares. Placement must keep the request connections close to the adder.
-- mz_lsu.sv holds about 830 lines and mz_fetch.sv about 700, past the 600
-  lines of logic the house style allows for one file.
+- mz_lsu.sv holds about 830 lines, past the 600 lines of logic the house
+  style allows for one file.
 - ``make synth`` on the whole top with every unit in did not finish on this
   machine while other jobs ran (its ABC mapping ran for over 50 minutes), so
   the top's worst paths, cell count and macro count with the DMA, MPU and

@@ -8,8 +8,10 @@ which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
 path. The unit is split into these modules:
 
-- mz_fetch holds F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch holds F1, the next-address mux and the flush control
 - mz_fetch_f2 holds F2, the block register and queue acceptance
+- mz_fetch_al holds the AL stage: the queue, the aligner, the aligner loop
+  copy and the bundle PC
 - mz_fetch_queue and mz_fetch_align are the queue and the aligner
 - mz_btb and mz_return_stack predict branches
 - mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies

@@ -17,6 +17,7 @@ rtl/core/mz_fetch_queue.sv
 rtl/core/mz_fetch_align.sv
 rtl/core/mz_fetch_f2.sv
 rtl/core/mz_loop_align.sv
+rtl/core/mz_fetch_al.sv
 rtl/core/mz_fetch.sv
 rtl/core/mz_decode.sv
 rtl/core/mz_regfile.sv

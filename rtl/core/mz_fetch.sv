@@ -1,4 +1,4 @@
-// Instruction fetch: block requests, branch prediction, fetch queue and bundle aligner.
+// Instruction fetch: block requests, branch prediction and the F1 stage.
 module mz_fetch #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     parameter type fetch_req_t = mz_pkg::mz_fetch_req_t,
@@ -36,7 +36,6 @@ module mz_fetch #(
 
   localparam int unsigned QueueWords = Cfg.fetch_queue_words;
   localparam int unsigned BlockWords = BlockBytes / 4;
-  localparam int unsigned ReadWords = NumSlots;
   localparam int unsigned CountWidth = $clog2(QueueWords + 1);
   localparam int unsigned PushWidth = $clog2(BlockWords + 1);
   localparam int unsigned BlockIdxWidth = $clog2(BlockWords);
@@ -139,18 +138,10 @@ module mz_fetch #(
 
   // QUEUE AND ALIGNER
   logic [CountWidth-1:0] queue_count;
-  entry_t [ReadWords-1:0] queue_head;
-  entry_t [QueueWords-1:0] queue_entry;
-  logic [QueueWords-1:0] queue_valid;
   logic push_hold;
   logic [PushWidth-1:0] push_count;
   entry_t [BlockWords-1:0] push_entry;
-  logic [1:0] align_length;
   logic [1:0] pop_count;
-  logic [1:0] align_last;  // head word that ends the bundle
-  mz_bundle_t align_bundle;
-  mz_loop_count_t [1:0] align_loop;
-  mz_loop_count_t [1:0] align_loop_next;
   mz_loop_restore_t loop_restore;
   addr_t pc_q;
   addr_t pc_d;
@@ -321,13 +312,6 @@ module mz_fetch #(
   assign stack_push = f1_issue && f1_pred && f1_pred_call;
   assign stack_pop = f1_issue && f1_pred && f1_pred_return;
 
-  // The bundle that decode takes moves the aligner copies of the stack pointer
-  // and the loop counts.
-  assign align_last = (align_length == 2'd0) ? 2'd2 : align_length - 2'd1;
-
-  assign align_push = pop_count != 2'd0 && bundle_o.pred_taken && queue_head[align_last].call;
-  assign align_pop = pop_count != 2'd0 && bundle_o.pred_taken && queue_head[align_last].ret;
-
   // Updates of a bundle squashed by an EX2 flush in the same cycle are left out.
   assign resolved_push = bp_update_i.valid && bp_update_i.taken && bp_update_i.is_call
       && !(redirect_i.valid && redirect_i.kind == RedirCommit);
@@ -477,119 +461,37 @@ module mz_fetch #(
       .push_entry_o         (push_entry)
   );
 
-  assign pop_count = (bundle_o.valid && bundle_ready_i) ? align_length : 2'd0;
+  // QUEUE AND ALIGNER
+  logic queue_region_match;
 
-  mz_fetch_queue #(
-      .Cfg    (Cfg),
-      .entry_t(entry_t)
-  ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .push_count_i(push_count),
-      .push_entry_i(push_entry),
-      .pop_count_i (pop_count),
-      .count_o     (queue_count),
-      .head_o      (queue_head),
-      .entry_o     (queue_entry),
-      .valid_o     (queue_valid)
-  );
-
-  // ALIGNER
-  logic [ReadWords-1:0][XlenWidth-1:0] head_word;
-  mz_cause_e [ReadWords-1:0] head_cause;
-  logic [ReadWords-1:0] head_mark;
-  word_addr_t [ReadWords-1:0] head_target;
-
-  always_comb begin
-    for (int unsigned index = 0; index < ReadWords; index++) begin
-      head_word[index]   = queue_head[index].data;
-      head_cause[index]  = queue_head[index].cause;
-      head_mark[index]   = queue_head[index].mark;
-      head_target[index] = queue_head[index].target;
-    end
-  end
-
-  mz_fetch_align #(
+  mz_fetch_al #(
       .Cfg(Cfg)
-  ) u_align (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .word_i  (head_word),
-      .cause_i (head_cause),
-      .mark_i  (head_mark),
-      .target_i(head_target),
-      .count_i (queue_count),
-      .pc_i    (pc_q),
-      .bundle_o(align_bundle),
-      .length_o(align_length)
+  ) u_al (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .redirect_i        (redirect_i),
+      .flush_i           (flush),
+      .push_count_i      (push_count),
+      .push_entry_i      (push_entry),
+      .bundle_o          (bundle_o),
+      .bundle_ready_i    (bundle_ready_i),
+      .pop_count_o       (pop_count),
+      .queue_count_o     (queue_count),
+      .pc_o              (pc_q),
+      .pc_next_o         (pc_d),
+      .align_push_o      (align_push),
+      .align_pop_o       (align_pop),
+      .loop_count_i      (loop_count_i),
+      .loop_restore_o    (loop_restore),
+      .flush_region_idx_i(flush_region_idx_i),
+      .region_match_o    (queue_region_match)
   );
-
-  // ALIGNER LOOP COPY
-  mz_loop_align #(
-      .Cfg(Cfg)
-  ) u_loop_align (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .take_i          (pop_count != 2'd0),
-      .last_word_i     (queue_head[align_last].data),
-      .edge_i          (align_bundle.pred_taken && queue_head[align_last].loop_edge),
-      .edge_n_i        (queue_head[align_last].loop_n),
-      .redirect_i      (redirect_i.valid),
-      .restore_counts_i(redirect_i.loop.counts),
-      .restore_regs_i  (redirect_i.loop.regs),
-      .restore_count_i (redirect_i.loop.count),
-      .reg_count_i     (loop_count_i),
-      .count_o         (align_loop),
-      .count_next_o    (align_loop_next)
-  );
-
-  always_comb begin
-    bundle_o = align_bundle;
-    bundle_o.loop = align_loop;
-  end
-
-  // A region restart or an invalidate goes on from the next bundle, where the
-  // aligner copy is exact.
-  always_comb begin
-    loop_restore = redirect_i.loop;
-    if (!redirect_i.valid) begin
-      loop_restore = '0;
-      loop_restore.counts = 1'b1;
-      loop_restore.count = align_loop_next;
-    end
-  end
-
-  // BUNDLE PC
-  always_comb begin
-    pc_d = pc_q;
-    if (pop_count != 2'd0 && bundle_o.pred_taken) begin
-      pc_d = bundle_o.pred_target;
-    end else if (pop_count != 2'd0) begin
-      pc_d = pc_q + {28'd0, pop_count, 2'b00};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pc_q <= '0;
-    end else if (redirect_i.valid) begin
-      pc_q <= {redirect_i.pc[AddrWidth-1:2], 2'b00};
-    end else begin
-      pc_q <= pc_d;
-    end
-  end
 
   // REGION FLUSH
   // Words of the named region that are held anywhere in fetch are dropped and
   // fetched again from the next bundle, so they see the new region state.
   always_comb begin
-    region_match = 1'b0;
-    for (int unsigned index = 0; index < QueueWords; index++) begin
-      if (queue_valid[index] && queue_entry[index].region == flush_region_idx_i) begin
-        region_match = 1'b1;
-      end
-    end
+    region_match = queue_region_match;
     if (hold_valid_q && hold_region == flush_region_idx_i) begin
       region_match = 1'b1;
     end
@@ -613,6 +515,8 @@ module mz_fetch #(
   word_addr_t push_last_target;
   logic queue_marked;
 
+  assign queue_marked = u_al.queue_marked;
+
   assign push_addr = push_hold ? hold_addr_q : f2_addr_q;
   assign push_last_mark = push_entry[push_count[BlockIdxWidth-1:0]-BlockIdxWidth'(1)].mark;
   assign push_last_target = push_entry[push_count[BlockIdxWidth-1:0]-BlockIdxWidth'(1)].target;
@@ -624,15 +528,6 @@ module mz_fetch #(
     for (int unsigned index = 0; index + 1 < BlockWords; index++) begin
       if (PushWidth'(index + 1) < push_count && push_entry[index].mark) begin
         push_early_mark = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    queue_marked = 1'b0;
-    for (int unsigned index = 0; index < QueueWords; index++) begin
-      if (queue_valid[index] && queue_entry[index].mark) begin
-        queue_marked = 1'b1;
       end
     end
   end
@@ -669,10 +564,6 @@ module mz_fetch #(
       !f2_valid_q && !hold_valid_q && queue_count == '0
       |-> stack_ptr == u_return_stack.align_ptr_q);
 
-  predicted_pc_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_count != 2'd0 && bundle_o.pred_taken |-> pc_d == bundle_o.pred_target);
-
   push_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_count != '0 && !flush |-> push_addr == stream_addr_q);
@@ -691,15 +582,6 @@ module mz_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !f1_active_q |-> !itcm_req_o.valid && !icache_req_o.valid && !bundle_o.valid);
 
-  bundle_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bundle_o.valid && !bundle_ready_i && !flush |=> bundle_o.valid && $stable(
-      align_bundle
-  ));
-
-  bundle_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bundle_o.valid |-> bundle_o.len != 2'd0 && 32'(bundle_o.len) <= 32'(queue_count));
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ RTL = $(REPO)/rtl/mz_pkg.sv \
       $(REPO)/rtl/core/mz_fetch_align.sv \
       $(REPO)/rtl/core/mz_fetch_f2.sv \
       $(REPO)/rtl/core/mz_loop_align.sv \
+      $(REPO)/rtl/core/mz_fetch_al.sv \
       $(REPO)/rtl/mpu/mz_mpu_check.sv \
       $(REPO)/rtl/core/mz_fetch.sv
 TB = $(CURDIR)/tb_fetch.sv

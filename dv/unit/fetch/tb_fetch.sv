@@ -636,9 +636,9 @@ module tb_fetch;
           u_dut.pc_q,
           u_dut.stream_addr_q,
           u_dut.push_count,
-          u_dut.queue_marked,
-          u_dut.queue_valid,
-          u_dut.u_queue.head_q
+          u_dut.u_al.queue_marked,
+          u_dut.u_al.queue_valid,
+          u_dut.u_al.u_queue.head_q
       );
 
     squashed = redirect.valid;
