@@ -96,8 +96,10 @@ Verification:
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order is checked in the Murphi store-path model
   only.
-- The fetch unit testbench drives neither the loop state of a redirect nor
-  register counts. Those paths run only in the top-level tests.
+- The loop check of the fetch unit testbench runs only in runs without
+  injected BTB training. After an EX1 restore it leaves out a loop whenever a
+  LOOP of it at another address was read since the last redirect, which is
+  wider than the wrong-path case it stands for.
 
 Design:
 

@@ -566,23 +566,60 @@ before the next. Their streams hold no LOOP word, so they stay straight.
 
 The program runs use code with real control transfers in slot 2: counted
 loops, zero-overhead loops (LOOP0 alone or set up again inside LOOP1, with
-separate or shared ends, counts 0 to 8), forward branches, direct and indirect
-calls, returns, jump tables and jumps, with main and eight functions in ITCM
-and four in DRAM. Calls chain up to twelve deep. The model executes the
-program without any predictor and writes the bundle stream of the true path,
-with the outcome of every transfer and loop back edge. The testbench plays DE,
-EX1 and EX2. It resolves each true-path bundle two cycles after decode takes
-it, sends ``bp_update_i`` as EX1 does (a back edge is not a taken transfer
-there), and redirects to the true next PC when ``pred_taken`` or
-``pred_target`` is wrong, which stands for the repair from EX2 as well. Each
-run must predict at least one back edge. Bundles taken after a mispredicted
-one are checked against the table only, and are squashed by the redirect. On
-top of drops, random ``bundle_ready_i``, region flushes and a reset, the
-program runs inject EX2 flushes that replay the oldest bundle in flight, and
-training updates for random words of the image, as an entry left from changed
-code would be. A quiet variant leaves out flushes, the reset and the injected
-training, and then requires every return whose stack entry cannot have been
-overwritten by deeper calls to be predicted to the right address.
+separate or shared ends), forward branches, direct and indirect calls,
+returns, jump tables and jumps, with main and eight functions in ITCM and four
+in DRAM. Calls chain up to twelve deep. Half of the LOOPs take an immediate
+count from 0 to 8. The others take a register count, chosen on every set-up
+from 0 to 8 or from 40 to 64 (an outer loop from 1 to 3 or 40 to 44), and 40
+percent of inner bodies hold a forward branch. The model executes the program
+without any predictor and writes the bundle stream of the true path, with the
+outcome of every transfer and loop back edge and the loop registers after
+each bundle.
+
+The testbench plays DE, EX1, EX2 and commit as the core does:
+
+- EX1 resolves each true-path bundle two cycles after decode takes it and
+  sends ``bp_update_i`` (a back edge is not a taken transfer there). Where a
+  transfer was mispredicted it redirects with the counts the bundle carries
+  (``RedirBranch``). A bundle predicted taken without a taken transfer is
+  left to EX2.
+- EX2 compares the next PC left after EX1 with the true one. Where they
+  differ it sends a commit redirect with the loop registers after the
+  bundle.
+- The injected EX2 flushes replay the oldest bundle in flight with the loop
+  registers before it.
+- A LOOP with a register count sends the count on ``loop_count_i`` in the
+  cycle after it leaves EX2, unless a commit redirect is sent in that cycle.
+
+Each run must predict at least one back edge and send at least one register
+count. Bundles taken after a mispredicted one are checked against the table
+only, and are squashed by the redirect. On top of drops, random
+``bundle_ready_i``, region flushes and a reset, the program runs inject EX2
+flushes and training updates for random words of the image, as an entry left
+from changed code would be. A quiet variant leaves out flushes, the reset and
+the injected training, and then requires every return whose stack entry
+cannot have been overwritten by deeper calls to be predicted to the right
+address.
+
+Runs without injected training (the quiet runs and the loop-state runs,
+``+stale_rate=0``) also check the loop copy. Every true-path bundle whose
+fall-through address is the end of a running loop must have its back edge or
+exit predicted, provided every running loop is exact. A loop becomes exact
+with a set-up that has an immediate count, a register count of 0 or a
+register count of at least 40, which arrives before fetch can have predicted
+that many back edges. A commit redirect makes both loops exact. A loop stops
+being exact on a reset or a boot redirect, and on an EX1 restore in two
+cases:
+
+- decode took the branch bundle no later than the cycle in which the loop's
+  register count arrived, so the counts it carries are still unknown
+- a LOOP of the same loop at another address was read from memory since the
+  last redirect, so its start and end may be in fetch's copy
+
+Both cases are listed in the known issues. The runs report how many loop ends
+were checked and how many were left out. We checked that the loop check fails
+when ``loop_count_i`` is tied to zero, and when the commit redirects or the
+EX1 restores carry no loop state.
 
 The loop runs measure the cost of correctly predicted taken transfers with
 ``bundle_ready_i`` always high, as the cycles between the branch bundle and
@@ -593,7 +630,8 @@ loops that call a short function. Every cost must be at most one cycle, and
 one only when the target bundle crosses into the next block.
 
 ``make -C dv/unit/fetch test`` runs eight random seeds, three throughput
-seeds, eight program seeds, two quiet program seeds and three loop seeds.
+seeds, eight program seeds, two quiet program seeds, eight loop-state program
+seeds and three loop seeds.
 
 =====================================  =========================================
 Run                                    Result
@@ -607,15 +645,24 @@ bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 65 to 83 percent of taken transfers and
-                                       38 to 100 percent of back edges and
-                                       skips predicted, 65 to 218 hits dropped
-                                       by the E check per seed
+true-path bundles each                 69 to 88 percent of taken transfers and
+                                       90 to 99.7 percent of back edges and
+                                       skips predicted, 27 to 382 hits dropped
+                                       by the E check and 30 to 1,986
+                                       register counts sent per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
-                                       except after more than eight nested calls
+                                       except after more than eight nested
+                                       calls, no loop end mispredicted (1,610
+                                       and 5,593 checked)
+program loop state, seeds 1 to 8       no loop end mispredicted, 327 to 5,899
+                                       checked and 146 to 5,024 left out per
+                                       seed
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
+``make synth UNIT=mz_fetch``           97.6 ps worst setup slack at the WC
+                                       corner, no failing endpoint, 86,710
+                                       cells, 6,612 flops
 =====================================  =========================================
 
 The cost of a predicted back edge for loop seed 1 is given below as the

@@ -180,6 +180,7 @@ class Program:
         self.labels = {}
         self.fixups = []
         self.candidates = {}  # indirect transfer site: possible targets
+        self.register_counts = {}  # LOOP word with a register count: counts to pick from
 
     def label(self, name):
         self.labels[name] = self.addr
@@ -213,8 +214,14 @@ class Program:
             self.fixups.append((pc, last, p, kind, target, rng.getrandbits(13)))
             self.image.words[last] = 0
         elif kind in ("loop0", "loop1"):
-            # target is the end label and candidates the immediate count
-            self.fixups.append((pc, last, p, kind, target, candidates))
+            # target is the end label, and candidates the immediate count or
+            # a list of register counts
+            if isinstance(candidates, list):
+                self.register_counts[last] = candidates
+                count = None
+            else:
+                count = candidates
+            self.fixups.append((pc, last, p, kind, target, count))
             self.image.words[last] = 0
         else:
             fn = {"jr": SYS_JR, "callr": SYS_CALLR, "ret": SYS_RET}[kind]
@@ -235,7 +242,11 @@ class Program:
             elif kind in ("loop0", "loop1"):
                 length = (self.labels[target] - last - 4) // 4
                 assert 1 <= length < 8192
-                fields = ((kind == "loop1") << 24) | (1 << 23) | (noise << 13) | length
+                if noise is None:
+                    count_field = self.rng.getrandbits(5) << 18
+                else:
+                    count_field = (1 << 23) | (noise << 13)
+                fields = ((kind == "loop1") << 24) | count_field | length
                 self.image.words[last] = control_word(p, MAJOR_LOOP, fields)
             else:
                 major = MAJOR_J if kind == "j" else MAJOR_CALL
@@ -277,13 +288,36 @@ def build_program(image, rng, functions, dram_from):
         nested = rng.random() < 0.4
         shared = nested and rng.random() < 0.3
         outer_end = inner_end if shared else fresh("outer")
+        # Register counts of 40 or more always reach fetch before its exit.
         if nested:
-            prog.control("loop1", outer_end, rng.randint(1, 3))
+            if rng.random() < 0.5:
+                outer_count = rng.randint(1, 3)
+            else:
+                outer_count = [1, 2, 3, rng.randint(40, 44)]
+            prog.control("loop1", outer_end, outer_count)
             if rng.random() < 0.5:
                 prog.plain()
-        prog.control("loop0", inner_end, rng.choice([0, 1, 2, 3, 5, 8]))
-        for _ in range(rng.randint(1, 4)):
+        if rng.random() < 0.5:
+            inner_count = rng.choice([0, 1, 2, 3, 5, 8])
+        elif nested:
+            inner_count = [0, 1, 2, 3, 5]
+        else:
+            inner_count = [0, 1, 2, 3, 5, 8, rng.randint(40, 64)]
+        prog.control("loop0", inner_end, inner_count)
+        if rng.random() < 0.4:
+            # A forward branch inside the body, so that a mispredict restores
+            # the counts of a running loop
+            skip = fresh("skip")
+            for _ in range(rng.randint(0, 1)):
+                prog.plain()
+            prog.control("br", skip)
+            for _ in range(rng.randint(1, 2)):
+                prog.plain()
+            prog.label(skip)
             prog.plain()
+        else:
+            for _ in range(rng.randint(1, 4)):
+                prog.plain()
         prog.label(inner_end)
         if nested and not shared:
             prog.plain()
@@ -470,11 +504,17 @@ def run_trace(image, prog, entry, bundles, rng, trip_counts, stop=None):
                     stack.append(fall)
         # Zero-overhead loops as the instruction set defines them
         written = None
+        setup = 0
         if major == MAJOR_LOOP:
             written = (word >> 24) & 1
             loop_start[written] = fall
             loop_end[written] = fall + 4 * (word & 0x1FFF)
-            loop_count[written] = (word >> 13) & 0x3FF
+            if word & (1 << 23):
+                setup = 1
+                loop_count[written] = (word >> 13) & 0x3FF
+            else:
+                setup = 2
+                loop_count[written] = rng.choice(prog.register_counts[pc + 4 * (length - 1)])
             if loop_count[written] == 0:
                 taken, target = 1, loop_end[written]
         if not taken:
@@ -484,7 +524,9 @@ def run_trace(image, prog, entry, bundles, rng, trip_counts, stop=None):
                     if loop_count[n] != 0:
                         taken, target = 1, loop_start[n]
                         break
-        trace.append((pc, length, taken, target, call, ret, control))
+        trace.append((pc, length, taken, target, call, ret, control, setup, written or 0,
+                      loop_start[0], loop_end[0], loop_count[0],
+                      loop_start[1], loop_end[1], loop_count[1]))
         pc = target if taken else fall
     return trace
 
@@ -509,8 +551,10 @@ def write(image, out):
 
 def write_trace(trace, out):
     with open(os.path.join(out, "trace.txt"), "w") as lines:
-        for pc, length, taken, target, call, ret, control in trace:
-            lines.write("%08x %d %d %08x %d %d %d\n" % (pc, length, taken, target, call, ret, control))
+        # Each line ends with the set-up kind (0 none, 1 immediate, 2 register),
+        # the loop it sets up, and LS, LE and LC of both loops after the bundle.
+        for line in trace:
+            lines.write("%08x %d %d %08x %d %d %d %d %d %08x %08x %d %08x %08x %d\n" % line)
 
 
 def self_check():

@@ -24,14 +24,21 @@ module tb_fetch;
     bit          call;
     bit          ret;
     bit          control;
+    int unsigned setup;        // LOOP set-up: 0 none, 1 immediate count, 2 register count
+    int unsigned setup_n;
+    addr_t       start[2];     // loop registers after the bundle
+    addr_t       end_addr[2];
+    int unsigned count[2];
   } step_t;
 
   // A bundle taken by decode, as it moves through DE, EX1 and EX2
   typedef struct {
-    bit          valid;
-    bit          true_path;
-    int unsigned index;
-    mz_bundle_t  bundle;
+    bit              valid;
+    bit              true_path;
+    int unsigned     index;
+    mz_bundle_t      bundle;
+    addr_t           next_pc;     // after the EX1 repair
+    longint unsigned take_cycle;
   } stage_t;
 
   // DUT PORTS
@@ -49,6 +56,7 @@ module tb_fetch;
   mz_bundle_t bundle;
   logic bundle_ready;
   mz_mpu_set_t mpu_open;
+  mz_loop_reg_count_t loop_count;
 
   // One region over the whole map allows every fetch, so the MPU never
   // refuses here. Its rules are checked by the MPU unit test.
@@ -69,7 +77,7 @@ module tb_fetch;
       .flush_region_i    (flush_region),
       .flush_region_idx_i(flush_region_idx),
       .inval_i           (inval),
-      .loop_count_i      ('0),
+      .loop_count_i      (loop_count),
       .bundle_o          (bundle),
       .bundle_ready_i    (bundle_ready),
       .mpu_region_i      (mpu_open),
@@ -171,15 +179,23 @@ module tb_fetch;
     if (fd == 0) $fatal(1, "cannot open %s/trace.txt", dir);
     while ($fscanf(
         fd,
-        "%h %d %d %h %d %d %d",
+        "%h %d %d %h %d %d %d %d %d %h %h %d %h %h %d",
         step.pc,
         step.len,
         step.taken,
         step.target,
         step.call,
         step.ret,
-        step.control
-    ) == 7) begin
+        step.control,
+        step.setup,
+        step.setup_n,
+        step.start[0],
+        step.end_addr[0],
+        step.count[0],
+        step.start[1],
+        step.end_addr[1],
+        step.count[1]
+    ) == 15) begin
       trace.push_back(step);
     end
     $fclose(fd);
@@ -244,6 +260,7 @@ module tb_fetch;
   // length, because words outside the image are random and one of them may
   // explain a prediction.
   bit loop_served[longint unsigned];
+  logic [AddrWidth:0] loop_read[$];  // loop number and address, since the last redirect
 
   function automatic bit looks_like_loop(input word_t word);
     return word[30] && word[29:25] == 5'd29 && word[12:0] != '0 && (word[23] || word[17:13] == '0);
@@ -254,8 +271,10 @@ module tb_fetch;
     for (int index = 0; index < 4; index++) begin
       addr_t addr = block_addr + addr_t'(4 * index);
       data[32*index+:32] = memory.exists(addr) ? memory[addr] : random_word();
-      if (looks_like_loop(data[32*index+:32]))
+      if (looks_like_loop(data[32*index+:32])) begin
         loop_served[{19'd0, data[32*index+:13], addr}] = 1'b1;
+        loop_read.push_back({data[32*index+24], addr});
+      end
     end
     return data;
   endfunction
@@ -363,6 +382,22 @@ module tb_fetch;
   int unsigned returns_overwritten;
   bit quiet;  // no flush, reset or stale training, so the return stack is exact
 
+  // LOOP STATE
+  // A loop is exact while fetch's copy must predict its back edges and exit.
+  // A register count of 40 or more is sent before fetch can have predicted
+  // that many back edges, so it always becomes known.
+  localparam int unsigned SafeRegisterCount = 40;
+  mz_loop_reg_count_t loop_count_next;
+  bit loop_strict;
+  bit loop_exact[2];
+  bit loop_repair_now;
+  mz_loop_restore_t committed_state;  // of the commit redirect in this cycle
+  longint unsigned count_sent_cycle[2];
+  int unsigned loop_repairs;
+  int unsigned loop_counts_sent;
+  int unsigned loop_ends_checked;
+  int unsigned loop_ends_excused;
+
   // Cost of correctly predicted back edges, by loop size and start offset
   localparam int unsigned MaxCost = 3;
   bit branch_pending;
@@ -404,30 +439,81 @@ module tb_fetch;
     return take_index;
   endfunction
 
-  // EX1 resolves the bundle taken two cycles ago, and EX2 may flush at random
-  // as a trap or replay would.
+  function automatic addr_t true_next(input step_t step);
+    return step.taken ? step.target : step.pc + addr_t'(4 * step.len);
+  endfunction
+
+  // Committed loop registers before a trace bundle, as commit restores them
+  function automatic mz_loop_restore_t committed_loop(input int unsigned index);
+    mz_loop_restore_t state;
+    state = '0;
+    state.counts = 1'b1;
+    state.regs = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      state.count[n] = fetch_loop_count('0);
+      if (index != 0) begin
+        state.count[n] = fetch_loop_count(word_t'(trace[index-1].count[n]));
+        state.start[n] = trace[index-1].start[n];
+        state.end_addr[n] = trace[index-1].end_addr[n];
+      end
+    end
+    return state;
+  endfunction
+
+  // EX1 resolves the bundle taken two cycles ago as the core does. A bundle
+  // predicted taken without a taken transfer is left to the loop check in
+  // EX2, which repairs whatever EX1 left wrong with a commit redirect that
+  // carries the loop registers. EX2 may also flush at random as a trap or
+  // replay would.
   task automatic drive_core();
     step_t step;
     logic  pred_taken;
     addr_t pred_target;
+    bit    taken;
+    bit    loop_guess;
+    bit    repair;
 
-    if (ex1_stage.valid) begin
+    repair = 1'b0;
+    if (ex2_stage.valid && ex2_stage.true_path) begin
+      step = trace[ex2_stage.index];
+      if (ex2_stage.next_pc != true_next(step)) begin
+        redirect.valid = 1'b1;
+        redirect.kind = RedirCommit;
+        redirect.pc = true_next(step);
+        committed_state = committed_loop(ex2_stage.index + 1);
+        redirect.loop = committed_state;
+        repair = 1'b1;
+        loop_repair_now = 1'b1;
+        loop_repairs++;
+        if ($test$plusargs("trace_mispredicts"))
+          $display("loop repair %08h to %08h", step.pc, redirect.pc);
+      end
+    end
+
+    // The bundle in EX1 is squashed by the repair.
+    if (ex1_stage.valid && !repair) begin
       if (!ex1_stage.true_path) fail("wrong-path bundle reached EX1");
       step = trace[ex1_stage.index];
       pred_taken = ex1_stage.bundle.pred_taken;
       pred_target = ex1_stage.bundle.pred_target;
+      taken = step.taken && step.control;
+      loop_guess = pred_taken && !taken && (!step.control || step.target != pred_target);
       bp_update.valid = step.control || pred_taken;
       bp_update.pc = step.pc;
       bp_update.last_word = step.pc + addr_t'(4 * (step.len - 1));
       // A loop back edge is confirmed at commit and trains nothing
-      bp_update.taken = step.taken && step.control;
+      bp_update.taken = taken;
       bp_update.target = step.target;
       bp_update.is_call = step.call;
       bp_update.is_return = step.ret;
-      if (pred_taken != step.taken || (step.taken && pred_target != step.target)) begin
+      ex1_stage.next_pc = pred_taken ? pred_target : step.pc + addr_t'(4 * step.len);
+      if (taken ? (!pred_taken || pred_target != step.target) : (pred_taken && !loop_guess)) begin
         redirect.valid = 1'b1;
         redirect.kind = RedirBranch;
-        redirect.pc = step.taken ? step.target : step.pc + addr_t'(4 * step.len);
+        redirect.pc = taken ? step.target : step.pc + addr_t'(4 * step.len);
+        redirect.loop.counts = 1'b1;
+        redirect.loop.count = ex1_stage.bundle.loop;
+        ex1_stage.next_pc = redirect.pc;
         mispredicts++;
         if ($test$plusargs("trace_mispredicts"))
           $display(
@@ -462,21 +548,39 @@ module tb_fetch;
     end
 
     if (force_redirect) begin
+      redirect = '0;
       redirect.valid = 1'b1;
       redirect.kind = RedirBoot;
       redirect.pc = trace[oldest_index()].pc;
       force_redirect = 1'b0;
-    end else if (stream_known && chance(commit_rate)) begin
+    end else if (!repair && stream_known && chance(commit_rate)) begin
       redirect.valid = 1'b1;
       redirect.kind = RedirCommit;
       redirect.pc = trace[oldest_index()].pc;
+      committed_state = committed_loop(oldest_index());
+      redirect.loop = committed_state;
       commit_flushes++;
+    end
+
+    // A LOOP with a register count sends it in the cycle after it commits,
+    // unless a commit redirect already carries it.
+    if (ex2_stage.valid && ex2_stage.true_path && trace[ex2_stage.index].setup == 2
+        && !(redirect.valid && redirect.kind != RedirBranch)) begin
+      step = trace[ex2_stage.index];
+      loop_count_next.valid = 1'b1;
+      loop_count_next.loop_n = step.setup_n[0];
+      loop_count_next.count = word_t'(step.count[step.setup_n]);
+      loop_counts_sent++;
     end
   endtask
 
   // INPUT DRIVE
   task automatic drive_inputs();
     redirect = '0;
+    loop_repair_now = 1'b0;
+    loop_count = loop_count_next;
+    loop_count_next = '0;
+    if (loop_count.valid) count_sent_cycle[loop_count.loop_n] = cycle;
     flush_region = 1'b0;
     flush_region_idx = chance(700) ? itcm_region(stream_pc) :
         RegionIdxWidth'(random_word() % NumRegions);
@@ -535,9 +639,19 @@ module tb_fetch;
   task automatic take_core(input bit squashed);
     stage_t taken;
     step_t step;
+    step_t previous;
     bit mispredicted;
+    bit ends_loop;
+    bit exact;
 
-    taken = '{valid: 1'b1, true_path: !wrong_path, index: take_index, bundle: bundle};
+    taken = '{
+        valid: 1'b1,
+        true_path: !wrong_path,
+        index: take_index,
+        bundle: bundle,
+        next_pc: '0,
+        take_cycle: cycle
+    };
     if (squashed) begin
       wrong_path_bundles++;
     end else if (!wrong_path && take_index >= trace.size()) begin
@@ -556,6 +670,41 @@ module tb_fetch;
       end
       mispredicted = bundle.pred_taken != step.taken
           || (step.taken && bundle.pred_target != step.target);
+
+      // Back edges and exits of running loops, checked where fetch's copy
+      // must be exact
+      ends_loop = 1'b0;
+      exact = 1'b1;
+      if (take_index != 0 && !(step.control && step.taken)) begin
+        previous = trace[take_index-1];
+        for (int n = 0; n < 2; n++) begin
+          if (previous.count[n] != 0) begin
+            exact &= loop_exact[n];
+            if (step.pc + addr_t'(4 * step.len) == previous.end_addr[n]
+                && !(step.setup != 0 && step.setup_n == n))
+              ends_loop = 1'b1;
+          end
+        end
+      end
+      if (ends_loop && exact && loop_strict) begin
+        loop_ends_checked++;
+        if (mispredicted)
+          fail($sformatf(
+               "loop end %08h: predicted %0d to %08h, model %0d to %08h",
+               step.pc,
+               bundle.pred_taken,
+               bundle.pred_target,
+               step.taken,
+               step.target
+               ));
+      end else if (ends_loop) begin
+        loop_ends_excused++;
+      end
+      if (step.setup != 0) begin
+        loop_exact[step.setup_n] = step.setup == 1 || step.count[step.setup_n] == 0
+            || step.count[step.setup_n] >= SafeRegisterCount;
+      end
+
       begin
         if (step.taken) taken_seen++;
         if (step.taken && !mispredicted) taken_predicted++;
@@ -657,10 +806,32 @@ module tb_fetch;
         de_stage  = '{default: '0};
         if (redirect.kind == RedirBranch) begin
           take_index = ex2_stage.index + 1;
+        end else if (loop_repair_now) begin
+          take_index = restart_index + 1;
         end else begin
           take_index = restart_index;
         end
         wrong_path = 1'b0;
+
+        // An EX1 restore leaves the start and end of a wrong-path LOOP in
+        // fetch's copy, so a loop stays exact only where every LOOP of it
+        // read since the last redirect is the one that set it up.
+        for (int n = 0; n < 2; n++) begin
+          if (redirect.kind == RedirCommit) begin
+            loop_exact[n] = committed_state.count[n].known;
+          end else if (redirect.kind == RedirBranch) begin
+            // The counts carried by a branch bundle that decode took before
+            // the register count arrived are still unknown.
+            if (count_sent_cycle[n] >= ex2_stage.take_cycle) loop_exact[n] = 1'b0;
+            foreach (loop_read[index]) begin
+              if (loop_read[index][AddrWidth] == 1'(n)
+                  && loop_read[index][AddrWidth-1:0] != trace[ex2_stage.index].start[n] - 4)
+                loop_exact[n] = 1'b0;
+            end
+          end else begin
+            loop_exact[n] = 1'b0;
+          end
+        end
       end else begin
         ex1_stage = de_stage;
         de_stage  = '{default: '0};
@@ -750,6 +921,7 @@ module tb_fetch;
     end
 
     if (redirect.valid) begin
+      loop_read.delete();
       close_segment();
       redirect_cycle = cycle;
       stream_known = 1'b1;
@@ -863,6 +1035,7 @@ module tb_fetch;
     void'($value$plusargs("commit_rate=%d", commit_rate));
     void'($value$plusargs("stale_rate=%d", stale_rate));
     void'($value$plusargs("ready_rate=%d", ready_rate));
+    loop_strict = mode == "program" && stale_rate == 0;
 
     load_image(dir);
     if (core_mode) load_trace(dir);
@@ -875,6 +1048,8 @@ module tb_fetch;
     flush_region = 1'b0;
     flush_region_idx = '0;
     inval = '0;
+    loop_count = '0;
+    loop_count_next = '0;
     bundle_ready = 1'b0;
     itcm_rsp = '0;
     icache_rsp = '0;
@@ -893,8 +1068,11 @@ module tb_fetch;
         reset_at = 0;
         rst_n = 1'b0;
         close_segment();
-        stream_known   = 1'b0;
-        itcm_pending   = 1'b0;
+        stream_known = 1'b0;
+        loop_exact   = '{default: 1'b0};
+        loop_read.delete();
+        loop_count_next = '0;
+        itcm_pending = 1'b0;
         icache_pending = 1'b0;
         force_redirect = 1'b1;
         #2 rst_n = 1'b1;
@@ -936,6 +1114,11 @@ module tb_fetch;
           "tb_fetch: %0d returns whose entry was overwritten by deeper calls, %0d others predicted to a wrong address",
           returns_overwritten, returns_wrong_shallow);
       if (quiet && returns_wrong_shallow != 0) fail("return stack lost an entry");
+      $display(
+          "tb_fetch: %0d loop repairs at commit, %0d register counts sent, %0d loop ends checked, %0d excused",
+          loop_repairs, loop_counts_sent, loop_ends_checked, loop_ends_excused);
+      if (mode == "program" && loop_counts_sent == 0) fail("no register loop count was sent");
+      if (loop_strict && loop_ends_checked == 0) fail("no loop end was checked");
       if (stale_rate != 0 && unpredicts == 0) fail("no hit was dropped for a word without E");
     end
     if (mode == "loops") report_loops();
