@@ -129,9 +129,7 @@ Design:
 - A register loop count of 1024 or more, or one no larger than the back edges
   fetch predicted before the LOOP committed, stays unknown to fetch and costs
   one repair of about five cycles at the loop exit. So does the exit of a loop
-  whose register count had not reached fetch when a branch in it mispredicted,
-  and of one whose register count reached fetch in the cycle before a dropped
-  block restored an older checkpoint.
+  whose register count had not reached fetch when a branch in it mispredicted.
 - An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the

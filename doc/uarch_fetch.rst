@@ -416,7 +416,11 @@ other cycle (an EX1 restore, a cancelled block) the count is held and taken
 later. A commit redirect drops it, because its restore already holds it, and
 so does a new set-up of the loop. A cancelled block whose checkpoint predates
 the subtraction restores the count as unknown, because the checkpoint holds
-the edge count of that time with its known bit clear.
+the edge count of that time with its known bit clear. This happens when the
+count was taken in the cycle that F1 issued the block, so a count taken in
+the previous cycle is offered again in the cycle of a dropped response, a
+failed E check or an undone back edge. It is then set against the restored
+edge count, which gives the same result.
 
 Loop buffers
 ~~~~~~~~~~~~
@@ -617,7 +621,10 @@ cases:
   last redirect, so its start and end may be in fetch's copy
 
 Both cases are listed in the known issues. The runs report how many loop ends
-were checked and how many were left out. We checked that the loop check fails
+were checked and how many were left out. Two quiet runs
+(``+drop_after_count``) also drop every response in the cycle after a
+register count arrives, which is where a dropped block restores a checkpoint
+from before the count. We checked that the loop check fails
 when ``loop_count_i`` is tied to zero, and when the commit redirects or the
 EX1 restores carry no loop state.
 
@@ -631,7 +638,7 @@ one only when the target bundle crosses into the next block.
 
 ``make -C dv/unit/fetch test`` runs eight random seeds, three throughput
 seeds, eight program seeds, two quiet program seeds, eight loop-state program
-seeds and three loop seeds.
+seeds, two quiet seeds with drops after register counts and three loop seeds.
 
 =====================================  =========================================
 Run                                    Result
@@ -647,7 +654,7 @@ redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
 true-path bundles each                 69 to 88 percent of taken transfers and
                                        90 to 99.7 percent of back edges and
-                                       skips predicted, 27 to 382 hits dropped
+                                       skips predicted, 27 to 304 hits dropped
                                        by the E check and 30 to 1,986
                                        register counts sent per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
@@ -655,8 +662,11 @@ program quiet, seeds 1 and 2           no return predicted to a wrong address
                                        calls, no loop end mispredicted (1,610
                                        and 5,593 checked)
 program loop state, seeds 1 to 8       no loop end mispredicted, 327 to 5,899
-                                       checked and 146 to 5,024 left out per
+                                       checked and 146 to 5,027 left out per
                                        seed
+program quiet with drops after         no loop end mispredicted, 39 and 679
+register counts, seeds 7 and 8         responses dropped after a count (seed 8
+                                       fails without the repeated offer)
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net

@@ -330,6 +330,9 @@ module mz_loop_predict #(
   // loop starts another count, so both drop it.
   logic [NumLoops-1:0] pending_q;
   mz_pkg::word_t [NumLoops-1:0] pending_count_q;
+  logic [NumLoops-1:0] applied_q;  // a register count was taken in the last cycle
+  mz_pkg::word_t [NumLoops-1:0] applied_count_q;
+  logic [NumLoops-1:0] reoffer;
   logic [NumLoops-1:0] offered;
   mz_pkg::word_t [NumLoops-1:0] offered_count;
   mz_pkg::mz_loop_count_t [NumLoops-1:0] left_keep;
@@ -346,6 +349,16 @@ module mz_loop_predict #(
       left_step[n] = count_left(count_q[n], offered_count[n], 1'b1);
       take_keep[n] = offered[n] && valid_q[n] && !known_q[n] && left_keep[n].known;
       take_step[n] = offered[n] && valid_q[n] && !known_q[n] && left_step[n].known;
+    end
+  end
+
+  // A checkpoint restored in F2 was taken before the register count of the
+  // last cycle, so that count is offered again. It stays out of the offer of
+  // this cycle, which is never taken while a checkpoint is restored, to keep
+  // the late F2 checks off the count path.
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      reoffer[n] = applied_q[n] && !flush_i && (cancel_i || undo[n]);
     end
   end
 
@@ -398,7 +411,6 @@ module mz_loop_predict #(
     end else if (cancel_i) begin
       // The known bit is restored with the count, because a register count
       // taken since the checkpoint was set against the edges of that time.
-      // The register count is then lost, and EX2 repairs the exit.
       for (int n = 0; n < NumLoops; n++) begin
         {valid_d[n], known_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+2)+:LoopCountWidth+2];
       end
@@ -467,6 +479,7 @@ module mz_loop_predict #(
       start_q   <= '0;
       last_q    <= '0;
       pending_q <= '0;
+      applied_q <= '0;
     end else begin
       defined_q <= defined_d;
       valid_q   <= valid_d;
@@ -474,7 +487,8 @@ module mz_loop_predict #(
       count_q   <= count_d;
       start_q   <= start_d;
       last_q    <= last_d;
-      pending_q <= offered & ~apply & ~drop;
+      pending_q <= (offered & ~apply & ~drop) | reoffer;
+      applied_q <= apply;
     end
   end
 
@@ -482,7 +496,10 @@ module mz_loop_predict #(
     for (int n = 0; n < NumLoops; n++) begin
       if (reg_count_i.valid && (reg_count_i.loop_n == n[0])) begin
         pending_count_q[n] <= reg_count_i.count;
+      end else if (reoffer[n]) begin
+        pending_count_q[n] <= applied_count_q[n];
       end
+      applied_count_q[n] <= offered_count[n];
     end
   end
 

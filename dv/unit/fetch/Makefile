@@ -56,6 +56,10 @@ test: $(SIM)
 	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +bundles=$(BUNDLES) +stale_rate=0 \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
 	done
+	set -e; for seed in 7 8; do \
+	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +quiet +drop_after_count \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
+	done
 	set -e; for seed in 1 2 3; do \
 	  python3 $(MODEL) --mode loops --seed $$seed --out $(BUILD)/loops_$$seed; \
 	  $(SIM) +dir=$(BUILD)/loops_$$seed +mode=loops +seed=$$seed; \

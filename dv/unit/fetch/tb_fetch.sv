@@ -316,6 +316,9 @@ module tb_fetch;
   int unsigned target_bundles;
   int unsigned redirect_rate;
   int unsigned drop_rate;
+  bit drop_after_count;  // drop the response that follows a register count
+  bit drop_now;
+  int unsigned count_drops;
   int unsigned ready_rate;
   int unsigned flush_rate;
 
@@ -578,6 +581,7 @@ module tb_fetch;
   task automatic drive_inputs();
     redirect = '0;
     loop_repair_now = 1'b0;
+    drop_now = drop_after_count && loop_count.valid;
     loop_count = loop_count_next;
     loop_count_next = '0;
     if (loop_count.valid) count_sent_cycle[loop_count.loop_n] = cycle;
@@ -613,7 +617,8 @@ module tb_fetch;
     itcm_rsp = '0;
     itcm_rsp.data = {random_word(), random_word(), random_word(), random_word()};
     if (itcm_pending) begin
-      itcm_rsp.valid = !chance(drop_rate);
+      itcm_rsp.valid = !chance(drop_rate) && !drop_now;
+      if (drop_now) count_drops++;
       if (!itcm_rsp.valid) drops++;
       itcm_rsp.data = read_block(itcm_pending_addr);
       itcm_rsp.live = block_live(itcm_pending_addr);
@@ -626,7 +631,8 @@ module tb_fetch;
     icache_rsp.data = {random_word(), random_word(), random_word(), random_word()};
     icache_rsp.bus_err = 4'(random_word());
     if (icache_pending) begin
-      icache_rsp.valid = !chance(drop_rate);
+      icache_rsp.valid = !chance(drop_rate) && !drop_now;
+      if (drop_now) count_drops++;
       if (!icache_rsp.valid) drops++;
       icache_rsp.data = read_block(icache_pending_addr);
       icache_rsp.bus_err = read_bus_error(icache_pending_addr);
@@ -1036,6 +1042,7 @@ module tb_fetch;
     void'($value$plusargs("stale_rate=%d", stale_rate));
     void'($value$plusargs("ready_rate=%d", ready_rate));
     loop_strict = mode == "program" && stale_rate == 0;
+    drop_after_count = $test$plusargs("drop_after_count");
 
     load_image(dir);
     if (core_mode) load_trace(dir);
@@ -1118,6 +1125,10 @@ module tb_fetch;
           "tb_fetch: %0d loop repairs at commit, %0d register counts sent, %0d loop ends checked, %0d excused",
           loop_repairs, loop_counts_sent, loop_ends_checked, loop_ends_excused);
       if (mode == "program" && loop_counts_sent == 0) fail("no register loop count was sent");
+      if (drop_after_count) begin
+        $display("tb_fetch: %0d responses dropped after a register count", count_drops);
+        if (count_drops == 0) fail("no response was dropped after a register count");
+      end
       if (loop_strict && loop_ends_checked == 0) fail("no loop end was checked");
       if (stale_rate != 0 && unpredicts == 0) fail("no hit was dropped for a word without E");
     end
