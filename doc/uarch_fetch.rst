@@ -532,6 +532,8 @@ inner_count_above_zero,     a known count of a running loop is never zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
 self_mark_after_setup
+reoffer_not_pending         a register count offered again never meets
+                            one still pending for the same loop
 advance_misses_setup        F1 never advances with a buffer that a landing
                             set-up starts again
 use_inside_body             a buffer group lies inside the buffer
@@ -611,9 +613,9 @@ fall-through address is the end of a running loop must have its back edge or
 exit predicted, provided every running loop is exact. A loop becomes exact
 with a set-up that has an immediate count, a register count of 0 or a
 register count of at least 40, which arrives before fetch can have predicted
-that many back edges. A commit redirect makes both loops exact. A loop stops
-being exact on a reset or a boot redirect, and on an EX1 restore in two
-cases:
+that many back edges. A commit redirect makes every loop whose count is below
+1024 exact. A loop stops being exact on a reset or a boot redirect, and on an
+EX1 restore in two cases:
 
 - decode took the branch bundle no later than the cycle in which the loop's
   register count arrived, so the counts it carries are still unknown
@@ -624,9 +626,9 @@ Both cases are listed in the known issues. The runs report how many loop ends
 were checked and how many were left out. Two quiet runs
 (``+drop_after_count``) also drop every response in the cycle after a
 register count arrives, which is where a dropped block restores a checkpoint
-from before the count. We checked that the loop check fails
-when ``loop_count_i`` is tied to zero, and when the commit redirects or the
-EX1 restores carry no loop state.
+from before the count. We checked that the loop check fails when
+``loop_count_i`` is tied to zero, and when the commit redirects or the EX1
+restores carry no loop state.
 
 The loop runs measure the cost of correctly predicted taken transfers with
 ``bundle_ready_i`` always high, as the cycles between the branch bundle and

@@ -528,6 +528,9 @@ module mz_loop_predict #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i |-> !(|(buffer_setup & buffer_busy_i)));
 
+  reoffer_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reoffer & pending_q) == '0);
+
   self_mark_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       self_mark_o |-> PushWidth'(self_index_o) < count_i);
