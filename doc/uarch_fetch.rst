@@ -654,7 +654,7 @@ bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 69 to 88 percent of taken transfers and
+true-path bundles each                 71 to 88 percent of taken transfers and
                                        90 to 99.7 percent of back edges and
                                        skips predicted, 27 to 304 hits dropped
                                        by the E check and 30 to 1,986

@@ -674,8 +674,11 @@ module tb_fetch;
              step.len
              ));
       end
-      mispredicted = bundle.pred_taken != step.taken
-          || (step.taken && bundle.pred_target != step.target);
+      // A prediction counts as wrong only where it leads elsewhere, because
+      // an entry left from changed code can mark a taken transfer to the
+      // fall-through address.
+      mispredicted = (bundle.pred_taken ? bundle.pred_target
+          : bundle.pc + addr_t'(4 * bundle.len)) != true_next(step);
 
       // Back edges and exits of running loops, checked where fetch's copy
       // must be exact
