@@ -130,6 +130,10 @@ Design:
   fetch predicted before the LOOP committed, stays unknown to fetch and costs
   one repair of about five cycles at the loop exit. So does the exit of a loop
   whose register count had not reached fetch when a branch in it mispredicted.
+- A register count that reaches fetch after a newer LOOP of the same loop was
+  predecoded (two set-ups within about three bundles) is set against the newer
+  count. No test produces this case. It can only cost a repair at that loop's
+  exit, because commit checks every back edge.
 - An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
