@@ -170,13 +170,13 @@ them in two ways, neither of which adds a cycle to any fetch path:
 
 With both changes, ``make synth UNIT=mz_fetch`` gave 85,847 cells,
 10,058.6 um2, 6,610 flops and 36.6 ps of setup slack with no failing
-endpoint. After the loop checkpoint gained its known bit and the queue,
-aligner and bundle PC moved into mz_fetch_al, it gives 86,710 cells,
-10,117.4 um2, 6,612 flops and 97.6 ps of setup slack. The worst path runs
-from register to register, from the start register of loop 0 in
-mz_loop_predict through the F1 lookup and the F1 predecode of a buffered
-set-up into the last-word register (53 cells). The worst path from
-``itcm_rsp_i`` meets by 99.9 ps and ends at the loop count register.
+endpoint. After the loop checkpoint gained its known bit, the queue, aligner
+and bundle PC moved into mz_fetch_al and a register count is offered again
+after a dropped block, it gives 86,558 cells, 10,118.9 um2, 6,678 flops and
+98.6 ps of setup slack. The worst path runs from register to register inside
+mz_loop_predict, from the last-word register of loop 0 to that of loop 1 (57
+cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and ends at the
+same register.
 
 The DMA came after these runs and is not in the mz_dsp row. ``make synth
 UNIT=mz_dma`` gives 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096

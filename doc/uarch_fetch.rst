@@ -672,9 +672,9 @@ register counts, seeds 7 and 8         responses dropped after a count (seed 8
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
-``make synth UNIT=mz_fetch``           97.6 ps worst setup slack at the WC
-                                       corner, no failing endpoint, 86,710
-                                       cells, 6,612 flops
+``make synth UNIT=mz_fetch``           98.6 ps worst setup slack at the WC
+                                       corner, no failing endpoint, 86,558
+                                       cells, 6,678 flops
 =====================================  =========================================
 
 The cost of a predicted back edge for loop seed 1 is given below as the
