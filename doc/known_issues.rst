@@ -126,9 +126,9 @@ Design:
   master-port checks of ``test-icache`` and of the top-level testbench show.
   Mutation row M36, which removes the AR hold, survives and is waived for this
   reason.
-- A register loop count of 1024 or more, or one no larger than the back edges
-  fetch predicted before the LOOP committed, stays unknown to fetch and costs
-  one repair of about five cycles at the loop exit. So does the exit of a loop
+- A register loop count that is no larger than the back edges fetch
+  predicted before it arrived, or exceeds them by 1024 or more, stays unknown
+  to fetch and costs one repair of about five cycles at the loop exit. So does the exit of a loop
   whose register count had not reached fetch when a branch in it mispredicted.
 - A register count that reaches fetch after a newer LOOP of the same loop was
   predecoded (two set-ups within about three bundles) is set against the newer
