@@ -97,8 +97,6 @@ Verification:
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order is checked in the Murphi store-path model
   only.
-- The fetch unit testbench drives neither the loop state of a redirect nor
-  register counts. Those paths run only in the top-level tests.
 - Code coverage is measured on the lockstep suite only, because the unit
   testbenches are built without it.
 - Verilator counts a block as covered whenever it runs, and expression and
@@ -112,6 +110,10 @@ Verification:
 - In ``debug_dpc`` a DPC read just after a debugger write of DPC returned the
   new value from the design and the old one from the model, so that read is
   checked against the written value. The run after RESUME is in lockstep.
+- The loop check of the fetch unit testbench runs only in runs without
+  injected BTB training. After an EX1 restore it leaves out a loop whenever a
+  LOOP of it at another address was read since the last redirect, which is
+  wider than the wrong-path case it stands for.
 
 Design:
 
@@ -135,12 +137,15 @@ Design:
   arbiter waits for that request's handshake, and for a free buffer after it.
 - No write is granted on the cache master while an I-cache read waits in the
   arbiter's AR register, even a write to another line.
-- A register loop count of 1024 or more, or one no larger than the back edges
-  fetch predicted before the LOOP committed, stays unknown to fetch and costs
-  one repair of about five cycles at the loop exit. So does the exit of a loop
-  whose register count had not reached fetch when a branch in it mispredicted,
-  and of one whose register count reached fetch in the cycle before a dropped
-  block restored an older checkpoint.
+- A register loop count that is no larger than the back edges fetch
+  predicted before it arrived, or exceeds them by 1024 or more, stays unknown
+  to fetch and costs one repair of about five cycles at the loop exit. So does
+  the exit of a loop whose register count had not reached fetch when a branch
+  in it mispredicted.
+- A register count that reaches fetch after a newer LOOP of the same loop was
+  predecoded (two set-ups within about three bundles) is set against the newer
+  count. No test produces this case. It can only cost a repair at that loop's
+  exit, because commit checks every back edge.
 - An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
@@ -156,8 +161,6 @@ Design:
   those chains, but ABC merges some of its bits with the EX1 sum, and small
   changes of structure move the slack by about 60 ps. Placement must keep the
   request connections close to the adder.
-- mz_fetch.sv holds about 700 lines, past the 600 lines of logic the house
-  style allows for one file.
 - ``make synth`` on the whole top with every unit in did not finish on this
   machine while other jobs ran (its ABC mapping ran for over 50 minutes), so
   the top's worst paths, cell count and macro count with the DMA, MPU and

@@ -8,8 +8,10 @@ which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
 path. The unit is split into these modules:
 
-- mz_fetch holds F1, the next-address mux, the bundle PC and the flush control
+- mz_fetch holds F1, the next-address mux and the flush control
 - mz_fetch_f2 holds F2, the block register and queue acceptance
+- mz_fetch_al holds the AL stage: the queue, the aligner, the aligner loop
+  copy and the bundle PC
 - mz_fetch_queue and mz_fetch_align are the queue and the aligner
 - mz_btb and mz_return_stack predict branches
 - mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
@@ -414,7 +416,11 @@ other cycle (an EX1 restore, a cancelled block) the count is held and taken
 later. A commit redirect drops it, because its restore already holds it, and
 so does a new set-up of the loop. A cancelled block whose checkpoint predates
 the subtraction restores the count as unknown, because the checkpoint holds
-the edge count of that time with its known bit clear.
+the edge count of that time with its known bit clear. This happens when the
+count was taken in the cycle that F1 issued the block, so a count taken in
+the previous cycle is offered again in the cycle of a dropped response, a
+failed E check or an undone back edge. It is then set against the restored
+edge count, which gives the same result.
 
 Loop buffers
 ~~~~~~~~~~~~
@@ -526,6 +532,8 @@ inner_count_above_zero,     a known count of a running loop is never zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
 self_mark_after_setup
+reoffer_not_pending         a register count offered again never meets
+                            one still pending for the same loop
 advance_misses_setup        F1 never advances with a buffer that a landing
                             set-up starts again
 use_inside_body             a buffer group lies inside the buffer
@@ -564,23 +572,63 @@ before the next. Their streams hold no LOOP word, so they stay straight.
 
 The program runs use code with real control transfers in slot 2: counted
 loops, zero-overhead loops (LOOP0 alone or set up again inside LOOP1, with
-separate or shared ends, counts 0 to 8), forward branches, direct and indirect
-calls, returns, jump tables and jumps, with main and eight functions in ITCM
-and four in DRAM. Calls chain up to twelve deep. The model executes the
-program without any predictor and writes the bundle stream of the true path,
-with the outcome of every transfer and loop back edge. The testbench plays DE,
-EX1 and EX2. It resolves each true-path bundle two cycles after decode takes
-it, sends ``bp_update_i`` as EX1 does (a back edge is not a taken transfer
-there), and redirects to the true next PC when ``pred_taken`` or
-``pred_target`` is wrong, which stands for the repair from EX2 as well. Each
-run must predict at least one back edge. Bundles taken after a mispredicted
-one are checked against the table only, and are squashed by the redirect. On
-top of drops, random ``bundle_ready_i``, region flushes and a reset, the
-program runs inject EX2 flushes that replay the oldest bundle in flight, and
-training updates for random words of the image, as an entry left from changed
-code would be. A quiet variant leaves out flushes, the reset and the injected
-training, and then requires every return whose stack entry cannot have been
-overwritten by deeper calls to be predicted to the right address.
+separate or shared ends), forward branches, direct and indirect calls,
+returns, jump tables and jumps, with main and eight functions in ITCM and four
+in DRAM. Calls chain up to twelve deep. Half of the LOOPs take an immediate
+count from 0 to 8. The others take a register count, chosen on every set-up
+from 0 to 8 or from 40 to 64 (an outer loop from 1 to 3 or 40 to 44), and 40
+percent of inner bodies hold a forward branch. The model executes the program
+without any predictor and writes the bundle stream of the true path, with the
+outcome of every transfer and loop back edge and the loop registers after
+each bundle.
+
+The testbench plays DE, EX1, EX2 and commit as the core does:
+
+- EX1 resolves each true-path bundle two cycles after decode takes it and
+  sends ``bp_update_i`` (a back edge is not a taken transfer there). Where a
+  transfer was mispredicted it redirects with the counts the bundle carries
+  (``RedirBranch``). A bundle predicted taken without a taken transfer is
+  left to EX2.
+- EX2 compares the next PC left after EX1 with the true one. Where they
+  differ it sends a commit redirect with the loop registers after the
+  bundle.
+- The injected EX2 flushes replay the oldest bundle in flight with the loop
+  registers before it.
+- A LOOP with a register count sends the count on ``loop_count_i`` in the
+  cycle after it leaves EX2, unless a commit redirect is sent in that cycle.
+
+Each run must predict at least one back edge and send at least one register
+count. Bundles taken after a mispredicted one are checked against the table
+only, and are squashed by the redirect. On top of drops, random
+``bundle_ready_i``, region flushes and a reset, the program runs inject EX2
+flushes and training updates for random words of the image, as an entry left
+from changed code would be. A quiet variant leaves out flushes, the reset and
+the injected training, and then requires every return whose stack entry
+cannot have been overwritten by deeper calls to be predicted to the right
+address.
+
+Runs without injected training (the quiet runs and the loop-state runs,
+``+stale_rate=0``) also check the loop copy. Every true-path bundle whose
+fall-through address is the end of a running loop must have its back edge or
+exit predicted, provided every running loop is exact. A loop becomes exact
+with a set-up that has an immediate count, a register count of 0 or a
+register count of at least 40, which arrives before fetch can have predicted
+that many back edges. A commit redirect makes every loop whose count is below
+1024 exact. A loop stops being exact on a reset or a boot redirect, and on an
+EX1 restore in two cases:
+
+- decode took the branch bundle no later than the cycle in which the loop's
+  register count arrived, so the counts it carries are still unknown
+- a LOOP of the same loop at another address was read from memory since the
+  last redirect, so its start and end may be in fetch's copy
+
+Both cases are listed in the known issues. The runs report how many loop ends
+were checked and how many were left out. Two quiet runs
+(``+drop_after_count``) also drop every response in the cycle after a
+register count arrives, which is where a dropped block restores a checkpoint
+from before the count. We checked that the loop check fails when
+``loop_count_i`` is tied to zero, and when the commit redirects or the EX1
+restores carry no loop state.
 
 The loop runs measure the cost of correctly predicted taken transfers with
 ``bundle_ready_i`` always high, as the cycles between the branch bundle and
@@ -591,7 +639,8 @@ loops that call a short function. Every cost must be at most one cycle, and
 one only when the target bundle crosses into the next block.
 
 ``make -C dv/unit/fetch test`` runs eight random seeds, three throughput
-seeds, eight program seeds, two quiet program seeds and three loop seeds.
+seeds, eight program seeds, two quiet program seeds, eight loop-state program
+seeds, two quiet seeds with drops after register counts and three loop seeds.
 
 =====================================  =========================================
 Run                                    Result
@@ -605,15 +654,27 @@ bundles each (mixed 1- to 3-word       start-up
 bundles, then 3-word bundles only)
 redirect to first bundle               3 or 4 cycles
 program, seeds 1 to 8, 40,000          every true-path bundle matches the model,
-true-path bundles each                 65 to 83 percent of taken transfers and
-                                       38 to 100 percent of back edges and
-                                       skips predicted, 65 to 218 hits dropped
-                                       by the E check per seed
+true-path bundles each                 71 to 88 percent of taken transfers and
+                                       90 to 99.7 percent of back edges and
+                                       skips predicted, 27 to 304 hits dropped
+                                       by the E check and 30 to 1,986
+                                       register counts sent per seed
 program quiet, seeds 1 and 2           no return predicted to a wrong address
-                                       except after more than eight nested calls
+                                       except after more than eight nested
+                                       calls, no loop end mispredicted (1,610
+                                       and 5,593 checked)
+program loop state, seeds 1 to 8       no loop end mispredicted, 327 to 5,899
+                                       checked and 146 to 5,027 left out per
+                                       seed
+program quiet with drops after         no loop end mispredicted, 39 and 679
+register counts, seeds 7 and 8         responses dropped after a count (seed 8
+                                       fails without the repeated offer)
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
+``make synth UNIT=mz_fetch``           98.6 ps worst setup slack at the WC
+                                       corner, no failing endpoint, 86,558
+                                       cells, 6,678 flops
 =====================================  =========================================
 
 The cost of a predicted back edge for loop seed 1 is given below as the

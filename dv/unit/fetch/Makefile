@@ -13,6 +13,7 @@ RTL = $(REPO)/rtl/mz_pkg.sv \
       $(REPO)/rtl/core/mz_fetch_align.sv \
       $(REPO)/rtl/core/mz_fetch_f2.sv \
       $(REPO)/rtl/core/mz_loop_align.sv \
+      $(REPO)/rtl/core/mz_fetch_al.sv \
       $(REPO)/rtl/mpu/mz_mpu_check.sv \
       $(REPO)/rtl/core/mz_fetch.sv
 TB = $(CURDIR)/tb_fetch.sv
@@ -49,6 +50,14 @@ test: $(SIM)
 	done
 	set -e; for seed in 1 2; do \
 	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +quiet \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
+	done
+	set -e; for seed in $(SEEDS); do \
+	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +bundles=$(BUNDLES) +stale_rate=0 \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
+	done
+	set -e; for seed in 7 8; do \
+	  $(SIM) +dir=$(BUILD)/program_$$seed +mode=program +seed=$$seed +quiet +drop_after_count \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed; \
 	done
 	set -e; for seed in 1 2 3; do \
