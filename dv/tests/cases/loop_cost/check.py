@@ -33,6 +33,42 @@ EXIT_CONFIGS += [("mispredict", long, offset) for long in (False, True) for offs
 EXIT_CONFIGS += [("mispredict_reg", False, offset) for offset in range(4)]
 EXIT_CONFIGS += [("taken", wide, offset) for wide in (False, True) for offset in range(4)]
 
+# Nests entered by interrupt source 32 (irq_i[0]). The testbench sweeps the
+# line across every bundle from the set-up to the outer exit, one entry per
+# repetition of a nest.
+IRQ_INNER = 5
+IRQ_OUTER = 3
+IRQ_LEAD = 6        # nops before a nest, so the earliest entry lands ahead of its set-up
+IRQ_PAD = 16        # nops after a nest, where the latest entries land
+IRQ_SOURCE = 32
+IRQ_BLOCK = 0x00201000   # interrupt registers of the core-local window
+
+# (body bundles, count kind, word offset of the inner body start, both loops end
+# together, handler runs a loop nest of its own)
+IRQ_CONFIGS = [
+    (4, "imm", 0, False, False),
+    (4, "reg", 3, False, False),
+    (3, "imm", 2, False, False),
+    (3, "reg", 1, False, False),
+    (1, "imm", 0, False, False),
+    (2, "reg", 3, False, False),
+    (3, "imm", 0, True, False),
+    (4, "reg", 1, False, True),
+    (3, "imm", 2, False, True),
+    (1, "reg", 2, False, False),
+    (2, "imm", 1, True, True),
+]
+
+
+def irq_span(size, kind, shared):
+    """Bundles from the first after the trigger to the outer exit, padding left out."""
+    outer_pass = 1 + IRQ_INNER * size + (0 if shared else 1)
+    return IRQ_LEAD + (1 if kind == "reg" else 0) + 1 + IRQ_OUTER * outer_pass + 1
+
+
+IRQ_DELAYS = max(irq_span(size, kind, shared) for size, kind, _, shared, _ in IRQ_CONFIGS) + 12
+IRQ_REPEATS = IRQ_DELAYS + 1
+
 
 def program():
     """Text of loop_cost.s, with the bundles of the kernel window and the back edges taken there."""
@@ -129,7 +165,62 @@ def program():
     emit("movi r20, 0", 1, "exits")
     for index, (kind, variant, offset) in enumerate(EXIT_CONFIGS):
         exit_nest(f"x{index}", kind, variant, offset)
+
+    # Interrupted nests, each repeated once per delay of the sweep. Every bundle
+    # gets a label, so every entry record names its bundle.
+    nests = []
+
+    def irq_nest(name, size, kind, offset, shared, handler_loop):
+        labels = []
+
+        def step(text, words, label=""):
+            labels.append(label or f"{name}_{len(labels)}")
+            emit(text, words, labels[-1])
+
+        inner, outer = ("r10", "r11") if kind == "reg" else (str(IRQ_INNER), str(IRQ_OUTER))
+        step(f"movi r14, {IRQ_REPEATS} | movi r13, {int(handler_loop)}", 2)
+        step("call tick", 1, f"{name}_repeat")
+        for _ in range(IRQ_LEAD):
+            step("nop", 1)
+        if kind == "reg":
+            step(f"movi r10, {IRQ_INNER} | movi r11, {IRQ_OUTER}", 2)
+        while (state["addr"] + 16) // 4 % 4 != offset:
+            step("nop", 1)
+        outer_end = f"{name}_end" if shared else f"{name}_outer_end"
+        step(f"loop1 {outer}, {outer_end}", 2, name)
+        step(f"loop0 {inner}, {name}_end", 2, f"{name}_inner")
+        body = []
+        for index, (words, text) in enumerate(BODY[:size]):
+            body.append(f"{name}_b{index}")
+            step(text, words, body[-1])
+        if not shared:
+            step("addi r8, r8, 1", 1, f"{name}_end")
+        step("nop", 1, outer_end)
+        for _ in range(IRQ_PAD):
+            step("nop", 1)
+        step("addi r14, r14, -1", 1)
+        step(f"bne r14, r20, {name}_repeat", 2)
+        outer_body = [f"{name}_inner"] + body + ([] if shared else [f"{name}_end"])
+        nests.append({
+            "name": name,
+            "labels": labels,
+            "loops": {
+                "inner": {"setup": f"{name}_inner", "body": body, "exit": f"{name}_end", "count": IRQ_INNER},
+                "outer": {"setup": name, "body": outer_body, "exit": outer_end, "count": IRQ_OUTER},
+            },
+        })
+
+    emit(f"lih i3, hi(0x{IRQ_BLOCK:08x})", 1, "interrupted")
+    emit(f"movi r28, i3:lo(0x{IRQ_BLOCK:08x}) | movi r29, {1 << (IRQ_SOURCE - 32)}", 2)
+    emit("nop | sw r29, [r28+0x014]", 2)
+    emit("nop | lw r29, [r28+0x014]", 2)
+    emit("movi r29, 1", 1)
+    emit("mtc status, r29", 1)
+    for index, config in enumerate(IRQ_CONFIGS):
+        irq_nest(f"y{index}", *config)
     emit("trap 31", 1)
+    lines.append("")
+    lines.append(f"{'tick:':<16}ret")
     state["exits"] = exits
     state["skips"] = skips
 
@@ -138,6 +229,32 @@ def program():
         "        .entry start",
         "start:          j main",
         "",
+        "; Handler of source 32. No other source is enabled, so it may run past the next vectors.",
+        "; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.",
+        f"        .org 0x{16 * IRQ_SOURCE:x}",
+        "irq_vector:     addi r21, r21, 1 | addi r22, r22, 3",
+        "                add r23, r23, r21 | xor r24, r24, r22",
+        "                mfc r25, ilevel",
+        "                bne r13, r20, irq_loop",
+        "                reti",
+        "irq_loop:       mfc r15, ls0",
+        "                mfc r16, le0",
+        "                mfc r17, lc0",
+        "                mfc r18, ls1",
+        "                mfc r19, le1",
+        "                mfc r26, lc1",
+        "                loop1 2, irq_outer_end",
+        "                loop0 3, irq_inner_end",
+        "                addi r23, r23, 1 | addi r24, r24, 1",
+        "irq_inner_end:  addi r22, r22, 1",
+        "irq_outer_end:  mtc ls0, r15",
+        "                mtc le0, r16",
+        "                mtc lc0, r17",
+        "                mtc ls1, r18",
+        "                mtc le1, r19",
+        "                mtc lc1, r26",
+        "                reti",
+        "",
         "; Trap vector: spin once the program has ended",
         "        .org 0x400",
         "halt:           j halt",
@@ -145,13 +262,16 @@ def program():
         f"        .org 0x{BASE:x}",
         "main:",
     ]
-    return "\n".join(head + lines) + "\n", state["bundles"], state["edges"], state["exits"], state["skips"]
+    return "\n".join(head + lines) + "\n", state["bundles"], state["edges"], state["exits"], state["skips"], nests
 
 
 def watch_lines():
     """The watch commands of test.mbx."""
-    _, _, _, exits, skips = program()
-    return "\n".join(f"watch @{label}" for label in list(exits) + list(skips)) + "\n"
+    _, _, _, exits, skips, nests = program()
+    labels = list(exits) + list(skips) + ["irq_vector", "tick"]
+    for nest in nests:
+        labels += nest["labels"]
+    return "\n".join(f"watch @{label}" for label in labels) + "\n"
 
 
 def gaps(run):
@@ -164,8 +284,86 @@ def gaps(run):
     return seen
 
 
+def places(body, label):
+    """Where a bundle sits in a body. A one-bundle body is its first and last."""
+    index = body.index(label)
+    found = {"first"} if index == 0 else set()
+    if index == len(body) - 1:
+        found.add("last")
+    return found or {"middle"}
+
+
+def passes(number, count):
+    return {"first"} if number == 1 else {"last"} if number == count else {"middle"}
+
+
+def wanted(nests):
+    """Every place and pass that an entry must have landed on, with its exit checked."""
+    cases = set()
+    for nest in nests:
+        for kind, loop in nest["loops"].items():
+            for label in loop["body"]:
+                for place in places(loop["body"], label):
+                    for number in range(1, loop["count"] + 1):
+                        for when in passes(number, loop["count"]):
+                            cases.add((nest["name"], kind, place, when))
+    return cases
+
+
+def interrupted(run, nests):
+    """Exit gaps of the loops that took an entry in their body, and the places covered.
+
+    Every bundle of the nests, the trigger and the vector are watched, so the
+    GAP line before the vector's is the entry record, and the next one after
+    it is the same bundle retiring after RETI."""
+    names = {address: label for label, address in run.symbols.items()}
+    events = [(names.get(int(pc, 16)), int(cycles))
+              for pc, cycles in re.findall(r"^GAP pc=([0-9a-f]+) cycles=(\d+)", run.log, re.M)]
+    traced = {"tick"}
+    for nest in nests:
+        traced.update(nest["labels"])
+    entries = set()
+    for index, (label, _) in enumerate(events):
+        if label != "irq_vector":
+            continue
+        before = events[index - 1][0] if index > 0 else None
+        after = events[index + 1][0] if index + 1 < len(events) else None
+        if before not in traced or after != before:
+            raise RuntimeError(f"entry {len(entries) + 1} not traced: {before} before the vector, {after} after it")
+        entries.add(index - 1)
+
+    checked = []
+    covered = set()
+    for nest in nests:
+        loops = nest["loops"]
+        for loop in loops.values():
+            loop.update(starts=0, places=[])
+        previous = None
+        for index, (label, cycles) in enumerate(events):
+            for kind, loop in loops.items():
+                if index in entries:
+                    if label in loop["body"]:
+                        number = loop["starts"] + (1 if label == loop["body"][0] else 0)
+                        for place in places(loop["body"], label):
+                            for when in passes(number, loop["count"]):
+                                loop["places"].append((nest["name"], kind, place, when))
+                    continue
+                if label == loop["setup"]:
+                    loop.update(starts=0, places=[])
+                if label == loop["body"][0]:
+                    loop["starts"] += 1
+                if label == loop["exit"]:
+                    if loop["places"] and previous == (loop["body"][-1], False):
+                        checked.append((label, cycles, loop["places"][-1]))
+                        if cycles == 1:
+                            covered.update(loop["places"])
+                    loop["places"] = []
+            previous = (label, index in entries)
+    return len(entries), checked, covered
+
+
 def check(run):
-    _, bundles, edges, exits, skips = program()
+    _, bundles, edges, exits, skips, nests = program()
     if "cycles" not in run.measure:
         return False, "no kernel window measured"
     if run.measure["bundles"] != bundles:
@@ -192,12 +390,22 @@ def check(run):
             return False, f"branch target {label} retired {len(cycles)} times, expected {count}"
         if any(c > 2 for c in cycles[1:]):
             return False, f"branch target {label} retired after gaps of {cycles} cycles, expected at most 2 after the first"
+
+    # An exit after RETI into the body still retires one cycle after the last pass
+    _, checked, covered = interrupted(run, nests)
+    for label, cycles, (_, kind, place, when) in checked:
+        if cycles != 1:
+            return False, (f"interrupted exit {label} retired after a gap of {cycles} cycles, expected 1 "
+                           f"(entry at the {place} bundle of the {when} {kind} pass)")
+    missed = sorted(wanted(nests) - covered)
+    if missed:
+        return False, "no interrupted exit checked after an entry at " + ", ".join(" ".join(m) for m in missed[:4])
     return True, ""
 
 
 def report(run):
     if "cycles" in run.measure:
-        _, _, edges, exits, skips = program()
+        _, _, edges, exits, skips, nests = program()
         extra = run.measure["cycles"] - run.measure["bundles"]
         seen = gaps(run)
         exit_gaps = [c for label in exits for c in seen.get(label, [])]
@@ -206,6 +414,9 @@ def report(run):
                          f"extra per back edge={extra / edges:.3f} "
                          f"exits={len(exit_gaps)} extra at exits={sum(exit_gaps) - len(exit_gaps)} "
                          f"predicted taken in buffer={len(skip_gaps)} extra={sum(skip_gaps) - len(skip_gaps)}")
+        entries, checked, _ = interrupted(run, nests)
+        run.notes.append(f"entries={entries} interrupted exits={len(checked)} "
+                         f"extra={sum(c for _, c, _ in checked) - len(checked)}")
 
 
 if __name__ == "__main__":

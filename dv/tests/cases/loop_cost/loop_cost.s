@@ -2,6 +2,32 @@
         .entry start
 start:          j main
 
+; Handler of source 32. No other source is enabled, so it may run past the next vectors.
+; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.
+        .org 0x200
+irq_vector:     addi r21, r21, 1 | addi r22, r22, 3
+                add r23, r23, r21 | xor r24, r24, r22
+                mfc r25, ilevel
+                bne r13, r20, irq_loop
+                reti
+irq_loop:       mfc r15, ls0
+                mfc r16, le0
+                mfc r17, lc0
+                mfc r18, ls1
+                mfc r19, le1
+                mfc r26, lc1
+                loop1 2, irq_outer_end
+                loop0 3, irq_inner_end
+                addi r23, r23, 1 | addi r24, r24, 1
+irq_inner_end:  addi r22, r22, 1
+irq_outer_end:  mtc ls0, r15
+                mtc le0, r16
+                mtc lc0, r17
+                mtc ls1, r18
+                mtc le1, r19
+                mtc lc1, r26
+                reti
+
 ; Trap vector: spin once the program has ended
         .org 0x400
 halt:           j halt
@@ -805,4 +831,393 @@ x35_end:
                 addi r8, r8, 1
 x35_outer_end:
                 nop
+interrupted:    lih i3, hi(0x00201000)
+                movi r28, i3:lo(0x00201000) | movi r29, 1
+                nop | sw r29, [r28+0x014]
+                nop | lw r29, [r28+0x014]
+                movi r29, 1
+                mtc status, r29
+y0_0:           movi r14, 88 | movi r13, 0
+y0_repeat:      call tick
+y0_2:           nop
+y0_3:           nop
+y0_4:           nop
+y0_5:           nop
+y0_6:           nop
+y0_7:           nop
+y0_8:           nop
+y0_9:           nop
+y0_10:          nop
+y0:             loop1 3, y0_outer_end
+y0_inner:       loop0 5, y0_end
+y0_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y0_b1:          addi r5, r5, 1
+y0_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y0_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y0_end:         addi r8, r8, 1
+y0_outer_end:   nop
+y0_19:          nop
+y0_20:          nop
+y0_21:          nop
+y0_22:          nop
+y0_23:          nop
+y0_24:          nop
+y0_25:          nop
+y0_26:          nop
+y0_27:          nop
+y0_28:          nop
+y0_29:          nop
+y0_30:          nop
+y0_31:          nop
+y0_32:          nop
+y0_33:          nop
+y0_34:          nop
+y0_35:          addi r14, r14, -1
+y0_36:          bne r14, r20, y0_repeat
+y1_0:           movi r14, 88 | movi r13, 0
+y1_repeat:      call tick
+y1_2:           nop
+y1_3:           nop
+y1_4:           nop
+y1_5:           nop
+y1_6:           nop
+y1_7:           nop
+y1_8:           movi r10, 5 | movi r11, 3
+y1_9:           nop
+y1_10:          nop
+y1:             loop1 r11, y1_outer_end
+y1_inner:       loop0 r10, y1_end
+y1_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y1_b1:          addi r5, r5, 1
+y1_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y1_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y1_end:         addi r8, r8, 1
+y1_outer_end:   nop
+y1_19:          nop
+y1_20:          nop
+y1_21:          nop
+y1_22:          nop
+y1_23:          nop
+y1_24:          nop
+y1_25:          nop
+y1_26:          nop
+y1_27:          nop
+y1_28:          nop
+y1_29:          nop
+y1_30:          nop
+y1_31:          nop
+y1_32:          nop
+y1_33:          nop
+y1_34:          nop
+y1_35:          addi r14, r14, -1
+y1_36:          bne r14, r20, y1_repeat
+y2_0:           movi r14, 88 | movi r13, 0
+y2_repeat:      call tick
+y2_2:           nop
+y2_3:           nop
+y2_4:           nop
+y2_5:           nop
+y2_6:           nop
+y2_7:           nop
+y2:             loop1 3, y2_outer_end
+y2_inner:       loop0 5, y2_end
+y2_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y2_b1:          addi r5, r5, 1
+y2_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y2_end:         addi r8, r8, 1
+y2_outer_end:   nop
+y2_15:          nop
+y2_16:          nop
+y2_17:          nop
+y2_18:          nop
+y2_19:          nop
+y2_20:          nop
+y2_21:          nop
+y2_22:          nop
+y2_23:          nop
+y2_24:          nop
+y2_25:          nop
+y2_26:          nop
+y2_27:          nop
+y2_28:          nop
+y2_29:          nop
+y2_30:          nop
+y2_31:          addi r14, r14, -1
+y2_32:          bne r14, r20, y2_repeat
+y3_0:           movi r14, 88 | movi r13, 0
+y3_repeat:      call tick
+y3_2:           nop
+y3_3:           nop
+y3_4:           nop
+y3_5:           nop
+y3_6:           nop
+y3_7:           nop
+y3_8:           movi r10, 5 | movi r11, 3
+y3_9:           nop
+y3:             loop1 r11, y3_outer_end
+y3_inner:       loop0 r10, y3_end
+y3_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y3_b1:          addi r5, r5, 1
+y3_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y3_end:         addi r8, r8, 1
+y3_outer_end:   nop
+y3_17:          nop
+y3_18:          nop
+y3_19:          nop
+y3_20:          nop
+y3_21:          nop
+y3_22:          nop
+y3_23:          nop
+y3_24:          nop
+y3_25:          nop
+y3_26:          nop
+y3_27:          nop
+y3_28:          nop
+y3_29:          nop
+y3_30:          nop
+y3_31:          nop
+y3_32:          nop
+y3_33:          addi r14, r14, -1
+y3_34:          bne r14, r20, y3_repeat
+y4_0:           movi r14, 88 | movi r13, 0
+y4_repeat:      call tick
+y4_2:           nop
+y4_3:           nop
+y4_4:           nop
+y4_5:           nop
+y4_6:           nop
+y4_7:           nop
+y4_8:           nop
+y4_9:           nop
+y4_10:          nop
+y4:             loop1 3, y4_outer_end
+y4_inner:       loop0 5, y4_end
+y4_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y4_end:         addi r8, r8, 1
+y4_outer_end:   nop
+y4_16:          nop
+y4_17:          nop
+y4_18:          nop
+y4_19:          nop
+y4_20:          nop
+y4_21:          nop
+y4_22:          nop
+y4_23:          nop
+y4_24:          nop
+y4_25:          nop
+y4_26:          nop
+y4_27:          nop
+y4_28:          nop
+y4_29:          nop
+y4_30:          nop
+y4_31:          nop
+y4_32:          addi r14, r14, -1
+y4_33:          bne r14, r20, y4_repeat
+y5_0:           movi r14, 88 | movi r13, 0
+y5_repeat:      call tick
+y5_2:           nop
+y5_3:           nop
+y5_4:           nop
+y5_5:           nop
+y5_6:           nop
+y5_7:           nop
+y5_8:           movi r10, 5 | movi r11, 3
+y5:             loop1 r11, y5_outer_end
+y5_inner:       loop0 r10, y5_end
+y5_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y5_b1:          addi r5, r5, 1
+y5_end:         addi r8, r8, 1
+y5_outer_end:   nop
+y5_15:          nop
+y5_16:          nop
+y5_17:          nop
+y5_18:          nop
+y5_19:          nop
+y5_20:          nop
+y5_21:          nop
+y5_22:          nop
+y5_23:          nop
+y5_24:          nop
+y5_25:          nop
+y5_26:          nop
+y5_27:          nop
+y5_28:          nop
+y5_29:          nop
+y5_30:          nop
+y5_31:          addi r14, r14, -1
+y5_32:          bne r14, r20, y5_repeat
+y6_0:           movi r14, 88 | movi r13, 0
+y6_repeat:      call tick
+y6_2:           nop
+y6_3:           nop
+y6_4:           nop
+y6_5:           nop
+y6_6:           nop
+y6_7:           nop
+y6_8:           nop
+y6_9:           nop
+y6_10:          nop
+y6:             loop1 3, y6_end
+y6_inner:       loop0 5, y6_end
+y6_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y6_b1:          addi r5, r5, 1
+y6_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y6_end:         nop
+y6_17:          nop
+y6_18:          nop
+y6_19:          nop
+y6_20:          nop
+y6_21:          nop
+y6_22:          nop
+y6_23:          nop
+y6_24:          nop
+y6_25:          nop
+y6_26:          nop
+y6_27:          nop
+y6_28:          nop
+y6_29:          nop
+y6_30:          nop
+y6_31:          nop
+y6_32:          nop
+y6_33:          addi r14, r14, -1
+y6_34:          bne r14, r20, y6_repeat
+y7_0:           movi r14, 88 | movi r13, 1
+y7_repeat:      call tick
+y7_2:           nop
+y7_3:           nop
+y7_4:           nop
+y7_5:           nop
+y7_6:           nop
+y7_7:           nop
+y7_8:           movi r10, 5 | movi r11, 3
+y7:             loop1 r11, y7_outer_end
+y7_inner:       loop0 r10, y7_end
+y7_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y7_b1:          addi r5, r5, 1
+y7_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y7_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y7_end:         addi r8, r8, 1
+y7_outer_end:   nop
+y7_17:          nop
+y7_18:          nop
+y7_19:          nop
+y7_20:          nop
+y7_21:          nop
+y7_22:          nop
+y7_23:          nop
+y7_24:          nop
+y7_25:          nop
+y7_26:          nop
+y7_27:          nop
+y7_28:          nop
+y7_29:          nop
+y7_30:          nop
+y7_31:          nop
+y7_32:          nop
+y7_33:          addi r14, r14, -1
+y7_34:          bne r14, r20, y7_repeat
+y8_0:           movi r14, 88 | movi r13, 1
+y8_repeat:      call tick
+y8_2:           nop
+y8_3:           nop
+y8_4:           nop
+y8_5:           nop
+y8_6:           nop
+y8_7:           nop
+y8_8:           nop
+y8_9:           nop
+y8:             loop1 3, y8_outer_end
+y8_inner:       loop0 5, y8_end
+y8_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y8_b1:          addi r5, r5, 1
+y8_b2:          addi r6, r6, 1 | addi r7, r7, 1
+y8_end:         addi r8, r8, 1
+y8_outer_end:   nop
+y8_17:          nop
+y8_18:          nop
+y8_19:          nop
+y8_20:          nop
+y8_21:          nop
+y8_22:          nop
+y8_23:          nop
+y8_24:          nop
+y8_25:          nop
+y8_26:          nop
+y8_27:          nop
+y8_28:          nop
+y8_29:          nop
+y8_30:          nop
+y8_31:          nop
+y8_32:          nop
+y8_33:          addi r14, r14, -1
+y8_34:          bne r14, r20, y8_repeat
+y9_0:           movi r14, 88 | movi r13, 0
+y9_repeat:      call tick
+y9_2:           nop
+y9_3:           nop
+y9_4:           nop
+y9_5:           nop
+y9_6:           nop
+y9_7:           nop
+y9_8:           movi r10, 5 | movi r11, 3
+y9_9:           nop
+y9_10:          nop
+y9:             loop1 r11, y9_outer_end
+y9_inner:       loop0 r10, y9_end
+y9_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y9_end:         addi r8, r8, 1
+y9_outer_end:   nop
+y9_16:          nop
+y9_17:          nop
+y9_18:          nop
+y9_19:          nop
+y9_20:          nop
+y9_21:          nop
+y9_22:          nop
+y9_23:          nop
+y9_24:          nop
+y9_25:          nop
+y9_26:          nop
+y9_27:          nop
+y9_28:          nop
+y9_29:          nop
+y9_30:          nop
+y9_31:          nop
+y9_32:          addi r14, r14, -1
+y9_33:          bne r14, r20, y9_repeat
+y10_0:          movi r14, 88 | movi r13, 1
+y10_repeat:     call tick
+y10_2:          nop
+y10_3:          nop
+y10_4:          nop
+y10_5:          nop
+y10_6:          nop
+y10_7:          nop
+y10_8:          nop
+y10_9:          nop
+y10:            loop1 3, y10_end
+y10_inner:      loop0 5, y10_end
+y10_b0:         addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+y10_b1:         addi r5, r5, 1
+y10_end:        nop
+y10_15:         nop
+y10_16:         nop
+y10_17:         nop
+y10_18:         nop
+y10_19:         nop
+y10_20:         nop
+y10_21:         nop
+y10_22:         nop
+y10_23:         nop
+y10_24:         nop
+y10_25:         nop
+y10_26:         nop
+y10_27:         nop
+y10_28:         nop
+y10_29:         nop
+y10_30:         nop
+y10_31:         addi r14, r14, -1
+y10_32:         bne r14, r20, y10_repeat
                 trap 31
+
+tick:           ret
