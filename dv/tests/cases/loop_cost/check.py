@@ -179,7 +179,7 @@ def program():
 
         inner, outer = ("r10", "r11") if kind == "reg" else (str(IRQ_INNER), str(IRQ_OUTER))
         step(f"movi r14, {IRQ_REPEATS} | movi r13, {int(handler_loop)}", 2)
-        step("call tick", 1, f"{name}_repeat")
+        step("call tick", 2, f"{name}_repeat")
         for _ in range(IRQ_LEAD):
             step("nop", 1)
         if kind == "reg":
@@ -215,7 +215,7 @@ def program():
     emit("nop | sw r29, [r28+0x014]", 2)
     emit("nop | lw r29, [r28+0x014]", 2)
     emit("movi r29, 1", 1)
-    emit("mtc status, r29", 1)
+    emit("mtc status, r29", 2)
     for index, config in enumerate(IRQ_CONFIGS):
         irq_nest(f"y{index}", *config)
     emit("trap 31", 1)

@@ -846,8 +846,6 @@ y0_5:           nop
 y0_6:           nop
 y0_7:           nop
 y0_8:           nop
-y0_9:           nop
-y0_10:          nop
 y0:             loop1 3, y0_outer_end
 y0_inner:       loop0 5, y0_end
 y0_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -856,6 +854,8 @@ y0_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y0_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y0_end:         addi r8, r8, 1
 y0_outer_end:   nop
+y0_17:          nop
+y0_18:          nop
 y0_19:          nop
 y0_20:          nop
 y0_21:          nop
@@ -870,10 +870,8 @@ y0_29:          nop
 y0_30:          nop
 y0_31:          nop
 y0_32:          nop
-y0_33:          nop
-y0_34:          nop
-y0_35:          addi r14, r14, -1
-y0_36:          bne r14, r20, y0_repeat
+y0_33:          addi r14, r14, -1
+y0_34:          bne r14, r20, y0_repeat
 y1_0:           movi r14, 88 | movi r13, 0
 y1_repeat:      call tick
 y1_2:           nop
@@ -884,7 +882,6 @@ y1_6:           nop
 y1_7:           nop
 y1_8:           movi r10, 5 | movi r11, 3
 y1_9:           nop
-y1_10:          nop
 y1:             loop1 r11, y1_outer_end
 y1_inner:       loop0 r10, y1_end
 y1_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -893,6 +890,7 @@ y1_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y1_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y1_end:         addi r8, r8, 1
 y1_outer_end:   nop
+y1_18:          nop
 y1_19:          nop
 y1_20:          nop
 y1_21:          nop
@@ -908,9 +906,8 @@ y1_30:          nop
 y1_31:          nop
 y1_32:          nop
 y1_33:          nop
-y1_34:          nop
-y1_35:          addi r14, r14, -1
-y1_36:          bne r14, r20, y1_repeat
+y1_34:          addi r14, r14, -1
+y1_35:          bne r14, r20, y1_repeat
 y2_0:           movi r14, 88 | movi r13, 0
 y2_repeat:      call tick
 y2_2:           nop
@@ -919,6 +916,9 @@ y2_4:           nop
 y2_5:           nop
 y2_6:           nop
 y2_7:           nop
+y2_8:           nop
+y2_9:           nop
+y2_10:          nop
 y2:             loop1 3, y2_outer_end
 y2_inner:       loop0 5, y2_end
 y2_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -926,9 +926,6 @@ y2_b1:          addi r5, r5, 1
 y2_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y2_end:         addi r8, r8, 1
 y2_outer_end:   nop
-y2_15:          nop
-y2_16:          nop
-y2_17:          nop
 y2_18:          nop
 y2_19:          nop
 y2_20:          nop
@@ -942,8 +939,11 @@ y2_27:          nop
 y2_28:          nop
 y2_29:          nop
 y2_30:          nop
-y2_31:          addi r14, r14, -1
-y2_32:          bne r14, r20, y2_repeat
+y2_31:          nop
+y2_32:          nop
+y2_33:          nop
+y2_34:          addi r14, r14, -1
+y2_35:          bne r14, r20, y2_repeat
 y3_0:           movi r14, 88 | movi r13, 0
 y3_repeat:      call tick
 y3_2:           nop
@@ -953,7 +953,6 @@ y3_5:           nop
 y3_6:           nop
 y3_7:           nop
 y3_8:           movi r10, 5 | movi r11, 3
-y3_9:           nop
 y3:             loop1 r11, y3_outer_end
 y3_inner:       loop0 r10, y3_end
 y3_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -961,6 +960,7 @@ y3_b1:          addi r5, r5, 1
 y3_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y3_end:         addi r8, r8, 1
 y3_outer_end:   nop
+y3_16:          nop
 y3_17:          nop
 y3_18:          nop
 y3_19:          nop
@@ -976,9 +976,8 @@ y3_28:          nop
 y3_29:          nop
 y3_30:          nop
 y3_31:          nop
-y3_32:          nop
-y3_33:          addi r14, r14, -1
-y3_34:          bne r14, r20, y3_repeat
+y3_32:          addi r14, r14, -1
+y3_33:          bne r14, r20, y3_repeat
 y4_0:           movi r14, 88 | movi r13, 0
 y4_repeat:      call tick
 y4_2:           nop
@@ -989,12 +988,12 @@ y4_6:           nop
 y4_7:           nop
 y4_8:           nop
 y4_9:           nop
-y4_10:          nop
 y4:             loop1 3, y4_outer_end
 y4_inner:       loop0 5, y4_end
 y4_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y4_end:         addi r8, r8, 1
 y4_outer_end:   nop
+y4_15:          nop
 y4_16:          nop
 y4_17:          nop
 y4_18:          nop
@@ -1010,9 +1009,8 @@ y4_27:          nop
 y4_28:          nop
 y4_29:          nop
 y4_30:          nop
-y4_31:          nop
-y4_32:          addi r14, r14, -1
-y4_33:          bne r14, r20, y4_repeat
+y4_31:          addi r14, r14, -1
+y4_32:          bne r14, r20, y4_repeat
 y5_0:           movi r14, 88 | movi r13, 0
 y5_repeat:      call tick
 y5_2:           nop
@@ -1022,15 +1020,15 @@ y5_5:           nop
 y5_6:           nop
 y5_7:           nop
 y5_8:           movi r10, 5 | movi r11, 3
+y5_9:           nop
+y5_10:          nop
+y5_11:          nop
 y5:             loop1 r11, y5_outer_end
 y5_inner:       loop0 r10, y5_end
 y5_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y5_b1:          addi r5, r5, 1
 y5_end:         addi r8, r8, 1
 y5_outer_end:   nop
-y5_15:          nop
-y5_16:          nop
-y5_17:          nop
 y5_18:          nop
 y5_19:          nop
 y5_20:          nop
@@ -1044,8 +1042,11 @@ y5_27:          nop
 y5_28:          nop
 y5_29:          nop
 y5_30:          nop
-y5_31:          addi r14, r14, -1
-y5_32:          bne r14, r20, y5_repeat
+y5_31:          nop
+y5_32:          nop
+y5_33:          nop
+y5_34:          addi r14, r14, -1
+y5_35:          bne r14, r20, y5_repeat
 y6_0:           movi r14, 88 | movi r13, 0
 y6_repeat:      call tick
 y6_2:           nop
@@ -1056,13 +1057,13 @@ y6_6:           nop
 y6_7:           nop
 y6_8:           nop
 y6_9:           nop
-y6_10:          nop
 y6:             loop1 3, y6_end
 y6_inner:       loop0 5, y6_end
 y6_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y6_b1:          addi r5, r5, 1
 y6_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y6_end:         nop
+y6_16:          nop
 y6_17:          nop
 y6_18:          nop
 y6_19:          nop
@@ -1078,9 +1079,8 @@ y6_28:          nop
 y6_29:          nop
 y6_30:          nop
 y6_31:          nop
-y6_32:          nop
-y6_33:          addi r14, r14, -1
-y6_34:          bne r14, r20, y6_repeat
+y6_32:          addi r14, r14, -1
+y6_33:          bne r14, r20, y6_repeat
 y7_0:           movi r14, 88 | movi r13, 1
 y7_repeat:      call tick
 y7_2:           nop
@@ -1090,6 +1090,9 @@ y7_5:           nop
 y7_6:           nop
 y7_7:           nop
 y7_8:           movi r10, 5 | movi r11, 3
+y7_9:           nop
+y7_10:          nop
+y7_11:          nop
 y7:             loop1 r11, y7_outer_end
 y7_inner:       loop0 r10, y7_end
 y7_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -1098,9 +1101,6 @@ y7_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y7_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y7_end:         addi r8, r8, 1
 y7_outer_end:   nop
-y7_17:          nop
-y7_18:          nop
-y7_19:          nop
 y7_20:          nop
 y7_21:          nop
 y7_22:          nop
@@ -1114,8 +1114,11 @@ y7_29:          nop
 y7_30:          nop
 y7_31:          nop
 y7_32:          nop
-y7_33:          addi r14, r14, -1
-y7_34:          bne r14, r20, y7_repeat
+y7_33:          nop
+y7_34:          nop
+y7_35:          nop
+y7_36:          addi r14, r14, -1
+y7_37:          bne r14, r20, y7_repeat
 y8_0:           movi r14, 88 | movi r13, 1
 y8_repeat:      call tick
 y8_2:           nop
@@ -1125,7 +1128,6 @@ y8_5:           nop
 y8_6:           nop
 y8_7:           nop
 y8_8:           nop
-y8_9:           nop
 y8:             loop1 3, y8_outer_end
 y8_inner:       loop0 5, y8_end
 y8_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -1133,6 +1135,7 @@ y8_b1:          addi r5, r5, 1
 y8_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y8_end:         addi r8, r8, 1
 y8_outer_end:   nop
+y8_16:          nop
 y8_17:          nop
 y8_18:          nop
 y8_19:          nop
@@ -1148,9 +1151,8 @@ y8_28:          nop
 y8_29:          nop
 y8_30:          nop
 y8_31:          nop
-y8_32:          nop
-y8_33:          addi r14, r14, -1
-y8_34:          bne r14, r20, y8_repeat
+y8_32:          addi r14, r14, -1
+y8_33:          bne r14, r20, y8_repeat
 y9_0:           movi r14, 88 | movi r13, 0
 y9_repeat:      call tick
 y9_2:           nop
@@ -1161,12 +1163,12 @@ y9_6:           nop
 y9_7:           nop
 y9_8:           movi r10, 5 | movi r11, 3
 y9_9:           nop
-y9_10:          nop
 y9:             loop1 r11, y9_outer_end
 y9_inner:       loop0 r10, y9_end
 y9_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y9_end:         addi r8, r8, 1
 y9_outer_end:   nop
+y9_15:          nop
 y9_16:          nop
 y9_17:          nop
 y9_18:          nop
@@ -1182,9 +1184,8 @@ y9_27:          nop
 y9_28:          nop
 y9_29:          nop
 y9_30:          nop
-y9_31:          nop
-y9_32:          addi r14, r14, -1
-y9_33:          bne r14, r20, y9_repeat
+y9_31:          addi r14, r14, -1
+y9_32:          bne r14, r20, y9_repeat
 y10_0:          movi r14, 88 | movi r13, 1
 y10_repeat:     call tick
 y10_2:          nop
@@ -1194,12 +1195,12 @@ y10_5:          nop
 y10_6:          nop
 y10_7:          nop
 y10_8:          nop
-y10_9:          nop
 y10:            loop1 3, y10_end
 y10_inner:      loop0 5, y10_end
 y10_b0:         addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y10_b1:         addi r5, r5, 1
 y10_end:        nop
+y10_14:         nop
 y10_15:         nop
 y10_16:         nop
 y10_17:         nop
@@ -1215,9 +1216,8 @@ y10_26:         nop
 y10_27:         nop
 y10_28:         nop
 y10_29:         nop
-y10_30:         nop
-y10_31:         addi r14, r14, -1
-y10_32:         bne r14, r20, y10_repeat
+y10_30:         addi r14, r14, -1
+y10_31:         bne r14, r20, y10_repeat
                 trap 31
 
 tick:           ret
