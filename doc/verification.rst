@@ -467,7 +467,17 @@ loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every 
                        fails on any cycle lost at a back edge. Then loops with
                        register counts, with a branch that mispredicts in EX1
                        and with a jump in a buffered body, failing on any cycle
-                       lost at a loop exit or at a jump after its first pass
+                       lost at a loop exit or at a jump after its first pass.
+                       Last, 11 nests with immediate and register counts,
+                       bodies of 1 to 4 bundles, shared ends and a handler
+                       with a loop nest of its own, each run once per delay
+                       of an irq_i pulse, so entries land on every bundle of
+                       every pass. An exit whose loop took an entry in its
+                       body must retire one cycle after the last pass
+loop_counts            register counts of 1023, 1024 and 2000 in short, long
+                       and outer loops, and MTC writes of LC0 and LC1 while
+                       the loop runs, in mid-body and in the last bundle.
+                       Fails on a late exit where no repair is listed
 random                 constrained random programs of about 600 bundles with
                        branches, counted backward loops, calls, AGs and traps
 fir64                  the FIR kernel, timed and checked against NumPy
@@ -728,6 +738,12 @@ The lockstep suite ended with 118 passed, 0 failed and one listed known issue
 (``random_mixed`` seed 2, the loop checkpoint), and every unit test passed.
 After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch unit test
 and the loop tests passed, and the known-failure list is empty.
+The interrupted nests of loop_cost and the loop_counts test were added later
+and run with ``make test TEST=loop_cost`` and ``make test TEST=loop_counts``.
+A register count of 1024 was repaired at the exits of the 12-bundle body and of
+the outer loop, but not at those of the 1-bundle and 4-bundle bodies. Fetch
+keeps the count less the back edges it predicted before the count arrived
+(Fetch microarchitecture, Register counts), and that fits in ten bits there.
 
 ====================================  ==============================  ============================
 Measurement                           Result                          Target
@@ -746,6 +762,13 @@ call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
                                       edge, 0 at 144 loop exits
+loop_cost interrupted nests, seeds    0 extra cycles at 987 exits     no bubble at loop end
+1 and 2                               after 961 entries, every
+                                      place and pass covered
+loop_counts, seeds 1 and 2            0 at every exit with a known    no bubble where no repair
+                                      count, 5 at the 3 exits of a    is listed
+                                      count left unknown and 5
+                                      after an MTC in the last bundle
 imdct and imdct_dram kernels          2,177 cycles                    none
 overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
 irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
