@@ -39,11 +39,14 @@ EXIT_CONFIGS += [("taken", wide, offset) for wide in (False, True) for offset in
 IRQ_INNER = 5
 IRQ_OUTER = 3
 IRQ_LEAD = 6        # nops before a nest, so the earliest entry lands ahead of its set-up
-IRQ_PAD = 16        # nops after a nest, where the latest entries land
+IRQ_PAD = 16        # nops after the latest entry of the sweep, past its latency
 IRQ_SOURCE = 32
 IRQ_BLOCK = 0x00201000   # interrupt registers of the core-local window
 
-# (body bundles, count kind, word offset of the inner body start, both loops end
+IRQ_BRANCH_PASS = 3   # the inner pass on which the branch of a branch body is taken
+
+# (body bundles, or a body with a jump over one bundle or with a branch taken on
+# one pass, count kind, word offset of the inner body start, both loops end
 # together, handler runs a loop nest of its own)
 IRQ_CONFIGS = [
     (4, "imm", 0, False, False),
@@ -57,16 +60,21 @@ IRQ_CONFIGS = [
     (3, "imm", 2, False, True),
     (1, "reg", 2, False, False),
     (2, "imm", 1, True, True),
+    ("jump", "imm", 1, False, False),
+    ("jump", "reg", 3, False, True),
+    ("branch", "imm", 2, False, False),
+    ("branch", "reg", 0, False, False),
 ]
 
 
-def irq_span(size, kind, shared):
+def irq_span(shape, kind, shared):
     """Bundles from the first after the trigger to the outer exit, padding left out."""
+    size = {"jump": 2, "branch": 6}.get(shape, shape)
     outer_pass = 1 + IRQ_INNER * size + (0 if shared else 1)
     return IRQ_LEAD + (1 if kind == "reg" else 0) + 1 + IRQ_OUTER * outer_pass + 1
 
 
-IRQ_DELAYS = max(irq_span(size, kind, shared) for size, kind, _, shared, _ in IRQ_CONFIGS) + 12
+IRQ_DELAYS = max(irq_span(shape, kind, shared) for shape, kind, _, shared, _ in IRQ_CONFIGS) + 12
 IRQ_REPEATS = IRQ_DELAYS + 1
 
 
@@ -170,7 +178,7 @@ def program():
     # gets a label, so every entry record names its bundle.
     nests = []
 
-    def irq_nest(name, size, kind, offset, shared, handler_loop):
+    def irq_nest(name, shape, kind, offset, shared, handler_loop):
         labels = []
 
         def step(text, words, label=""):
@@ -178,29 +186,53 @@ def program():
             emit(text, words, labels[-1])
 
         inner, outer = ("r10", "r11") if kind == "reg" else (str(IRQ_INNER), str(IRQ_OUTER))
+        branch = shape == "branch"
         step(f"movi r14, {IRQ_REPEATS} | movi r13, {int(handler_loop)}", 2)
         step("call tick", 2, f"{name}_repeat")
         for _ in range(IRQ_LEAD):
             step("nop", 1)
         if kind == "reg":
             step(f"movi r10, {IRQ_INNER} | movi r11, {IRQ_OUTER}", 2)
-        while (state["addr"] + 16) // 4 % 4 != offset:
+        while (state["addr"] + (24 if branch else 16)) // 4 % 4 != offset:
             step("nop", 1)
         outer_end = f"{name}_end" if shared else f"{name}_outer_end"
         step(f"loop1 {outer}, {outer_end}", 2, name)
-        step(f"loop0 {inner}, {name}_end", 2, f"{name}_inner")
-        body = []
-        for index, (words, text) in enumerate(BODY[:size]):
-            body.append(f"{name}_b{index}")
-            step(text, words, body[-1])
+        outer_body = []
+        if branch:
+            outer_body.append(f"{name}_clear")
+            step(f"movi r9, 0 | movi r5, {IRQ_BRANCH_PASS}", 2, outer_body[-1])
+        outer_body.append(f"{name}_inner")
+        step(f"loop0 {inner}, {name}_end", 2, outer_body[-1])
+
+        # Bodies as (label, text, words). A jumped-over bundle never retires, so it
+        # is left out of the places an entry can take.
+        if shape == "jump":
+            bundles = [(f"{name}_b0", f"addi r2, r2, 1 | j {name}_b1", 2),
+                       (f"{name}_over", "addi r6, r6, 1", 1),
+                       (f"{name}_b1", "addi r7, r7, 1", 1)]
+        elif branch:
+            bundles = [(f"{name}_b0", "addi r9, r9, 1", 1),
+                       (f"{name}_b1", "seq r3, r9, r5", 1),
+                       (f"{name}_b2", f"bne r3, r20, {name}_b4", 2),
+                       (f"{name}_b3", "addi r6, r6, 1", 1),
+                       (f"{name}_b4", "addi r7, r7, 1", 1)]
+        else:
+            bundles = [(f"{name}_b{index}", text, words) for index, (words, text) in enumerate(BODY[:shape])]
+        for label, text, words in bundles:
+            step(text, words, label)
+        body = [label for label, _, _ in bundles if not label.endswith("_over")]
+        outer_body += body
+
         if not shared:
             step("addi r8, r8, 1", 1, f"{name}_end")
+            outer_body.append(f"{name}_end")
         step("nop", 1, outer_end)
-        for _ in range(IRQ_PAD):
-            step("nop", 1)
+        # A spin in place of nops keeps the watch list short
+        step(f"movi r27, {(IRQ_DELAYS - irq_span(shape, kind, shared) + IRQ_PAD + 1) // 2}", 1)
+        step("addi r27, r27, -1", 1, f"{name}_spin")
+        step(f"bne r27, r20, {name}_spin", 2)
         step("addi r14, r14, -1", 1)
         step(f"bne r14, r20, {name}_repeat", 2)
-        outer_body = [f"{name}_inner"] + body + ([] if shared else [f"{name}_end"])
         nests.append({
             "name": name,
             "labels": labels,
@@ -332,6 +364,14 @@ def interrupted(run, nests):
             raise RuntimeError(f"entry {len(entries) + 1} not traced: {before} before the vector, {after} after it")
         entries.add(index - 1)
 
+    owner = {label: nest["name"] for nest in nests for label in nest["labels"]}
+    own = {nest["name"]: [] for nest in nests}
+    for index, (label, _) in enumerate(events):
+        if label in owner:
+            own[owner[label]].append(index)
+        elif label == "irq_vector" and events[index - 1][0] in owner:
+            own[owner[events[index - 1][0]]].append(index)
+
     checked = []
     covered = set()
     for nest in nests:
@@ -339,7 +379,8 @@ def interrupted(run, nests):
         for loop in loops.values():
             loop.update(starts=0, places=[])
         previous = None
-        for index, (label, cycles) in enumerate(events):
+        for index in own[nest["name"]]:
+            label, cycles = events[index]
             for kind, loop in loops.items():
                 if index in entries:
                     if label in loop["body"]:
@@ -359,7 +400,8 @@ def interrupted(run, nests):
                             covered.update(loop["places"])
                     loop["places"] = []
             previous = (label, index in entries)
-    return len(entries), checked, covered
+    run.interrupted = (len(entries), checked, covered)
+    return run.interrupted
 
 
 def check(run):
@@ -414,7 +456,11 @@ def report(run):
                          f"extra per back edge={extra / edges:.3f} "
                          f"exits={len(exit_gaps)} extra at exits={sum(exit_gaps) - len(exit_gaps)} "
                          f"predicted taken in buffer={len(skip_gaps)} extra={sum(skip_gaps) - len(skip_gaps)}")
-        entries, checked, _ = interrupted(run, nests)
+        try:
+            entries, checked, _ = getattr(run, "interrupted", None) or interrupted(run, nests)
+        except RuntimeError as error:
+            run.notes.append(f"interrupted nests: {error}")
+            return
         run.notes.append(f"entries={entries} interrupted exits={len(checked)} "
                          f"extra={sum(c for _, c, _ in checked) - len(checked)}")
 

@@ -837,7 +837,7 @@ interrupted:    lih i3, hi(0x00201000)
                 nop | lw r29, [r28+0x014]
                 movi r29, 1
                 mtc status, r29
-y0_0:           movi r14, 88 | movi r13, 0
+y0_0:           movi r14, 118 | movi r13, 0
 y0_repeat:      call tick
 y0_2:           nop
 y0_3:           nop
@@ -854,25 +854,12 @@ y0_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y0_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y0_end:         addi r8, r8, 1
 y0_outer_end:   nop
-y0_17:          nop
-y0_18:          nop
-y0_19:          nop
-y0_20:          nop
-y0_21:          nop
-y0_22:          nop
-y0_23:          nop
-y0_24:          nop
-y0_25:          nop
-y0_26:          nop
-y0_27:          nop
-y0_28:          nop
-y0_29:          nop
-y0_30:          nop
-y0_31:          nop
-y0_32:          nop
-y0_33:          addi r14, r14, -1
-y0_34:          bne r14, r20, y0_repeat
-y1_0:           movi r14, 88 | movi r13, 0
+y0_17:          movi r27, 30
+y0_spin:        addi r27, r27, -1
+y0_19:          bne r27, r20, y0_spin
+y0_20:          addi r14, r14, -1
+y0_21:          bne r14, r20, y0_repeat
+y1_0:           movi r14, 118 | movi r13, 0
 y1_repeat:      call tick
 y1_2:           nop
 y1_3:           nop
@@ -890,25 +877,12 @@ y1_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y1_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y1_end:         addi r8, r8, 1
 y1_outer_end:   nop
-y1_18:          nop
-y1_19:          nop
-y1_20:          nop
-y1_21:          nop
-y1_22:          nop
-y1_23:          nop
-y1_24:          nop
-y1_25:          nop
-y1_26:          nop
-y1_27:          nop
-y1_28:          nop
-y1_29:          nop
-y1_30:          nop
-y1_31:          nop
-y1_32:          nop
-y1_33:          nop
-y1_34:          addi r14, r14, -1
-y1_35:          bne r14, r20, y1_repeat
-y2_0:           movi r14, 88 | movi r13, 0
+y1_18:          movi r27, 29
+y1_spin:        addi r27, r27, -1
+y1_20:          bne r27, r20, y1_spin
+y1_21:          addi r14, r14, -1
+y1_22:          bne r14, r20, y1_repeat
+y2_0:           movi r14, 118 | movi r13, 0
 y2_repeat:      call tick
 y2_2:           nop
 y2_3:           nop
@@ -926,25 +900,12 @@ y2_b1:          addi r5, r5, 1
 y2_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y2_end:         addi r8, r8, 1
 y2_outer_end:   nop
-y2_18:          nop
-y2_19:          nop
-y2_20:          nop
-y2_21:          nop
-y2_22:          nop
-y2_23:          nop
-y2_24:          nop
-y2_25:          nop
-y2_26:          nop
-y2_27:          nop
-y2_28:          nop
-y2_29:          nop
-y2_30:          nop
-y2_31:          nop
-y2_32:          nop
-y2_33:          nop
-y2_34:          addi r14, r14, -1
-y2_35:          bne r14, r20, y2_repeat
-y3_0:           movi r14, 88 | movi r13, 0
+y2_18:          movi r27, 37
+y2_spin:        addi r27, r27, -1
+y2_20:          bne r27, r20, y2_spin
+y2_21:          addi r14, r14, -1
+y2_22:          bne r14, r20, y2_repeat
+y3_0:           movi r14, 118 | movi r13, 0
 y3_repeat:      call tick
 y3_2:           nop
 y3_3:           nop
@@ -960,25 +921,12 @@ y3_b1:          addi r5, r5, 1
 y3_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y3_end:         addi r8, r8, 1
 y3_outer_end:   nop
-y3_16:          nop
-y3_17:          nop
-y3_18:          nop
-y3_19:          nop
-y3_20:          nop
-y3_21:          nop
-y3_22:          nop
-y3_23:          nop
-y3_24:          nop
-y3_25:          nop
-y3_26:          nop
-y3_27:          nop
-y3_28:          nop
-y3_29:          nop
-y3_30:          nop
-y3_31:          nop
-y3_32:          addi r14, r14, -1
-y3_33:          bne r14, r20, y3_repeat
-y4_0:           movi r14, 88 | movi r13, 0
+y3_16:          movi r27, 37
+y3_spin:        addi r27, r27, -1
+y3_18:          bne r27, r20, y3_spin
+y3_19:          addi r14, r14, -1
+y3_20:          bne r14, r20, y3_repeat
+y4_0:           movi r14, 118 | movi r13, 0
 y4_repeat:      call tick
 y4_2:           nop
 y4_3:           nop
@@ -993,25 +941,12 @@ y4_inner:       loop0 5, y4_end
 y4_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y4_end:         addi r8, r8, 1
 y4_outer_end:   nop
-y4_15:          nop
-y4_16:          nop
-y4_17:          nop
-y4_18:          nop
-y4_19:          nop
-y4_20:          nop
-y4_21:          nop
-y4_22:          nop
-y4_23:          nop
-y4_24:          nop
-y4_25:          nop
-y4_26:          nop
-y4_27:          nop
-y4_28:          nop
-y4_29:          nop
-y4_30:          nop
-y4_31:          addi r14, r14, -1
-y4_32:          bne r14, r20, y4_repeat
-y5_0:           movi r14, 88 | movi r13, 0
+y4_15:          movi r27, 52
+y4_spin:        addi r27, r27, -1
+y4_17:          bne r27, r20, y4_spin
+y4_18:          addi r14, r14, -1
+y4_19:          bne r14, r20, y4_repeat
+y5_0:           movi r14, 118 | movi r13, 0
 y5_repeat:      call tick
 y5_2:           nop
 y5_3:           nop
@@ -1029,25 +964,12 @@ y5_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y5_b1:          addi r5, r5, 1
 y5_end:         addi r8, r8, 1
 y5_outer_end:   nop
-y5_18:          nop
-y5_19:          nop
-y5_20:          nop
-y5_21:          nop
-y5_22:          nop
-y5_23:          nop
-y5_24:          nop
-y5_25:          nop
-y5_26:          nop
-y5_27:          nop
-y5_28:          nop
-y5_29:          nop
-y5_30:          nop
-y5_31:          nop
-y5_32:          nop
-y5_33:          nop
-y5_34:          addi r14, r14, -1
-y5_35:          bne r14, r20, y5_repeat
-y6_0:           movi r14, 88 | movi r13, 0
+y5_18:          movi r27, 44
+y5_spin:        addi r27, r27, -1
+y5_20:          bne r27, r20, y5_spin
+y5_21:          addi r14, r14, -1
+y5_22:          bne r14, r20, y5_repeat
+y6_0:           movi r14, 118 | movi r13, 0
 y6_repeat:      call tick
 y6_2:           nop
 y6_3:           nop
@@ -1063,25 +985,12 @@ y6_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y6_b1:          addi r5, r5, 1
 y6_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y6_end:         nop
-y6_16:          nop
-y6_17:          nop
-y6_18:          nop
-y6_19:          nop
-y6_20:          nop
-y6_21:          nop
-y6_22:          nop
-y6_23:          nop
-y6_24:          nop
-y6_25:          nop
-y6_26:          nop
-y6_27:          nop
-y6_28:          nop
-y6_29:          nop
-y6_30:          nop
-y6_31:          nop
-y6_32:          addi r14, r14, -1
-y6_33:          bne r14, r20, y6_repeat
-y7_0:           movi r14, 88 | movi r13, 1
+y6_16:          movi r27, 39
+y6_spin:        addi r27, r27, -1
+y6_18:          bne r27, r20, y6_spin
+y6_19:          addi r14, r14, -1
+y6_20:          bne r14, r20, y6_repeat
+y7_0:           movi r14, 118 | movi r13, 1
 y7_repeat:      call tick
 y7_2:           nop
 y7_3:           nop
@@ -1101,25 +1010,12 @@ y7_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y7_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y7_end:         addi r8, r8, 1
 y7_outer_end:   nop
-y7_20:          nop
-y7_21:          nop
-y7_22:          nop
-y7_23:          nop
-y7_24:          nop
-y7_25:          nop
-y7_26:          nop
-y7_27:          nop
-y7_28:          nop
-y7_29:          nop
-y7_30:          nop
-y7_31:          nop
-y7_32:          nop
-y7_33:          nop
-y7_34:          nop
-y7_35:          nop
-y7_36:          addi r14, r14, -1
-y7_37:          bne r14, r20, y7_repeat
-y8_0:           movi r14, 88 | movi r13, 1
+y7_20:          movi r27, 29
+y7_spin:        addi r27, r27, -1
+y7_22:          bne r27, r20, y7_spin
+y7_23:          addi r14, r14, -1
+y7_24:          bne r14, r20, y7_repeat
+y8_0:           movi r14, 118 | movi r13, 1
 y8_repeat:      call tick
 y8_2:           nop
 y8_3:           nop
@@ -1135,25 +1031,12 @@ y8_b1:          addi r5, r5, 1
 y8_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y8_end:         addi r8, r8, 1
 y8_outer_end:   nop
-y8_16:          nop
-y8_17:          nop
-y8_18:          nop
-y8_19:          nop
-y8_20:          nop
-y8_21:          nop
-y8_22:          nop
-y8_23:          nop
-y8_24:          nop
-y8_25:          nop
-y8_26:          nop
-y8_27:          nop
-y8_28:          nop
-y8_29:          nop
-y8_30:          nop
-y8_31:          nop
-y8_32:          addi r14, r14, -1
-y8_33:          bne r14, r20, y8_repeat
-y9_0:           movi r14, 88 | movi r13, 0
+y8_16:          movi r27, 37
+y8_spin:        addi r27, r27, -1
+y8_18:          bne r27, r20, y8_spin
+y8_19:          addi r14, r14, -1
+y8_20:          bne r14, r20, y8_repeat
+y9_0:           movi r14, 118 | movi r13, 0
 y9_repeat:      call tick
 y9_2:           nop
 y9_3:           nop
@@ -1168,25 +1051,12 @@ y9_inner:       loop0 r10, y9_end
 y9_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y9_end:         addi r8, r8, 1
 y9_outer_end:   nop
-y9_15:          nop
-y9_16:          nop
-y9_17:          nop
-y9_18:          nop
-y9_19:          nop
-y9_20:          nop
-y9_21:          nop
-y9_22:          nop
-y9_23:          nop
-y9_24:          nop
-y9_25:          nop
-y9_26:          nop
-y9_27:          nop
-y9_28:          nop
-y9_29:          nop
-y9_30:          nop
-y9_31:          addi r14, r14, -1
-y9_32:          bne r14, r20, y9_repeat
-y10_0:          movi r14, 88 | movi r13, 1
+y9_15:          movi r27, 52
+y9_spin:        addi r27, r27, -1
+y9_17:          bne r27, r20, y9_spin
+y9_18:          addi r14, r14, -1
+y9_19:          bne r14, r20, y9_repeat
+y10_0:          movi r14, 118 | movi r13, 1
 y10_repeat:     call tick
 y10_2:          nop
 y10_3:          nop
@@ -1200,24 +1070,105 @@ y10_inner:      loop0 5, y10_end
 y10_b0:         addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y10_b1:         addi r5, r5, 1
 y10_end:        nop
-y10_14:         nop
-y10_15:         nop
-y10_16:         nop
-y10_17:         nop
-y10_18:         nop
-y10_19:         nop
-y10_20:         nop
-y10_21:         nop
-y10_22:         nop
-y10_23:         nop
-y10_24:         nop
-y10_25:         nop
-y10_26:         nop
-y10_27:         nop
-y10_28:         nop
-y10_29:         nop
-y10_30:         addi r14, r14, -1
-y10_31:         bne r14, r20, y10_repeat
+y10_14:         movi r27, 46
+y10_spin:       addi r27, r27, -1
+y10_16:         bne r27, r20, y10_spin
+y10_17:         addi r14, r14, -1
+y10_18:         bne r14, r20, y10_repeat
+y11_0:          movi r14, 118 | movi r13, 0
+y11_repeat:     call tick
+y11_2:          nop
+y11_3:          nop
+y11_4:          nop
+y11_5:          nop
+y11_6:          nop
+y11_7:          nop
+y11_8:          nop
+y11_9:          nop
+y11:            loop1 3, y11_outer_end
+y11_inner:      loop0 5, y11_end
+y11_b0:         addi r2, r2, 1 | j y11_b1
+y11_over:       addi r6, r6, 1
+y11_b1:         addi r7, r7, 1
+y11_end:        addi r8, r8, 1
+y11_outer_end:  nop
+y11_17:         movi r27, 45
+y11_spin:       addi r27, r27, -1
+y11_19:         bne r27, r20, y11_spin
+y11_20:         addi r14, r14, -1
+y11_21:         bne r14, r20, y11_repeat
+y12_0:          movi r14, 118 | movi r13, 1
+y12_repeat:     call tick
+y12_2:          nop
+y12_3:          nop
+y12_4:          nop
+y12_5:          nop
+y12_6:          nop
+y12_7:          nop
+y12_8:          movi r10, 5 | movi r11, 3
+y12_9:          nop
+y12:            loop1 r11, y12_outer_end
+y12_inner:      loop0 r10, y12_end
+y12_b0:         addi r2, r2, 1 | j y12_b1
+y12_over:       addi r6, r6, 1
+y12_b1:         addi r7, r7, 1
+y12_end:        addi r8, r8, 1
+y12_outer_end:  nop
+y12_17:         movi r27, 44
+y12_spin:       addi r27, r27, -1
+y12_19:         bne r27, r20, y12_spin
+y12_20:         addi r14, r14, -1
+y12_21:         bne r14, r20, y12_repeat
+y13_0:          movi r14, 118 | movi r13, 0
+y13_repeat:     call tick
+y13_2:          nop
+y13_3:          nop
+y13_4:          nop
+y13_5:          nop
+y13_6:          nop
+y13_7:          nop
+y13_8:          nop
+y13_9:          nop
+y13:            loop1 3, y13_outer_end
+y13_clear:      movi r9, 0 | movi r5, 3
+y13_inner:      loop0 5, y13_end
+y13_b0:         addi r9, r9, 1
+y13_b1:         seq r3, r9, r5
+y13_b2:         bne r3, r20, y13_b4
+y13_b3:         addi r6, r6, 1
+y13_b4:         addi r7, r7, 1
+y13_end:        addi r8, r8, 1
+y13_outer_end:  nop
+y13_20:         movi r27, 15
+y13_spin:       addi r27, r27, -1
+y13_22:         bne r27, r20, y13_spin
+y13_23:         addi r14, r14, -1
+y13_24:         bne r14, r20, y13_repeat
+y14_0:          movi r14, 118 | movi r13, 0
+y14_repeat:     call tick
+y14_2:          nop
+y14_3:          nop
+y14_4:          nop
+y14_5:          nop
+y14_6:          nop
+y14_7:          nop
+y14_8:          movi r10, 5 | movi r11, 3
+y14_9:          nop
+y14:            loop1 r11, y14_outer_end
+y14_clear:      movi r9, 0 | movi r5, 3
+y14_inner:      loop0 r10, y14_end
+y14_b0:         addi r9, r9, 1
+y14_b1:         seq r3, r9, r5
+y14_b2:         bne r3, r20, y14_b4
+y14_b3:         addi r6, r6, 1
+y14_b4:         addi r7, r7, 1
+y14_end:        addi r8, r8, 1
+y14_outer_end:  nop
+y14_20:         movi r27, 14
+y14_spin:       addi r27, r27, -1
+y14_22:         bne r27, r20, y14_spin
+y14_23:         addi r14, r14, -1
+y14_24:         bne r14, r20, y14_repeat
                 trap 31
 
 tick:           ret
