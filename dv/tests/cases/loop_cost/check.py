@@ -39,7 +39,7 @@ EXIT_CONFIGS += [("taken", wide, offset) for wide in (False, True) for offset in
 IRQ_INNER = 5
 IRQ_OUTER = 3
 IRQ_LEAD = 6        # nops before a nest, so the earliest entry lands ahead of its set-up
-IRQ_PAD = 16        # nops after the latest entry of the sweep, past its latency
+IRQ_PAD = 16        # cycles of spin after the latest entry of the sweep, past its latency
 IRQ_SOURCE = 32
 IRQ_BLOCK = 0x00201000   # interrupt registers of the core-local window
 
@@ -69,7 +69,7 @@ IRQ_CONFIGS = [
 
 def irq_span(shape, kind, shared):
     """Bundles from the first after the trigger to the outer exit, padding left out."""
-    size = {"jump": 2, "branch": 6}.get(shape, shape)
+    size = {"jump": 2, "branch": 6}.get(shape, shape)   # the branch nest clears its pass count in the outer body
     outer_pass = 1 + IRQ_INNER * size + (0 if shared else 1)
     return IRQ_LEAD + (1 if kind == "reg" else 0) + 1 + IRQ_OUTER * outer_pass + 1
 
