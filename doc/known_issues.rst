@@ -77,6 +77,10 @@ Verification:
   that a cache fill or a DMA burst was open in that exact cycle.
 - Read watchpoints and the stall counters of the real core are not exercised
   by any test.
+- The interrupted nests of ``loop_cost`` take one source (irq_i[0]) at one
+  priority, and no test preempts a handler inside a loop of its own.
+- Where an entry lands on the exit bundle itself, the exit retires after RETI
+  rather than after the last pass, and ``loop_cost`` does not time it.
 - The reference model does not hold cache contents. Tests invalidate only
   lines without dirty data and write DRAM from outside only where the core does
   not hold the line.

@@ -468,15 +468,15 @@ loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every 
                        register counts, with a branch that mispredicts in EX1
                        and with a jump in a buffered body, failing on any cycle
                        lost at a loop exit or at a jump after its first pass.
-                       Last, 15 nests with immediate and register counts,
+                       Last, 18 nests with immediate and register counts,
                        bodies of 1 to 4 bundles, with a jump or a branch
                        taken on one pass, shared ends and a handler with a
-                       loop nest of its own, each run once per delay of an
-                       irq_i pulse, so entries land on every bundle of every
-                       pass. An exit whose loop took an entry in its body
-                       must retire one cycle after the last pass, and every
-                       first, middle and last bundle of a first, middle and
-                       last pass needs such an exit
+                       loop nest of its own, three of them in DRAM, each run
+                       once per delay of an irq_i pulse, so entries land on
+                       every bundle of every pass. An exit whose loop took
+                       an entry in its body must retire one cycle after the
+                       last pass, and every first, middle and last bundle of
+                       a first, middle and last pass needs such an exit
 loop_counts            register counts of 1023, 1024 and 2000 in short, long
                        and outer loops, and MTC writes of LC0 and LC1 while
                        the loop runs, in mid-body and in the last bundle.

@@ -66,6 +66,14 @@ IRQ_CONFIGS = [
     ("branch", "reg", 0, False, False),
 ]
 
+# The same kind of nests placed in DRAM, run through the I-cache
+IRQ_DRAM_BASE = 0x80000800
+IRQ_DRAM_CONFIGS = [
+    (3, "imm", 2, False, False),
+    (4, "reg", 1, False, True),
+    (1, "imm", 3, False, False),
+]
+
 
 def irq_span(shape, kind, shared):
     """Bundles from the first after the trigger to the outer exit, padding left out."""
@@ -74,7 +82,7 @@ def irq_span(shape, kind, shared):
     return IRQ_LEAD + (1 if kind == "reg" else 0) + 1 + IRQ_OUTER * outer_pass + 1
 
 
-IRQ_DELAYS = max(irq_span(shape, kind, shared) for shape, kind, _, shared, _ in IRQ_CONFIGS) + 12
+IRQ_DELAYS = max(irq_span(shape, kind, shared) for shape, kind, _, shared, _ in IRQ_CONFIGS + IRQ_DRAM_CONFIGS) + 12
 IRQ_REPEATS = IRQ_DELAYS + 1
 
 
@@ -188,7 +196,7 @@ def program():
         inner, outer = ("r10", "r11") if kind == "reg" else (str(IRQ_INNER), str(IRQ_OUTER))
         branch = shape == "branch"
         step(f"movi r14, {IRQ_REPEATS} | movi r13, {int(handler_loop)}", 2)
-        step("call tick", 2, f"{name}_repeat")
+        step("call tick" if name.startswith("y") else "callr r12", 2, f"{name}_repeat")
         for _ in range(IRQ_LEAD):
             step("nop", 1)
         if kind == "reg":
@@ -250,9 +258,20 @@ def program():
     emit("mtc status, r29", 2)
     for index, config in enumerate(IRQ_CONFIGS):
         irq_nest(f"y{index}", *config)
-    emit("trap 31", 1)
+
+    # DRAM is out of reach of a CALL from the ITCM, so r12 holds the trigger
+    emit("lih i3, hi(tick)", 1)
+    emit("movi r12, i3:lo(tick)", 1)
+    emit(f"lih i3, hi(0x{IRQ_DRAM_BASE:08x})", 1)
+    emit(f"movi r28, i3:lo(0x{IRQ_DRAM_BASE:08x})", 1)
+    emit("jr r28", 2)
+    emit("ret", 2, "tick")
     lines.append("")
-    lines.append(f"{'tick:':<16}ret")
+    lines.append(f"        .org 0x{IRQ_DRAM_BASE:x}")
+    state["addr"] = IRQ_DRAM_BASE
+    for index, config in enumerate(IRQ_DRAM_CONFIGS):
+        irq_nest(f"z{index}", *config)
+    emit("trap 31", 1)
     state["exits"] = exits
     state["skips"] = skips
 
@@ -304,6 +323,12 @@ def watch_lines():
     for nest in nests:
         labels += nest["labels"]
     return "\n".join(f"watch @{label}" for label in labels) + "\n"
+
+
+def sweep_line():
+    """The irq_sweep command of test.mbx, one shot per repetition of every nest."""
+    shots = (len(IRQ_CONFIGS) + len(IRQ_DRAM_CONFIGS)) * IRQ_REPEATS
+    return f"irq_sweep @tick source={IRQ_SOURCE} delays={IRQ_DELAYS} count={shots}\n"
 
 
 def gaps(run):
@@ -468,4 +493,9 @@ def report(run):
 if __name__ == "__main__":
     import sys
 
-    print(watch_lines() if sys.argv[1:] == ["--watch"] else program()[0], end="")
+    if sys.argv[1:] == ["--watch"]:
+        print(watch_lines(), end="")
+    elif sys.argv[1:] == ["--sweep"]:
+        print(sweep_line(), end="")
+    else:
+        print(program()[0], end="")

@@ -1169,6 +1169,74 @@ y14_spin:       addi r27, r27, -1
 y14_22:         bne r27, r20, y14_spin
 y14_23:         addi r14, r14, -1
 y14_24:         bne r14, r20, y14_repeat
-                trap 31
-
+                lih i3, hi(tick)
+                movi r12, i3:lo(tick)
+                lih i3, hi(0x80000800)
+                movi r28, i3:lo(0x80000800)
+                jr r28
 tick:           ret
+
+        .org 0x80000800
+z0_0:           movi r14, 118 | movi r13, 0
+z0_repeat:      callr r12
+z0_2:           nop
+z0_3:           nop
+z0_4:           nop
+z0_5:           nop
+z0_6:           nop
+z0_7:           nop
+z0:             loop1 3, z0_outer_end
+z0_inner:       loop0 5, z0_end
+z0_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+z0_b1:          addi r5, r5, 1
+z0_b2:          addi r6, r6, 1 | addi r7, r7, 1
+z0_end:         addi r8, r8, 1
+z0_outer_end:   nop
+z0_15:          movi r27, 37
+z0_spin:        addi r27, r27, -1
+z0_17:          bne r27, r20, z0_spin
+z0_18:          addi r14, r14, -1
+z0_19:          bne r14, r20, z0_repeat
+z1_0:           movi r14, 118 | movi r13, 1
+z1_repeat:      callr r12
+z1_2:           nop
+z1_3:           nop
+z1_4:           nop
+z1_5:           nop
+z1_6:           nop
+z1_7:           nop
+z1_8:           movi r10, 5 | movi r11, 3
+z1:             loop1 r11, z1_outer_end
+z1_inner:       loop0 r10, z1_end
+z1_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+z1_b1:          addi r5, r5, 1
+z1_b2:          addi r6, r6, 1 | addi r7, r7, 1
+z1_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+z1_end:         addi r8, r8, 1
+z1_outer_end:   nop
+z1_17:          movi r27, 29
+z1_spin:        addi r27, r27, -1
+z1_19:          bne r27, r20, z1_spin
+z1_20:          addi r14, r14, -1
+z1_21:          bne r14, r20, z1_repeat
+z2_0:           movi r14, 118 | movi r13, 0
+z2_repeat:      callr r12
+z2_2:           nop
+z2_3:           nop
+z2_4:           nop
+z2_5:           nop
+z2_6:           nop
+z2_7:           nop
+z2_8:           nop
+z2_9:           nop
+z2:             loop1 3, z2_outer_end
+z2_inner:       loop0 5, z2_end
+z2_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+z2_end:         addi r8, r8, 1
+z2_outer_end:   nop
+z2_15:          movi r27, 52
+z2_spin:        addi r27, r27, -1
+z2_17:          bne r27, r20, z2_spin
+z2_18:          addi r14, r14, -1
+z2_19:          bne r14, r20, z2_repeat
+                trap 31
