@@ -765,8 +765,8 @@ call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
                                       edge, 0 at 144 loop exits
-loop_cost interrupted nests, seeds    0 extra cycles at 987 exits     no bubble at loop end
-1 and 2                               after 961 entries, every
+loop_cost interrupted nests, seeds    0 extra cycles at 1,757 exits   no bubble at loop end
+1 and 2                               after 2,124 entries, every
                                       place and pass covered
 loop_counts, seeds 1 and 2            0 at every exit with a known    no bubble where no repair
                                       count, 5 at the 3 exits of a    is listed
