@@ -476,7 +476,9 @@ loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every 
                        every bundle of every pass. An exit whose loop took
                        an entry in its body must retire one cycle after the
                        last pass, and every first, middle and last bundle of
-                       a first, middle and last pass needs such an exit
+                       a first, middle and last pass needs such an exit. The
+                       handler's nest is preempted by source 28 and must
+                       show such an exit for both of its loops
 loop_counts            register counts of 1023, 1024 and 2000 in short, long
                        and outer loops, and MTC writes of LC0 and LC1 while
                        the loop runs, in mid-body and in the last bundle.
@@ -765,8 +767,8 @@ call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
                                       edge, 0 at 144 loop exits
-loop_cost interrupted nests, seeds    0 extra cycles at 1,757 exits   no bubble at loop end
-1 and 2                               after 2,124 entries, every
+loop_cost interrupted nests, seeds    0 extra cycles at 2,869 exits   no bubble at loop end
+1 and 2                               after 2,714 entries, every
                                       place and pass covered
 loop_counts, seeds 1 and 2            0 at every exit with a known    no bubble where no repair
                                       count, 5 at the 3 exits of a    is listed

@@ -41,7 +41,10 @@ IRQ_OUTER = 3
 IRQ_LEAD = 6        # nops before a nest, so the earliest entry lands ahead of its set-up
 IRQ_PAD = 16        # cycles of spin after the latest entry of the sweep, past its latency
 IRQ_SOURCE = 32
+IRQ_URGENT = 28         # raised by the loop handler through IRQ_SET0, preempts it
 IRQ_BLOCK = 0x00201000   # interrupt registers of the core-local window
+IRQ_HANDLER_INNER = 3
+IRQ_HANDLER_OUTER = 2
 
 IRQ_BRANCH_PASS = 3   # the inner pass on which the branch of a branch body is taken
 
@@ -73,6 +76,44 @@ IRQ_DRAM_CONFIGS = [
     (4, "reg", 1, False, True),
     (1, "imm", 3, False, False),
 ]
+
+# Handler of source 32, every bundle labelled so that an entry of source 28 names
+# it. Source 28 is taken a fixed number of bundles after its store, so it always
+# preempts the same bundle of the handler's nest.
+HANDLER = [
+    ("irq_vector", "addi r21, r21, 1 | addi r22, r22, 3"),
+    ("irq_work", "add r23, r23, r21 | xor r24, r24, r22"),
+    ("irq_level", "mfc r25, ilevel"),
+    ("irq_choose", "bne r13, r20, irq_loop"),
+    ("irq_return", "reti"),
+    ("irq_loop", "mfc r15, ls0"),
+    ("irq_save_le0", "mfc r16, le0"),
+    ("irq_save_lc0", "mfc r17, lc0"),
+    ("irq_save_ls1", "mfc r18, ls1"),
+    ("irq_save_le1", "mfc r19, le1"),
+    ("irq_save_lc1", "mfc r26, lc1"),
+    ("irq_raise", "nop | sw r30, [r28+0x008]"),
+    ("irq_nest", f"loop1 {IRQ_HANDLER_OUTER}, irq_outer_end"),
+    ("irq_inner", f"loop0 {IRQ_HANDLER_INNER}, irq_inner_end"),
+    ("irq_b0", "addi r23, r23, 1 | addi r24, r24, 1"),
+    ("irq_inner_end", "addi r22, r22, 1"),
+    ("irq_outer_end", "mtc ls0, r15"),
+    ("irq_load_le0", "mtc le0, r16"),
+    ("irq_load_lc0", "mtc lc0, r17"),
+    ("irq_load_ls1", "mtc ls1, r18"),
+    ("irq_load_le1", "mtc le1, r19"),
+    ("irq_load_lc1", "mtc lc1, r26"),
+    ("irq_resume", "reti"),
+]
+HANDLER_NEST = {
+    "name": "handler",
+    "labels": [label for label, _ in HANDLER],
+    "loops": {
+        "inner": {"setup": "irq_inner", "body": ["irq_b0"], "exit": "irq_inner_end", "count": IRQ_HANDLER_INNER},
+        "outer": {"setup": "irq_nest", "body": ["irq_inner", "irq_b0", "irq_inner_end"], "exit": "irq_outer_end",
+                  "count": IRQ_HANDLER_OUTER},
+    },
+}
 
 
 def irq_span(shape, kind, shared):
@@ -184,7 +225,7 @@ def program():
 
     # Interrupted nests, each repeated once per delay of the sweep. Every bundle
     # gets a label, so every entry record names its bundle.
-    nests = []
+    nests = [HANDLER_NEST]
 
     def irq_nest(name, shape, kind, offset, shared, handler_loop):
         labels = []
@@ -250,9 +291,13 @@ def program():
             },
         })
 
+    # Source 32 at priority 1, source 28 at 0. r28 and r30 stay set for the handler.
     emit(f"lih i3, hi(0x{IRQ_BLOCK:08x})", 1, "interrupted")
     emit(f"movi r28, i3:lo(0x{IRQ_BLOCK:08x}) | movi r29, {1 << (IRQ_SOURCE - 32)}", 2)
-    emit("nop | sw r29, [r28+0x014]", 2)
+    emit(f"lih i3, 0x{(1 << IRQ_URGENT) >> 12:05x}", 1)
+    emit("movi r30, i3:0x000 | nop | sw r29, [r28+0x014]", 3)
+    emit("movi r29, 1 | nop | sw r30, [r28+0x010]", 3)
+    emit(f"nop | sw r29, [r28+0x{0x20 + 4 * (IRQ_SOURCE // 8):03x}]", 2)
     emit("nop | lw r29, [r28+0x014]", 2)
     emit("movi r29, 1", 1)
     emit("mtc status, r29", 2)
@@ -263,8 +308,8 @@ def program():
     emit("lih i3, hi(tick)", 1)
     emit("movi r12, i3:lo(tick)", 1)
     emit(f"lih i3, hi(0x{IRQ_DRAM_BASE:08x})", 1)
-    emit(f"movi r28, i3:lo(0x{IRQ_DRAM_BASE:08x})", 1)
-    emit("jr r28", 2)
+    emit(f"movi r29, i3:lo(0x{IRQ_DRAM_BASE:08x})", 1)
+    emit("jr r29", 2)
     emit("ret", 2, "tick")
     lines.append("")
     lines.append(f"        .org 0x{IRQ_DRAM_BASE:x}")
@@ -280,31 +325,16 @@ def program():
         "        .entry start",
         "start:          j main",
         "",
-        "; Handler of source 32. No other source is enabled, so it may run past the next vectors.",
-        "; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.",
+        "; Handler of source 28, which only the loop handler raises",
+        f"        .org 0x{16 * IRQ_URGENT:x}",
+        "irq_urgent:     addi r24, r24, 5 | xor r23, r23, r21",
+        "                reti",
+        "",
+        "; Handler of source 32. No other line source is enabled, so it may run past the next vectors.",
+        "; With r13 set it saves both loops, raises source 28, runs a nest of its own and restores",
+        "; the loops by MTC.",
         f"        .org 0x{16 * IRQ_SOURCE:x}",
-        "irq_vector:     addi r21, r21, 1 | addi r22, r22, 3",
-        "                add r23, r23, r21 | xor r24, r24, r22",
-        "                mfc r25, ilevel",
-        "                bne r13, r20, irq_loop",
-        "                reti",
-        "irq_loop:       mfc r15, ls0",
-        "                mfc r16, le0",
-        "                mfc r17, lc0",
-        "                mfc r18, ls1",
-        "                mfc r19, le1",
-        "                mfc r26, lc1",
-        "                loop1 2, irq_outer_end",
-        "                loop0 3, irq_inner_end",
-        "                addi r23, r23, 1 | addi r24, r24, 1",
-        "irq_inner_end:  addi r22, r22, 1",
-        "irq_outer_end:  mtc ls0, r15",
-        "                mtc le0, r16",
-        "                mtc lc0, r17",
-        "                mtc ls1, r18",
-        "                mtc le1, r19",
-        "                mtc lc1, r26",
-        "                reti",
+    ] + [f"{label + ':':<16}{text}" for label, text in HANDLER] + [
         "",
         "; Trap vector: spin once the program has ended",
         "        .org 0x400",
@@ -319,7 +349,7 @@ def program():
 def watch_lines():
     """The watch commands of test.mbx."""
     _, _, _, exits, skips, nests = program()
-    labels = list(exits) + list(skips) + ["irq_vector", "tick"]
+    labels = list(exits) + list(skips) + ["irq_urgent", "tick"]
     for nest in nests:
         labels += nest["labels"]
     return "\n".join(f"watch @{label}" for label in labels) + "\n"
@@ -355,9 +385,13 @@ def passes(number, count):
 
 
 def wanted(nests):
-    """Every place and pass that an entry must have landed on, with its exit checked."""
+    """Every place and pass that an entry must have landed on, with its exit checked.
+
+    The handler nest needs one checked exit of each loop only."""
     cases = set()
     for nest in nests:
+        if nest is HANDLER_NEST:
+            continue
         for kind, loop in nest["loops"].items():
             for label in loop["body"]:
                 for place in places(loop["body"], label):
@@ -379,14 +413,18 @@ def interrupted(run, nests):
     traced = {"tick"}
     for nest in nests:
         traced.update(nest["labels"])
+    handler = set(HANDLER_NEST["labels"]) | {"irq_urgent"}
     entries = set()
     for index, (label, _) in enumerate(events):
-        if label != "irq_vector":
+        if label not in ("irq_vector", "irq_urgent"):
             continue
         before = events[index - 1][0] if index > 0 else None
-        after = events[index + 1][0] if index + 1 < len(events) else None
+        after = index + 1
+        while label == "irq_vector" and after < len(events) and events[after][0] in handler:
+            after += 1
+        after = events[after][0] if after < len(events) else None
         if before not in traced or after != before:
-            raise RuntimeError(f"entry {len(entries) + 1} not traced: {before} before the vector, {after} after it")
+            raise RuntimeError(f"entry {len(entries) + 1} not traced: {before} before {label}, {after} after it")
         entries.add(index - 1)
 
     owner = {label: nest["name"] for nest in nests for label in nest["labels"]}
@@ -394,7 +432,7 @@ def interrupted(run, nests):
     for index, (label, _) in enumerate(events):
         if label in owner:
             own[owner[label]].append(index)
-        elif label == "irq_vector" and events[index - 1][0] in owner:
+        elif label == "irq_urgent" and events[index - 1][0] in owner:
             own[owner[events[index - 1][0]]].append(index)
 
     checked = []
@@ -465,6 +503,8 @@ def check(run):
             return False, (f"interrupted exit {label} retired after a gap of {cycles} cycles, expected 1 "
                            f"(entry at the {place} bundle of the {when} {kind} pass)")
     missed = sorted(wanted(nests) - covered)
+    missed += [("handler", kind, "any", "any") for kind in HANDLER_NEST["loops"]
+               if not any(case[:2] == ("handler", kind) for case in covered)]
     if missed:
         return False, "no interrupted exit checked after an entry at " + ", ".join(" ".join(m) for m in missed[:4])
     return True, ""

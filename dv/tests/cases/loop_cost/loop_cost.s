@@ -2,31 +2,38 @@
         .entry start
 start:          j main
 
-; Handler of source 32. No other source is enabled, so it may run past the next vectors.
-; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.
+; Handler of source 28, which only the loop handler raises
+        .org 0x1c0
+irq_urgent:     addi r24, r24, 5 | xor r23, r23, r21
+                reti
+
+; Handler of source 32. No other line source is enabled, so it may run past the next vectors.
+; With r13 set it saves both loops, raises source 28, runs a nest of its own and restores
+; the loops by MTC.
         .org 0x200
 irq_vector:     addi r21, r21, 1 | addi r22, r22, 3
-                add r23, r23, r21 | xor r24, r24, r22
-                mfc r25, ilevel
-                bne r13, r20, irq_loop
-                reti
+irq_work:       add r23, r23, r21 | xor r24, r24, r22
+irq_level:      mfc r25, ilevel
+irq_choose:     bne r13, r20, irq_loop
+irq_return:     reti
 irq_loop:       mfc r15, ls0
-                mfc r16, le0
-                mfc r17, lc0
-                mfc r18, ls1
-                mfc r19, le1
-                mfc r26, lc1
-                loop1 2, irq_outer_end
-                loop0 3, irq_inner_end
-                addi r23, r23, 1 | addi r24, r24, 1
+irq_save_le0:   mfc r16, le0
+irq_save_lc0:   mfc r17, lc0
+irq_save_ls1:   mfc r18, ls1
+irq_save_le1:   mfc r19, le1
+irq_save_lc1:   mfc r26, lc1
+irq_raise:      nop | sw r30, [r28+0x008]
+irq_nest:       loop1 2, irq_outer_end
+irq_inner:      loop0 3, irq_inner_end
+irq_b0:         addi r23, r23, 1 | addi r24, r24, 1
 irq_inner_end:  addi r22, r22, 1
 irq_outer_end:  mtc ls0, r15
-                mtc le0, r16
-                mtc lc0, r17
-                mtc ls1, r18
-                mtc le1, r19
-                mtc lc1, r26
-                reti
+irq_load_le0:   mtc le0, r16
+irq_load_lc0:   mtc lc0, r17
+irq_load_ls1:   mtc ls1, r18
+irq_load_le1:   mtc le1, r19
+irq_load_lc1:   mtc lc1, r26
+irq_resume:     reti
 
 ; Trap vector: spin once the program has ended
         .org 0x400
@@ -833,7 +840,10 @@ x35_outer_end:
                 nop
 interrupted:    lih i3, hi(0x00201000)
                 movi r28, i3:lo(0x00201000) | movi r29, 1
-                nop | sw r29, [r28+0x014]
+                lih i3, 0x10000
+                movi r30, i3:0x000 | nop | sw r29, [r28+0x014]
+                movi r29, 1 | nop | sw r30, [r28+0x010]
+                nop | sw r29, [r28+0x030]
                 nop | lw r29, [r28+0x014]
                 movi r29, 1
                 mtc status, r29
@@ -846,6 +856,7 @@ y0_5:           nop
 y0_6:           nop
 y0_7:           nop
 y0_8:           nop
+y0_9:           nop
 y0:             loop1 3, y0_outer_end
 y0_inner:       loop0 5, y0_end
 y0_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -854,11 +865,11 @@ y0_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y0_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y0_end:         addi r8, r8, 1
 y0_outer_end:   nop
-y0_17:          movi r27, 30
+y0_18:          movi r27, 30
 y0_spin:        addi r27, r27, -1
-y0_19:          bne r27, r20, y0_spin
-y0_20:          addi r14, r14, -1
-y0_21:          bne r14, r20, y0_repeat
+y0_20:          bne r27, r20, y0_spin
+y0_21:          addi r14, r14, -1
+y0_22:          bne r14, r20, y0_repeat
 y1_0:           movi r14, 118 | movi r13, 0
 y1_repeat:      call tick
 y1_2:           nop
@@ -1172,8 +1183,8 @@ y14_24:         bne r14, r20, y14_repeat
                 lih i3, hi(tick)
                 movi r12, i3:lo(tick)
                 lih i3, hi(0x80000800)
-                movi r28, i3:lo(0x80000800)
-                jr r28
+                movi r29, i3:lo(0x80000800)
+                jr r29
 tick:           ret
 
         .org 0x80000800
