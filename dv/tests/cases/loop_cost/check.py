@@ -38,15 +38,14 @@ EXIT_CONFIGS += [("taken", wide, offset) for wide in (False, True) for offset in
 # repetition of a nest.
 IRQ_INNER = 5
 IRQ_OUTER = 3
-IRQ_LEAD = 6        # nops before a nest, so the earliest entry lands ahead of its set-up
-IRQ_PAD = 16        # cycles of spin after the latest entry of the sweep, past its latency
+IRQ_LEAD = 6               # nops before a nest, so the earliest entry lands ahead of its set-up
+IRQ_PAD = 16               # cycles of spin after the latest entry of the sweep, past its latency
+IRQ_BRANCH_PASS = 3        # the inner pass on which the branch of a branch body is taken
 IRQ_SOURCE = 32
-IRQ_URGENT = 28         # raised by the loop handler through IRQ_SET0, preempts it
-IRQ_BLOCK = 0x00201000   # interrupt registers of the core-local window
+IRQ_URGENT = 28            # raised by the loop handler through IRQ_SET0, preempts it
+IRQ_BLOCK = 0x00201000     # interrupt registers of the core-local window
 IRQ_HANDLER_INNER = 3
 IRQ_HANDLER_OUTER = 2
-
-IRQ_BRANCH_PASS = 3   # the inner pass on which the branch of a branch body is taken
 
 # (body bundles, or a body with a jump over one bundle or with a branch taken on
 # one pass, count kind, word offset of the inner body start, both loops end
