@@ -477,8 +477,8 @@ loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every 
                        an entry in its body must retire one cycle after the
                        last pass, and every first, middle and last bundle of
                        a first, middle and last pass needs such an exit. The
-                       handler's nest is preempted by source 28 and must
-                       show such an exit for both of its loops
+                       loop handler's own nest is preempted by source 28 and
+                       must show such an exit for both of its loops
 loop_counts            register counts of 1023, 1024 and 2000 in short, long
                        and outer loops, and MTC writes of LC0 and LC1 while
                        the loop runs, in mid-body and in the last bundle.
@@ -770,10 +770,11 @@ loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble 
 loop_cost interrupted nests, seeds    0 extra cycles at 2,869 exits   no bubble at loop end
 1 and 2                               after 2,714 entries, every
                                       place and pass covered
-loop_counts, seeds 1 and 2            0 at every exit with a known    no bubble where no repair
-                                      count, 5 at the 3 exits of a    is listed
-                                      count left unknown and 5
-                                      after an MTC in the last bundle
+loop_counts, seeds 1 and 2            0 extra cycles at every exit    no bubble where no repair
+                                      with a known count, 5 at the 3  is listed
+                                      exits of a count left unknown
+                                      and 5 after an MTC in the last
+                                      bundle
 imdct and imdct_dram kernels          2,177 cycles                    none
 overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
 irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
