@@ -42,10 +42,8 @@ IRQ_LEAD = 6               # nops before a nest, so the earliest entry lands ahe
 IRQ_PAD = 16               # cycles of spin after the latest entry of the sweep, past its latency
 IRQ_BRANCH_PASS = 3        # the inner pass on which the branch of a branch body is taken
 IRQ_SOURCE = 32
-IRQ_URGENT = 28            # raised by the loop handler through IRQ_SET0, preempts it
+IRQ_NESTED = 28            # raised through IRQ_SET0 at priority 1, so source 32 preempts its handler
 IRQ_BLOCK = 0x00201000     # interrupt registers of the core-local window
-IRQ_HANDLER_INNER = 3
-IRQ_HANDLER_OUTER = 2
 
 # (body bundles, or a body with a jump over one bundle or with a branch taken on
 # one pass, count kind, word offset of the inner body start, both loops end
@@ -76,9 +74,9 @@ IRQ_DRAM_CONFIGS = [
     (1, "imm", 3, False, False),
 ]
 
-# Handler of source 32, every bundle labelled so that an entry of source 28 names
-# it. Source 28 is taken a fixed number of bundles after its store, so it always
-# preempts the same bundle of the handler's nest.
+# Handlers, every bundle labelled so that an entry names it. The handler of
+# source 32 runs a nest of its own where r13 is set. The handler of source 28
+# calls the trigger and runs a nest that the sweep then enters with source 32.
 HANDLER = [
     ("irq_vector", "addi r21, r21, 1 | addi r22, r22, 3"),
     ("irq_work", "add r23, r23, r21 | xor r24, r24, r22"),
@@ -91,9 +89,8 @@ HANDLER = [
     ("irq_save_ls1", "mfc r18, ls1"),
     ("irq_save_le1", "mfc r19, le1"),
     ("irq_save_lc1", "mfc r26, lc1"),
-    ("irq_raise", "nop | sw r30, [r28+0x008]"),
-    ("irq_nest", f"loop1 {IRQ_HANDLER_OUTER}, irq_outer_end"),
-    ("irq_inner", f"loop0 {IRQ_HANDLER_INNER}, irq_inner_end"),
+    ("irq_nest", "loop1 2, irq_outer_end"),
+    ("irq_inner", "loop0 3, irq_inner_end"),
     ("irq_b0", "addi r23, r23, 1 | addi r24, r24, 1"),
     ("irq_inner_end", "addi r22, r22, 1"),
     ("irq_outer_end", "mtc ls0, r15"),
@@ -104,15 +101,39 @@ HANDLER = [
     ("irq_load_lc1", "mtc lc1, r26"),
     ("irq_resume", "reti"),
 ]
-HANDLER_NEST = {
-    "name": "handler",
-    "labels": [label for label, _ in HANDLER],
+NESTED_BASE = 0x300
+NESTED = [
+    ("n_body", "mfc r15, ls0"),
+    ("n_save_le0", "mfc r16, le0"),
+    ("n_save_lc0", "mfc r17, lc0"),
+    ("n_save_ls1", "mfc r18, ls1"),
+    ("n_save_le1", "mfc r19, le1"),
+    ("n_save_lc1", "mfc r26, lc1"),
+    ("n_tick", "call tick"),
+] + [(f"n_lead{index}", "nop") for index in range(IRQ_LEAD)] + [
+    ("n_nest", f"loop1 {IRQ_OUTER}, n_outer_end"),
+    ("n_inner", f"loop0 {IRQ_INNER}, n_end"),
+] + [(f"n_b{index}", text) for index, (_, text) in enumerate(BODY[:3])] + [
+    ("n_end", "addi r8, r8, 1"),
+    ("n_outer_end", "mtc ls0, r15"),
+    ("n_load_le0", "mtc le0, r16"),
+    ("n_load_lc0", "mtc lc0, r17"),
+    ("n_load_ls1", "mtc ls1, r18"),
+    ("n_load_le1", "mtc le1, r19"),
+    ("n_load_lc1", "mtc lc1, r26"),
+    ("n_resume", "reti"),
+]
+NESTED_BODY = [f"n_b{index}" for index in range(3)]
+NESTED_NEST = {
+    "name": "nested",
+    "labels": [],    # filled by program() with the bundles that raise source 28
     "loops": {
-        "inner": {"setup": "irq_inner", "body": ["irq_b0"], "exit": "irq_inner_end", "count": IRQ_HANDLER_INNER},
-        "outer": {"setup": "irq_nest", "body": ["irq_inner", "irq_b0", "irq_inner_end"], "exit": "irq_outer_end",
-                  "count": IRQ_HANDLER_OUTER},
+        "inner": {"setup": "n_inner", "body": NESTED_BODY, "exit": "n_end", "count": IRQ_INNER},
+        "outer": {"setup": "n_nest", "body": ["n_inner"] + NESTED_BODY + ["n_end"],
+                  "exit": "n_outer_end", "count": IRQ_OUTER},
     },
 }
+NESTED_WAIT = 12   # labelled nops after the IRQ_SET0 store, where source 28 is taken
 
 
 def irq_span(shape, kind, shared):
@@ -123,6 +144,7 @@ def irq_span(shape, kind, shared):
 
 
 IRQ_DELAYS = max(irq_span(shape, kind, shared) for shape, kind, _, shared, _ in IRQ_CONFIGS + IRQ_DRAM_CONFIGS) + 12
+IRQ_NESTED_SPAN = 6 + 1 + irq_span(3, "imm", False)   # saves and trigger call before the nest
 IRQ_REPEATS = IRQ_DELAYS + 1
 
 
@@ -224,7 +246,7 @@ def program():
 
     # Interrupted nests, each repeated once per delay of the sweep. Every bundle
     # gets a label, so every entry record names its bundle.
-    nests = [HANDLER_NEST]
+    nests = [NESTED_NEST]
 
     def irq_nest(name, shape, kind, offset, shared, handler_loop):
         labels = []
@@ -290,13 +312,14 @@ def program():
             },
         })
 
-    # Source 32 at priority 1, source 28 at 0. r28 and r30 stay set for the handler.
+    # Source 32 at priority 0 and source 28 at 1. r28 and r30 stay set for the last part.
     emit(f"lih i3, hi(0x{IRQ_BLOCK:08x})", 1, "interrupted")
     emit(f"movi r28, i3:lo(0x{IRQ_BLOCK:08x}) | movi r29, {1 << (IRQ_SOURCE - 32)}", 2)
-    emit(f"lih i3, 0x{(1 << IRQ_URGENT) >> 12:05x}", 1)
+    emit(f"lih i3, 0x{(1 << IRQ_NESTED) >> 12:05x}", 1)
     emit("movi r30, i3:0x000 | nop | sw r29, [r28+0x014]", 3)
-    emit("movi r29, 1 | nop | sw r30, [r28+0x010]", 3)
-    emit(f"nop | sw r29, [r28+0x{0x20 + 4 * (IRQ_SOURCE // 8):03x}]", 2)
+    emit(f"lih i3, 0x{(1 << 4 * (IRQ_NESTED % 8)) >> 12:05x}", 1)
+    emit("movi r29, i3:0x000 | nop | sw r30, [r28+0x010]", 3)
+    emit(f"nop | sw r29, [r28+0x{0x20 + 4 * (IRQ_NESTED // 8):03x}]", 2)
     emit("nop | lw r29, [r28+0x014]", 2)
     emit("movi r29, 1", 1)
     emit("mtc status, r29", 2)
@@ -315,6 +338,23 @@ def program():
     state["addr"] = IRQ_DRAM_BASE
     for index, config in enumerate(IRQ_DRAM_CONFIGS):
         irq_nest(f"z{index}", *config)
+
+    # Source 28 raised by a store, once per delay of the sweep
+    labels = NESTED_NEST["labels"] = ["irq_nested"] + [label for label, _ in NESTED]
+
+    def step(text, words, label=""):
+        labels.append(label or f"n_{len(labels)}")
+        emit(text, words, labels[-1])
+
+    step(f"movi r14, {IRQ_REPEATS} | movi r13, 0", 2)
+    step("nop | sw r30, [r28+0x008]", 2, "n_repeat")
+    for _ in range(NESTED_WAIT):
+        step("nop", 1)
+    step(f"movi r27, {(IRQ_DELAYS - IRQ_NESTED_SPAN + IRQ_PAD + 1) // 2}", 1)
+    step("addi r27, r27, -1", 1, "n_spin")
+    step("bne r27, r20, n_spin", 2)
+    step("addi r14, r14, -1", 1)
+    step("bne r14, r20, n_repeat", 2)
     emit("trap 31", 1)
     state["exits"] = exits
     state["skips"] = skips
@@ -324,16 +364,17 @@ def program():
         "        .entry start",
         "start:          j main",
         "",
-        "; Handler of source 28, which only the loop handler raises",
-        f"        .org 0x{16 * IRQ_URGENT:x}",
-        "irq_urgent:     addi r24, r24, 5 | xor r23, r23, r21",
-        "                reti",
+        "; Handler of source 28",
+        f"        .org 0x{16 * IRQ_NESTED:x}",
+        "irq_nested:     j n_body",
         "",
         "; Handler of source 32. No other line source is enabled, so it may run past the next vectors.",
-        "; With r13 set it saves both loops, raises source 28, runs a nest of its own and restores",
-        "; the loops by MTC.",
+        "; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.",
         f"        .org 0x{16 * IRQ_SOURCE:x}",
     ] + [f"{label + ':':<16}{text}" for label, text in HANDLER] + [
+        "",
+        f"        .org 0x{NESTED_BASE:x}",
+    ] + [f"{label + ':':<16}{text}" for label, text in NESTED] + [
         "",
         "; Trap vector: spin once the program has ended",
         "        .org 0x400",
@@ -348,7 +389,7 @@ def program():
 def watch_lines():
     """The watch commands of test.mbx."""
     _, _, _, exits, skips, nests = program()
-    labels = list(exits) + list(skips) + ["irq_urgent", "tick"]
+    labels = list(exits) + list(skips) + [label for label, _ in HANDLER] + ["tick"]
     for nest in nests:
         labels += nest["labels"]
     return "\n".join(f"watch @{label}" for label in labels) + "\n"
@@ -356,7 +397,7 @@ def watch_lines():
 
 def sweep_line():
     """The irq_sweep command of test.mbx, one shot per repetition of every nest."""
-    shots = (len(IRQ_CONFIGS) + len(IRQ_DRAM_CONFIGS)) * IRQ_REPEATS
+    shots = (len(IRQ_CONFIGS) + len(IRQ_DRAM_CONFIGS) + 1) * IRQ_REPEATS
     return f"irq_sweep @tick source={IRQ_SOURCE} delays={IRQ_DELAYS} count={shots}\n"
 
 
@@ -384,13 +425,9 @@ def passes(number, count):
 
 
 def wanted(nests):
-    """Every place and pass that an entry must have landed on, with its exit checked.
-
-    The handler nest needs one checked exit of each loop only."""
+    """Every place and pass that an entry must have landed on, with its exit checked."""
     cases = set()
     for nest in nests:
-        if nest is HANDLER_NEST:
-            continue
         for kind, loop in nest["loops"].items():
             for label in loop["body"]:
                 for place in places(loop["body"], label):
@@ -412,14 +449,15 @@ def interrupted(run, nests):
     traced = {"tick"}
     for nest in nests:
         traced.update(nest["labels"])
-    handler = set(HANDLER_NEST["labels"]) | {"irq_urgent"}
+    handler = {label for label, _ in HANDLER}
+    inside = {"irq_vector": handler, "irq_nested": handler | {label for label, _ in NESTED} | {"irq_nested", "tick"}}
     entries = set()
     for index, (label, _) in enumerate(events):
-        if label not in ("irq_vector", "irq_urgent"):
+        if label not in inside:
             continue
         before = events[index - 1][0] if index > 0 else None
         after = index + 1
-        while label == "irq_vector" and after < len(events) and events[after][0] in handler:
+        while after < len(events) and events[after][0] in inside[label]:
             after += 1
         after = events[after][0] if after < len(events) else None
         if before not in traced or after != before:
@@ -431,7 +469,7 @@ def interrupted(run, nests):
     for index, (label, _) in enumerate(events):
         if label in owner:
             own[owner[label]].append(index)
-        elif label == "irq_urgent" and events[index - 1][0] in owner:
+        elif label in inside and events[index - 1][0] in owner:
             own[owner[events[index - 1][0]]].append(index)
 
     checked = []
@@ -502,8 +540,6 @@ def check(run):
             return False, (f"interrupted exit {label} retired after a gap of {cycles} cycles, expected 1 "
                            f"(entry at the {place} bundle of the {when} {kind} pass)")
     missed = sorted(wanted(nests) - covered)
-    missed += [("handler", kind, "any", "any") for kind in HANDLER_NEST["loops"]
-               if not any(case[:2] == ("handler", kind) for case in covered)]
     if missed:
         return False, "no interrupted exit checked after an entry at " + ", ".join(" ".join(m) for m in missed[:4])
     return True, ""

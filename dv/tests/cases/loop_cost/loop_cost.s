@@ -2,14 +2,12 @@
         .entry start
 start:          j main
 
-; Handler of source 28, which only the loop handler raises
+; Handler of source 28
         .org 0x1c0
-irq_urgent:     addi r24, r24, 5 | xor r23, r23, r21
-                reti
+irq_nested:     j n_body
 
 ; Handler of source 32. No other line source is enabled, so it may run past the next vectors.
-; With r13 set it saves both loops, raises source 28, runs a nest of its own and restores
-; the loops by MTC.
+; With r13 set it saves both loops, runs a nest of its own and restores them by MTC.
         .org 0x200
 irq_vector:     addi r21, r21, 1 | addi r22, r22, 3
 irq_work:       add r23, r23, r21 | xor r24, r24, r22
@@ -22,7 +20,6 @@ irq_save_lc0:   mfc r17, lc0
 irq_save_ls1:   mfc r18, ls1
 irq_save_le1:   mfc r19, le1
 irq_save_lc1:   mfc r26, lc1
-irq_raise:      nop | sw r30, [r28+0x008]
 irq_nest:       loop1 2, irq_outer_end
 irq_inner:      loop0 3, irq_inner_end
 irq_b0:         addi r23, r23, 1 | addi r24, r24, 1
@@ -34,6 +31,34 @@ irq_load_ls1:   mtc ls1, r18
 irq_load_le1:   mtc le1, r19
 irq_load_lc1:   mtc lc1, r26
 irq_resume:     reti
+
+        .org 0x300
+n_body:         mfc r15, ls0
+n_save_le0:     mfc r16, le0
+n_save_lc0:     mfc r17, lc0
+n_save_ls1:     mfc r18, ls1
+n_save_le1:     mfc r19, le1
+n_save_lc1:     mfc r26, lc1
+n_tick:         call tick
+n_lead0:        nop
+n_lead1:        nop
+n_lead2:        nop
+n_lead3:        nop
+n_lead4:        nop
+n_lead5:        nop
+n_nest:         loop1 3, n_outer_end
+n_inner:        loop0 5, n_end
+n_b0:           addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
+n_b1:           addi r5, r5, 1
+n_b2:           addi r6, r6, 1 | addi r7, r7, 1
+n_end:          addi r8, r8, 1
+n_outer_end:    mtc ls0, r15
+n_load_le0:     mtc le0, r16
+n_load_lc0:     mtc lc0, r17
+n_load_ls1:     mtc ls1, r18
+n_load_le1:     mtc le1, r19
+n_load_lc1:     mtc lc1, r26
+n_resume:       reti
 
 ; Trap vector: spin once the program has ended
         .org 0x400
@@ -842,8 +867,9 @@ interrupted:    lih i3, hi(0x00201000)
                 movi r28, i3:lo(0x00201000) | movi r29, 1
                 lih i3, 0x10000
                 movi r30, i3:0x000 | nop | sw r29, [r28+0x014]
-                movi r29, 1 | nop | sw r30, [r28+0x010]
-                nop | sw r29, [r28+0x030]
+                lih i3, 0x00010
+                movi r29, i3:0x000 | nop | sw r30, [r28+0x010]
+                nop | sw r29, [r28+0x02c]
                 nop | lw r29, [r28+0x014]
                 movi r29, 1
                 mtc status, r29
@@ -856,7 +882,6 @@ y0_5:           nop
 y0_6:           nop
 y0_7:           nop
 y0_8:           nop
-y0_9:           nop
 y0:             loop1 3, y0_outer_end
 y0_inner:       loop0 5, y0_end
 y0_b0:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
@@ -865,11 +890,11 @@ y0_b2:          addi r6, r6, 1 | addi r7, r7, 1
 y0_b3:          addi r2, r2, 1 | addi r3, r3, 1 | addi r4, r4, 1
 y0_end:         addi r8, r8, 1
 y0_outer_end:   nop
-y0_18:          movi r27, 30
+y0_17:          movi r27, 30
 y0_spin:        addi r27, r27, -1
-y0_20:          bne r27, r20, y0_spin
-y0_21:          addi r14, r14, -1
-y0_22:          bne r14, r20, y0_repeat
+y0_19:          bne r27, r20, y0_spin
+y0_20:          addi r14, r14, -1
+y0_21:          bne r14, r20, y0_repeat
 y1_0:           movi r14, 118 | movi r13, 0
 y1_repeat:      call tick
 y1_2:           nop
@@ -1250,4 +1275,23 @@ z2_spin:        addi r27, r27, -1
 z2_17:          bne r27, r20, z2_spin
 z2_18:          addi r14, r14, -1
 z2_19:          bne r14, r20, z2_repeat
+n_27:           movi r14, 118 | movi r13, 0
+n_repeat:       nop | sw r30, [r28+0x008]
+n_29:           nop
+n_30:           nop
+n_31:           nop
+n_32:           nop
+n_33:           nop
+n_34:           nop
+n_35:           nop
+n_36:           nop
+n_37:           nop
+n_38:           nop
+n_39:           nop
+n_40:           nop
+n_41:           movi r27, 34
+n_spin:         addi r27, r27, -1
+n_43:           bne r27, r20, n_spin
+n_44:           addi r14, r14, -1
+n_45:           bne r14, r20, n_repeat
                 trap 31
