@@ -440,9 +440,10 @@ def wanted(nests):
 def interrupted(run, nests):
     """Exit gaps of the loops that took an entry in their body, and the places covered.
 
-    Every bundle of the nests, the trigger and the vector are watched, so the
-    GAP line before the vector's is the entry record, and the next one after
-    it is the same bundle retiring after RETI."""
+    Every bundle of the nests and handlers and the trigger are watched, so the
+    GAP line before a vector's is the entry record, and the first one after the
+    handler is the same bundle retiring after RETI. Where that bundle is itself
+    a vector, it is not taken for a second entry."""
     names = {address: label for label, address in run.symbols.items()}
     events = [(names.get(int(pc, 16)), int(cycles))
               for pc, cycles in re.findall(r"^GAP pc=([0-9a-f]+) cycles=(\d+)", run.log, re.M)]
@@ -452,13 +453,15 @@ def interrupted(run, nests):
     handler = {label for label, _ in HANDLER}
     inside = {"irq_vector": handler, "irq_nested": handler | {label for label, _ in NESTED} | {"irq_nested", "tick"}}
     entries = set()
+    resumed = set()
     for index, (label, _) in enumerate(events):
-        if label not in inside:
+        if label not in inside or index in resumed:
             continue
         before = events[index - 1][0] if index > 0 else None
         after = index + 1
         while after < len(events) and events[after][0] in inside[label]:
             after += 1
+        resumed.add(after)
         after = events[after][0] if after < len(events) else None
         if before not in traced or after != before:
             raise RuntimeError(f"entry {len(entries) + 1} not traced: {before} before {label}, {after} after it")
