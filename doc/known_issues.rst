@@ -77,10 +77,8 @@ Verification:
   that a cache fill or a DMA burst was open in that exact cycle.
 - Read watchpoints and the stall counters of the real core are not exercised
   by any test.
-- In ``loop_cost`` the loop handler raises source 28 by a store to IRQ_SET0,
-  and that entry always preempts the same bundle of the handler's own nest
-  (the second inner pass of the first outer pass). Other places of a handler
-  loop are not preempted by any test.
+- In ``loop_cost`` only one pair of levels nests (source 32 preempting the
+  handler of source 28), and every entry comes from irq_i[0] or IRQ_SET0.
 - Where an entry lands on the exit bundle itself, the exit retires after RETI
   rather than after the last pass, and ``loop_cost`` does not time it.
 - The reference model does not hold cache contents. Tests invalidate only

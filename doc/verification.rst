@@ -476,9 +476,9 @@ loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every 
                        every bundle of every pass. An exit whose loop took
                        an entry in its body must retire one cycle after the
                        last pass, and every first, middle and last bundle of
-                       a first, middle and last pass needs such an exit. The
-                       loop handler's own nest is preempted by source 28 and
-                       must show such an exit for both of its loops
+                       a first, middle and last pass needs such an exit.
+                       The same holds for a nest in the handler of source
+                       28, which the sweep preempts with source 32
 loop_counts            register counts of 1023, 1024 and 2000 in short, long
                        and outer loops, and MTC writes of LC0 and LC1 while
                        the loop runs, in mid-body and in the last bundle.
