@@ -767,8 +767,8 @@ call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
                                       edge, 0 at 144 loop exits
-loop_cost interrupted nests, seeds    0 extra cycles at 2,869 exits   no bubble at loop end
-1 and 2                               after 2,714 entries, every
+loop_cost interrupted nests, seeds    0 extra cycles at 1,785 exits   no bubble at loop end
+1 and 2                               after 2,360 entries, every
                                       place and pass covered
 loop_counts, seeds 1 and 2            0 extra cycles at every exit    no bubble where no repair
                                       with a known count, 5 at the 3  is listed

@@ -107,7 +107,7 @@ Measured with the commands named, on the RTL as it stands.
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 144 exits | `make test TEST=loop_cost` |
-| loop exit after an interrupt in mid-body and RETI | no bubble | 0 cycles at 2,869 exits after 2,714 entries | `make test TEST=loop_cost` |
+| loop exit after an interrupt in mid-body and RETI | no bubble | 0 cycles at 1,785 exits after 2,360 entries | `make test TEST=loop_cost` |
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
