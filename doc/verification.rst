@@ -745,10 +745,10 @@ After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch unit test
 and the loop tests passed, and the known-failure list is empty.
 The interrupted nests of loop_cost and the loop_counts test were added later
 and run with ``make test TEST=loop_cost`` and ``make test TEST=loop_counts``.
-A register count of 1024 was repaired at the exits of the 12-bundle body and of
-the outer loop, but not at those of the 1-bundle and 4-bundle bodies. Fetch
-keeps the count less the back edges it predicted before the count arrived
-(Fetch microarchitecture, Register counts), and that fits in ten bits there.
+A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
+bodies, because fetch keeps the count less the back edges it predicted before
+the count arrived (Fetch microarchitecture, Register counts), and that fits in
+ten bits there. The test gives the extra cycles of every exit in its notes.
 
 ====================================  ==============================  ============================
 Measurement                           Result                          Target
@@ -771,10 +771,10 @@ loop_cost interrupted nests, seeds    0 extra cycles at 1,785 exits   no bubble 
 1 and 2                               after 2,360 entries, every
                                       place and pass covered
 loop_counts, seeds 1 and 2            0 extra cycles at every exit    no bubble where no repair
-                                      with a known count, 5 at the 3  is listed
-                                      exits of a count left unknown
-                                      and 5 after an MTC in the last
-                                      bundle
+                                      checked, 5 at the exits of      is listed
+                                      counts of 1024 and 2000 that
+                                      fetch left unknown and after
+                                      an MTC in the last bundle
 imdct and imdct_dram kernels          2,177 cycles                    none
 overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
 irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
