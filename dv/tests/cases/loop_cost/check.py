@@ -1,3 +1,4 @@
+import os
 import re
 
 INNER = 6
@@ -360,6 +361,7 @@ def program():
     state["skips"] = skips
 
     head = [
+        "; Written by check.py in this folder (python3 check.py > loop_cost.s)",
         "        .org 0",
         "        .entry start",
         "start:          j main",
@@ -507,8 +509,24 @@ def interrupted(run, nests):
     return run.interrupted
 
 
+def stale():
+    """Name of the first committed file that differs from what this script writes, or None."""
+    folder = os.path.dirname(os.path.abspath(__file__))
+    with open(os.path.join(folder, "loop_cost.s")) as file:
+        if file.read() != program()[0]:
+            return "loop_cost.s"
+    with open(os.path.join(folder, "test.mbx")) as file:
+        script = [line for line in file.read().splitlines() if line.startswith(("watch ", "irq_sweep "))]
+    if script != (sweep_line() + watch_lines()).splitlines() and script != (watch_lines() + sweep_line()).splitlines():
+        return "test.mbx"
+    return None
+
+
 def check(run):
     _, bundles, edges, exits, skips, nests = program()
+    old = stale()
+    if old:
+        return False, f"{old} differs from what check.py writes, run check.py again"
     if "cycles" not in run.measure:
         return False, "no kernel window measured"
     if run.measure["bundles"] != bundles:
