@@ -94,6 +94,14 @@ The model applies them after the retire record of the same cycle.
   while the core is halted.
   index and value. Control register writes keep only the bits that an MTC
   keeps.
+- irq (mz_irq_trace_t) gives in inputs the edge inputs of sources 16 to 31
+  (bit n is source 16 + n) in every cycle, including cycles with no record.
+  Bit n shows the value that mz_irq sampled at the end of the cycle whose
+  retire record it comes with. Where bit n reads 1 and read 0 in the cycle
+  before, source 16 + n becomes pending after the retire record of the cycle,
+  so a bundle in that record did not see it pending and the next bundle did.
+  mz_irq starts from zero after a core reset, so the first cycle after the
+  reset compares against 0.
 
 Address map
 -----------

@@ -463,6 +463,7 @@ module mz_dsp
       trace_o.itcm_write <= itcm_write;
       trace_o.mpu <= mpu_trace;
       trace_o.dbg <= dbg_trace;
+      trace_o.irq.inputs <= {internal_irq, dma_irq};
     end
   end
 

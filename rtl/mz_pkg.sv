@@ -922,12 +922,18 @@ package mz_pkg;
     word_t                 data;
   } mz_dbg_trace_t;
 
+  // INTERRUPT EDGE TRACE
+  typedef struct packed {
+    logic [15:0] inputs;            // edge inputs of sources 31:16 as mz_irq samples them
+  } mz_irq_trace_t;
+
   typedef struct packed {
     mz_retire_t     retire;
     mz_dtcm_write_t sys_write;
     mz_itcm_write_t itcm_write;
     mz_mpu_trace_t  mpu;
     mz_dbg_trace_t  dbg;
+    mz_irq_trace_t  irq;
   } mz_trace_t;
 
   // DMA
