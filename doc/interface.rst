@@ -77,9 +77,10 @@ traps, and for every interrupt entry.
 Trace events
 ~~~~~~~~~~~~
 
-Two more fields of trace_o report state changes that no bundle makes. Each is
-valid for one cycle and passes the same output register as the retire record.
-The model applies them after the retire record of the same cycle.
+Three more fields of trace_o report state changes that no bundle makes. They
+pass the same output register as the retire record, and the model applies them
+after the retire record of the same cycle. An mpu or dbg event is valid for one
+cycle, and irq is given in every cycle.
 
 - mpu (mz_mpu_trace_t) has three write slots, in the order core write, host
   lane 0, host lane 1. A slot gives the block offset and the value stored,
@@ -401,7 +402,7 @@ Source    Origin                      Kind     Cleared by
 ========  ==========================  =======  ===================================
 0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
 16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
-24        debug unit                  edge     entry, or W1C to IRQ_PENDING0
+24        debug unit, DCTRL.IRQ       edge     entry, or W1C to IRQ_PENDING0
 25        performance counter         edge     entry, or W1C to IRQ_PENDING0
           overflow
 26        D-cache imprecise bus       edge     entry, or W1C to IRQ_PENDING0
@@ -418,6 +419,14 @@ follows its irq_i bit one cycle later. An edge source becomes pending one cycle
 after a rising edge of its input or a W1S to IRQ_SET0, and stays pending until
 it is cleared. Where a set and a clear of one edge source meet in a cycle, it
 stays pending.
+
+Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), which gives
+a run-mode monitor on the core a way to be called without halting it. Source 27
+is raised once for every mailbox command that ends, in the cycle CMD_STATUS.DONE
+rises, whatever ERR holds. A refused CMD write ends no command and raises
+nothing. Both units drive a one-cycle pulse from a flop, so each event is one
+edge. An event that meets a core reset is lost with the rest of the interrupt
+state.
 
 A unit whose output stays high until software clears it (the performance
 counter overflow, for example) gives one edge per rising of the output. Its
@@ -445,10 +454,12 @@ or STORE_UNMAPPED. A write to a read-only register or bit is dropped. The
 registers are in the core reset domain.
 
 A store to these registers takes effect when it leaves the store buffer, after
-the bundle has committed. A handler that clears its source must therefore load
-any core-local register before RETI, because that load waits for the store
-buffer to drain. Otherwise the source can still be pending when RETI lowers
-the level, and it is taken a second time.
+the bundle has committed. RETI does not issue until every older bundle has
+committed and the store buffer is empty, so a handler that clears its source
+with a store (to IRQ_PENDING0, A2D_PENDING or a unit's own register) and then
+returns at once is not entered again for the same event. A store in the RETI
+bundle itself is not ordered this way, because it enters the store buffer when
+RETI commits.
 
 Core control
 ~~~~~~~~~~~~
@@ -485,7 +496,7 @@ in the debug unit note.
 ======  ===========  =============================================================
 Offset  Name         Use
 ======  ===========  =============================================================
-0x000   DCTRL        HALT, RESUME, STEP, BKPT_EN
+0x000   DCTRL        HALT, RESUME, STEP, IRQ, BKPT_EN
 0x004   DSTATUS      HALTED, RUNNING, MEM_ERR, CAUSE of the last halt
 0x008   DPC          next PC of a halted core
 0x010   REGSEL       core register number for REGDATA
@@ -593,6 +604,13 @@ two pending sources                           the lower priority number is taken
                                               equal priorities the lower source number
 a more urgent source arriving while a less    the less urgent one may be entered first, and
 urgent one is being chosen                    the more urgent one then preempts it
+RETI and older stores to the core-local       RETI waits at issue until the store buffer is
+block                                         empty, so the stores take effect first
+RETI with no running level                    traps ILLEGAL with slot 2
+an interrupt while RETI waits at issue        the interrupt is taken if it is more urgent than
+                                              the running level, and RETI runs again after it
+DCTRL.IRQ written while the core is halted    source 24 becomes pending and is taken after
+                                              RESUME
 an interrupt and a debugger halt or           the interrupt is taken first, and no interrupt is
 breakpoint at one bundle boundary             taken while the core is halted or stepping
 MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the

@@ -526,7 +526,8 @@ Bits     Field     Meaning
 ====  ================  ========================================  ============
 Code  Name              Event                                      FADDR
 ====  ================  ========================================  ============
-1     ILLEGAL           illegal bundle                              bundle PC
+1     ILLEGAL           illegal bundle, or RETI with no running    bundle PC
+                        level (slot 2)
 2     FETCH_REGION      a bundle word in an ITCM region that is   word address
                         not LIVE
 3     FETCH_UNMAPPED    a bundle word outside ITCM and DRAM       word address
@@ -589,9 +590,17 @@ with no software prologue.
 The level stack has one entry per priority, and a preempting request is always
 more urgent than the running one, so at most eight levels are running. RETI
 pops the top level. It sets PC and STATUS to the values pushed at its entry
-and the running level to the next less urgent running level, or 8. RETI with no
-handler running changes nothing and continues at its fall-through address. RETI
-is a transfer, so its bundle takes no loop back edge.
+and the running level to the next less urgent running level, or 8. RETI is a
+transfer, so its bundle takes no loop back edge.
+
+RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
+an operation cause of slot 2, after PRIVILEGE, so a fault of slot 1 wins and
+an illegal encoding (slot 0) stays distinct.
+
+RETI issues only when every older bundle has committed and the store buffer is
+empty. A store of an earlier bundle to a core-local register has then taken
+effect, so a handler that clears its own pending source and returns in the
+next bundle is not entered again for the same event.
 
 STATUS.IE masks interrupt entry only. It does not stop a source from becoming
 pending and does not affect WFI.

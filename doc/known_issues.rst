@@ -9,20 +9,10 @@ failure must match, so they run on every ``make test`` without failing it.
 Missing or incomplete features
 ------------------------------
 
-- Interrupt sources 24 (debug unit) and 27 (command sequencer) have no event
-  driving them, and software raises them only through IRQ_SET0. The sequencer
-  source was wired to CMD_STATUS.DONE and taken out again, because the
-  lockstep model does not follow the edge and every test that reads
-  IRQ_PENDING0 after a boot commit then mismatched.
 - The DMA channel sources (16 to 23) and the D-cache bus error (26) reach the
   interrupt controller, but the lockstep model does not follow their edges, so
   the lockstep tests keep them disabled and poll STATUS and DC_ERR instead.
   They are exercised in ``test-irq`` and ``test-dma`` only.
-- RETI with no running level continues at its fall-through address instead of
-  trapping, so a stray RETI goes unnoticed.
-- A handler that clears its source with a store must load a core-local register
-  before RETI, or the source is taken again. The hardware does not order the
-  store against RETI.
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an

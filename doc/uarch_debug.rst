@@ -73,7 +73,8 @@ zero.
 ==========  ===========  ====  ===============================================================
 Offset      Name         RW    Contents
 ==========  ===========  ====  ===============================================================
-0x000       DCTRL        RW    bit 0 HALT, 1 RESUME, 2 STEP (write 1, read 0), bit 8 BKPT_EN
+0x000       DCTRL        RW    bit 0 HALT, 1 RESUME, 2 STEP, 3 IRQ (write 1, read 0), bit 8
+                               BKPT_EN
 0x004       DSTATUS      R     bit 0 HALTED, 1 RUNNING, 2 MEM_ERR (W1C), bits 6:4 CAUSE
 0x008       DPC          RW    next PC of a halted core, bits 1:0 zero
 0x010       REGSEL       RW    bits 7:0 register: 0 to 31 r0 to r31, 32 to 35 i0 to i3,
@@ -107,6 +108,17 @@ MEM_DATA holds PREADY low until the system port answers. An address outside
 the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is
 not LOADING), get PSLVERR and set DSTATUS.MEM_ERR, which a write of 1 to bit 2
 of DSTATUS clears. MEM_ADDR increments after every access, failed or not.
+
+Monitor interrupt
+-----------------
+
+A write of 1 to DCTRL.IRQ raises interrupt source 24 of the core without
+halting it, for a debug monitor that runs as an interrupt handler. The bit is
+a flop that is set by the write and cleared in the next cycle, and it drives
+``irq_o``. APB needs two cycles per transfer, so two writes always give two
+edges. The bit is independent of HALT, RESUME and STEP in the same write. A
+write while the core is halted makes the source pending, and it is taken after
+RESUME like any other pending source.
 
 Performance counters
 --------------------
@@ -176,5 +188,6 @@ core_o          out    mz_dbg_req_t          run control, breakpoints, register 
 core_i          in     mz_dbg_rsp_t          halted, events, register data, counter events
 cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
 perf_irq_o      out    logic                 counter overflow interrupt, level
+irq_o           out    logic                 DCTRL.IRQ pulse, interrupt source 24
 trace_o         out    mz_dbg_trace_t        debugger register writes, to trace_o.dbg
 ==============  =====  ====================  ============================================

@@ -47,6 +47,7 @@ core_wfi_i         in    logic
 flush_region_o     out   logic                        pulse, OVL_COMMIT fetch drop
 flush_region_idx_o out   logic [2:0]
 a2d_pending_o      out   logic [15:0]                 interrupt sources 0 to 15
+cmd_ended_o        out   logic                        pulse, interrupt source 27
 ap_irq_o           out   logic
 dma_cmd_o          out   mz_dma_cmd_t                 overlay start and abort to mz_dma
 dma_state_i        in    mz_dma_state_t               channel busy and end results
@@ -176,6 +177,11 @@ A write to CMD while BUSY is clear latches the code, sets BUSY and clears DONE,
 REFUSED and ERR. The arguments are read in the next cycle, so a beat that
 writes CMD and ARG0 together starts the command with the new ARG0. A write
 while BUSY is set only sets REFUSED.
+
+The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
+flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
+DONE reads 1, and mz_irq sees it as a rising edge of source 27. A new command
+clears DONE, so every command that ends gives one edge.
 
 ============  ============================================================
 State         Action

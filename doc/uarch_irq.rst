@@ -42,6 +42,22 @@ same cycle, so an event is never lost.
 
 A source requests when it is pending and enabled.
 
+The internal sources are wired in mz_dsp. Each is a flop in its unit, so
+mz_irq sees no combinational path from another block.
+
+======  ===============================  ==================================
+Source  Driver                           Input
+======  ===============================  ==================================
+24      mz_debug ``irq_o``               pulse per DCTRL.IRQ write
+25      mz_debug ``perf_irq_o``          level, PERF_OVF and PERF_IRQ_EN
+26      mz_dcache ``bus_err_irq_o``      imprecise bus error
+27      mz_host ``cmd_ended_o``          pulse as CMD_STATUS.DONE rises
+28-31   none, tied low                   IRQ_SET0 only
+======  ===============================  ==================================
+
+The edge inputs of sources 16 to 31 are also copied into trace_o.irq, so the
+lockstep model can follow every edge source from the trace.
+
 Choice
 ------
 
@@ -106,7 +122,18 @@ for a bundle in EX2 and it does not wait for the LSU hold.
   EX2 hold only.
 
 RETI commits as a transfer to the saved PC and restores STATUS, and the ack
-pops the level at the same edge. Fetch sees the entry and RETI redirects like
+pops the level at the same edge.
+
+DE holds a RETI bundle while EX1 or EX2 holds a bundle or the store buffer is
+not empty. A W1C store of the handler leaves the buffer and clears its pending
+bit at one edge, and RETI issues in the next cycle at the earliest, so the
+level is popped at least three cycles after the clear. The candidate check
+reads this cycle's pending bits, so the cleared source is never taken again.
+The wait is at DE and not in EX2, to avoid a commit-stage hold that the issue
+stage would not see. An entry still flushes DE while RETI waits.
+
+RETI with no running level traps ILLEGAL in mz_commit, as a slot 2 cause next
+to PRIVILEGE, and pops nothing. Fetch sees the entry and RETI redirects like
 any other commit-stage redirect. Where its loop prediction after them is wrong,
 the commit stage repairs it as usual, because the loop registers are
 architectural and entry leaves them alone.
@@ -195,7 +222,6 @@ worst hold                    31 ps slack
 Known issues
 ------------
 
-- Source 25 (performance counter) and 27 (command sequencer) have no driver yet
-  and are tied low in mz_dsp, as are the DMA, debug and D-cache inputs until
-  those units land.
-- RETI with no running level is a no-op rather than a trap.
+- RETI waits for every store in the buffer, not only for stores to the
+  core-local block, so a handler that ends with DRAM stores returns later than
+  it needs to.
