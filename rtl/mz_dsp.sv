@@ -326,6 +326,7 @@ module mz_dsp
 
   // HOST
   logic          [15:0] a2d_pending;
+  logic                 cmd_ended;
   mz_dma_cmd_t          dma_cmd;
   mz_dma_state_t        dma_state;
 
@@ -357,6 +358,7 @@ module mz_dsp
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
+      .cmd_ended_o       (cmd_ended),
       .ap_irq_o          (ap_irq_o),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
@@ -398,11 +400,14 @@ module mz_dsp
   // Internal sources 24 to 31, in the order of the interrupt registers
   logic [7:0] internal_irq;
   logic       dbg_perf_irq;
+  logic       dbg_monitor_irq;
 
   always_comb begin
     internal_irq = '0;
     internal_irq[IrqSrcDcacheBusErr-IrqSrcInternal] = dcache_bus_err_irq;
     internal_irq[IrqSrcPerfOverflow-IrqSrcInternal] = dbg_perf_irq;
+    internal_irq[IrqSrcDebug-IrqSrcInternal] = dbg_monitor_irq;
+    internal_irq[IrqSrcSequencer-IrqSrcInternal] = cmd_ended;
   end
 
   mz_irq #(
@@ -447,6 +452,7 @@ module mz_dsp
       .core_i      (dbg_core_rsp),
       .cache_miss_i(cache_miss),
       .perf_irq_o  (dbg_perf_irq),
+      .irq_o       (dbg_monitor_irq),
       .trace_o     (dbg_trace)
   );
 

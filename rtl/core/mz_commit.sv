@@ -142,6 +142,8 @@ module mz_commit
     slot2_sys_cause = CauseNone;
     if (ctrl.sys && ctrl.supervisor && status_q[StatusUserBit]) begin
       slot2_sys_cause = CausePrivilege;
+    end else if (is_reti && (irq_req_i.ilevel == LevelNone)) begin
+      slot2_sys_cause = CauseIllegal;
     end else if (ctrl.sys && (ctrl.sys_fn == SysTrap)) begin
       slot2_sys_cause = CauseTrap;
     end else if (ctrl.sys && (ctrl.sys_fn == SysBkpt) && !dbg_i.bkpt_en) begin

@@ -108,8 +108,9 @@ module mz_issue
   logic flush_commit;
   logic flush_branch;
   logic flush_any;
+  logic reti_wait;
 
-  assign block = wfi_o || quiesce_i || replay_wait_i || dbg_block;
+  assign block = wfi_o || quiesce_i || replay_wait_i || dbg_block || reti_wait;
   assign issue_ok = !stall && !hold_i && !block;
   assign flush_branch = ex1_redirect_i.valid;
   assign flush_any = flush_commit || flush_branch;
@@ -239,6 +240,11 @@ module mz_issue
       && (slot_op[1].ag == slot_op[2].ag);
   assign mtc_ag = slot_op[2].sys && (slot_op[2].sys_fn == SysMtc) && (slot_op[2].cr >= CrAgFirst)
       && slot_op[1].mem && slot_op[1].use_ag && (slot_op[2].cr[4:2] == slot_op[1].ag);
+
+  // RETI waits until every older store has left the store buffer, so a handler's
+  // W1C of its own source lands before the level drops.
+  assign reti_wait = de_valid_q && slot_op[2].sys && (slot_op[2].sys_fn == SysReti)
+      && (ex_valid_q[Ex1] || ex_valid_q[Ex2] || !sb_empty_i);
 
   assign fetch_fault = (de_bundle_q.fetch_cause != CauseNone);
   assign bundle_illegal = !fetch_fault && (de_bundle_q.illegal || (|slot_illegal) || double_rd
@@ -555,6 +561,9 @@ module mz_issue
 
   boot_only_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) boot_i |-> !(|ex_valid_q) && !de_valid_q);
+
+  reti_after_store_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_o.reti |-> sb_empty_i);
 
   commit_ex3_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

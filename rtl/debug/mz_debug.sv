@@ -28,6 +28,7 @@ module mz_debug
     input  mz_dbg_rsp_t         core_i,
     input  logic          [1:0] cache_miss_i,  // I-cache, D-cache
     output logic                perf_irq_o,
+    output logic                irq_o,
     output mz_dbg_trace_t       trace_o
 );
 
@@ -127,6 +128,7 @@ module mz_debug
   logic halt_q;
   logic bkpt_en_q;
   logic step_q;
+  logic monitor_irq_q;  // DCTRL.IRQ, one cycle per write
   mz_dbg_cause_e cause_q;
   logic [7:0] regsel_q;
   mz_dbg_bp_t [NumBreakpoints-1:0] bp_q;
@@ -285,6 +287,7 @@ module mz_debug
       halt_q <= 1'b0;
       bkpt_en_q <= 1'b0;
       step_q <= 1'b0;
+      monitor_irq_q <= 1'b0;
       cause_q <= DbgCauseNone;
       regsel_q <= '0;
       bp_q <= '0;
@@ -306,6 +309,7 @@ module mz_debug
         end
         step_q <= wdata[2] && !wdata[0] && !wdata[1] && core_i.halted;
       end
+      monitor_irq_q <= write && write_to(RegDctrl) && wdata[3];
       if (write && write_to(RegDstatus) && wdata[2]) mem_err_q <= 1'b0;
       if (mem_state_q == MemDone && done && mem_fail_q) mem_err_q <= 1'b1;
       if (write && write_to(RegRegsel)) regsel_q <= wdata[7:0];
@@ -455,6 +459,7 @@ module mz_debug
   end
 
   assign perf_irq_o = (perf_ovf_q & perf_irq_en_q) != '0;
+  assign irq_o = monitor_irq_q;
 
   // CORE CONTROLS
   // Every control is dropped while the unit drains for its reset, so a halted
@@ -515,6 +520,9 @@ module mz_debug
 
   step_only_halted :
   assert property (@(posedge clk_i) disable iff (!int_rst_nq) core_o.step |-> core_i.halted);
+
+  monitor_irq_single :
+  assert property (@(posedge clk_i) disable iff (!int_rst_nq) irq_o |=> !irq_o);
 `endif
 
 endmodule

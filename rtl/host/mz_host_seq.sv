@@ -19,6 +19,7 @@ module mz_host_seq #(
     output mz_pkg::word_t                                         core_status_o,
     output mz_pkg::word_t                                         cmd_o,
     output mz_pkg::word_t                                         cmd_status_o,
+    output logic                                                  cmd_ended_o,
     input  mz_pkg::mz_region_state_e [    mz_pkg::NumRegions-1:0] region_state_i,
     output logic                     [                       1:0] itcm_ways_o,
     output logic                                                  region_set_o,
@@ -166,6 +167,7 @@ module mz_host_seq #(
   logic [ErrWidth-1:0] cmd_q;
   logic busy_q;
   logic done_q;
+  logic ended_q;  // first cycle of DONE
   logic refused_q;
   logic [ErrWidth-1:0] err_q;
   logic [RegionIdxWidth-1:0] region_q;
@@ -366,12 +368,14 @@ module mz_host_seq #(
       cmd_q <= '0;
       busy_q <= 1'b0;
       done_q <= 1'b0;
+      ended_q <= 1'b0;
       refused_q <= 1'b0;
       err_q <= '0;
       region_q <= '0;
       ways_q <= '0;
     end else begin
       cmd_state_q <= cmd_state_next;
+      ended_q <= finish;
       if (cmd_write_i && busy_q && !abort_in_wait) begin
         refused_q <= 1'b1;
       end else if (cmd_write_i && !busy_q) begin
@@ -398,6 +402,7 @@ module mz_host_seq #(
 
   assign cmd_o = word_t'(cmd_q);
   assign cmd_status_o = {16'd0, err_q, 5'd0, refused_q, done_q, busy_q};
+  assign cmd_ended_o = ended_q;
 
   // OVERLAY TRACKING
   // The transfer is followed after the command has ended. Its seal waits for
@@ -571,6 +576,9 @@ module mz_host_seq #(
   overlay_start_refused_only_when_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_state_q == CmdLoadStart && !dma_state_i.ovl_taken |-> dma_state_i.busy[ovl_channel_q]);
+
+  ended_with_done_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ended_o == $rose(done_q));
 
   idle_when_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q |-> cmd_state_q == CmdIdle);

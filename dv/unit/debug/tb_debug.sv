@@ -24,6 +24,7 @@ module tb_debug;
   mz_dbg_rsp_t core_rsp;
   logic [1:0] cache_miss;
   logic perf_irq;
+  logic monitor_irq;
   mz_dbg_trace_t trace;
 
   mz_debug dut (
@@ -38,6 +39,7 @@ module tb_debug;
       .core_i      (core_rsp),
       .cache_miss_i(cache_miss),
       .perf_irq_o  (perf_irq),
+      .irq_o       (monitor_irq),
       .trace_o     (trace)
   );
 
@@ -238,6 +240,26 @@ module tb_debug;
       fail($sformatf("read %03h = %08h expected %08h mask %08h", addr, rdata, expected, mask));
   endtask
 
+  // MONITOR INTERRUPT
+  // Every accepted DCTRL write with bit 3 set gives one pulse, in the cycle
+  // after the access phase. Nothing else may pulse.
+  int unsigned monitor_expected = 0;
+  int unsigned monitor_seen = 0;
+
+  always @(negedge clk) begin
+    if (monitor_irq === 1'b1) monitor_seen++;
+    else if (monitor_irq !== 1'b0) fail("irq_o unknown");
+  end
+
+  task automatic write_dctrl(bit [31:0] data);
+    write_reg(12'h000, data);
+    if (monitor_irq !== data[3]) fail($sformatf("DCTRL write %08h: irq_o %b after the access", data, monitor_irq));
+    if (data[3]) monitor_expected++;
+    @(posedge clk);
+    #1;
+    if (monitor_irq !== 1'b0) fail("irq_o high for more than one cycle");
+  endtask
+
   // REGISTER MODEL
   bit [31:0] bp_model[NumBreakpoints];
   bit [31:0] wp_model[NumWatchpoints][3];
@@ -293,7 +315,7 @@ module tb_debug;
       check_reg(12'h010, 32'(regsel_model));
     end else if (pick < 45) begin
       bkpt_en_model = data[8];
-      write_reg(12'h000, data & 32'h100);
+      write_dctrl(data & 32'h108);
       check_reg(12'h000, {23'b0, bkpt_en_model, 8'b0});
     end else if (pick < 50) begin
       write_reg(12'h0c8, data);
@@ -382,6 +404,29 @@ module tb_debug;
     write_reg(12'h000, 32'h4);
     if (core_req.step) fail("step pulse while running");
     check_reg(12'h004, 32'h0, 32'h1);
+  endtask
+
+  // Directed monitor interrupt cases, with the core halted and running
+  task automatic monitor_cases();
+    bit [31:0] rdata;
+    bit slverr;
+    apb(1, 12'h000, 32'h8, rdata, slverr, 4'h1);
+    if (!slverr) fail("partial strobe DCTRL write not refused");
+    repeat (2) @(posedge clk);
+    write_dctrl(32'h1);
+    repeat (10) @(posedge clk);
+    check_reg(12'h004, 32'h1, 32'h1);
+    write_dctrl(32'h8);
+    repeat (3) @(posedge clk);
+    check_reg(12'h004, 32'h1, 32'h1);
+    write_dctrl(32'ha);
+    repeat (3) @(posedge clk);
+    check_reg(12'h004, 32'h0, 32'h1);
+    write_dctrl(32'h8);
+    write_dctrl(32'h8);
+    check_reg(12'h000, 32'h0, 32'h8);
+    if (monitor_seen != monitor_expected)
+      fail($sformatf("directed cases: %0d pulses, expected %0d", monitor_seen, monitor_expected));
   endtask
 
   // TRACE CHECK
@@ -499,6 +544,7 @@ module tb_debug;
     repeat (3) @(posedge clk);
 
     run_control();
+    monitor_cases();
     counters();
     write_reg(12'h0c0, 32'h0);
     perf_en_model = 0;
@@ -507,10 +553,13 @@ module tb_debug;
     reset_phases();
 
     $display(
-        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight",
-        seed, sys_writes, sys_reads, trace_events, issued_phases);
-    if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0)
+        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupts",
+        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen);
+    if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0 ||
+        monitor_expected < 10)
       fail("traffic missed a case class");
+    if (monitor_seen != monitor_expected)
+      fail($sformatf("%0d monitor interrupts, expected %0d", monitor_seen, monitor_expected));
     if (errors == 0) $display("PASSED");
     else $display("FAILED with %0d errors", errors);
     $finish;

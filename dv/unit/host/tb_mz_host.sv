@@ -111,6 +111,7 @@ module tb_mz_host;
   logic flush_region;
   logic [RegionIdxWidth-1:0] flush_region_idx;
   logic [15:0] a2d_pending;
+  logic cmd_ended;
   logic ap_irq;
   mz_dma_cmd_t dma_cmd;
   mz_dma_state_t dma_state;
@@ -153,6 +154,7 @@ module tb_mz_host;
       .flush_region_o    (flush_region),
       .flush_region_idx_o(flush_region_idx),
       .a2d_pending_o     (a2d_pending),
+      .cmd_ended_o       (cmd_ended),
       .ap_irq_o          (ap_irq),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
@@ -944,11 +946,28 @@ module tb_mz_host;
   endtask
 
   // COMMANDS
+  // Every command that ends gives one cmd_ended_o pulse, after its CMD write
+  // and before the first status read with BUSY clear. Nothing else pulses.
+  int unsigned cmd_end_pulses = 0;
+  int unsigned cmd_end_expected = 0;
+
+  always @(negedge clk) begin
+    if (cmd_ended === 1'b1) cmd_end_pulses++;
+    else if (rst_n && cmd_ended !== 1'b0) fail("cmd_ended_o unknown");
+  end
+
+  task automatic command_ended(string name, int unsigned pulses_before);
+    cmd_end_expected++;
+    if (cmd_end_pulses != pulses_before + 1)
+      fail($sformatf("%s: %0d cmd_ended_o pulses, expected one", name, cmd_end_pulses - pulses_before));
+  endtask
+
   task automatic run_command(bit [31:0] code, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
                              string name);
     bit [31:0] status;
     int expected;
     int polls = 0;
+    int unsigned pulses_before = cmd_end_pulses;
     reg_write(16'h014, arg0);
     reg_write(16'h018, arg1);
     reg_write(16'h01c, arg2);
@@ -959,6 +978,7 @@ module tb_mz_host;
       polls++;
       if (polls > 2000) $fatal(1, "%s: command never ends", name);
     end while (status[0]);
+    command_ended(name, pulses_before);
     model.command_end(expected);
     if (itcm_ways != 2'(model.itcm_ways))
       fail($sformatf("%s: way count %0d, model %0d", name, itcm_ways, model.itcm_ways));
@@ -1246,6 +1266,8 @@ module tb_mz_host;
     reg_write(16'h014, 3);
     begin
       int expected;
+      int unsigned pulses_before;
+      pulses_before = cmd_end_pulses;
       expected = model.command_write(OvlCommit);
       reg_write(16'h010, OvlCommit);
       reg_read(16'h020, value);
@@ -1257,7 +1279,9 @@ module tb_mz_host;
         fail($sformatf("refused command: CMD_STATUS %h, expected BUSY and REFUSED", value));
       end
       check_reg(16'h010, "CMD during a refused write");
+      if (cmd_end_pulses != pulses_before) fail("cmd_ended_o pulse for a refused write");
       do reg_read(16'h020, value); while (value[0]);
+      command_ended("OVL_COMMIT region=3 after a refused write", pulses_before);
       model.command_end(expected);
       if (value[2:0] != 3'b110 || value[15:8] != 0) begin
         fail($sformatf("commit after refusal: CMD_STATUS %h, expected DONE and REFUSED", value));
@@ -1552,6 +1576,9 @@ module tb_mz_host;
            ));
     end
     if (poison_hits == 0) fail("no system-port error was injected");
+    $display("tb_mz_host: %0d commands ended, %0d cmd_ended_o pulses", cmd_end_expected, cmd_end_pulses);
+    if (cmd_end_pulses != cmd_end_expected || cmd_end_expected < 20)
+      fail("cmd_ended_o pulses do not match the commands that ended");
     if (errors != 0) $fatal(1, "tb_mz_host: FAILED with %0d errors", errors);
     $display("tb_mz_host: PASSED");
     $finish;

@@ -8,7 +8,12 @@ start:  j main
         j soft28
 
         .org 0xc00
-trap:   j trap
+# Only the stray RETI at the end may trap, with ILLEGAL in slot 2
+trap:   mfc r28, cause
+        movi r19, 0x41
+        . | . | bne r28, r19, hang
+        trap 31
+hang:   j hang
 
         .org 0x1000
 doorbell0:
@@ -71,7 +76,7 @@ main:
         nop
         nop
 
-# RETI with no handler running goes on at its fall-through address
+# RETI with no handler running traps
         reti
         addi r25, r25, 1
-        trap 31
+        j hang
