@@ -454,8 +454,8 @@ or STORE_UNMAPPED. A write to a read-only register or bit is dropped. The
 registers are in the core reset domain.
 
 A store to these registers takes effect when it leaves the store buffer, after
-the bundle has committed. RETI does not issue until every older bundle has
-committed and the store buffer is empty, so a handler that clears its source
+the bundle has committed. RETI does not issue until every store of an older
+bundle has left the store buffer, so a handler that clears its source
 with a store (to IRQ_PENDING0, A2D_PENDING or a unit's own register) and then
 returns at once is not entered again for the same event. A store in the RETI
 bundle itself is not ordered this way, because it enters the store buffer when

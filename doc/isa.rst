@@ -597,8 +597,8 @@ RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
 an operation cause of slot 2, after PRIVILEGE, so a fault of slot 1 wins and
 an illegal encoding (slot 0) stays distinct.
 
-RETI issues only when every older bundle has committed and the store buffer is
-empty. A store of an earlier bundle to a core-local register has then taken
+RETI issues only when every store of an older bundle has left the store
+buffer. A store of an earlier bundle to a core-local register has then taken
 effect, so a handler that clears its own pending source and returns in the
 next bundle is not entered again for the same event.
 

@@ -247,8 +247,9 @@ Reads and writes run in parallel, and a burst waits only while it overlaps an
 open burst of the other kind. The TCM contents are compared byte for byte
 after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
 RUN, every command error code, a command refused while another runs, the merge
-rule on ITCM row writes, the mailbox from both sides, a doorbell set while the
-core clears it, the core-reset sequence with traffic running through it, and a
+rule on ITCM row writes, the mailbox from both sides, exactly one cmd_ended_o
+pulse for every command that ends and none for a refused write, a doorbell set
+while the core clears it, the core-reset sequence with traffic running through it, and a
 system reset in mid-traffic with transfers offered in the first cycle after
 release.
 

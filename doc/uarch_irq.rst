@@ -124,8 +124,8 @@ for a bundle in EX2 and it does not wait for the LSU hold.
 RETI commits as a transfer to the saved PC and restores STATUS, and the ack
 pops the level at the same edge.
 
-DE holds a RETI bundle while EX1 or EX2 holds a bundle or the store buffer is
-not empty. A W1C store of the handler leaves the buffer and clears its pending
+DE holds a RETI bundle while EX1 or EX2 holds a bundle with a store or the
+store buffer is not empty. A W1C store of the handler leaves the buffer and clears its pending
 bit at one edge, and RETI issues in the next cycle at the earliest, so the
 level is popped at least three cycles after the clear. The candidate check
 reads this cycle's pending bits, so the cleared source is never taken again.

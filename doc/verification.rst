@@ -393,8 +393,8 @@ irq_selftest_wait      doorbell 0 pending in the model only, the run must fail
                        on the wait bound
 irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
                        clear and no entry, a WFI that does not wait because a
-                       request is pending, CORE_STATUS.WFI, RETI with no
-                       running level
+                       request is pending, CORE_STATUS.WFI, a RETI with no
+                       running level that traps ILLEGAL in slot 2
 irq_mailbox            both mailbox directions, where the AP rings, the
                        handler reads the message and answers in D2A_MSG and
                        D2A_SET, and the AP checks ap_irq_o and the answer. A
@@ -631,10 +631,12 @@ test-debug     the APB side of mz_debug with a TCM responder and a core stand-in
                partial strobes and register access while running, TCM reads and
                writes with random grant and response delays and SLVERR rows,
                MEM_ADDR increment, counters against an independent count, an
-               overflow and its interrupt, and the debug reset falling at 12
-               offsets into a TCM write (the write lands whole or the access was
-               never issued, PREADY stays low, the registers read their reset
-               values). Seeds 1 to 3
+               overflow and its interrupt, one irq_o pulse in the cycle after
+               every DCTRL write with IRQ set and none otherwise (halted,
+               running, with RESUME, partial strobe), and the debug reset
+               falling at 12 offsets into a TCM write (the write lands whole or
+               the access was never issued, PREADY stays low, the registers
+               read their reset values). Seeds 1 to 3
 =============  =====================================================================
 
 Later units

@@ -243,8 +243,21 @@ module mz_issue
 
   // RETI waits until every older store has left the store buffer, so a handler's
   // W1C of its own source lands before the level drops.
+  logic [Ex2:Ex1] older_store;
+
+  always_comb begin
+    for (int st = Ex1; st <= Ex2; st++) begin
+      older_store[st] = 1'b0;
+      for (int s = 1; s < NumSlots; s++) begin
+        if (ex_valid_q[st] && ex_op_q[st][s].mem && ex_op_q[st][s].store) begin
+          older_store[st] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign reti_wait = de_valid_q && slot_op[2].sys && (slot_op[2].sys_fn == SysReti)
-      && (ex_valid_q[Ex1] || ex_valid_q[Ex2] || !sb_empty_i);
+      && ((|older_store) || !sb_empty_i);
 
   assign fetch_fault = (de_bundle_q.fetch_cause != CauseNone);
   assign bundle_illegal = !fetch_fault && (de_bundle_q.illegal || (|slot_illegal) || double_rd
