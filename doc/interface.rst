@@ -420,12 +420,14 @@ after a rising edge of its input or a W1S to IRQ_SET0, and stays pending until
 it is cleared. Where a set and a clear of one edge source meet in a cycle, it
 stays pending.
 
-Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), which gives
-a run-mode monitor on the core a way to be called without halting it. Source 27
+Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), and by a
+committed bundle that hits a watchpoint with WP_CTRL bit 2 (IRQ) set, which
+then does not halt the core. This gives a run-mode monitor on the core a way to
+be called without halting it. Source 27
 is raised once for every mailbox command that ends, in the cycle CMD_STATUS.DONE
 rises, whatever ERR holds. A refused CMD write ends no command and raises
 nothing. Both units drive a one-cycle pulse from a flop, so each event is one
-edge. An event that meets a core reset is lost with the rest of the interrupt
+edge, except that watchpoint hits in back-to-back bundles give one edge. An event that meets a core reset is lost with the rest of the interrupt
 state.
 
 A unit whose output stays high until software clears it (the performance
@@ -611,6 +613,8 @@ an interrupt while RETI waits at issue        the interrupt is taken if it is mo
                                               the running level, and RETI runs again after it
 DCTRL.IRQ written while the core is halted    source 24 becomes pending and is taken after
                                               RESUME
+one bundle hitting a watchpoint with IRQ and  the core halts after the bundle, and source 24
+one without                                   is pending when it resumes
 an interrupt and a debugger halt or           the interrupt is taken first, and no interrupt is
 breakpoint at one bundle boundary             taken while the core is halted or stepping
 MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the

@@ -49,7 +49,8 @@ breakpoint b       EN set and the EX2 bundle's PC       halted before the bundle
                    equals BP_ADDR[b]                    writes nothing and is not retired
 watchpoint w       a load (R) or store (W) of the       halted after the bundle, which
                    bundle, in slot 1 or 2, with         commits
-                   ``(addr & MASK) == (ADDR & MASK)``
+                   ``(addr & MASK) == (ADDR & MASK)``,
+                   IRQ clear
 BKPT               BKPT_EN set                          the bundle commits with BKPT as a
                                                         NOP, halted after it
 =================  ===================================  ==================================
@@ -83,7 +84,7 @@ Offset      Name         RW    Contents
 0x020+4b    BP_ADDR[b]   RW    b = 0 to 3, bit 0 EN, bits 31:2 bundle address
 0x040+16w   WP_ADDR[w]   RW    w = 0 or 1, data address
 0x044+16w   WP_MASK[w]   RW    address bits compared
-0x048+16w   WP_CTRL[w]   RW    bit 0 R, bit 1 W
+0x048+16w   WP_CTRL[w]   RW    bit 0 R, bit 1 W, bit 2 IRQ
 0x080       MEM_ADDR     RW    TCM address of the next MEM_DATA access, bits 1:0 zero
 0x084       MEM_DATA     RW    32-bit TCM read or write at MEM_ADDR, then MEM_ADDR += 4
 0x0C0       PERF_CTRL    RW    bit 0 EN, bit 1 CLEAR (write 1, read 0)
@@ -119,6 +120,14 @@ a flop that is set by the write and cleared in the next cycle, and it drives
 edges. The bit is independent of HALT, RESUME and STEP in the same write. A
 write while the core is halted makes the source pending, and it is taken after
 RESUME like any other pending source.
+
+A watchpoint with WP_CTRL.IRQ set does not halt the core. When a bundle that
+hits it commits, mz_commit sends ``wp_irq`` in mz_dbg_rsp_t for that cycle,
+and the same flop raises source 24 in the next cycle. The bundle and every
+later one run on, so the handler starts a few bundles after the access. Hits
+in back-to-back bundles keep the flop high and give a single edge, so the
+monitor must treat one entry as one or more events. A hit on a watchpoint
+without IRQ in the same bundle still halts the core.
 
 Performance counters
 --------------------
@@ -188,6 +197,6 @@ core_o          out    mz_dbg_req_t          run control, breakpoints, register 
 core_i          in     mz_dbg_rsp_t          halted, events, register data, counter events
 cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
 perf_irq_o      out    logic                 counter overflow interrupt, level
-irq_o           out    logic                 DCTRL.IRQ pulse, interrupt source 24
+irq_o           out    logic                 DCTRL.IRQ or watchpoint interrupt, source 24
 trace_o         out    mz_dbg_trace_t        debugger register writes, to trace_o.dbg
 ==============  =====  ====================  ============================================

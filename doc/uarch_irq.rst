@@ -48,7 +48,7 @@ mz_irq sees no combinational path from another block.
 ======  ===============================  ==================================
 Source  Driver                           Input
 ======  ===============================  ==================================
-24      mz_debug ``irq_o``               pulse per DCTRL.IRQ write
+24      mz_debug ``irq_o``               DCTRL.IRQ write or watchpoint hit
 25      mz_debug ``perf_irq_o``          level, PERF_OVF and PERF_IRQ_EN
 26      mz_dcache ``bus_err_irq_o``      imprecise bus error
 27      mz_host ``cmd_ended_o``          pulse as CMD_STATUS.DONE rises

@@ -631,9 +631,10 @@ test-debug     the APB side of mz_debug with a TCM responder and a core stand-in
                partial strobes and register access while running, TCM reads and
                writes with random grant and response delays and SLVERR rows,
                MEM_ADDR increment, counters against an independent count, an
-               overflow and its interrupt, one irq_o pulse in the cycle after
-               every DCTRL write with IRQ set and none otherwise (halted,
-               running, with RESUME, partial strobe), and the debug reset
+               overflow and its interrupt, irq_o in every cycle against the DCTRL
+               writes with IRQ set (halted, running, with RESUME, partial
+               strobe) and the watchpoint hits of the core stand-in, back to
+               back included, and the debug reset
                falling at 12 offsets into a TCM write (the write lands whole or
                the access was never issued, PREADY stays low, the registers
                read their reset values). Seeds 1 to 3

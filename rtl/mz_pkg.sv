@@ -884,6 +884,7 @@ package mz_pkg;
     addr_t mask;
     logic  read;
     logic  write;
+    logic  irq;                      // raise source 24 instead of halting
   } mz_dbg_wp_t;
 
   typedef struct packed {
@@ -913,6 +914,7 @@ package mz_pkg;
     logic          perf_stall_lsu;
     logic          perf_stall_fetch;
     logic          perf_trap;
+    logic          wp_irq;                          // pulse, a watchpoint with IRQ set hit
   } mz_dbg_rsp_t;
 
   typedef struct packed {

@@ -275,6 +275,7 @@ module mz_commit
   // stops after the bundle leaving EX2, or at once when EX2 is empty.
   logic dbg_bp_hit;
   logic dbg_wp_hit;
+  logic dbg_wp_irq;  // a hit that interrupts and does not halt
   logic dbg_bkpt;
   logic dbg_stop_after;
   logic dbg_stop_idle;
@@ -290,11 +291,13 @@ module mz_commit
       end
     end
     dbg_wp_hit = 1'b0;
+    dbg_wp_irq = 1'b0;
     for (int m = 0; m < NumMemSlots; m++) begin
       for (int w = 0; w < NumWatchpoints; w++) begin
         if (ex2_op_i[m+1].mem && (((mem_res_i[m].addr ^ dbg_i.wp[w].addr) & dbg_i.wp[w].mask) == '0)
             && (ex2_op_i[m+1].store ? dbg_i.wp[w].write : dbg_i.wp[w].read)) begin
-          dbg_wp_hit = 1'b1;
+          if (dbg_i.wp[w].irq) dbg_wp_irq = 1'b1;
+          else dbg_wp_hit = 1'b1;
         end
       end
     end
@@ -603,6 +606,7 @@ module mz_commit
     dbg_o.event_valid = dbg_take;
     dbg_o.event_cause = dbg_cause;
     dbg_o.pc = committed_pc_q;
+    dbg_o.wp_irq = commit_o && dbg_wp_irq;
     if (dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegPc)) begin
       dbg_o.reg_ready = 1'b1;
       dbg_o.reg_rdata = committed_pc_q;

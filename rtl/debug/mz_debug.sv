@@ -128,7 +128,7 @@ module mz_debug
   logic halt_q;
   logic bkpt_en_q;
   logic step_q;
-  logic monitor_irq_q;  // DCTRL.IRQ, one cycle per write
+  logic monitor_irq_q;  // DCTRL.IRQ or a watchpoint set to interrupt
   mz_dbg_cause_e cause_q;
   logic [7:0] regsel_q;
   mz_dbg_bp_t [NumBreakpoints-1:0] bp_q;
@@ -241,7 +241,7 @@ module mz_debug
       unique case (offset[3:2])
         2'd0: rdata = wp_q[wp_index].addr;
         2'd1: rdata = wp_q[wp_index].mask;
-        default: rdata = {30'b0, wp_q[wp_index].write, wp_q[wp_index].read};
+        default: rdata = {29'b0, wp_q[wp_index].irq, wp_q[wp_index].write, wp_q[wp_index].read};
       endcase
     end else if (is_perf) begin
       rdata = perf_q[perf_index];
@@ -309,7 +309,7 @@ module mz_debug
         end
         step_q <= wdata[2] && !wdata[0] && !wdata[1] && core_i.halted;
       end
-      monitor_irq_q <= write && write_to(RegDctrl) && wdata[3];
+      monitor_irq_q <= (write && write_to(RegDctrl) && wdata[3]) || core_i.wp_irq;
       if (write && write_to(RegDstatus) && wdata[2]) mem_err_q <= 1'b0;
       if (mem_state_q == MemDone && done && mem_fail_q) mem_err_q <= 1'b1;
       if (write && write_to(RegRegsel)) regsel_q <= wdata[7:0];
@@ -321,6 +321,7 @@ module mz_debug
           default: begin
             wp_q[wp_index].read  <= wdata[0];
             wp_q[wp_index].write <= wdata[1];
+            wp_q[wp_index].irq   <= wdata[2];
           end
         endcase
       end
@@ -521,8 +522,9 @@ module mz_debug
   step_only_halted :
   assert property (@(posedge clk_i) disable iff (!int_rst_nq) core_o.step |-> core_i.halted);
 
+  // Watchpoint hits in back-to-back bundles may hold the output high
   monitor_irq_single :
-  assert property (@(posedge clk_i) disable iff (!int_rst_nq) irq_o |=> !irq_o);
+  assert property (@(posedge clk_i) disable iff (!int_rst_nq) irq_o && !core_i.wp_irq |=> !irq_o);
 `endif
 
 endmodule

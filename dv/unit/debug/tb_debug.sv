@@ -119,6 +119,12 @@ module tb_debug;
   bit [31:0] core_pc = 32'h100;
   int unsigned halt_delay = 0;
   bit [NumPerfCounters-1:0] events;
+  bit wp_events_on = 0;
+  bit wp_irq_q = 0;  // a committed bundle hit watchpoint 0 with IRQ set
+
+  always @(posedge clk) begin
+    wp_irq_q <= wp_events_on && core_req.wp[0].irq && $urandom_range(0, 3) == 0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,6 +156,7 @@ module tb_debug;
     core_rsp.perf_stall_lsu = events[3];
     core_rsp.perf_stall_fetch = events[4];
     core_rsp.perf_trap = events[7];
+    core_rsp.wp_irq = wp_irq_q;
   end
 
   assign cache_miss = {events[6], events[5]};
@@ -241,20 +248,32 @@ module tb_debug;
   endtask
 
   // MONITOR INTERRUPT
-  // Every accepted DCTRL write with bit 3 set gives one pulse, in the cycle
-  // after the access phase. Nothing else may pulse.
-  int unsigned monitor_expected = 0;
+  // irq_o is high in the cycle after an accepted DCTRL write with bit 3 set or
+  // a watchpoint interrupt from the core, and low in every other cycle.
+  int unsigned monitor_writes = 0;
+  int unsigned monitor_watch = 0;
   int unsigned monitor_seen = 0;
+  bit monitor_next = 0;
+  bit dctrl_irq_write;
+
+  assign dctrl_irq_write = apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+      apb_req.paddr == 12'h000 && apb_req.pstrb == 4'hf && apb_req.pwdata[3];
+
+  always @(posedge clk) begin
+    monitor_next <= dut.int_rst_nq && (dctrl_irq_write || core_rsp.wp_irq);
+    if (dut.int_rst_nq && dctrl_irq_write) monitor_writes++;
+    if (dut.int_rst_nq && core_rsp.wp_irq) monitor_watch++;
+  end
 
   always @(negedge clk) begin
     if (monitor_irq === 1'b1) monitor_seen++;
-    else if (monitor_irq !== 1'b0) fail("irq_o unknown");
+    if (rst_n && monitor_irq !== monitor_next)
+      fail($sformatf("irq_o %b, expected %b", monitor_irq, monitor_next));
   end
 
   task automatic write_dctrl(bit [31:0] data);
     write_reg(12'h000, data);
     if (monitor_irq !== data[3]) fail($sformatf("DCTRL write %08h: irq_o %b after the access", data, monitor_irq));
-    if (data[3]) monitor_expected++;
     @(posedge clk);
     #1;
     if (monitor_irq !== 1'b0) fail("irq_o high for more than one cycle");
@@ -288,7 +307,8 @@ module tb_debug;
     end
     for (int w = 0; w < NumWatchpoints; w++) begin
       if (core_req.wp[w].addr !== wp_model[w][0] || core_req.wp[w].mask !== wp_model[w][1] ||
-          core_req.wp[w].read !== wp_model[w][2][0] || core_req.wp[w].write !== wp_model[w][2][1])
+          core_req.wp[w].read !== wp_model[w][2][0] || core_req.wp[w].write !== wp_model[w][2][1] ||
+          core_req.wp[w].irq !== wp_model[w][2][2])
         fail($sformatf("wp %0d output differs from the model", w));
     end
     if (core_req.bkpt_en !== bkpt_en_model) fail("bkpt_en output differs from the model");
@@ -307,7 +327,7 @@ module tb_debug;
       int w = $urandom_range(0, NumWatchpoints - 1);
       int f = $urandom_range(0, 2);
       write_reg(12'h040 + 12'(16 * w + 4 * f), data);
-      wp_model[w][f] = (f == 2) ? data & 3 : data;
+      wp_model[w][f] = (f == 2) ? data & 7 : data;
       check_reg(12'h040 + 12'(16 * w + 4 * f), wp_model[w][f]);
     end else if (pick < 40) begin
       write_reg(12'h010, data);
@@ -425,8 +445,31 @@ module tb_debug;
     write_dctrl(32'h8);
     write_dctrl(32'h8);
     check_reg(12'h000, 32'h0, 32'h8);
-    if (monitor_seen != monitor_expected)
-      fail($sformatf("directed cases: %0d pulses, expected %0d", monitor_seen, monitor_expected));
+    if (monitor_seen != 4 || monitor_writes != 4)
+      fail($sformatf("directed cases: %0d pulses for %0d writes, expected 4", monitor_seen, monitor_writes));
+  endtask
+
+  // Watchpoint 0 set to interrupt, with the core stand-in reporting hits at
+  // random, back to back included
+  task automatic watch_cases();
+    write_reg(12'h048, 32'h7);
+    wp_model[0][2] = 7;
+    check_reg(12'h048, 32'h7);
+    check_core_outputs();
+    wp_events_on = 1;
+    repeat (20) random_register_write();
+    repeat (200) @(posedge clk);
+    wp_events_on = 0;
+    write_reg(12'h048, 32'h3);
+    wp_model[0][2] = 3;
+    check_core_outputs();
+    if (monitor_watch < 20) fail($sformatf("only %0d watchpoint interrupts", monitor_watch));
+  endtask
+
+  task automatic random_register_write();
+    bit [31:0] data = $urandom();
+    write_reg(12'h010, data);
+    regsel_model = data[7:0];
   endtask
 
   // TRACE CHECK
@@ -545,6 +588,7 @@ module tb_debug;
 
     run_control();
     monitor_cases();
+    watch_cases();
     counters();
     write_reg(12'h0c0, 32'h0);
     perf_en_model = 0;
@@ -553,13 +597,11 @@ module tb_debug;
     reset_phases();
 
     $display(
-        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupts",
-        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen);
+        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupt cycles from %0d DCTRL writes and %0d watchpoint hits",
+        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen, monitor_writes, monitor_watch);
     if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0 ||
-        monitor_expected < 10)
+        monitor_writes < 10)
       fail("traffic missed a case class");
-    if (monitor_seen != monitor_expected)
-      fail($sformatf("%0d monitor interrupts, expected %0d", monitor_seen, monitor_expected));
     if (errors == 0) $display("PASSED");
     else $display("FAILED with %0d errors", errors);
     $finish;
