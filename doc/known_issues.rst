@@ -120,6 +120,12 @@ Design:
   whose register count had not reached fetch when a branch in it mispredicted,
   and of one whose register count reached fetch in the cycle before a dropped
   block restored an older checkpoint.
+- RETI waits at issue for every older store, not only for stores to the
+  core-local block, so a handler that ends with DRAM stores returns later than
+  it needs to. Narrowing the wait would need a count of core-local stores in
+  the store buffer.
+- Watchpoint hits with WP_CTRL.IRQ set in back-to-back bundles give a single
+  edge of source 24, so a debug monitor sees one entry for several hits.
 - An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
