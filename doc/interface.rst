@@ -99,9 +99,9 @@ cycle, and irq is given in every cycle.
   (bit n is source 16 + n) in every cycle, including cycles with no record.
   Bit n shows the value that mz_irq sampled at the end of the cycle whose
   retire record it comes with. Where bit n reads 1 and read 0 in the cycle
-  before, source 16 + n becomes pending after the retire record of the cycle,
-  so a bundle in that record did not see it pending and the next bundle did.
-  mz_irq starts from zero after a core reset, so the first cycle after the
+  before, source 16 + n becomes pending after the retire record of the cycle.
+  A bundle in that record did not see it pending, and the next bundle did.
+  mz_irq starts from zero after a core reset, and the first cycle after the
   reset compares against 0.
 
 Address map
@@ -402,7 +402,8 @@ Source    Origin                      Kind     Cleared by
 ========  ==========================  =======  ===================================
 0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
 16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
-24        debug unit, DCTRL.IRQ       edge     entry, or W1C to IRQ_PENDING0
+24        debug unit, DCTRL.IRQ or    edge     entry, or W1C to IRQ_PENDING0
+          watchpoint
 25        performance counter         edge     entry, or W1C to IRQ_PENDING0
           overflow
 26        D-cache imprecise bus       edge     entry, or W1C to IRQ_PENDING0
@@ -422,13 +423,15 @@ stays pending.
 
 Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), and by a
 committed bundle that hits a watchpoint with WP_CTRL bit 2 (IRQ) set, which
-then does not halt the core. This gives a run-mode monitor on the core a way to
-be called without halting it. Source 27
-is raised once for every mailbox command that ends, in the cycle CMD_STATUS.DONE
-rises, whatever ERR holds. A refused CMD write ends no command and raises
-nothing. Both units drive a one-cycle pulse from a flop, so each event is one
-edge, except that watchpoint hits in back-to-back bundles give one edge. An event that meets a core reset is lost with the rest of the interrupt
-state.
+then does not halt the core. A run-mode monitor on the core is called this way
+without halting it. Source 27 is raised once for every mailbox command that
+ends, in the cycle CMD_STATUS.DONE rises, whatever ERR holds. A refused CMD
+write ends no command and raises nothing.
+
+Both units drive a one-cycle pulse from a flop, and each event gives one edge.
+Watchpoint hits in back-to-back bundles are the exception and give one edge
+together. An event that meets a core reset is lost with the rest of the
+interrupt state.
 
 A unit whose output stays high until software clears it (the performance
 counter overflow, for example) gives one edge per rising of the output. Its
@@ -457,9 +460,9 @@ registers are in the core reset domain.
 
 A store to these registers takes effect when it leaves the store buffer, after
 the bundle has committed. RETI does not issue until every store of an older
-bundle has left the store buffer, so a handler that clears its source
-with a store (to IRQ_PENDING0, A2D_PENDING or a unit's own register) and then
-returns at once is not entered again for the same event. A store in the RETI
+bundle has left the store buffer. A handler that clears its source with a
+store (to IRQ_PENDING0, A2D_PENDING or a unit's own register) and then returns
+at once is therefore not entered again for the same event. A store in the RETI
 bundle itself is not ordered this way, because it enters the store buffer when
 RETI commits.
 
@@ -606,8 +609,8 @@ two pending sources                           the lower priority number is taken
                                               equal priorities the lower source number
 a more urgent source arriving while a less    the less urgent one may be entered first, and
 urgent one is being chosen                    the more urgent one then preempts it
-RETI and older stores to the core-local       RETI waits at issue until the store buffer is
-block                                         empty, so the stores take effect first
+RETI and older stores to the core-local       RETI waits at issue until those stores have
+block                                         left the store buffer and taken effect
 RETI with no running level                    traps ILLEGAL with slot 2
 an interrupt while RETI waits at issue        the interrupt is taken if it is more urgent than
                                               the running level, and RETI runs again after it

@@ -594,12 +594,12 @@ and the running level to the next less urgent running level, or 8. RETI is a
 transfer, so its bundle takes no loop back edge.
 
 RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
-an operation cause of slot 2, after PRIVILEGE, so a fault of slot 1 wins and
-an illegal encoding (slot 0) stays distinct.
+an operation cause of slot 2, after PRIVILEGE. A fault of slot 1 wins over it,
+and the slot tells it apart from an illegal encoding (slot 0).
 
 RETI issues only when every store of an older bundle has left the store
 buffer. A store of an earlier bundle to a core-local register has then taken
-effect, so a handler that clears its own pending source and returns in the
+effect, and a handler that clears its own pending source and returns in the
 next bundle is not entered again for the same event.
 
 STATUS.IE masks interrupt entry only. It does not stop a source from becoming

@@ -116,7 +116,7 @@ Monitor interrupt
 A write of 1 to DCTRL.IRQ raises interrupt source 24 of the core without
 halting it, for a debug monitor that runs as an interrupt handler. The bit is
 a flop that is set by the write and cleared in the next cycle, and it drives
-``irq_o``. APB needs two cycles per transfer, so two writes always give two
+``irq_o``. APB needs two cycles per transfer, and two writes always give two
 edges. The bit is independent of HALT, RESUME and STEP in the same write. A
 write while the core is halted makes the source pending, and it is taken after
 RESUME like any other pending source.
@@ -124,9 +124,9 @@ RESUME like any other pending source.
 A watchpoint with WP_CTRL.IRQ set does not halt the core. When a bundle that
 hits it commits, mz_commit sends ``wp_irq`` in mz_dbg_rsp_t for that cycle,
 and the same flop raises source 24 in the next cycle. The bundle and every
-later one run on, so the handler starts a few bundles after the access. Hits
-in back-to-back bundles keep the flop high and give a single edge, so the
-monitor must treat one entry as one or more events. A hit on a watchpoint
+later one run on, and the handler starts a few bundles after the access. Hits
+in back-to-back bundles keep the flop high and give a single edge. The monitor
+must treat one entry as one or more events. A hit on a watchpoint
 without IRQ in the same bundle still halts the core.
 
 Performance counters

@@ -180,8 +180,8 @@ while BUSY is set only sets REFUSED.
 
 The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
 flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
-DONE reads 1, and mz_irq sees it as a rising edge of source 27. A new command
-clears DONE, so every command that ends gives one edge.
+DONE reads 1, and mz_irq sees it as a rising edge of source 27. Every command
+that ends gives one edge, and a refused write gives none.
 
 ============  ============================================================
 State         Action
@@ -247,10 +247,10 @@ Reads and writes run in parallel, and a burst waits only while it overlaps an
 open burst of the other kind. The TCM contents are compared byte for byte
 after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
 RUN, every command error code, a command refused while another runs, the merge
-rule on ITCM row writes, the mailbox from both sides, exactly one cmd_ended_o
-pulse for every command that ends and none for a refused write, a doorbell set
-while the core clears it, the core-reset sequence with traffic running through it, and a
-system reset in mid-traffic with transfers offered in the first cycle after
+rule on ITCM row writes, the mailbox from both sides, one cmd_ended_o pulse
+for every command that ends and none for a refused write, a doorbell set while
+the core clears it, the core-reset sequence with traffic running through it,
+and a system reset in mid-traffic with transfers offered in the first cycle after
 release.
 
 The master changes its outputs only at clock edges, so every transfer is one

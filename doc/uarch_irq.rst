@@ -136,8 +136,8 @@ RETI with no running level traps ILLEGAL in mz_commit, as a slot 2 cause next
 to PRIVILEGE, and pops nothing.
 
 An assertion in mz_issue (``reti_after_store_drain``) checks that the store
-buffer is empty in every cycle a RETI commits, so every lockstep test with a
-handler checks the order. Fetch sees the entry and RETI redirects like
+buffer is empty in every cycle a RETI commits. Every lockstep test with a
+handler runs with it. Fetch sees the entry and RETI redirects like
 any other commit-stage redirect. Where its loop prediction after them is wrong,
 the commit stage repairs it as usual, because the loop registers are
 architectural and entry leaves them alone.
