@@ -47,6 +47,7 @@ core_wfi_i         in    logic
 flush_region_o     out   logic                        pulse, OVL_COMMIT fetch drop
 flush_region_idx_o out   logic [2:0]
 a2d_pending_o      out   logic [15:0]                 interrupt sources 0 to 15
+cmd_ended_o        out   logic                        pulse, interrupt source 27
 ap_irq_o           out   logic
 dma_cmd_o          out   mz_dma_cmd_t                 overlay start and abort to mz_dma
 dma_state_i        in    mz_dma_state_t               channel busy and end results
@@ -177,6 +178,11 @@ REFUSED and ERR. The arguments are read in the next cycle, so a beat that
 writes CMD and ARG0 together starts the command with the new ARG0. A write
 while BUSY is set only sets REFUSED.
 
+The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
+flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
+DONE reads 1, and mz_irq sees it as a rising edge of source 27. Every command
+that ends gives one edge, and a refused write gives none.
+
 ============  ============================================================
 State         Action
 ============  ============================================================
@@ -241,9 +247,10 @@ Reads and writes run in parallel, and a burst waits only while it overlaps an
 open burst of the other kind. The TCM contents are compared byte for byte
 after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
 RUN, every command error code, a command refused while another runs, the merge
-rule on ITCM row writes, the mailbox from both sides, a doorbell set while the
-core clears it, the core-reset sequence with traffic running through it, and a
-system reset in mid-traffic with transfers offered in the first cycle after
+rule on ITCM row writes, the mailbox from both sides, one cmd_ended_o pulse
+for every command that ends and none for a refused write, a doorbell set while
+the core clears it, the core-reset sequence with traffic running through it,
+and a system reset in mid-traffic with transfers offered in the first cycle after
 release.
 
 The master changes its outputs only at clock edges, so every transfer is one

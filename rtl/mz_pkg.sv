@@ -884,6 +884,7 @@ package mz_pkg;
     addr_t mask;
     logic  read;
     logic  write;
+    logic  irq;                      // raise source 24 instead of halting
   } mz_dbg_wp_t;
 
   typedef struct packed {
@@ -913,6 +914,7 @@ package mz_pkg;
     logic          perf_stall_lsu;
     logic          perf_stall_fetch;
     logic          perf_trap;
+    logic          wp_irq;                          // pulse, a watchpoint with IRQ set hit
   } mz_dbg_rsp_t;
 
   typedef struct packed {
@@ -922,12 +924,18 @@ package mz_pkg;
     word_t                 data;
   } mz_dbg_trace_t;
 
+  // INTERRUPT EDGE TRACE
+  typedef struct packed {
+    logic [15:0] inputs;            // edge inputs of sources 31:16 as mz_irq samples them
+  } mz_irq_trace_t;
+
   typedef struct packed {
     mz_retire_t     retire;
     mz_dtcm_write_t sys_write;
     mz_itcm_write_t itcm_write;
     mz_mpu_trace_t  mpu;
     mz_dbg_trace_t  dbg;
+    mz_irq_trace_t  irq;
   } mz_trace_t;
 
   // DMA

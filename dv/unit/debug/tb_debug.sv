@@ -24,6 +24,7 @@ module tb_debug;
   mz_dbg_rsp_t core_rsp;
   logic [1:0] cache_miss;
   logic perf_irq;
+  logic monitor_irq;
   mz_dbg_trace_t trace;
 
   mz_debug dut (
@@ -38,6 +39,7 @@ module tb_debug;
       .core_i      (core_rsp),
       .cache_miss_i(cache_miss),
       .perf_irq_o  (perf_irq),
+      .irq_o       (monitor_irq),
       .trace_o     (trace)
   );
 
@@ -117,6 +119,12 @@ module tb_debug;
   bit [31:0] core_pc = 32'h100;
   int unsigned halt_delay = 0;
   bit [NumPerfCounters-1:0] events;
+  bit wp_events_on = 0;
+  bit wp_irq_q = 0;  // a committed bundle hit watchpoint 0 with IRQ set
+
+  always @(posedge clk) begin
+    wp_irq_q <= wp_events_on && core_req.wp[0].irq && $urandom_range(0, 3) == 0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,6 +156,7 @@ module tb_debug;
     core_rsp.perf_stall_lsu = events[3];
     core_rsp.perf_stall_fetch = events[4];
     core_rsp.perf_trap = events[7];
+    core_rsp.wp_irq = wp_irq_q;
   end
 
   assign cache_miss = {events[6], events[5]};
@@ -238,6 +247,38 @@ module tb_debug;
       fail($sformatf("read %03h = %08h expected %08h mask %08h", addr, rdata, expected, mask));
   endtask
 
+  // MONITOR INTERRUPT
+  // irq_o is high in the cycle after an accepted DCTRL write with bit 3 set or
+  // a watchpoint interrupt from the core, and low in every other cycle.
+  int unsigned monitor_writes = 0;
+  int unsigned monitor_watch = 0;
+  int unsigned monitor_seen = 0;
+  bit monitor_next = 0;
+  bit dctrl_irq_write;
+
+  assign dctrl_irq_write = apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+      apb_req.paddr == 12'h000 && apb_req.pstrb == 4'hf && apb_req.pwdata[3];
+
+  always @(posedge clk) begin
+    monitor_next <= dut.int_rst_nq && (dctrl_irq_write || core_rsp.wp_irq);
+    if (dut.int_rst_nq && dctrl_irq_write) monitor_writes++;
+    if (dut.int_rst_nq && core_rsp.wp_irq) monitor_watch++;
+  end
+
+  always @(negedge clk) begin
+    if (monitor_irq === 1'b1) monitor_seen++;
+    if (rst_n && monitor_irq !== monitor_next)
+      fail($sformatf("irq_o %b, expected %b", monitor_irq, monitor_next));
+  end
+
+  task automatic write_dctrl(bit [31:0] data);
+    write_reg(12'h000, data);
+    if (monitor_irq !== data[3]) fail($sformatf("DCTRL write %08h: irq_o %b after the access", data, monitor_irq));
+    @(posedge clk);
+    #1;
+    if (monitor_irq !== 1'b0) fail("irq_o high for more than one cycle");
+  endtask
+
   // REGISTER MODEL
   bit [31:0] bp_model[NumBreakpoints];
   bit [31:0] wp_model[NumWatchpoints][3];
@@ -266,7 +307,8 @@ module tb_debug;
     end
     for (int w = 0; w < NumWatchpoints; w++) begin
       if (core_req.wp[w].addr !== wp_model[w][0] || core_req.wp[w].mask !== wp_model[w][1] ||
-          core_req.wp[w].read !== wp_model[w][2][0] || core_req.wp[w].write !== wp_model[w][2][1])
+          core_req.wp[w].read !== wp_model[w][2][0] || core_req.wp[w].write !== wp_model[w][2][1] ||
+          core_req.wp[w].irq !== wp_model[w][2][2])
         fail($sformatf("wp %0d output differs from the model", w));
     end
     if (core_req.bkpt_en !== bkpt_en_model) fail("bkpt_en output differs from the model");
@@ -285,7 +327,7 @@ module tb_debug;
       int w = $urandom_range(0, NumWatchpoints - 1);
       int f = $urandom_range(0, 2);
       write_reg(12'h040 + 12'(16 * w + 4 * f), data);
-      wp_model[w][f] = (f == 2) ? data & 3 : data;
+      wp_model[w][f] = (f == 2) ? data & 7 : data;
       check_reg(12'h040 + 12'(16 * w + 4 * f), wp_model[w][f]);
     end else if (pick < 40) begin
       write_reg(12'h010, data);
@@ -293,7 +335,7 @@ module tb_debug;
       check_reg(12'h010, 32'(regsel_model));
     end else if (pick < 45) begin
       bkpt_en_model = data[8];
-      write_reg(12'h000, data & 32'h100);
+      write_dctrl(data & 32'h108);
       check_reg(12'h000, {23'b0, bkpt_en_model, 8'b0});
     end else if (pick < 50) begin
       write_reg(12'h0c8, data);
@@ -382,6 +424,52 @@ module tb_debug;
     write_reg(12'h000, 32'h4);
     if (core_req.step) fail("step pulse while running");
     check_reg(12'h004, 32'h0, 32'h1);
+  endtask
+
+  // Directed monitor interrupt cases, with the core halted and running
+  task automatic monitor_cases();
+    bit [31:0] rdata;
+    bit slverr;
+    apb(1, 12'h000, 32'h8, rdata, slverr, 4'h1);
+    if (!slverr) fail("partial strobe DCTRL write not refused");
+    repeat (2) @(posedge clk);
+    write_dctrl(32'h1);
+    repeat (10) @(posedge clk);
+    check_reg(12'h004, 32'h1, 32'h1);
+    write_dctrl(32'h8);
+    repeat (3) @(posedge clk);
+    check_reg(12'h004, 32'h1, 32'h1);
+    write_dctrl(32'ha);
+    repeat (3) @(posedge clk);
+    check_reg(12'h004, 32'h0, 32'h1);
+    write_dctrl(32'h8);
+    write_dctrl(32'h8);
+    check_reg(12'h000, 32'h0, 32'h8);
+    if (monitor_seen != 4 || monitor_writes != 4)
+      fail($sformatf("directed cases: %0d pulses for %0d writes, expected 4", monitor_seen, monitor_writes));
+  endtask
+
+  // Watchpoint 0 set to interrupt, with the core stand-in reporting hits at
+  // random, back to back included
+  task automatic watch_cases();
+    write_reg(12'h048, 32'h7);
+    wp_model[0][2] = 7;
+    check_reg(12'h048, 32'h7);
+    check_core_outputs();
+    wp_events_on = 1;
+    repeat (20) random_register_write();
+    repeat (200) @(posedge clk);
+    wp_events_on = 0;
+    write_reg(12'h048, 32'h3);
+    wp_model[0][2] = 3;
+    check_core_outputs();
+    if (monitor_watch < 20) fail($sformatf("only %0d watchpoint interrupts", monitor_watch));
+  endtask
+
+  task automatic random_register_write();
+    bit [31:0] data = $urandom();
+    write_reg(12'h010, data);
+    regsel_model = data[7:0];
   endtask
 
   // TRACE CHECK
@@ -499,6 +587,8 @@ module tb_debug;
     repeat (3) @(posedge clk);
 
     run_control();
+    monitor_cases();
+    watch_cases();
     counters();
     write_reg(12'h0c0, 32'h0);
     perf_en_model = 0;
@@ -507,9 +597,10 @@ module tb_debug;
     reset_phases();
 
     $display(
-        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight",
-        seed, sys_writes, sys_reads, trace_events, issued_phases);
-    if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0)
+        "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupt cycles from %0d DCTRL writes and %0d watchpoint hits",
+        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen, monitor_writes, monitor_watch);
+    if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0 ||
+        monitor_writes < 10)
       fail("traffic missed a case class");
     if (errors == 0) $display("PASSED");
     else $display("FAILED with %0d errors", errors);
