@@ -9,10 +9,6 @@ failure must match, so they run on every ``make test`` without failing it.
 Missing or incomplete features
 ------------------------------
 
-- The DMA channel sources (16 to 23) and the D-cache bus error (26) reach the
-  interrupt controller, but the lockstep model does not follow their edges, so
-  the lockstep tests keep them disabled and poll STATUS and DC_ERR instead.
-  They are exercised in ``test-irq`` and ``test-dma`` only.
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an
@@ -55,6 +51,20 @@ Verification:
   Latency is measured only with the program and handlers in the ITCM.
 - The DR-5 case of the latency test and its store case do not show the store
   buffer full when the request arrives. It is inferred from the store rate.
+- An edge that rises while a W1C of its bit may still sit in the store buffer,
+  or between the CORE_CTRL.RESET write and the model's core reset, is left
+  undecided. Its entry is accepted and its absence is not caught, and a load of
+  IRQ_PENDING0 in that state takes the design's value.
+- The checks of where an edge comes from are coarse. A DMA channel edge needs
+  only a finished burst or a START since the channel's last edge, so a wrong
+  FRAME after a real burst passes, and a descriptor that moves nothing in the
+  middle of a chain would fail the check. Tests keep such descriptors out. An
+  overflow edge needs only PERF_IRQ_EN not zero, and the D-cache error edges
+  are bounded by the errors on the cache master, not matched to them. The
+  directed tests add exact counts with ``expect_edges``.
+- The random programs enable source 16 (channel 0 frames) and 27 (command
+  ended) in ``random_edges`` only. Sources 17 to 26 are entered in directed
+  tests only.
 - Random interrupt programs nest to a depth of 5 at most, so the deepest three
   levels are reached only in ``test-irq``.
 - The model applies a core store to the MPU shadow set when the store retires,

@@ -129,6 +129,10 @@ The model is kept in step with everything the core does not do itself:
   before any entry it causes. A lane with a partial strobe is skipped, as the
   slave refuses it.
 - The testbench's irq_i value reaches the model in the cycle it changes.
+- The edge inputs of sources 16 to 31 (``trace_o.irq``) are applied after the
+  retire record of their cycle, and an input that reads 1 after 0 makes its
+  source pending in the model. A core reset in the model starts the inputs
+  from zero again.
 - An MPU set switch (``trace_o.mpu.sw_valid``) and a debugger write of a
   register or DPC (``trace_o.dbg``) are applied after the retire record of
   their cycle. The debugger write is applied with the value the testbench
@@ -169,6 +173,51 @@ the run. Four allowances follow the specification:
   wake it. With IE set an entry must come first.
 - No wait is counted from the CORE_CTRL.RESET write on, because the commit
   stage takes no entry during the core-reset sequence.
+
+RETI issues only with the store buffer empty, so the model takes every core
+store into the interrupt block as drained when a RETI bundle retires, before
+that bundle's own stores. A source that a handler clears and then returns from
+is therefore judged strictly, and a second entry of it fails the run.
+
+Two cases leave an edge source undecided, and for these the model keeps an
+unsure bit:
+
+- an edge that rose while a W1C of its bit to IRQ_PENDING0 may still have sat
+  in the store buffer, which is pending only where the edge came after the
+  drain
+- an edge that rose between the CORE_CTRL.RESET write and the model's own core
+  reset, which may have met the reset
+
+An unsure source is accepted at entry but never demanded by the wait bound,
+and a load of IRQ_PENDING0 while one is unsure takes the design's value. A new
+edge of the source or its entry makes it sure again.
+
+Edge sources
+~~~~~~~~~~~~
+
+Besides following the edges, the testbench counts the rising inputs of every
+source from 16 to 31 in ``trace_o.irq`` and checks each against what caused
+it, as far as the testbench sees the cause. A rise of any other source from
+16 to 31 fails the run.
+
+======  ==========================================================================
+Source  Check at each rising input
+======  ==========================================================================
+16-23   channel n finished an R burst (RLAST) or a write burst (B) with ID n on
+        the DMA master, or the core stored START to its CTRL, since the
+        channel's last edge
+24      no more edges than DCTRL writes with IRQ set, and every such write
+        answered without PSLVERR shows its edge within 8 cycles
+25      PERF_IRQ_EN, as the debugger last wrote it, is not zero
+26      no more edges than D-cache fills (IDs 8 to 11) and write-backs (IDs
+        12 and 13) answered with an error on the cache master
+27      no more edges than commands the AP saw end plus the one it has
+        written, and every command whose end the AP reads shows its edge
+        within 8 cycles
+======  ==========================================================================
+
+``expect_edges`` compares a source's count with the number the test expects
+from its own set-up, for example one per descriptor with IRQ set.
 
 The debug checks are made from the records as well. A bundle at an enabled
 breakpoint must not retire unless it is the first after RESUME or STEP, from
@@ -254,6 +303,8 @@ Command                                               Action
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
+``model_edge_mask MASK``                              keeps the edge inputs in MASK (bit n for source
+                                                      16 + n) from the model (checker self-test only)
 ``dram_fill ADDR LEN``                                random bytes into DRAM and the model
 ``dram_write ADDR DATA [size=N]``                     one write into DRAM and the model, as another
                                                       master would make it
@@ -291,6 +342,8 @@ Command                                               Action
                                                       command when no mark is set
 ``wait_idle``                                         waits until no handler runs in the model
 ``expect_irq count=N``                                checks the number of entries so far
+``expect_edges source=S count=N``                     checks the rising inputs of edge source S (16 to 31)
+                                                      in ``trace_o.irq`` since the system reset
 ``latency_case NAME``                                 labels the latency lines that follow
 ``wait_pc ADDR``                                      waits for the next retire of ADDR
 ``wait N random=M``                                   idles N plus up to M cycles
@@ -391,6 +444,9 @@ irq_selftest_entry     line 32 high in the design and low in the model, the
                        run must fail on the illegal entry
 irq_selftest_wait      doorbell 0 pending in the model only, the run must fail
                        on the wait bound
+irq_selftest_edge      the irq_dma program with channel 0's edges kept from
+                       the model, the run must fail at the first entry of
+                       source 16 or at the WFI it wakes
 irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
                        clear and no entry, a WFI that does not wait because a
                        request is pending, CORE_STATUS.WFI, RETI with no
@@ -429,6 +485,25 @@ irq_random             the random programs with eight sources at shuffled
                        lines and doorbells
 irq_core_reset         core reset during a storm with nested handlers, RUN
                        again
+irq_dma                ping-pong frames on channel 0 run by its interrupt, whose
+                       handler releases the channel, sums the frame and moves
+                       the descriptor on, then the sums written to DRAM by
+                       channel 1 with IRQ and LAST, whose handler clears DONE
+                       and FRAME in the bundle before RETI. Eight edges of
+                       source 16, one of 17, sums checked with NumPy
+irq_sources            DCTRL.IRQ twice while running and once while halted,
+                       counter 0 wrapping twice with PERF_IRQ_EN set, two
+                       store-miss fills that fail, and OVL_LOAD, OVL_COMMIT,
+                       REPART, MPU_COMMIT and a refused REPART ending while
+                       the program runs. Each source's edges and the
+                       handlers' counts are checked, and the doorbell that
+                       ends the program is cleared right before RETI
+irq_reti               RETI with no running level (ILLEGAL, slot 2), in user
+                       mode (PRIVILEGE) and behind a slot 1 load fault, with
+                       CAUSE and FADDR checked by the AP, then source 28
+                       raised three times by the program, its handler raising
+                       it again and clearing it right before RETI, three
+                       entries and the command-ended source pending from boot
 mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        runs from its buffer in a granule the new set cannot
                        execute, overlapping regions, store faults in slot 1
@@ -585,6 +660,10 @@ reset_mixed_system     the system reset 500 to 2,500 cycles after an
                        OVL_CH, MPU_STATUS, CORE_STATUS, A2D_PENDING and
                        DSTATUS must read their reset values, and a second
                        boot runs to its end and is checked as in random_mixed
+random_edges           random_mixed with channel 0 descriptors that set IRQ,
+                       a handler that clears FRAME for source 16 and one for
+                       the command-ended source 27. It fails unless both
+                       sources were entered
 reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        the first cycle after it, region states, the way map
                        and OVL_CH kept, the overlay transfer and the DMA chain
@@ -704,6 +783,7 @@ reset_system_with_traffic,            each reset applied while its kind of work 
 reset_core_while_running,             flight
 reset_debug_with_apb
 irq_doorbell, _line, _internal        an entry from that kind of source
+irq_source_N, irq_edge_N              an entry of edge source N, and a rising input of it
 irq_nested, irq_depth_N               an entry with a handler already running, and the
                                       depth after it
 irq_in_wfi, _in_loop_body,            where an entry lands, in WFI, inside loop 0's body,

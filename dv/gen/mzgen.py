@@ -464,12 +464,7 @@ class InterruptProgram(RandomProgram):
                  (36, "mfc r{reg}, ag4.idx")]
         self.save(state)
 
-        # Source service
-        self.creg(28)
-        if source in DOORBELLS:
-            lines.append(f"        . | lw r{self.reg()}, [r28+0x{0x80 + 4 * source:x}]")
-            lines.append(f"        movi r29, {1 << source}")
-            lines.append("        . | sw r29, [r28+0x044]")
+        self.service(source)
         self.creg(28, IRQ_BLOCK)
         lines.append("        . | lw r29, [r28+0x040]")
 
@@ -503,6 +498,14 @@ class InterruptProgram(RandomProgram):
                       (16, "mtc le0, r{reg}"), (20, "mtc lc0, r{reg}")])
         lines.append(f"        . | lw r28, [r{STACK}+0] | lw r29, [r{STACK}+4]")
         lines.append(f"        addi r{STACK}, r{STACK}, {FRAME} | reti")
+
+    def service(self, source):
+        lines = self.lines
+        self.creg(28)
+        if source in DOORBELLS:
+            lines.append(f"        . | lw r{self.reg()}, [r28+0x{0x80 + 4 * source:x}]")
+            lines.append(f"        movi r29, {1 << source}")
+            lines.append("        . | sw r29, [r28+0x044]")
 
     def vectors(self):
         lines = self.lines
@@ -623,6 +626,7 @@ FRAME_BUFFERS = (DTCM + 0x1_1000, DTCM + 0x1_2000)
 FRAMES_SOURCE = 0x8020_0000
 FRAME_ROWS = 3
 FRAME_ROW_BYTES = 640
+EDGE_SOURCES = (16, 27)   # channel 0 frames and the command sequencer
 
 
 class MixedProgram(InterruptProgram):
@@ -630,11 +634,35 @@ class MixedProgram(InterruptProgram):
 
     pair_registers = (20,)
 
-    def __init__(self, rng, blocks):
+    def __init__(self, rng, blocks, edges=False):
         super().__init__(rng, blocks)
         self.dram = True
         self.dram_base = DRAM_DATA
         self.dram_functions = []
+        self.edges = edges
+        if edges:
+            self.sources += EDGE_SOURCES
+            for source in EDGE_SOURCES:
+                self.priority[source] = rng.randrange(8)
+
+    def reprioritize(self):
+        if not self.edges:
+            super().reprioritize()
+            return
+        levels = list(range(8))
+        self.rng.shuffle(levels)
+        levels += [self.rng.randrange(8) for _ in EDGE_SOURCES]
+        self.lines.append(f"        mtc status, r{ZERO}")
+        self.priorities(dict(zip(self.sources, levels)))
+        self.lines.append("        movi r29, 1")
+        self.lines.append("        mtc status, r29")
+
+    def service(self, source):
+        if source == 16:
+            self.creg(28, DMA_CHANNEL)
+            self.lines.append("        movi r29, 16")
+            self.lines.append("        . | sw r29, [r28+4]")
+        super().service(source)
 
     def call(self, function):
         # Calls go through a register, because code in the other memory is out of branch reach
@@ -654,12 +682,16 @@ class MixedProgram(InterruptProgram):
         constant(lines, 3, FRAME_ROWS << 16 | FRAME_ROW_BYTES)
         constant(lines, 4, FRAME_ROW_BYTES << 16 | FRAME_ROW_BYTES)
         constant(lines, 5, DMA_CHANNEL)
+        control = ZERO
+        if self.edges:
+            control = 8
+            constant(lines, control, 1)
         for descriptor, other, frame in ((1, 2, 0), (2, 1, 1)):
             constant(lines, 6, FRAMES_SOURCE + frame * frame_bytes)
             constant(lines, 7, FRAME_BUFFERS[frame])
             lines.append(f"        . | sw r6, [r{descriptor}+0] | sw r7, [r{descriptor}+4]")
             lines.append(f"        . | sw r3, [r{descriptor}+8] | sw r4, [r{descriptor}+12]")
-            lines.append(f"        . | sw r{other}, [r{descriptor}+16] | sw r{ZERO}, [r{descriptor}+20]")
+            lines.append(f"        . | sw r{other}, [r{descriptor}+16] | sw r{control}, [r{descriptor}+20]")
         lines.append("        movi r6, 1")
         lines.append("        . | sw r1, [r5+8]")
         lines.append("        . | sw r6, [r5+0]")
@@ -911,6 +943,7 @@ GENERATORS = {
     "random_dram": lambda rng, size: RandomProgram(rng, size or 250, dram=True).emit(),
     "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
     "mixed": lambda rng, size: MixedProgram(rng, size or 300).emit(),
+    "mixed_edges": lambda rng, size: MixedProgram(rng, size or 300, edges=True).emit(),
     "mpu": lambda rng, size: mpu_program(rng),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),

@@ -991,6 +991,10 @@ static void exec_op(uint32_t w, uint32_t pc, uint32_t fall, result_t *res) {
           res->target = m.r[31] & ~3u;
           return;
         case SYS_RETI:
+          if (m.irq_depth == 0) {
+            set_trap(res, MZM_CAUSE_ILLEGAL, pc);
+            return;
+          }
           res->taken = 1;
           res->reti = 1;
           res->target = fall;
@@ -1163,6 +1167,9 @@ int mzm_step(void) {
       next = r->target;
     }
   }
+
+  /* RETI issues only with the store buffer empty, but its own stores follow it */
+  if (res[2].reti) mzm_irq_settle();
 
   /* commit memory in slot order, so slot 2 wins on a shared byte */
   for (int s = 1; s < 3; s++) {
@@ -1416,6 +1423,12 @@ static struct {
      legal before the stores is accepted as well. */
   int unsettled;
   irqc_regs_t before;
+  uint32_t inputs;  /* edge inputs of sources 31:16 in the last trace cycle */
+  uint32_t cleared; /* edge bits cleared by stores that may not have drained */
+  /* An edge that rose while a clear of its bit may still sit in the store buffer is
+     pending or not depending on the drain cycle. Such bits are accepted at entry but
+     never demanded, and a read of IRQ_PENDING0 takes the design's value. */
+  uint32_t unsure;
 } irqc;
 
 static uint64_t irqc_pending(void) {
@@ -1435,6 +1448,9 @@ static void irqc_reset(void) {
   irqc.enable = 0;
   irqc.edge = 0;
   irqc.unsettled = 0;
+  irqc.inputs = 0;
+  irqc.cleared = 0;
+  irqc.unsure = 0;
   memset(m.irq_level, 0, sizeof m.irq_level);
 }
 
@@ -1457,7 +1473,9 @@ static int irqc_reg_exists(uint32_t off) {
 
 static uint32_t irqc_reg_read(uint32_t off) {
   switch (off) {
-    case IRQ_REG_PENDING0: return (uint32_t)irqc_pending();
+    case IRQ_REG_PENDING0:
+      if (irqc.unsure) volatile_read = 1;
+      return (uint32_t)irqc_pending();
     case IRQ_REG_PENDING1: return irqc.lines;
     case IRQ_REG_ENABLE0: return (uint32_t)irqc.enable;
     case IRQ_REG_ENABLE1: return (uint32_t)(irqc.enable >> 32);
@@ -1474,7 +1492,10 @@ static uint32_t irqc_reg_read(uint32_t off) {
 static void irqc_reg_write(uint32_t off, uint32_t v) {
   irqc_unsettle();
   switch (off) {
-    case IRQ_REG_PENDING0: irqc.edge &= ~(v & IRQ_EDGE_MASK); break;
+    case IRQ_REG_PENDING0:
+      irqc.edge &= ~(v & IRQ_EDGE_MASK);
+      irqc.cleared |= v & IRQ_EDGE_MASK;
+      break;
     case IRQ_REG_SET0: irqc.edge |= v & IRQ_EDGE_MASK; break;
     case IRQ_REG_ENABLE0: irqc.enable = (irqc.enable & 0xFFFFFFFF00000000ull) | v; break;
     case IRQ_REG_ENABLE1: irqc.enable = (irqc.enable & 0xFFFFFFFFull) | ((uint64_t)v << 32); break;
@@ -1499,7 +1520,7 @@ static int irqc_requests(int s, int relaxed) {
     enable |= irqc.before.enable;
     urgent |= irqc.before.level[s] < m.cr[MZM_CR_ILEVEL];
   }
-  if (!relaxed) pending = irqc_pending();
+  if (!relaxed) pending = irqc_pending() & ~(uint64_t)irqc.unsure;
   if (!(pending & bit)) return MZM_IRQ_NOT_PENDING;
   if (!(enable & bit)) return MZM_IRQ_NOT_ENABLED;
   if (!urgent) return MZM_IRQ_AT_LEVEL;
@@ -1540,14 +1561,36 @@ int mzm_irq_best(void) {
 }
 
 static void irqc_enter(int source) {
-  if (source >= 16 && source < 32) irqc.edge &= ~(1u << source);
+  if (source < 16 || source >= 32) return;
+  irqc.edge &= ~(1u << source);
+  irqc.unsure &= ~(1u << source);
 }
+
+void mzm_irq_edges(unsigned int inputs) {
+  uint32_t rising = ((uint32_t)inputs & ~irqc.inputs & 0xFFFFu) << 16;
+  irqc.inputs = inputs & 0xFFFFu;
+  if (!rising) return;
+  uint32_t raced = irqc.unsettled ? rising & irqc.cleared : 0;
+  irqc.edge |= rising;
+  irqc.unsure = (irqc.unsure & ~rising) | raced;
+}
+
+void mzm_irq_edges_unsure(unsigned int bits) {
+  uint32_t sources = ((uint32_t)bits & 0xFFFFu) << 16;
+  irqc.edge |= sources;
+  irqc.unsure |= sources;
+}
+
+unsigned int mzm_irq_unsure(void) { return irqc.unsure; }
 
 void mzm_set_irq_lines(unsigned int lines) { irqc.lines = lines; }
 
 void mzm_set_irq_recent(unsigned int lines) { irqc.recent = lines; }
 
-void mzm_irq_settle(void) { irqc.unsettled = 0; }
+void mzm_irq_settle(void) {
+  irqc.unsettled = 0;
+  irqc.cleared = 0;
+}
 
 int mzm_irq_unsettled(void) { return irqc.unsettled; }
 

@@ -137,6 +137,11 @@ void mzm_irq_settle(void);                   /* core stores into the block have 
 int mzm_irq_unsettled(void);                 /* such stores may still be in the store buffer */
 void mzm_core_reset(void);                   /* core reset of the unit state */
 
+/* EDGE SOURCES */
+void mzm_irq_edges(unsigned int inputs);        /* trace_o.irq.inputs, bit n for source 16 + n */
+void mzm_irq_edges_unsure(unsigned int bits);   /* edges that may have met a core reset, bit n for 16 + n */
+unsigned int mzm_irq_unsure(void);              /* pending bits 31:16 that the model cannot decide */
+
 /* MPU */
 void mzm_mpu_switch(int set); /* the set MPU_COMMIT made active */
 int mzm_mpu_active(void);

@@ -220,6 +220,7 @@ module mz_lockstep
   endfunction
 
   // Trace events after the record
+  logic [15:0] edge_hidden = '0;      // edge inputs kept from the model (checker self-test only)
   bit debug_write_expected = 0;
   int debug_write_kind = 0;
   int debug_write_index = 0;
@@ -235,6 +236,7 @@ module mz_lockstep
   endfunction
 
   function automatic void trace_events(mz_trace_t t);
+    mzm_irq_edges(32'(t.irq.inputs & ~edge_hidden));
     if (t.dbg.valid) begin
       if (!debug_write_expected)
         fail($sformatf("field=DBG_WRITE expected=none seen=kind %0d index %0d", t.dbg.kind, t.dbg.idx));
@@ -374,6 +376,7 @@ module mz_lockstep
     irq_handler_source = r.irq_source;
     irq_ready = 0;
     cover_hit(r.irq_source < 16 ? "irq_doorbell" : r.irq_source >= 32 ? "irq_line" : "irq_internal");
+    if (r.irq_source inside {[16 : 31]}) cover_hit($sformatf("irq_source_%0d", r.irq_source));
     if (mzm_irq_depth() > 1) cover_hit("irq_nested");
     cover_hit($sformatf("irq_depth_%0d", mzm_irq_depth()));
   endfunction

@@ -36,6 +36,11 @@ import "DPI-C" function void mzm_irq_settle();
 import "DPI-C" function int mzm_irq_unsettled();
 import "DPI-C" function void mzm_core_reset();
 
+// EDGE SOURCES
+import "DPI-C" function void mzm_irq_edges(input int unsigned inputs);
+import "DPI-C" function void mzm_irq_edges_unsure(input int unsigned bits);
+import "DPI-C" function int unsigned mzm_irq_unsure();
+
 // MPU AND DEBUG
 import "DPI-C" function void mzm_mpu_switch(input int set);
 import "DPI-C" function int mzm_mpu_active();

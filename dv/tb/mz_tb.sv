@@ -615,6 +615,7 @@ module mz_tb
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
     if (code == 2) icache_release_epoch++;
+    command_open = 1;
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
     command_start = cycle;
 
@@ -662,6 +663,7 @@ module mz_tb
     end
     if (!status[1] || status[2] || status[15:8] != expected)
       fail($sformatf("field=CMD_STATUS expected=DONE ERR=%0d seen=%08h (%s)", expected, status, command));
+    if (status[1]) edge_after_command();
 
     // Expected region states follow the mailbox protocol
     if (code == 2 && arguments[0] < NumRegions) region_settling[arguments[0]] = 0;
@@ -763,6 +765,7 @@ module mz_tb
       debug_mem_addr += 4;
     end
     if (!write || slverr) return;
+    edge_after_debug_write(addr, wdata);
 
     case (addr) inside
       12'h000: begin
@@ -821,6 +824,7 @@ module mz_tb
     int unsigned polls = 0;
     u_lockstep.quiet_ok = 1;
     if (u_lockstep.enabled) cover_hit("reset_core_while_running");
+    edge_before_core_reset();
     host_write(CregBase + 32'(RegCoreCtrl), 2, 4, AxiRespOkay);
     do begin
       host_read(CregBase + 32'(RegCoreStatus), 4, AxiRespOkay, status);
@@ -828,6 +832,7 @@ module mz_tb
     end while ((status[1] || status[0]) && polls < 2000 && rst_n);
     u_lockstep.stop();
     mzm_core_reset();
+    edge_after_core_reset();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
   endtask
@@ -972,6 +977,7 @@ module mz_tb
   endtask
 
 `include "mz_tb_memory.svh"
+`include "mz_irq_sources.svh"
 
   // SCRIPT
   int unsigned boot_pc = 0;
@@ -1088,6 +1094,7 @@ module mz_tb
                              options.exists("err") ? int'(option("err", 0)) : -1, 32'(option("mask", 32'hffff_ffff)));
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "model_irq_lines": mzm_set_irq_lines(32'(number(words[1])));
+      "model_edge_mask": u_lockstep.edge_hidden = 16'(number(words[1]));
       "irq": set_irq(32'(number(words[1])));
       "irq_raise": begin
         int unsigned line = int'(number(words[1])) - 32;
@@ -1138,6 +1145,7 @@ module mz_tb
           irq_sweep(pc, source, delays, count);
         join_none
       end
+      "expect_edges": edge_count_check(int'(option("source", 16)), option("count", 0));
       "expect_irq": begin
         if (u_lockstep.irq_entries != option("count", 0))
           fail($sformatf("field=IRQ_ENTRIES expected=%0d seen=%0d", option("count", 0), u_lockstep.irq_entries));
