@@ -845,6 +845,17 @@ debug_reset_halted, seeds 1 to 3      the write in flight lands       old or new
                                       whole or not at all
 random_mixed, seeds 1 to 5            in lockstep, every memory       in lockstep
                                       check equal
+irq_dma                               8 edges and entries of source   one per descriptor with IRQ
+                                      16, 1 of 17, sums equal NumPy
+irq_sources                           3, 2, 2 and 8 edges and         one per event caused
+                                      entries of sources 24 to 27
+irq_reti                              ILLEGAL and PRIVILEGE in slot   as the instruction set
+                                      2, LOAD_UNMAPPED in slot 1, 5   specifies
+                                      entries, 28 entered once while
+                                      29 returned
+random_edges, seeds 1 to 3            in lockstep, 10, 299 and 50     in lockstep, both sources
+                                      entries of source 16, 3, 12     entered
+                                      and 6 of 27
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -863,6 +874,11 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 ``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
+
+The edge-source rows come from ``make test TEST=<name>`` runs after the
+debug and sequencer sources, the RETI trap and the RETI store order were
+merged. The same runs passed ``irq_latency``, the other interrupt, DMA, debug
+and reset tests, and ``random_mixed`` seeds 1 to 3, with the edges followed.
 
 Mutation
 --------
