@@ -157,7 +157,7 @@ urgent than ILEVEL, and STATUS.IE set. It then compares the interrupted PC, chec
 record writes nothing, enters the handler in the model and compares next_pc
 with the vector. An illegal entry fails the run::
 
-   FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000)
+   FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000, unsure 00000000)
 
 In every cycle the checker also asks the model which request it would take.
 A request that stays takeable for more than 16 cycles without an entry fails
@@ -875,10 +875,10 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
-The edge-source rows come from ``make test TEST=<name>`` runs after the
-debug and sequencer sources, the RETI trap and the RETI store order were
-merged. The same runs passed ``irq_latency``, the other interrupt, DMA, debug
-and reset tests, and ``random_mixed`` seeds 1 to 3, with the edges followed.
+The edge-source rows come from runs of ``dv/run_tests.py`` after the debug and
+sequencer sources, the RETI trap and the RETI store order were merged. On that
+build every test of the suite passed at every seed it lists (126 runs), with
+the edges followed and the source checks on.
 
 Mutation
 --------

@@ -360,9 +360,9 @@ module mz_lockstep
     check("LEN", -1, 0, r.len);
     check("IRQ_WRITES", -1, 0, writes);
     if (legal != MzmIrqLegal) begin
-      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h)",
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h, unsure %08h)",
                test_name, seed, cycle, r.pc, r.irq_source, irq_reason(legal), mzm_get_cr(13), mzm_irq_pending(1),
-               mzm_irq_pending(0));
+               mzm_irq_pending(0), mzm_irq_unsure());
       mismatches++;
       return;
     end
