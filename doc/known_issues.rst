@@ -39,9 +39,9 @@ Weaknesses
 Verification:
 
 - The interrupt checker accepts an entry that was legal before core stores into
-  the interrupt block drained, until a core-local load or for 32 cycles, and an
-  entry of a line that fell in the last three cycles. A wrong entry inside those
-  windows is not caught.
+  the interrupt block drained, until a core-local load, a RETI or for 32
+  cycles, and an entry of a line that fell in the last three cycles. A wrong
+  entry inside those windows is not caught.
 - AP writes to host registers reach the model when the slave accepts the beat,
   while the design performs them a cycle or two later. A core read of an A2D
   register is therefore compared only where the protocol orders it after the
@@ -55,13 +55,19 @@ Verification:
   or between the CORE_CTRL.RESET write and the model's core reset, is left
   undecided. Its entry is accepted and its absence is not caught, and a load of
   IRQ_PENDING0 in that state takes the design's value.
-- The checks of where an edge comes from are coarse. A DMA channel edge needs
-  only a finished burst or a START since the channel's last edge, so a wrong
-  FRAME after a real burst passes, and a descriptor that moves nothing in the
-  middle of a chain would fail the check. Tests keep such descriptors out. An
-  overflow edge needs only PERF_IRQ_EN not zero, and the D-cache error edges
-  are bounded by the errors on the cache master, not matched to them. The
-  directed tests add exact counts with ``expect_edges``.
+- The checks of where an edge comes from are partly coarse. The DMA channel
+  view reads SIZE, CTRL and NEXT of a descriptor from the model when the one
+  before it ends, so software must not change those fields of a linked
+  descriptor while the chain runs (SRC and DST may change). It counts dropped
+  beats after an abort, which can only let a later edge pass, and it restarts
+  its walk at a START written while BUSY, which the hardware ignores and no
+  test writes. A system-port error of a DMA write into the TCMs is not seen,
+  so an ERROR edge from it would fail the check. The check runs one way only,
+  because the testbench does not know when software cleared FRAME, so a
+  missing channel edge is caught only by the ``expect_edges`` counts of the
+  directed tests. An overflow edge needs only PERF_IRQ_EN not zero, and the
+  D-cache error edges are bounded by the errors on the cache master, not
+  matched to them.
 - The random programs enable source 16 (channel 0 frames) and 27 (command
   ended) in ``random_edges`` only. Sources 17 to 26 are entered in directed
   tests only.

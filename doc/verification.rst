@@ -203,9 +203,8 @@ it, as far as the testbench sees the cause. A rise of any other source from
 ======  ==========================================================================
 Source  Check at each rising input
 ======  ==========================================================================
-16-23   channel n finished an R burst (RLAST) or a write burst (B) with ID n on
-        the DMA master, or the core stored START to its CTRL, since the
-        channel's last edge
+16-23   a descriptor of channel n with IRQ set ended, or the channel got an
+        error response or met a bad descriptor, since the channel's last edge
 24      no more edges than DCTRL writes with IRQ set, and every such write
         answered without PSLVERR shows its edge within 8 cycles
 25      PERF_IRQ_EN, as the debugger last wrote it, is not zero
@@ -215,6 +214,15 @@ Source  Check at each rising input
         written, and every command whose end the AP reads shows its edge
         within 8 cycles
 ======  ==========================================================================
+
+The testbench follows each channel's descriptors in the model's DTCM from the
+core's START, at DESC as last stored or at the descriptor in use when DESC was
+not stored since. It counts the bytes of the descriptor in use off the R beats
+and the B responses (with their AW lengths) of the channel's ID on the DMA
+master. When they reach ROWS times ROW_BYTES, the descriptor has ended and the
+walk goes on at NEXT unless LAST is set. A descriptor that moves nothing ends at
+once, and one that breaks the DESCRIPTOR rules stops the walk and counts as an
+error.
 
 ``expect_edges`` compares a source's count with the number the test expects
 from its own set-up, for example one per descriptor with IRQ set.
@@ -447,6 +455,9 @@ irq_selftest_wait      doorbell 0 pending in the model only, the run must fail
 irq_selftest_edge      the irq_dma program with channel 0's edges kept from
                        the model, the run must fail at the first entry of
                        source 16 or at the WFI it wakes
+irq_selftest_frame     the irq_dma program with IRQ cleared in the model's
+                       copy of both descriptors, the run must fail at the
+                       first edge of source 16
 irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
                        clear and no entry, a WFI that does not wait because a
                        request is pending, CORE_STATUS.WFI, RETI with no

@@ -12,15 +12,92 @@
   bit command_open = 0;                         // a CMD write is out and its end not yet seen
   longint unsigned dcache_errors = 0;           // D-cache fills and write-backs answered with an error
   bit dcache_fill_failed[4] = '{default: 0};
-  bit channel_moved[8] = '{default: 0};         // a burst ended or START was stored
   bit core_resetting = 0;                       // from the RESET write until the model's core reset
 
-  // A DMA channel edge needs a finished burst, an error or a START since the last edge of that channel.
-  function automatic void dma_edge_check(int unsigned channel);
-    if (!channel_moved[channel])
-      fail($sformatf("field=IRQ%0d expected=no edge (channel %0d moved nothing since its last edge) seen=edge",
-                     16 + channel, channel));
-    channel_moved[channel] = 0;
+  // DMA CHANNELS
+  // Each channel's descriptors are followed in the model's DTCM from the core's START, and
+  // the bytes of the one in use are counted off the bursts of its ID on the DMA master.
+  typedef struct {
+    bit active;
+    int unsigned descriptor;
+    longint bytes_left;
+    int unsigned desc_written;                  // DESC as the core last stored it
+    bit desc_fresh;                             // stored since the last START
+    int unsigned irq_ended;                     // descriptors with IRQ ended since the last edge
+    bit error;                                  // an error the channel must report, since the last edge
+  } channel_view_t;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned beats;
+  } write_burst_t;
+
+  channel_view_t channel[8];
+  write_burst_t write_bursts[$];                // write bursts still waiting for B, in AW order
+
+  function automatic bit descriptor_bad(int unsigned address);
+    word_t source = u_lockstep.model_word(address);
+    word_t target = u_lockstep.model_word(address + 4);
+    word_t size = u_lockstep.model_word(address + 8);
+    word_t stride = u_lockstep.model_word(address + 12);
+    word_t next = u_lockstep.model_word(address + 16);
+    bit read_transfer = source >= DramBase && (is_dtcm(target) || is_itcm(target));
+    bit write_transfer = is_dtcm(source) && target >= DramBase;
+    if (!is_dtcm(address) || address[4:0] != 0) return 1;
+    if (source[3:0] != 0 || target[3:0] != 0 || size[3:0] != 0 || stride[3:0] != 0 || stride[19:16] != 0) return 1;
+    if (next[4:0] != 0) return 1;
+    return !read_transfer && !write_transfer;
+  endfunction
+
+  // A descriptor that moves nothing completes at once, so the walk goes on to a descriptor with bytes.
+  function automatic void channel_load(int unsigned n, int unsigned address);
+    for (int guard = 0; guard < 16; guard++) begin
+      word_t size;
+      word_t control;
+      channel[n].descriptor = address;
+      if (descriptor_bad(address)) begin
+        channel[n].error = 1;
+        channel[n].active = 0;
+        return;
+      end
+      size = u_lockstep.model_word(address + 8);
+      channel[n].bytes_left = longint'(size[15:0]) * longint'(size[31:16]);
+      if (channel[n].bytes_left != 0) return;
+      control = u_lockstep.model_word(address + 20);
+      if (control[0]) channel[n].irq_ended++;
+      if (control[1]) begin
+        channel[n].active = 0;
+        return;
+      end
+      address = u_lockstep.model_word(address + 16);
+    end
+  endfunction
+
+  function automatic void channel_start(int unsigned n);
+    channel[n].active = 1;
+    channel_load(n, channel[n].desc_fresh ? channel[n].desc_written : channel[n].descriptor);
+    channel[n].desc_fresh = 0;
+  endfunction
+
+  // Bytes after an abort still count, which can only let a later edge pass.
+  function automatic void channel_moved(int unsigned n, int unsigned bytes);
+    word_t control;
+    if (!channel[n].active) return;
+    channel[n].bytes_left -= bytes;
+    if (channel[n].bytes_left > 0) return;
+    control = u_lockstep.model_word(channel[n].descriptor + 20);
+    if (control[0]) channel[n].irq_ended++;
+    if (control[1]) channel[n].active = 0;
+    else channel_load(n, u_lockstep.model_word(channel[n].descriptor + 16));
+  endfunction
+
+  // A channel edge needs a descriptor with IRQ that ended, or an error, since the channel's last edge.
+  function automatic void dma_edge_check(int unsigned n);
+    if (channel[n].irq_ended == 0 && !channel[n].error)
+      fail($sformatf("field=IRQ%0d expected=no edge (no descriptor with IRQ ended on channel %0d) seen=edge",
+                     16 + n, n));
+    channel[n].irq_ended = 0;
+    channel[n].error = 0;
   endfunction
 
   function automatic void edge_check(int unsigned source);
@@ -72,7 +149,8 @@
     command_open = 0;
     dcache_errors = 0;
     dcache_fill_failed = '{default: 0};
-    channel_moved = '{default: 0};
+    foreach (channel[n]) channel[n] = '{default: 0};
+    write_bursts.delete();
     core_resetting = 0;
   endfunction
 
@@ -81,20 +159,26 @@
     if (!rst_n) edge_clear();
     else begin
       logic [15:0] rising;
-      rising = trace.irq.inputs & ~edge_inputs;
-      edge_inputs = trace.irq.inputs;
-      edge_rises_since_reset_write |= rising;
-      for (int n = 0; n < 16; n++) begin
-        if (rising[n] && !core_resetting) begin
-          edge_rises[n]++;
-          edge_check(16 + n);
-          cover_hit($sformatf("irq_edge_%0d", 16 + n));
-        end
-      end
 
       // DMA port, IDs are channels
-      if (dma_rsp.r_valid && dma_req.r_ready && dma_rsp.r.last) channel_moved[dma_rsp.r.id[2:0]] = 1;
-      if (dma_rsp.b_valid && dma_req.b_ready) channel_moved[dma_rsp.b.id[2:0]] = 1;
+      if (dma_req.aw_valid && dma_rsp.aw_ready)
+        write_bursts.push_back('{id: 32'(dma_req.aw.id[2:0]), beats: 32'(dma_req.aw.len) + 1});
+      if (dma_rsp.r_valid && dma_req.r_ready) begin
+        if (dma_rsp.r.resp != AxiRespOkay) channel[dma_rsp.r.id[2:0]].error = 1;
+        channel_moved(dma_rsp.r.id[2:0], 16);
+      end
+      if (dma_rsp.b_valid && dma_req.b_ready) begin
+        int unsigned beats = 0;
+        foreach (write_bursts[i]) begin
+          if (write_bursts[i].id == 32'(dma_rsp.b.id[2:0])) begin
+            beats = write_bursts[i].beats;
+            write_bursts.delete(i);
+            break;
+          end
+        end
+        if (dma_rsp.b.resp != AxiRespOkay) channel[dma_rsp.b.id[2:0]].error = 1;
+        channel_moved(dma_rsp.b.id[2:0], 16 * beats);
+      end
 
       // D-cache fills on IDs 8 to 11 and write-backs on 12 and 13
       if (cache_rsp.r_valid && cache_req.r_ready && cache_rsp.r.id inside {[8 : 11]}) begin
@@ -107,14 +191,30 @@
       if (cache_rsp.b_valid && cache_req.b_ready && cache_rsp.b.id inside {12, 13} && cache_rsp.b.resp != AxiRespOkay)
         dcache_errors++;
 
-      // Core START of a channel
+      // Core DESC and START of a channel, START with ABORT being an abort
       if (trace.retire.valid && !trace.retire.trap) begin
         for (int m = 0; m < 2; m++) begin
           int unsigned offset;
           offset = trace.retire.store[m].addr - (CregBase + 32'(RegDmaBase));
-          if (trace.retire.store[m].valid && offset < 8 * 32'h20 && offset[4:0] == 5'(DmaRegCtrl) &&
-              trace.retire.store[m].data[0])
-            channel_moved[offset[7:5]] = 1;
+          if (trace.retire.store[m].valid && offset < 8 * 32'h20) begin
+            if (offset[4:0] == 5'(DmaRegDesc)) begin
+              channel[offset[7:5]].desc_written = trace.retire.store[m].data[31:0];
+              channel[offset[7:5]].desc_fresh = 1;
+            end
+            if (offset[4:0] == 5'(DmaRegCtrl) && trace.retire.store[m].data[1:0] == 2'b01) channel_start(offset[7:5]);
+          end
+        end
+      end
+
+      // Edges last, so causes seen in the same cycle count
+      rising = trace.irq.inputs & ~edge_inputs;
+      edge_inputs = trace.irq.inputs;
+      edge_rises_since_reset_write |= rising;
+      for (int n = 0; n < 16; n++) begin
+        if (rising[n] && !core_resetting) begin
+          edge_rises[n]++;
+          edge_check(16 + n);
+          cover_hit($sformatf("irq_edge_%0d", 16 + n));
         end
       end
     end
