@@ -48,7 +48,7 @@ mz_irq sees no combinational path from another block.
 ======  ===============================  ==================================
 Source  Driver                           Input
 ======  ===============================  ==================================
-24      mz_debug ``irq_o``               pulse per DCTRL.IRQ write
+24      mz_debug ``irq_o``               DCTRL.IRQ write or watchpoint hit
 25      mz_debug ``perf_irq_o``          level, PERF_OVF and PERF_IRQ_EN
 26      mz_dcache ``bus_err_irq_o``      imprecise bus error
 27      mz_host ``cmd_ended_o``          pulse as CMD_STATUS.DONE rises
@@ -124,8 +124,8 @@ for a bundle in EX2 and it does not wait for the LSU hold.
 RETI commits as a transfer to the saved PC and restores STATUS, and the ack
 pops the level at the same edge.
 
-DE holds a RETI bundle while EX1 or EX2 holds a bundle or the store buffer is
-not empty. A W1C store of the handler leaves the buffer and clears its pending
+DE holds a RETI bundle while EX1 or EX2 holds a bundle with a store or the
+store buffer is not empty. A W1C store of the handler leaves the buffer and clears its pending
 bit at one edge, and RETI issues in the next cycle at the earliest, so the
 level is popped at least three cycles after the clear. The candidate check
 reads this cycle's pending bits, so the cleared source is never taken again.
@@ -133,7 +133,11 @@ The wait is at DE and not in EX2, to avoid a commit-stage hold that the issue
 stage would not see. An entry still flushes DE while RETI waits.
 
 RETI with no running level traps ILLEGAL in mz_commit, as a slot 2 cause next
-to PRIVILEGE, and pops nothing. Fetch sees the entry and RETI redirects like
+to PRIVILEGE, and pops nothing.
+
+An assertion in mz_issue (``reti_after_store_drain``) checks that the store
+buffer is empty in every cycle a RETI commits. Every lockstep test with a
+handler runs with it. Fetch sees the entry and RETI redirects like
 any other commit-stage redirect. Where its loop prediction after them is wrong,
 the commit stage repairs it as usual, because the loop registers are
 architectural and entry leaves them alone.
