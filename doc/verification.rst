@@ -205,8 +205,10 @@ Source  Check at each rising input
 ======  ==========================================================================
 16-23   a descriptor of channel n with IRQ set ended, or the channel got an
         error response or met a bad descriptor, since the channel's last edge
-24      no more edges than DCTRL writes with IRQ set, and every such write
-        answered without PSLVERR shows its edge within 8 cycles
+24      no more edges than DCTRL writes with IRQ set and bundles that hit a
+        watchpoint with IRQ set (checked a cycle later, after the bundle's
+        record), and the count reaches the DCTRL writes within 8 cycles of
+        each
 25      PERF_IRQ_EN, as the debugger last wrote it, is not zero
 26      no more edges than D-cache fills (IDs 8 to 11) and write-backs (IDs
         12 and 13) answered with an error on the cache master
@@ -502,7 +504,9 @@ irq_dma                ping-pong frames on channel 0 run by its interrupt, whose
                        channel 1 with IRQ and LAST, whose handler clears DONE
                        and FRAME in the bundle before RETI. Eight edges of
                        source 16, one of 17, sums checked with NumPy
-irq_sources            DCTRL.IRQ twice while running and once while halted,
+irq_sources            a watchpoint with IRQ on a store, which must raise
+                       source 24 without a halt, DCTRL.IRQ twice while
+                       running and once while halted,
                        counter 0 wrapping twice with PERF_IRQ_EN set, two
                        store-miss fills that fail, and OVL_LOAD, OVL_COMMIT,
                        REPART, MPU_COMMIT and a refused REPART ending while
@@ -861,7 +865,7 @@ random_mixed, seeds 1 to 5            in lockstep, every memory       in lockste
                                       check equal
 irq_dma                               8 edges and entries of source   one per descriptor with IRQ
                                       16, 1 of 17, sums equal NumPy
-irq_sources                           3, 2, 2 and 8 edges and         one per event caused
+irq_sources                           4, 2, 2 and 8 edges and         one per event caused
                                       entries of sources 24 to 27
 irq_reti                              ILLEGAL and PRIVILEGE in slot   as the instruction set
                                       2, LOAD_UNMAPPED in slot 1, 5   specifies

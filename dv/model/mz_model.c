@@ -1690,6 +1690,7 @@ static struct {
   uint32_t wp_addr[2], wp_mask[2], wp_ctrl[2];
   int bkpt_hit;   /* the last bundle ran BKPT as a debug entry */
   int watch_hit;  /* an access of the last bundle matched a watchpoint */
+  int watch_irq;  /* it matched a watchpoint with IRQ set, which raises source 24 instead */
 } dbg;
 
 static int dbg_bkpt_nop(void) {
@@ -1700,13 +1701,16 @@ static int dbg_bkpt_nop(void) {
 static void dbg_note_access(uint32_t addr, int store) {
   for (int w = 0; w < 2; w++) {
     uint32_t wanted = store ? 2u : 1u;
-    if ((dbg.wp_ctrl[w] & wanted) && ((addr ^ dbg.wp_addr[w]) & dbg.wp_mask[w]) == 0) dbg.watch_hit = 1;
+    if (!(dbg.wp_ctrl[w] & wanted) || ((addr ^ dbg.wp_addr[w]) & dbg.wp_mask[w]) != 0) continue;
+    if (dbg.wp_ctrl[w] & 4u) dbg.watch_irq = 1;
+    else dbg.watch_hit = 1;
   }
 }
 
 static void dbg_clear(void) {
   dbg.bkpt_hit = 0;
   dbg.watch_hit = 0;
+  dbg.watch_irq = 0;
 }
 
 void mzm_dbg_set_bkpt(int enable) { dbg.bkpt_en = enable != 0; }
@@ -1715,13 +1719,13 @@ void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int
   if (w < 0 || w > 1) return;
   dbg.wp_addr[w] = addr;
   dbg.wp_mask[w] = mask;
-  dbg.wp_ctrl[w] = ctrl & 3u;
+  dbg.wp_ctrl[w] = ctrl & 7u;
 }
 
 /* a bundle that traps sets off no watchpoint */
 int mzm_dbg_events(void) {
   int trapped = m.rec.trap != 0;
-  return (dbg.bkpt_hit && !trapped ? 1 : 0) | (dbg.watch_hit && !trapped ? 2 : 0);
+  return (dbg.bkpt_hit && !trapped ? 1 : 0) | (dbg.watch_hit && !trapped ? 2 : 0) | (dbg.watch_irq && !trapped ? 4 : 0);
 }
 
 /* a debugger write of a register or the PC while the core is halted */

@@ -149,7 +149,7 @@ int mzm_mpu_active(void);
 /* DEBUG */
 void mzm_dbg_set_bkpt(int enable);                             /* DCTRL.BKPT_EN */
 void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl);
-int mzm_dbg_events(void);                                      /* bit 0 BKPT entered debug, bit 1 watchpoint */
+int mzm_dbg_events(void); /* bit 0 BKPT entered debug, bit 1 watchpoint halt, bit 2 watchpoint with IRQ */
 void mzm_dbg_write(int kind, int index, unsigned int value);   /* 0 data, 1 immediate, 2 control register, 3 PC */
 void mzm_dbg_reset(void);
 void mzm_dbg_halt(void);                                       /* a halt taken, which ends a WFI wait */

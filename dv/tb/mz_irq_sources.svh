@@ -100,14 +100,22 @@
     channel[n].error = 0;
   endfunction
 
+  // A watchpoint hit shows in the bundle's record, which the checker may take after this monitor
+  // in the same cycle, so the bound is checked one cycle later.
+  bit debug_check_due = 0;
+
+  function automatic void debug_edge_check();
+    longint unsigned causes = debug_irq_writes + u_lockstep.watch_irq_hits;
+    if (edge_rises[8] > causes)
+      fail($sformatf("field=IRQ24 expected<=%0d edges (DCTRL.IRQ writes and watchpoint hits) seen=%0d", causes,
+                     edge_rises[8]));
+    debug_check_due = 0;
+  endfunction
+
   function automatic void edge_check(int unsigned source);
     case (source) inside
       [16 : 23]: dma_edge_check(source - 16);
-      24: begin
-        if (edge_rises[8] > debug_irq_writes)
-          fail($sformatf("field=IRQ24 expected=%0d edges (DCTRL.IRQ writes) seen=%0d", debug_irq_writes,
-                         edge_rises[8]));
-      end
+      24: debug_check_due = 1;
       25: begin
         if (perf_irq_enable == 0) fail("field=IRQ25 expected=no edge (PERF_IRQ_EN is zero) seen=edge");
       end
@@ -145,6 +153,7 @@
     edge_rises = '{default: 0};
     debug_irq_writes = 0;
     perf_irq_enable = '0;
+    debug_check_due = 0;
     commands_ended = 0;
     command_open = 0;
     dcache_errors = 0;
@@ -159,6 +168,7 @@
     if (!rst_n) edge_clear();
     else begin
       logic [15:0] rising;
+      if (debug_check_due) debug_edge_check();
 
       // DMA port, IDs are channels
       if (dma_req.aw_valid && dma_rsp.aw_ready)

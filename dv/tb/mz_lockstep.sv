@@ -195,6 +195,7 @@ module mz_lockstep
   logic [31:0] breakpoint[4] = '{default: '0};
   longint unsigned breakpoint_armed[4] = '{default: 0}; // first record cycle the breakpoint applies to
   longint unsigned debug_halts = 0;
+  longint unsigned watch_irq_hits = 0;  // bundles that hit a watchpoint with IRQ set
 
   function automatic void debug_check(mz_retire_t r);
     int events = mzm_dbg_events();
@@ -207,6 +208,8 @@ module mz_lockstep
       end
     end
     debug_resumed = 0;
+    if (events & 4) watch_irq_hits++;
+    events &= 3;
     if (events != 0) check("DBG_HALT", -1, 1, r.dbg_halt);
     if (r.dbg_halt && events == 0 && !debug_hold) begin
       $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_HALT expected=0 (no request or event) seen=1",
