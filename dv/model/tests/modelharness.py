@@ -79,6 +79,11 @@ def library():
         lib.mzm_irq_legal.restype = i32
         lib.mzm_irq_best.restype = i32
         lib.mzm_irq_unsettled.restype = i32
+        lib.mzm_irq_edges.argtypes = [u32]
+        lib.mzm_irq_edges_unsure.argtypes = [u32]
+        lib.mzm_irq_unsure.restype = u32
+        lib.mzm_dbg_set_watch.argtypes = [i32, u32, u32, u32]
+        lib.mzm_dbg_events.restype = i32
         lib.mzm_mpu_switch.argtypes = [i32]
         lib.mzm_mpu_active.restype = i32
         _LIB = lib

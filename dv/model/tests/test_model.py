@@ -733,12 +733,41 @@ class InterruptTest(unittest.TestCase):
 
 
     def test_reti_without_level(self):
-        model = Model("reti\nmovi r1, 1\ntrap 31\n")
+        model = Model("movi r1, 1\nreti\ntrap 31\n")
+        model.step()
         status, record = model.step()
-        self.assertEqual(status, 0)
-        self.assertEqual(record["NEXT_PC"], record["PC"] + 4 * record["LEN"])
-        self.assertEqual(model.run(), "end")
-        self.assertEqual(model.reg(1), 1)
+        self.assertEqual(status, 1)
+        self.assertEqual(record["CAUSE"], 1 | (2 << 5))
+        self.assertEqual(record["FADDR"], record["PC"])
+        self.assertEqual(record["NEXT_PC"], 0x400)
+        self.assertEqual(model.cr("epc"), record["PC"])
+
+    def test_reti_drains_older_stores_only(self):
+        source = load_const(1, CREG + 0x1000) + load_const(9, 0x800) + """
+            mtc vbase, r9
+            movi r2, 1
+            mtc status, r2
+            nop
+            nop
+            trap 31
+            .org 0x800
+            sw r2, [r1+0x008]
+            reti
+            .org 0x840
+            . | sw r2, [r1+0x008] | reti
+        """
+        model = Model(source)
+        for _ in range(6):
+            model.step()
+        model.lib.mzm_irq(0)
+        model.step()
+        self.assertEqual(model.lib.mzm_irq_unsettled(), 1)
+        model.step()
+        self.assertEqual(model.lib.mzm_irq_unsettled(), 0)
+        self.assertEqual(model.cr("ilevel"), 8)
+        model.lib.mzm_irq(4)
+        model.step()
+        self.assertEqual(model.lib.mzm_irq_unsettled(), 1)
 
     def test_model_errors(self):
         model = Model("nop\n")
@@ -878,6 +907,78 @@ class InterruptControllerTest(unittest.TestCase):
         self.assertEqual(model.reg(5), 0x40)
         model.step()
         self.assertEqual(model.cr("ilevel"), 8)
+
+
+class EdgeSourceTest(unittest.TestCase):
+    def start(self, extra=""):
+        source = load_const(1, CREG + 0x1000) + load_const(2, 0x0001_0000) + f"""
+            sw r2, [r1+0x010]
+            lw r3, [r1+0x010]
+            movi r4, 1
+            mtc status, r4
+            {extra}
+            wfi
+            trap 31
+        """
+        model = Model(source)
+        self.assertEqual(model.run(), "wfi")
+        return model
+
+    def test_rising_input_makes_pending(self):
+        lib = self.start().lib
+        lib.mzm_irq_edges(0x1)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x1_0000)
+        self.assertEqual(lib.mzm_irq_best(), 16)
+        lib.mzm_irq(16)
+        lib.mzm_irq_edges(0x1)
+        self.assertEqual(lib.mzm_irq_pending(0), 0)
+        lib.mzm_irq_edges(0x0)
+        lib.mzm_irq_edges(0x1)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x1_0000)
+
+    def test_core_reset_starts_inputs_from_zero(self):
+        lib = self.start().lib
+        lib.mzm_irq_edges(0x800)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x800_0000)
+        lib.mzm_core_reset()
+        self.assertEqual(lib.mzm_irq_pending(0), 0)
+        lib.mzm_irq_edges(0x800)
+        self.assertEqual(lib.mzm_irq_pending(0), 0x800_0000)
+
+    def test_edge_racing_a_clear_is_unsure(self):
+        lib = self.start("sw r2, [r1+0x000]").lib
+        self.assertEqual(lib.mzm_irq_unsettled(), 1)
+        lib.mzm_irq_edges(0x1)
+        self.assertEqual(lib.mzm_irq_unsure(), 0x1_0000)
+        self.assertEqual(lib.mzm_irq_legal(16), 0)
+        lib.mzm_irq_settle()
+        self.assertEqual(lib.mzm_irq_best(), -1)
+        lib.mzm_irq(16)
+        self.assertEqual(lib.mzm_irq_unsure(), 0)
+
+    def test_edges_that_met_a_core_reset(self):
+        lib = self.start().lib
+        lib.mzm_irq_edges_unsure(0x1)
+        self.assertEqual(lib.mzm_irq_legal(16), 0)
+        self.assertEqual(lib.mzm_irq_best(), -1)
+        lib.mzm_irq_edges(0x1)
+        self.assertEqual(lib.mzm_irq_unsure(), 0)
+        self.assertEqual(lib.mzm_irq_best(), 16)
+
+
+class WatchpointTest(unittest.TestCase):
+    def hit(self, control):
+        model = Model(load_const(1, 0x0010_0040) + "sw r0, [r1+0]\ntrap 31\n")
+        model.lib.mzm_dbg_set_watch(0, 0x0010_0040, 0xFFFF_FFFF, control)
+        model.step()
+        model.step()
+        model.step()
+        return model.lib.mzm_dbg_events()
+
+    def test_halt_or_interrupt(self):
+        self.assertEqual(self.hit(0x2), 2)
+        self.assertEqual(self.hit(0x6), 4)
+        self.assertEqual(self.hit(0x1), 0)
 
 
 class MpuTest(unittest.TestCase):
