@@ -174,9 +174,9 @@ the run. Four allowances follow the specification:
 - No wait is counted from the CORE_CTRL.RESET write on, because the commit
   stage takes no entry during the core-reset sequence.
 
-RETI issues only with the store buffer empty, so the model takes every core
-store into the interrupt block as drained when a RETI bundle retires, before
-that bundle's own stores. A source that a handler clears and then returns from
+RETI issues only once every store of an older bundle has left the store
+buffer, so the model takes every core store into the interrupt block as
+drained when a RETI bundle retires, before that bundle's own stores. A source that a handler clears and then returns from
 is therefore judged strictly, and a second entry of it fails the run.
 
 Two cases leave an edge source undecided, and for these the model keeps an
@@ -871,9 +871,9 @@ irq_reti                              ILLEGAL and PRIVILEGE in slot   as the ins
                                       2, LOAD_UNMAPPED in slot 1, 5   specifies
                                       entries, 28 entered once while
                                       29 returned
-random_edges, seeds 1 to 3            in lockstep, 10, 299 and 50     in lockstep, both sources
+random_edges, seeds 1 to 3            in lockstep, 11, 111 and 47     in lockstep, both sources
                                       entries of source 16, 3, 12     entered
-                                      and 6 of 27
+                                      and 7 of 27
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -894,9 +894,10 @@ because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 
 The edge-source rows come from runs of ``dv/run_tests.py`` after the debug and
-sequencer sources, the RETI trap and the RETI store order were merged. On that
-build every test of the suite passed at every seed it lists (126 runs), with
-the edges followed and the source checks on.
+sequencer sources, the watchpoint interrupt, the RETI trap and the RETI store
+order were merged. On that build ``dv/run_tests.py`` with the whole suite
+passed every test at every seed it lists (127 runs), with the edges followed,
+the source checks on and every cover point hit, and ``make test-model`` passed.
 
 Mutation
 --------

@@ -1168,7 +1168,7 @@ int mzm_step(void) {
     }
   }
 
-  /* RETI issues only with the store buffer empty, but its own stores follow it */
+  /* RETI issues once older stores have drained, but its own stores follow it */
   if (res[2].reti) mzm_irq_settle();
 
   /* commit memory in slot order, so slot 2 wins on a shared byte */
