@@ -684,6 +684,8 @@ reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        and OVL_CH kept, the overlay transfer and the DMA chain
                        carried on through it, DRAM and DTCM compared, then
                        RUN again to the end
+reset_edges_core       reset_mixed_core with the random_edges program, so
+                       channel 0 frames and command ends meet the core reset
 reset_mixed_debug      the debug reset with a breakpoint and the counters
                        enabled, both read back at their reset values, the
                        core and region states unaffected, then a second
@@ -874,6 +876,8 @@ irq_reti                              ILLEGAL and PRIVILEGE in slot   as the ins
 random_edges, seeds 1 to 3            in lockstep, 11, 111 and 47     in lockstep, both sources
                                       entries of source 16, 3, 12     entered
                                       and 7 of 27
+reset_edges_core, seeds 1, 3 and 4    in lockstep, DRAM and DTCM      in lockstep
+                                      equal after both core resets
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -898,6 +902,12 @@ sequencer sources, the watchpoint interrupt, the RETI trap and the RETI store
 order were merged. On that build ``dv/run_tests.py`` with the whole suite
 passed every test at every seed it lists (127 runs), with the edges followed,
 the source checks on and every cover point hit, and ``make test-model`` passed.
+``reset_edges_core`` was added afterwards and passed at its three seeds.
+
+Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
+but at seed 5 source 16 was never entered: its first edge came while more
+urgent handlers of the storm ran, and a level 0 to 5 handler was running from
+then until the program ended.
 
 Mutation
 --------
