@@ -905,9 +905,10 @@ the source checks on and every cover point hit, and ``make test-model`` passed.
 ``reset_edges_core`` was added afterwards and passed at its three seeds.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
-but at seed 5 source 16 was never entered: its first edge came while more
-urgent handlers of the storm ran, and a level 0 to 5 handler was running from
-then until the program ended.
+but at seed 5 source 16 was never entered and the run failed its own entry
+count. Its first edge came while more urgent handlers of the storm ran, and
+at every later edge of source 27 a handler of level 0 to 5 was running, up to
+the program's end.
 
 Mutation
 --------
