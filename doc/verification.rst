@@ -513,6 +513,10 @@ irq_sources            a watchpoint with IRQ on a store, which must raise
                        the program runs. Each source's edges and the
                        handlers' counts are checked, and the doorbell that
                        ends the program is cleared right before RETI
+irq_pending_poll       IRQ_PENDING0 loaded in a loop with IE clear while
+                       DCTRL.IRQ writes and MPU_COMMIT and REPART ends raise
+                       sources 24 and 27, each load compared with the model,
+                       the program clearing both with W1C on every edge of 24
 irq_reti               RETI with no running level (ILLEGAL, slot 2), in user
                        mode (PRIVILEGE) and behind a slot 1 load fault, with
                        CAUSE and FADDR checked by the AP, then source 28
