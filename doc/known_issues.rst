@@ -24,7 +24,12 @@ Missing or incomplete features
 Failing tests
 -------------
 
-No test in the suite is known to fail.
+- ``irq_pending_poll`` fails at seeds 1 to 3. A load of IRQ_PENDING0 in the
+  record right after the one whose ``trace_o.irq`` word shows a rising input
+  reads the source as not pending, while the interface specification (Trace
+  events) says that bundle sees it pending. The load reads the register at
+  least a cycle before it commits. Either the trace field or the specified
+  timing must move by a cycle.
 
 Missed targets
 --------------

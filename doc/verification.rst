@@ -907,6 +907,8 @@ order were merged. On that build ``dv/run_tests.py`` with the whole suite
 passed every test at every seed it lists (127 runs), with the edges followed,
 the source checks on and every cover point hit, and ``make test-model`` passed.
 ``reset_edges_core`` was added afterwards and passed at its three seeds.
+``irq_pending_poll`` was added last and fails at seeds 1 to 3 on the trace
+timing of IRQ_PENDING0 loads, which the known issues list.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
 but at seed 5 source 16 was never entered and the run failed its own entry
