@@ -9,10 +9,6 @@ failure must match, so they run on every ``make test`` without failing it.
 Missing or incomplete features
 ------------------------------
 
-- The DMA channel sources (16 to 23) and the D-cache bus error (26) reach the
-  interrupt controller, but the lockstep model does not follow their edges, so
-  the lockstep tests keep them disabled and poll STATUS and DC_ERR instead.
-  They are exercised in ``test-irq`` and ``test-dma`` only.
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an
@@ -28,7 +24,12 @@ Missing or incomplete features
 Failing tests
 -------------
 
-No test in the suite is known to fail.
+- ``irq_pending_poll`` fails at seeds 1 to 3. A load of IRQ_PENDING0 in the
+  record right after the one whose ``trace_o.irq`` word shows a rising input
+  reads the source as not pending, while the interface specification (Trace
+  events) says that bundle sees it pending. The load reads the register at
+  least a cycle before it commits. Either the trace field or the specified
+  timing must move by a cycle.
 
 Missed targets
 --------------
@@ -43,9 +44,9 @@ Weaknesses
 Verification:
 
 - The interrupt checker accepts an entry that was legal before core stores into
-  the interrupt block drained, until a core-local load or for 32 cycles, and an
-  entry of a line that fell in the last three cycles. A wrong entry inside those
-  windows is not caught.
+  the interrupt block drained, until a core-local load, a RETI or for 32
+  cycles, and an entry of a line that fell in the last three cycles. A wrong
+  entry inside those windows is not caught.
 - AP writes to host registers reach the model when the slave accepts the beat,
   while the design performs them a cycle or two later. A core read of an A2D
   register is therefore compared only where the protocol orders it after the
@@ -55,6 +56,28 @@ Verification:
   Latency is measured only with the program and handlers in the ITCM.
 - The DR-5 case of the latency test and its store case do not show the store
   buffer full when the request arrives. It is inferred from the store rate.
+- An edge that rises while a W1C of its bit may still sit in the store buffer,
+  or between the CORE_CTRL.RESET write and the model's core reset, is left
+  undecided. Its entry is accepted and its absence is not caught, and a load of
+  IRQ_PENDING0 in that state takes the design's value.
+- The checks of where an edge comes from are partly coarse. The DMA channel
+  view reads SIZE, CTRL and NEXT of a descriptor from the model when the one
+  before it ends, so software must not change those fields of a linked
+  descriptor while the chain runs (SRC and DST may change). It counts dropped
+  beats after an abort, which can only let a later edge pass, and it restarts
+  its walk at a START written while BUSY, which the hardware ignores and no
+  test writes. A system-port error of a DMA write into the TCMs is not seen,
+  so an ERROR edge from it would fail the check. The check runs one way only,
+  because the testbench does not know when software cleared FRAME, so a
+  missing channel edge is caught only by the ``expect_edges`` counts of the
+  directed tests. An overflow edge needs only PERF_IRQ_EN not zero, and the
+  D-cache error edges are bounded by the errors on the cache master, not
+  matched to them.
+- The random programs enable source 16 (channel 0 frames) and 27 (command
+  ended) in ``random_edges`` and ``reset_edges_core`` only. Sources 17 to 26
+  are entered in directed tests only. A source of low priority can starve
+  under the interrupt storm, so ``random_edges`` at seed 5 never enters source
+  16 and fails its own check, and the suite runs seeds 1 to 3.
 - In the suite the random interrupt programs nest 6 levels deep at most.
   Depths 7 and 8 are reached only in ``irq_nest8``, a fixed chain of software
   sources, and in ``test-irq``.

@@ -129,6 +129,10 @@ The model is kept in step with everything the core does not do itself:
   before any entry it causes. A lane with a partial strobe is skipped, as the
   slave refuses it.
 - The testbench's irq_i value reaches the model in the cycle it changes.
+- The edge inputs of sources 16 to 31 (``trace_o.irq``) are applied after the
+  retire record of their cycle, and an input that reads 1 after 0 makes its
+  source pending in the model. A core reset in the model starts the inputs
+  from zero again.
 - An MPU set switch (``trace_o.mpu.sw_valid``) and a debugger write of a
   register or DPC (``trace_o.dbg``) are applied after the retire record of
   their cycle. The debugger write is applied with the value the testbench
@@ -153,7 +157,7 @@ urgent than ILEVEL, and STATUS.IE set. It then compares the interrupted PC, chec
 record writes nothing, enters the handler in the model and compares next_pc
 with the vector. An illegal entry fails the run::
 
-   FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000)
+   FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000, unsure 00000000)
 
 In every cycle the checker also asks the model which request it would take.
 A request that stays takeable for more than 16 cycles without an entry fails
@@ -169,6 +173,61 @@ the run. Four allowances follow the specification:
   wake it. With IE set an entry must come first.
 - No wait is counted from the CORE_CTRL.RESET write on, because the commit
   stage takes no entry during the core-reset sequence.
+
+RETI issues only once every store of an older bundle has left the store
+buffer, so the model takes every core store into the interrupt block as
+drained when a RETI bundle retires, before that bundle's own stores. A source that a handler clears and then returns from
+is therefore judged strictly, and a second entry of it fails the run.
+
+Two cases leave an edge source undecided, and for these the model keeps an
+unsure bit:
+
+- an edge that rose while a W1C of its bit to IRQ_PENDING0 may still have sat
+  in the store buffer, which is pending only where the edge came after the
+  drain
+- an edge that rose between the CORE_CTRL.RESET write and the model's own core
+  reset, which may have met the reset
+
+An unsure source is accepted at entry but never demanded by the wait bound,
+and a load of IRQ_PENDING0 while one is unsure takes the design's value. A new
+edge of the source or its entry makes it sure again.
+
+Edge sources
+~~~~~~~~~~~~
+
+Besides following the edges, the testbench counts the rising inputs of every
+source from 16 to 31 in ``trace_o.irq`` and checks each against what caused
+it, as far as the testbench sees the cause. A rise of any other source from
+16 to 31 fails the run.
+
+======  ==========================================================================
+Source  Check at each rising input
+======  ==========================================================================
+16-23   a descriptor of channel n with IRQ set ended, or the channel got an
+        error response or met a bad descriptor, since the channel's last edge
+24      no more edges than DCTRL writes with IRQ set and bundles that hit a
+        watchpoint with IRQ set (checked a cycle later, after the bundle's
+        record), and the count reaches the DCTRL writes within 8 cycles of
+        each
+25      PERF_IRQ_EN, as the debugger last wrote it, is not zero
+26      no more edges than D-cache fills (IDs 8 to 11) and write-backs (IDs
+        12 and 13) answered with an error on the cache master
+27      no more edges than commands the AP saw end plus the one it has
+        written, and every command whose end the AP reads shows its edge
+        within 8 cycles
+======  ==========================================================================
+
+The testbench follows each channel's descriptors in the model's DTCM from the
+core's START, at DESC as last stored or at the descriptor in use when DESC was
+not stored since. It counts the bytes of the descriptor in use off the R beats
+and the B responses (with their AW lengths) of the channel's ID on the DMA
+master. When they reach ROWS times ROW_BYTES, the descriptor has ended and the
+walk goes on at NEXT unless LAST is set. A descriptor that moves nothing ends at
+once, and one that breaks the DESCRIPTOR rules stops the walk and counts as an
+error.
+
+``expect_edges`` compares a source's count with the number the test expects
+from its own set-up, for example one per descriptor with IRQ set.
 
 The debug checks are made from the records as well. A bundle at an enabled
 breakpoint must not retire unless it is the first after RESUME or STEP, from
@@ -254,6 +313,8 @@ Command                                               Action
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
+``model_edge_mask MASK``                              keeps the edge inputs in MASK (bit n for source
+                                                      16 + n) from the model (checker self-test only)
 ``dram_fill ADDR LEN``                                random bytes into DRAM and the model
 ``dram_write ADDR DATA [size=N]``                     one write into DRAM and the model, as another
                                                       master would make it
@@ -291,6 +352,8 @@ Command                                               Action
                                                       command when no mark is set
 ``wait_idle``                                         waits until no handler runs in the model
 ``expect_irq count=N``                                checks the number of entries so far
+``expect_edges source=S count=N``                     checks the rising inputs of edge source S (16 to 31)
+                                                      in ``trace_o.irq`` since the system reset
 ``latency_case NAME``                                 labels the latency lines that follow
 ``wait_pc ADDR``                                      waits for the next retire of ADDR
 ``wait N random=M``                                   idles N plus up to M cycles
@@ -403,6 +466,12 @@ irq_selftest_entry     line 32 high in the design and low in the model, the
                        run must fail on the illegal entry
 irq_selftest_wait      doorbell 0 pending in the model only, the run must fail
                        on the wait bound
+irq_selftest_edge      the irq_dma program with channel 0's edges kept from
+                       the model, the run must fail at the first entry of
+                       source 16 or at the WFI it wakes
+irq_selftest_frame     the irq_dma program with IRQ cleared in the model's
+                       copy of both descriptors, the run must fail at the
+                       first edge of source 16
 irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
                        clear and no entry, a WFI that does not wait because a
                        request is pending, CORE_STATUS.WFI, a RETI with no
@@ -447,6 +516,31 @@ irq_nest8              eight software sources at the eight priorities, each
                        and ILEVEL in the deepest handler are read back, and
                        before that the core sets and clears source 28 through
                        IRQ_SET0 and IRQ_PENDING0
+irq_dma                ping-pong frames on channel 0 run by its interrupt, whose
+                       handler releases the channel, sums the frame and moves
+                       the descriptor on, then the sums written to DRAM by
+                       channel 1 with IRQ and LAST, whose handler clears DONE
+                       and FRAME in the bundle before RETI. Eight edges of
+                       source 16, one of 17, sums checked with NumPy
+irq_sources            a watchpoint with IRQ on a store, which must raise
+                       source 24 without a halt, DCTRL.IRQ twice while
+                       running and once while halted,
+                       counter 0 wrapping twice with PERF_IRQ_EN set, two
+                       store-miss fills that fail, and OVL_LOAD, OVL_COMMIT,
+                       REPART, MPU_COMMIT and a refused REPART ending while
+                       the program runs. Each source's edges and the
+                       handlers' counts are checked, and the doorbell that
+                       ends the program is cleared right before RETI
+irq_pending_poll       IRQ_PENDING0 loaded in a loop with IE clear while
+                       DCTRL.IRQ writes and MPU_COMMIT and REPART ends raise
+                       sources 24 and 27, each load compared with the model,
+                       the program clearing both with W1C on every edge of 24
+irq_reti               RETI with no running level (ILLEGAL, slot 2), in user
+                       mode (PRIVILEGE) and behind a slot 1 load fault, with
+                       CAUSE and FADDR checked by the AP, then source 28
+                       raised three times by the program, its handler raising
+                       it again and clearing it right before RETI, three
+                       entries and the command-ended source pending from boot
 mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        runs from its buffer in a granule the new set cannot
                        execute, overlapping regions, store faults in slot 1
@@ -641,11 +735,17 @@ reset_mixed_system     the system reset 500 to 2,500 cycles after an
                        OVL_CH, MPU_STATUS, CORE_STATUS, A2D_PENDING and
                        DSTATUS must read their reset values, and a second
                        boot runs to its end and is checked as in random_mixed
+random_edges           random_mixed with channel 0 descriptors that set IRQ,
+                       a handler that clears FRAME for source 16 and one for
+                       the command-ended source 27. It fails unless both
+                       sources were entered
 reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        the first cycle after it, region states, the way map
                        and OVL_CH kept, the overlay transfer and the DMA chain
                        carried on through it, DRAM and DTCM compared, then
                        RUN again to the end
+reset_edges_core       reset_mixed_core with the random_edges program, so
+                       channel 0 frames and command ends meet the core reset
 reset_mixed_debug      the debug reset with a breakpoint and the counters
                        enabled, both read back at their reset values, the
                        core and region states unaffected, then a second
@@ -765,6 +865,7 @@ reset_system_with_traffic,            each reset applied while its kind of work 
 reset_core_while_running,             flight
 reset_debug_with_apb
 irq_doorbell, _line, _internal        an entry from that kind of source
+irq_source_N, irq_edge_N              an entry of edge source N, and a rising input of it
 irq_nested, irq_depth_N               an entry with a handler already running, and the
                                       depth after it
 irq_in_wfi, _in_loop_body,            where an entry lands, in WFI, inside loop 0's body,
@@ -840,6 +941,19 @@ debug_reset_halted, seeds 1 to 3      the write in flight lands       old or new
                                       whole or not at all
 random_mixed, seeds 1 to 5            in lockstep, every memory       in lockstep
                                       check equal
+irq_dma                               8 edges and entries of source   one per descriptor with IRQ
+                                      16, 1 of 17, sums equal NumPy
+irq_sources                           4, 2, 2 and 8 edges and         one per event caused
+                                      entries of sources 24 to 27
+irq_reti                              ILLEGAL and PRIVILEGE in slot   as the instruction set
+                                      2, LOAD_UNMAPPED in slot 1, 5   specifies
+                                      entries, 28 entered once while
+                                      29 returned
+random_edges, seeds 1 to 3            in lockstep, 11, 111 and 47     in lockstep, both sources
+                                      entries of source 16, 3, 12     entered
+                                      and 7 of 27
+reset_edges_core, seeds 1, 3 and 4    in lockstep, DRAM and DTCM      in lockstep
+                                      equal after both core resets
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -858,6 +972,21 @@ hand. Before the loop checkpoint repair the loop predictor assertion stopped
 ``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
+
+The edge-source rows come from runs of ``dv/run_tests.py`` after the debug and
+sequencer sources, the watchpoint interrupt, the RETI trap and the RETI store
+order were merged. On that build ``dv/run_tests.py`` with the whole suite
+passed every test at every seed it lists (127 runs), with the edges followed,
+the source checks on and every cover point hit, and ``make test-model`` passed.
+``reset_edges_core`` was added afterwards and passed at its three seeds.
+``irq_pending_poll`` was added last and fails at seeds 1 to 3 on the trace
+timing of IRQ_PENDING0 loads, which the known issues list.
+
+Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
+but at seed 5 source 16 was never entered and the run failed its own entry
+count. Its first edge came while more urgent handlers of the storm ran, and
+at every later edge of source 27 a handler of level 0 to 5 was running, up to
+the program's end.
 
 Code coverage
 -------------

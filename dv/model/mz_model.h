@@ -137,6 +137,11 @@ void mzm_irq_settle(void);                   /* core stores into the block have 
 int mzm_irq_unsettled(void);                 /* such stores may still be in the store buffer */
 void mzm_core_reset(void);                   /* core reset of the unit state */
 
+/* EDGE SOURCES */
+void mzm_irq_edges(unsigned int inputs);        /* trace_o.irq.inputs, bit n for source 16 + n */
+void mzm_irq_edges_unsure(unsigned int bits);   /* edges that may have met a core reset, bit n for 16 + n */
+unsigned int mzm_irq_unsure(void);              /* pending bits 31:16 that the model cannot decide */
+
 /* MPU */
 void mzm_mpu_switch(int set); /* the set MPU_COMMIT made active */
 int mzm_mpu_active(void);
@@ -144,7 +149,7 @@ int mzm_mpu_active(void);
 /* DEBUG */
 void mzm_dbg_set_bkpt(int enable);                             /* DCTRL.BKPT_EN */
 void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int ctrl);
-int mzm_dbg_events(void);                                      /* bit 0 BKPT entered debug, bit 1 watchpoint */
+int mzm_dbg_events(void); /* bit 0 BKPT entered debug, bit 1 watchpoint halt, bit 2 watchpoint with IRQ */
 void mzm_dbg_write(int kind, int index, unsigned int value);   /* 0 data, 1 immediate, 2 control register, 3 PC */
 void mzm_dbg_reset(void);
 void mzm_dbg_halt(void);                                       /* a halt taken, which ends a WFI wait */

@@ -195,6 +195,7 @@ module mz_lockstep
   logic [31:0] breakpoint[4] = '{default: '0};
   longint unsigned breakpoint_armed[4] = '{default: 0}; // first record cycle the breakpoint applies to
   longint unsigned debug_halts = 0;
+  longint unsigned watch_irq_hits = 0;  // bundles that hit a watchpoint with IRQ set
 
   function automatic void debug_check(mz_retire_t r);
     int events = mzm_dbg_events();
@@ -207,6 +208,8 @@ module mz_lockstep
       end
     end
     debug_resumed = 0;
+    if (events & 4) watch_irq_hits++;
+    events &= 3;
     if (events != 0) check("DBG_HALT", -1, 1, r.dbg_halt);
     if (r.dbg_halt && events == 0 && !debug_hold) begin
       $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=DBG_HALT expected=0 (no request or event) seen=1",
@@ -220,6 +223,7 @@ module mz_lockstep
   endfunction
 
   // Trace events after the record
+  logic [15:0] edge_hidden = '0;      // edge inputs kept from the model (checker self-test only)
   bit debug_write_expected = 0;
   int debug_write_kind = 0;
   int debug_write_index = 0;
@@ -235,6 +239,7 @@ module mz_lockstep
   endfunction
 
   function automatic void trace_events(mz_trace_t t);
+    mzm_irq_edges(32'(t.irq.inputs & ~edge_hidden));
     if (t.dbg.valid) begin
       if (!debug_write_expected)
         fail($sformatf("field=DBG_WRITE expected=none seen=kind %0d index %0d", t.dbg.kind, t.dbg.idx));
@@ -358,9 +363,9 @@ module mz_lockstep
     check("LEN", -1, 0, r.len);
     check("IRQ_WRITES", -1, 0, writes);
     if (legal != MzmIrqLegal) begin
-      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h)",
+      $display("FAIL test=%s seed=%0d cycle=%0d pc=%08h field=IRQ expected=no entry seen=source %0d (%s, ilevel %0d, pending %08h_%08h, unsure %08h)",
                test_name, seed, cycle, r.pc, r.irq_source, irq_reason(legal), mzm_get_cr(13), mzm_irq_pending(1),
-               mzm_irq_pending(0));
+               mzm_irq_pending(0), mzm_irq_unsure());
       mismatches++;
       return;
     end
@@ -374,6 +379,7 @@ module mz_lockstep
     irq_handler_source = r.irq_source;
     irq_ready = 0;
     cover_hit(r.irq_source < 16 ? "irq_doorbell" : r.irq_source >= 32 ? "irq_line" : "irq_internal");
+    if (r.irq_source inside {[16 : 31]}) cover_hit($sformatf("irq_source_%0d", r.irq_source));
     if (mzm_irq_depth() > 1) cover_hit("irq_nested");
     cover_hit($sformatf("irq_depth_%0d", mzm_irq_depth()));
   endfunction
