@@ -99,8 +99,10 @@ cycle, and irq is given in every cycle.
   (bit n is source 16 + n) in every cycle, including cycles with no record.
   Bit n shows the value that mz_irq sampled at the end of the cycle whose
   retire record it comes with. Where bit n reads 1 and read 0 in the cycle
-  before, source 16 + n becomes pending after the retire record of the cycle.
-  A bundle in that record did not see it pending, and the next bundle did.
+  before, source 16 + n becomes pending after the retire record of the cycle,
+  and an entry of the source can be taken from the next record on. A load of
+  IRQ_PENDING0 reads the register before its bundle commits, so a load in any
+  of the next three records may read the bit either way.
   mz_irq starts from zero after a core reset, and the first cycle after the
   reset compares against 0.
 

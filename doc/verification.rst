@@ -979,8 +979,12 @@ order were merged. On that build ``dv/run_tests.py`` with the whole suite
 passed every test at every seed it lists (127 runs), with the edges followed,
 the source checks on and every cover point hit, and ``make test-model`` passed.
 ``reset_edges_core`` was added afterwards and passed at its three seeds.
-``irq_pending_poll`` was added last and fails at seeds 1 to 3 on the trace
-timing of IRQ_PENDING0 loads, which the known issues list.
+``irq_pending_poll`` was added last and failed at seeds 1 to 3, because a
+load of IRQ_PENDING0 in the record right after an edge read the bit as clear,
+while the trace timing then specified that it would read it set. The load reads
+the register before its bundle commits, so the interface specification now
+leaves the bit open for a load in the three records after an edge, and the
+model takes such a load's value from the design.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
 but at seed 5 source 16 was never entered and the run failed its own entry

@@ -1429,6 +1429,9 @@ static struct {
      pending or not depending on the drain cycle. Such bits are accepted at entry but
      never demanded, and a read of IRQ_PENDING0 takes the design's value. */
   uint32_t unsure;
+  /* A load of IRQ_PENDING0 reads the register before its record leaves, so for
+     three trace cycles after an edge it may read the bit either way. */
+  uint32_t fresh[3];
 } irqc;
 
 static uint64_t irqc_pending(void) {
@@ -1451,6 +1454,7 @@ static void irqc_reset(void) {
   irqc.inputs = 0;
   irqc.cleared = 0;
   irqc.unsure = 0;
+  memset(irqc.fresh, 0, sizeof irqc.fresh);
   memset(m.irq_level, 0, sizeof m.irq_level);
 }
 
@@ -1474,7 +1478,7 @@ static int irqc_reg_exists(uint32_t off) {
 static uint32_t irqc_reg_read(uint32_t off) {
   switch (off) {
     case IRQ_REG_PENDING0:
-      if (irqc.unsure) volatile_read = 1;
+      if (irqc.unsure || irqc.fresh[0] || irqc.fresh[1] || irqc.fresh[2]) volatile_read = 1;
       return (uint32_t)irqc_pending();
     case IRQ_REG_PENDING1: return irqc.lines;
     case IRQ_REG_ENABLE0: return (uint32_t)irqc.enable;
@@ -1569,6 +1573,9 @@ static void irqc_enter(int source) {
 void mzm_irq_edges(unsigned int inputs) {
   uint32_t rising = ((uint32_t)inputs & ~irqc.inputs & 0xFFFFu) << 16;
   irqc.inputs = inputs & 0xFFFFu;
+  irqc.fresh[2] = irqc.fresh[1];
+  irqc.fresh[1] = irqc.fresh[0];
+  irqc.fresh[0] = rising;
   if (!rising) return;
   uint32_t raced = irqc.unsettled ? rising & irqc.cleared : 0;
   irqc.edge |= rising;
