@@ -62,7 +62,9 @@ What is built and runs in the tests:
 - An MPU with two sets of 16 regions, checks on fetch and both data slots, and
   a set switch at one bundle boundary.
 - An APB debug unit with halt, resume, single step, four breakpoints, two
-  watchpoints, register and TCM access and performance counters.
+  watchpoints, register and TCM access and performance counters. The debugger
+  can interrupt the core instead of halting it, through DCTRL.IRQ or a
+  watchpoint.
 - A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16
   doorbells each way, boot and core reset control, and the OVL_LOAD,
   OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands.
@@ -90,9 +92,9 @@ compiler. The test command is
 `make test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
 `make lint` runs Verilator -Wall and slang, `make elab` checks the elaborated
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
-synth` synthesizes for ASAP7, `make mutants` runs the mutation table, and
-`make coverage` measures line and branch coverage of the RTL over the lockstep
-suite.
+synth` synthesizes for ASAP7, `make mutants` runs the mutation table, `make
+coverage` measures line and branch coverage of the RTL over the lockstep suite,
+and `make formal` runs the SymbiYosys proofs.
 
 ## Results
 
