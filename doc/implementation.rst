@@ -212,9 +212,10 @@ The caches and the interrupt controller were each synthesized alone with
 ============  ==========  ============================================
 Unit          Slack (ps)  Note
 ============  ==========  ============================================
-mz_icache     584.6       no latch
-mz_axi_arb    245.8       after the write-range compare left the read
-                          grant path (it failed by 137 ps before)
+mz_icache     516.2       no latch, after the AR hold repair and the
+                          fill split (584.6 before)
+mz_axi_arb    271.7       after the AR hold and read-before-write
+                          repairs
 mz_dcache     49.5        1,054 ps register to register, 9,488 flops
 mz_irq        2,081       register to register
 ============  ==========  ============================================
@@ -223,6 +224,33 @@ The last ``make synth`` on the top that finished ran on the design with the
 trace register and the loop back-edge work, before the caches, DMA, interrupt
 controller, MPU and debug unit: 226,006 cells, 125,144.8 um2 and 205.4 ps of
 worst setup slack at the WC corner, on a path inside mz_loop_predict.
+
+With every unit in, the flat ``make synth`` did not finish: ABC mapped the
+flattened top for over two hours on this machine while other jobs ran, and
+the run was stopped. A hierarchical run finished in 52 minutes (``make synth``
+with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
+which the ORFS synthesis script reads). It keeps every module above about 2,000
+gate equivalents as its own module and maps each alone, so no logic is
+optimized across those boundaries, and its figures are an upper bound on the
+flat result:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  529,899 with 76 macros, 179,498 um2
+flops                  45,930
+worst setup slack      -776.5 ps at WC, 2,008 failing endpoints, on paths
+                       from the last-word register of loop 0 in
+                       mz_loop_predict to its start and last-word registers
+                       (73 cells deep)
+worst hold slack       31.1 ps, no failing endpoint
+other groups           in to register 660.6 ps, register to out 1,419.4 ps,
+                       in to out 638.6 ps
+=====================  ==================================================
+
+The same loop registers held the worst path of the last flat top run above
+and meet by 98.6 ps in ``make synth UNIT=mz_fetch``. Where the top path
+leaves mz_loop_predict was not traced in this run.
 
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.

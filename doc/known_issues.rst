@@ -29,9 +29,13 @@ No test in the suite is known to fail.
 Missed targets
 --------------
 
-- Every unit synthesized alone meets 2.78 ns at the slow corner, but the whole
-  top with every unit in has not been synthesized to the end, so its worst
-  slack is not measured (see Weaknesses).
+- The whole top misses 2.78 ns at the slow corner. The flat ``make synth``
+  did not finish in three attempts, and the hierarchical run (``make synth``
+  with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000``) gives -776.5 ps
+  and 2,008 failing endpoints, all on paths that end in the loop registers of
+  mz_loop_predict. Every unit synthesized alone meets the clock, mz_fetch by
+  98.6 ps, so the failing paths cross unit boundaries or lose the optimization
+  that the kept hierarchy prevents. They have not been traced yet.
 
 Weaknesses
 ----------
@@ -182,11 +186,10 @@ Design:
   those chains, but ABC merges some of its bits with the EX1 sum, and small
   changes of structure move the slack by about 60 ps. Placement must keep the
   request connections close to the adder.
-- ``make synth`` on the whole top with every unit in did not finish on this
-  machine while other jobs ran (its ABC mapping ran for over 50 minutes), so
-  the top's worst paths, cell count and macro count with the DMA, MPU and
-  debug unit are not measured. The implementation note gives the units one by
-  one and the last complete top run.
+- The flat ``make synth`` on the whole top with every unit in did not finish
+  on this machine while other jobs ran (ABC ran for over two hours in the
+  third attempt). Its cell count and worst paths are known only from the
+  hierarchical run, which does not optimize across kept modules.
 - ``make pnr`` has not been run on the current design.
 - With every unit in the top, the requirements add coverage and formal targets
   to CI. ``make coverage`` runs in ``.ci/run`` after ``make test``, and ``make

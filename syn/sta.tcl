@@ -34,18 +34,35 @@ foreach net [get_nets -hierarchical *] {
   if { [lsearch -exact $clock_nets [get_full_name $net]] >= 0 } {
     continue
   }
-  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  # Pins on module boundaries of a hierarchical netlist have no timing arcs, so
+  # only leaf pins are counted and given delays.
+  set loads {}
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    if { ![get_property $pin is_hierarchical] } {
+      lappend loads $pin
+    }
+  }
   if { [llength $loads] <= $fanout_limit } {
     continue
   }
   lappend unbuffered [list [get_full_name $net] [llength $loads]]
   foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    if { [get_property $driver is_hierarchical] } {
+      continue
+    }
     set arcs_from [get_pins -of_objects [$driver instance] -filter "direction == input"]
     set_assigned_delay -cell -from $arcs_from -to $driver $tree_delay
     set_assigned_transition $tree_slew $driver
   }
-  set_assigned_delay -net -from [get_pins -quiet -of_objects $net -filter "direction == output"] \
-    -to $loads 0
+  set drivers {}
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    if { ![get_property $pin is_hierarchical] } {
+      lappend drivers $pin
+    }
+  }
+  if { [llength $drivers] > 0 } {
+    set_assigned_delay -net -from $drivers -to $loads 0
+  }
   set_assigned_transition $tree_slew $loads
   set port [get_ports -quiet [get_full_name $net]]
   if { [llength $port] > 0 } {
