@@ -248,9 +248,12 @@ other groups           in to register 660.6 ps, register to out 1,419.4 ps,
                        in to out 638.6 ps
 =====================  ==================================================
 
-The same loop registers held the worst path of the last flat top run above
-and meet by 98.6 ps in ``make synth UNIT=mz_fetch``. Where the top path
-leaves mz_loop_predict was not traced in this run.
+The worst path stays inside mz_fetch. It leaves mz_loop_predict for the
+loop buffer compare in mz_loop_buffer, the fetch address select and the BTB
+lookup in mz_btb, and comes back to the loop registers, crossing four kept
+modules. The flat ``make synth UNIT=mz_fetch`` maps the same logic as one
+module and meets by 98.6 ps, so we take most of the miss to come from the
+kept hierarchy, which the flat run does not have.
 
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.

@@ -32,10 +32,10 @@ Missed targets
 - The whole top misses 2.78 ns at the slow corner. The flat ``make synth``
   did not finish in three attempts, and the hierarchical run (``make synth``
   with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000``) gives -776.5 ps
-  and 2,008 failing endpoints, all on paths that end in the loop registers of
-  mz_loop_predict. Every unit synthesized alone meets the clock, mz_fetch by
-  98.6 ps, so the failing paths cross unit boundaries or lose the optimization
-  that the kept hierarchy prevents. They have not been traced yet.
+  and 2,008 failing endpoints. The worst path runs inside mz_fetch from the
+  loop registers of mz_loop_predict through mz_loop_buffer and mz_btb back to
+  them, across four kept modules, and the flat ``make synth UNIT=mz_fetch``
+  meets by 98.6 ps on the same logic. The flat top figure is not measured.
 
 Weaknesses
 ----------
