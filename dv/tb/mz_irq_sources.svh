@@ -46,7 +46,29 @@
     if (!is_dtcm(address) || address[4:0] != 0) return 1;
     if (source[3:0] != 0 || target[3:0] != 0 || size[3:0] != 0 || stride[3:0] != 0 || stride[19:16] != 0) return 1;
     if (next[4:0] != 0) return 1;
-    return !read_transfer && !write_transfer;
+    if (!read_transfer && !write_transfer) return 1;
+    return rows_fail(read_transfer, source, target, size, stride);
+  endfunction
+
+  // A row whose DRAM side falls below DRAM or whose TCM side gets no OKAY from the system port
+  // ends the descriptor with DESCRIPTOR or TCM. Region states are taken at the START.
+  function automatic bit rows_fail(bit read_transfer, word_t source, word_t target, word_t size, word_t stride);
+    longint dram_base = longint'(read_transfer ? source : target);
+    longint tcm_base = longint'(read_transfer ? target : source);
+    longint dram_stride = longint'(signed'(read_transfer ? stride[15:0] : stride[31:16]));
+    longint tcm_stride = longint'(signed'(read_transfer ? stride[31:16] : stride[15:0]));
+    longint row_bytes = longint'(size[15:0]);
+    if (row_bytes == 0) return 0;
+    for (longint row = 0; row < longint'(size[31:16]); row++) begin
+      longint dram = dram_base + row * dram_stride;
+      longint tcm = tcm_base + row * tcm_stride;
+      if (dram < longint'(DramBase) || dram + row_bytes > 64'h1_0000_0000) return 1;
+      if (tcm < 0 || tcm + row_bytes > 64'h1_0000_0000) return 1;
+      for (longint offset = 0; offset < row_bytes; offset += 16) begin
+        if (map_resp(32'(tcm + offset), read_transfer) != AxiRespOkay) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // A descriptor that moves nothing completes at once, so the walk goes on to a descriptor with bytes.

@@ -105,6 +105,12 @@ main:
         movi r25, i3:lo(0x00100400)
         movi r20, 0 | movi r21, 8
 
+# The boot OVL_COMMIT left source 27 (command ended) pending
+        lih i3, hi(0x08000000)
+        movi r29, i3:lo(0x08000000)
+        . | sw r29, [r27+0x000]
+        . | lw r29, [r27+0x000]
+
 # Source 28 raised and cleared again by the core, with IE still clear
         lih i3, hi(0x10000000)
         movi r29, i3:lo(0x10000000)
