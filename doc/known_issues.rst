@@ -68,8 +68,9 @@ Verification:
   descriptor while the chain runs (SRC and DST may change). It counts dropped
   beats after an abort, which can only let a later edge pass, and it restarts
   its walk at a START written while BUSY, which the hardware ignores and no
-  test writes. A system-port error of a DMA write into the TCMs is not seen,
-  so an ERROR edge from it would fail the check. The check runs one way only,
+  test writes. System-port errors of the TCM side and DRAM rows below
+  0x8000_0000 are predicted from the address map and the region states at
+  START, so a region that changes state during a transfer is not followed. The check runs one way only,
   because the testbench does not know when software cleared FRAME, so a
   missing channel edge is caught only by the ``expect_edges`` counts of the
   directed tests. An overflow edge needs only PERF_IRQ_EN not zero, and the
