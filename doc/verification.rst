@@ -1048,27 +1048,27 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These are the figures of ``make coverage`` on the RTL as committed, over the
-125 runs of the suite, all of which passed.
+141 runs of the suite, all of which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
-cache      1,056 of 1,059, 99.7%   478 of 481, 99.4%
+cache      1,070 of 1,075, 99.5%   472 of 476, 99.2%
 common     24 of 24, 100%          15 of 15, 100%
-core       2,039 of 2,049, 99.5%   1,035 of 1,041, 99.4%
+core       2,055 of 2,065, 99.5%   1,038 of 1,044, 99.4%
 core/exu   138 of 138, 100%        53 of 53, 100%
-debug      218 of 218, 100%        80 of 82, 97.6%
+debug      221 of 221, 100%        80 of 82, 97.6%
 dma        501 of 502, 99.8%       220 of 222, 99.1%
-host       559 of 559, 100%        292 of 298, 98.0%
+host       561 of 561, 100%        292 of 298, 98.0%
 irq        102 of 102, 100%        46 of 46, 100%
 mem        282 of 282, 100%        107 of 108, 99.1%
 mpu        97 of 97, 100%          38 of 38, 100%
-top        21 of 21, 100%          4 of 4, 100%
-total      5,037 of 5,051, 99.7%   2,368 of 2,388, 99.2%
+top        24 of 24, 100%          4 of 4, 100%
+total      5,075 of 5,091, 99.7%   2,365 of 2,386, 99.1%
 =========  ======================  ======================
 
-All 86 cover points were hit. The 17 exclusions remove 122 points: the
-assertion code of eight files, seven case defaults whose case already names
+All 103 cover points were hit. The 18 exclusions remove 122 points: the
+assertion code of nine files, seven case defaults whose case already names
 every state, and two arms of the cache master's write tracking that need an
 I-cache write or a WRAP write, neither of which the clients make.
 

@@ -115,7 +115,7 @@ Measured with the commands named, on the RTL as it stands.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
-| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.2% of branches, 86 of 86 cover points | `make coverage` |
+| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.1% of branches, 103 of 103 cover points | `make coverage` |
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 26.7 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top | >= 0 at 2.78 ns | -776.5 ps, hierarchical synthesis, missed (see doc/known_issues.rst); the flat run did not finish | `SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000 make synth` |
 | formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved, the cache arbiter at half its queue sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
