@@ -220,40 +220,42 @@ mz_dcache     49.5        1,054 ps register to register, 9,488 flops
 mz_irq        2,081       register to register
 ============  ==========  ============================================
 
-The last ``make synth`` on the top that finished ran on the design with the
-trace register and the loop back-edge work, before the caches, DMA, interrupt
+An earlier ``make synth`` on the top ran on the design with the trace
+register and the loop back-edge work, before the caches, DMA, interrupt
 controller, MPU and debug unit: 226,006 cells, 125,144.8 um2 and 205.4 ps of
 worst setup slack at the WC corner, on a path inside mz_loop_predict.
 
-With every unit in, the flat ``make synth`` did not finish: ABC mapped the
-flattened top for over two hours on this machine while other jobs ran, and
-the run was stopped. A hierarchical run finished in 52 minutes (``make synth``
-with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
-which the ORFS synthesis script reads). It keeps every module above about 2,000
-gate equivalents as its own module and maps each alone, so no logic is
-optimized across those boundaries, and its figures are an upper bound on the
-flat result:
+With every unit in, a flat ``make synth`` of the top finished. It ran on the
+RTL as it was before the splits of mz_fetch, mz_lsu and mz_icache, the I-cache
+AR hold and arbiter repairs and the interrupt source and RETI changes, which
+came in while it ran. ABC took 2 hours 10 minutes of the 2 hours 24 minutes of
+synthesis on this machine while other jobs ran, and the timing script about
+70 minutes more:
 
 =====================  ==================================================
 Item                   Result
 =====================  ==================================================
-cells                  529,899 with 76 macros, 179,498 um2
-flops                  45,930
-worst setup slack      -776.5 ps at WC, 2,008 failing endpoints, on paths
-                       from the last-word register of loop 0 in
-                       mz_loop_predict to its start and last-word registers
-                       (73 cells deep)
+cells                  471,744 with 76 macros, 173,200.5 um2
+flops                  44,300
+worst setup slack      35.8 ps at WC, no failing endpoint, from the
+                       last-word register of loop 0 in mz_loop_predict
+                       back to that register (55 cells deep)
 worst hold slack       31.1 ps, no failing endpoint
-other groups           in to register 660.6 ps, register to out 1,419.4 ps,
-                       in to out 638.6 ps
+other groups           in to register 418.5 ps, register to out 1,362.7 ps,
+                       in to out 516.3 ps
+latches                none
 =====================  ==================================================
 
-The worst path stays inside mz_fetch. It leaves mz_loop_predict for the
-loop buffer compare in mz_loop_buffer, the fetch address select and the BTB
-lookup in mz_btb, and comes back to the loop registers, crossing four kept
-modules. The flat ``make synth UNIT=mz_fetch`` maps the same logic as one
-module and meets by 98.6 ps, so we take most of the miss to come from the
-kept hierarchy, which the flat run does not have.
+A hierarchical run of the same RTL finished in 52 minutes (``make synth`` with
+``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
+which the ORFS synthesis script reads). It keeps every module above about
+2,000 gate equivalents as its own module and maps each alone, so no logic is
+optimized across those boundaries. It gave 529,899 cells and -776.5 ps with
+2,008 failing endpoints. Its worst path stays inside mz_fetch: it leaves
+mz_loop_predict for the loop buffer compare in mz_loop_buffer, the fetch
+address select and the BTB lookup in mz_btb, and comes back to the loop
+registers across four kept modules. The flat run maps that logic as one and
+meets, so a hierarchical flow for layout must flatten mz_fetch.
 
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.

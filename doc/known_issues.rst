@@ -29,13 +29,8 @@ No test in the suite is known to fail.
 Missed targets
 --------------
 
-- The whole top misses 2.78 ns at the slow corner. The flat ``make synth``
-  did not finish in three attempts, and the hierarchical run (``make synth``
-  with ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000``) gives -776.5 ps
-  and 2,008 failing endpoints. The worst path runs inside mz_fetch from the
-  loop registers of mz_loop_predict through mz_loop_buffer and mz_btb back to
-  them, across four kept modules, and the flat ``make synth UNIT=mz_fetch``
-  meets by 98.6 ps on the same logic. The flat top figure is not measured.
+No figure is missed, with the limits given under Weaknesses (timing before
+layout only, and on the RTL before the last splits).
 
 Weaknesses
 ----------
@@ -187,10 +182,13 @@ Design:
   those chains, but ABC merges some of its bits with the EX1 sum, and small
   changes of structure move the slack by about 60 ps. Placement must keep the
   request connections close to the adder.
-- The flat ``make synth`` on the whole top with every unit in did not finish
-  on this machine while other jobs ran (ABC ran for over two hours in the
-  third attempt). Its cell count and worst paths are known only from the
-  hierarchical run, which does not optimize across kept modules.
+- The whole top meets 2.78 ns before layout by 35.8 ps (flat ``make synth``),
+  but that run used the RTL before the splits of mz_fetch, mz_lsu and
+  mz_icache and the interrupt source and RETI changes. Those were checked with
+  unit runs only (mz_fetch 98.6 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and
+  the top has not been synthesized again. A flat top run takes over three
+  hours on this machine. A hierarchical flow must flatten mz_fetch, whose
+  worst path crosses four of its modules (-776.5 ps when they are kept).
 - ``make pnr`` has not been run on the current design.
 - With every unit in the top, the requirements add coverage and formal targets
   to CI. ``make coverage`` runs in ``.ci/run`` after ``make test``, and ``make
