@@ -190,13 +190,10 @@ Design:
   hours on this machine. A hierarchical flow must flatten mz_fetch, whose
   worst path crosses four of its modules (-776.5 ps when they are kept).
 - ``make pnr`` has not been run on the current design.
-- With every unit in the top, the requirements add coverage and formal targets
-  to CI. ``make coverage`` runs in ``.ci/run`` after ``make test``, and ``make
-  formal`` after ``make elab``. A run of ``.ci/run`` on a clean clone took 26
-  minutes on 8 cores before both were added (lint, ``make test``, elab and the
-  53 mutation rows, with two equivalence proofs run again because their
-  fingerprints were not yet recorded), and takes longer on fewer cores.
-  ``make formal`` took 5 min 24 s on its own.
+- CI runs lint, ``make test``, ``make coverage``, elab, ``make formal`` and the
+  53 mutation rows. A run of ``.ci/run`` on a clean clone took 41 minutes on 8
+  cores while a synthesis job ran beside it, above the half hour the
+  requirements aim at, and takes longer on fewer cores.
 - The formal harnesses cover five blocks. mz_dcache_mshr, the take check and
   level stack of mz_irq, and the LSU's choice of which store buffer entries
   drain have no proof. The store buffer harness assumes the LSU's rule that
