@@ -224,6 +224,7 @@ module mz_lockstep
 
   // Trace events after the record
   logic [15:0] edge_hidden = '0;      // edge inputs kept from the model (checker self-test only)
+  bit switch_fresh = 0;               // an MPU set switch came after the last record
   bit debug_write_expected = 0;
   int debug_write_kind = 0;
   int debug_write_index = 0;
@@ -268,6 +269,7 @@ module mz_lockstep
     if (t.mpu.sw_valid) begin
       mzm_mpu_switch(int'(t.mpu.sw_set));
       cover_hit("mpu_switch");
+      switch_fresh = 1;
     end
   endfunction
 
@@ -328,6 +330,15 @@ module mz_lockstep
     return 0;
   endfunction
 
+  // Fused immediate in a retired bundle
+  function automatic bit fused_in(mz_retire_t r);
+    for (int i = 0; i < int'(r.len) && i < 3; i++) begin
+      logic [4:0] major = r.word[i][29:25];
+      if ((major inside {[MajAddi : MajMovi]} || major inside {[MajLb : MajSd]}) && r.word[i][14]) return 1;
+    end
+    return 0;
+  endfunction
+
   // TRAP in the interrupted bundle
   function automatic bit trap_next(int unsigned pc);
     for (int i = 0; i < 3; i++) begin
@@ -354,6 +365,9 @@ module mz_lockstep
   endfunction
 
   // Entry record
+  int unsigned interrupted_pc = 0;
+  bit interrupted_pending = 0;        // the bundle at interrupted_pc has not run again yet
+
   function automatic void irq_entry(mz_retire_t r);
     int legal = mzm_irq_legal(int'(r.irq_source));
     bit writes = r.trap || r.cr_we || r.loop[0].we || r.loop[1].we;
@@ -370,6 +384,8 @@ module mz_lockstep
       return;
     end
     irq_cover(r.pc);
+    interrupted_pc = r.pc;
+    interrupted_pending = 1;
     mzm_irq(int'(r.irq_source));
     check("NEXT_PC", -1, mzm_get_pc(), r.next_pc);
     irq_entries++;
@@ -462,6 +478,7 @@ module mz_lockstep
         default: cover_hit($sformatf("trap_cause_%0d", r.cause[4:0]));
       endcase
       if (r.cause[6:5] != 0) cover_hit($sformatf("trap_slot_%0d", r.cause[6:5]));
+      mpu_cover(r);
       last_dmac_valid = '{0, 0};
       return;
     end
@@ -488,6 +505,16 @@ module mz_lockstep
       if (r.slot[s].rd_we && r.slot[s].rd_pair) cover_hit("pair_write");
       if (r.slot[s].imm_we) cover_hit("imm_write");
     end
+  endfunction
+
+  // MPU faults by slot, beside a fused constant, after a set switch and where an entry came first
+  function automatic void mpu_cover(mz_retire_t r);
+    bit data = r.cause[4:0] inside {CauseLoadMpu, CauseStoreMpu};
+    if (data && r.cause[6:5] != 0) cover_hit($sformatf("mpu_fault_slot_%0d", r.cause[6:5]));
+    if (data && fused_in(r)) cover_hit("mpu_fault_fused");
+    if (r.cause[4:0] == CauseFetchMpu && switch_fresh) cover_hit("mpu_fetch_after_switch");
+    if ((data || r.cause[4:0] == CauseFetchMpu) && interrupted_pending && r.pc == interrupted_pc)
+      cover_hit("mpu_fault_after_irq");
   endfunction
 
   // End of program: TRAP with code 31
@@ -524,7 +551,9 @@ module mz_lockstep
             sample(trace_i.retire);
             if (trace_i.retire.pc == trigger_pc) trigger_hits++;
             note_bundle(trace_i.retire);
+            if (trace_i.retire.pc == interrupted_pc) interrupted_pending = 0;
           end
+          switch_fresh = 0;
           if (bundles == 0) first_cycle = cycle;
           if (!trace_i.retire.trap && bundles != 0) begin
             foreach (watch_pc[i]) begin
