@@ -713,6 +713,7 @@ class MixedProgram(InterruptProgram):
         self.vectors()
         self.setup([DTCM + 0x1000, DTCM + 0x1400, DRAM_WINDOW + 0x1_0800, DRAM_WINDOW + 0x1_0C00])
         constant(lines, DRAM_DATA, DRAM_WINDOW)
+        self.extra_setup()
         self.dma_start()
 
         # ITCM half
@@ -723,6 +724,7 @@ class MixedProgram(InterruptProgram):
         lines.append("        . | . | jr r29")
         itcm_functions = list(self.functions)
         self.function_bodies(itcm_functions)
+        self.guarded_bodies(dram=False)
 
         # DRAM half
         self.functions = []
@@ -739,7 +741,239 @@ class MixedProgram(InterruptProgram):
         lines.append("        trap 31")
         lines.append("done:   j done")
         self.function_bodies(self.functions + self.dram_functions)
+        self.guarded_bodies(dram=True)
         return lines
+
+    def extra_setup(self):
+        pass
+
+    def guarded_bodies(self, dram):
+        pass
+
+
+# MIXED PROGRAMS UNDER A FAULTING MPU SET
+PROBE_PAGES = (DTCM + 0xF000, DRAM_WINDOW + 0x1000)
+PROBE_GRANULES = 8
+PROBE_AG = 5
+GUARD_ITCM = 0x7000
+GUARD_DRAM = 0x8002_0000
+GUARD_BYTES = 0x1000
+PERM_R, PERM_W, PERM_EN = 0x1, 0x2, 0x100
+SWEEP_PASSES = 16
+RINGS = 16                # DSP-to-AP doorbells, each asking the AP for the next set switch
+SWEEP_RING = 4            # an even ring asks for set 1
+
+
+class MpuMixedProgram(MixedProgram):
+    """Mixed programs whose set 1 refuses some of their own loads, stores and fetches.
+
+    Set 1 keeps region 0 over the whole map and adds regions over two probe
+    pages (DTCM and DRAM) and over two guarded code areas that it cannot
+    execute. Every access to a probe page and every call into guarded code has
+    its resume point in r26, so the trap handler carries on after a fault
+    whichever set is active. The program rings doorbell 0 to the AP at 16
+    points, and the AP answers each ring with the next set switch."""
+
+    def __init__(self, rng, blocks):
+        super().__init__(rng, blocks)
+        self.regions = self.draw_regions()
+        self.guarded = {False: ["guard_itcm1", "guard_itcm2"], True: ["guard_dram1", "guard_dram2"]}
+        self.probe_ag_base = PROBE_PAGES[0] + 32 * rng.randrange(PROBE_GRANULES)
+        self.ring_points = [1 + k * blocks // RINGS for k in range(RINGS)]
+        self.blocks_done = 0
+
+    # Set 1
+    def draw_regions(self):
+        rng = self.rng
+        while True:
+            regions = [(GUARD_ITCM, GUARD_ITCM + GUARD_BYTES - 32, PERM_EN | PERM_R | PERM_W),
+                       (GUARD_DRAM, GUARD_DRAM + GUARD_BYTES - 32, PERM_EN | PERM_R | PERM_W)]
+            for page in PROBE_PAGES:
+                regions.append((page, page + 32 * (PROBE_GRANULES - 1), PERM_EN | rng.choice([3, 1, 2])))
+                for _ in range(3):
+                    first, last = rng.randrange(PROBE_GRANULES), rng.randrange(PROBE_GRANULES)
+                    if rng.random() < 0.8 and last < first:
+                        first, last = last, first
+                    perm = rng.getrandbits(2) | (PERM_EN if rng.random() < 0.85 else 0)
+                    regions.append((page + 32 * first, page + 32 * last, perm))
+            self.regions = regions
+            if all(self.varied(page) for page in PROBE_PAGES):
+                return regions
+
+    def permission(self, address):
+        """Supervisor R and W bits of set 1 at an address, the highest enabled region deciding."""
+        for first, last, perm in reversed([(0, 0xFFFF_FFE0, PERM_EN | 0x47)] + self.regions):
+            if perm & PERM_EN and first >> 5 <= address >> 5 <= last >> 5:
+                return perm & 3
+        return 3
+
+    def varied(self, page):
+        granules = [self.permission(page + 32 * g) for g in range(PROBE_GRANULES)]
+        return any(not p & PERM_R for p in granules) and any(not p & PERM_W for p in granules) and 3 in granules
+
+    def extra_setup(self):
+        """Set 1 written with IE clear, because handlers clobber r0 to r19, then AG5 over one granule."""
+        lines = self.lines
+        lines.append(f"        mtc status, r{ZERO}")
+        self.creg(28, MPU_BLOCK)
+        for index, (first, last, perm) in enumerate(self.regions, 1):
+            offset = 0x200 + 16 * index
+            constant(lines, 2, first)
+            constant(lines, 3, last)
+            constant(lines, 4, perm)
+            lines.append(f"        . | sw r2, [r28+0x{offset:x}] | sw r3, [r28+0x{offset + 4:x}]")
+            lines.append(f"        . | sw r4, [r28+0x{offset + 8:x}]")
+        lines.append("        . | lw r29, [r28+0x000]")
+        constant(lines, 29, self.probe_ag_base)
+        lines.append(f"        mtc ag{PROBE_AG}.base, r29")
+        lines.append("        movi r29, 32")
+        lines.append(f"        mtc ag{PROBE_AG}.len, r29")
+        lines.append("        movi r29, 8")
+        lines.append(f"        mtc ag{PROBE_AG}.strd, r29")
+        lines.append(f"        mtc ag{PROBE_AG}.idx, r{ZERO}")
+        lines.append("        movi r29, 1")
+        lines.append("        mtc status, r29")
+
+    # Probes
+    def block(self):
+        self.blocks_done += 1
+        if self.blocks_done in self.ring_points:
+            self.creg(28)
+            self.lines.append("        movi r29, 1")
+            self.lines.append("        . | sw r29, [r28+0x048]")
+            if self.blocks_done == self.ring_points[SWEEP_RING]:
+                self.sweep()
+                return
+        choice = self.rng.random()
+        if choice < 0.12:
+            self.data_probe()
+        elif choice < 0.18:
+            self.guarded_call()
+        else:
+            super().block()
+
+    def probe_access(self, page, written, ags, want=None):
+        """A load or store on the probe page, at a granule set 1 allows (want True), refuses (False) or any."""
+        rng = self.rng
+        store = rng.random() < 0.5
+        names = STORE_SIZES if store else LOAD_SIZES
+        name = rng.choice(list(names))
+        size = names[name]
+        if store:
+            reg = rng.randrange(0, 20, 2) if size == 8 else self.reg()
+        else:
+            choices = [r for r in (self.pair_registers if size == 8 else DATA_REGS)
+                       if r not in written and not (size == 8 and r + 1 in written)]
+            if not choices:
+                return None
+            reg = rng.choice(choices)
+            written.update((reg, reg + 1) if size == 8 else (reg,))
+        if want is None and page == PROBE_PAGES[0] and PROBE_AG not in ags and rng.random() < 0.25:
+            ags.add(PROBE_AG)
+            return f"{name} r{reg}, ag{PROBE_AG}"
+        bit = PERM_W if store else PERM_R
+        granules = [g for g in range(PROBE_GRANULES)
+                    if want is None or bool(self.permission(page + 32 * g) & bit) == want]
+        granule = rng.choice(granules)
+        return f"{name} r{reg}, [r{ZERO}+i3:0x{32 * granule + rng.randrange(0, 32, size):03x}]"
+
+    def data_probe(self):
+        """One bundle on a probe page, with i3 holding the page and a fused consumer or an LIH beside it."""
+        rng = self.rng
+        lines = self.lines
+        page = rng.choice(PROBE_PAGES)
+        resume = self.label("mpu_resume")
+        lines.append(f"        lih i3, hi({resume})")
+        lines.append(f"        movi r{RESUME}, i3:lo({resume}) | lih i3, 0x{page >> 12:05x}")
+
+        written, ags = set(), set()
+        ops = []
+        kind = rng.randrange(4)
+        if kind == 0:
+            rd = self.reg()
+            written.add(rd)
+            ops.append(f"addi r{rd}, r{self.reg()}, i3:0x{rng.randrange(4096):03x}")
+        elif kind == 1:
+            k = rng.randrange(3)
+            written.add(f"i{k}")
+            ops.append(f"lih i{k}, 0x{rng.getrandbits(20):05x}")
+        elif kind == 2:
+            ops.append(self.operation(0, written, ags) or ".")
+        else:
+            ops.append(".")
+
+        # The refused slot: 1, 2 behind an allowed access or another operation, or both
+        mode = rng.choice(["slot1", "slot2", "both"])
+        if mode == "slot2":
+            if rng.random() < 0.5:
+                first = self.probe_access(page, written, ags, want=True)
+            else:
+                first = self.operation(1, written, ags)
+            ops.append(first or ".")
+            ops.append(self.probe_access(page, written, ags, want=False) or ".")
+        else:
+            ops.append(self.probe_access(page, written, ags) or ".")
+            second = self.probe_access(page, written, ags) if mode == "both" else self.operation(2, written, ags)
+            ops.append(second or ".")
+        while ops and ops[-1] == ".":
+            ops.pop()
+        lines.append("        " + " | ".join(ops))
+        lines.append(f"{resume}:")
+
+    def sweep(self):
+        """Waits a bounded time for the set 1 that the ring before asked for, then runs a refused probe
+        on every pass of a loop, so the script's sweep of source 32 lands entries around the fault."""
+        rng = self.rng
+        lines = self.lines
+        page = PROBE_PAGES[0]
+        lines.append(f"        movi r{COUNTER}, 400")
+        lines.append("mpu_poll:")
+        self.creg(28, MPU_BLOCK)
+        lines.append("        . | lw r29, [r28+0x000]")
+        lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+        lines.append(f"        . | . | bne r29, r{ZERO}, mpu_sweep_go")
+        lines.append(f"        . | . | bne r{COUNTER}, r{ZERO}, mpu_poll")
+        lines.append("mpu_sweep_go:")
+        lines.append(f"        movi r{COUNTER}, {SWEEP_PASSES}")
+        lines.append("mpu_sweep:")
+        for _ in range(6):
+            lines.append(self.bundle())
+        lines.append("        lih i3, hi(mpu_sweep_resume)")
+        lines.append(f"        movi r{RESUME}, i3:lo(mpu_sweep_resume) | lih i3, 0x{page >> 12:05x}")
+        written = set()
+        access = self.probe_access(page, written, set(), want=False)
+        rd = self.reg(exclude=written)
+        lines.append(f"        addi r{rd}, r{self.reg()}, i3:0x{rng.randrange(4096):03x} | {access}")
+        lines.append("mpu_sweep_resume:")
+        lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+        lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, mpu_sweep"))
+
+    def guarded_call(self):
+        """A call into code that set 1 cannot execute. A fetch fault resumes after the call, like the return."""
+        lines = self.lines
+        function = self.rng.choice(self.guarded[self.rng.random() < 0.5])
+        resume = self.label("guard_resume")
+        lines.append(f"        lih i3, hi({resume})")
+        lines.append(f"        movi r{RESUME}, i3:lo({resume})")
+        lines.append(f"        lih i3, hi({function})")
+        lines.append(f"        movi r29, i3:lo({function})")
+        lines.append(self.bundle("callr r29"))
+        lines.append(f"{resume}:")
+
+    def guarded_bodies(self, dram):
+        """Leaf functions spinning a counted loop, so a set switch often lands while they run."""
+        lines = self.lines
+        lines.append(f"        .org 0x{GUARD_DRAM if dram else GUARD_ITCM:08x}")
+        for function in self.guarded[dram]:
+            top = self.label("guard_back")
+            lines.append(f"{function}:")
+            lines.append(f"        movi r{COUNTER}, {self.rng.randrange(8, 25)}")
+            lines.append(f"{top}:")
+            for _ in range(self.rng.randrange(1, 4)):
+                lines.append(self.bundle())
+            lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
+            lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
+            lines.append(self.bundle("ret"))
 
 
 # RANDOM MPU REGIONS
@@ -944,6 +1178,7 @@ GENERATORS = {
     "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
     "mixed": lambda rng, size: MixedProgram(rng, size or 300).emit(),
     "mixed_edges": lambda rng, size: MixedProgram(rng, size or 300, edges=True).emit(),
+    "mixed_mpu": lambda rng, size: MpuMixedProgram(rng, size or 300).emit(),
     "mpu": lambda rng, size: mpu_program(rng),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
