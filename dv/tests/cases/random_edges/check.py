@@ -5,6 +5,8 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "gen"))
 import mzgen  # noqa: E402
 
+SOURCES = (16, 27)
+
 
 def prepare(run):
     with open(os.path.join(run.dir, "random_edges.s"), "w") as f:
@@ -16,9 +18,18 @@ def count(run, name):
     return int(match.group(1)) if match else 0
 
 
+# The priority rule promises an entry only while a source is the most urgent
+# takeable request, and the lockstep checker holds every cycle to that bound.
+# Under the storm a source of low priority may never be entered, so the test
+# asks that both sources rose and that no source was entered more often than
+# it rose, because an entry clears the pending bit of an edge source.
 def check(run):
-    frames, commands = count(run, "irq_source_16"), count(run, "irq_source_27")
-    run.notes.append(f"frame_entries={frames} command_entries={commands}")
-    if frames == 0 or commands == 0:
-        return False, f"entries of source 16 ({frames}) and 27 ({commands}) must both happen"
+    rises = {source: count(run, f"irq_edge_{source}") for source in SOURCES}
+    entries = {source: count(run, f"irq_source_{source}") for source in SOURCES}
+    run.notes.append(" ".join(f"source_{s}: rises={rises[s]} entries={entries[s]}" for s in SOURCES))
+    for source in SOURCES:
+        if rises[source] == 0:
+            return False, f"source {source} never rose"
+        if entries[source] > rises[source]:
+            return False, f"source {source} entered {entries[source]} times after {rises[source]} rises"
     return True, ""
