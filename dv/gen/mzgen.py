@@ -838,9 +838,7 @@ class MpuMixedProgram(MixedProgram):
     def block(self):
         self.blocks_done += 1
         if self.blocks_done in self.ring_points:
-            self.creg(28)
-            self.lines.append("        movi r29, 1")
-            self.lines.append("        . | sw r29, [r28+0x048]")
+            self.ring(self.ring_points.index(self.blocks_done))
             if self.blocks_done == self.ring_points[SWEEP_RING]:
                 self.sweep()
                 return
@@ -902,7 +900,7 @@ class MpuMixedProgram(MixedProgram):
         else:
             ops.append(".")
 
-        # The refused slot: 1, 2 behind an allowed access or another operation, or both
+        # Refused slot 1, slot 2 behind an allowed access, or both
         mode = rng.choice(["slot1", "slot2", "both"])
         if mode == "slot2":
             if rng.random() < 0.5:
@@ -919,6 +917,25 @@ class MpuMixedProgram(MixedProgram):
             ops.pop()
         lines.append("        " + " | ".join(ops))
         lines.append(f"{resume}:")
+
+    def ring(self, number):
+        """Doorbell 0 to the AP. A ring merged into one still pending would lose a switch, so a bounded
+        poll first waits for the set that the ring before asked for, which the AP commits after its clear."""
+        lines = self.lines
+        if number:
+            wait = self.label("ring_wait")
+            done = self.label("ring_done")
+            self.creg(28, MPU_BLOCK)
+            lines.append(f"        movi r{COUNTER}, 400")
+            lines.append(f"{wait}:")
+            lines.append("        . | lw r29, [r28+0x000]")
+            lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1 | xori r29, r29, {1 - (number - 1) % 2}")
+            lines.append(f"        . | . | beq r29, r{ZERO}, {done}")
+            lines.append(f"        . | . | bne r{COUNTER}, r{ZERO}, {wait}")
+            lines.append(f"{done}:")
+        self.creg(28)
+        lines.append("        movi r29, 1")
+        lines.append("        . | sw r29, [r28+0x048]")
 
     def sweep(self):
         """Waits a bounded time for the set 1 that the ring before asked for, then runs a refused probe
