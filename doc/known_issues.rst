@@ -74,8 +74,10 @@ Verification:
 - The random programs enable source 16 (channel 0 frames) and 27 (command
   ended) in ``random_edges`` and ``reset_edges_core`` only. Sources 17 to 26
   are entered in directed tests only. A source of low priority can starve
-  under the interrupt storm, so ``random_edges`` at seed 5 never enters source
-  16 and fails its own check, and the suite runs seeds 1 to 3.
+  under the interrupt storm (``random_edges`` at seed 5 never enters source
+  16), so that test asks only that both sources rose and were not entered
+  more often than they rose. Their entries are then checked by the wait
+  bound alone.
 - In the suite the random interrupt programs nest 6 levels deep at most.
   Depths 7 and 8 are reached only in ``irq_nest8``, a fixed chain of software
   sources, and in ``test-irq``.
@@ -83,12 +85,16 @@ Verification:
   while the design drops a store still in the store buffer when MPU_COMMIT
   makes its set active. Tests finish their MPU writes with a load before asking
   for the commit.
-- The mixed random programs switch to an MPU set that differs only in a granule
-  the program never reaches, so they take no MPU faults.
+- In ``random_mpu`` only the probe bundles and the guarded calls can fault, and
+  each has its resume point set just before it. Ordinary window accesses,
+  handlers and the user mode are never refused, and ``random_mixed`` still
+  switches to a set that refuses nothing the program reaches.
 - Resets in the mixed reset tests come after a random wait, so no run shows
   that a cache fill or a DMA burst was open in that exact cycle.
-- Read watchpoints and the stall counters of the real core are not exercised
-  by any test.
+- Performance counters 1, 4, 5 and 6 are not compared with the number of
+  events a program causes. Counters 2 and 3 are compared in ``debug_stalls``
+  on one straight ITCM program without stores, so a wait that meets another
+  hold, a register access or a store buffer that is full is not counted there.
 - In ``loop_cost`` only one pair of levels nests (source 32 preempting the
   handler of source 28), and every entry comes from irq_i[0] or IRQ_SET0.
 - Where an entry lands on the exit bundle itself, the exit retires after RETI

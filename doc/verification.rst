@@ -581,6 +581,21 @@ debug_dpc              a halted spin loop left by a debugger write of DPC, the
                        program must go on at the new PC. REGDATA refused while
                        the core runs, a reserved APB offset, MEM_DATA outside
                        both TCMs and a host read of a reserved MPU offset
+debug_watch_read       read watchpoints on one DTCM word (full mask) and one
+                       16-byte DRAM block. Stores to them, loads of the bytes
+                       and words around them and a bundle that traps with a
+                       load of the word must not halt. Loads in slot 1 and
+                       slot 2, a pair load, an AG load, a load behind a bank
+                       conflict and a DRAM load that misses first must each
+                       halt once, with DSTATUS.CAUSE 4 and DPC at the next
+                       bundle. Six halts in all
+debug_stalls           counters 2 (operand waits) and 3 (EX2 held by the LSU)
+                       over a straight ITCM program of load, MUL, MFC, DMAC
+                       and DMUL results used one or two bundles later, DMAC
+                       accumulator chains, and load pairs on one DTCM bank and
+                       on two. ``check.py`` writes the program and the expected
+                       counts (48 and 12) with the rule behind them, and
+                       counter 7 must show the one trap
 straight               2,000 random bundles of every slot pattern, crossing
                        blocks and lines, timed
 branch_cost            three-bundle loop closed by a taken branch whose target
@@ -737,8 +752,26 @@ reset_mixed_system     the system reset 500 to 2,500 cycles after an
                        boot runs to its end and is checked as in random_mixed
 random_edges           random_mixed with channel 0 descriptors that set IRQ,
                        a handler that clears FRAME for source 16 and one for
-                       the command-ended source 27. It fails unless both
-                       sources were entered
+                       the command-ended source 27. Both sources must rise,
+                       and neither may be entered more often than it rose.
+                       The priority rule promises an entry only while a
+                       source is the most urgent takeable request, which the
+                       checker's wait bound enforces, so a low-priority
+                       source may go unentered under the storm
+random_mpu             a mixed program (``mzgen.py mixed_mpu``) that writes a
+                       set 1 refusing loads, stores or both on granules of a
+                       DTCM and a DRAM probe page, and execution of two
+                       guarded code areas (ITCM and DRAM). The program rings
+                       a doorbell to the AP 16 times, and the AP answers each
+                       ring with the next switch (set 1, then set 0) after a
+                       random wait of up to 300 cycles, under a storm. Probe
+                       bundles put a fused constant beside the access, refuse
+                       slot 1, slot 2 or both, and use AG5. Guarded calls spin
+                       a counted loop, so a switch can land inside them. Once
+                       set 1 is active a loop runs a refused probe 16 times
+                       while source 32 is swept over every pass. Every bundle
+                       that may fault has its resume point set before it, and
+                       the test fails unless some MPU fault was taken
 reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        the first cycle after it, region states, the way map
                        and OVL_CH kept, the overlay transfer and the DMA chain
@@ -812,8 +845,7 @@ These tests wait for their units and are not in the suite yet:
   units not built yet). Instruction fills and prefetches with errors run in
   ``test-icache`` only so far
 - interrupt latency during a stream of DRAM store misses (DR-5)
-- interrupts together with MPU set switches and debug halts, which needs the
-  interrupt and MPU work in one tree
+- interrupts together with debug halts
 - error injection on data fills, instruction fills and prefetches (DR-2), D-cache
   maintenance against MSHRs still filling and a store-miss fill with SLVERR
   (the D-cache cases of the rules for units not built yet)
@@ -879,6 +911,13 @@ mpu_switch                            a set switch in the trace
 dbg_halt_request, _bkpt,              a halt after a request or step, a BKPT, a
 _watchpoint, dbg_register_write       watchpoint, and a debugger register write
 reset_debug_with_write                a debug reset with a MEM_DATA write in flight
+mpu_fault_slot_1, _slot_2             a LOAD_MPU or STORE_MPU trap of that slot
+mpu_fault_fused                       a LOAD_MPU or STORE_MPU trap of a bundle holding a
+                                      fused immediate
+mpu_fetch_after_switch                a FETCH_MPU trap on the first record after a set
+                                      switch
+mpu_fault_after_irq                   an MPU trap on the bundle that the last entry
+                                      interrupted, when it runs again
 ====================================  ==================================================
 
 Results
@@ -949,11 +988,27 @@ irq_reti                              ILLEGAL and PRIVILEGE in slot   as the ins
                                       2, LOAD_UNMAPPED in slot 1, 5   specifies
                                       entries, 28 entered once while
                                       29 returned
-random_edges, seeds 1 to 3            in lockstep, 11, 111 and 47     in lockstep, both sources
-                                      entries of source 16, 3, 12     entered
-                                      and 7 of 27
+random_edges, seeds 1 to 8            in lockstep, source 16 rose     in lockstep, both sources
+                                      12, 111, 47, 93, 1, 97, 89 and  rise, no more entries than
+                                      109 times and was entered 11,   rises
+                                      111, 47, 93, 0, 97, 89 and 109
+                                      times, source 27 rose 12 times
+                                      in each and was entered 3, 12,
+                                      7, 2, 2, 2, 7 and 9 times
 reset_edges_core, seeds 1, 3 and 4    in lockstep, DRAM and DTCM      in lockstep
                                       equal after both core resets
+random_mpu, seeds 1 to 6              in lockstep, 46, 40, 46, 33,    in lockstep, an MPU fault
+                                      40 and 30 MPU faults (7 to 12   taken
+                                      on fetch, 0 to 27 on loads, 2
+                                      to 23 on stores), 5 fetch
+                                      faults right after a switch
+                                      over seeds 1, 3 and 5, 1 or 2
+                                      faults after an entry in each
+debug_watch_read                      6 halts, DSTATUS.CAUSE 4 and    one halt per load of a
+                                      DPC at the next bundle each     watched address, none
+                                                                      otherwise
+debug_stalls                          48 operand-wait cycles, 12      the counts that follow
+                                      EX2 hold cycles, 1 trap         from the program
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -986,11 +1041,19 @@ the register before its bundle commits, so the interface specification now
 leaves the bit open for a load in the three records after an edge, and the
 model takes such a load's value from the design.
 
-Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
-but at seed 5 source 16 was never entered and the run failed its own entry
-count. Its first edge came while more urgent handlers of the storm ran, and
-at every later edge of source 27 a handler of level 0 to 5 was running, up to
-the program's end.
+The rows of ``random_edges`` at seeds 1 to 8, ``random_mpu``,
+``debug_watch_read`` and ``debug_stalls`` come from runs of ``dv/run_tests.py``
+over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
+tests, with ``--jobs 2``, and every run of the tests as committed passed. The
+whole suite and ``make coverage`` were not run on that build.
+
+Seeds 4 to 9 of ``random_edges`` also ran once, by hand, when the test still
+asked for an entry of each source. All kept lockstep, but at seed 5 source 16
+was never entered. Its one edge came while more urgent handlers of the storm
+ran, and at every later edge of source 27 a handler of level 0 to 5 was
+running, up to the program's end. The priority rule gives such a source no
+entry, so the test now asks only for the rises and for no more entries than
+rises, and the suite runs seeds 1 to 8.
 
 Code coverage
 -------------
