@@ -1045,7 +1045,8 @@ The rows of ``random_edges`` at seeds 1 to 8, ``random_mpu``,
 ``debug_watch_read`` and ``debug_stalls`` come from runs of ``dv/run_tests.py``
 over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
 tests, with ``--jobs 2``, and every run of the tests as committed passed. The
-whole suite and ``make coverage`` were not run on that build.
+whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
+``random_mpu`` also ran once, by hand, and passed.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand, when the test still
 asked for an entry of each source. All kept lockstep, but at seed 5 source 16

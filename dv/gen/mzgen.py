@@ -802,7 +802,7 @@ class MpuMixedProgram(MixedProgram):
 
     def permission(self, address):
         """Supervisor R and W bits of set 1 at an address, the highest enabled region deciding."""
-        for first, last, perm in reversed([(0, 0xFFFF_FFE0, PERM_EN | 0x47)] + self.regions):
+        for first, last, perm in reversed([(0, 0xFFFF_FFE0, PERM_EN | 0x77)] + self.regions):
             if perm & PERM_EN and first >> 5 <= address >> 5 <= last >> 5:
                 return perm & 3
         return 3
