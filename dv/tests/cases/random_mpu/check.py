@@ -26,7 +26,7 @@ def check(run):
                      f" slot1={count(run, 'mpu_fault_slot_1')} slot2={count(run, 'mpu_fault_slot_2')}"
                      f" fused={count(run, 'mpu_fault_fused')} fetch_after_switch={count(run, 'mpu_fetch_after_switch')}"
                      f" after_irq={count(run, 'mpu_fault_after_irq')} entries={entries}")
-    if switches < SWITCHES:
+    if switches != SWITCHES:
         return False, f"{switches} set switches in the trace, the script asked for {SWITCHES}"
     if entries < 10:
         return False, f"only {entries} interrupt entries, the storm did not reach the program"
