@@ -41,6 +41,7 @@ CASES = [
 def program():
     """Source text of debug_stalls.s and the counts of counters 2 and 3."""
     lines = [
+        "; Written by check.py in this folder (python3 check.py > debug_stalls.s)",
         "        .org 0",
         "        .entry start",
         "start:  j main",

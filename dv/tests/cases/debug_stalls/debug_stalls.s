@@ -1,3 +1,4 @@
+; Written by check.py in this folder (python3 check.py > debug_stalls.s)
         .org 0
         .entry start
 start:  j main
