@@ -12,8 +12,9 @@ TOP      := mz_dsp
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
-.PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
-.PHONY: coverage
+.PHONY: all lint test test-top test-core test-unit test-model elab model synth pnr pnr-table gls mutants mutants-ci \
+	mutants-draw clean
+.PHONY: coverage test-suite
 .PHONY: formal formal-prove formal-sim
 
 all: lint test elab
@@ -39,7 +40,7 @@ lint:
 RUN_ARGS := $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
 ifeq ($(TEST),)
-test: test-unit test-top
+test: test-unit test-suite
 else
 test: test-top
 endif
@@ -59,12 +60,16 @@ test-core:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --suite dv/tests/core_smoke.txt
 
 # COVERAGE
-# The runs share make's -j count, or take every core when make has none
+# The whole suite runs once, on a testbench built with line coverage, and its
+# figures are checked in the same target. The runs share make's -j count, or
+# take every core when make has none.
 COVERAGE_JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
 
-coverage:
-	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --coverage --jobs $(COVERAGE_JOBS)
+test-suite:
+	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --coverage --jobs $(COVERAGE_JOBS) $(RUN_ARGS)
 	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD))/coverage
+
+coverage: test-suite
 
 # ELABORATION CHECK
 elab:
@@ -86,10 +91,33 @@ formal-sim:
 # MODEL CHECKING (outside CI)
 -include dv/murphi/model.mk
 
-# SYNTHESIS
+# SYNTHESIS AND LAYOUT (outside CI)
+# make pnr lays out one unit, named by UNIT, and make pnr-table gives the row of
+# every unit laid out so far in the same build folder.
+PNR_UNITS ?= mz_fetch mz_issue mz_exu mz_lsu mz_tcm mz_icache mz_dcache mz_axi_arb mz_mpu mz_irq \
+	mz_dma mz_host mz_debug
+
 synth:
 	mkdir -p $(BUILD)/synth
 	syn/synth.sh $(BUILD)/synth
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name the unit, make pnr UNIT=<module>" >&2; exit 2; }
+	mkdir -p $(BUILD)/pnr
+	syn/pnr.sh $(BUILD)/pnr
+
+pnr-table:
+	$(PYTHON) syn/pnr_table.py --build $(BUILD)/pnr $(PNR_UNITS)
+
+# GATE LEVEL (outside CI)
+# Without UNIT the netlist of make synth runs as the whole top. With UNIT the
+# netlist of make pnr runs in place of that unit inside the RTL top.
+GLS_TEST ?= fir64
+GLS_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth/results/asap7/mz_dsp/base/1_2_yosys.v)
+
+gls:
+	$(PYTHON) dv/gls/run_gls.py --unit $(or $(UNIT),mz_dsp) --netlist $(GLS_NETLIST) --test $(GLS_TEST) \
+	  --build $(abspath $(BUILD))/gls
 
 # MUTATION
 # mutants-ci runs the rows of the units listed in dv/mutants/ci_units.txt.

@@ -96,6 +96,7 @@ def build_tb(build, file_list, coverage=False):
                "-I" + os.path.join(ROOT, "dv", "tb"), "-f", file_list]
     if coverage:
         command[2:2] = ["--coverage-line", os.path.join(ROOT, "dv", "coverage", "scope.vlt")]
+    command += os.environ.get("MZ_VERILATOR_FLAGS", "").split()
     command += [os.path.join(ROOT, "dv", "tb", f) for f in TB_FILES] + [model_obj]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:

@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Gate-level checks of a synthesized mz_dsp netlist, or of one unit's netlist inside the RTL top."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.join(ROOT, "dv", "gls")
+MACRO_MODELS = ["mz_gls_ram.sv", "fakeram_256x128.sv", "fakeram7_2048x39.sv", "fakeram7_256x32.sv"]
+RESET_CYCLES = 8
+CHECK_CYCLES = 400
+
+
+def fail(message):
+    print(f"gls: FAIL {message}")
+    sys.exit(1)
+
+
+def cell_models():
+    flow = os.environ.get("FLOW_HOME", "")
+    folder = os.path.join(flow, "platforms", "asap7", "verilog", "stdcell")
+    models = sorted(glob.glob(os.path.join(folder, "*RVT*.v")))
+    if not flow or not models:
+        fail(f"no ASAP7 cell models in {folder}")
+    return models + [os.path.join(folder, "empty.v")]
+
+
+def run(command, log, cwd=ROOT, timeout=None):
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            fail(f"{command[0]} timed out after {timeout} s, see {log}")
+    if result.returncode != 0:
+        with open(log) as handle:
+            sys.stdout.write("".join(handle.readlines()[-20:]))
+        fail(f"{command[0]} exited with {result.returncode}, see {log}")
+    with open(log) as handle:
+        return handle.read()
+
+
+# PORTS
+def read_ports(build):
+    """Widths and control masks of the top's ports, printed by mz_gls_ports in Verilator."""
+    out = os.path.join(build, "ports")
+    run(["verilator", "--binary", "-Wno-fatal", "-Mdir", out, "--top-module", "mz_gls_ports",
+         os.path.join(ROOT, "rtl", "mz_pkg.sv"), os.path.join(HERE, "mz_gls_ports.sv")],
+        os.path.join(build, "ports_build.log"))
+    text = run([os.path.join(out, "Vmz_gls_ports")], os.path.join(build, "ports.log"))
+    ports = []
+    for line in text.splitlines():
+        if match := re.match(r"^input (\w+) (\d+)$", line):
+            ports.append(("input", match[1], int(match[2]), None))
+        elif match := re.match(r"^output (\w+) (\d+) ([0-9a-f]+)$", line):
+            ports.append(("output", match[1], int(match[2]), int(match[3], 16)))
+        elif line.startswith(("input", "output")):
+            fail(f"port line not understood: {line}")
+    if len(ports) != 14:
+        fail(f"expected 14 ports of mz_dsp, read {len(ports)}")
+    return ports
+
+
+# X CHECK
+def write_xcheck(path, ports):
+    lines = ["`timescale 1ns/1ps", "module mz_gls_xcheck;"]
+    for direction, name, width, _ in ports:
+        kind = "reg" if direction == "input" else "wire"
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
+    connections = ",\n".join(f"      .{name}({name})" for _, name, _, _ in ports)
+    lines += ["", "  mz_dsp u_dsp (", connections, "  );", "",
+              "  always #1.39 clk_i = ~clk_i;", "",
+              "  integer cycle;", "  integer unknown;", "",
+              "  initial begin"]
+    for direction, name, _, _ in ports:
+        if direction == "input":
+            lines.append(f"    {name} = 0;")
+    lines += [f"    repeat ({RESET_CYCLES}) @(posedge clk_i);",
+              "    @(negedge clk_i);",
+              "    rst_ni = 1;",
+              "    dbg_presetn_i = 1;",
+              "    unknown = 0;",
+              f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin",
+              "      @(negedge clk_i);"]
+    for direction, name, width, mask in ports:
+        if direction == "output":
+            lines += [f"      if (^({name} & {width}'h{mask:x}) === 1'bx) begin",
+                      f"        if (unknown < 20) $display(\"FAIL cycle %0d {name} %h\", cycle, {name});",
+                      "        unknown = unknown + 1;",
+                      "      end"]
+    lines += ["    end",
+              "    if (unknown == 0) $display(\"PASS control outputs known for %0d cycles after reset\", cycle);",
+              "    else $display(\"FAIL %0d unknown control outputs\", unknown);",
+              "    $finish;",
+              "  end", "", "endmodule", ""]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def xcheck(build, netlist, ports):
+    bench = os.path.join(build, "mz_gls_xcheck.v")
+    write_xcheck(bench, ports)
+    vvp = os.path.join(build, "xcheck.vvp")
+    models = [os.path.join(HERE, name) for name in MACRO_MODELS]
+    run(["iverilog", "-g2012", "-o", vvp, "-s", "mz_gls_xcheck", bench, netlist] + models + cell_models(),
+        os.path.join(build, "xcheck_build.log"))
+    text = run(["vvp", "-n", vvp], os.path.join(build, "xcheck.log"))
+    for line in text.splitlines():
+        if line.startswith(("PASS", "FAIL")):
+            print(f"gls: x check: {line}")
+    if not re.search(r"^PASS control outputs known", text, re.M):
+        fail("a control output is unknown after reset, or the check gave no result")
+
+
+# LOCKSTEP
+def lockstep(build, netlist, unit, test, seed):
+    """One lockstep test with the netlist as mz_dsp, or as one unit inside the RTL top."""
+    file_list = os.path.join(build, "gls.f")
+    with open(os.path.join(ROOT, "rtl", "mz_dsp.f")) as handle:
+        rtl = [line.split("//")[0].strip() for line in handle]
+    rtl = [path for path in rtl if path]
+    if unit == "mz_dsp":
+        keep = [path for path in rtl if path.endswith("_pkg.sv")]
+    else:
+        own = [path for path in rtl if os.path.basename(path) == f"{unit}.sv"]
+        if len(own) != 1:
+            fail(f"no RTL file for {unit} in rtl/mz_dsp.f")
+        keep = [path for path in rtl if path != own[0]]
+    models = [os.path.join(HERE, name) for name in MACRO_MODELS]
+    with open(file_list, "w") as handle:
+        for path in keep:
+            handle.write(os.path.join(ROOT, path) + "\n")
+        for path in [netlist] + models + cell_models():
+            handle.write(path + "\n")
+    # The netlist keeps the ports of the RTL module but none of its parameters.
+    env = dict(os.environ, BUILD=build, MZ_VERILATOR_FLAGS="-Wno-PINNOTFOUND")
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--test", test,
+               "--seed", str(seed), "--filelist", file_list, "--jobs", "1"]
+    log = os.path.join(build, "lockstep.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        text = handle.read()
+    for line in text.splitlines():
+        if line.startswith(("PASS", "FAIL", "KNOWN")):
+            print(f"gls: lockstep: {line}")
+    if result.returncode != 0 or not re.search(rf"^PASS\s+{test} ", text, re.M):
+        fail(f"lockstep test {test} did not pass on the netlist, see {log}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--unit", default="mz_dsp")
+    parser.add_argument("--test", default="fir64")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build", default=os.path.join("build", "gls"))
+    args = parser.parse_args()
+
+    netlist = os.path.abspath(args.netlist)
+    if not os.path.isfile(netlist):
+        fail(f"no netlist {netlist}")
+    build = os.path.abspath(os.path.join(args.build, args.unit))
+    os.makedirs(build, exist_ok=True)
+
+    if args.unit == "mz_dsp":
+        xcheck(build, netlist, read_ports(build))
+    lockstep(build, netlist, args.unit, args.test, args.seed)
+    print(f"gls: {args.unit} netlist passed")
+
+
+if __name__ == "__main__":
+    main()
