@@ -21,6 +21,8 @@
 /* HOST REGISTER OFFSETS */
 #define REG_REGION_STATE 0x024u
 #define REG_ITCM_WAYS 0x028u
+#define REG_ID 0x030u
+#define REG_CONFIG 0x034u
 #define REG_A2D_SET 0x040u
 #define REG_A2D_PENDING 0x044u
 #define REG_D2A_SET 0x048u
@@ -334,6 +336,27 @@ static int dbg_bkpt_nop(void);
 static void dbg_note_access(uint32_t addr, int store);
 static void dbg_clear(void);
 
+/* IDENTITY */
+/* The modelled build: the specification's memory sizes, cache shapes and channel count */
+#define ID_PART 0x4D5Au
+#define ID_MAJOR 1u
+#define ID_MINOR 0u
+#define MODEL_ICACHE_WAYS 4u
+#define MODEL_DCACHE_SIZE 0x4000u
+
+static uint32_t log2_kib(uint32_t bytes) {
+  uint32_t n = 0;
+  while ((1024u << n) < bytes) n++;
+  return n;
+}
+
+static uint32_t id_word(void) { return (ID_PART << 16) | (ID_MAJOR << 8) | ID_MINOR; }
+
+static uint32_t config_word(void) {
+  return log2_kib(ITCM_FIXED_SIZE) | (log2_kib(DTCM_SIZE) << 4) | (MODEL_ICACHE_WAYS << 8) |
+         (log2_kib(MODEL_DCACHE_SIZE) << 12) | (DMA_CHANNELS << 16);
+}
+
 /* CORE-LOCAL REGISTERS */
 static uint32_t region_state_word(void) {
   uint32_t v = 0;
@@ -345,6 +368,7 @@ static int creg_core_exists(uint32_t off) {
   if (off >= IRQC_BLOCK && off < IRQC_BLOCK + UNIT_BLOCK_SIZE) return irqc_reg_exists(off - IRQC_BLOCK);
   if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_exists(off - MPU_BLOCK);
   if (off == REG_REGION_STATE || off == REG_ITCM_WAYS) return 1;
+  if (off == REG_ID || off == REG_CONFIG) return 1;
   if (off == REG_A2D_PENDING || off == REG_D2A_SET || off == REG_D2A_PENDING) return 1;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return 1;
   if (off >= REG_D2A_MSG && off < REG_D2A_MSG + 64u) return 1;
@@ -356,6 +380,8 @@ static uint32_t creg_core_read(uint32_t off) {
   if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
+  if (off == REG_ID) return id_word();
+  if (off == REG_CONFIG) return config_word();
   if (off == REG_A2D_PENDING) return m.a2d_pending;
   if (off == REG_D2A_PENDING) return m.d2a_pending;
   if (off >= REG_A2D_MSG && off < REG_A2D_MSG + 64u) return m.a2d_msg[(off - REG_A2D_MSG) / 4];
@@ -392,6 +418,8 @@ static uint32_t host_read_word(uint32_t off) {
   if (off >= MPU_BLOCK && off < MPU_BLOCK + UNIT_BLOCK_SIZE) return mpu_reg_read(off - MPU_BLOCK);
   if (off == REG_REGION_STATE) return region_state_word();
   if (off == REG_ITCM_WAYS) return (uint32_t)m.itcm_ways;
+  if (off == REG_ID) return id_word();
+  if (off == REG_CONFIG) return config_word();
   if (off == REG_A2D_PENDING) return m.a2d_pending;
   if (off == REG_D2A_PENDING) return m.d2a_pending;
   if (off == REG_A2D_SET) return 0;
@@ -410,7 +438,8 @@ static void host_write_byte(uint32_t off, uint8_t data) {
     m.a2d_pending |= bits & 0xFFFFu;
   } else if (word == REG_D2A_PENDING) {
     m.d2a_pending &= ~(bits & 0xFFFFu);
-  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_A2D_PENDING || word == REG_D2A_SET ||
+  } else if (word == REG_REGION_STATE || word == REG_ITCM_WAYS || word == REG_ID || word == REG_CONFIG ||
+             word == REG_A2D_PENDING || word == REG_D2A_SET ||
              (word >= REG_D2A_MSG && word < REG_D2A_MSG + 64u)) {
     /* read-only or absent on the host side */
   } else {
