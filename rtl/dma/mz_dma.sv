@@ -25,6 +25,8 @@ module mz_dma
     input  axi_rsp_t                        axi_rsp_i,
     input  mz_dma_cmd_t                     cmd_i,
     output mz_dma_state_t                   state_o,
+    output word_t         [DmaChannels-1:0] status_o,    // STATUS of every channel, for the host
+    output word_t         [DmaChannels-1:0] bytes_o,     // BYTES of every channel, for the host
     output logic          [DmaChannels-1:0] irq_o
 );
 
@@ -95,22 +97,22 @@ module mz_dma
     end
   end
 
+  // STATUS WORDS
+  word_t [Channels-1:0] status_word;
+
+  always_comb begin
+    for (int c = 0; c < Channels; c++) begin
+      status_word[c] = {
+        21'd0, err_code[c], 3'd0, frame[c], aborted[c], failed[c], done[c], busy[c]
+      };
+    end
+  end
+
   always_comb begin
     creg_rsp_o = '0;
     creg_rsp_o.err = creg_req_i.valid && !reg_known;
     unique case (reg_offset)
-      DmaRegStatus: begin
-        creg_rsp_o.rdata = {
-          21'd0,
-          err_code[reg_channel],
-          3'd0,
-          frame[reg_channel],
-          aborted[reg_channel],
-          failed[reg_channel],
-          done[reg_channel],
-          busy[reg_channel]
-        };
-      end
+      DmaRegStatus: creg_rsp_o.rdata = status_word[reg_channel];
       DmaRegDesc: creg_rsp_o.rdata = desc[reg_channel];
       DmaRegBytes: creg_rsp_o.rdata = bytes[reg_channel];
       DmaRegCount: creg_rsp_o.rdata = count[reg_channel];
@@ -296,6 +298,8 @@ module mz_dma
     state_o.aborted = aborted;
   end
 
+  assign status_o = status_word;
+  assign bytes_o = bytes;
   assign irq_o = frame | failed;
 
   // ASSERTIONS

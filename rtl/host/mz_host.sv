@@ -40,6 +40,8 @@ module mz_host #(
     output logic ap_irq_o,
     output mz_pkg::mz_dma_cmd_t dma_cmd_o,
     input mz_pkg::mz_dma_state_t dma_state_i,
+    input mz_pkg::word_t [mz_pkg::DmaChannels-1:0] dma_status_i,
+    input mz_pkg::word_t [mz_pkg::DmaChannels-1:0] dma_bytes_i,
     output logic [1:0] itcm_ways_o,
     output mz_pkg::mz_cache_range_t icache_inval_o,
     input logic inval_done_i,
@@ -283,6 +285,7 @@ module mz_host #(
   assign rd_reg_err  = rd_mpu ? mpu_rsp_i.rd_err : host_regs_rd_err;
 
   mz_host_regs #(
+      .Cfg       (Cfg),
       .creg_req_t(creg_req_t),
       .creg_rsp_t(creg_rsp_t)
   ) u_regs (
@@ -313,6 +316,8 @@ module mz_host #(
       .cmd_status_i    (cmd_status),
       .region_state_i  (region_state_i),
       .itcm_ways_i     (itcm_ways),
+      .dma_status_i    (dma_status_i),
+      .dma_bytes_i     (dma_bytes_i),
       .a2d_pending_o   (a2d_pending_o),
       .ap_irq_o        (ap_irq_o)
   );

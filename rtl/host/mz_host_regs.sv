@@ -1,41 +1,44 @@
 // Host register block with the mailbox and its core-side view.
 module mz_host_regs #(
+    parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     parameter type creg_req_t = mz_pkg::mz_creg_req_t,
     parameter type creg_rsp_t = mz_pkg::mz_creg_rsp_t,
     parameter int unsigned NumDoorbells = 16
 ) (
-    input  logic                                              clk_i,
+    input  logic                                               clk_i,
     // Assertions also read the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                              rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                              host_wr_valid_i,
-    input  logic                     [                  15:3] host_wr_offset_i,
-    input  mz_pkg::dword_t                                    host_wr_data_i,
-    input  logic                     [                   7:0] host_wr_strb_i,
-    output logic                                              host_wr_err_o,
-    input  logic                     [                  15:3] host_rd_offset_i,
-    input  logic                     [                   1:0] host_rd_lanes_i,
-    output mz_pkg::dword_t                                    host_rd_data_o,
-    output logic                                              host_rd_err_o,
-    input  creg_req_t                                         creg_req_i,
-    output creg_rsp_t                                         creg_rsp_o,
-    output logic                                              ctrl_write_o,
-    output logic                                              ctrl_run_o,
-    output logic                                              ctrl_reset_o,
-    output logic                                              cmd_write_o,
-    output logic                     [                   7:0] cmd_code_o,
-    output mz_pkg::word_t            [                   2:0] arg_o,
-    output mz_pkg::addr_t                                     boot_pc_o,
-    output logic                     [                   2:0] ovl_ch_o,
-    input  mz_pkg::word_t                                     core_ctrl_i,
-    input  mz_pkg::word_t                                     core_status_i,
-    input  mz_pkg::word_t                                     cmd_i,
-    input  mz_pkg::word_t                                     cmd_status_i,
-    input  mz_pkg::mz_region_state_e [mz_pkg::NumRegions-1:0] region_state_i,
-    input  logic                     [                   1:0] itcm_ways_i,
-    output logic                     [      NumDoorbells-1:0] a2d_pending_o,
-    output logic                                              ap_irq_o
+    input  logic                                               host_wr_valid_i,
+    input  logic                     [                   15:3] host_wr_offset_i,
+    input  mz_pkg::dword_t                                     host_wr_data_i,
+    input  logic                     [                    7:0] host_wr_strb_i,
+    output logic                                               host_wr_err_o,
+    input  logic                     [                   15:3] host_rd_offset_i,
+    input  logic                     [                    1:0] host_rd_lanes_i,
+    output mz_pkg::dword_t                                     host_rd_data_o,
+    output logic                                               host_rd_err_o,
+    input  creg_req_t                                          creg_req_i,
+    output creg_rsp_t                                          creg_rsp_o,
+    output logic                                               ctrl_write_o,
+    output logic                                               ctrl_run_o,
+    output logic                                               ctrl_reset_o,
+    output logic                                               cmd_write_o,
+    output logic                     [                    7:0] cmd_code_o,
+    output mz_pkg::word_t            [                    2:0] arg_o,
+    output mz_pkg::addr_t                                      boot_pc_o,
+    output logic                     [                    2:0] ovl_ch_o,
+    input  mz_pkg::word_t                                      core_ctrl_i,
+    input  mz_pkg::word_t                                      core_status_i,
+    input  mz_pkg::word_t                                      cmd_i,
+    input  mz_pkg::word_t                                      cmd_status_i,
+    input  mz_pkg::mz_region_state_e [ mz_pkg::NumRegions-1:0] region_state_i,
+    input  logic                     [                    1:0] itcm_ways_i,
+    input  mz_pkg::word_t            [mz_pkg::DmaChannels-1:0] dma_status_i,
+    input  mz_pkg::word_t            [mz_pkg::DmaChannels-1:0] dma_bytes_i,
+    output logic                     [       NumDoorbells-1:0] a2d_pending_o,
+    output logic                                               ap_irq_o
 );
 
   import mz_pkg::*;
@@ -44,15 +47,42 @@ module mz_host_regs #(
   localparam int unsigned WordIdxWidth = $clog2(NumDoorbells);
   localparam logic [15:0] MsgBytes = 16'(NumDoorbells * 4);
 
+  localparam logic [15:0] RegId = 16'h0030;
+  localparam logic [15:0] RegConfig = 16'h0034;
+  localparam logic [15:0] RegDmaView = 16'h0200;  // STATUS and BYTES of channel n at 8n
+  localparam logic [15:0] DmaViewBytes = 16'(DmaChannels * 8);
+
+  // IDENTITY
+  localparam logic [15:0] IdPart = 16'h4D5A;  // "MZ"
+  localparam logic [7:0] IdMajor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd0;
+  localparam int unsigned KiB = 1024;
+
+  localparam word_t IdWord = {IdPart, IdMajor, IdMinor};
+  localparam word_t ConfigWord = {
+    12'd0,
+    4'(Cfg.dma_channels),
+    4'($clog2(Cfg.dcache_bytes / KiB)),
+    4'(Cfg.icache_ways),
+    4'($clog2(Cfg.dtcm_bytes / KiB)),
+    4'($clog2(Cfg.itcm_region_bytes * Cfg.itcm_regions / KiB))
+  };
+
   // OFFSET CLASSES
+  function automatic logic is_dma_view(input logic [15:0] offset);
+    return offset >= RegDmaView && offset < RegDmaView + DmaViewBytes;
+  endfunction
+
   function automatic logic host_known(input logic [15:0] offset);
-    return (offset <= RegItcmWays) || (offset == RegA2dSet) || (offset == RegA2dPending) ||
+    return (offset <= RegItcmWays) || (offset == RegId) || (offset == RegConfig) ||
+        (offset == RegA2dSet) || (offset == RegA2dPending) ||
         (offset == RegD2aPending) || (offset == RegD2aIrqEn) ||
-        (offset >= RegA2dMsg && offset < RegD2aMsg + MsgBytes);
+        (offset >= RegA2dMsg && offset < RegD2aMsg + MsgBytes) || is_dma_view(offset);
   endfunction
 
   function automatic logic core_known(input logic [15:0] offset);
     return (offset == RegRegionState) || (offset == RegItcmWays) ||
+        (offset == RegId) || (offset == RegConfig) ||
         (offset == RegA2dPending) || (offset == RegD2aSet) || (offset == RegD2aPending) ||
         (offset >= RegA2dMsg && offset < RegD2aMsg + MsgBytes);
   endfunction
@@ -194,6 +224,9 @@ module mz_host_regs #(
       value = a2d_msg_q[offset[WordIdxWidth+1:2]];
     end else if (is_d2a_msg(offset)) begin
       value = d2a_msg_q[offset[WordIdxWidth+1:2]];
+    end else if (is_dma_view(offset)) begin
+      value = offset[2] ? dma_bytes_i[offset[DmaChannelWidth+2:3]] :
+          dma_status_i[offset[DmaChannelWidth+2:3]];
     end else begin
       unique case (offset)
         RegCoreCtrl: value = core_ctrl_i;
@@ -207,6 +240,8 @@ module mz_host_regs #(
         RegCmdStatus: value = cmd_status_i;
         RegRegionState: value = region_state_word;
         RegItcmWays: value = word_t'(itcm_ways_i);
+        RegId: value = IdWord;
+        RegConfig: value = ConfigWord;
         RegA2dPending: value = word_t'(a2d_pending_q);
         RegD2aPending: value = word_t'(d2a_pending_q);
         RegD2aIrqEn: value = word_t'(d2a_irq_en_q);
@@ -239,6 +274,8 @@ module mz_host_regs #(
       unique case (core_offset)
         RegRegionState: creg_rsp_o.rdata = region_state_word;
         RegItcmWays: creg_rsp_o.rdata = word_t'(itcm_ways_i);
+        RegId: creg_rsp_o.rdata = IdWord;
+        RegConfig: creg_rsp_o.rdata = ConfigWord;
         RegA2dPending: creg_rsp_o.rdata = word_t'(a2d_pending_q);
         RegD2aPending: creg_rsp_o.rdata = word_t'(d2a_pending_q);
         default: creg_rsp_o.rdata = '0;

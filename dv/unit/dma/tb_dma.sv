@@ -26,6 +26,8 @@ module tb_dma;
   mz_axi128_rsp_t axi_rsp;
   mz_dma_cmd_t    cmd;
   mz_dma_state_t  state;
+  word_t [Channels-1:0] view_status;
+  word_t [Channels-1:0] view_bytes;
   logic [Channels-1:0] irq;
 
   mz_dma u_dut (
@@ -39,6 +41,8 @@ module tb_dma;
       .axi_rsp_i (axi_rsp),
       .cmd_i     (cmd),
       .state_o   (state),
+      .status_o  (view_status),
+      .bytes_o   (view_bytes),
       .irq_o     (irq)
   );
 
@@ -298,6 +302,11 @@ module tb_dma;
     #1;
     value = creg_rsp.rdata;
     if (creg_rsp.err) fail($sformatf("register read ch%0d +%02h answered err", channel, offset));
+    // The host sees the same STATUS and BYTES as the core
+    if (offset == DmaRegStatus && view_status[channel] !== value)
+      fail($sformatf("ch%0d host STATUS %08h, core STATUS %08h", channel, view_status[channel], value));
+    if (offset == DmaRegBytes && view_bytes[channel] !== value)
+      fail($sformatf("ch%0d host BYTES %08h, core BYTES %08h", channel, view_bytes[channel], value));
     @(negedge clk);
     creg_req = '0;
   endtask

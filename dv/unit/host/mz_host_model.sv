@@ -12,6 +12,10 @@ package mz_host_model_pkg;
   localparam int unsigned RegBytes = 32'h0001_0000;
 
   // RESPONSES
+  // ID and CONFIG of the default build, from the interface specification
+  localparam bit [31:0] IdValue = 32'h4D5A_0100;
+  localparam bit [31:0] ConfigValue = 32'h0008_4477;
+
   localparam bit [1:0] Okay = 2'b00;
   localparam bit [1:0] Slverr = 2'b10;
   localparam bit [1:0] Decerr = 2'b11;
@@ -62,6 +66,8 @@ package mz_host_model_pkg;
     bit [15:0] d2a_irq_en;
     bit [31:0] a2d_msg[16];
     bit [31:0] d2a_msg[16];
+    bit [31:0] dma_status[8];  // channel STATUS and BYTES, which the testbench drives
+    bit [31:0] dma_bytes[8];
     bit busy;
     bit done;
     bit refused;
@@ -152,13 +158,15 @@ package mz_host_model_pkg;
     // HOST REGISTER RULES
     function bit host_known(bit [15:0] offset);
       if (offset <= 16'h028) return 1;
+      if (offset inside {16'h030, 16'h034}) return 1;
+      if (offset >= 16'h200 && offset < 16'h240) return 1;
       if (offset inside {16'h040, 16'h044, 16'h04c, 16'h050}) return 1;
       if (offset >= 16'h080 && offset < 16'h100) return 1;
       return 0;
     endfunction
 
     function bit core_known(bit [15:0] offset);
-      if (offset inside {16'h024, 16'h028, 16'h044, 16'h048, 16'h04c}) return 1;
+      if (offset inside {16'h024, 16'h028, 16'h030, 16'h034, 16'h044, 16'h048, 16'h04c}) return 1;
       if (offset >= 16'h080 && offset < 16'h100) return 1;
       return 0;
     endfunction
@@ -172,6 +180,8 @@ package mz_host_model_pkg;
     function bit [31:0] host_reg_read(bit [15:0] offset);
       if (offset >= 16'h080 && offset < 16'h0c0) return a2d_msg[(offset-16'h080)/4];
       if (offset >= 16'h0c0 && offset < 16'h100) return d2a_msg[(offset-16'h0c0)/4];
+      if (offset >= 16'h200 && offset < 16'h240)
+        return offset[2] ? dma_bytes[offset[5:3]] : dma_status[offset[5:3]];
       case (offset)
         16'h000: return {30'd0, core_resetting, core_runs};
         16'h004: return {28'd0, 1'b0, in_wfi, core_resetting, in_running};  // no debugger halt
@@ -184,6 +194,8 @@ package mz_host_model_pkg;
         16'h020: return {16'd0, err, 5'd0, refused, done, busy};
         16'h024: return region_state_word();
         16'h028: return 32'(itcm_ways);
+        16'h030: return IdValue;
+        16'h034: return ConfigValue;
         16'h044: return 32'(a2d_pending);
         16'h04c: return 32'(d2a_pending);
         16'h050: return 32'(d2a_irq_en);
@@ -220,6 +232,8 @@ package mz_host_model_pkg;
       case (offset)
         16'h024: return region_state_word();
         16'h028: return 32'(itcm_ways);
+        16'h030: return IdValue;
+        16'h034: return ConfigValue;
         16'h044: return 32'(a2d_pending);
         16'h04c: return 32'(d2a_pending);
         default: return 0;

@@ -115,6 +115,8 @@ module tb_mz_host;
   logic ap_irq;
   mz_dma_cmd_t dma_cmd;
   mz_dma_state_t dma_state;
+  word_t [DmaChannels-1:0] dma_status;
+  word_t [DmaChannels-1:0] dma_bytes;
 
   // The MPU block is not in this bench, so its lanes answer as reserved
   // offsets, and the set switch completes one cycle after its request.
@@ -158,6 +160,8 @@ module tb_mz_host;
       .ap_irq_o          (ap_irq),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
+      .dma_status_i      (dma_status),
+      .dma_bytes_i       (dma_bytes),
       .itcm_ways_o       (itcm_ways),
       .icache_inval_o    (icache_inval),
       .inval_done_i      (inval_done),
@@ -231,6 +235,14 @@ module tb_mz_host;
 
   // MODEL AND TRAFFIC STATE
   host_model model = new();
+
+  // Channel STATUS and BYTES follow the model a cycle later
+  always @(posedge clk) begin
+    for (int c = 0; c < DmaChannels; c++) begin
+      dma_status[c] <= model.dma_status[c];
+      dma_bytes[c]  <= model.dma_bytes[c];
+    end
+  end
   mz_axi64_ax_t aw_queue[$];
   mz_axi64_w_t w_queue[$];
   mz_axi64_ax_t ar_queue[$];
@@ -1165,7 +1177,7 @@ module tb_mz_host;
     bit [7:0] strb[$];
     static
     bit [15:0]
-    core_reserved[7] = '{16'h000, 16'h010, 16'h040, 16'h050, 16'h100, 16'h1000, 16'hfffc};
+    core_reserved[8] = '{16'h000, 16'h010, 16'h040, 16'h050, 16'h100, 16'h200, 16'h1000, 16'hfffc};
 
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("bursts=%d", num_bursts));
@@ -1366,6 +1378,30 @@ module tb_mz_host;
       wait_cycles(2);
       if (seen != 1) fail($sformatf("doorbell set during a clear seen for %0d cycles", seen));
     end
+
+    // IDENTITY AND DMA CHANNEL VIEW
+    check_reg(16'h030, "ID");
+    check_reg(16'h034, "CONFIG");
+    reg_write(16'h030, 32'h1234_5678);
+    check_reg(16'h030, "ID after a host write");
+    creg_access(1'b0, 16'h030, 0, value, err);
+    if (err || value != IdValue) fail($sformatf("core read of ID: %h err %0d", value, err));
+    creg_access(1'b0, 16'h034, 0, value, err);
+    if (err || value != ConfigValue) fail($sformatf("core read of CONFIG: %h err %0d", value, err));
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        model.dma_status[c] = $urandom();
+        model.dma_bytes[c] = $urandom();
+      end
+      wait_cycles(2);
+      for (int c = 0; c < DmaChannels; c++) begin
+        check_reg(16'h200 + 16'(8 * c), $sformatf("DMA_STATUS[%0d]", c));
+        check_reg(16'h204 + 16'(8 * c), $sformatf("DMA_BYTES[%0d]", c));
+      end
+    end
+    read_burst(make_ax(RegBase + 32'h238, 3, 1, AxiBurstIncr), 1'b1, item);
+    if (item.got_resp[0] != Okay || item.got_resp[1] != Slverr)
+      fail("read across the end of the DMA channel view not OKAY then SLVERR");
 
     foreach (core_reserved[i]) begin
       bit expected_err;
