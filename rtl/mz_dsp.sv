@@ -325,10 +325,12 @@ module mz_dsp
   );
 
   // HOST
-  logic          [15:0] a2d_pending;
-  logic                 cmd_ended;
-  mz_dma_cmd_t          dma_cmd;
-  mz_dma_state_t        dma_state;
+  logic          [           15:0] a2d_pending;
+  logic                            cmd_ended;
+  mz_dma_cmd_t                     dma_cmd;
+  mz_dma_state_t                   dma_state;
+  word_t         [DmaChannels-1:0] dma_status;
+  word_t         [DmaChannels-1:0] dma_bytes;
 
   mz_host #(
       .Cfg      (Cfg),
@@ -362,6 +364,8 @@ module mz_dsp
       .ap_irq_o          (ap_irq_o),
       .dma_cmd_o         (dma_cmd),
       .dma_state_i       (dma_state),
+      .dma_status_i      (dma_status),
+      .dma_bytes_i       (dma_bytes),
       .itcm_ways_o       (itcm_ways),
       .icache_inval_o    (icache_seq_inval),
       .inval_done_i      (icache_seq_inval_done),
@@ -393,6 +397,8 @@ module mz_dsp
       .axi_rsp_i (dma_rsp_i),
       .cmd_i     (dma_cmd),
       .state_o   (dma_state),
+      .status_o  (dma_status),
+      .bytes_o   (dma_bytes),
       .irq_o     (dma_irq)
   );
 
