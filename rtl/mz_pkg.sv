@@ -856,7 +856,7 @@ package mz_pkg;
   // DEBUG
   localparam int unsigned NumBreakpoints = 4;
   localparam int unsigned NumWatchpoints = 2;
-  localparam int unsigned NumPerfCounters = 8;
+  localparam int unsigned NumPerfCounters = 9;
 
   typedef enum logic [2:0] {
     DbgCauseNone       = 3'd0,
