@@ -26,7 +26,8 @@ module mz_debug
 
     output mz_dbg_req_t         core_o,
     input  mz_dbg_rsp_t         core_i,
-    input  logic          [1:0] cache_miss_i,  // I-cache, D-cache
+    input  logic          [1:0] cache_miss_i,       // demand misses, I-cache and D-cache
+    input  logic                icache_prefetch_i,
     output logic                perf_irq_o,
     output logic                irq_o,
     output mz_dbg_trace_t       trace_o
@@ -46,6 +47,8 @@ module mz_debug
   localparam logic [11:0] RegPerfIrqEn = 12'h0C8;
   localparam logic [11:0] RegPerfFirst = 12'h100;
   localparam word_t ImmMask = 32'hFFFF_F000;
+  localparam int unsigned PerfIdxWidth = $clog2(NumPerfCounters);
+  localparam logic [11:0] PerfBytes = 12'(4 * NumPerfCounters);
 
   // The configuration carries no debug option yet
   mz_cfg_t unused_cfg;
@@ -103,17 +106,17 @@ module mz_debug
   logic is_perf;
   logic [1:0] bp_index;
   logic wp_index;
-  logic [2:0] perf_index;
+  logic [PerfIdxWidth-1:0] perf_index;
   logic known;
 
   assign offset = {apb_req_i.paddr[11:2], 2'b00};
   assign access = open_port && apb_req_i.psel && apb_req_i.penable;
   assign is_bp = offset[11:4] == RegBpFirst[11:4];
   assign is_wp = (offset[11:5] == RegWpFirst[11:5]) && (offset[3:2] != 2'd3);
-  assign is_perf = offset[11:5] == RegPerfFirst[11:5];
+  assign is_perf = (offset >= RegPerfFirst) && (offset < RegPerfFirst + PerfBytes);
   assign bp_index = offset[3:2];
   assign wp_index = offset[4];
-  assign perf_index = offset[4:2];
+  assign perf_index = offset[PerfIdxWidth+1:2];
 
   always_comb begin
     unique case (offset)
@@ -421,6 +424,7 @@ module mz_debug
   logic [NumPerfCounters-1:0] perf_wrap;
 
   assign perf_event = {
+    icache_prefetch_i,
     core_i.perf_trap,
     cache_miss_i[1],
     cache_miss_i[0],
@@ -444,7 +448,7 @@ module mz_debug
       perf_q <= '0;
     end else begin
       for (int c = 0; c < NumPerfCounters; c++) begin
-        if (write && is_perf && perf_index == 3'(c)) begin
+        if (write && is_perf && perf_index == PerfIdxWidth'(c)) begin
           perf_q[c] <= wdata;
         end else if (write && write_to(RegPerfCtrl) && wdata[1]) begin
           perf_q[c] <= '0;

@@ -23,24 +23,26 @@ module tb_debug;
   mz_dbg_req_t core_req;
   mz_dbg_rsp_t core_rsp;
   logic [1:0] cache_miss;
+  logic icache_prefetch;
   logic perf_irq;
   logic monitor_irq;
   mz_dbg_trace_t trace;
 
   mz_debug dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .dbg_req_ni  (dbg_req_n),
-      .apb_req_i   (apb_req),
-      .apb_rsp_o   (apb_rsp),
-      .sys_req_o   (sys_req),
-      .sys_rsp_i   (sys_rsp),
-      .core_o      (core_req),
-      .core_i      (core_rsp),
-      .cache_miss_i(cache_miss),
-      .perf_irq_o  (perf_irq),
-      .irq_o       (monitor_irq),
-      .trace_o     (trace)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .dbg_req_ni       (dbg_req_n),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .sys_req_o        (sys_req),
+      .sys_rsp_i        (sys_rsp),
+      .core_o           (core_req),
+      .core_i           (core_rsp),
+      .cache_miss_i     (cache_miss),
+      .icache_prefetch_i(icache_prefetch),
+      .perf_irq_o       (perf_irq),
+      .irq_o            (monitor_irq),
+      .trace_o          (trace)
   );
 
   task automatic fail(string message);
@@ -160,6 +162,7 @@ module tb_debug;
   end
 
   assign cache_miss = {events[6], events[5]};
+  assign icache_prefetch = events[8];
 
   always @(posedge clk) begin
     if (core_req.reg_valid && core_halted && core_req.reg_we && !core_rsp.reg_err) begin
@@ -354,7 +357,7 @@ module tb_debug;
       bit [11:0] addr = 12'($urandom_range(0, 1023) * 4);
       bit known = addr inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h080, 12'h084, 12'h0c0,
                                12'h0c4, 12'h0c8} || (addr >= 12'h020 && addr < 12'h030) ||
-          (addr >= 12'h040 && addr < 12'h060 && addr[3:2] != 2'd3) || (addr >= 12'h100 && addr < 12'h120);
+          (addr >= 12'h040 && addr < 12'h060 && addr[3:2] != 2'd3) || (addr >= 12'h100 && addr < 12'h124);
       if (!known) check_reg(addr, 0, 0, 1);
     end else if (pick < 95) begin
       bit [31:0] rdata;
@@ -598,7 +601,8 @@ module tb_debug;
 
     $display(
         "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupt cycles from %0d DCTRL writes and %0d watchpoint hits",
-        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen, monitor_writes, monitor_watch);
+        seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen, monitor_writes,
+        monitor_watch);
     if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0 ||
         monitor_writes < 10)
       fail("traffic missed a case class");
