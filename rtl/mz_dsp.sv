@@ -433,33 +433,41 @@ module mz_dsp
   );
 
   // DEBUG
-  // A line fill requested by either cache counts as its miss
+  // An I-cache read with ARID bit 2 set is a prefetch, every other cache read
+  // a demand miss
+  localparam int unsigned IcachePrefetchIdBit = 2;
+
+  logic          [1:0] cache_fill;
   logic          [1:0] cache_miss;
+  logic                icache_prefetch;
   mz_dbg_trace_t       dbg_trace;
 
-  assign cache_miss = {
+  assign cache_fill = {
     cache_client_req[1].ar_valid && cache_client_rsp[1].ar_ready,
     cache_client_req[0].ar_valid && cache_client_rsp[0].ar_ready
   };
+  assign icache_prefetch = cache_fill[0] && cache_client_req[0].ar.id[IcachePrefetchIdBit];
+  assign cache_miss = {cache_fill[1], cache_fill[0] && !icache_prefetch};
 
   mz_debug #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_debug (
-      .clk_i       (clk_i),
-      .rst_ni      (sys_rst_n),
-      .dbg_req_ni  (dbg_rst_n),
-      .apb_req_i   (apb_req_i),
-      .apb_rsp_o   (apb_rsp_o),
-      .sys_req_o   (sys_port_req[SysSrcDebug]),
-      .sys_rsp_i   (sys_port_rsp[SysSrcDebug]),
-      .core_o      (dbg_core_req),
-      .core_i      (dbg_core_rsp),
-      .cache_miss_i(cache_miss),
-      .perf_irq_o  (dbg_perf_irq),
-      .irq_o       (dbg_monitor_irq),
-      .trace_o     (dbg_trace)
+      .clk_i            (clk_i),
+      .rst_ni           (sys_rst_n),
+      .dbg_req_ni       (dbg_rst_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp_o),
+      .sys_req_o        (sys_port_req[SysSrcDebug]),
+      .sys_rsp_i        (sys_port_rsp[SysSrcDebug]),
+      .core_o           (dbg_core_req),
+      .core_i           (dbg_core_rsp),
+      .cache_miss_i     (cache_miss),
+      .icache_prefetch_i(icache_prefetch),
+      .perf_irq_o       (dbg_perf_irq),
+      .irq_o            (dbg_monitor_irq),
+      .trace_o          (dbg_trace)
   );
 
   // TRACE
