@@ -65,6 +65,7 @@ module mz_debug
   } rst_state_e;
 
   rst_state_e rst_state_q;
+  rst_state_e rst_state_d;
   // The internal reset also disables the assertions, which Verilator counts
   // as a synchronous use. No flop takes it as data.
   /* verilator lint_off SYNCASYNCNET */
@@ -73,26 +74,24 @@ module mz_debug
   logic mem_quiet;
   logic open_port;
 
+  always_comb begin
+    rst_state_d = rst_state_q;
+    unique case (rst_state_q)
+      RstRun:   if (!dbg_req_ni) rst_state_d = RstDrain;
+      RstDrain: if (mem_quiet) rst_state_d = RstHeld;
+      default:  if (dbg_req_ni) rst_state_d = RstRun;
+    endcase
+  end
+
+  // The reset flop is loaded from the next state and never holds its own
+  // output, so the internal reset reaches only flop reset pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_state_q <= RstHeld;
       int_rst_nq  <= 1'b0;
     end else begin
-      unique case (rst_state_q)
-        RstRun: if (!dbg_req_ni) rst_state_q <= RstDrain;
-        RstDrain: begin
-          if (mem_quiet) begin
-            rst_state_q <= RstHeld;
-            int_rst_nq  <= 1'b0;
-          end
-        end
-        default: begin
-          if (dbg_req_ni) begin
-            rst_state_q <= RstRun;
-            int_rst_nq  <= 1'b1;
-          end
-        end
-      endcase
+      rst_state_q <= rst_state_d;
+      int_rst_nq  <= rst_state_d != RstHeld;
     end
   end
 

@@ -11,7 +11,7 @@ module mz_tcm
     parameter type sys_rsp_t = mz_sys_rsp_t
 ) (
     input  logic                                  clk_i,
-    // The reset also gates the grants, so no transfer is taken during reset
+    // Assertions also read the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -67,9 +67,20 @@ module mz_tcm
   assign sys_decerr = !sys_itcm && !sys_dtcm;
   assign sys_slverr = sys_itcm && sys_req_i.we && (region_state[sys_region] != RegionLoading);
 
-  // The port takes nothing during reset and nothing in the write-back cycle of
+  // The port opens from a flop one cycle after the reset ends, so the reset
+  // reaches only flop reset pins. It takes nothing in the write-back cycle of
   // its own read-modify-write, so at most one system write is traced per cycle.
-  assign sys_stall = !rst_ni || itcm_wb_pending || dtcm_wb_pending;
+  logic port_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  assign sys_stall = !port_open_q || itcm_wb_pending || dtcm_wb_pending;
 
   logic sys_gnt;
 
