@@ -70,7 +70,7 @@ coverage:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@echo "elab: no latch, loop, undriven or multiply driven net, no reset used as data"
 
 # FORMAL
 # formal-prove runs every harness in dv/formal with SymbiYosys, and formal-sim
