@@ -755,6 +755,15 @@ module mz_tb
       fail($sformatf("port=apb addr=%03h field=PREADY expected=1 seen=0", addr));
       return;
     end
+    // A read with dump=<file> is appended to the file for the test's check.py
+    if (!write && options.exists("dump")) begin
+      int fd = $fopen(options["dump"], "a");
+      if (fd == 0) fail($sformatf("script: cannot write %s", options["dump"]));
+      else begin
+        $fdisplay(fd, "%03h %08h %0d", addr, rdata, slverr);
+        $fclose(fd);
+      end
+    end
     if (error_expected >= 0 && slverr != error_expected[0])
       fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", addr, error_expected, slverr));
     if (!write && value != "-" && (rdata & mask) != (expected & mask))
