@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. Each finding below holds for the plan as it was, and
-the table gives the fix and the test or run that covers it.
+added the cases marked R. R-7 to R-10 were found later in the RTL and hold for
+it. Each other finding holds for the plan as it was, and the table gives the
+fix and the test or run that covers it.
 
 Findings
 --------
@@ -85,6 +86,20 @@ R-6    The asynchronous assertion of the       data        The assertion is sync
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   writes and a debugger write in flight, an
        request that mz_tcm samples.                        access finishes.                           APB access in the first cycle after),
                                                                                                       ``reset_mixed_debug``, test-debug
+R-7    After DMA_ABORT the AP cannot learn     missing     The host register block shows STATUS and   ``host_dma_view`` (BYTES against the landed
+       how many bytes landed, nor how an       feature     BYTES of every channel, read-only, at      prefix after DMA_ABORT, a channel waiting on
+       OVL_LOAD transfer ended, because the                DMA_STATUS[n] and DMA_BYTES[n] (0x200 +    FRAME, one still running, and an OVL_LOAD
+       DMA channel registers are core-only.                8n).                                       read error), test-host, test-dma
+R-8    A driver cannot probe which block and   missing     ID (part, release 1.0) and CONFIG (memory  ``host_id`` (host and core reads against the
+       build it talks to before it uses it.    feature     and cache sizes, channels) read the same   specified values, the model computes the
+                                                           from the host and the core.                core's), test-host
+R-9    An I-cache prefetch counts as a miss,   minor       Counters 5 and 6 count demand misses       ``debug_perf_miss`` (six D-cache misses
+       so the miss counter overstates what                 only, and counter 8 counts I-cache         exactly, code lines read once as a demand
+       fetch waited for.                                   prefetches.                                miss or a prefetch), test-debug
+R-10   The synchronized system reset reaches   timing      The TCM ports open from a flop set after   ``make elab`` (reset nets reach only reset
+       data logic in mz_dtcm and mz_tcm, and               the reset, and the debug reset flop takes  pins, synchronizers and reset gates),
+       the debug reset flop holds its own                  the next state only.                       test-mem, test-debug, ``reset_*``,
+       value, so reset nets feed data paths.                                                          ``debug_reset_halted``
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

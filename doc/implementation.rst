@@ -81,8 +81,8 @@ period minus its own delay.
 
 Before placement the reset nets have no buffer tree, so the report times
 data pins only and leaves recovery and removal checks to the layout flow.
-The reset nets also reach some data logic, and one cell then drives thousands
-of loads. The report therefore gives the driver of every net with more than
+In the runs below the reset nets also reached some data logic, and one cell
+then drove thousands of loads. The report therefore gives the driver of every net with more than
 200 loads a delay of 200 ps and an output slew of 50 ps, which is what a
 buffer tree of that size costs, and lists those nets. Clock paths are ideal
 until clock tree synthesis.
@@ -360,6 +360,30 @@ We found one failing path in the units and two thin margins in the top.
   write-back row register ``wb_row_q`` of mz_dtcm. Timed with the nets as
   synthesized, these paths have -7988 ps of slack. They meet with the
   buffer-tree model above, and the first top-level layout must confirm it.
+
+  We then took the reset nets off every data path. mz_dtcm granted core
+  accesses only while its reset input was high, and mz_tcm stalled its system
+  port on the same input. Each now opens its ports from a flop that the reset
+  clears and the first clock after it sets, so the grant paths start at a flop.
+  After the system reset the ports open one cycle later, which no requester
+  sees, because the core is held until RUN and a host, DMA or debug request
+  takes more than one cycle to reach mz_tcm. The internal debug reset flop of
+  mz_debug held its own value through a mux, so its net fed data logic as well.
+  It is now loaded from the next state of the reset sequence.
+
+  ``make elab`` now checks the rule on the flattened top. Every net on the
+  reset pin of a flop may reach only reset pins, the flops of mz_reset_sync and
+  a gate whose output is again such a net (the core reset, which ANDs the
+  system reset with the sequencer's flop, and the input of the debug
+  synchronizer). The check passes on the current RTL and failed, as it must,
+  on a scratch copy with the old grant line of mz_dtcm.
+
+  The debug reset is still one flop that drives every register of mz_debug,
+  945 flop bits in 58 registers with the ninth counter (``make elab`` prints
+  them in ``build/elab/yosys.log``, before synthesis removes constant bits).
+  It asserts and releases synchronously to ``clk_i``, so its buffer tree must
+  meet recovery and removal within one cycle at every flop, like the trees of
+  ``sys_rst_n`` and ``core_rst_n``. No layout has timed these trees yet.
 
 The top has 201,362 cells, so ``make pnr`` has to run unit by unit.
 

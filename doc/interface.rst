@@ -187,6 +187,8 @@ Offset  Name           Host   Core      Contents
 0x020   CMD_STATUS     R      --        bit 0 BUSY, 1 DONE, 2 REFUSED, 15:8 ERR
 0x024   REGION_STATE   R      R         bits 2r+1:2r the state of region r, r = 0..4
 0x028   ITCM_WAYS      R      R         converted I-cache ways, 0 to 3
+0x030   ID             R      R         part, release, see below
+0x034   CONFIG         R      R         sizes of the build, see below
 0x040   A2D_SET        W1S    --        raises AP-to-DSP doorbells 15:0
 0x044   A2D_PENDING    R      W1C       AP-to-DSP doorbells 15:0, IRQ sources 0-15
 0x048   D2A_SET        --     W1S       raises DSP-to-AP doorbells 15:0
@@ -194,6 +196,8 @@ Offset  Name           Host   Core      Contents
 0x050   D2A_IRQ_EN     RW     --        ap_irq_o enables, reset 0
 0x080   A2D_MSG[n]     RW     R         message word n = 0..15, at 0x080 + 4n
 0x0C0   D2A_MSG[n]     R      RW        message word n = 0..15, at 0x0C0 + 4n
+0x200   DMA_STATUS[n]  R      --        STATUS of DMA channel n = 0..7, at 0x200 + 8n
+0x204   DMA_BYTES[n]   R      --        BYTES of DMA channel n = 0..7, at 0x204 + 8n
 ======  =============  =====  ========  ==============================================
 
 Region states are 0 LOADING, 1 SEALED and 2 LIVE. On the core side an offset
@@ -204,6 +208,40 @@ reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
 control) and 0x4000 (DMA channels) are given with their units. The cache
 control block is split in halves, 0x3000 to 0x37FF for the I-cache and 0x3800
 to 0x3FFF for the D-cache.
+
+Host writes to a read-only register are ignored and answered OKAY, W1S
+registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
+A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
+only while a debugger halts the core, so a core held after reset reads zero in
+CORE_STATUS.
+
+DMA_STATUS[n] and DMA_BYTES[n] read the channel's own STATUS and BYTES
+registers (DMA channel registers below), so the AP can see how a transfer
+ended and how many bytes of it landed, for example after DMA_ABORT or an
+OVL_LOAD that failed. A 64-bit read at 0x200 + 8n returns both.
+
+ID and CONFIG
+~~~~~~~~~~~~~
+
+A driver reads ID and CONFIG to learn which block and which build it talks to.
+Both are constants of the build, taken from its configuration.
+
+========  =======  ======  ==================================================
+Register  Bits     Field   Contents
+========  =======  ======  ==================================================
+ID        31:16    PART    0x4D5A ("MZ")
+ID        15:8     MAJOR   release major number, 1
+ID        7:0      MINOR   release minor number, 0
+CONFIG    3:0      ITCM    log2 of the ITCM size of regions 0 to 3 in KB
+CONFIG    7:4      DTCM    log2 of the DTCM size in KB
+CONFIG    11:8     IWAYS   I-cache ways, before any conversion by REPART
+CONFIG    15:12    DCACHE  log2 of the D-cache size in KB
+CONFIG    19:16    DMA     DMA channels
+CONFIG    31:20    --      zero
+========  =======  ======  ==================================================
+
+The default build reads ID = 0x4D5A_0100 and CONFIG = 0x0008_4477 (128 KB
+ITCM, 128 KB DTCM, four I-cache ways, a 16 KB D-cache and eight channels).
 
 MPU registers
 ~~~~~~~~~~~~~
@@ -227,12 +265,6 @@ Offset                      Name         Host   Core   Contents
 Every other offset of the block is reserved. A write to a register of the
 active set is dropped and answered like a write to a read-only register. The
 region rules and the set switch are in the MPU note.
-
-Host writes to a read-only register are ignored and answered OKAY, W1S
-registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
-A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
-only while a debugger halts the core, so a core held after reset reads zero in
-CORE_STATUS.
 
 DMA descriptors
 ~~~~~~~~~~~~~~~
@@ -283,7 +315,9 @@ DMA channel registers
 ~~~~~~~~~~~~~~~~~~~~~
 
 Channel n has eight words at ``0x4000 + 0x20 * n`` in the core-local block. The
-block is not reachable from the host port, which uses OVL_LOAD and DMA_ABORT.
+block is not reachable from the host port, which starts and stops channels
+with OVL_LOAD and DMA_ABORT and reads STATUS and BYTES at DMA_STATUS[n] and
+DMA_BYTES[n] of the host register block.
 Offsets 0x4100 and above and words 5 to 7 of each channel are reserved and
 answer err, as does any access that is not a 32-bit word.
 
@@ -513,7 +547,7 @@ Offset  Name         Use
 0x080   MEM_ADDR     TCM address for MEM_DATA
 0x084   MEM_DATA     TCM word access through the system port
 0x0C0   PERF_CTRL    counter enable and clear, PERF_OVF and PERF_IRQ_EN follow
-0x100   PERF_CNT[8]  performance counters, at 0x100 + 4c
+0x100   PERF_CNT[9]  performance counters, at 0x100 + 4c
 ======  ===========  =============================================================
 
 Reset domains

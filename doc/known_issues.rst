@@ -9,13 +9,9 @@ failure must match, so they run on every ``make test`` without failing it.
 Missing or incomplete features
 ------------------------------
 
-- The DMA channel registers are core-only. The AP learns the end of an overlay
-  transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
 - OVL_COMMIT requests no commit-stage refetch after it invalidates an
   overlay's DRAM source, so bundles that decode took from the old lines may
   still retire.
-- The performance counters count a line fill requested by either cache as its
-  miss, so I-cache prefetches count as misses.
 - The specification does not order MPU_COMMIT against a core reset. An
   MPU_COMMIT that waits while the core domain is in reset completes when the
   MPU leaves reset, and no test covers it. Mutation row M47 survives for this
@@ -130,6 +126,14 @@ Verification:
   LOOP of it at another address was read since the last redirect, which is
   wider than the wrong-path case it stands for.
 
+- ``debug_perf_miss`` bounds the I-cache demand and prefetch counts by the
+  lines of code and checks the D-cache count exactly. Which code lines a
+  prefetch reaches in time depends on the DRAM latency, so the split between
+  demand misses and prefetches is not checked exactly.
+- The reference model does not hold DMA channel state, so the model's host
+  view of DMA_STATUS and DMA_BYTES is not compared. ``host_dma_view`` checks
+  those reads against the landed data and the transfers it set up.
+
 Design:
 
 - Issue waits for a D-cache fill with no bound other than the DRAM latency. An
@@ -173,9 +177,9 @@ Design:
   range with the words held, at about three cycles each.
 - A loop buffer group whose first block lies in the last BTB set has its second
   part not looked up, so a taken branch there mispredicts on every pass.
-- The synchronized system reset gates data logic in mz_dtcm, and the internal
-  debug reset leaves one flop and reaches about 800 flop resets in mz_debug.
-  Both buffer trees are for the first layout to time.
+- The internal debug reset leaves one flop and reaches 945 flop bits in
+  mz_debug (``make elab``). Its buffer tree, like those of the system and core
+  resets, is for the first layout to time.
 - mz_lsu meets 2.78 ns alone by 26.7 ps, and the margin depends on the buffer
   chains that synthesis builds on the address sum bits that also feed the MPU
   compares. The port add of mz_lsu_port is meant to keep the requests off

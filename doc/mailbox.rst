@@ -81,7 +81,9 @@ channel ending with DONE. A channel that ends with ERROR or ABORTED leaves the
 region LOADING and records TRANSFER or ABORTED for the region. The next
 OVL_COMMIT of the region fails with that code and clears the record. Bytes that
 landed before the error or abort stay in the region, and the DMA
-microarchitecture (Abort) says which they are.
+microarchitecture (Abort) says which they are. The AP reads how the transfer
+ended in DMA_STATUS[OVL_CH] and the length of the landed prefix in
+DMA_BYTES[OVL_CH], both in the host register block.
 
 OVL_COMMIT
 ~~~~~~~~~~
@@ -154,7 +156,8 @@ The channel fetches no more descriptors and issues no new burst, drops the R
 data that still arrives, sends in full only the write bursts whose AW has gone
 out, and waits for its B and system-port responses. The other channels go on.
 The channel's BYTES register gives the length of the prefix of its current
-descriptor that landed. An abort of the channel carrying an overlay transfer
+descriptor that landed, and the AP reads it at DMA_BYTES[ch] once the command
+has ended, with the channel's STATUS at DMA_STATUS[ch]. An abort of the channel carrying an overlay transfer
 ends that transfer ABORTED.
 
 Commands that need a unit that the build does not have yet end at once with

@@ -5,7 +5,7 @@ mz_debug is the debugger's way into the DSP. It sits behind the 4 KB APB port
 in the debug reset domain and gives run control (halt, resume and single step
 by bundle), four instruction breakpoints, two data watchpoints, access to the
 core registers while the core is halted, access to the TCMs through the system
-port (requester SysSrcDebug), and eight performance counters.
+port (requester SysSrcDebug), and nine performance counters.
 
 Run control lives in two places. mz_debug keeps what the debugger asked for,
 and mz_commit turns it into commit-stage events, in the same way as an
@@ -90,7 +90,7 @@ Offset      Name         RW    Contents
 0x0C0       PERF_CTRL    RW    bit 0 EN, bit 1 CLEAR (write 1, read 0)
 0x0C4       PERF_OVF     W1C   bit c, counter c wrapped
 0x0C8       PERF_IRQ_EN  RW    bit c, counter c raises the overflow interrupt
-0x100+4c    PERF_CNT[c]  RW    c = 0 to 7, counter value
+0x100+4c    PERF_CNT[c]  RW    c = 0 to 8, counter value
 ==========  ===========  ====  ===============================================================
 
 DSTATUS.CAUSE is 0 none, 1 halt request, 2 step, 3 breakpoint, 4 watchpoint, 5
@@ -140,10 +140,18 @@ c      Counts one per cycle of
 2      DE holding a bundle that waits for an operand
 3      EX2 held by the LSU (bank conflict, replay, register access, full buffer)
 4      DE empty while the core runs and is not halted or in WFI
-5      an I-cache miss started
-6      a D-cache miss started
+5      an I-cache demand miss started (a read with ARID bit 2 clear)
+6      a D-cache demand miss started (a fill read, load or store miss)
 7      a trap taken
+8      an I-cache prefetch started (a read with ARID bit 2 set)
 =====  =========================================================================
+
+A fetch that finds its line in a line buffer, whether a prefetch filled it or
+is still filling it, is no miss, so a line of straight code is counted once,
+in counter 5 or in counter 8. A prefetch that is withdrawn before its read
+goes out counts nowhere, and the demand miss that takes its buffer counts in
+counter 5. The D-cache has no prefetch, and every read it makes on the cache
+master is a demand fill.
 
 Counters run while PERF_CTRL.EN is set. A counter that wraps from 0xFFFF_FFFF
 to zero sets its PERF_OVF bit, and ``perf_irq_o`` is high while
@@ -185,18 +193,19 @@ the retire records through them. The trace carries what the model cannot see:
 Ports of mz_debug
 -----------------
 
-==============  =====  ====================  ============================================
-Port            Dir    Type                  Use
-==============  =====  ====================  ============================================
-apb_req_i       in     apb_req_t             APB requester
-apb_rsp_o       out    apb_rsp_t
-dbg_req_ni      in     logic                 synchronized debug reset request
-sys_req_o       out    sys_req_t             system port, requester SysSrcDebug
-sys_rsp_i       in     sys_rsp_t
-core_o          out    mz_dbg_req_t          run control, breakpoints, register access
-core_i          in     mz_dbg_rsp_t          halted, events, register data, counter events
-cache_miss_i    in     logic [1:0]           I-cache and D-cache miss starts
-perf_irq_o      out    logic                 counter overflow interrupt, level
-irq_o           out    logic                 DCTRL.IRQ or watchpoint interrupt, source 24
-trace_o         out    mz_dbg_trace_t        debugger register writes, to trace_o.dbg
-==============  =====  ====================  ============================================
+=================  =====  ====================  ============================================
+Port               Dir    Type                  Use
+=================  =====  ====================  ============================================
+apb_req_i          in     apb_req_t             APB requester
+apb_rsp_o          out    apb_rsp_t
+dbg_req_ni         in     logic                 synchronized debug reset request
+sys_req_o          out    sys_req_t             system port, requester SysSrcDebug
+sys_rsp_i          in     sys_rsp_t
+core_o             out    mz_dbg_req_t          run control, breakpoints, register access
+core_i             in     mz_dbg_rsp_t          halted, events, register data, counter events
+cache_miss_i       in     logic [1:0]           I-cache and D-cache demand miss starts
+icache_prefetch_i  in     logic                 I-cache prefetch starts
+perf_irq_o         out    logic                 counter overflow interrupt, level
+irq_o              out    logic                 DCTRL.IRQ or watchpoint interrupt, source 24
+trace_o            out    mz_dbg_trace_t        debugger register writes, to trace_o.dbg
+=================  =====  ====================  ============================================

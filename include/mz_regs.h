@@ -18,6 +18,8 @@
 #define MZ_CMD_STATUS   0x020u
 #define MZ_REGION_STATE 0x024u
 #define MZ_ITCM_WAYS    0x028u
+#define MZ_ID           0x030u
+#define MZ_CONFIG       0x034u
 #define MZ_A2D_SET      0x040u
 #define MZ_A2D_PENDING  0x044u
 #define MZ_D2A_SET      0x048u
@@ -26,6 +28,8 @@
 #define MZ_A2D_MSG(n)   (0x080u + 4u * (uint32_t)(n))
 #define MZ_D2A_MSG(n)   (0x0C0u + 4u * (uint32_t)(n))
 #define MZ_NUM_DOORBELLS 16u
+#define MZ_DMA_VIEW_STATUS(n) (0x200u + 8u * (uint32_t)(n)) /* host side only */
+#define MZ_DMA_VIEW_BYTES(n)  (0x204u + 8u * (uint32_t)(n)) /* host side only */
 
 /* Unit blocks in the same window */
 #define MZ_IRQ_BLOCK   0x1000u
@@ -66,6 +70,17 @@
 
 /* ITCM_WAYS */
 #define MZ_ITCM_WAYS_MASK 0x3u
+
+/* ID and CONFIG */
+#define MZ_ID_PART(v)         (((v) >> 16) & 0xFFFFu)
+#define MZ_ID_MAJOR(v)        (((v) >> 8) & 0xFFu)
+#define MZ_ID_MINOR(v)        ((v) & 0xFFu)
+#define MZ_ID_PART_MZ         0x4D5Au
+#define MZ_CONFIG_ITCM_KB(v)  (1u << ((v) & 0xFu))
+#define MZ_CONFIG_DTCM_KB(v)  (1u << (((v) >> 4) & 0xFu))
+#define MZ_CONFIG_IWAYS(v)    (((v) >> 8) & 0xFu)
+#define MZ_CONFIG_DCACHE_KB(v) (1u << (((v) >> 12) & 0xFu))
+#define MZ_CONFIG_DMA_CH(v)   (((v) >> 16) & 0xFu)
 
 /* Command codes */
 #define MZ_CMD_OVL_LOAD   1u
@@ -145,7 +160,7 @@
 #define MZ_DBG_PERF_CNT(c) (0x100u + 4u * (uint32_t)(c))
 #define MZ_DBG_NUM_BP      4u
 #define MZ_DBG_NUM_WP      2u
-#define MZ_DBG_NUM_PERF    8u
+#define MZ_DBG_NUM_PERF    9u
 
 /* DCTRL */
 #define MZ_DBG_DCTRL_HALT    (1u << 0)
@@ -183,9 +198,10 @@
 #define MZ_PERF_STALL_OPERAND 2u
 #define MZ_PERF_STALL_LSU    3u
 #define MZ_PERF_STALL_FETCH  4u
-#define MZ_PERF_ICACHE_MISS  5u
-#define MZ_PERF_DCACHE_MISS  6u
+#define MZ_PERF_ICACHE_MISS  5u /* demand misses only */
+#define MZ_PERF_DCACHE_MISS  6u /* demand misses only */
 #define MZ_PERF_TRAPS        7u
+#define MZ_PERF_ICACHE_PREFETCH 8u
 
 /* Address map */
 #define MZ_ITCM_BASE        0x00000000u
@@ -196,7 +212,8 @@
 #define MZ_DTCM_SIZE        0x00020000u
 #define MZ_DRAM_BASE        0x80000000u
 
-/* DMA channel registers, core side only, channel n at MZ_DMA_BLOCK + MZ_DMA_CH(n) */
+/* DMA channel registers, core side, channel n at MZ_DMA_BLOCK + MZ_DMA_CH(n). The host
+   reads STATUS and BYTES at MZ_DMA_VIEW_STATUS(n) and MZ_DMA_VIEW_BYTES(n). */
 #define MZ_DMA_CHANNELS   8u
 #define MZ_DMA_CH(n)      (0x20u * (uint32_t)(n))
 #define MZ_DMA_CTRL       0x00u
