@@ -309,7 +309,8 @@ Command                                               Action
 ``gap PCT`` / ``ready PCT``                           AP gaps before valids and BREADY, RREADY duty
 ``apb read|write ADDR [DATA]``                        one APB transfer, PREADY required within 200 cycles.
                                                       ``expect=V``, ``mask=M`` and ``err=E`` check PRDATA
-                                                      and PSLVERR
+                                                      and PSLVERR, and ``dump=FILE`` appends the address,
+                                                      PRDATA and PSLVERR of a read to FILE
 ``ap_irq 0|1``                                        checks ap_irq_o
 ``wait N``                                            idles N cycles
 ``model_poke ADDR DATA``                              changes one model byte (checker self-test only)
@@ -449,6 +450,10 @@ host_cmd_errors        every argument error of OVL_LOAD, REPART, MPU_COMMIT and
                        before the first RUN, and a CMD refused while a commit
                        waits. The core reads REGION_STATE, ITCM_WAYS and
                        D2A_PENDING after boot
+host_id                ID and CONFIG read by the AP and by the core against the   R-8
+                       values the interface specification gives for the default
+                       build, host and core writes to them ignored, the core
+                       loads compared with the model's own values
 reset_system           system reset with the core running and traffic in          DR-1
                        flight, a burst in the first cycle after it, boot again
 reset_core             core reset with the program storing and traffic in         DR-4
@@ -581,6 +586,10 @@ debug_dpc              a halted spin loop left by a debugger write of DPC, the
                        program must go on at the new PC. REGDATA refused while
                        the core runs, a reserved APB offset, MEM_DATA outside
                        both TCMs and a host read of a reserved MPU offset
+debug_perf_miss        six DRAM data lines and eight new DRAM code lines run      R-9
+                       straight. The D-cache demand counter must read 6, the
+                       I-cache demand and prefetch counters at least 1 each and
+                       8 to 10 together
 straight               2,000 random bundles of every slot pattern, crossing
                        blocks and lines, timed
 branch_cost            three-bundle loop closed by a taken branch whose target
@@ -672,6 +681,13 @@ dma_errors             one channel started on a descriptor outside the DTCM, a
                        without ways as destination, and a DRAM write answered
                        SLVERR. STATUS and COUNT of each are read back against
                        the error codes
+host_dma_view          the AP aborts one of three channels and reads DMA_STATUS   R-7
+                       and DMA_BYTES of all eight. BYTES of the aborted channel
+                       must equal the landed prefix found in the DTCM, a channel
+                       waiting on FRAME reads BUSY, FRAME and no bytes, and a
+                       running one a busy prefix. After an OVL_LOAD whose read
+                       fails at 4 KB the overlay channel reads ERROR READ and
+                       the prefix found in the region
 overlay_playback       a playback kernel on ping-pong DMA frames, run alone and   DR-1
                        again with a 32 KB OVL_LOAD and OVL_COMMIT into region 2,
                        fails above 5 % slowdown or on differing checksums
