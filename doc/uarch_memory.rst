@@ -310,7 +310,12 @@ Resets
 mz_tcm and mz_sys_arb are in the system reset domain. The reset clears the
 region states to LOADING, the wait count, the claims and every pending
 write-back, and it keeps every grant low, so no transfer is taken while it is
-asserted. RAM contents are not reset. A read-modify-write whose write-back falls
+asserted. The grants are held by a flop in mz_tcm and one in mz_dtcm that the
+reset clears and the first clock after it sets, because the reset net must
+reach only reset pins. A request in the first cycle after the reset is
+therefore refused once. At the top no request can arrive in that cycle, since
+every requester is released by the same reset and drives its valid from a
+flop. RAM contents are not reset. A read-modify-write whose write-back falls
 into a system reset is lost, together with the requester that issued it.
 
 mz_lsu is in the core domain. The core-reset sequence lets the store buffer drain
@@ -338,8 +343,9 @@ tb_tcm        golden byte model of both TCMs in which every access takes
               size, with a RAM standing in for the I-cache ways and random
               traffic and fetch in it; fetch and DTCM
               starvation with the wait bound and the claim checked every
-              cycle; every refusal must have a cause; system resets in
-              mid-traffic with no grant or response during reset
+              cycle; every refusal must have a cause (a refusal in the first
+              cycle after a reset is caused by the port opening); system
+              resets in mid-traffic with no grant or response during reset
 tb_lsu        mz_lsu with the real mz_tcm, a pipeline driver that honours
               the hold, commits, traps and squashes bundles, and a
               bundle-level golden model of loads, stores, AG updates and

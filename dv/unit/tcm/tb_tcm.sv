@@ -385,7 +385,7 @@ module tb_tcm;
           int bank;
           bit explained;
           bank = int'(core_req[p].offset[5:3]);
-          explained = busy_banks[bank] || claim_now_model[bank] ||
+          explained = port_opening || busy_banks[bank] || claim_now_model[bank] ||
               (core_rmw(core_req[p]) && claim_next_model[bank]) ||
               (p == 1 && core_req[0].valid && core_rsp[0].gnt && core_req[0].offset[5:3] == bank);
           if (!explained) fail($sformatf("core port %0d refused without a cause", p));
@@ -454,7 +454,7 @@ module tb_tcm;
           logic [7:0] banks;
           dtcm_target = sys_req.addr >= DtcmBase && sys_req.addr < DtcmBase + DtcmSize;
           banks = sys_banks(sys_req);
-          explained = sys_rmw_last;
+          explained = sys_rmw_last || port_opening;
           if (dtcm_target) begin
             explained |= ((banks & (core_banks_granted | busy_banks)) != 0);
           end else if (in_itcm(sys_req.addr)) begin
@@ -527,6 +527,12 @@ module tb_tcm;
       for (int r = 0; r < NumRegions; r++) model_state[r] = 0;
     end
   end
+
+  // The ports open from a flop at the first clock after the reset ends, so a
+  // request offered in the cycle before that clock is refused
+  bit port_opening = 1'b0;
+  always @(posedge rst_n) port_opening = 1'b1;
+  always @(posedge clk) port_opening <= 1'b0;
 
   // Nothing is granted while the reset is asserted
   always @(posedge clk) begin
