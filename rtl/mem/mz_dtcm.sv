@@ -9,10 +9,7 @@ module mz_dtcm
     localparam int unsigned OffsetWidth = $clog2(Cfg.dtcm_bytes)
 ) (
     input  logic                             clk_i,
-    // Assertions also read the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                             rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // Core ports
     input  dtcm_req_t      [NumMemSlots-1:0] core_req_i,
     output dtcm_rsp_t      [NumMemSlots-1:0] core_rsp_o,

@@ -11,10 +11,7 @@ module mz_tcm
     parameter type sys_rsp_t = mz_sys_rsp_t
 ) (
     input  logic                                  clk_i,
-    // Assertions also read the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                  rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  fetch_req_t                            fetch_req_i,
     output fetch_rsp_t                            fetch_rsp_o,
     input  dtcm_req_t        [   NumMemSlots-1:0] dtcm_req_i,
