@@ -31,6 +31,8 @@ axi_req_o       out    axi_req_t           dma_req_o of mz_dsp
 axi_rsp_i       in     axi_rsp_t           dma_rsp_i of mz_dsp
 cmd_i           in     mz_dma_cmd_t        overlay start and abort from mz_host_seq
 state_o         out    mz_dma_state_t      channel busy, end and result to mz_host_seq
+status_o        out    word_t [7:0]        STATUS of every channel, to the host registers
+bytes_o         out    word_t [7:0]        BYTES of every channel, to the host registers
 irq_o           out    logic [7:0]         channel interrupts, sources 16 to 23
 ==============  =====  ==================  ==============================================
 

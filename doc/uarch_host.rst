@@ -51,6 +51,8 @@ cmd_ended_o        out   logic                        pulse, interrupt source 27
 ap_irq_o           out   logic
 dma_cmd_o          out   mz_dma_cmd_t                 overlay start and abort to mz_dma
 dma_state_i        in    mz_dma_state_t               channel busy and end results
+dma_status_i       in    word_t [7:0]                 STATUS of every channel, for DMA_STATUS
+dma_bytes_i        in    word_t [7:0]                 BYTES of every channel, for DMA_BYTES
 core_halted_i      in    logic                        CORE_STATUS.HALTED, from the core
 mpu_req_o          out   hreg_req_t                   host register lanes of block 0x2000
 mpu_rsp_i          in    hreg_rsp_t                   answered in the cycle of the request
