@@ -375,8 +375,10 @@ We found one failing path in the units and two thin margins in the top.
   reset pin of a flop may reach only reset pins, the flops of mz_reset_sync and
   a gate whose output is again such a net (the core reset, which ANDs the
   system reset with the sequencer's flop, and the input of the debug
-  synchronizer). The check passes on the current RTL and failed, as it must,
-  on a scratch copy with the old grant line of mz_dtcm.
+  synchronizer). The check passes on the current RTL. It failed, as it must,
+  on three scratch copies, each with one deliberate test bug that was not
+  committed: the old grant line of mz_dtcm, the old stall line of mz_tcm and
+  the old debug reset flop of mz_debug.
 
   The debug reset is still one flop that drives every register of mz_debug,
   945 flop bits in 58 registers with the ninth counter (``make elab`` prints
