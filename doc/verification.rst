@@ -1075,9 +1075,12 @@ rises, and the suite runs seeds 1 to 8.
 Code coverage
 -------------
 
-``make coverage`` builds the top-level testbench a second time, in
-``$BUILD/coverage``, with Verilator's line coverage (``--coverage-line``) and
-runs the whole lockstep suite on it. ``dv/coverage/scope.vlt`` turns coverage
+The whole lockstep suite runs once, on a testbench built in
+``$BUILD/coverage`` with Verilator's line coverage (``--coverage-line``), and
+the coverage figures are checked as it ends. ``make test`` does this after the
+unit tests, and ``make coverage`` runs the suite and the report alone. A run of
+one test (``make test TEST=NAME``) uses the testbench in ``$BUILD/tb``, built
+without coverage. ``dv/coverage/scope.vlt`` turns coverage
 off for the testbench files, so only the RTL is counted, and the C model has no
 points. Each run writes its own ``coverage.dat``. The runner merges them with
 ``verilator_coverage`` into ``coverage.dat`` and an lcov file,
@@ -1186,8 +1189,8 @@ From an empty ``$BUILD/coverage``, ``MAKEFLAGS=-j2 make coverage`` took 403 s
 of wall time on this machine while other jobs kept its 8 cores busy (a load
 average of about 12). The testbench build took 190 s of it, because Verilator
 builds with two jobs whatever make is given, and the 125 runs took 216 s and
-add up to 370 s of simulation. On 8 free cores we estimate about 4 minutes,
-most of it the build.
+add up to 370 s of simulation. That run predates the merge of the suite and
+coverage runs into one.
 
 Mutation
 --------
