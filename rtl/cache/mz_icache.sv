@@ -24,6 +24,8 @@ module mz_icache
     input  mz_cache_range_t               seq_inval_i,
     output logic                          seq_inval_done_o,
     output mz_fetch_inval_t               fetch_inval_o,
+    output logic                          refetch_req_o,
+    input  logic                          refetch_done_i,
     input  logic            [        1:0] itcm_ways_i,
     input  logic            [NumWays-1:0] release_ways_i,
     output logic                          release_done_o,
@@ -544,7 +546,9 @@ module mz_icache
       .seq_inval_done_o(seq_inval_done_o),
       .walk_req_o      (walk_req),
       .walk_accept_i   (walk_accept),
-      .walk_done_i     (walk_done)
+      .walk_done_i     (walk_done),
+      .refetch_req_o   (refetch_req_o),
+      .refetch_done_i  (refetch_done_i)
   );
 
   // LINE BUFFERS

@@ -18,7 +18,9 @@ module mz_icache_regs
     output logic                          seq_inval_done_o,
     output mz_cache_range_t               walk_req_o,
     input  logic                          walk_accept_i,
-    input  logic                          walk_done_i
+    input  logic                          walk_done_i,
+    output logic                          refetch_req_o,
+    input  logic                          refetch_done_i
 );
 
   localparam int unsigned OffsetWidth = 12;
@@ -29,6 +31,7 @@ module mz_icache_regs
   logic                    core_pending_q;
   logic                    core_active_q;
   logic                    seq_active_q;
+  logic                    refetch_q;  // walk done, commit-stage refetch owed
 
   // DECODE
   logic  [OffsetWidth-1:0] offset;
@@ -52,10 +55,13 @@ module mz_icache_regs
   assign core_limit = core_end[AddrWidth] ? '1 : core_end[AddrWidth-1:0];
 
   // REQUEST CHOICE
+  // An owner keeps the walker until its refetch is done.
+  logic owned;
   logic seq_waiting;
   logic walk_req_seq;
 
-  assign seq_waiting = seq_inval_i.valid && !seq_active_q;
+  assign owned = seq_active_q || core_active_q;
+  assign seq_waiting = seq_inval_i.valid && !owned;
 
   always_comb begin
     walk_req_o   = '0;
@@ -63,14 +69,21 @@ module mz_icache_regs
     if (seq_waiting) begin
       walk_req_o   = seq_inval_i;
       walk_req_seq = 1'b1;
-    end else if (core_pending_q) begin
+    end else if (core_pending_q && !owned) begin
       walk_req_o.valid = 1'b1;
       walk_req_o.base  = inv_addr_q;
       walk_req_o.limit = core_limit;
     end
   end
 
-  assign seq_inval_done_o = walk_done_i && seq_active_q;
+  assign seq_inval_done_o = refetch_done_i && seq_active_q;
+
+  // REFETCH
+  // Bundles that decode took before the walk ended can hold words of the
+  // cleared lines. The invalidate ends only after the commit stage has
+  // redirected fetch at a bundle boundary, so none of them retires after BUSY
+  // falls or OVL_COMMIT ends.
+  assign refetch_req_o = refetch_q;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,6 +94,7 @@ module mz_icache_regs
       core_pending_q <= 1'b0;
       core_active_q <= 1'b0;
       seq_active_q <= 1'b0;
+      refetch_q <= 1'b0;
     end else begin
       if (write && offset == RegIcLock[OffsetWidth-1:0]) begin
         lock_q <= creg_req_i.wdata[NumWays-1:0];
@@ -100,14 +114,20 @@ module mz_icache_regs
 
       if (walk_accept_i && !walk_req_seq) begin
         core_active_q <= 1'b1;
-      end else if (walk_done_i && core_active_q) begin
+      end else if (refetch_done_i && core_active_q) begin
         core_active_q <= 1'b0;
       end
 
       if (walk_accept_i && walk_req_seq) begin
         seq_active_q <= 1'b1;
-      end else if (walk_done_i && seq_active_q) begin
+      end else if (refetch_done_i && seq_active_q) begin
         seq_active_q <= 1'b0;
+      end
+
+      if (walk_done_i) begin
+        refetch_q <= 1'b1;
+      end else if (refetch_done_i) begin
+        refetch_q <= 1'b0;
       end
     end
   end
@@ -141,7 +161,11 @@ module mz_icache_regs
 
   seq_holds_until_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_active_q && !walk_done_i |-> seq_inval_i.valid);
+      seq_active_q && !seq_inval_done_o |-> seq_inval_i.valid);
+
+  refetch_after_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_q |-> (seq_active_q || core_active_q) && !walk_accept_i);
 `endif
 
 endmodule

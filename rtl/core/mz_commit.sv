@@ -58,6 +58,8 @@ module mz_commit
     input  logic       irq_pending_i,
     input  logic       mpu_switch_req_i,
     output logic       mpu_switch_o,
+    input  logic       refetch_req_i,
+    output logic       refetch_done_o,
     output logic       wfi_o,
     output addr_t      committed_pc_o,
     output mz_retire_t retire_o,
@@ -270,6 +272,28 @@ module mz_commit
   // and checked against the new set.
   assign mpu_switch_o = mpu_switch_req_i && !take && (fire || (!ex2_valid_i && !hold_i));
 
+  // REFETCH REQUEST
+  // A finished I-cache range invalidate asks for this redirect, because bundles
+  // that decode took before the walk may hold old words. Done stays high for one
+  // cycle and blocks a second redirect while the request falls. A core that is
+  // not running has nothing to drop and is done at once.
+  logic boundary;
+  logic inval_refetch;
+  logic refetch_done_q;
+
+  assign boundary = take || fire || (!ex2_valid_i && !hold_i);
+  assign inval_refetch = refetch_req_i && !refetch_done_q && running_i && boundary;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_done_q <= 1'b0;
+    end else begin
+      refetch_done_q <= refetch_req_i && !refetch_done_q && (boundary || !running_i);
+    end
+  end
+
+  assign refetch_done_o = refetch_done_q;
+
   // DEBUG HALT
   // A breakpoint stops the EX2 bundle before it runs. Every other event
   // stops after the bundle leaving EX2, or at once when EX2 is empty.
@@ -350,7 +374,7 @@ module mz_commit
   // redirect that no leaving bundle asks for starts at the committed PC.
   assign commit_o = fire && !trap && !replay;
   assign flush_o = take || (fire && (trap || replay || is_rte || refetch || (next_pc != fetched_pc)))
-      || mpu_switch_o || dbg_take || dbg_resume;
+      || mpu_switch_o || inval_refetch || dbg_take || dbg_resume;
   assign replay_o = fire && replay;
   always_comb begin
     if (take) redirect_pc_o = irq_vector;
@@ -731,6 +755,9 @@ module mz_commit
 
   step_blocks_halt_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_step_q |-> !dbg_halted_q);
+
+  refetch_only_on_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_done_o |-> $past(refetch_req_i));
 
   mtc_in_slot2_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

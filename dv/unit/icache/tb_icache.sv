@@ -35,6 +35,8 @@ module tb_icache;
   mz_cache_range_t            seq_inval;
   logic                       seq_inval_done;
   mz_fetch_inval_t            fetch_inval;
+  logic                       refetch_req;
+  logic                       refetch_done = 1'b0;
   logic           [      1:0] itcm_ways;
   logic           [NumWays-1:0] release_ways;
   logic                       release_done;
@@ -56,6 +58,8 @@ module tb_icache;
       .seq_inval_i     (seq_inval),
       .seq_inval_done_o(seq_inval_done),
       .fetch_inval_o   (fetch_inval),
+      .refetch_req_o   (refetch_req),
+      .refetch_done_i  (refetch_done),
       .itcm_ways_i     (itcm_ways),
       .release_ways_i  (release_ways),
       .release_done_o  (release_done),
@@ -453,6 +457,26 @@ module tb_icache;
     end
   end
 
+  // COMMIT STAGE
+  // The refetch is answered after a random wait, as at a bundle boundary, and
+  // only after a fetch invalidate.
+  int refetches = 0;
+  int unsigned refetch_wait = 0;
+
+  always @(posedge clk) begin
+    refetch_done <= 1'b0;
+    if (rst_n && refetch_req && !refetch_done) begin
+      if (refetches >= invals_seen) fail("refetch asked for without a fetch invalidate");
+      if (refetch_wait == 0) begin
+        refetch_done <= 1'b1;
+        refetches++;
+        refetch_wait <= $urandom_range(6);
+      end else begin
+        refetch_wait <= refetch_wait - 1;
+      end
+    end
+  end
+
   // Replace a run of blocks, as a DMA or the D-cache would
   task automatic rewrite(addr_t base, int unsigned blocks);
     for (int unsigned index = 0; index < blocks; index++) begin
@@ -470,18 +494,22 @@ module tb_icache;
     word_t busy;
     logic err;
     int waited = 0;
+    int refetches_before;
     creg_write(RegIcInvAddr, base);
     creg_write(RegIcInvLen, len);
+    refetches_before = refetches;
     creg_write(RegIcInvCtrl, 32'd1);
     do begin
       creg_read(RegIcInvCtrl, busy, err);
       waited++;
     end while (busy[0] && waited < 1000);
     if (busy[0]) fail("range invalidate never ended");
+    else if (len != 0 && refetches == refetches_before) fail("BUSY fell before the refetch");
   endtask
 
   task automatic seq_invalidate(addr_t base, addr_t limit);
     int waited = 0;
+    int refetches_before = refetches;
     @(negedge clk);
     seq_inval = '{valid: 1'b1, base: base, limit: limit};
     while (!seq_inval_done && waited < 1000) begin
@@ -492,6 +520,7 @@ module tb_icache;
     @(negedge clk);
     seq_inval = '0;
     if (waited >= 1000) fail("sequencer invalidate never ended");
+    else if (refetches == refetches_before) fail("sequencer invalidate ended before the refetch");
   endtask
 
   // VICTIM CHECKS
