@@ -95,6 +95,8 @@ module mz_dsp
   mz_mpu_set_t                        mpu_region;
   logic                               mpu_core_switch_req;
   logic                               mpu_core_switch;
+  logic                               icache_refetch_req;
+  logic                               icache_refetch_done;
   mz_dbg_req_t                        dbg_core_req;
   mz_dbg_rsp_t                        dbg_core_rsp;
 
@@ -137,6 +139,8 @@ module mz_dsp
       .mpu_region_i      (mpu_region),
       .mpu_switch_req_i  (mpu_core_switch_req),
       .mpu_switch_o      (mpu_core_switch),
+      .refetch_req_i     (icache_refetch_req),
+      .refetch_done_o    (icache_refetch_done),
       .dbg_i             (dbg_core_req),
       .dbg_o             (dbg_core_rsp),
       .retire_o          (retire)
@@ -225,6 +229,8 @@ module mz_dsp
       .seq_inval_i     (icache_seq_inval),
       .seq_inval_done_o(icache_seq_inval_done),
       .fetch_inval_o   (icache_fetch_inval),
+      .refetch_req_o   (icache_refetch_req),
+      .refetch_done_i  (icache_refetch_done),
       .itcm_ways_i     (itcm_ways),
       .release_ways_i  (icache_release_ways),
       .release_done_o  (icache_release_done),

@@ -63,6 +63,10 @@ module mz_core
     input  logic        mpu_switch_req_i,
     output logic        mpu_switch_o,
 
+    // I-cache refetch
+    input  logic refetch_req_i,
+    output logic refetch_done_o,
+
     // Debug
     input  mz_dbg_req_t dbg_i,
     output mz_dbg_rsp_t dbg_o,
@@ -187,6 +191,8 @@ module mz_core
       .lsu_cr_rdata_i  (lsu_cr_rdata),
       .mpu_switch_req_i(mpu_switch_req_i),
       .mpu_switch_o    (mpu_switch_o),
+      .refetch_req_i   (refetch_req_i),
+      .refetch_done_o  (refetch_done_o),
       .dbg_i           (dbg_i),
       .dbg_o           (dbg_o),
       .retire_o        (retire_o)

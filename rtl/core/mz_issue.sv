@@ -73,6 +73,10 @@ module mz_issue
     input  logic mpu_switch_req_i,
     output logic mpu_switch_o,
 
+    // Refetch after an I-cache range invalidate
+    input  logic refetch_req_i,
+    output logic refetch_done_o,
+
     // Debug
     input  mz_dbg_req_t dbg_i,
     output mz_dbg_rsp_t dbg_o,
@@ -474,6 +478,8 @@ module mz_issue
       .irq_ack_o        (irq_ack_o),
       .mpu_switch_req_i (mpu_switch_req_i),
       .mpu_switch_o     (mpu_switch_o),
+      .refetch_req_i    (refetch_req_i),
+      .refetch_done_o   (refetch_done_o),
       .running_i        (running_o),
       .dbg_i            (dbg_i),
       .dbg_o            (commit_dbg),
