@@ -336,8 +336,10 @@ module mz_host_seq #(
       end
 
       // MPU_COMMIT
+      // A switch made just before the core-reset sequence is undone by the
+      // reset, so its done is ignored and the switch is asked for again.
       CmdMpuWait: begin
-        if (mpu_switch_done_i) begin
+        if (mpu_switch_done_i && !quiesce_o) begin
           finish = 1'b1;
           cmd_state_next = CmdIdle;
         end
@@ -545,7 +547,10 @@ module mz_host_seq #(
   end
 
   // MPU SET SWITCH
-  assign mpu_switch_req_o = cmd_state_q == CmdMpuWait;
+  // The request waits out the core-reset sequence, which returns the MPU to
+  // set 0. It rises in the first cycle after the reset, so the named set is
+  // active when the command ends.
+  assign mpu_switch_req_o = (cmd_state_q == CmdMpuWait) && !quiesce_o;
   assign mpu_switch_set_o = region_q[0];
 
   // ASSERTIONS
