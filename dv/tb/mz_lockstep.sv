@@ -265,10 +265,26 @@ module mz_lockstep
                          t.mpu.write[slot].offset, expected, t.mpu.write[slot].data));
       end
     end
-    if (t.mpu.sw_valid) begin
+    if (t.mpu.sw_valid && mpu_switch_defer) begin
+      mpu_switch_deferred = int'(t.mpu.sw_set);
+    end else if (t.mpu.sw_valid) begin
       mzm_mpu_switch(int'(t.mpu.sw_set));
       cover_hit("mpu_switch");
     end
+  endfunction
+
+  // An MPU_COMMIT written during the core-reset sequence switches after the reset, which the
+  // model takes later, when the AP sees the core held. Its switch waits for that.
+  bit mpu_switch_defer = 0;
+  int mpu_switch_deferred = -1;
+
+  function automatic void mpu_switch_release();
+    if (mpu_switch_deferred >= 0) begin
+      mzm_mpu_switch(mpu_switch_deferred);
+      cover_hit("mpu_switch_after_core_reset");
+    end
+    mpu_switch_defer = 0;
+    mpu_switch_deferred = -1;
   endfunction
 
   // INTERRUPT ENTRY

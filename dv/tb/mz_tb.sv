@@ -819,13 +819,25 @@ module mz_tb
   endtask
 
   // The core-reset sequence runs in the DSP, so the AP writes RESET and waits for the core to be held.
+  // With mpu_set, MPU_COMMIT is written mpu_delay cycles after the RESET write. Its switch follows
+  // the reset, so the model takes it after its own core reset.
   task automatic core_reset();
     longint unsigned status;
     int unsigned polls = 0;
+    bit mpu = options.exists("mpu_set");
+    int unsigned mpu_arguments[3] = '{int'(option("mpu_set", 0)), 0, 0};
     u_lockstep.quiet_ok = 1;
     if (u_lockstep.enabled) cover_hit("reset_core_while_running");
     edge_before_core_reset();
+    if (mpu) for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, mpu_arguments[i], 4, AxiRespOkay);
     host_write(CregBase + 32'(RegCoreCtrl), 2, 4, AxiRespOkay);
+    if (mpu) begin
+      u_lockstep.mpu_switch_defer = 1;
+      repeat (int'(option("mpu_delay", 0))) @(posedge clk);
+      command_open = 1;
+      host_write(CregBase + 32'(RegCmd), 4, 4, AxiRespOkay);
+      command_start = cycle;
+    end
     do begin
       host_read(CregBase + 32'(RegCoreStatus), 4, AxiRespOkay, status);
       polls++;
@@ -833,8 +845,12 @@ module mz_tb
     u_lockstep.stop();
     mzm_core_reset();
     edge_after_core_reset();
+    // The command's end edge can rise before the model's core reset, where edges are not counted
+    if (mpu && edge_rises_since_reset_write[IrqSrcSequencer-16]) edge_rises[IrqSrcSequencer-16]++;
+    if (mpu) u_lockstep.mpu_switch_release();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
+    if (mpu) mailbox_finish("MPU_COMMIT", 4, mpu_arguments, 0);
   endtask
 
   // The APB transfer is offered during the debug reset and must stall until it ends.
