@@ -1,6 +1,6 @@
 import re
 
-SWITCHES = 20 + 12  # one MPU_COMMIT per "reset core mpu_set=1" of the script
+SWITCHES = 20 + 17  # one MPU_COMMIT per "reset core mpu_set=1" of the script
 
 
 # Every MPU_COMMIT of the script switched once, after the model's core reset
