@@ -390,9 +390,13 @@ START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
 ``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
 and drops fetch queue, BTB and loop buffer words in that range. A length of 0
 covers nothing. BUSY reads 1 from the START write until the invalidate is
-done, and a START while BUSY is set is ignored. After BUSY reads 0 no fetch
-returns a byte of a covered line, and the code runs ISYNC before it executes
-from the range. Other I-cache offsets are reserved.
+done, and a START while BUSY is set is ignored. The invalidate is done once the
+lines are cleared and the commit stage has redirected fetch at a bundle
+boundary, so bundles that decode took from the old lines are fetched again.
+After BUSY reads 0 no fetch returns a byte of a covered line and no bundle
+fetched from one retires, so the code can run from the range without an ISYNC.
+OVL_COMMIT invalidates its overlay's DRAM source by the same rule. Other
+I-cache offsets are reserved.
 Interrupt registers
 ~~~~~~~~~~~~~~~~~~~
 
@@ -602,7 +606,9 @@ REPART and a fill into a way that changes     the fill is installed first, then 
 a fetch invalidate (I-cache range or          fetch drops every word it holds and starts again
 OVL_COMMIT) against fetch                     at the next bundle decode has not taken, clears
                                               both loop buffers and drops the BTB entries of
-                                              branches in the range one cycle later
+                                              branches in the range one cycle later. The
+                                              commit stage then redirects at the next bundle
+                                              boundary, and the invalidate is done after it
 a command written while another runs          refused, REFUSED set
 an interrupt and a trap of the same bundle    the interrupt is taken, the bundle runs again
                                               after RETI

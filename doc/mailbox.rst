@@ -28,8 +28,9 @@ example ``mz_mbox OVL_LOAD region=2 src=0x80400000 len=0x8000``.
 Command     CMD   ARG0                ARG1                ARG2        Done when
 ==========  ====  ==================  ==================  ==========  =====================================
 OVL_LOAD    1     region              src (byte address)  len         the DMA channel has started
-OVL_COMMIT  2     region              --                  --          every covered I-cache line is gone
-                                                                      and the region is LIVE
+OVL_COMMIT  2     region              --                  --          every covered I-cache line is gone,
+                                                                      no bundle fetched from one can
+                                                                      retire, and the region is LIVE
 REPART      3     itcm_ways (0 to 3)  --                  --          the new split is in force
 MPU_COMMIT  4     set (0 or 1)        --                  --          the set is active
 DMA_ABORT   5     ch (0 to 7)         --                  --          the channel is idle
@@ -104,7 +105,13 @@ The steps are:
    (``ovl_src`` and ``ovl_len`` in mz_host_seq) when an OVL_LOAD is accepted,
    and both read 0 after the system reset. The I-cache holds only DRAM lines,
    so the region's own range needs no walk.
-5. Set the region LIVE.
+5. Once the walk is done, redirect fetch from the commit stage at the next
+   bundle boundary, as MPU_COMMIT does. Bundles that decode took from the old
+   lines before the walk ended are dropped there and fetched again, so none of
+   them retires after the command ends. The bundle at the boundary itself
+   retires first. A core that is not running has no such bundle, and this step
+   ends at once. Without a walk (``len`` of 0) the step is left out.
+6. Set the region LIVE.
 
 Boot uses this path: the host writes region 0 directly, then sends
 ``OVL_COMMIT region=0``, which seals and commits it.
@@ -144,6 +151,16 @@ once. While it runs, the switch follows the next bundle that commits or traps,
 or is made at once when no bundle is at the commit point, and the command ends
 in the cycle after it. Naming the set that is already active runs the same
 steps.
+
+The core reset returns the MPU to its reset state with set 0 active. An
+MPU_COMMIT that has not ended when CORE_STATUS.RESETTING rises, or is written
+while it is set, therefore waits until the core-reset sequence is over. The
+switch is then made at once in the first cycle after the core reset, because
+the core is held and no bundle runs, and the command ends in the cycle after
+it. The named set is active after the sequence, whether the command was written
+in the quiesce, in the reset or in the cycle the reset ends. A switch that was
+made just before RESETTING rose is undone by the reset and made again
+afterwards.
 
 DMA_ABORT
 ~~~~~~~~~

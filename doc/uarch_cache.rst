@@ -159,15 +159,22 @@ sequencer request goes first when both wait.
    line of a cache way in that set whose line address lies in the range.
 #. Two cycles after the last clear the walker drives the fetch invalidate
    (``mz_fetch_inval_t``) with the range, so fetch drops queue, BTB and loop
-   buffer words from it. The request is then done and BUSY falls.
+   buffer words from it.
+#. mz_icache_regs then raises ``refetch_req_o`` to the commit stage. mz_commit
+   redirects fetch at the next bundle boundary, as for an MPU switch, and
+   answers with a one-cycle ``refetch_done_i``. A core that is not running is
+   answered without a redirect. The request is then done, BUSY falls or the
+   sequencer's request ends.
 
 While the walk runs, no fill or prefetch starts, and while it reads the tag
 RAMs, one set per cycle, fetch is answered only from the line buffers. The
 walk reads the tags of a set in one cycle and clears the valid bits in the
 next. Blocks that fetch took before the walk ended are dropped by the fetch
-invalidate if they are still in fetch, and bundles already decoded may
-retire. After BUSY reads 0, software runs ISYNC before it executes code from
-the range.
+invalidate if they are still in fetch. Bundles that decode took before it can
+hold old words, and the commit-stage redirect drops every one of them that is
+younger than the bundle at the boundary. No bundle fetched from a covered line
+retires after the request is done, so software needs no ISYNC after BUSY reads
+0. The walker takes no new request until the refetch of the last one is done.
 
 Region 4 and REPART
 ~~~~~~~~~~~~~~~~~~~
@@ -277,7 +284,8 @@ the address is accepted, so a burst in flight can carry old contents. A
 D-cache stand-in on the second client issues reads and writes with IDs 8 to
 15, some of them into the code. The fetch driver follows the fetch protocol
 (a request that sees no answer is issued again after one other request) over
-a 64 KB window with straight runs and random jumps. ``make test-icache`` runs
+a 64 KB window with straight runs and random jumps. A commit-stage stand-in
+answers each refetch request after 0 to 6 cycles. ``make test-icache`` runs
 seeds 1 to 3 and fails on any of these:
 
 - An answer without ``bus_err`` differs from the image, or from a value that
@@ -292,6 +300,8 @@ seeds 1 to 3 and fails on any of these:
   than four 16-byte WRAP beats.
 - A region 4 read returns other data than the last write to that row.
 - A range or sequencer invalidate, a way release or a quiesce does not end.
+- A range or sequencer invalidate ends before a refetch was answered, or a
+  refetch is asked for without a fetch invalidate before it.
 - No prefetch is withdrawn in the whole run.
 
 The scenario mixes traffic with 40 rewrites and invalidates of code that is
@@ -381,8 +391,6 @@ Limits
   their 256 rows.
 - The OVL_COMMIT invalidate of an overlay's DRAM source runs only once
   OVL_LOAD is accepted, which needs the DMA. No test in this build reaches it.
-- OVL_COMMIT requests no commit-stage refetch, so bundles that decode took
-  from the old DRAM lines before the commit may still retire.
 - REPART does not yet refuse with BUSY while a transfer into region 4 is open,
   because there is no DMA to open one.
 - The D-cache client of mz_axi_arb is tied idle in mz_dsp, and the lockstep

@@ -171,6 +171,14 @@ RETI                     saved PC of the level       transfer at commit
 An interrupt entry takes precedence over a trap and a commit. The bundle in EX2
 is dropped instead, and the interrupt controller note gives the details.
 
+Two requests from outside redirect at the next bundle boundary without a
+bundle of their own. An MPU switch waits for a bundle that commits or traps,
+or for an empty EX2. A refetch after an I-cache range invalidate
+(``refetch_req_i``) is also taken at an interrupt entry. Both redirect to the
+next PC, so every younger bundle is fetched again. ``refetch_done_o`` answers
+the refetch in the cycle after the redirect. A core that is not running gets
+no redirect, and the answer follows the request by one cycle.
+
 We read the control registers for MFC in EX2. Every older bundle has committed
 by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
 address generator registers come from the LSU's committed copies.
@@ -239,6 +247,9 @@ retire_o            out    one mz_retire_t per committed or trapped bundle
 mpu_region_i        in     active MPU set, for the fetch and data checks
 mpu_switch_req_i    in     MPU_COMMIT waits for a bundle boundary
 mpu_switch_o        out    the commit stage switches the set in this cycle
+refetch_req_i       in     an I-cache invalidate waits for a bundle boundary
+refetch_done_o      out    pulse, younger bundles were dropped and fetch
+                           redirected
 dbg_i               in     run control, breakpoints and register access from
                            mz_debug
 dbg_o               out    halt state, debug events, DPC, register data and

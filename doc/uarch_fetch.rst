@@ -201,9 +201,9 @@ follows:
   in between costs at most a wrong prediction.
 
 A redirect in the same cycle wins over the restart. Bundles that decode has
-already taken are not refetched. Where they may hold old code, the unit that
-drives the invalidate must also request a commit-stage refetch (ISYNC does
-this for the I-cache).
+already taken are not refetched here. The I-cache therefore asks the commit
+stage for a redirect after every invalidate and ends the invalidate only once
+it is made.
 
 Branch target buffer
 --------------------
