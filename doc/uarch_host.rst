@@ -62,7 +62,9 @@ mpu_switch_done_i  in    logic                        pulse, the set is active
 Register beats whose offset lies in 0x2000 to 0x2FFF are passed to the MPU on
 mpu_req_o instead of the host registers, with the same lanes, strobes and
 error rules. MPU_COMMIT checks its set number in the check state and then
-waits in a state of its own until mpu_switch_done_i.
+waits in a state of its own until mpu_switch_done_i. While quiesce_o is high
+the request is held low and a done pulse is ignored, so the switch is made
+after the core reset.
 
 The type parameters default to the mz_pkg structs.
 

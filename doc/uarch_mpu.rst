@@ -75,8 +75,11 @@ Set switch
 MPU_COMMIT runs in the host sequencer. Set numbers above 1 fail with BAD_ARG.
 Otherwise the sequencer raises a switch request with the set number and waits.
 
-- While the core is not running (held, or in the core reset), mz_mpu switches
-  at once.
+- While the core is held, mz_mpu switches at once.
+- While the core-reset sequence runs (``quiesce_o`` of the sequencer), the
+  sequencer holds the request back and ignores a done pulse. The core reset
+  returns the MPU to set 0, and the request rises in the first cycle after it,
+  when the core is held, so the named set is active after the sequence.
 - While it runs, the switch is a commit-stage event like an interrupt. mz_commit
   takes it after the next bundle that commits or traps, or at once when EX2 is
   empty. It flushes DE and EX1 and redirects fetch to the next PC, so every
