@@ -319,15 +319,15 @@ keeps its valid and payload until its handshake.
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        8,198 answers (4,456 from the ways), 30 error
-                           answers, 718 prefetches (8 withdrawn), 50
-                           invalidates, 10,999 D-cache beats
-test-icache, seed 2        8,370 answers (4,868 from the ways), 40 error
-                           answers, 691 prefetches (4 withdrawn), 50
-                           invalidates, 11,011 D-cache beats
-test-icache, seed 3        8,584 answers (4,818 from the ways), 23 error
-                           answers, 720 prefetches (5 withdrawn), 50
-                           invalidates, 10,993 D-cache beats
+test-icache, seed 1        8,059 answers (4,485 from the ways), 33 error
+                           answers, 679 prefetches (5 withdrawn), 50
+                           invalidates, 10,822 D-cache beats
+test-icache, seed 2        8,372 answers (4,519 from the ways), 18 error
+                           answers, 743 prefetches (2 withdrawn), 50
+                           invalidates, 10,903 D-cache beats
+test-icache, seed 3        8,068 answers (4,283 from the ways), 58 error
+                           answers, 742 prefetches (5 withdrawn), 50
+                           invalidates, 10,906 D-cache beats
 test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 3 to 12
                            prefetches withdrawn and 11 to 50 error answers per
                            seed
@@ -389,10 +389,6 @@ Limits
 - Every lookup reads the tags and the block of all cache ways, so a lookup
   costs four 128-bit reads and four tag reads. The tag macros use 128 of
   their 256 rows.
-- The OVL_COMMIT invalidate of an overlay's DRAM source runs only once
-  OVL_LOAD is accepted, which needs the DMA. No test in this build reaches it.
-- REPART does not yet refuse with BUSY while a transfer into region 4 is open,
-  because there is no DMA to open one.
-- The D-cache client of mz_axi_arb is tied idle in mz_dsp, and the lockstep
-  model does not know the I-cache registers, so the range invalidate and way
-  locking are tested in the unit testbench only.
+- Way locking is tested in the unit testbench only. At the top the core range
+  invalidate runs in ``icache_split`` and the OVL_COMMIT invalidate in
+  ``dma_overlay`` and ``ovl_commit_stale``.
