@@ -328,8 +328,8 @@ test-icache, seed 2        8,372 answers (4,519 from the ways), 18 error
 test-icache, seed 3        8,068 answers (4,283 from the ways), 58 error
                            answers, 742 prefetches (5 withdrawn), 50
                            invalidates, 10,906 D-cache beats
-test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 3 to 12
-                           prefetches withdrawn and 11 to 50 error answers per
+test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 2 to 11
+                           prefetches withdrawn and 12 to 58 error answers per
                            seed
 =========================  ==================================================
 
