@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. Each finding below holds for the plan as it was, and
-the table gives the fix and the test or run that covers it.
+added the cases marked R. R-7 and R-8 hold for the design as it was built
+first, and the others for the plan as it was. The table gives the fix and the
+test or run that covers each finding.
 
 Findings
 --------
@@ -85,6 +86,16 @@ R-6    The asynchronous assertion of the       data        The assertion is sync
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   writes and a debugger write in flight, an
        request that mz_tcm samples.                        access finishes.                           APB access in the first cycle after),
                                                                                                       ``reset_mixed_debug``, test-debug
+R-7    OVL_COMMIT ends after its I-cache       data        Every I-cache range invalidate, from       ``ovl_commit_stale`` (a load miss holds the
+       invalidate while bundles that decode    corruption  OVL_COMMIT or IC_INV_CTRL, ends only       routine's first bundle in decode while
+       took from the old lines wait in                     after the commit stage has redirected      OVL_COMMIT invalidates its rewritten line),
+       decode, and they retire afterwards                  fetch at a bundle boundary. BUSY falls     test-icache (BUSY and the sequencer's done
+       with the old code.                                  after it, and no ISYNC is needed.          wait for the refetch)
+R-8    MPU_COMMIT during the core-reset        protection  The sequencer holds the switch request     ``mpu_core_reset`` (MPU_COMMIT written at 37
+       sequence leaves set 0 or the named set              back while CORE_STATUS.RESETTING is set    offsets after the RESET write, with the core
+       active, depending on whether the                    and asks again in the first cycle after    running and held)
+       switch came before or after the reset.              the core reset, so the named set is
+                                                           always active after the sequence.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

@@ -11,15 +11,8 @@ Missing or incomplete features
 
 - The DMA channel registers are core-only. The AP learns the end of an overlay
   transfer from OVL_COMMIT and cannot read BYTES after a DMA_ABORT.
-- OVL_COMMIT requests no commit-stage refetch after it invalidates an
-  overlay's DRAM source, so bundles that decode took from the old lines may
-  still retire.
 - The performance counters count a line fill requested by either cache as its
   miss, so I-cache prefetches count as misses.
-- The specification does not order MPU_COMMIT against a core reset. An
-  MPU_COMMIT that waits while the core domain is in reset completes when the
-  MPU leaves reset, and no test covers it. Mutation row M47 survives for this
-  reason and is waived.
 
 Failing tests
 -------------
@@ -95,7 +88,13 @@ Verification:
   rather than after the last pass, and ``loop_cost`` does not time it.
 - The reference model does not hold cache contents. Tests invalidate only
   lines without dirty data and write DRAM from outside only where the core does
-  not hold the line.
+  not hold the line, or where no bundle of the line retires before an
+  invalidate of it ends.
+- No lockstep test shows a stale bundle after a core range invalidate
+  (IC_INV_CTRL) on a design without the commit-stage refetch, because the
+  window needs a bundle decoded in the cycles around the end of the walk. That
+  path's refetch is checked in ``test-icache`` against a stand-in for the
+  commit stage, and ``icache_split`` runs it at the top.
 - The store-order check works per byte. A second write-back of a byte with the
   same value passes, so "exactly once" is checked as order and final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered

@@ -556,6 +556,12 @@ mpu_random             15 random regions of set 1 over a 2 KB window, some
 mpu_nomatch            set 1 committed with every region disabled, so no region
                        matches: supervisor loads and stores go on and the first
                        user bundle traps FETCH_MPU
+mpu_core_reset         MPU_COMMIT set=1 written 0 to 38 cycles after a RESET      R-8
+                       write that cleans dirty lines, and 124 to 140 cycles
+                       after one to a held core, which lands it in the
+                       quiesce, in the reset and in the cycles around the
+                       reset's end. STATUS must read 1 after every sequence,
+                       and the program's load of it is compared in lockstep
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
@@ -637,6 +643,10 @@ icache_repart          REPART to one way while fills into every way are in      
 icache_errors          a failing demand block traps FETCH_BUS precisely once      DR-2
                        and its replay runs, a failing prefetch is dropped and
                        the line fetched again without a trap
+ovl_commit_stale       a routine in DRAM runs through the I-cache, is rewritten   R-7
+                       in DRAM, and its first bundle waits in decode behind a
+                       3,000-cycle load miss while OVL_COMMIT invalidates its
+                       line. The new word must retire
 dcache_errors          a failing load fill traps LOAD_BUS once, a failing         DR-2,
                        store-miss fill and write-back show in DC_ERR with         R-4
                        their line, then four fills open at once
@@ -1151,8 +1161,11 @@ first left six alive:
   M36 is killed.
 - M46 makes an overlay descriptor raise FRAME. The DMA bench now checks that an
   overlay leaves FRAME clear, as the DMA note says, and kills it.
-- M47 changes the reset value of the MPU's switch-done pulse and is waived (see
-  ``dv/mutants/waived.txt`` and the known issues).
+- M47 changes the reset value of the MPU's switch-done pulse. It was waived
+  while the specification left MPU_COMMIT against a core reset open. The
+  mailbox protocol now orders it (the switch is made in the first cycle after
+  the core reset), and ``mpu_core_reset``, the row's test, kills it: the
+  command ends without a switch and STATUS reads 0.
 
 Decisions
 ~~~~~~~~~
