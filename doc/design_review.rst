@@ -90,7 +90,8 @@ R-7    OVL_COMMIT ends after its I-cache       data        Every I-cache range i
        invalidate while bundles that decode    corruption  OVL_COMMIT or IC_INV_CTRL, ends only       routine's first bundle in decode while
        took from the old lines wait in                     after the commit stage has redirected      OVL_COMMIT invalidates its rewritten line),
        decode, and they retire afterwards                  fetch at a bundle boundary. BUSY falls     test-icache (BUSY and the sequencer's done
-       with the old code.                                  after it, and no ISYNC is needed.          wait for the refetch)
+       with the old code.                                  after it, and no ISYNC is needed.          wait for the refetch), ``ic_inv_stale``
+                                                                                                      (core range invalidate, no ISYNC)
 R-8    MPU_COMMIT during the core-reset        protection  The sequencer holds the switch request     ``mpu_core_reset`` (MPU_COMMIT written at 37
        sequence leaves set 0 or the named set              back while CORE_STATUS.RESETTING is set    offsets after the RESET write, with the core
        active, depending on whether the                    and asks again in the first cycle after    running and held)

@@ -90,11 +90,11 @@ Verification:
   lines without dirty data and write DRAM from outside only where the core does
   not hold the line, or where no bundle of the line retires before an
   invalidate of it ends.
-- No lockstep test shows a stale bundle after a core range invalidate
-  (IC_INV_CTRL) on a design without the commit-stage refetch, because the
-  window needs a bundle decoded in the cycles around the end of the walk. That
-  path's refetch is checked in ``test-icache`` against a stand-in for the
-  commit stage, and ``icache_split`` runs it at the top.
+- The commit-stage refetch of a core range invalidate (IC_INV_CTRL) is checked
+  as a handshake in ``test-icache`` only. ``ic_inv_stale`` runs the path at
+  the top without ISYNC, but it also passes on the design without the refetch,
+  because the branch on the BUSY load waits in decode and the fetch invalidate
+  drops every younger word.
 - The store-order check works per byte. A second write-back of a byte with the
   same value passes, so "exactly once" is checked as order and final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered

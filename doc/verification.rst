@@ -647,6 +647,11 @@ ovl_commit_stale       a routine in DRAM runs through the I-cache, is rewritten 
                        in DRAM, and its first bundle waits in decode behind a
                        3,000-cycle load miss while OVL_COMMIT invalidates its
                        line. The new word must retire
+ic_inv_stale           a routine in DRAM starts a core range invalidate of its    R-7
+                       own lines, its BUSY load waits 1,000 cycles behind
+                       DRAM store misses, and it runs on from the range
+                       without ISYNC after BUSY reads 0. The new word of its
+                       last bundle must retire
 dcache_errors          a failing load fill traps LOAD_BUS once, a failing         DR-2,
                        store-miss fill and write-back show in DC_ERR with         R-4
                        their line, then four fills open at once
