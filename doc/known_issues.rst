@@ -9,13 +9,7 @@ failure must match, so they run on every ``make test`` without failing it.
 Missing or incomplete features
 ------------------------------
 
-- OVL_COMMIT requests no commit-stage refetch after it invalidates an
-  overlay's DRAM source, so bundles that decode took from the old lines may
-  still retire.
-- The specification does not order MPU_COMMIT against a core reset. An
-  MPU_COMMIT that waits while the core domain is in reset completes when the
-  MPU leaves reset, and no test covers it. Mutation row M47 survives for this
-  reason and is waived.
+No feature of the requirements is known to be missing.
 
 Failing tests
 -------------
@@ -97,7 +91,13 @@ Verification:
   rather than after the last pass, and ``loop_cost`` does not time it.
 - The reference model does not hold cache contents. Tests invalidate only
   lines without dirty data and write DRAM from outside only where the core does
-  not hold the line.
+  not hold the line, or where no bundle of the line retires before an
+  invalidate of it ends.
+- The commit-stage refetch of a core range invalidate (IC_INV_CTRL) is checked
+  as a handshake in ``test-icache`` only. ``ic_inv_stale`` runs the path at
+  the top without ISYNC, but it also passes on the design without the refetch,
+  because the branch on the BUSY load waits in decode and the fetch invalidate
+  drops every younger word.
 - The store-order check works per byte. A second write-back of a byte with the
   same value passes, so "exactly once" is checked as order and final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered
