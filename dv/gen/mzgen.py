@@ -626,6 +626,9 @@ FRAME_BUFFERS = (DTCM + 0x1_1000, DTCM + 0x1_2000)
 FRAMES_SOURCE = 0x8020_0000
 FRAME_ROWS = 3
 FRAME_ROW_BYTES = 640
+OUT_DESCRIPTORS = DESCRIPTORS + 64
+OUT_SOURCES = (DTCM + 0x1_4000, DTCM + 0x1_4800)
+OUT_DESTINATION = 0x8030_0000
 EDGE_SOURCES = (16, 27)   # channel 0 frames and the command sequencer
 
 
@@ -634,12 +637,13 @@ class MixedProgram(InterruptProgram):
 
     pair_registers = (20,)
 
-    def __init__(self, rng, blocks, edges=False):
+    def __init__(self, rng, blocks, edges=False, dma_out=False):
         super().__init__(rng, blocks)
         self.dram = True
         self.dram_base = DRAM_DATA
         self.dram_functions = []
         self.edges = edges
+        self.dma_out = dma_out
         if edges:
             self.sources += EDGE_SOURCES
             for source in EDGE_SOURCES:
@@ -695,18 +699,40 @@ class MixedProgram(InterruptProgram):
         lines.append("        movi r6, 1")
         lines.append("        . | sw r1, [r5+8]")
         lines.append("        . | sw r6, [r5+0]")
+        if self.dma_out:
+            self.dma_out_start()
         for r in range(1, 8):
             constant(lines, r, interesting(self.rng))
 
+    def dma_out_start(self):
+        """Channel 1 streams two DTCM frames to DRAM the same way, so write bursts are open on the DMA master."""
+        lines = self.lines
+        frame_bytes = FRAME_ROWS * FRAME_ROW_BYTES
+        constant(lines, 1, OUT_DESCRIPTORS)
+        constant(lines, 2, OUT_DESCRIPTORS + 32)
+        constant(lines, 5, DMA_CHANNEL + 0x20)
+        for descriptor, other, frame in ((1, 2, 0), (2, 1, 1)):
+            constant(lines, 6, OUT_SOURCES[frame])
+            constant(lines, 7, OUT_DESTINATION + frame * frame_bytes)
+            lines.append(f"        . | sw r6, [r{descriptor}+0] | sw r7, [r{descriptor}+4]")
+            lines.append(f"        . | sw r3, [r{descriptor}+8] | sw r4, [r{descriptor}+12]")
+            lines.append(f"        . | sw r{other}, [r{descriptor}+16] | sw r{ZERO}, [r{descriptor}+20]")
+        lines.append("        movi r6, 1")
+        lines.append("        . | sw r1, [r5+8]")
+        lines.append("        . | sw r6, [r5+0]")
+
     def dma_stop(self):
         lines = self.lines
-        self.creg(28, DMA_CHANNEL)
-        lines.append("        movi r29, 2")
-        lines.append("        . | sw r29, [r28+0]")
-        lines.append("dma_idle:")
-        lines.append("        . | lw r29, [r28+4]")
-        lines.append("        andi r29, r29, 1")
-        lines.append(f"        bne r29, r{ZERO}, dma_idle")
+        channels = [DMA_CHANNEL, DMA_CHANNEL + 0x20] if self.dma_out else [DMA_CHANNEL]
+        for number, channel in enumerate(channels):
+            label = "dma_idle" if number == 0 else f"dma_idle{number}"
+            self.creg(28, channel)
+            lines.append("        movi r29, 2")
+            lines.append("        . | sw r29, [r28+0]")
+            lines.append(f"{label}:")
+            lines.append("        . | lw r29, [r28+4]")
+            lines.append("        andi r29, r29, 1")
+            lines.append(f"        bne r29, r{ZERO}, {label}")
 
     def emit(self):
         lines = self.lines
@@ -944,6 +970,7 @@ GENERATORS = {
     "irq": lambda rng, size: InterruptProgram(rng, size or 300).emit(),
     "mixed": lambda rng, size: MixedProgram(rng, size or 300).emit(),
     "mixed_edges": lambda rng, size: MixedProgram(rng, size or 300, edges=True).emit(),
+    "mixed_dma_out": lambda rng, size: MixedProgram(rng, size or 300, dma_out=True).emit(),
     "mpu": lambda rng, size: mpu_program(rng),
     "store_load": lambda rng, size: store_load(rng),
     "store_offsets": lambda rng, size: store_offsets(rng),
