@@ -9,6 +9,7 @@
   longint unsigned debug_irq_writes = 0;        // DCTRL writes with IRQ set, answered without error
   word_t perf_irq_enable = '0;                  // PERF_IRQ_EN as the debugger last wrote it
   longint unsigned commands_ended = 0;          // commands the AP saw end with DONE
+  longint unsigned commands_unsure = 0;         // commands open across a core reset, whose edge may be lost
   bit command_open = 0;                         // a CMD write is out and its end not yet seen
   longint unsigned dcache_errors = 0;           // D-cache fills and write-backs answered with an error
   bit dcache_fill_failed[4] = '{default: 0};
@@ -177,6 +178,7 @@
     perf_irq_enable = '0;
     debug_check_due = 0;
     commands_ended = 0;
+    commands_unsure = 0;
     command_open = 0;
     dcache_errors = 0;
     dcache_fill_failed = '{default: 0};
@@ -264,7 +266,7 @@
   task automatic edge_after_command();
     commands_ended++;
     command_open = 0;
-    edge_expect(11, commands_ended, "commands ended");
+    edge_expect(11, commands_ended - commands_unsure, "commands ended");
   endtask
 
   function automatic void edge_before_core_reset();
@@ -273,8 +275,10 @@
   endfunction
 
   // Edges that rose after the RESET write may have met the core reset, so the model
-  // takes them as pending without demanding them.
+  // takes them as pending without demanding them. A command open in that window may
+  // have ended in it, so its end demands no edge either.
   function automatic void edge_after_core_reset();
     core_resetting = 0;
+    if (command_open) commands_unsure++;
     mzm_irq_edges_unsure(32'(edge_rises_since_reset_write));
   endfunction
