@@ -50,7 +50,19 @@ package mz_tb_pkg;
         "irq_in_last_pass", "irq_after_back_edge", "irq_after_loop_setup", "irq_between_lih_and_consumer",
         "irq_before_trap", "trap_fetch_mpu", "trap_load_mpu", "trap_store_mpu", "mpu_switch", "dbg_halt_request",
         "dbg_halt_bkpt", "dbg_halt_watchpoint", "dbg_register_write", "reset_debug_with_write"};
+    string domains[$] = '{"system", "core", "debug"};
+    string reset_events[$] = '{
+        "icache_fill", "dcache_fill", "dma_read", "dma_write", "ap_write", "ap_read", "xfer_wait", "abort_wait",
+        "repart_wait", "command"};
     foreach (names[i]) if (!cover_count.exists(names[i])) cover_count[names[i]] = 0;
+
+    // Resets timed on events. AP writes are in order, so the RESET write cannot meet a burst of its own side.
+    foreach (reset_events[i]) begin
+      cover_count[{"reset_system_at_", reset_events[i]}] = 0;
+      cover_count[{"reset_debug_at_", reset_events[i]}] = 0;
+      if (reset_events[i] != "ap_write") cover_count[{"reset_core_at_", reset_events[i]}] = 0;
+    end
+    foreach (domains[i]) cover_count[{"reset_", domains[i], "_then_access"}] = 0;
   endfunction
 
   // One failure line per problem, in the short-case form
