@@ -794,9 +794,12 @@ module mz_tb
   endtask
 
   // RESETS
-  task automatic system_reset(int unsigned length);
-    @(posedge clk);
-    #1;
+  // With now set the reset falls at once, because the caller is already in the driver slot.
+  task automatic system_reset(int unsigned length, bit now = 0);
+    if (!now) begin
+      @(posedge clk);
+      #1;
+    end
     if (u_ap.writes_open != 0 || u_ap.reads_open != 0) cover_hit("reset_system_with_traffic");
     rst_n = 1'b0;
     dbg_rst_n = 1'b0;
@@ -819,13 +822,14 @@ module mz_tb
   endtask
 
   // The core-reset sequence runs in the DSP, so the AP writes RESET and waits for the core to be held.
-  task automatic core_reset();
+  task automatic core_reset(string timed_on = "");
     longint unsigned status;
     int unsigned polls = 0;
     u_lockstep.quiet_ok = 1;
     if (u_lockstep.enabled) cover_hit("reset_core_while_running");
     edge_before_core_reset();
     host_write(CregBase + 32'(RegCoreCtrl), 2, 4, AxiRespOkay);
+    core_reset_met(timed_on);
     do begin
       host_read(CregBase + 32'(RegCoreStatus), 4, AxiRespOkay, status);
       polls++;
@@ -835,6 +839,7 @@ module mz_tb
     edge_after_core_reset();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
+    else core_held_check();
   endtask
 
   // The APB transfer is offered during the debug reset and must stall until it ends.
@@ -978,6 +983,7 @@ module mz_tb
 
 `include "mz_tb_memory.svh"
 `include "mz_irq_sources.svh"
+`include "mz_reset_events.svh"
 
   // SCRIPT
   int unsigned boot_pc = 0;
@@ -1041,6 +1047,15 @@ module mz_tb
           "core": core_reset();
           default: fail($sformatf("script: bad reset %s", words[1]));
         endcase
+      end
+      "reset_at": reset_at(words[1], words[2]);
+      "wait_event": begin
+        bit found;
+        if (!bus_event(words[1])) fail($sformatf("script: bad event %s", words[1]));
+        else begin
+          event_wait(words[1], 0, cycle + option("within", 100_000), found);
+          if (!found && errors == 0) fail($sformatf("field=EVENT expected=%s seen=none", words[1]));
+        end
       end
       "fill": begin
         int unsigned start = int'(number(words[1]));
