@@ -13,7 +13,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) 
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
-.PHONY: coverage
+.PHONY: coverage axi-selftest
 .PHONY: formal formal-prove formal-sim
 
 all: lint test elab
@@ -65,6 +65,11 @@ COVERAGE_JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc
 coverage:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --coverage --jobs $(COVERAGE_JOBS)
 	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD))/coverage
+
+# AXI CHECKER SELF-TEST
+# Deliberate faults on the master ports of a scratch testbench, and every rule must fire.
+axi-selftest:
+	$(PYTHON) dv/axi_selftest/run_axi_selftest.py --build $(abspath $(BUILD)) --jobs 2
 
 # ELABORATION CHECK
 elab:
