@@ -161,7 +161,9 @@
 
   // FIRST ACCESSES AFTER A RESET
   // An APB read of DSTATUS and an AP read of CORE_STATUS are offered together.
-  task automatic accesses_after_reset(string domain);
+  // For the debug reset they are offered while it is asserted, so the APB read
+  // must wait for its end, and the AP read must not.
+  task automatic accesses_after_reset(string domain, int unsigned reset_left = 0);
     word_t rdata;
     bit slverr;
     bit ok;
@@ -172,6 +174,9 @@
       host_read(CregBase + 32'(RegCoreStatus), 4, AxiRespOkay, status);
     join
     if (!ok) fail($sformatf("port=apb field=PREADY expected=1 seen=0 after the %s reset", domain));
+    else if (wait_cycles < reset_left)
+      fail($sformatf("port=apb field=PREADY expected=0 seen=1 after %0d cycles with %0d of the reset left", wait_cycles,
+                     reset_left));
     else if (slverr || (rdata & (domain == "system" ? 32'h77 : 32'h71)) != 0)
       fail($sformatf("port=apb addr=004 field=DSTATUS expected=%s seen=%08h slverr=%0d (%s reset)",
                      domain == "system" ? "0" : "not halted, cause 0", rdata, slverr, domain));
@@ -229,10 +234,18 @@
         cover_hit($sformatf("reset_debug_at_%s", name));
         dbg_rst_n = 1'b0;
         debug_forget();
-        repeat (length) @(posedge clk);
-        #1;
-        dbg_rst_n = 1'b1;
-        accesses_after_reset("debug");
+        fork
+          begin
+            repeat (length) @(posedge clk);
+            #1;
+            dbg_rst_n = 1'b1;
+          end
+          begin
+            repeat (3) @(posedge clk);
+            #1;
+            accesses_after_reset("debug", length > 4 ? length - 4 : 0);
+          end
+        join
       end
       default: begin
         u_ap.gap_percent = 0;
