@@ -76,6 +76,7 @@
         dma_reads_open[dma_req.ar.id]++;
         dma_started[dma_req.ar.id].push_back(cycle);
         event_start("dma_read");
+        if (dma_req.ar.id == OvlChannel) event_start("ovl_read");
       end
       if (dma_rsp.r_valid && dma_req.r_ready && dma_rsp.r.last && dma_rsp.r.id < 8 &&
           dma_reads_open[dma_rsp.r.id] != 0) begin
@@ -111,16 +112,23 @@
   end
 
   // EVENTS
-  // Bus events are caught at their start and command events while they last.
-  // A command event needs the command written with nowait=1 and not yet finished.
+  // Bus events and xfer_wait are caught at the start of a transaction, and the other
+  // command events while they last. A command event needs the command written with
+  // nowait=1 and not yet finished.
   int unsigned command_offset = 0;
 
   function automatic bit bus_event(string name);
-    return name inside {"icache_fill", "dcache_fill", "dma_read", "dma_write", "ap_write", "ap_read"};
+    return name inside {"icache_fill", "dcache_fill", "dma_read", "dma_write", "ap_write", "ap_read", "ovl_read"};
   endfunction
 
   function automatic bit known_event(string name);
-    return bus_event(name) || name inside {"xfer_wait", "abort_wait", "repart_wait", "command"};
+    return bus_event(name) && name != "ovl_read" || name inside {"xfer_wait", "abort_wait", "repart_wait", "command"};
+  endfunction
+
+  // The transaction whose start a wait looks for, or none for a wait on a level
+  function automatic string trigger_of(string name);
+    if (bus_event(name)) return name;
+    return name == "xfer_wait" ? "ovl_read" : "";
   endfunction
 
   function automatic bit event_open(string name);
@@ -131,6 +139,7 @@
       "dma_write": return dma_writes_open.sum() != 0;
       "ap_write": return host_write_beats != 0;
       "ap_read": return host_read_beats.size() != 0;
+      "ovl_read": return dma_reads_open[OvlChannel] != 0;
       "xfer_wait": return open_command == "OVL_COMMIT" && dma_reads_open[OvlChannel] != 0;
       "abort_wait":
       return open_command == "DMA_ABORT" && open_arguments[0] < 8 &&
@@ -146,12 +155,15 @@
   endfunction
 
   // Waits for the event and returns in the driver slot after a rising edge with it open.
+  // Where the event has a transaction to wait for, it waits for a new one to start,
+  // which then stays open for at least the memory model's least latency.
   task automatic event_wait(string name, int unsigned delay, longint unsigned limit, output bit found);
+    string trigger = trigger_of(name);
     found = 0;
     while (!found && cycle < limit && errors == 0) begin
-      if (bus_event(name)) begin
-        longint unsigned seen = starts_of(name);
-        while (starts_of(name) == seen && cycle < limit && errors == 0) @(posedge clk);
+      if (trigger != "") begin
+        longint unsigned seen = starts_of(trigger);
+        while (starts_of(trigger) == seen && cycle < limit && errors == 0) @(posedge clk);
       end else @(posedge clk);
       repeat (delay) @(posedge clk);
       #1;
