@@ -85,8 +85,17 @@ Verification:
   for the commit.
 - The mixed random programs switch to an MPU set that differs only in a granule
   the program never reaches, so they take no MPU faults.
-- Resets in the mixed reset tests come after a random wait, so no run shows
-  that a cache fill or a DMA burst was open in that exact cycle.
+- The resets of the ``reset_*_events`` tests are timed on what the ports show.
+  SealWait, LiveWait, LoadWait and the MPU switch wait for nothing on a bus,
+  so they are met only by a sweep of offsets after the CMD write, and no run
+  shows which sequencer state a reset met. For REPART and DMA_ABORT a run shows
+  a fill or burst open that was accepted before the command, not that the
+  command was waiting for it.
+- A core reset is started by an AP write, so it is timed on an event only to
+  within the few cycles between the write and its response, and the core's own
+  first access after its reset waits for the AP's RUN.
+- A command open across a core reset demands no edge of source 27 when it
+  ends, because the edge may have met the reset.
 - Read watchpoints and the stall counters of the real core are not exercised
   by any test.
 - In ``loop_cost`` only one pair of levels nests (source 32 preempting the
@@ -107,8 +116,12 @@ Verification:
   the model at the last read beat, so tests keep stores away from failing lines.
 - ``dcache_errors`` shows that the MSHRs are free after the errors by four
   fills open at once afterwards, not by reading MSHR state.
-- The AXI rule checker on the two masters and the burst shape checks of the
-  memory model have no self-test, and none of their rules has fired in a run.
+- ``make axi-selftest`` shows every rule of the AXI checker and of the memory
+  model's burst shape checks firing on a deliberate fault, but it is not part
+  of CI, because CI already takes longer than the half hour the requirements
+  aim at. The faults are applied between the design's master ports and the
+  memory models of a scratch testbench, and the two response ID rules see
+  the fault on the checker's input only.
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order is checked in the Murphi store-path model
   only.

@@ -46,6 +46,178 @@ invalidate or OVL_COMMIT has started since it was accepted, because its buffer
 then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
 every strobe and at most four bursts open.
 
+AXI rule self-test
+~~~~~~~~~~~~~~~~~~
+
+``make axi-selftest`` (``dv/axi_selftest/run_axi_selftest.py``) shows that each
+of these rules fires. It copies the testbench into ``$BUILD/axi_selftest``, puts
+``dv/axi_selftest/mz_axi_faults.svh`` between each master port of mz_dsp and its
+memory model in the copy of mz_tb, builds the copy once and runs one short test
+per fault, chosen with ``+axi_fault=<name>``. The design and the committed
+testbench are not changed. The faults below are deliberate test bugs. Most
+change what the master drives on its way to the model, and a few repeat a
+transaction that the master has just made or offer an extra one while the
+master's channel is idle, so the handshake rules stay intact. The two response
+rules see a wrong ID on the checker's input only, because a real wrong
+response would reach the design. A row passes only when the first failure of
+its run is the rule named, and each test also runs once without a fault and
+must pass. The target fails when a patch of the copy does not apply, the build
+fails, a control run fails or any rule does not fire.
+
+The results below are those of ``make axi-selftest`` at seed 1. All 28 rules
+fired and the four control runs (``boot``, ``dma_abort_bank``, ``dram_smoke``
+and ``straight_dram``) passed. The target is not part of CI (see the known
+issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checker
+     - Deliberate fault
+     - Applied in
+     - First failure (test, cycle)
+   * - ID range of the port
+     - mz_axi_check
+     - ARID of the DMA master with bit 3 set
+     - mz_tb copy, port to model
+     - ``field=ARID expected=0..7 seen=8`` (dma_abort_bank, 6625)
+   * - AxSIZE at most 16 bytes
+     - mz_axi_check
+     - ARSIZE 5 (32 bytes) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=ARSIZE expected<=4 seen=5`` (dram_smoke, 132)
+   * - DRAM addresses only
+     - mz_axi_check
+     - AWADDR of the DMA master moved to 0x0011_8000
+     - mz_tb copy, port to model
+     - ``field=AWADDR expected=DRAM seen=00118000`` (dma_abort_bank, 6639)
+   * - no INCR burst across 4 KB
+     - mz_axi_check
+     - ARADDR of DMA reads of two or more beats moved to offset 0xFF0 of the page
+     - mz_tb copy, port to model
+     - ``field=ARADDR addr=80600ff0 len=7 size=4 crosses a 4 KB boundary`` (dma_abort_bank, 6625)
+   * - WRAP length 2, 4, 8 or 16
+     - mz_axi_check
+     - ARLEN 2 (three beats) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=ARLEN expected=1,3,7,15 for WRAP seen=2`` (dram_smoke, 132)
+   * - WRAP address aligned to the size
+     - mz_axi_check
+     - bit 0 of the D-cache fill address set
+     - mz_tb copy, port to model
+     - ``field=ARADDR expected=aligned WRAP seen=80000001`` (dram_smoke, 132)
+   * - FIXED length at most 16
+     - mz_axi_check
+     - DMA reads sent as FIXED bursts of 17 beats
+     - mz_tb copy, port to model
+     - ``field=ARLEN expected<=15 for FIXED seen=16`` (dma_abort_bank, 6625)
+   * - no reserved AxBURST
+     - mz_axi_check
+     - AWBURST 3 on the DMA master
+     - mz_tb copy, port to model
+     - ``field=AWBURST seen=reserved`` (dma_abort_bank, 6639)
+   * - AWVALID held until AWREADY
+     - mz_axi_check
+     - AWVALID of a write-back dropped for one cycle while AWREADY is low
+     - mz_tb copy, port to model
+     - ``field=AWVALID expected=held seen=dropped or changed`` (dram_smoke, 2083)
+   * - WVALID held until WREADY
+     - mz_axi_check
+     - WVALID of the DMA master dropped for one cycle while WREADY is low
+     - mz_tb copy, port to model
+     - ``field=WVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6642)
+   * - AR payload stable until ARREADY
+     - mz_axi_check
+     - ARADDR of a waiting DMA read changed for one cycle
+     - mz_tb copy, port to model
+     - ``field=ARVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6663)
+   * - R only for an open read of its ID
+     - mz_axi_check
+     - RID 15 on every cache read beat
+     - mz_axi_mem_bfm copy, checker input
+     - ``field=RID seen=15 with no read open`` (dram_smoke, 156)
+   * - B only for an open write of its ID
+     - mz_axi_check
+     - BID 15 on every cache write response
+     - mz_axi_mem_bfm copy, checker input
+     - ``field=BID seen=15 with no write open`` (dram_smoke, 2124)
+   * - 16-byte beats
+     - mz_axi_mem_bfm
+     - ARSIZE 3 (8 bytes) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad size`` (dram_smoke, 133)
+   * - fills are 4-beat WRAP bursts
+     - mz_axi_mem_bfm
+     - I-cache fills sent as INCR
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad fill burst`` (straight_dram, 167)
+   * - D-cache reads on IDs 8 to 11
+     - mz_axi_mem_bfm
+     - D-cache fills sent on ID 12
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad read ID`` (dram_smoke, 133)
+   * - one D-cache transaction per ID (read)
+     - mz_axi_mem_bfm
+     - the first D-cache fill sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad second D-cache transaction on one ID`` (dram_smoke, 153)
+   * - no second I-cache read of a line while one is out
+     - mz_axi_mem_bfm
+     - the first I-cache fill sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad second I-cache read of one line`` (straight_dram, 171)
+   * - write-backs are 4-beat INCR bursts from the line base
+     - mz_axi_mem_bfm
+     - write-backs sent as WRAP
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad write-back burst`` (dram_smoke, 2088)
+   * - write-backs on IDs 12 and 13
+     - mz_axi_mem_bfm
+     - write-backs sent on ID 14
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad write ID`` (dram_smoke, 2088)
+   * - one D-cache transaction per ID (write)
+     - mz_axi_mem_bfm
+     - the first write-back's AW sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad second D-cache transaction on one ID`` (dram_smoke, 2097)
+   * - DMA bursts are INCR of 1 to 8 beats
+     - mz_axi_mem_bfm
+     - DMA reads of 8 beats lengthened to 9
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad DMA burst`` (dma_abort_bank, 6625)
+   * - every write strobe set
+     - mz_axi_mem_bfm
+     - WSTRB bit 0 of the DMA master cleared
+     - mz_tb copy, port to model
+     - ``addr=80620000 field=WSTRB expected=ffff seen=fffe`` (dma_abort_bank, 6642)
+   * - WLAST on the last beat only
+     - mz_axi_mem_bfm
+     - WLAST of the DMA master cleared
+     - mz_tb copy, port to model
+     - ``field=WLAST beat=7 expected=1 seen=0`` (dma_abort_bank, 6654)
+   * - no read overlapping a write waiting for B
+     - mz_axi_mem_bfm
+     - a D-cache fill sent to the line of a write-back that waits for B
+     - mz_tb copy, port to model
+     - ``addr=80000040 field=AR expected=after B of write 80000040 seen=read`` (dram_smoke, 2097)
+   * - at most four DMA bursts open
+     - mz_axi_mem_bfm
+     - a fifth DMA read offered while four bursts are open
+     - mz_tb copy, port to model
+     - ``field=BURSTS_OUTSTANDING expected<=4 seen=5`` (dma_abort_bank, 6641)
+   * - no valid during the system reset
+     - mz_axi_mem_bfm
+     - ARVALID of the cache master held high during the system reset
+     - mz_tb copy, port to model
+     - ``field=VALID expected=0 seen=1 during system reset`` (boot, 1)
+   * - no valid from a master that is not built
+     - mz_axi_mem_bfm
+     - the DMA model told that its master is not built
+     - mz_tb copy, DMA model set-up
+     - ``field=VALID expected=0 seen=1 (master not built)`` (dma_abort_bank, 6625)
+
 Store order in DRAM
 ~~~~~~~~~~~~~~~~~~~
 
@@ -365,6 +537,10 @@ Command                                               Action
                                                       first cycle after the reset
 ``model_irq_lines VALUE``                             tells the model a line value the design does not
                                                       see (checker self-test only)
+``reset_at DOMAIN EVENT [random=N offset_random=N]``  the system, core or debug reset timed on an event,
+                                                      then the first accesses after it (see "Resets timed
+                                                      on events")
+``wait_event EVENT``                                  waits for the next transaction of a bus event to start
 ====================================================  ====================================================
 
 Expected responses of a burst follow the interface specification. Writes to a
@@ -746,12 +922,114 @@ reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        RUN again to the end
 reset_edges_core       reset_mixed_core with the random_edges program, so
                        channel 0 frames and command ends meet the core reset
+reset_system_events    a system reset timed on each event of "Resets timed on
+                       events", each followed by its checks and a new boot
+reset_core_events      a core reset timed on each event but ap_write, each
+                       followed by its checks and RUN again
+reset_debug_events     a debug reset timed on each event, with the program
+                       running on to its end
 reset_mixed_debug      the debug reset with a breakpoint and the counters
                        enabled, both read back at their reset values, the
                        core and region states unaffected, then a second
                        debug reset with a MEM_DATA write in flight, and the
                        run to its end checked as in random_mixed
 =====================  =====================================================
+
+Resets timed on events
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tests above reset after a random wait. ``reset_system_events``,
+``reset_core_events`` and ``reset_debug_events`` time every reset on an event
+that the testbench sees at the ports instead, one event after the other in one
+run. They run mixed programs with a second channel (``mzgen.py
+mixed_dma_out``). Channel 1 streams two 1,920-byte DTCM frames at 0x0011_4000
+and 0x0011_4800 to DRAM at 0x8030_0000 until the program aborts it, so write
+bursts are open on the DMA master as well as reads. ``reset_debug_events`` runs
+a program of 900 blocks, because the debug resets do not restart it.
+
+A monitor in the testbench counts the open transactions at the ports at every
+falling edge. These are the events:
+
+===============  ================================================================
+Event            Open while
+===============  ================================================================
+icache_fill      an AR of ID 0 to 7 was accepted on the cache master and its last
+                 R beat was not
+dcache_fill      the same for a D-cache read (ID 8 and up)
+dma_read         an AR was accepted on the DMA master and its last R beat was not
+dma_write        an AW was accepted on the DMA master and its B was not
+ap_write         a W beat of an AP burst was accepted and the last one was not
+ap_read          an R beat of an AP burst was taken and the last one was not
+xfer_wait        OVL_COMMIT is written and its end not yet seen by the AP, and a
+                 read burst of the overlay channel (OVL_CH, 7) is open
+abort_wait       DMA_ABORT is written and its end not yet seen, and a burst of its
+                 channel that was accepted before the CMD write's response is open
+repart_wait      REPART is written and its end not yet seen, and an I-cache fill
+                 that was accepted before the CMD write's response is open
+command          a command is written and its end not yet seen, 0 to 8 cycles after
+                 the CMD write's response (0 to 4 for MPU_COMMIT)
+===============  ================================================================
+
+A bus event is caught when a transaction starts and must still be open after a
+random delay of up to 20 cycles, and xfer_wait the same way at the start of a
+read of the overlay channel, with up to 60 cycles. The other events are waited
+for as levels. DMA_ABORT is written just after a read of the overlay channel
+starts. The system and debug resets fall in the cycle in which the event is
+open. A core reset is the AP's write of CORE_CTRL.RESET, sent with no gaps, and
+the event must still be open when that write's response arrives, or the run
+fails. Each reset that met its event counts the cover point
+``reset_<domain>_at_<event>``. The AP keeps its writes in order, so the RESET
+write cannot meet an AP write burst, and the core domain has no ``ap_write``
+point. The memory models answer with 20 to 80 cycles of latency (60 to 100 for
+the core resets), and 100 to 200 for the abort case and 150 to 200 for REPART,
+so the transactions outlast the CMD and RESET writes. For the AP read burst
+RREADY is held at 10%.
+
+SealWait, LiveWait, LoadWait and the MPU switch of MPU_COMMIT wait for no bus
+activity and last a few cycles. The ``command`` event reaches them by its
+offset only, after an OVL_LOAD, after an OVL_COMMIT of a region sealed by a load
+of no bytes and after an MPU_COMMIT, and the state that the reset met is not
+observed. A core reset is not timed on MPU_COMMIT, because the specification
+does not order the two.
+
+After each reset the testbench offers an APB read of DSTATUS and an AP read of
+CORE_STATUS together, and counts ``reset_<domain>_then_access``. They are
+offered in the cycle rst_ni rises, three cycles into the debug reset, so that
+the APB read waits for its end, and once the core reads held after a core
+reset. The expected outcome of each reset comes from the reset domains of the
+interface specification and from the model:
+
+- System reset: the slave holds its readies low and neither master drives a
+  valid in any cycle of the reset. The first accesses are accepted, DSTATUS and
+  CORE_STATUS read 0, and CMD_STATUS, REGION_STATE, ITCM_WAYS, OVL_CH and
+  MPU_STATUS read their reset values. An AP burst is checked next, and the
+  block boots again. The last boot runs to its end, and DRAM, the DTCM, the DMA
+  buffers and the channel 1 copy are compared with the model.
+- Core reset: the sequence waits for every transaction on the cache master, so
+  none may be open when CORE_STATUS first reads held. This is checked after
+  every core reset of every test. The host, the DMA and the commands go on. A
+  command open at the reset ends with its own result (OK, and ABORTED for the
+  later commit of the aborted region), the overlay must match its DRAM source,
+  ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset, and
+  RUN starts the program again in lockstep.
+- Debug reset: PREADY stays low while the reset is asserted, the APB read is
+  answered once it ends, the AP read is answered meanwhile, and the breakpoint
+  and the counter enable read their reset values. The program stays in
+  lockstep, every command ends with its own result, and the memories are
+  compared at the end.
+
+A command that is open across a core reset can end inside it, and its edge of
+source 27 is then lost with the interrupt state, as the interface
+specification allows. The edge check demands no edge for such a command.
+
+The cache check at the core reset was run once against a deliberate fault in a
+scratch copy of the RTL, which was not committed. The copy of mz_host_seq left
+Quiesce without waiting for ``core_idle_i``, and its own assertion
+``core_reset_after_idle`` was commented out so that the testbench check had to
+catch it. ``reset_core_events`` failed at seeds 1 and 2 with ``field=OPEN
+expected=none when the core is held seen=2 I-cache reads``, at its first reset.
+``reset_core``, whose reset comes after a random wait with the program in the
+ITCM, passed.
 
 Kernels
 ~~~~~~~
@@ -879,6 +1157,10 @@ mpu_switch                            a set switch in the trace
 dbg_halt_request, _bkpt,              a halt after a request or step, a BKPT, a
 _watchpoint, dbg_register_write       watchpoint, and a debugger register write
 reset_debug_with_write                a debug reset with a MEM_DATA write in flight
+reset_<domain>_at_<event>             a system, core or debug reset that met an event of
+                                      "Resets timed on events"
+reset_<domain>_then_access            the first APB and AP accesses after a timed reset
+                                      answered
 ====================================  ==================================================
 
 Results
@@ -954,6 +1236,9 @@ random_edges, seeds 1 to 3            in lockstep, 11, 111 and 47     in lockste
                                       and 7 of 27
 reset_edges_core, seeds 1, 3 and 4    in lockstep, DRAM and DTCM      in lockstep
                                       equal after both core resets
+reset_system_events,                  every reset met its event, the  every event met, the
+reset_core_events and                 checks after each reset held,   outcome of the interface
+reset_debug_events, seeds 1 to 8      in lockstep, memories equal     specification
 ====================================  ==============================  ============================
 
 The latency test takes the issue cycle as the cycle of the handler's first
@@ -991,6 +1276,20 @@ but at seed 5 source 16 was never entered and the run failed its own entry
 count. Its first edge came while more urgent handlers of the storm ran, and
 at every later edge of source 27 a handler of level 0 to 5 was running, up to
 the program's end.
+
+The timed reset tests ran with ``dv/run_tests.py --jobs 2`` at seeds 1 to 8,
+and seeds 9 to 20 once by hand, and every run passed with every event met. No
+design fault was found. In a first version of the scripts, abort_wait at
+seeds 4, 5, 7 and 8 and xfer_wait at core seed 7 found no open burst of the
+overlay channel when they needed one, and those runs failed on
+``RESET_EVENT``. DMA_ABORT is now written just after an overlay read starts, and
+xfer_wait waits for one. With the cache check at the core reset and the
+relaxed command edge in the testbench, the 51 runs of the existing tests that
+use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
+``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
+``random_mixed``, ``random_edges``, ``region4``, ``icache_repart``,
+``host_cmd_errors``, ``overlay_playback``, the DRAM kernels and the DRAM
+self-tests, at their suite seeds) passed as well.
 
 Code coverage
 -------------
@@ -1067,7 +1366,10 @@ top        24 of 24, 100%          4 of 4, 100%
 total      5,075 of 5,091, 99.7%   2,365 of 2,386, 99.1%
 =========  ======================  ======================
 
-All 103 cover points were hit. The 18 exclusions remove 122 points: the
+All 103 cover points were hit. The 32 points of the timed resets were added
+later. Their three tests hit every one of them in the runs of
+``dv/run_tests.py`` given under Results, and ``make coverage`` has not been run
+since. The 18 exclusions remove 122 points: the
 assertion code of nine files, seven case defaults whose case already names
 every state, and two arms of the cache master's write tracking that need an
 I-cache write or a WRAP write, neither of which the clients make.

@@ -94,7 +94,9 @@ compiler. The test command is
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
 synth` synthesizes for ASAP7, `make mutants` runs the mutation table, `make
 coverage` measures line and branch coverage of the RTL over the lockstep suite,
-and `make formal` runs the SymbiYosys proofs.
+`make formal` runs the SymbiYosys proofs, and `make axi-selftest` puts
+deliberate faults on the two AXI masters of a scratch testbench and checks that
+every AXI rule of the testbench fires.
 
 ## Results
 
