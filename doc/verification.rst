@@ -66,8 +66,9 @@ fails, a control run fails or any rule does not fire.
 
 The results below are those of ``make axi-selftest`` at seed 1. All 28 rules
 fired and the four control runs (``boot``, ``dma_abort_bank``, ``dram_smoke``
-and ``straight_dram``) passed. The target is not part of CI (see the known
-issues).
+and ``straight_dram``) passed. The target took 2 min 37 s of wall time, most of
+it the build, while other jobs kept the 8 cores busy. It is not part of CI (see
+the known issues).
 
 .. list-table::
    :header-rows: 1
