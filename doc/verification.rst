@@ -1284,7 +1284,9 @@ design fault was found. In a first version of the scripts, abort_wait at
 seeds 4, 5, 7 and 8 and xfer_wait at core seed 7 found no open burst of the
 overlay channel when they needed one, and those runs failed on
 ``RESET_EVENT``. DMA_ABORT is now written just after an overlay read starts, and
-xfer_wait waits for one. With the cache check at the core reset and the
+xfer_wait waits for one. Copies of the system and debug tests with 0 to 30
+cycles of memory latency and bus event delays of up to 6 cycles also passed at
+seeds 1 to 10. They ran once, by hand, and are not in the suite. With the cache check at the core reset and the
 relaxed command edge in the testbench, the 51 runs of the existing tests that
 use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
 ``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
