@@ -14,7 +14,7 @@ SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-unit test-model elab model synth pnr pnr-table gls mutants mutants-ci \
 	mutants-draw clean
-.PHONY: coverage test-suite
+.PHONY: coverage test-suite axi-selftest
 .PHONY: formal formal-prove formal-sim
 
 all: lint test elab
@@ -70,6 +70,11 @@ test-suite:
 	$(PYTHON) dv/coverage/report.py --build $(abspath $(BUILD))/coverage
 
 coverage: test-suite
+
+# AXI CHECKER SELF-TEST
+# Deliberate faults on the master ports of a scratch testbench, and every rule must fire.
+axi-selftest:
+	$(PYTHON) dv/axi_selftest/run_axi_selftest.py --build $(abspath $(BUILD)) --jobs 2
 
 # ELABORATION CHECK
 elab:

@@ -79,12 +79,21 @@ Verification:
   each has its resume point set just before it. Ordinary window accesses,
   handlers and the user mode are never refused, and ``random_mixed`` still
   switches to a set that refuses nothing the program reaches.
-- Resets in the mixed reset tests come after a random wait, so no run shows
-  that a cache fill or a DMA burst was open in that exact cycle.
 - Performance counters 1, 4, 5 and 6 are not compared with the number of
   events a program causes. Counters 2 and 3 are compared in ``debug_stalls``
   on one straight ITCM program without stores, so a wait that meets another
   hold, a register access or a store buffer that is full is not counted there.
+- The resets of the ``reset_*_events`` tests are timed on what the ports show.
+  SealWait, LiveWait, LoadWait and the MPU switch wait for nothing on a bus,
+  so they are met only by a sweep of offsets after the CMD write, and no run
+  shows which sequencer state a reset met. For REPART and DMA_ABORT a run shows
+  a fill or burst open that was accepted before the command, not that the
+  command was waiting for it.
+- A core reset is started by an AP write, so it is timed on an event only to
+  within the few cycles between the write and its response, and the core's own
+  first access after its reset waits for the AP's RUN.
+- A command open across a core reset demands no edge of source 27 when it
+  ends, because the edge may have met the reset.
 - In ``loop_cost`` only one pair of levels nests (source 32 preempting the
   handler of source 28), and every entry comes from irq_i[0] or IRQ_SET0.
 - Where an entry lands on the exit bundle itself, the exit retires after RETI
@@ -109,8 +118,12 @@ Verification:
   the model at the last read beat, so tests keep stores away from failing lines.
 - ``dcache_errors`` shows that the MSHRs are free after the errors by four
   fills open at once afterwards, not by reading MSHR state.
-- The AXI rule checker on the two masters and the burst shape checks of the
-  memory model have no self-test, and none of their rules has fired in a run.
+- ``make axi-selftest`` shows every rule of the AXI checker and of the memory
+  model's burst shape checks firing on a deliberate fault, but it is not part
+  of CI, because CI already takes longer than the half hour the requirements
+  aim at. The faults are applied between the design's master ports and the
+  memory models of a scratch testbench, and the two response ID rules see
+  the fault on the checker's input only.
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order is checked in the Murphi store-path model
   only.
