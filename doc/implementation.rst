@@ -392,19 +392,72 @@ The top has 201,362 cells, so ``make pnr`` has to run unit by unit.
 Layout
 ------
 
-We ran the whole flow of the layout with this configuration on mz_fetch
-before the BTB and return stack were added (6229 cells after layout, 40%
-utilization, die of 2051 um2). Every net was routed with no DRC or antenna
-violation, and the final timing after parasitic extraction is:
+``make pnr UNIT=<module>`` takes one unit through the whole OpenROAD flow
+(synthesis, floorplan, placement, clock tree, global and detailed routing and
+the final report) with the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth``. Every step runs again from
+synthesis. After the flow's final report, which extracts the routed
+parasitics with OpenRCX, ``syn/signoff.tcl`` times the unit at both corners
+with recovery and removal checks switched on, because the flow leaves them
+off, and counts the routed nets and the cells. ``syn/pnr_table.py`` reads that
+report and the router's last violation count into one row per unit, and it
+fails when a report, a line or a figure is missing or a line does not parse.
+``make pnr-table PNR_UNITS="..."`` prints the rows of the units laid out in
+the same build folder, and exits with 1 when one of them misses a sign-off
+figure (an unrouted net, a router violation, or negative setup, hold,
+recovery or removal slack at either corner).
 
-======  ==========  ==========  ==============  ==============
-Corner  Setup (ps)  Hold (ps)   Recovery (ps)   Removal (ps)
-======  ==========  ==========  ==============  ==============
-WC      827.4       20.0        1727.8          24.4
-BC      1438.1      27.7        1852.0          33.3
-======  ==========  ==========  ==============  ==============
+The flow places every input and output pin on the die edge with the port
+delays of the constraint file, so a unit is timed in layout against the same
+budgets as in ``make synth``. The die is sized for 40% utilization. No
+layout, netlist or log is committed.
 
-The current mz_fetch (40,836 cells) has been taken through detailed
-placement. There the worst setup slack is 229.1 ps, on the BTB training path
-from ``bp_update_i`` into the BTB entry flops, and the worst hold slack is
-37.1 ps.
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
+Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal
+                                        (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
+mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8
+mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
+
+Cells counts the standard cells after layout without fill and tap cells, and
+Area counts their area with the macros. Recovery and Removal give the worst
+slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
+by ``make pnr-table PNR_UNITS=<unit>``. mz_irq and mz_axi_arb ran on commit
+9db0dc4, and no file of either unit has changed since. Both took about 75
+minutes on a machine that other jobs kept busy.
+
+Each routed netlist also ran one lockstep test in place of its RTL inside the
+RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency`` and
+mz_axi_arb with ``dram_data``. Both passed.
+
+The units that are not yet in the table have not been laid out. Before this
+flow existed we took an early mz_fetch (6,229 cells, before the BTB and the
+return stack) through the whole flow, with 827.4 ps of setup and 20.0 ps of
+hold slack at WC, and a later mz_fetch of 40,836 cells through detailed
+placement, where the worst setup slack was 229.1 ps on the BTB training path.
+
+Gate level
+----------
+
+``make gls`` runs two checks on the netlist of ``make synth`` with the cell
+models of the platform (``platforms/asap7/verilog/stdcell``) and the models of
+the three SRAM macros in ``dv/gls``. The platform's own macro models OR write
+data into the old word, so they cannot be used.
+
+* Icarus Verilog starts the netlist from X, holds both resets for eight
+  cycles, releases them with every input idle, and then checks for 400 cycles
+  that every control bit of the outputs is known (AXI valids and readies, APB
+  PREADY and PSLVERR, ``ap_irq_o`` and the valid bits of ``trace_o``).
+  ``dv/gls/mz_gls_ports.sv`` gives the port widths and the control bits from
+  the package types.
+* One lockstep test (``GLS_TEST``, ``fir64`` by default) runs with the netlist
+  in place of mz_dsp in the Verilator testbench.
+
+``make gls UNIT=<unit>`` runs the lockstep test with the routed netlist of
+``make pnr UNIT=<unit>`` in place of that unit inside the RTL top. The netlist
+keeps the unit's ports but not its parameters, so the testbench is built with
+``-Wno-PINNOTFOUND``.
+
+The whole-top checks of ``make gls`` have not run on the current RTL, because
+``make synth`` of the top has not finished on it.
