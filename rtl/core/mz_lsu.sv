@@ -65,6 +65,7 @@ module mz_lsu
 
   logic                                    hold_q;
   slot_t    [NumMemSlots-1:0]              ex2_q;
+  logic                                    ex2_user_q;  // STATUS.USER of the EX2 bundle
   logic     [NumMemSlots-1:0]              read_q;  // DTCM data arrives this cycle
   logic     [NumMemSlots-1:0]              need_read_q;  // DTCM read still to be granted
   logic     [NumMemSlots-1:0]              drain_wait_q;  // partial overlap, waits for older stores
@@ -139,7 +140,6 @@ module mz_lsu
       .rst_ni        (rst_ni),
       .op_i          (op_i),
       .user_i        (user_i),
-      .mpu_region_i  (mpu_region_i),
       .ag_base_i     (ag_base),
       .ag_offset_i   (ag_offset),
       .ag_index_i    (ag_index),
@@ -469,6 +469,14 @@ module mz_lsu
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_user_q <= 1'b0;
+    end else if (!hold_q && !flush_i) begin
+      ex2_user_q <= user_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     data_q <= data_d;
   end
@@ -493,6 +501,24 @@ module mz_lsu
 
   assign replay_wait_o = dc_replay_wait_i || store_wait_q;
 
+  // EX2 MPU CHECK
+  // The compares read the registered EX2 address, because on the EX1 sum
+  // their load delayed the DTCM request. The active set switches only with a
+  // commit that flushes EX1, so a bundle sees in EX2 the set of its EX1 cycle.
+  logic [NumMemSlots-1:0] mpu_allow;
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_mpu
+    mz_mpu_check #(
+        .NumMpuRegions(MpuRegions)
+    ) u_mpu_check (
+        .region_i(mpu_region_i),
+        .addr_i  (ex2_q[s].addr),
+        .user_i  (ex2_user_q),
+        .access_i(ex2_q[s].store ? MpuWrite : MpuRead),
+        .allow_o (mpu_allow[s])
+    );
+  end
+
   // EX2 RESULTS
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_result
     dword_t row_data;
@@ -506,7 +532,7 @@ module mz_lsu
         res_o[s].cause = CauseNone;
       end else if (ex2_q[s].cause != CauseNone) begin
         res_o[s].cause = ex2_q[s].cause;
-      end else if (ex2_q[s].mpu_fault) begin
+      end else if (!mpu_allow[s]) begin
         res_o[s].cause = ex2_q[s].store ? CauseStoreMpu : CauseLoadMpu;
       end else if (dram_err_q[s] || dc_err[s]) begin
         res_o[s].cause = CauseLoadBus;
@@ -514,7 +540,7 @@ module mz_lsu
         res_o[s].cause = CauseNone;
       end
       res_o[s].replay = ex2_q[s].valid && (ex2_q[s].replay || dc_miss[s]) &&
-          !(dram_err_q[s] || dc_err[s]) && ex2_q[s].cause == CauseNone && !ex2_q[s].mpu_fault;
+          !(dram_err_q[s] || dc_err[s]) && ex2_q[s].cause == CauseNone && mpu_allow[s];
       res_o[s].addr = ex2_q[s].addr;
       unique case (ex2_q[s].size)
         Size8:   res_o[s].rdata = {32'd0, {24{ex2_q[s].sign && shifted[7]}}, shifted[7:0]};
@@ -541,6 +567,10 @@ module mz_lsu
 
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
+
+  mpu_set_stable_in_ex2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ex2_q[0].valid || ex2_q[1].valid) |-> $stable(mpu_region_i));
 `endif
 
 endmodule

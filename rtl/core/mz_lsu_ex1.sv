@@ -12,7 +12,6 @@ module mz_lsu_ex1
     /* verilator lint_on SYNCASYNCNET */
     input  mz_mem_op_t  [NumMemSlots-1:0] op_i,
     input  logic                          user_i,
-    input  mz_mpu_set_t                   mpu_region_i,
     input  word_t       [NumMemSlots-1:0] ag_base_i,
     input  word_t       [NumMemSlots-1:0] ag_offset_i,
     input  word_t       [NumMemSlots-1:0] ag_index_i,
@@ -46,9 +45,8 @@ module mz_lsu_ex1
 
   // ADDRESS AND CLASSIFICATION
   // Order of causes: misaligned, then target (a register access that is not
-  // 32-bit counts as a bad target), then privilege, then the MPU. A reserved
-  // register offset is found by the EX2 probe, so the MPU result is kept
-  // apart and the probe still runs.
+  // 32-bit counts as a bad target), then privilege. The MPU check follows in
+  // EX2 on the registered address.
   slot_t [NumMemSlots-1:0] ex1;
   logic  [NumMemSlots-1:0] ex1_in_dtcm;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
@@ -62,7 +60,6 @@ module mz_lsu_ex1
     logic                       misaligned;
     mask_t                      size_mask;
     logic       [LaneWidth-1:0] lane;
-    logic                       mpu_allow;
 
     assign addr_base = op_i[s].use_ag ? ag_base_i[s] : op_i[s].base;
     assign addr_offset = op_i[s].use_ag ? ag_offset_i[s] : op_i[s].offset;
@@ -71,15 +68,6 @@ module mz_lsu_ex1
     assign addr_offset_o[s] = addr_offset;
     assign ex1_in_dtcm[s] = sum_in_dtcm(addr_base, addr_offset);
 
-    mz_mpu_check #(
-        .NumMpuRegions(MpuRegions)
-    ) u_mpu_check (
-        .region_i(mpu_region_i),
-        .addr_i  (addr),
-        .user_i  (user_i),
-        .access_i(op_i[s].store ? MpuWrite : MpuRead),
-        .allow_o (mpu_allow)
-    );
     assign target = addr_target(addr);
     assign lane = addr[LaneWidth-1:0];
     assign misaligned = (lane & LaneWidth'((1 << op_i[s].size) - 1)) != '0;
@@ -101,7 +89,6 @@ module mz_lsu_ex1
       ex1[s].dtcm = target == TgtDtcm;
       ex1[s].creg = target == TgtCreg;
       ex1[s].dram = target == TgtDram;
-      ex1[s].mpu_fault = !mpu_allow;
       if (misaligned) begin
         ex1[s].cause = op_i[s].store ? CauseStoreMisalign : CauseLoadMisalign;
       end else if (target == TgtDtcm || target == TgtDram) begin
@@ -114,9 +101,8 @@ module mz_lsu_ex1
     end
 
     // The load flags decode the two aligned windows without addr_target.
-    // The DTCM window is tested on the operands, because the sum also loads
-    // the MPU compares and is too late for the port valid. The D-cache valid
-    // takes bit 31 from the port add instead.
+    // The DTCM window is tested on the operands, so the port valid never
+    // waits for the sum. The D-cache valid takes bit 31 from the port add.
     assign aligned_load_o[s] = op_i[s].valid && !op_i[s].store && !misaligned;
     assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && ex1_in_dtcm[s];
     assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && addr[AddrWidth-1];

@@ -22,7 +22,6 @@ package mz_lsu_pkg;
     word_t              index;
     addr_t              addr;
     mz_cause_e          cause;
-    logic               mpu_fault;  // below every other cause
     logic               dtcm;
     logic               creg;
     logic               dram;

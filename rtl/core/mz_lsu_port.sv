@@ -55,8 +55,8 @@ module mz_lsu_port
 
   // PORT ADDRESS
   // Each port adds its own copy of the address, with the held EX2 address
-  // muxed onto the operands. The EX1 sum also loads the MPU compares and the
-  // store-buffer lookups, and its buffer chains would set the port budget.
+  // muxed onto the operands. The EX1 sum also loads the store-buffer lookups
+  // and the classification, and its buffer chains would set the port budget.
   addr_t [NumMemSlots-1:0] port_addr;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_addr
