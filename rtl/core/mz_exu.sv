@@ -374,16 +374,14 @@ module mz_exu
   end
 
   // EX3 REGISTERS
+  // The EX3 accumulator register sits in mz_dmac.
   dword_t [NumSlots-1:0] ex3_result_q;
-  word_t [NumMulSlots-1:0] ex3_acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_result_q <= '0;
-      ex3_acc_q <= '0;
     end else begin
       ex3_result_q <= ex2_result;
-      ex3_acc_q <= ex2_acc;
     end
   end
 
@@ -409,7 +407,7 @@ module mz_exu
           .x0_i       (ex1_a[s]),
           .x1_i       (op1.dmac_three ? ex1_b[s] : ex1_operand_q[s][PortA][63:32]),
           .t_i        (op1.dmac_three ? ex1_operand_q[s][PortC][31:0] : ex1_b[s]),
-          .acc_i      (ex3_acc_q[s]),
+          .acc_i      (ex2_acc[s]),
           .result_o   (dmac_result[s])
       );
 

@@ -26,9 +26,10 @@ int main(int argc, char** argv) {
   dut->rst_ni = 1;
 
   // PIPELINE
-  // EX1 inputs carry random values during stalls and bubbles, and acc_i is
-  // random whenever EX3 is empty. DMUL vectors carry a random accumulator that
-  // the unit must ignore.
+  // EX1 inputs carry random values during stalls and bubbles. The unit
+  // registers acc_i, so acc_i carries the accumulator of the operation that is
+  // in EX3 in the next cycle, and is random when there is none. DMUL vectors
+  // carry a random accumulator that the unit must ignore.
   long ex2 = -1;
   long ex3 = -1;
   size_t next = 0;
@@ -56,7 +57,8 @@ int main(int argc, char** argv) {
       dut->x1_i = rng();
       dut->t_i = rng();
     }
-    dut->acc_i = ex3 >= 0 ? vectors[ex3].field[6] : rng();
+    long next_ex3 = advance ? ex2 : ex3;
+    dut->acc_i = next_ex3 >= 0 ? vectors[next_ex3].field[6] : rng();
     stalls += !advance;
 
     dut->clk_i = 0;

@@ -103,56 +103,67 @@ module mz_dmac #(
       (SumWidth'(x1_high_part_q) <<< HalfWidth) + SumWidth'(x0_low_part_q) +
       SumWidth'(x1_low_part_q);
 
+  // EX2 SHIFT AND CLAMP
+  // The sum is shifted and narrowed in EX2, so EX3 holds only the add of acc_i,
+  // which comes late from the bypass, and the saturation. A shifted sum
+  // outside 33 bits saturates whatever the accumulator holds, so it is
+  // clamped to 33 bits and the final add is only 34 bits wide.
+  logic signed [SumWidth-1:0] shifted;
+  logic shifted_fits;
+  logic [ClampWidth-1:0] clamped;
+  logic [TotalWidth-1:0] addend;
+
+  assign shifted = sum >>> ex2_sh_q;
+  assign shifted_fits = (shifted[SumWidth-1:XlenWidth] == {(SumWidth - XlenWidth) {shifted[XlenWidth]}});
+  assign clamped = shifted_fits ? shifted[ClampWidth-1:0] : (shifted[SumWidth-1] ? ClampMin : ClampMax);
+  assign addend = ex2_saturate_q ? {clamped[ClampWidth-1], clamped} : TotalWidth'(shifted[XlenWidth-1:0]);
+
   // EX2/EX3 REGISTER
   logic ex3_valid_q;
   logic ex3_saturate_q;
   logic ex3_three_reg_q;
-  logic [ShWidth-1:0] ex3_sh_q;
-  logic signed [SumWidth-1:0] sum_q;
+  logic [TotalWidth-1:0] addend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_valid_q <= 1'b0;
       ex3_saturate_q <= 1'b0;
       ex3_three_reg_q <= 1'b0;
-      ex3_sh_q <= '0;
     end else if (advance_i) begin
       ex3_valid_q <= ex2_valid_q;
       if (ex2_valid_q) begin
         ex3_saturate_q <= ex2_saturate_q;
         ex3_three_reg_q <= ex2_three_reg_q;
-        ex3_sh_q <= ex2_sh_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance_i && ex2_valid_q) begin
-      sum_q <= sum;
+      addend_q <= addend;
     end
   end
 
-  // EX3 SHIFT AND CLAMP
-  // The sum is shifted and narrowed before acc_i arrives from the late bypass.
-  // A shifted sum outside 33 bits saturates whatever the accumulator holds, so
-  // it is clamped to 33 bits and the final add is only 34 bits wide.
-  logic signed [SumWidth-1:0] shifted;
-  logic shifted_fits;
-  logic [ClampWidth-1:0] clamped;
-  logic [TotalWidth-1:0] addend;
+  // EX3 ACCUMULATOR
+  // acc_i is the EX2 accumulator after the late bypass of mz_exu. It is
+  // loaded in every cycle, stalled or not, so that the add starts at a flop.
+  word_t acc_q;
 
-  assign shifted = sum_q >>> ex3_sh_q;
-  assign shifted_fits = (shifted[SumWidth-1:XlenWidth] == {(SumWidth - XlenWidth) {shifted[XlenWidth]}});
-  assign clamped = shifted_fits ? shifted[ClampWidth-1:0] : (shifted[SumWidth-1] ? ClampMin : ClampMax);
-  assign addend = ex3_saturate_q ? {clamped[ClampWidth-1], clamped} : TotalWidth'(shifted[XlenWidth-1:0]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+    end else begin
+      acc_q <= acc_i;
+    end
+  end
 
   // EX3 ACCUMULATE
   logic [TotalWidth-1:0] accumulator;
   logic [TotalWidth-1:0] total;
   logic total_overflow;
 
-  assign accumulator = ex3_three_reg_q ? '0 : {{(TotalWidth - XlenWidth) {acc_i[XlenWidth-1]}}, acc_i};
-  assign total = accumulator + addend;
+  assign accumulator = ex3_three_reg_q ? '0 : {{(TotalWidth - XlenWidth) {acc_q[XlenWidth-1]}}, acc_q};
+  assign total = accumulator + addend_q;
   assign total_overflow = (total[TotalWidth-1:XlenWidth-1] != '0) &&
       (total[TotalWidth-1:XlenWidth-1] != '1);
 
@@ -170,15 +181,15 @@ module mz_dmac #(
   logic inputs_known;
   logic acc_known;
   logic result_defined;
-  logic signed [SumWidth-1:0] sum_previous;
+  logic [TotalWidth-1:0] addend_previous;
 
   assign ex1_take = valid_i && advance_i;
   assign inputs_known = !$isunknown({form_i, three_reg_i, sh_i, x0_i, x1_i, t_i});
-  assign acc_known = ex3_three_reg_q || !$isunknown(acc_i);
+  assign acc_known = ex3_three_reg_q || !$isunknown(acc_q);
   assign result_defined = !$isunknown(result_o);
 
   always_ff @(posedge clk_i) begin
-    sum_previous <= sum_q;
+    addend_previous <= addend_q;
   end
 
   form_known :
@@ -195,14 +206,14 @@ module mz_dmac #(
   result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex3_valid_q && acc_known |-> result_defined);
 
-  sum_held_when_stalled :
+  addend_held_when_stalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex3_valid_q && !advance_i |=> ex3_valid_q && sum_q == sum_previous);
+      ex3_valid_q && !advance_i |=> ex3_valid_q && addend_q == addend_previous);
 
   sum_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex3_valid_q |-> sum_q <= (SumWidth'(1) <<< (SumWidth - 2)) &&
-      sum_q >= -(SumWidth'(1) <<< (SumWidth - 2)) + (SumWidth'(1) <<< HalfWidth));
+      ex2_valid_q |-> sum <= (SumWidth'(1) <<< (SumWidth - 2)) &&
+      sum >= -(SumWidth'(1) <<< (SumWidth - 2)) + (SumWidth'(1) <<< HalfWidth));
 `endif
 
 endmodule
