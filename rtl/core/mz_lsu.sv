@@ -127,8 +127,6 @@ module mz_lsu
 
   // EX1 ADDRESS AND CLASSIFICATION
   slot_t [NumMemSlots-1:0] ex1;
-  word_t [NumMemSlots-1:0] ex1_base;
-  word_t [NumMemSlots-1:0] ex1_offset;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
   logic  [NumMemSlots-1:0] ex1_aligned_load;
   logic  [NumMemSlots-1:0] ex1_load;
@@ -144,8 +142,6 @@ module mz_lsu
       .ag_offset_i   (ag_offset),
       .ag_index_i    (ag_index),
       .ex1_o         (ex1),
-      .addr_base_o   (ex1_base),
-      .addr_offset_o (ex1_offset),
       .dtcm_load_o   (ex1_dtcm_load),
       .aligned_load_o(ex1_aligned_load),
       .load_o        (ex1_load)
@@ -266,8 +262,6 @@ module mz_lsu
       .hold_i            (hold_q),
       .op_i              (op_i),
       .ex1_i             (ex1),
-      .ex1_base_i        (ex1_base),
-      .ex1_offset_i      (ex1_offset),
       .ex1_dtcm_load_i   (ex1_dtcm_load),
       .ex1_aligned_load_i(ex1_aligned_load),
       .ex2_i             (ex2_q),
@@ -503,15 +497,22 @@ module mz_lsu
 
   // EX2 MPU CHECK
   // The compares read the registered EX2 address, because on the EX1 sum
-  // their load delayed the DTCM request. The active set switches only with a
-  // commit that flushes EX1, so a bundle sees in EX2 the set of its EX1 cycle.
+  // their load delayed the DTCM request. They also read a registered copy of
+  // the active set, so that no path runs from mpu_region_i to res_o. The set
+  // switches only with a commit that flushes EX1, so the copy is current
+  // whenever EX2 holds a bundle, and that bundle sees the set of its EX1 cycle.
+  mz_mpu_set_t            region_q;
   logic [NumMemSlots-1:0] mpu_allow;
+
+  always_ff @(posedge clk_i) begin
+    region_q <= mpu_region_i;
+  end
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_mpu
     mz_mpu_check #(
         .NumMpuRegions(MpuRegions)
     ) u_mpu_check (
-        .region_i(mpu_region_i),
+        .region_i(region_q),
         .addr_i  (ex2_q[s].addr),
         .user_i  (ex2_user_q),
         .access_i(ex2_q[s].store ? MpuWrite : MpuRead),
@@ -568,9 +569,9 @@ module mz_lsu
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
 
-  mpu_set_stable_in_ex2 :
+  mpu_copy_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ex2_q[0].valid || ex2_q[1].valid) |-> $stable(mpu_region_i));
+      (ex2_q[0].valid || ex2_q[1].valid) |-> region_q == mpu_region_i);
 `endif
 
 endmodule

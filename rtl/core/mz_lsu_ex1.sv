@@ -16,8 +16,6 @@ module mz_lsu_ex1
     input  word_t       [NumMemSlots-1:0] ag_offset_i,
     input  word_t       [NumMemSlots-1:0] ag_index_i,
     output slot_t       [NumMemSlots-1:0] ex1_o,
-    output word_t       [NumMemSlots-1:0] addr_base_o,
-    output word_t       [NumMemSlots-1:0] addr_offset_o,
     output logic        [NumMemSlots-1:0] dtcm_load_o,
     output logic        [NumMemSlots-1:0] aligned_load_o,
     output logic        [NumMemSlots-1:0] load_o
@@ -64,8 +62,6 @@ module mz_lsu_ex1
     assign addr_base = op_i[s].use_ag ? ag_base_i[s] : op_i[s].base;
     assign addr_offset = op_i[s].use_ag ? ag_offset_i[s] : op_i[s].offset;
     assign addr = addr_base + addr_offset;
-    assign addr_base_o[s] = addr_base;
-    assign addr_offset_o[s] = addr_offset;
     assign ex1_in_dtcm[s] = sum_in_dtcm(addr_base, addr_offset);
 
     assign target = addr_target(addr);
@@ -102,7 +98,7 @@ module mz_lsu_ex1
 
     // The load flags decode the two aligned windows without addr_target.
     // The DTCM window is tested on the operands, so the port valid never
-    // waits for the sum. The D-cache valid takes bit 31 from the port add.
+    // waits for the sum. The D-cache valid takes bit 31 of the port address.
     assign aligned_load_o[s] = op_i[s].valid && !op_i[s].store && !misaligned;
     assign ex1_dtcm_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && ex1_in_dtcm[s];
     assign ex1_dram_load[s] = op_i[s].valid && !op_i[s].store && !misaligned && addr[AddrWidth-1];

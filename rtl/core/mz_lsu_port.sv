@@ -19,8 +19,6 @@ module mz_lsu_port
     input  logic                            hold_i,
     input  mz_mem_op_t    [NumMemSlots-1:0] op_i,
     input  slot_t         [NumMemSlots-1:0] ex1_i,
-    input  word_t         [NumMemSlots-1:0] ex1_base_i,
-    input  word_t         [NumMemSlots-1:0] ex1_offset_i,
     input  logic          [NumMemSlots-1:0] ex1_dtcm_load_i,
     input  logic          [NumMemSlots-1:0] ex1_aligned_load_i,
     input  slot_t         [NumMemSlots-1:0] ex2_i,
@@ -54,14 +52,13 @@ module mz_lsu_port
   typedef logic [BankWidth-1:0] bank_t;
 
   // PORT ADDRESS
-  // Each port adds its own copy of the address, with the held EX2 address
-  // muxed onto the operands. The EX1 sum also loads the store-buffer lookups
-  // and the classification, and its buffer chains would set the port budget.
+  // The ports take the EX1 sum. A second add for the ports kept them off the
+  // buffer chains that the MPU compares put on the sum. The compares now
+  // read the EX2 address, and the shared sum gave the better port timing.
   addr_t [NumMemSlots-1:0] port_addr;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_addr
-    assign port_addr[s] = (hold_i ? ex2_i[s].addr : ex1_base_i[s]) +
-        (hold_i ? '0 : ex1_offset_i[s]);
+    assign port_addr[s] = hold_i ? ex2_i[s].addr : ex1_i[s].addr;
   end
 
   // PORT USE
@@ -74,7 +71,7 @@ module mz_lsu_port
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_req
     assign load_req[s] = hold_i ? ex2_issue_i[s] && !ex2_i[s].dram : ex1_dtcm_load_i[s];
-    assign load_addr[s] = hold_i ? ex2_i[s].addr : ex1_i[s].addr;
+    assign load_addr[s] = ex2_i[s].addr;  // read only while held
     assign port_claimed[s] = hold_i ? ex2_issue_i[s] : (op_i[s].valid && !op_i[s].store);
   end
 
@@ -152,7 +149,7 @@ module mz_lsu_port
 
   // DTCM REQUESTS
   // The port fields follow the early claim, so only the valid bit waits for
-  // the address classification. The load offset comes out of the port add
+  // the address classification. The load offset comes from the port address
   // and is muxed in last, after the drain choice.
   dtcm_req_t [NumMemSlots-1:0] early_req;
 
