@@ -166,6 +166,112 @@ the port add with the EX1 sum. The worst register-to-register slack is
 1,333.0 ps. The rows differ by about 60 ps for small changes of structure, so
 the margin is not robust.
 
+We then took the MPU compares off the EX1 sum. They now read the EX2 address
+register, and the fault is still decided in EX2, in the slot's cause of
+``res_o``. With the set read straight from ``mpu_region_i``, the worst path
+ran from that input through the compares to ``res_o``, so mz_lsu also
+registers the active set in every cycle (944 flops). The set only switches
+with a commit that flushes EX1, so the copy is current whenever EX2 holds a
+bundle, and an assertion checks this. The bank check of the drain choice now
+reads the EX2 addresses, which it uses only while EX2 is held, because a
+structural path from the EX1 sum through it to every DTCM request field set
+the slack of that run. Each row below is one run of ``make synth
+UNIT=mz_lsu``:
+
+===================================  ======  ==========  =====  ==========  ========  =======
+Run                                  Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
+===================================  ======  ==========  =====  ==========  ========  =======
+before                               37,494  4,571.5     2,706  26.7        0.0       0
+MPU check in EX2                     37,219  4,479.5     2,705  36.0        0.0       0
+and the set copy and bank check      37,909  4,789.9     3,649  31.5        0.0       0
+and an address per AG in mz_agu      39,816  5,037.9     3,649  157.4       0.0       0
+ports on the EX1 sum, no AG address  37,016  4,685.8     3,649  149.2       0.0       0
+the same, EX2 shift rewritten        39,679  4,983.9     3,649  251.5       0.0       0
+window decoded from the sum          38,716  4,905.0     3,649  46.3        0.0       0
+the same, EX2 shift rewritten        38,682  4,899.4     3,649  81.4        0.0       0
+===================================  ======  ==========  =====  ==========  ========  =======
+
+The worst paths of these runs are:
+
+===================================  =================================================
+Run                                  Worst path
+===================================  =================================================
+before                               ``op_i[1].ag`` to ``dtcm_req_o[1].offset`` bit 12
+MPU check in EX2                     ``mpu_region_i`` to the cause of ``res_o[0]``
+and the set copy and bank check      ``op_i[1].ag`` to ``dc_load_req_o[1].addr`` bit 31
+and an address per AG in mz_agu      ``op_i[1].ag`` to ``dtcm_req_o[1].be``
+ports on the EX1 sum, no AG address  ``op_i[0].ag`` to ``dtcm_req_o[0].valid``
+the same, EX2 shift rewritten        ``op_i[0].ag`` to ``dc_load_req_o[0].addr`` bit 31
+window decoded from the sum          ``op_i[1].ag`` to ``dtcm_req_o[1].valid``
+the same, EX2 shift rewritten        ``op_i[0].ag`` to ``dtcm_req_o[0].valid``
+===================================  =================================================
+
+The fifth row is the design. The sixth and eighth rows are the fifth and
+seventh with one logically equal change in the EX2 result path (the load data
+shift written with a concatenation in place of a product), made in a scratch
+copy to see how far the mapping moves. The AG address rows keep the port add
+for ``base + K`` and add ``AG.BASE + AG.INDEX`` of every AG in mz_agu, so that
+EX1 only picks the address. The design keeps neither and takes the port
+address from the EX1 sum. The window row decodes the DTCM window from the sum
+instead of the add operands.
+
+The MPU change gained about 100 ps on the DTCM and D-cache request paths (127
+ps and 123 ps in the second run). No variant reached the margin of 278 ps, and
+a change away from the path moves the design by 102 ps. Every remaining path
+below 278 ps starts at the AG number ``op_i[s].ag``. In mz_agu that number
+selects BASE, INDEX, STRIDE, LEN and the AGBREV bit, 129 bits per slot, and
+ABC, which maps without port delays, buffers it as a chain of ten or eleven
+buffers (about 450 ps) in the worst runs, with the request paths at its far
+end. The worst register-to-register slack of the design is 1,188.6 ps.
+
+mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
+34-bit accumulate add and the saturation to ``result_o``. ABC maps without
+the port delays, so it trades the speed of an in-to-out cone for area as long
+as the cone stays shorter than the unit's longest paths, which run from flop
+to flop. An explicit prefix adder for the EX3 add made no difference, and
+shifting and clamping the sum in EX2 alone made the EX3 add a 32-cell chain. In mz_exu the accumulator is the EX3
+register ``ex3_acc_q``, and the late bypass ends at that register in EX2, so
+``acc_i`` never arrived late in the design. That register now sits in
+mz_dmac, which loads ``acc_i`` in every cycle as mz_exu did, and the shift
+and clamp run in EX2 into a 34-bit addend register in place of the 49-bit
+sum. EX3 keeps only the add and the saturation, and the result latency stays
+three cycles. Each row below is one run of ``make synth UNIT=mz_dmac``:
+
+===================================  =====  ==========  =====  ==========  ========  =======
+Run                                  Cells  Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
+===================================  =====  ==========  =====  ==========  ========  =======
+before                               9,072  1,069.1     194    156.1       0.0       0
+prefix add in EX3                    8,898  1,048.8     194    148.8       0.0       0
+shift and clamp in EX2               8,571  1,017.9     172    -185.9      -5,334.6  32
+and the EX3 accumulator in mz_dmac   8,930  1,055.2     204    593.7       0.0       0
+===================================  =====  ==========  =====  ==========  ========  =======
+
+The last row is the design. Before the change the worst path ran from
+``acc_i[0]`` to ``result_o[20]`` (21 cells). It now runs from ``x0_i[21]`` to
+the partial product register ``x0_high_part_q`` (29 cells), and the EX3 path
+from ``acc_q`` to ``result_o`` meets by 691.4 ps. The EX2 path from the
+partial products through the sum, shift and clamp into ``addend_q`` meets by
+1,315.1 ps.
+
+``make synth UNIT=mz_exu`` gives the rows below for the RTL before and after
+the DMAC change:
+
+======  ======  ==========  =====  ==========  ========  =======  ====================
+Run     Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing  DMAC to wb_data_o (ps)
+======  ======  ==========  =====  ==========  ========  =======  ====================
+before  55,940  6,520.3     1,762  224.9       0.0       0        336.5
+after   55,858  6,496.3     1,718  271.1       0.0       0        679.4
+======  ======  ==========  =====  ==========  ========  =======  ====================
+
+The last column is the worst register-to-output path of the unit, which
+starts in the slot 0 DMAC in both runs (at ``ex3_sh_q`` before and at
+``acc_q`` after). The worst path of mz_exu is not in the DMAC. In both runs
+it runs from ``ex_op_i`` through the EX1 result logic and the operand bypass
+into an EX1 operand register (``branch_b`` before, 36 cells, and
+``ex1_operand_q`` after, 35 cells). The change did not touch that logic, so
+its 46 ps gain is the spread of the mapping, and it stays below the margin of
+278 ps.
+
 ``make synth UNIT=mz_debug`` gives 5,916 cells, 764.0 um2, 801 flops and
 618.6 ps of setup slack, from PADDR to PRDATA, with 2,123.3 ps of
 register-to-register slack. Its internal reset flop drives 798 flop resets.
@@ -309,6 +415,10 @@ The longest register-to-register path of a unit is the EX1 operand register
 of mz_exu into the first partial-product register of the slot 0 DMAC, at
 1739 ps and 34 cells.
 
+The mz_dmac and mz_lsu rows predate the changes of the EX2 MPU check and the
+DMAC EX2 shift given under Results. The acc_i path of mz_dmac now starts at
+a flop inside the unit.
+
 Findings
 --------
 
@@ -334,7 +444,8 @@ We found one failing path in the units and two thin margins in the top.
   D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
   margin, and after the two changes above the unit met with 27.0 ps. After
-  the split and the port add it meets with 26.7 ps.
+  the split and the port add it meets with 26.7 ps. With the MPU check in EX2
+  it meets with 149.2 ps, still short of the 278 ps margin (Results).
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.

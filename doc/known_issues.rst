@@ -176,16 +176,32 @@ Design:
 - The synchronized system reset gates data logic in mz_dtcm, and the internal
   debug reset leaves one flop and reaches about 800 flop resets in mz_debug.
   Both buffer trees are for the first layout to time.
-- mz_lsu meets 2.78 ns alone by 26.7 ps, and the margin depends on the buffer
-  chains that synthesis builds on the address sum bits that also feed the MPU
-  compares. The port add of mz_lsu_port is meant to keep the requests off
-  those chains, but ABC merges some of its bits with the EX1 sum, and small
-  changes of structure move the slack by about 60 ps. Placement must keep the
-  request connections close to the adder.
+- mz_lsu meets 2.78 ns alone by 149.2 ps (``make synth UNIT=mz_lsu``), short
+  of the 278 ps margin kept for placement. A logically equal edit in the EX2
+  result path gives 251.5 ps, so the figure moves by about 100 ps with the
+  mapping. Every path below 278 ps runs from the AG number ``op_i[s].ag`` to
+  a DTCM or D-cache request. The AG number selects 129 register bits per slot
+  in mz_agu, and ABC, which maps without the port delays, buffers it as a
+  chain of up to eleven buffers with the request paths at the far end. At the
+  top the AG number comes straight from the EX1 operation register, while the
+  path goes on into mz_tcm and mz_dcache, and the top has not been measured
+  since the change.
+- The LSU MPU check reads the EX2 address and a copy of the active set that
+  mz_lsu registers in every cycle. Its result joins the slot's cause in
+  ``res_o``, which the commit point reads in the same cycle, so the compares
+  now lie in front of the commit decision at the top. The top has not been
+  synthesized with this change. The copy is correct only because a set switch
+  flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
+  A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
+  revisit it.
+- mz_exu meets 2.78 ns alone by 271.1 ps (``make synth UNIT=mz_exu``), short of
+  the 278 ps margin, on the path from ``ex_op_i`` through the EX1 result logic
+  and the operand bypass into the EX1 operand registers. Before the DMAC change
+  the same path gave 224.9 ps. It has not been worked on.
 - The whole top meets 2.78 ns before layout by 35.8 ps (flat ``make synth``),
   but that run used the RTL before the splits of mz_fetch, mz_lsu and
   mz_icache and the interrupt source and RETI changes. Those were checked with
-  unit runs only (mz_fetch 98.6 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and
+  unit runs only (mz_fetch 98.6 ps, mz_lsu 149.2 ps, mz_icache 516.2 ps), and
   the top has not been synthesized again. A flat top run takes over three
   hours on this machine. A hierarchical flow must flatten mz_fetch, whose
   worst path crosses four of its modules (-776.5 ps when they are kept).

@@ -41,7 +41,8 @@ mz_dmac    valid_i       in     an operation enters EX1
            x0_i, x1_i    in     rp.even and rp.odd, or ra and rb
            t_i           in     rt or rc
            advance_i     in     EX1 moves to EX2 and EX2 to EX3 at the end of the cycle
-           acc_i         in     EX3 accumulator after the late bypass
+           acc_i         in     EX2 accumulator after the late bypass, registered
+                                    in the unit in every cycle
            result_o      out    EX3 result
 =========  ============  =====  =====================================================
 
@@ -122,21 +123,23 @@ four partial products fit in 32 bits and are registered at the end of EX1.
 
 EX2 adds the four at their weights into the 49-bit sum, again one carry-save
 tree and one carry-propagate adder. The sum lies between
--2\ :sup:`47` + 2\ :sup:`16` and 2\ :sup:`47` and is registered at the end of
-EX2.
+-2\ :sup:`47` + 2\ :sup:`16` and 2\ :sup:`47`. In the same cycle it is
+narrowed into a 34-bit addend, which is registered at the end of EX2:
 
-EX3 is arranged so that ``acc_i``, which comes from the late bypass, meets
-only the final adder and the saturation select:
-
-- The registered sum is shifted arithmetically by ``sh``. Because of the range
-  above, a shift of 48 or more gives 0 or -1.
+- The sum is shifted arithmetically by ``sh``. Because of the range above, a
+  shift of 48 or more gives 0 or -1.
 - For the saturating forms the shifted value is clamped to 33 bits
   (-2\ :sup:`32` to 2\ :sup:`32` - 1). A value outside that range saturates
   for every accumulator, and the clamped value gives the same saturated
   result.
-- The clamped value, or bits 31:0 of the shifted value for DMAC, is added to
-  the sign-extended accumulator in 34 bits. DMUL adds zero instead of
-  ``acc_i``.
+- DMAC takes bits 31:0 of the shifted value instead.
+
+EX3 holds only the accumulate add and the saturation select. The unit
+registers ``acc_i``, the EX2 accumulator after the late bypass of mz_exu, in
+every cycle, so both operands of the add come from flops:
+
+- The addend is added to the sign-extended accumulator in 34 bits. DMUL adds
+  zero instead of the accumulator.
 - DMACS and DMUL saturate when bits 33 to 31 of the total differ. DMAC takes
   bits 31:0.
 
@@ -161,10 +164,11 @@ mz_xshift  op_i to result_o (EX1)                          0.73 ns
 mz_mul32   b_i to partial product register (EX1)           1.47 ns
 mz_mul32   partial products to result_o (EX2)              1.40 ns
 mz_dmac    t_i to partial product register (EX1)           1.41 ns
-mz_dmac    partial products to sum register (EX2)          1.27 ns
-mz_dmac    sum register to result_o (EX3)                  1.37 ns
-mz_dmac    acc_i to result_o (EX3)                         1.07 ns
 =========  ==============================================  ===========
+
+The EX2 and EX3 rows of mz_dmac were measured before the shift and clamp moved
+into EX2 and are left out. The Implementation note gives the figures of
+``make synth UNIT=mz_dmac`` under the project constraints (section Results).
 
 Note that these arrivals are well below the rule of thumb of 1.1 ns for a
 32-bit add at this corner, because an unplaced netlist carries no wire load.

@@ -22,18 +22,18 @@ EX1
   and privilege, and a DTCM load is put on its core port in the same cycle, so the
   macro takes the address at the EX1/EX2 edge. The DTCM window is tested on the
   two operands beside the add, so the request valid does not wait for the sum.
-  The D-cache request and the DTCM load offset come from a second add in
-  mz_lsu_port, whose operands are the EX1 operands, or the EX2 address and zero
-  while EX2 is held. In the RTL that sum feeds only the ports.
+  The D-cache request and the DTCM load offset take the EX1 sum, or the EX2
+  address while EX2 is held.
   The load is also compared with the store buffer and with the stores of the
   bundle in EX2. Every reason to hold is known by the end of EX1 and goes into
   the ``ex2_hold_o`` flop.
 
 EX2
   The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
-  result is shifted and extended. ``res_o`` carries cause, address and data when
-  ``ex2_hold_o`` is low. The bundle commits at the end of EX2, and its stores then
-  enter the store buffer.
+  result is shifted and extended. The MPU checks the registered address against
+  a copy of the active set that mz_lsu registers in every cycle. ``res_o``
+  carries cause, address and data when ``ex2_hold_o`` is low. The bundle
+  commits at the end of EX2, and its stores then enter the store buffer.
 
 The result of a load narrower than 64 bits is in bits 31:0 of ``res_o.rdata`` with
 bits 63:32 zero.
@@ -62,10 +62,11 @@ in mz_lsu_pkg.
 Module            Contents
 ================  ==============================================================
 mz_lsu            EX2 state and hold, forwarding from the store buffer and the
-                  EX2 stores, D-cache replay wait, EX2 results
-mz_lsu_ex1        address add, DTCM window on the operands, MPU checks of both
-                  slots, target, cause, byte mask and shifted store data
-mz_lsu_port       port address add, port claims, drain choice, DTCM requests,
+                  EX2 stores, D-cache replay wait, MPU checks of both slots,
+                  EX2 results
+mz_lsu_ex1        address add, DTCM window on the operands, target, cause, byte
+                  mask and shifted store data
+mz_lsu_port       port address, port claims, drain choice, DTCM requests,
                   D-cache load and store requests, register probe and
                   register drain
 mz_agu            AG registers and the EX1 index update
@@ -375,18 +376,20 @@ grant and the bank select into the macro inputs is timed as a register path.
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
 ===================  ==========  =====================  ========================
-mz_lsu               37,494      1333 ps                26.7 ps (op_i to
-                                                        dtcm_req_o offset, port
-                                                        budgets on both ends)
+mz_lsu               37,016      1189 ps                149.2 ps (op_i AG
+                                                        number to dtcm_req_o
+                                                        valid, port budgets on
+                                                        both ends)
 mz_tcm (48 macros)   23,874      1862 ps                446 ps
 mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the MPU
-data checks, the drain choice from registered state, the DTCM window tested on
-the add operands, the split into three modules and the port add. The other
-rows were measured before those changes. The worst mz_lsu path is a
-port-to-port path, where both ends take 30 % of the period.
+The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the drain
+choice from registered state, the DTCM window tested on the add operands, the
+split into three modules and the MPU data checks in EX2 on a registered copy
+of the active set. The other rows were measured before those changes. The
+worst mz_lsu path is a port-to-port path, where both ends take 30 % of the
+period.
 
 Limits
 ------

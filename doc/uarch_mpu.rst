@@ -86,25 +86,27 @@ Otherwise the sequencer raises a switch request with the set number and waits.
 The command ends one cycle after the switch. A commit naming the set that is
 already active goes through the same steps.
 
-The bundle at the boundary is checked against the old set for fetch and data,
-because its checks were made in F1 and EX1 and registered. The one-cycle switch
-of ``active_q`` can therefore never split a bundle's checks between two sets.
+The bundle at the boundary is checked against the old set for fetch and data.
+Its fetch check was made in F1 and registered. Its data check is made in EX2
+against a copy of the set that the LSU registers in every cycle. Because the
+switch flushes EX1, EX2 holds no bundle in the cycle after a switch, so the
+copy equals ``region_o`` whenever EX2 holds one. The one-cycle switch of
+``active_q`` can therefore never split a bundle's checks between two sets.
 
 Checks in the pipeline
 ----------------------
 
 Each check compares the address with all 16 bases and limits at once, picks
 the highest match, and reads the permission bit of that region for the access
-type and privilege. Base, limit, permissions, STATUS.USER and the access type
-all come from flops, so only the address is late.
+type and privilege. Every input of a check comes from flops.
 
 =======  ================================================  ============================
 Check    Address                                           Result
 =======  ================================================  ============================
 fetch    F1 block address (a flop)                         registered into F2, marks all
                                                            four words of the block
-slot 1   EX1 address, after the base plus offset add or    registered into EX2 next to
-         the address generator                             the LSU cause
+slot 1   EX2 address register, with STATUS.USER of the     EX2 cause of the slot, under
+         bundle and the LSU's copy of the active set       every LSU cause
 slot 2   as slot 1                                         as slot 1
 =======  ================================================  ============================
 
@@ -118,7 +120,7 @@ cause. In F2 the order for one word is FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION,
 FETCH_BUS. The aligner then reports the first faulting word of the bundle as
 before.
 
-In the LSU the MPU result is a separate bit of the EX2 slot state, so the
+In the LSU the MPU result is kept apart from the slot's own cause, so the
 register probe still runs and a reserved register offset still traps as
 UNMAPPED. The slot's cause in EX2 is the LSU cause where there is one, and
 otherwise LOAD_MPU or STORE_MPU where the MPU refused the access. The commit
@@ -152,10 +154,11 @@ Timing
 ------
 
 The check is 16 magnitude compares of 27 bits on each side of the address,
-then a 16-way priority choice. The data checks follow the EX1 address add and
-end at the EX2 register, beside the DTCM request rather than in front of it.
-Each address bit then drives 32 compares in its slot, and the buffering of
-that load delays the sum. The LSU therefore tests the DTCM window on the add
-operands, so the DTCM request valid never waits for the loaded sum.
-The fetch check starts at a flop. Neither adds a cycle, so loads keep their
+then a 16-way priority choice. The data checks start at the EX2 address
+register and end at the slot's cause in ``res_o``, which the commit point
+reads in the same cycle. On the EX1 address sum the compares put 32 loads on
+every address bit, and the buffer chains of that net delayed the DTCM request
+in the same cycle. The LSU reads a registered copy of the active set, so no
+path runs from ``region_o`` through the compares to the commit point. The
+fetch check starts at a flop. Neither adds a cycle, so loads keep their
 latency of two and fetch keeps one bundle per cycle.
