@@ -496,11 +496,10 @@ module mz_lsu
   assign replay_wait_o = dc_replay_wait_i || store_wait_q;
 
   // EX2 MPU CHECK
-  // The compares read the registered EX2 address, because on the EX1 sum
-  // their load delayed the DTCM request. They also read a registered copy of
-  // the active set, so that no path runs from mpu_region_i to res_o. The set
-  // switches only with a commit that flushes EX1, so the copy is current
-  // whenever EX2 holds a bundle, and that bundle sees the set of its EX1 cycle.
+  // The compares read the EX2 address and a registered copy of the active
+  // set, which keeps their load off the EX1 sum and mpu_region_i off res_o.
+  // The copy is current whenever EX2 holds a bundle, because a set switch
+  // flushes EX1.
   mz_mpu_set_t            region_q;
   logic [NumMemSlots-1:0] mpu_allow;
 

@@ -52,9 +52,7 @@ module mz_lsu_port
   typedef logic [BankWidth-1:0] bank_t;
 
   // PORT ADDRESS
-  // The ports take the EX1 sum. A second add for the ports kept them off the
-  // buffer chains that the MPU compares put on the sum. The compares now
-  // read the EX2 address, and the shared sum gave the better port timing.
+  // The EX1 sum carries no MPU compares, so the ports share it
   addr_t [NumMemSlots-1:0] port_addr;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_addr
