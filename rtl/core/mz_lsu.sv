@@ -65,6 +65,7 @@ module mz_lsu
 
   logic                                    hold_q;
   slot_t    [NumMemSlots-1:0]              ex2_q;
+  logic                                    ex2_user_q;  // STATUS.USER of the EX2 bundle
   logic     [NumMemSlots-1:0]              read_q;  // DTCM data arrives this cycle
   logic     [NumMemSlots-1:0]              need_read_q;  // DTCM read still to be granted
   logic     [NumMemSlots-1:0]              drain_wait_q;  // partial overlap, waits for older stores
@@ -126,8 +127,6 @@ module mz_lsu
 
   // EX1 ADDRESS AND CLASSIFICATION
   slot_t [NumMemSlots-1:0] ex1;
-  word_t [NumMemSlots-1:0] ex1_base;
-  word_t [NumMemSlots-1:0] ex1_offset;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;
   logic  [NumMemSlots-1:0] ex1_aligned_load;
   logic  [NumMemSlots-1:0] ex1_load;
@@ -139,13 +138,10 @@ module mz_lsu
       .rst_ni        (rst_ni),
       .op_i          (op_i),
       .user_i        (user_i),
-      .mpu_region_i  (mpu_region_i),
       .ag_base_i     (ag_base),
       .ag_offset_i   (ag_offset),
       .ag_index_i    (ag_index),
       .ex1_o         (ex1),
-      .addr_base_o   (ex1_base),
-      .addr_offset_o (ex1_offset),
       .dtcm_load_o   (ex1_dtcm_load),
       .aligned_load_o(ex1_aligned_load),
       .load_o        (ex1_load)
@@ -266,8 +262,6 @@ module mz_lsu
       .hold_i            (hold_q),
       .op_i              (op_i),
       .ex1_i             (ex1),
-      .ex1_base_i        (ex1_base),
-      .ex1_offset_i      (ex1_offset),
       .ex1_dtcm_load_i   (ex1_dtcm_load),
       .ex1_aligned_load_i(ex1_aligned_load),
       .ex2_i             (ex2_q),
@@ -469,6 +463,14 @@ module mz_lsu
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_user_q <= 1'b0;
+    end else if (!hold_q && !flush_i) begin
+      ex2_user_q <= user_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     data_q <= data_d;
   end
@@ -493,6 +495,30 @@ module mz_lsu
 
   assign replay_wait_o = dc_replay_wait_i || store_wait_q;
 
+  // EX2 MPU CHECK
+  // The compares read the EX2 address and a registered copy of the active
+  // set, which keeps their load off the EX1 sum and mpu_region_i off res_o.
+  // The copy is current whenever EX2 holds a bundle, because a set switch
+  // flushes EX1.
+  mz_mpu_set_t            region_q;
+  logic [NumMemSlots-1:0] mpu_allow;
+
+  always_ff @(posedge clk_i) begin
+    region_q <= mpu_region_i;
+  end
+
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_mpu
+    mz_mpu_check #(
+        .NumMpuRegions(MpuRegions)
+    ) u_mpu_check (
+        .region_i(region_q),
+        .addr_i  (ex2_q[s].addr),
+        .user_i  (ex2_user_q),
+        .access_i(ex2_q[s].store ? MpuWrite : MpuRead),
+        .allow_o (mpu_allow[s])
+    );
+  end
+
   // EX2 RESULTS
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_result
     dword_t row_data;
@@ -506,7 +532,7 @@ module mz_lsu
         res_o[s].cause = CauseNone;
       end else if (ex2_q[s].cause != CauseNone) begin
         res_o[s].cause = ex2_q[s].cause;
-      end else if (ex2_q[s].mpu_fault) begin
+      end else if (!mpu_allow[s]) begin
         res_o[s].cause = ex2_q[s].store ? CauseStoreMpu : CauseLoadMpu;
       end else if (dram_err_q[s] || dc_err[s]) begin
         res_o[s].cause = CauseLoadBus;
@@ -514,7 +540,7 @@ module mz_lsu
         res_o[s].cause = CauseNone;
       end
       res_o[s].replay = ex2_q[s].valid && (ex2_q[s].replay || dc_miss[s]) &&
-          !(dram_err_q[s] || dc_err[s]) && ex2_q[s].cause == CauseNone && !ex2_q[s].mpu_fault;
+          !(dram_err_q[s] || dc_err[s]) && ex2_q[s].cause == CauseNone && mpu_allow[s];
       res_o[s].addr = ex2_q[s].addr;
       unique case (ex2_q[s].size)
         Size8:   res_o[s].rdata = {32'd0, {24{ex2_q[s].sign && shifted[7]}}, shifted[7:0]};
@@ -541,6 +567,10 @@ module mz_lsu
 
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
+
+  mpu_copy_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ex2_q[0].valid || ex2_q[1].valid) |-> region_q == mpu_region_i);
 `endif
 
 endmodule
