@@ -1,7 +1,7 @@
 // Random stimulus for every formal harness under Verilator.
 module mz_formal_tb;
 
-  localparam int unsigned NumHarnesses = 5;
+  localparam int unsigned NumHarnesses = 6;
   localparam int unsigned StimulusWidth = 352;
   localparam int unsigned NumWords = StimulusWidth / 32;
   localparam int unsigned NumCycles = 40000;
@@ -11,7 +11,8 @@ module mz_formal_tb;
       "store_buffer",
       "axi_arb",
       "irq_arb",
-      "sys_arb"
+      "sys_arb",
+      "irq"
   };
 
   logic                                              clk;
@@ -57,6 +58,13 @@ module mz_formal_tb;
       .rst_ni    (rst_n),
       .stimulus_i(stimulus[4][63:0]),
       .checked_o (checked[4])
+  );
+
+  mz_irq_formal u_irq (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[5][143:0]),
+      .checked_o (checked[5])
   );
 
   initial clk = 1'b0;
