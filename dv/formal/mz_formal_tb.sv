@@ -1,8 +1,8 @@
 // Random stimulus for every formal harness under Verilator.
 module mz_formal_tb;
 
-  localparam int unsigned NumHarnesses = 6;
-  localparam int unsigned StimulusWidth = 352;
+  localparam int unsigned NumHarnesses = 7;
+  localparam int unsigned StimulusWidth = 384;
   localparam int unsigned NumWords = StimulusWidth / 32;
   localparam int unsigned NumCycles = 40000;
   localparam int unsigned ResetPeriod = 10000;
@@ -12,7 +12,8 @@ module mz_formal_tb;
       "axi_arb",
       "irq_arb",
       "sys_arb",
-      "irq"
+      "irq",
+      "dcache_mshr"
   };
 
   logic                                              clk;
@@ -65,6 +66,13 @@ module mz_formal_tb;
       .rst_ni    (rst_n),
       .stimulus_i(stimulus[5][143:0]),
       .checked_o (checked[5])
+  );
+
+  mz_dcache_mshr_formal u_dcache_mshr (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[6][383:0]),
+      .checked_o (checked[6])
   );
 
   initial clk = 1'b0;
