@@ -1,7 +1,7 @@
 // Random stimulus for every formal harness under Verilator.
 module mz_formal_tb;
 
-  localparam int unsigned NumHarnesses = 7;
+  localparam int unsigned NumHarnesses = 8;
   localparam int unsigned StimulusWidth = 384;
   localparam int unsigned NumWords = StimulusWidth / 32;
   localparam int unsigned NumCycles = 40000;
@@ -13,7 +13,8 @@ module mz_formal_tb;
       "irq_arb",
       "sys_arb",
       "irq",
-      "dcache_mshr"
+      "dcache_mshr",
+      "lsu_drain"
   };
 
   logic                                              clk;
@@ -73,6 +74,13 @@ module mz_formal_tb;
       .rst_ni    (rst_n),
       .stimulus_i(stimulus[6][383:0]),
       .checked_o (checked[6])
+  );
+
+  mz_lsu_drain_formal u_lsu_drain (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[7][191:0]),
+      .checked_o (checked[7])
   );
 
   initial clk = 1'b0;
