@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = ROOT / "dv" / "formal"
 TESTBENCH = FORMAL_DIR / "mz_formal_tb.sv"
+KNOWN = ROOT / "dv" / "tests" / "known_fail.txt"
 PROVE_TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc"]
 SIM_TOOLS = ["verilator"]
 HARNESS_TIMEOUT = 600
@@ -35,6 +36,18 @@ def harnesses(selected):
     if not names:
         raise FormalError("no harness found under dv/formal")
     return names
+
+
+def read_known():
+    """Known failing properties, listed as formal:<harness>.<property> followed by the reason."""
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            name, _, reason = line.partition(" ")
+            if name.startswith("formal:"):
+                known[name[len("formal:"):]] = reason.strip()
+    return known
 
 
 def require_tools(tools):
@@ -76,6 +89,22 @@ def task_settings(workdir):
     return mode, depth
 
 
+def removed_labels(sections, task, labels):
+    """Properties a task leaves to another task with `chformal -remove`."""
+    removed = set()
+    for line in sections.get("script", []):
+        prefix, colon, command = line.partition(":")
+        if colon and re.fullmatch(r"[\w ]+", prefix) and not command.startswith(":"):
+            if task not in prefix.split():
+                continue
+        else:
+            command = line
+        words = command.split()
+        if words[:1] == ["chformal"] and "-remove" in words:
+            removed |= {word.split("/")[-1] for word in words if word.split("/")[-1] in labels}
+    return removed
+
+
 def elapsed_seconds(workdir):
     log = (workdir / "logfile.txt").read_text()
     match = re.search(r"summary: Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
@@ -90,7 +119,7 @@ def failing_step(workdir, label):
     return match.group(1) if match else None
 
 
-def prove(name, build):
+def prove(name, build, known):
     harness_dir = FORMAL_DIR / name
     sby_file = harness_dir / f"{name}.sby"
     sections = read_sby(sby_file)
@@ -136,8 +165,10 @@ def prove(name, build):
     if not labels:
         raise FormalError(f"{harness} has no labelled immediate assertion")
 
+    checked = set()
     lines = []
     failed = 0
+    listed = 0
     for task_line in tasks:
         task = task_line.split()[0]
         workdir = Path(f"{prefix}_{task}")
@@ -148,26 +179,41 @@ def prove(name, build):
         seconds = elapsed_seconds(workdir)
         passed_task = (workdir / "PASS").exists()
         task_failed = 0
+        task_listed = 0
         task_rows = {row["name"].split(".")[-1]: row for row in rows
                      if row["task_name"] == task and row["kind"] == "ASSERT"}
-        for label in labels:
+        task_labels = [label for label in labels if label not in removed_labels(sections, task, labels)]
+        checked.update(task_labels)
+        for label in task_labels:
             row = task_rows.get(label)
             verdict = row["status"] if row else "UNKNOWN"
-            failed += verdict != "PASS"
-            task_failed += verdict != "PASS"
+            reason = known.get(f"{name}.{label}")
             detail = ""
             if verdict == "FAIL":
                 step = row["depth"] or failing_step(workdir, label)
                 detail = f", trace depth {step}" if step else ""
+            # Only a counterexample counts as the listed failure, never an undecided property
+            if verdict == "FAIL" and reason is not None:
+                listed += 1
+                task_listed += 1
+                detail += f", known issue: {reason}"
+            elif verdict != "PASS":
+                failed += 1
+                task_failed += 1
+            elif reason is not None:
+                detail += ", passes, but is listed as a known issue"
             lines.append(f"formal: {name} {task} {label}: {verdict} ({kind}, task {seconds} s{detail})")
-        if not passed_task and task_failed == 0:
+        if not passed_task and task_failed + task_listed == 0:
             raise FormalError(f"{name} {task}: sby reports no pass although every property did, see {log_path}")
-    if result.returncode != 0 and failed == 0:
+    unchecked = sorted(set(labels) - checked)
+    if unchecked:
+        raise FormalError(f"{name}: no task checks {', '.join(unchecked)}")
+    if result.returncode != 0 and failed + listed == 0:
         raise FormalError(f"{name}: sby exited with {result.returncode}, see {log_path}")
     for line in lines:
         print(line, flush=True)
     print(f"formal: {name} took {wall:.0f} s", flush=True)
-    return len(lines), failed
+    return len(lines), failed, listed
 
 
 def harness_file(name, sections):
@@ -241,13 +287,18 @@ def main():
         names = harnesses(args.harness)
         if args.action == "prove":
             require_tools(PROVE_TOOLS)
+            known = read_known()
             total = 0
             failed = 0
+            listed = 0
             for name in names:
-                count, bad = prove(name, build)
+                count, bad, known_bad = prove(name, build, known)
                 total += count
                 failed += bad
-            print(f"formal: {total - failed} of {total} properties hold", flush=True)
+                listed += known_bad
+            print(f"formal: {total - failed - listed} of {total} properties hold", flush=True)
+            if listed:
+                print(f"formal: {listed} listed known issues failed as listed", flush=True)
             return 1 if failed else 0
         require_tools(SIM_TOOLS)
         passed = simulate(names, build, args.seed)

@@ -3,9 +3,12 @@ module mz_dcache_mshr_formal
   import mz_pkg::*;
 #(
     parameter int unsigned CacheBytes = 16384,
+    parameter int unsigned Mshrs = 4,
     parameter int unsigned LineBits = 4,  // a set bit and the low tag bits, the rest are zero
     parameter int unsigned ByteBits = 8,  // data bits driven per byte, the rest are zero
-    parameter int unsigned FreeBound = 64,
+    parameter int unsigned FreeBound = 48,
+    parameter bit StoresOnly = 1'b0,  // store misses only, no errors, walks or stalls
+    parameter bit FixedWatch = 1'b0,  // watch byte 5 of row 2 of one line only
     parameter int unsigned StimulusWidth = 384
 ) (
     input  logic                     clk_i,
@@ -18,6 +21,7 @@ module mz_dcache_mshr_formal
     mz_cfg_t cfg;
     cfg = MzDefaultCfg;
     cfg.dcache_bytes = CacheBytes;
+    cfg.dcache_mshrs = Mshrs;
     return cfg;
   endfunction
 
@@ -137,7 +141,7 @@ module mz_dcache_mshr_formal
     for (int s = 0; s < NumMemSlots; s++) begin
       logic [LoadBits-1:0] bits;
       bits = stimulus_i[LoadBit+s*LoadBits+:LoadBits];
-      lookup[s] = bits[0] && !engine_used_q;
+      lookup[s] = bits[0] && !engine_used_q && !StoresOnly;
       lookup_hit[s] = bits[1];
       lookup_addr[s] = {line_of(bits[2+:LineBits]), bits[2+LineBits+:RowWidth], ByteWidth'(0)};
     end
@@ -153,16 +157,16 @@ module mz_dcache_mshr_formal
       set_lru[r]   = stimulus_i[SetBit+r*(NumWays+1)+NumWays];
     end
 
-    walk_busy  = stimulus_i[WalkBit];
+    walk_busy  = stimulus_i[WalkBit] && !StoresOnly;
     walk_all   = stimulus_i[WalkBit+1];
     walk_first = line_of(stimulus_i[WalkBit+2+:LineBits]);
     walk_last  = line_of(stimulus_i[WalkBit+2+LineBits+:LineBits]);
 
-    line_busy = stimulus_i[MiscBit+:NumMshrs];
+    line_busy = StoresOnly ? '0 : stimulus_i[MiscBit+:NumMshrs];
     flush     = stimulus_i[MiscBit+4];
     replay    = stimulus_i[MiscBit+5];
     commit    = stimulus_i[MiscBit+6];
-    ar_ready  = stimulus_i[MiscBit+7];
+    ar_ready  = stimulus_i[MiscBit+7] || StoresOnly;
   end
 
   // INSTALL ENGINE
@@ -176,9 +180,10 @@ module mz_dcache_mshr_formal
   logic       installing_q;
   logic [3:0] engine_left_q;  // cycles of the running job from this one on
 
-  assign stall = stimulus_i[MiscBit+8] && !stall_q;
+  assign stall = stimulus_i[MiscBit+8] && !stall_q && !StoresOnly;
   assign install_start = engine_left_q == '0 && ready && !stall;
-  assign walk_job = engine_left_q == '0 && !ready && !stall && stimulus_i[MiscBit+9];
+  assign walk_job = engine_left_q == '0 && !ready && !stall && stimulus_i[MiscBit+9] &&
+      !StoresOnly;
   assign install_done = installing_q && engine_left_q == 4'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,7 +197,8 @@ module mz_dcache_mshr_formal
       stall_q <= stall;
       engine_used_q <= engine_left_q != '0 || install_start || walk_job;
       if (install_start) begin
-        engine_left_q <= stimulus_i[MiscBit+10] ? 4'(DirtyCycles - 1) : 4'(CleanCycles - 1);
+        engine_left_q <= (stimulus_i[MiscBit+10] && !StoresOnly) ? 4'(DirtyCycles - 1) :
+            4'(CleanCycles - 1);
         installing_q  <= 1'b1;
         install_idx_q <= ready_idx;
       end else if (walk_job) begin
@@ -228,7 +234,7 @@ module mz_dcache_mshr_formal
     r_valid   = stimulus_i[RBit] && open_q[r_idx];
     r.id      = FillIdBase + AxiMstIdWidth'(r_idx);
     r.last    = sent_q[r_idx] == (RowWidth + 1)'(RowsPerLine - 1);
-    r.resp    = (stimulus_i[RBit+1] && stimulus_i[RBit+2] && stimulus_i[RBit+3]) ?
+    r.resp    = (stimulus_i[RBit+1] && stimulus_i[RBit+2] && stimulus_i[RBit+3] && !StoresOnly) ?
         AxiRespSlverr : AxiRespOkay;
     r.data    = block_of(stimulus_i[RDataBit+:BlockBytes*ByteBits]);
   end
@@ -320,6 +326,7 @@ module mz_dcache_mshr_formal
   logic  [NumMshrs-1:0] held;
   logic  [NumMshrs-1:0] active;
   logic  [NumMshrs-1:0] done_fill;
+  logic  [NumMshrs-1:0] waiting;
   line_t [NumMshrs-1:0] held_line;
   logic                 owners_distinct;
 
@@ -330,6 +337,7 @@ module mz_dcache_mshr_formal
     assign held[m] = state != StateFree;
     assign active[m] = state inside {StateIssue, StateFill, StateReady, StateInstall};
     assign done_fill[m] = state inside {StateReady, StateInstall};
+    assign waiting[m] = state == StateReady;
     assign held_line[m] = u_mshr.mshr_q[m].line;
   end
 
@@ -372,7 +380,7 @@ module mz_dcache_mshr_formal
   logic  candidate_taken;
 
   always_comb begin
-    candidate_line = line_of(stimulus_i[WatchBit+1+:LineBits]);
+    candidate_line = line_of(FixedWatch ? LineBits'(5) : stimulus_i[WatchBit+1+:LineBits]);
     candidate_taken = store_gnt && store_line == candidate_line;
     for (int m = 0; m < NumMshrs; m++) begin
       if (held[m] && held_line[m] == candidate_line) begin
@@ -418,8 +426,9 @@ module mz_dcache_mshr_formal
         watch_q      <= 1'b1;
         seen_q       <= 1'b0;
         watch_line_q <= candidate_line;
-        watch_row_q  <= stimulus_i[WatchBit+1+LineBits+:RowWidth];
-        watch_byte_q <= stimulus_i[WatchBit+1+LineBits+RowWidth+:ByteWidth];
+        watch_row_q  <= FixedWatch ? row_t'(2) : stimulus_i[WatchBit+1+LineBits+:RowWidth];
+        watch_byte_q <= FixedWatch ? ByteWidth'(5) :
+            stimulus_i[WatchBit+1+LineBits+RowWidth+:ByteWidth];
         beat_in_q    <= 1'b0;
         stored_q     <= 1'b0;
         failed_q     <= 1'b0;
@@ -483,6 +492,32 @@ module mz_dcache_mshr_formal
     end
   end
 
+  // Installs of other MSHRs while each waits, which a fair choice keeps
+  // below the number of MSHRs
+  logic [NumMshrs-1:0][1:0] passed_q;
+  logic [NumMshrs-1:0]      passed_again;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMshrs; m++) begin
+        if (!waiting[m]) begin
+          passed_q[m] <= '0;
+        end else if (install_start && ready_idx != mshr_idx_t'(m) && passed_q[m] != '1) begin
+          passed_q[m] <= passed_q[m] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMshrs; m++) begin
+      passed_again[m] = waiting[m] && passed_q[m] == 2'(NumMshrs - 1) && install_start &&
+          ready_idx != mshr_idx_t'(m);
+    end
+  end
+
   always_comb begin
     wait_ok = 1'b1;
     for (int m = 0; m < NumMshrs; m++) begin
@@ -513,6 +548,7 @@ module mz_dcache_mshr_formal
       beat_in_buffer : assert (buffer_ok);
       beat_forwarded : assert (&forward_ok);
       free_bound : assert (wait_ok);
+      install_turn : assert (!(|passed_again));
     end
   end
 `else
@@ -530,6 +566,9 @@ module mz_dcache_mshr_formal
 
   free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok);
+
+  install_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|passed_again));
 `endif
 
 endmodule
