@@ -3,7 +3,6 @@ module mz_dcache_mshr_formal
   import mz_pkg::*;
 #(
     parameter int unsigned CacheBytes = 16384,
-    parameter int unsigned Mshrs = 4,
     parameter int unsigned LineBits = 4,  // a set bit and the low tag bits, the rest are zero
     parameter int unsigned ByteBits = 8,  // data bits driven per byte, the rest are zero
     parameter int unsigned FreeBound = 48,
@@ -21,7 +20,6 @@ module mz_dcache_mshr_formal
     mz_cfg_t cfg;
     cfg = MzDefaultCfg;
     cfg.dcache_bytes = CacheBytes;
-    cfg.dcache_mshrs = Mshrs;
     return cfg;
   endfunction
 
@@ -85,57 +83,57 @@ module mz_dcache_mshr_formal
   endfunction
 
   // PORTS OF THE BLOCK
-  logic          [  NumMemSlots-1:0]                lookup;
-  logic          [  NumMemSlots-1:0]                lookup_hit;
-  addr_t         [  NumMemSlots-1:0]                lookup_addr;
-  logic          [  NumMemSlots-1:0]                lookup_err;
-  logic          [  NumMemSlots-1:0]                lookup_fwd;
-  block_t        [  NumMemSlots-1:0]                lookup_row;
-  logic                                             store;
-  line_t                                            store_line;
-  row_t                                             store_row;
-  block_t                                           store_data;
-  block_mask_t                                      store_mask;
-  logic                                             store_gnt;
-  logic          [    NumAllocs-1:0][NumWays-1:0]   set_valid;
-  logic          [    NumAllocs-1:0]                set_lru;
-  logic                                             walk_busy;
-  logic                                             walk_all;
-  line_t                                            walk_first;
-  line_t                                            walk_last;
-  logic                                             walk_clear;
-  logic                                             ready;
-  mshr_idx_t                                        ready_idx;
-  logic          [     SetWidth-1:0]                ready_set;
-  logic                                             ready_way;
-  logic                                             install_start;
-  logic                                             install_done;
-  mshr_idx_t                                        install_idx_q;
-  line_t                                            install_line;
-  logic                                             install_has_store;
-  mshr_idx_t                                        read_idx;
-  row_t                                             read_row;
-  block_t                                           read_data;
-  line_t         [     NumMshrs-1:0]                lines;
-  logic          [     NumMshrs-1:0]                line_busy;
-  logic                                             flush;
-  logic                                             replay;
-  logic                                             commit;
-  logic                                             replay_wait;
-  logic                                             busy;
-  logic                                             fill_err;
-  line_t                                            fill_err_line;
-  mz_axi128_ax_t                                    ar;
-  logic                                             ar_valid;
-  logic                                             ar_ready;
-  mz_axi128_r_t                                     r;
-  logic                                             r_valid;
+  logic          [NumMemSlots-1:0]              lookup;
+  logic          [NumMemSlots-1:0]              lookup_hit;
+  addr_t         [NumMemSlots-1:0]              lookup_addr;
+  logic          [NumMemSlots-1:0]              lookup_err;
+  logic          [NumMemSlots-1:0]              lookup_fwd;
+  block_t        [NumMemSlots-1:0]              lookup_row;
+  logic                                         store;
+  line_t                                        store_line;
+  row_t                                         store_row;
+  block_t                                       store_data;
+  block_mask_t                                  store_mask;
+  logic                                         store_gnt;
+  logic          [  NumAllocs-1:0][NumWays-1:0] set_valid;
+  logic          [  NumAllocs-1:0]              set_lru;
+  logic                                         walk_busy;
+  logic                                         walk_all;
+  line_t                                        walk_first;
+  line_t                                        walk_last;
+  logic                                         walk_clear;
+  logic                                         ready;
+  mshr_idx_t                                    ready_idx;
+  logic          [   SetWidth-1:0]              ready_set;
+  logic                                         ready_way;
+  logic                                         install_start;
+  logic                                         install_done;
+  mshr_idx_t                                    install_idx_q;
+  line_t                                        install_line;
+  logic                                         install_has_store;
+  mshr_idx_t                                    read_idx;
+  row_t                                         read_row;
+  block_t                                       read_data;
+  line_t         [   NumMshrs-1:0]              lines;
+  logic          [   NumMshrs-1:0]              line_busy;
+  logic                                         flush;
+  logic                                         replay;
+  logic                                         commit;
+  logic                                         replay_wait;
+  logic                                         busy;
+  logic                                         fill_err;
+  line_t                                        fill_err_line;
+  mz_axi128_ax_t                                ar;
+  logic                                         ar_valid;
+  logic                                         ar_ready;
+  mz_axi128_r_t                                 r;
+  logic                                         r_valid;
 
   // PIPELINE, STORE PORT AND WALK
   // Loads reach EX2 only when the install engine left their grant cycle
   // free. Tag hits, victim ways, walk ranges and write-back conflicts are
   // free, as they come from the tag array and the write-back buffer.
-  logic engine_used_q;
+  logic                                         engine_used_q;
 
   always_comb begin
     for (int s = 0; s < NumMemSlots; s++) begin
@@ -162,11 +160,11 @@ module mz_dcache_mshr_formal
     walk_first = line_of(stimulus_i[WalkBit+2+:LineBits]);
     walk_last  = line_of(stimulus_i[WalkBit+2+LineBits+:LineBits]);
 
-    line_busy = StoresOnly ? '0 : stimulus_i[MiscBit+:NumMshrs];
-    flush     = stimulus_i[MiscBit+4];
-    replay    = stimulus_i[MiscBit+5];
-    commit    = stimulus_i[MiscBit+6];
-    ar_ready  = stimulus_i[MiscBit+7] || StoresOnly;
+    line_busy  = StoresOnly ? '0 : stimulus_i[MiscBit+:NumMshrs];
+    flush      = stimulus_i[MiscBit+4];
+    replay     = stimulus_i[MiscBit+5];
+    commit     = stimulus_i[MiscBit+6];
+    ar_ready   = stimulus_i[MiscBit+7] || StoresOnly;
   end
 
   // INSTALL ENGINE
@@ -182,8 +180,7 @@ module mz_dcache_mshr_formal
 
   assign stall = stimulus_i[MiscBit+8] && !stall_q && !StoresOnly;
   assign install_start = engine_left_q == '0 && ready && !stall;
-  assign walk_job = engine_left_q == '0 && !ready && !stall && stimulus_i[MiscBit+9] &&
-      !StoresOnly;
+  assign walk_job = engine_left_q == '0 && !ready && !stall && stimulus_i[MiscBit+9] && !StoresOnly;
   assign install_done = installing_q && engine_left_q == 4'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +196,7 @@ module mz_dcache_mshr_formal
       if (install_start) begin
         engine_left_q <= (stimulus_i[MiscBit+10] && !StoresOnly) ? 4'(DirtyCycles - 1) :
             4'(CleanCycles - 1);
-        installing_q  <= 1'b1;
+        installing_q <= 1'b1;
         install_idx_q <= ready_idx;
       end else if (walk_job) begin
         engine_left_q <= 4'(RowsPerLine - 1);
@@ -215,14 +212,14 @@ module mz_dcache_mshr_formal
   // AXI SLAVE
   // One read per ID is open at a time. Beats of open reads come in any
   // interleaving, four per read with LAST on the fourth, and a beat may fail.
-  logic      [NumMshrs-1:0]               open_q;
-  logic      [NumMshrs-1:0][RowWidth:0]   sent_q;
-  row_t      [NumMshrs-1:0]               first_row_q;
-  line_t     [NumMshrs-1:0]               open_line_q;
-  logic                                   ar_fire;
-  mshr_idx_t                              ar_idx;
-  mshr_idx_t                              r_idx;
-  row_t                                   r_row;
+  logic      [NumMshrs-1:0]             open_q;
+  logic      [NumMshrs-1:0][RowWidth:0] sent_q;
+  row_t      [NumMshrs-1:0]             first_row_q;
+  line_t     [NumMshrs-1:0]             open_line_q;
+  logic                                 ar_fire;
+  mshr_idx_t                            ar_idx;
+  mshr_idx_t                            r_idx;
+  row_t                                 r_row;
 
   assign ar_fire = ar_valid && ar_ready;
   assign ar_idx  = mshr_idx_t'(ar.id - FillIdBase);
@@ -230,13 +227,13 @@ module mz_dcache_mshr_formal
   assign r_row   = first_row_q[r_idx] + sent_q[r_idx][RowWidth-1:0];
 
   always_comb begin
-    r         = '0;
-    r_valid   = stimulus_i[RBit] && open_q[r_idx];
-    r.id      = FillIdBase + AxiMstIdWidth'(r_idx);
-    r.last    = sent_q[r_idx] == (RowWidth + 1)'(RowsPerLine - 1);
-    r.resp    = (stimulus_i[RBit+1] && stimulus_i[RBit+2] && stimulus_i[RBit+3] && !StoresOnly) ?
+    r = '0;
+    r_valid = stimulus_i[RBit] && open_q[r_idx];
+    r.id = FillIdBase + AxiMstIdWidth'(r_idx);
+    r.last = sent_q[r_idx] == (RowWidth + 1)'(RowsPerLine - 1);
+    r.resp = (stimulus_i[RBit+1] && stimulus_i[RBit+2] && stimulus_i[RBit+3] && !StoresOnly) ?
         AxiRespSlverr : AxiRespOkay;
-    r.data    = block_of(stimulus_i[RDataBit+:BlockBytes*ByteBits]);
+    r.data = block_of(stimulus_i[RDataBit+:BlockBytes*ByteBits]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,30 +354,30 @@ module mz_dcache_mshr_formal
   // line. The byte must read as the latest store to it, or else as the fill
   // beat of its row once that beat is in, both from the line buffer and
   // forwarded to a lookup.
-  logic                    watch_q;
-  logic                    seen_q;
-  line_t                   watch_line_q;
-  row_t                    watch_row_q;
-  logic    [ByteWidth-1:0] watch_byte_q;
-  logic                    holder_valid;
-  mshr_idx_t               holder;
-  logic                    beat_in_q;
-  logic                    stored_q;
-  logic                    failed_q;
-  logic    [          7:0] beat_byte_q;
-  logic    [          7:0] store_byte_q;
-  logic                    watched_beat;
-  logic                    watched_store;
-  logic    [          7:0] expected_byte;
-  logic                    buffer_ok;
-  logic    [NumMemSlots-1:0] forward_ok;
+  logic                        watch_q;
+  logic                        seen_q;
+  line_t                       watch_line_q;
+  row_t                        watch_row_q;
+  logic      [  ByteWidth-1:0] watch_byte_q;
+  logic                        holder_valid;
+  mshr_idx_t                   holder;
+  logic                        beat_in_q;
+  logic                        stored_q;
+  logic                        failed_q;
+  logic      [            7:0] beat_byte_q;
+  logic      [            7:0] store_byte_q;
+  logic                        watched_beat;
+  logic                        watched_store;
+  logic      [            7:0] expected_byte;
+  logic                        buffer_ok;
+  logic      [NumMemSlots-1:0] forward_ok;
 
   // A watch starts only on a line that no MSHR holds and no store takes
-  line_t candidate_line;
-  logic  candidate_taken;
+  line_t                       candidate_line;
+  logic                        candidate_taken;
 
   always_comb begin
-    candidate_line = line_of(FixedWatch ? LineBits'(5) : stimulus_i[WatchBit+1+:LineBits]);
+    candidate_line  = line_of(FixedWatch ? LineBits'(5) : stimulus_i[WatchBit+1+:LineBits]);
     candidate_taken = store_gnt && store_line == candidate_line;
     for (int m = 0; m < NumMshrs; m++) begin
       if (held[m] && held_line[m] == candidate_line) begin
@@ -423,15 +420,15 @@ module mz_dcache_mshr_formal
       store_byte_q <= '0;
     end else if (!watch_q) begin
       if (stimulus_i[WatchBit] && !candidate_taken) begin
-        watch_q      <= 1'b1;
-        seen_q       <= 1'b0;
+        watch_q <= 1'b1;
+        seen_q <= 1'b0;
         watch_line_q <= candidate_line;
-        watch_row_q  <= FixedWatch ? row_t'(2) : stimulus_i[WatchBit+1+LineBits+:RowWidth];
+        watch_row_q <= FixedWatch ? row_t'(2) : stimulus_i[WatchBit+1+LineBits+:RowWidth];
         watch_byte_q <= FixedWatch ? ByteWidth'(5) :
             stimulus_i[WatchBit+1+LineBits+RowWidth+:ByteWidth];
-        beat_in_q    <= 1'b0;
-        stored_q     <= 1'b0;
-        failed_q     <= 1'b0;
+        beat_in_q <= 1'b0;
+        stored_q <= 1'b0;
+        failed_q <= 1'b0;
       end
     end else begin
       if (holder_valid) begin

@@ -38,18 +38,18 @@ module mz_irq_formal
   // The register bus reaches every register, the priority words and one
   // reserved offset. Enter follows irq_pending_o and RETI needs a running
   // level, as the commit stage guarantees.
-  logic         [          31:0] irq;
-  logic         [          15:0] a2d_pending;
-  logic         [           7:0] dma_irq;
-  logic         [           7:0] internal_irq;
-  mz_creg_req_t                  creg_req;
-  mz_creg_rsp_t                  creg_rsp;
-  logic                          irq_pending;
-  mz_irq_req_t                   irq_req;
-  mz_irq_ack_t                   irq_ack;
-  logic         [           3:0] reg_pick;
-  logic         [          11:0] reg_offset;
-  logic                          watch;
+  logic         [31:0] irq;
+  logic         [15:0] a2d_pending;
+  logic         [ 7:0] dma_irq;
+  logic         [ 7:0] internal_irq;
+  mz_creg_req_t        creg_req;
+  mz_creg_rsp_t        creg_rsp;
+  logic                irq_pending;
+  mz_irq_req_t         irq_req;
+  mz_irq_ack_t         irq_ack;
+  logic         [ 3:0] reg_pick;
+  logic         [11:0] reg_offset;
+  logic                watch;
 
   assign irq          = stimulus_i[IrqBit+:32];
   assign a2d_pending  = stimulus_i[A2dBit+:16];
@@ -77,11 +77,11 @@ module mz_irq_formal
     creg_req.offset = {4'h1, reg_offset};
     creg_req.wdata  = stimulus_i[DataBit+:32];
 
-    irq_ack        = '0;
-    irq_ack.enter  = stimulus_i[AckBit] && irq_pending;
-    irq_ack.reti   = stimulus_i[AckBit+1] && !irq_ack.enter && irq_req.ilevel != LevelNone;
-    irq_ack.status = stimulus_i[AckBit+2+:2];
-    irq_ack.pc     = stimulus_i[PcBit+:AddrWidth];
+    irq_ack         = '0;
+    irq_ack.enter   = stimulus_i[AckBit] && irq_pending;
+    irq_ack.reti    = stimulus_i[AckBit+1] && !irq_ack.enter && irq_req.ilevel != LevelNone;
+    irq_ack.status  = stimulus_i[AckBit+2+:2];
+    irq_ack.pc      = stimulus_i[PcBit+:AddrWidth];
   end
 
   mz_irq u_irq (
@@ -99,25 +99,25 @@ module mz_irq_formal
   );
 
   // SHADOW REGISTERS
-  logic    first_valid_q;
-  source_t first_source_q;
-  level_t  first_level_q;
-  logic    expected_valid;
-  source_t expected_source;
-  level_t  expected_level;
+  logic                     first_valid_q;
+  source_t                  first_source_q;
+  level_t                   first_level_q;
+  logic                     expected_valid;
+  source_t                  expected_source;
+  level_t                   expected_level;
 
-  logic                    write;
-  logic                    prio_write;
-  logic   [NumEdge-1:0]    edge_in;
-  logic   [NumEdge-1:0]    edge_set;
-  logic   [NumEdge-1:0]    edge_clear;
-  logic   [31:0]           irq_q;
-  logic   [NumEdge-1:0]    edge_in_q;
-  logic   [NumEdge-1:0]    edge_pending_q;
-  logic   [NumSources-1:0] enable_q;
-  level_t [NumSources-1:0] prio_q;
-  logic   [NumSources-1:0] pending;
-  logic   [NumSources-1:0] request;
+  logic                     write;
+  logic                     prio_write;
+  logic    [   NumEdge-1:0] edge_in;
+  logic    [   NumEdge-1:0] edge_set;
+  logic    [   NumEdge-1:0] edge_clear;
+  logic    [          31:0] irq_q;
+  logic    [   NumEdge-1:0] edge_in_q;
+  logic    [   NumEdge-1:0] edge_pending_q;
+  logic    [NumSources-1:0] enable_q;
+  level_t  [NumSources-1:0] prio_q;
+  logic    [NumSources-1:0] pending;
+  logic    [NumSources-1:0] request;
 
   assign write      = creg_req.valid && creg_req.we && reg_pick != 4'd6;
   assign prio_write = write && reg_pick[3];
@@ -204,7 +204,7 @@ module mz_irq_formal
   end
 
   // SHADOW LEVEL STACK
-  logic [NumLevels-1:0]   active_q;
+  logic [  NumLevels-1:0] active_q;
   logic [IrqLevelWidth:0] running;
 
   always_comb begin
@@ -230,24 +230,21 @@ module mz_irq_formal
   logic take;
   logic take_matches;
 
-  assign take = expected_valid && request[expected_source] &&
-      {1'b0, expected_level} < running;
+  assign take = expected_valid && request[expected_source] && {1'b0, expected_level} < running;
   assign take_matches = irq_pending == take && (!take || irq_req.source == expected_source);
 
   // WATCHED ENTRY
   // An entry chosen freely keeps its level, PC and STATUS until the RETI
   // that pops its level, which must return them.
-  logic        watched_q;
-  level_t      watched_level_q;
-  addr_t       watched_pc_q;
-  logic  [1:0] watched_status_q;
-  logic        watched_return;
-  logic        return_matches;
+  logic         watched_q;
+  level_t       watched_level_q;
+  addr_t        watched_pc_q;
+  logic   [1:0] watched_status_q;
+  logic         watched_return;
+  logic         return_matches;
 
-  assign watched_return = watched_q && irq_ack.reti &&
-      running == {1'b0, watched_level_q};
-  assign return_matches = irq_req.ret_pc == watched_pc_q &&
-      irq_req.ret_status == watched_status_q;
+  assign watched_return = watched_q && irq_ack.reti && running == {1'b0, watched_level_q};
+  assign return_matches = irq_req.ret_pc == watched_pc_q && irq_req.ret_status == watched_status_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

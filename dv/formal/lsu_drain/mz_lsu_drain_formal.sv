@@ -77,7 +77,7 @@ module mz_lsu_drain_formal
       bits = stimulus_i[PushBit+s*PushBits+:PushBits];
       push_dram[s] = bits[1];
       push_creg[s] = !bits[1] && bits[2] && bits[3];
-      push_row[s]  = row_of(push_dram[s], push_creg[s], bits[3+:RowLowBits]);
+      push_row[s] = row_of(push_dram[s], push_creg[s], bits[3+:RowLowBits]);
       push_mask[s] = bits[3+RowLowBits+:RowBytes];
       if (push_creg[s]) begin
         push_mask[s] = push_mask[s][0] ? 8'hf0 : 8'h0f;
@@ -93,23 +93,23 @@ module mz_lsu_drain_formal
   // PIPELINE AND MEMORIES
   // Loads, held EX2 slots and register waits come in freely. The DTCM may
   // refuse any request, and the D-cache grants only a store it is asked for.
-  mz_mem_op_t      [NumMemSlots-1:0] op;
-  slot_t           [NumMemSlots-1:0] ex1;
-  word_t           [NumMemSlots-1:0] ex1_base;
-  word_t           [NumMemSlots-1:0] ex1_offset;
-  logic            [NumMemSlots-1:0] ex1_dtcm_load;
-  logic            [NumMemSlots-1:0] ex1_aligned_load;
-  slot_t           [NumMemSlots-1:0] ex2;
-  logic            [NumMemSlots-1:0] ex2_issue;
-  logic            [NumMemSlots-1:0] creg_wait;
-  logic            [NumMemSlots-1:0] creg_grant;
-  logic            [NumMemSlots-1:0] dtcm_gnt;
-  logic                              hold;
-  logic                              dc_store_gnt;
-  mz_dtcm_req_t    [NumMemSlots-1:0] dtcm_req;
-  mz_creg_req_t                      creg_req;
-  mz_dc_load_req_t [NumMemSlots-1:0] dc_load_req;
-  mz_dc_store_req_t                  dc_store_req;
+  mz_mem_op_t       [NumMemSlots-1:0] op;
+  slot_t            [NumMemSlots-1:0] ex1;
+  word_t            [NumMemSlots-1:0] ex1_base;
+  word_t            [NumMemSlots-1:0] ex1_offset;
+  logic             [NumMemSlots-1:0] ex1_dtcm_load;
+  logic             [NumMemSlots-1:0] ex1_aligned_load;
+  slot_t            [NumMemSlots-1:0] ex2;
+  logic             [NumMemSlots-1:0] ex2_issue;
+  logic             [NumMemSlots-1:0] creg_wait;
+  logic             [NumMemSlots-1:0] creg_grant;
+  logic             [NumMemSlots-1:0] dtcm_gnt;
+  logic                               hold;
+  logic                               dc_store_gnt;
+  mz_dtcm_req_t     [NumMemSlots-1:0] dtcm_req;
+  mz_creg_req_t                       creg_req;
+  mz_dc_load_req_t  [NumMemSlots-1:0] dc_load_req;
+  mz_dc_store_req_t                   dc_store_req;
 
   always_comb begin
     for (int s = 0; s < NumMemSlots; s++) begin
@@ -138,9 +138,9 @@ module mz_lsu_drain_formal
   end
 
   // BLOCKS
-  row_t                     lookup_row;
-  mask_t                    lookup_hit;
-  dword_t                   lookup_data;
+  row_t   lookup_row;
+  mask_t  lookup_hit;
+  dword_t lookup_data;
 
   assign lookup_row = '0;
 
@@ -217,7 +217,7 @@ module mz_lsu_drain_formal
     for (int p = 0; p < NumMemSlots; p++) begin
       writing[p] = dtcm_req[p].valid && dtcm_req[p].we && dtcm_gnt[p];
     end
-    writing[NumMemSlots] = dc_store_req.valid && dc_store_gnt;
+    writing[NumMemSlots]   = dc_store_req.valid && dc_store_gnt;
     writing[NumMemSlots+1] = creg_req.valid && creg_req.we;
 
     for (int h = 0; h < NumMemSlots; h++) begin
