@@ -24,7 +24,12 @@ Missing or incomplete features
 Failing tests
 -------------
 
-No test in the suite is known to fail.
+No test in the lockstep suite is known to fail.
+
+- In ``make formal`` the ``stores`` task of the dcache_mshr harness fails
+  ``install_turn`` at depth 29 and ``free_bound`` at depth 63, on the MSHR
+  install order described under Design. Both are listed in
+  ``dv/tests/known_fail.txt`` and do not fail the target.
 
 Missed targets
 --------------
@@ -139,6 +144,19 @@ Design:
   banks. The FIR over DRAM buffers takes 4% more cycles than over the DTCM.
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
+- mz_dcache_mshr offers the installer the lowest-numbered MSHR whose fill is
+  complete, so MSHR 3 can wait without bound while MSHRs 0 to 2 are filled
+  and installed in turn. The dcache_mshr harness finds it with store misses to
+  new lines, an AXI slave that is always ready and sends beats at once, and
+  clean installs of four cycles. MSHR 3 is ready at step 15, and MSHRs 0, 2,
+  1 and 0 again start their installs at steps 16, 20, 24 and 28, where a fair
+  choice would have taken MSHR 3 by the fourth. A directed run of the block
+  alone in Verilator, with stores to a new line in every cycle, kept MSHR 3
+  ready for 1,964 of 2,000 cycles while each of the others was installed 133
+  times. Each refill must complete within the installs of the two other
+  MSHRs (8 cycles for clean victims, 16 for dirty ones), so whether the whole
+  D-cache can starve MSHR 3 depends on the DRAM latency of the system, which
+  was not checked. The specification gives no bound for the wait.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
   hole in the landed bytes, so the prefix rule does not hold for that
   descriptor.
@@ -193,12 +211,17 @@ Design:
 - CI runs lint, ``make test``, ``make coverage``, elab, ``make formal`` and the
   53 mutation rows. A run of ``.ci/run`` on a clean clone took 41 minutes on 8
   cores while a synthesis job ran beside it, above the half hour the
-  requirements aim at, and takes longer on fewer cores.
-- The formal harnesses cover five blocks. mz_dcache_mshr, the take check and
-  level stack of mz_irq, and the LSU's choice of which store buffer entries
-  drain have no proof. The store buffer harness assumes the LSU's rule that
-  entry 1 leaves alone only for another row, so order per address is proved
-  for the buffer under that rule, not for mz_lsu.
+  requirements aim at, and takes longer on fewer cores. That run had five
+  formal harnesses. With eight, ``make formal`` alone took 7 min 22 s.
+- The formal harnesses cover eight blocks. In the MSHR harness the line
+  buffer check is proved for one watched position (byte 5 of row 2 of one
+  line, with every beat order), because the free choice of position did not
+  finish, and the MSHR wait holds no proof, only the failing store task. The
+  MSHR in the error state, which waits for the pipeline, has no bound. The
+  drain harness leaves out loads, forwarding and the limit of six DRAM
+  entries. The interrupt harness lets the commit stage take any entry that
+  ``irq_pending_o`` offers, so STATUS.IE, the run state and the core-reset
+  sequence are outside it.
 - The AXI arbiter harness holds every AR until its handshake, as the I-cache
   now does, so a withdrawn request is outside it. It leaves R idle, uses write
   IDs with bits 2 and 1 clear, and bounds a demand read's wait only while no

@@ -1185,10 +1185,11 @@ suite with their units. The DTCM flag-byte case runs now as ``dtcm_rmw``.
 Formal proofs
 -------------
 
-``make formal`` proves properties of five small blocks with SymbiYosys and then
+``make formal`` proves properties of eight blocks with SymbiYosys and then
 runs the same properties in Verilator. The blocks are those whose faults random
 simulation reaches rarely: order, an entry lost or duplicated, ownership of a
-shared port and a bound on waiting. Each block sits in a harness in
+shared port or a line, a stack that must return what it saved and a bound on
+waiting. Each block sits in a harness in
 ``dv/formal/<name>``, which holds the block, a shadow of what the unit note says
 must happen and the assertions that compare the two.
 
@@ -1198,21 +1199,41 @@ must happen and the assertions that compare the two.
   only assumption is the reset, which is low in the first cycle and high after
   it.
 - The shadow is a reference queue (store buffer), a linear scan of the requests
-  (interrupt arbiter) or one watched entry, chosen freely by the solver, with
-  the number of entries ahead of it. A proof for every choice of watched entry
-  holds for every entry, so a lost, duplicated or reordered entry fails it.
+  (interrupt arbiter and controller), a copy of the registers and the level
+  stack (interrupt controller) or one watched entry, chosen freely by the
+  solver, with the number of entries ahead of it. A proof for every choice of
+  watched entry holds for every entry, so a lost, duplicated or reordered entry
+  fails it. The MSHR harness watches one byte of one line buffer row in the
+  same way.
+- Where the block's neighbours decide what it sees, the harness plays them by
+  the rules of their unit notes: the commit stage for the interrupt
+  controller, the install engine and an AXI slave for the MSHRs, and the store
+  buffer for the LSU's drain choice, which is the real mz_store_buffer.
 - Data are cut to a few bits where only their identity matters. The solver
   still picks them freely, so a swapped entry shows up as a wrong value.
 - Under ``FORMAL`` each property is an immediate assertion in a clocked block,
   the form SymbiYosys reads. Otherwise the same check is a concurrent assertion
   of the same name, and Verilator runs it.
 
-The proofs use ``abc pdr``, which finds its own inductive invariant, so the
+The proofs use ``abc pdr``, which finds its own inductive invariant, so most
 harnesses hold no invariant about the block's internal state. The interrupt
 arbiter has no state beyond its two stages and closes with k-induction
 (``smtbmc yices``). Note that Yosys checks an immediate assertion of a clocked
 block one step after the values it reads, so its induction depth is 6 for a
 two-stage pipeline.
+
+Two harnesses read internal state by hierarchical name:
+
+- The interrupt controller's harness closes with k-induction at depth 8, and
+  ``abc pdr`` did not finish on it (frame 7 after 4 minutes). Pending bits,
+  enables, priorities and the stack persist, so induction needs them tied to
+  the shadow. ``shadow_state`` compares the controller's source, pending,
+  enable, priority and active flops and the saved PC and STATUS of the watched
+  level with the shadow, and is proved like the other properties.
+- The MSHR harness reads each MSHR's state and line, as the block's own
+  assertions do, because ownership and the ready state do not reach the
+  ports. Yosys reads no enum member through a hierarchical name, so the
+  harness names the state codes in the order of the block's state type.
 
 The properties are these.
 
@@ -1287,6 +1308,71 @@ The properties are these.
      - every response goes to exactly one port, and the watched request's
        response goes to its own port after exactly the responses of the
        requests taken before it
+   * - irq
+     - ``take_exact``
+     - ``irq_pending_o`` is set exactly when the best request of two cycles
+       before (lowest priority number, lowest source on a tie, none after a
+       priority write in either cycle) is still pending and enabled and its
+       priority is below the running level, and the candidate is that source
+   * - irq
+     - ``level_running``
+     - ILEVEL is the lowest active level of the shadow stack, 8 when it is
+       empty
+   * - irq
+     - ``reti_restores``
+     - the RETI that pops the watched entry's level returns exactly the PC
+       (bits 31:2) and STATUS saved at that entry
+   * - irq
+     - ``shadow_state``
+     - the controller's flops equal the shadow, as described above
+   * - dcache_mshr
+     - ``one_owner``
+     - no two MSHRs that are not free hold one line
+   * - dcache_mshr
+     - ``ar_one_per_id``
+     - no fill read is sent for an MSHR whose previous read still has beats
+       to come
+   * - dcache_mshr
+     - ``beat_in_buffer``
+     - while an MSHR holds the watched line, the watched byte of the line
+       buffer reads as the latest store to it, or else as the fill beat of
+       its row once that beat is in. A beat lost, written to another row or
+       written twice fails it.
+   * - dcache_mshr
+     - ``beat_forwarded``
+     - a lookup of the watched row is answered from the line buffer exactly
+       when its beat is in and no beat of the fill failed, with the same byte
+   * - dcache_mshr
+     - ``install_turn``
+     - while an MSHR waits with its fill complete, at most three installs of
+       other MSHRs start
+   * - dcache_mshr
+     - ``free_bound``
+     - an MSHR whose fill is complete and good is free again within 48
+       cycles. The worst fair wait is 43 cycles: a dirty install under way,
+       three dirty installs ahead of it and its own, each delayed once by a
+       read-modify-write.
+   * - lsu_drain
+     - ``writes_exact``
+     - every store write taken by a DTCM port, the D-cache store port or the
+       register bus is a head of the store buffer that leaves in that cycle,
+       with its address, data and byte enables, and every head that leaves is
+       written once
+   * - lsu_drain
+     - ``row_order``
+     - entry 1 leaves, alone or with entry 0, only when its row differs from
+       the row of entry 0
+   * - lsu_drain
+     - ``entry1_passes``
+     - entry 1 leaves only when both heads are DTCM stores in different banks
+       or one is a DRAM store and the other a DTCM store, so a register store
+       never leaves from entry 1 and is never passed
+
+The store buffer harness assumes that entry 1 leaves alone only for another
+row. ``row_order`` proves that rule, and more, on the drain choice of
+mz_lsu_port, so the two harnesses together give order per address at the
+LSU. The drain harness connects the real mz_store_buffer to mz_lsu_port by
+the head ports, as mz_lsu does, and binds nothing else of mz_lsu.
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1301,6 +1387,12 @@ elab``.
   fails when a property is not PASS (FAIL, or UNKNOWN when undecided), when
   sby, yosys-abc, yosys-smtbmc or a named solver is missing, when the status
   database lists no property or a task gives no result, and on the time limit.
+- A task may leave properties of its harness to another task with
+  ``chformal -assert -remove``, and the run fails when no task checks a
+  property.
+- A property listed as ``formal:<harness>.<property>`` in
+  ``dv/tests/known_fail.txt`` that fails with a counterexample is printed with
+  its reason and does not fail the target. Undecided, it still fails.
 - ``formal-sim`` builds every harness at its default sizes, which are the
   sizes of the design, into one Verilator model with
   ``dv/formal/mz_formal_tb.sv`` and runs it for 40,000 cycles with a reset
@@ -1314,8 +1406,9 @@ Proof results
 
 We measured these with ``make formal`` on the 8-core build host while other
 jobs ran. Every property of every task below is a full proof (PASS in prove
-mode) at the sizes given. SymbiYosys runs the two tasks of one harness side by
-side, so a harness uses at most two cores.
+mode) at the sizes given, except in the bounded ``stores`` task of the MSHR
+harness. SymbiYosys runs the two tasks of one harness side by side, so a
+harness uses at most two cores.
 
 .. list-table::
    :header-rows: 1
@@ -1328,48 +1421,94 @@ side, so a harness uses at most two cores.
    * - host_fifo depth2
      - proof
      - 2 entries, 8-bit words
-     - 1 s
+     - 0 s
      - the width of the real payloads
    * - host_fifo depth8
      - proof
      - 8 entries, 8-bit words
-     - 32 s
+     - 21 s
      - as above
    * - store_buffer entries8
      - proof
      - 8 entries, one lookup port of four, one data bit per byte, rows 0 to 3
        pushed and 0 to 7 looked up
-     - 186 s
+     - 147 s
      - the LSU's choice of drains (entry 1 leaves alone only for another row
-       is assumed), the limit of six DRAM entries
+       is assumed here and proved by lsu_drain), the limit of six DRAM
+       entries
    * - axi_arb queue2
      - proof
      - W order queue of 2 and 2 tracked writes (4 and 4 in the design), two W
        data bits, addresses below 512
-     - 40 s
+     - 48 s
      - R, write IDs other than 0, 1, 8 and 9, withdrawn AR requests, the
        demand bound while a write is open, the sizes of the design
    * - irq_arb sources64
      - proof, k-induction depth 6
      - 64 sources, 8 priorities, as built
-     - 10 s
-     - pending and enable bits, the take check and the level stack of mz_irq
+     - 5 s
+     - pending and enable bits, which the irq harness covers
    * - sys_arb depth2
      - proof
      - 3 ports, response queue of 2, 4 data bits
-     - 14 s
+     - 17 s
      - the TCM's own starvation count
    * - sys_arb depth4
      - proof
      - 3 ports, response queue of 4 as built
-     - 23 s
+     - 22 s
      - as above
+   * - irq sources64
+     - proof, k-induction depth 8
+     - 64 sources, 8 priorities, every PC bit, as built
+     - 33 s
+     - STATUS.IE, the run state and the core-reset sequence, which the commit
+       stage adds to the take, and register read data
+   * - dcache_mshr mshrs4
+     - proof of ``one_owner``, ``ar_one_per_id``, ``beat_in_buffer`` and
+       ``beat_forwarded``
+     - 4 MSHRs as built, 2 sets (128 built) of 4 lines each, one data bit per
+       byte, the watched byte fixed at byte 5 of row 2 of one line
+     - 116 s
+     - the MSHR wait, the error state's wait for the pipeline, other watched
+       positions
+   * - dcache_mshr stores
+     - bounded, depth 64, ``install_turn`` and ``free_bound``
+     - as above with store misses only, an AXI slave that is always ready and
+       never fails, no walk, stall or dirty victim
+     - 77 s
+     - both fail as listed, see the known issues
+   * - lsu_drain entries8
+     - proof
+     - 8 entries and 64-bit data as built, two rows per DTCM bank and in each
+       of the DRAM and register windows
+     - 7 s
+     - loads and forwarding, the limit of six DRAM entries, the EX1 address
+       add, whose operands are the EX1 address and zero
 
-The whole target took 5 min 24 s, with the harnesses proved one after the
-other and one Verilator build and run of about 80 s. At the arbiter's design
+The whole target took 7 min 22 s, with the harnesses proved one after the
+other and one Verilator build and run of about 35 s. The three new harnesses
+add 2 min 38 s of it, most of it the MSHR proof. At the arbiter's design
 sizes (a W queue of 4 and 4 tracked writes) neither a proof nor a useful bound
 finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
 for its tenth step, so those sizes run in ``formal-sim`` only.
+
+The MSHR harness stands for the design at its small sizes for these reasons.
+
+- The number of sets only decides which lines meet in a set. Two sets of two
+  ways hold the claims of all four MSHRs, and four lines per set let a third
+  miss to one set wait, as in the design. The design's 128 sets add only sets
+  that never meet.
+- One data bit per byte still tells a beat from another beat or a store,
+  because the solver chooses the bits.
+- The watched byte is fixed because ``abc pdr`` did not finish with a free
+  choice of line, row and byte (frame 4 after 150 s, at 2 MSHRs). The first
+  row of a fill is free, so row 2 arrives as the first, second, third or
+  fourth beat, and every row and byte goes through the same loop body of the
+  line buffer. ``formal-sim`` watches free positions at the design sizes.
+- The ``stores`` task cuts the traffic to what the failing case needs, so the
+  counterexample is found in CI time. A counterexample there is one of the
+  full harness, whose traffic includes it.
 
 Each harness was run once against a deliberate fault in a scratch copy of the
 RTL, which was not committed. Each fault was caught by the property named,
@@ -1404,8 +1543,26 @@ of the run with its three reset cycles.
      - a refused request is not locked to its port
      - ``refused_stays``, depth 4 with a queue of 2 and 3 with a queue of 4
      - ``refused_stays``, cycle 15
+   * - irq
+     - entry saves the PC and STATUS in the slot of the running level instead
+       of the slot of the level entered
+     - ``reti_restores`` and ``shadow_state``, depth 7
+     - ``reti_restores``, cycle 543
+   * - dcache_mshr
+     - a fill beat is written to the row of its beat count, without the first
+       row of the burst
+     - ``beat_in_buffer`` and ``beat_forwarded``, depth 6 (task mshrs4)
+     - ``beat_in_buffer``, cycle 254
+   * - lsu_drain
+     - entry 1 drains beside a DTCM store in entry 0 without the bank compare
+     - ``row_order`` and ``entry1_passes``, depth 3
+     - ``row_order``, cycle 34
 
-Seven further faults were run through ``formal-prove`` only, and each failed
+The Verilator cycles of the first five rows were measured when the testbench
+held five harnesses. Each harness now draws other random bits, so those
+cycles would differ today.
+
+Eleven further faults were run through ``formal-prove`` only, and each failed
 the properties named:
 
 - host_fifo, ready set with the FIFO full: ``ready_has_space`` and
@@ -1420,3 +1577,12 @@ the properties named:
 - sys_arb, round robin restarts at port 0 after each grant: ``starvation``.
 - sys_arb, responses routed by the write pointer of the order queue:
   ``response_routed``.
+- irq, the take check also lets a candidate at the running level in:
+  ``take_exact`` at depth 6.
+- dcache_mshr, a miss joins only an MSHR that is already filling, so a second
+  miss to a line waiting for its read takes another MSHR: ``one_owner`` at
+  depth 4.
+- lsu_drain, a DRAM store in entry 1 drains past a register store in entry 0:
+  ``entry1_passes`` at depth 3.
+- lsu_drain, a DTCM drain sends the data of entry 0 on either port:
+  ``writes_exact`` at depth 3.
