@@ -151,9 +151,9 @@ Design:
   clean installs of four cycles. MSHR 3 is ready at step 15, and MSHRs 0, 2,
   1 and 0 again start their installs at steps 16, 20, 24 and 28, where a fair
   choice would have taken MSHR 3 by the fourth. A directed run of the block
-  alone in Verilator, with stores to a new line in every cycle, kept MSHR 3
-  ready for 1,964 of 2,000 cycles while each of the others was installed 133
-  times. Each refill must complete within the installs of the two other
+  alone in a scratch Verilator testbench, with stores to a new line in every
+  cycle, kept MSHR 3 ready for 1,964 of 2,000 cycles while each of the others
+  was installed 133 times. Each refill must complete within the installs of the two other
   MSHRs (8 cycles for clean victims, 16 for dirty ones), so whether the whole
   D-cache can starve MSHR 3 depends on the DRAM latency of the system, which
   was not checked. The specification gives no bound for the wait.

@@ -1189,9 +1189,9 @@ Formal proofs
 runs the same properties in Verilator. The blocks are those whose faults random
 simulation reaches rarely: order, an entry lost or duplicated, ownership of a
 shared port or a line, a stack that must return what it saved and a bound on
-waiting. Each block sits in a harness in
-``dv/formal/<name>``, which holds the block, a shadow of what the unit note says
-must happen and the assertions that compare the two.
+waiting. Each block sits in a harness in ``dv/formal/<name>``, which holds the
+block, a shadow of what the unit note says must happen and the assertions that
+compare the two.
 
 - The harness takes the clock, the reset and a vector of free stimulus bits,
   and masks the bits into legal traffic. Valids are held with their payload
@@ -1487,10 +1487,12 @@ harness uses at most two cores.
        add, whose operands are the EX1 address and zero
 
 The whole target took 7 min 22 s, with the harnesses proved one after the
-other and one Verilator build and run of about 35 s. The three new harnesses
-add 2 min 38 s of it, most of it the MSHR proof. At the arbiter's design
-sizes (a W queue of 4 and 4 tracked writes) neither a proof nor a useful bound
-finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
+other and one Verilator build and run of about 35 s. The interrupt, MSHR and
+drain harnesses take 2 min 38 s of it, most of it the MSHR proof. A second
+run, at a load of about 13 on the 8 cores, took 10 min 51 s.
+
+At the arbiter's design sizes (a W queue of 4 and 4 tracked writes) neither a
+proof nor a useful bound finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
 for its tenth step, so those sizes run in ``formal-sim`` only.
 
 The MSHR harness stands for the design at its small sizes for these reasons.
@@ -1546,8 +1548,8 @@ of the run with its three reset cycles.
    * - irq
      - entry saves the PC and STATUS in the slot of the running level instead
        of the slot of the level entered
-     - ``reti_restores`` and ``shadow_state``, depth 7
-     - ``reti_restores``, cycle 543
+     - ``shadow_state``, depth 7
+     - ``reti_restores``, cycle 762
    * - dcache_mshr
      - a fill beat is written to the row of its beat count, without the first
        row of the burst
@@ -1555,8 +1557,8 @@ of the run with its three reset cycles.
      - ``beat_in_buffer``, cycle 254
    * - lsu_drain
      - entry 1 drains beside a DTCM store in entry 0 without the bank compare
-     - ``row_order`` and ``entry1_passes``, depth 3
-     - ``row_order``, cycle 34
+     - ``row_order`` and ``entry1_passes``, depth 5
+     - ``row_order``, cycle 481
 
 The Verilator cycles of the first five rows were measured when the testbench
 held five harnesses. Each harness now draws other random bits, so those

@@ -79,7 +79,7 @@ module mz_formal_tb;
   mz_lsu_drain_formal u_lsu_drain (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .stimulus_i(stimulus[7][191:0]),
+      .stimulus_i(stimulus[7][223:0]),
       .checked_o (checked[7])
   );
 

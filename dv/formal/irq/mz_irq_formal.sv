@@ -35,8 +35,8 @@ module mz_irq_formal
   end
 
   // SOURCES AND REGISTER BUS
-  // The register bus reaches every register, the priority words and one
-  // reserved offset. Enter follows irq_pending_o and RETI needs a running
+  // The register bus reaches every register, the priority words and two
+  // reserved offsets. Enter follows irq_pending_o and RETI needs a running
   // level, as the commit stage guarantees.
   logic         [31:0] irq;
   logic         [15:0] a2d_pending;
@@ -67,7 +67,7 @@ module mz_irq_formal
       4'd4: reg_offset = IrqRegEnable1;
       4'd5: reg_offset = IrqRegActive;
       4'd6: reg_offset = 12'h044;
-      4'd7: reg_offset = IrqRegEnable0;
+      4'd7: reg_offset = 12'h018;
       default: reg_offset = IrqRegPrio + {7'd0, reg_pick[2:0], 2'b00};
     endcase
 
@@ -119,7 +119,7 @@ module mz_irq_formal
   logic    [NumSources-1:0] pending;
   logic    [NumSources-1:0] request;
 
-  assign write      = creg_req.valid && creg_req.we && reg_pick != 4'd6;
+  assign write      = creg_req.valid && creg_req.we && !(reg_pick inside {4'd6, 4'd7});
   assign prio_write = write && reg_pick[3];
   assign edge_in    = {internal_irq, dma_irq};
   assign pending    = {irq_q, edge_pending_q, a2d_pending};
@@ -150,7 +150,7 @@ module mz_irq_formal
       irq_q          <= irq;
       edge_in_q      <= edge_in;
       edge_pending_q <= (edge_pending_q & ~edge_clear) | edge_set;
-      if (write && (reg_pick == 4'd3 || reg_pick == 4'd7)) begin
+      if (write && reg_pick == 4'd3) begin
         enable_q[31:0] <= creg_req.wdata;
       end
       if (write && reg_pick == 4'd4) begin

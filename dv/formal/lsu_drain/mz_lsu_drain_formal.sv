@@ -4,7 +4,7 @@ module mz_lsu_drain_formal
   import mz_lsu_pkg::*;
 #(
     parameter int unsigned Entries = 8,
-    parameter int unsigned StimulusWidth = 192
+    parameter int unsigned StimulusWidth = 224
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -33,7 +33,7 @@ module mz_lsu_drain_formal
   localparam int unsigned PushBits = 3 + RowLowBits + RowBytes;
   localparam int unsigned DataBit = PushBit + NumMemSlots * PushBits;
   localparam int unsigned PortBit = DataBit + NumMemSlots * DwordWidth;
-  localparam int unsigned PortBits = 8 + RowLowBits;
+  localparam int unsigned PortBits = 8 + 2 * RowLowBits;
   localparam int unsigned MiscBit = PortBit + NumMemSlots * PortBits;
   localparam int unsigned UsedBits = MiscBit + 6;
 
@@ -76,7 +76,7 @@ module mz_lsu_drain_formal
       logic [PushBits-1:0] bits;
       bits = stimulus_i[PushBit+s*PushBits+:PushBits];
       push_dram[s] = bits[1];
-      push_creg[s] = !bits[1] && bits[2] && bits[3];
+      push_creg[s] = !bits[1] && bits[2];
       push_row[s] = row_of(push_dram[s], push_creg[s], bits[3+:RowLowBits]);
       push_mask[s] = bits[3+RowLowBits+:RowBytes];
       if (push_creg[s]) begin
@@ -126,7 +126,7 @@ module mz_lsu_drain_formal
       ex1_dtcm_load[s] = bits[0] && !bits[1] && bits[2];
       ex1_aligned_load[s] = bits[0] && !bits[1];
       ex2[s] = '0;
-      ex2[s].addr = ex1[s].addr;
+      ex2[s].addr = DtcmBase | addr_t'({bits[8+RowLowBits+:RowLowBits], LaneWidth'(0)});
       ex2[s].dram = bits[3];
       ex2[s].mask = '1;
       ex2_issue[s] = bits[4];
