@@ -1489,7 +1489,9 @@ harness uses at most two cores.
 The whole target took 7 min 22 s, with the harnesses proved one after the
 other and one Verilator build and run of about 35 s. The interrupt, MSHR and
 drain harnesses take 2 min 38 s of it, most of it the MSHR proof. A second
-run, at a load of about 13 on the 8 cores, took 10 min 51 s.
+run, at a load of about 13 on the 8 cores, took 10 min 51 s, and a last run
+after small changes to the stimulus of the interrupt and drain harnesses took
+8 min 59 s at a load of about 10.
 
 At the arbiter's design sizes (a W queue of 4 and 4 tracked writes) neither a
 proof nor a useful bound finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
