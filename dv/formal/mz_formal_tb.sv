@@ -1,8 +1,8 @@
 // Random stimulus for every formal harness under Verilator.
 module mz_formal_tb;
 
-  localparam int unsigned NumHarnesses = 5;
-  localparam int unsigned StimulusWidth = 352;
+  localparam int unsigned NumHarnesses = 8;
+  localparam int unsigned StimulusWidth = 384;
   localparam int unsigned NumWords = StimulusWidth / 32;
   localparam int unsigned NumCycles = 40000;
   localparam int unsigned ResetPeriod = 10000;
@@ -11,7 +11,10 @@ module mz_formal_tb;
       "store_buffer",
       "axi_arb",
       "irq_arb",
-      "sys_arb"
+      "sys_arb",
+      "irq",
+      "dcache_mshr",
+      "lsu_drain"
   };
 
   logic                                              clk;
@@ -57,6 +60,27 @@ module mz_formal_tb;
       .rst_ni    (rst_n),
       .stimulus_i(stimulus[4][63:0]),
       .checked_o (checked[4])
+  );
+
+  mz_irq_formal u_irq (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[5][143:0]),
+      .checked_o (checked[5])
+  );
+
+  mz_dcache_mshr_formal u_dcache_mshr (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[6][383:0]),
+      .checked_o (checked[6])
+  );
+
+  mz_lsu_drain_formal u_lsu_drain (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .stimulus_i(stimulus[7][223:0]),
+      .checked_o (checked[7])
   );
 
   initial clk = 1'b0;
