@@ -95,8 +95,6 @@ module mz_lsu_drain_formal
   // refuse any request, and the D-cache grants only a store it is asked for.
   mz_mem_op_t       [NumMemSlots-1:0] op;
   slot_t            [NumMemSlots-1:0] ex1;
-  word_t            [NumMemSlots-1:0] ex1_base;
-  word_t            [NumMemSlots-1:0] ex1_offset;
   logic             [NumMemSlots-1:0] ex1_dtcm_load;
   logic             [NumMemSlots-1:0] ex1_aligned_load;
   slot_t            [NumMemSlots-1:0] ex2;
@@ -121,8 +119,6 @@ module mz_lsu_drain_formal
       ex1[s] = '0;
       ex1[s].addr = DtcmBase | addr_t'({bits[8+:RowLowBits], LaneWidth'(0)});
       ex1[s].mask = '1;
-      ex1_base[s] = ex1[s].addr;
-      ex1_offset[s] = '0;
       ex1_dtcm_load[s] = bits[0] && !bits[1] && bits[2];
       ex1_aligned_load[s] = bits[0] && !bits[1];
       ex2[s] = '0;
@@ -178,8 +174,6 @@ module mz_lsu_drain_formal
       .hold_i            (hold),
       .op_i              (op),
       .ex1_i             (ex1),
-      .ex1_base_i        (ex1_base),
-      .ex1_offset_i      (ex1_offset),
       .ex1_dtcm_load_i   (ex1_dtcm_load),
       .ex1_aligned_load_i(ex1_aligned_load),
       .ex2_i             (ex2),
