@@ -229,6 +229,9 @@ static void mem_put_n(uint32_t a, int size, uint64_t v) {
    destination's bit here, and the testbench then copies the design's value into the model. */
 static uint32_t volatile_regs;
 static int volatile_read;
+/* Bits of a load that may read either way, per destination register of the last step */
+static uint32_t loose_bits;
+static uint32_t loose_regs[32];
 
 #define IC_LOCK 0x3000u
 #define IC_INV_ADDR 0x3004u
@@ -824,8 +827,10 @@ static void mem_op(result_t *res, uint32_t rd, int load, int size, int sign, uin
   dbg_note_access(addr, !load);
   if (load) {
     volatile_read = 0;
+    loose_bits = 0;
     uint64_t v = data_read(addr, size);
     if (volatile_read || sync_word_hit(addr)) volatile_regs |= 1u << rd;
+    else if (loose_bits && size == 4) loose_regs[rd] = loose_bits;
     res->rd_we = 1;
     res->rd = (int)rd;
     if (size == 8) {
@@ -1078,6 +1083,7 @@ int mzm_step(void) {
 
   memset(&m.rec, 0, sizeof m.rec);
   volatile_regs = 0;
+  memset(loose_regs, 0, sizeof loose_regs);
   dbg_clear();
   if (m.error) return m.error;
   if (m.waiting && !irqc_wfi_resume()) return MZM_STEP_WAIT;
@@ -1382,6 +1388,8 @@ void mzm_irq(int source) {
 
 unsigned int mzm_volatile_regs(void) { return volatile_regs; }
 
+unsigned int mzm_loose_bits(int r) { return r >= 0 && r < 32 ? loose_regs[r] : 0; }
+
 void mzm_set_reg(int r, unsigned int value) {
   if (r >= 0 && r < 32) m.r[r] = value;
 }
@@ -1427,10 +1435,10 @@ static struct {
   uint32_t cleared; /* edge bits cleared by stores that may not have drained */
   /* An edge that rose while a clear of its bit may still sit in the store buffer is
      pending or not depending on the drain cycle. Such bits are accepted at entry but
-     never demanded, and a read of IRQ_PENDING0 takes the design's value. */
+     never demanded, and a read of IRQ_PENDING0 may show them either way. */
   uint32_t unsure;
   /* A load of IRQ_PENDING0 reads the register before its record leaves, so for
-     three trace cycles after an edge it may read the bit either way. */
+     three trace cycles after an edge it may read that edge's bit either way. */
   uint32_t fresh[3];
 } irqc;
 
@@ -1478,7 +1486,7 @@ static int irqc_reg_exists(uint32_t off) {
 static uint32_t irqc_reg_read(uint32_t off) {
   switch (off) {
     case IRQ_REG_PENDING0:
-      if (irqc.unsure || irqc.fresh[0] || irqc.fresh[1] || irqc.fresh[2]) volatile_read = 1;
+      loose_bits = irqc.unsure | irqc.fresh[0] | irqc.fresh[1] | irqc.fresh[2];
       return (uint32_t)irqc_pending();
     case IRQ_REG_PENDING1: return irqc.lines;
     case IRQ_REG_ENABLE0: return (uint32_t)irqc.enable;

@@ -124,6 +124,7 @@ int mzm_irq_depth(void);                       /* interrupt levels on the stack 
 
 /* CACHE AND DMA CONTROLS */
 unsigned int mzm_volatile_regs(void);          /* registers the last bundle loaded with timing-dependent values */
+unsigned int mzm_loose_bits(int r);            /* bits of register r that the last bundle loaded either way */
 void mzm_set_reg(int r, unsigned int value);   /* takes such a value from the design */
 void mzm_bus_error(int kind, unsigned int addr); /* next step fails fetch (0) or a DRAM load (1) there, -1 disarms */
 void mzm_sync_word(unsigned int addr);          /* loads of this word take the design's value */
