@@ -82,6 +82,15 @@ module mz_lockstep
     return {32'(mzm_last(field_hi, index)), 32'(mzm_last(field_lo, index))};
   endfunction
 
+  // Bits a load may read either way are taken from the design, every other bit is compared.
+  function automatic void loose_check(int s, mz_retire_slot_t slot);
+    word_t loose = mzm_loose_bits(int'(mzm_last(MZM_RD, s)));
+    word_t expected = mzm_last(MZM_RD_LO, s);
+    check("RD_DATA", s, model_pair(MZM_RD_LO, MZM_RD_HI, s) & ~64'(loose), slot.rd_data & ~64'(loose));
+    if ((expected ^ slot.rd_data[31:0]) & loose) cover_hit("load_loose_bits_differ");
+    mzm_set_reg(int'(slot.rd), (expected & ~loose) | (slot.rd_data[31:0] & loose));
+  endfunction
+
   function automatic void compare(mz_retire_t r);
     int status;
     bit trapped;
@@ -130,6 +139,7 @@ module mz_lockstep
         check("RD_PAIR", s, mzm_last(MZM_RD_PAIR, s), r.slot[s].rd_pair);
         check("RD", s, mzm_last(MZM_RD, s), r.slot[s].rd);
         if (mzm_volatile_regs() >> mzm_last(MZM_RD, s) & 1) mzm_set_reg(int'(r.slot[s].rd), r.slot[s].rd_data[31:0]);
+        else if (mzm_loose_bits(int'(mzm_last(MZM_RD, s))) != 0) loose_check(s, r.slot[s]);
         else check("RD_DATA", s, model_pair(MZM_RD_LO, MZM_RD_HI, s), r.slot[s].rd_data);
       end
       we = mzm_last(MZM_IMM_WE, s) != 0;

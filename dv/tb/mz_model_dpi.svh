@@ -23,6 +23,7 @@ import "DPI-C" function int mzm_irq_depth();
 
 // CACHE AND DMA CONTROLS
 import "DPI-C" function int unsigned mzm_volatile_regs();
+import "DPI-C" function int unsigned mzm_loose_bits(input int r);
 import "DPI-C" function void mzm_set_reg(input int r, input int unsigned value);
 import "DPI-C" function void mzm_bus_error(input int kind, input int unsigned addr);
 import "DPI-C" function void mzm_sync_word(input int unsigned addr);
