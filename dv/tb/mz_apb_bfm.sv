@@ -48,7 +48,8 @@ module mz_apb_bfm
     req_o = '0;
   endtask
 
-  // A write left in flight, as a debugger reset along with the port abandons it
+  // A write left in flight, as a debugger reset along with the port abandons it.
+  // PENABLE must still fall after PREADY, or the debug unit takes a second transfer.
   task automatic start_write(input logic [11:0] addr, input word_t wdata);
     req_o = '0;
     req_o.psel = 1'b1;
@@ -58,6 +59,15 @@ module mz_apb_bfm
     req_o.pstrb = 4'hf;
     next_cycle();
     req_o.penable = 1'b1;
+    fork
+      while (req_o.penable) begin
+        @(negedge clk_i);
+        if (rsp_i.pready && req_o.penable) begin
+          next_cycle();
+          req_o = '0;
+        end
+      end
+    join_none
   endtask
 
   task automatic abandon();
