@@ -19,7 +19,7 @@ LIBRARY = os.path.join(CASES, "lib")  # programs that several tests load
 SUITE = os.path.join(ROOT, "dv", "tests", "suite.txt")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 RTL_LIST = os.path.join(ROOT, "rtl", "mz_dsp.f")
-TB_FILES = ["mz_tb_pkg.sv", "mz_dram_pkg.sv", "mz_axi_check.sv", "mz_ap_bfm.sv", "mz_axi_mem_bfm.sv", "mz_apb_bfm.sv", "mz_lockstep.sv", "mz_tb.sv"]
+TB_FILES = ["mz_tb_pkg.sv", "mz_dram_pkg.sv", "mz_dma_model_pkg.sv", "mz_sys_predict_pkg.sv", "mz_axi_check.sv", "mz_ap_bfm.sv", "mz_axi_mem_bfm.sv", "mz_apb_bfm.sv", "mz_lockstep.sv", "mz_tb.sv"]
 SIM_TIMEOUT = 300
 
 # Random DTCM contents, then boot by host writes, commit of region 0 and RUN, for tests without a script

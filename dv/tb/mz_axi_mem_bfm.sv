@@ -71,6 +71,7 @@ module mz_axi_mem_bfm
     mz_axi_resp_e beat_resp[$];       // per-beat responses of a read
     byte unsigned data[$];            // read data taken at AR when snapshot_reads is set
     int unsigned epoch;               // I-cache release epoch when the read was accepted
+    int unsigned handle;              // the DMA model's burst, on the DMA master
   } pending_t;
 
   pending_t aw_queue[$];
@@ -225,8 +226,8 @@ module mz_axi_mem_bfm
       if (!w.strb[lane]) continue;
       if (write.error) lost[addr+lane] = 1;
       else if (Name == "cache") note_cache_write(addr + lane, w.data[8*lane+:8]);
-      else note_dma_write(addr + lane, w.data[8*lane+:8]);
     end
+    if (Name == "dma") mz_dma_model_pkg::write_beat(write.handle, beat, w.data, write.error);
     if (w.last != (beat == write.ax.len)) fail($sformatf("port=%s field=WLAST beat=%0d expected=%0d seen=%0d", Name,
                                                         beat, beat == write.ax.len, w.last));
   endfunction
@@ -257,8 +258,10 @@ module mz_axi_mem_bfm
     end else begin
       // Handshakes of this edge
       if (req_i.aw_valid && rsp_q.aw_ready) begin
+        automatic pending_t write = accept_write(req_i.aw);
         check_shape("AW", req_i.aw);
-        aw_queue.push_back(accept_write(req_i.aw));
+        if (Name == "dma") write.handle = mz_dma_model_pkg::burst_seen(1, req_i.aw);
+        aw_queue.push_back(write);
         writes_seen++;
       end
       if (req_i.w_valid && rsp_q.w_ready) w_beats.push_back(req_i.w);
@@ -284,6 +287,7 @@ module mz_axi_mem_bfm
         end
         check_shape("AR", req_i.ar);
         r_pending.push_back(accept_read(req_i.ar));
+        if (Name == "dma") r_pending[$].handle = mz_dma_model_pkg::burst_seen(0, req_i.ar);
         reads_seen++;
         if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
         else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
@@ -298,11 +302,15 @@ module mz_axi_mem_bfm
         fail($sformatf("port=%s field=BURSTS_OUTSTANDING expected<=%0d seen=%0d", Name, bursts_allowed,
                        r_pending.size() + aw_queue.size() + b_pending.size()));
       if (rsp_q.b_valid && req_i.b_ready) begin
+        if (Name == "dma") mz_dma_model_pkg::write_done(b_pending[b_index].handle, b_pending[b_index].resp);
         b_pending.delete(b_index);
         b_index = -1;
       end
       if (rsp_q.r_valid && req_i.r_ready) begin
         r_shown = 0;
+        if (Name == "dma")
+          mz_dma_model_pkg::read_beat(r_pending[r_index].handle, rsp_q.r.data, rsp_q.r.resp,
+                                      r_beat == r_pending[r_index].ax.len);
         if (Name == "cache" && r_pending[r_index].ax.id >= 8 && r_beat == r_pending[r_index].ax.len &&
             r_pending[r_index].error)
           dram_fill_failed(r_pending[r_index].ax.addr & ~32'h3f);

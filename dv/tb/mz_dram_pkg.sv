@@ -71,8 +71,11 @@ package mz_dram_pkg;
     image[addr] = data;
   endfunction
 
-  function automatic void note_dma_write(int unsigned addr, byte unsigned data);
-    dram_backdoor(addr, data);
+  // The image takes the byte the DMA master sent and the model the byte the DMA model predicted.
+  function automatic void note_dma_write(int unsigned addr, byte unsigned seen, byte unsigned predicted);
+    image[addr] = seen;
+    mzm_write8(addr, predicted);
+    if (history.exists(addr)) history[addr].push_back(predicted);
   endfunction
 
   // FILL ERRORS

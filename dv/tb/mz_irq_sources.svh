@@ -115,6 +115,7 @@
 
   // A channel edge needs a descriptor with IRQ that ended, or an error, since the channel's last edge.
   function automatic void dma_edge_check(int unsigned n);
+    mz_dma_model_pkg::edge_rise(n);
     if (channel[n].irq_ended == 0 && !channel[n].error)
       fail($sformatf("field=IRQ%0d expected=no edge (no descriptor with IRQ ended on channel %0d) seen=edge",
                      16 + n, n));
@@ -191,6 +192,7 @@
     else begin
       logic [15:0] rising;
       if (debug_check_due) debug_edge_check();
+      mz_dma_model_pkg::tick();
 
       // DMA port, IDs are channels
       if (dma_req.aw_valid && dma_rsp.aw_ready)

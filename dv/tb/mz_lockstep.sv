@@ -165,6 +165,9 @@ module mz_lockstep
           icache_release_epoch++;
         if (mzm_last(MZM_ST_ADDR, m) >= DramBase)
           note_core_store(mzm_last(MZM_ST_ADDR, m), 1 << size, model_pair(MZM_ST_LO, MZM_ST_HI, m));
+        if (mzm_last(MZM_ST_ADDR, m) - (CregBase + 32'(RegDmaBase)) < 32'h100)
+          mz_dma_model_pkg::register_store(mzm_last(MZM_ST_ADDR, m) - (CregBase + 32'(RegDmaBase)),
+                                           mzm_last(MZM_ST_LO, m));
       end
       valid = mzm_last(MZM_AG_WE, m) != 0;
       check("AG_WE", m, valid, r.ag[m].we);
@@ -573,25 +576,19 @@ module mz_lockstep
         $finish;
       end
 
-      // DMA writes into the ITCM, AP writes reach the model from the AP side
-      if (trace_i.itcm_write.valid && trace_i.itcm_write.src == SysSrcDma) begin
-        for (int unsigned lane = 0; lane < 16; lane++) begin
-          if (trace_i.itcm_write.be[lane])
-            mzm_write8(32'(trace_i.itcm_write.addr) + lane, trace_i.itcm_write.data[8*lane+:8]);
-        end
-      end
+      // System-port writes land in the model in trace order, with the address and data
+      // that their requester's model predicted.
+      if (trace_i.itcm_write.valid)
+        mz_sys_predict_pkg::trace_write(int'(trace_i.itcm_write.src), trace_i.itcm_write.addr,
+                                        trace_i.itcm_write.data, trace_i.itcm_write.be);
       trace_events(trace_i);
       if (enabled) irq_watch();
 
       // System-port DTCM writes
       if (trace_i.sys_write.valid && enabled) cover_hit("sys_write_during_run");
-      if (trace_i.sys_write.valid) begin
-        for (int unsigned lane = 0; lane < 16; lane++) begin
-          if (trace_i.sys_write.be[lane])
-            mzm_write8(DtcmBase + 32'(trace_i.sys_write.offset) + lane,
-                       trace_i.sys_write.data[8*lane+:8]);
-        end
-      end
+      if (trace_i.sys_write.valid)
+        mz_sys_predict_pkg::trace_write(-1, DtcmBase + 32'(trace_i.sys_write.offset), trace_i.sys_write.data,
+                                        trace_i.sys_write.be);
     end
   end
 
