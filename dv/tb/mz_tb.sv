@@ -4,6 +4,8 @@ module mz_tb
   import mz_pkg::*;
   import mz_tb_pkg::*;
   import mz_dram_pkg::*;
+  import mz_dma_model_pkg::region_state;     // shared with the DMA model
+  import mz_dma_model_pkg::converted_ways;
 ;
 
   // CLOCK AND RESETS
@@ -223,6 +225,8 @@ module mz_tb
   mz_axi64_ax_t host_aw;
   bit host_aw_seen = 0;
   int unsigned host_beat = 0;
+  int unsigned host_bursts = 0;
+  int unsigned ovl_channel = 7;       // OVL_CH as the AP last wrote it
   mz_axi64_w_t host_beats[$];
   longint unsigned doorbell_accepted_at[16];
 
@@ -230,6 +234,7 @@ module mz_tb
     for (int unsigned lane = 0; lane < 8; lane += 4) begin
       int unsigned word = (addr & ~32'h7) + lane;
       if (w.strb[lane+:4] != 4'hf) continue;
+      if (word == CregBase + 32'(RegOvlCh)) ovl_channel = w.data[8*lane+:3];
       if (word == CregBase + 32'(RegA2dSet)) begin
         for (int n = 0; n < 16; n++)
           if (w.data[8*lane+n]) doorbell_accepted_at[n] = cycle;
@@ -242,6 +247,8 @@ module mz_tb
     int unsigned addr = u_ap.beat_addr(host_aw.addr, host_aw.size, host_aw.len, host_aw.burst, host_beat);
     if (addr >= CregBase && addr < CregBase + CregBytes && map_resp(addr & ~32'h3, 1) == AxiRespOkay)
       host_register_beat(addr, w);
+    if ((is_dtcm(addr) || is_itcm(addr)) && map_resp(addr, 1) == AxiRespOkay)
+      mz_sys_predict_pkg::host_beat(host_bursts, addr, w.data, w.strb);
     host_beat++;
     if (w.last) begin
       host_aw_seen = 0;
@@ -259,6 +266,7 @@ module mz_tb
         host_aw = host_req.aw;
         host_aw_seen = 1;
         host_beat = 0;
+        host_bursts++;
       end
       if (host_req.w_valid && host_rsp.w_ready) host_beats.push_back(host_req.w);
       while (host_aw_seen && host_beats.size() != 0) host_write_beat(host_beats.pop_front());
@@ -266,7 +274,6 @@ module mz_tb
   end
 
   // SHARED SCRIPT STATE
-  mz_region_state_e region_state[NumRegions];
   bit region_settling[NumRegions];    // an overlay transfer may have sealed the region
   bit traffic_on = 0;
   int unsigned traffic_base = 32'h0011_f000;
@@ -389,14 +396,9 @@ module mz_tb
                      resp_name(resp)));
   endtask
 
-  // Records an accepted AP write in the shadow and, for ITCM, in the model.
-  // DTCM writes reach the model from the trace port in bank order instead.
+  // Records an accepted AP write in the shadow. The model takes it from the trace port.
   function automatic void note_write(int unsigned addr, longint unsigned value, int unsigned bytes);
-    for (int unsigned i = 0; i < bytes; i++) begin
-      byte unsigned data = 8'(value >> (8 * i));
-      shadow[addr+i] = data;
-      if (is_itcm(addr + i)) mzm_write8(addr + i, data);
-    end
+    for (int unsigned i = 0; i < bytes; i++) shadow[addr+i] = 8'(value >> (8 * i));
   endfunction
 
   function automatic void note_beats(int unsigned addr, int unsigned len, int unsigned size,
@@ -405,17 +407,11 @@ module mz_tb
     for (int unsigned beat = 0; beat <= len; beat++) begin
       int unsigned beat_base = u_ap.beat_addr(addr, size, len, burst, beat) & ~32'h7;
       if (beat_resp[beat] != AxiRespOkay || !(is_itcm(beat_base) || is_dtcm(beat_base))) continue;
-      for (int unsigned lane = 0; lane < 8; lane++) begin
-        if (strb[beat][lane]) begin
-          shadow[beat_base+lane] = data[8*beat+lane];
-          if (is_itcm(beat_base + lane)) mzm_write8(beat_base + lane, data[8*beat+lane]);
-        end
-      end
+      for (int unsigned lane = 0; lane < 8; lane++) if (strb[beat][lane]) shadow[beat_base+lane] = data[8*beat+lane];
     end
   endfunction
 
   // Response of one beat by the address map and the region states, for memory targets
-  int unsigned converted_ways = 0;
 
   function automatic mz_axi_resp_e map_resp(int unsigned addr, bit write);
     if (addr < ItcmBytes)
@@ -615,6 +611,10 @@ module mz_tb
 
     for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, arguments[i], 4, AxiRespOkay);
     if (code == 2) icache_release_epoch++;
+    if (code == 1 && expected == 0 && arguments[0] < NumRegions)
+      mz_dma_model_pkg::overlay_start(ovl_channel, arguments[1], arguments[0] == 4 ? Region4Base : 32'h8000 * arguments[0],
+                                      arguments[2]);
+    if (code == 5 && arguments[0] < 8) mz_dma_model_pkg::abort(arguments[0]);
     command_open = 1;
     host_write(CregBase + 32'(RegCmd), code, 4, AxiRespOkay);
     command_start = cycle;
@@ -746,6 +746,9 @@ module mz_tb
       u_lockstep.debug_write_expected = error_expected != 1;
     end
     if (write && addr == 12'h000 && (wdata[1] || wdata[2])) u_lockstep.debug_resumed = 1;
+    if (write && addr == 12'h084 && map_resp(debug_mem_addr & ~32'h3, 1) == AxiRespOkay &&
+        (is_dtcm(debug_mem_addr) || is_itcm(debug_mem_addr)))
+      mz_sys_predict_pkg::debug_word(debug_mem_addr & ~32'h3, wdata, 0);
 
     u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
     if (u_lockstep.print_records)
@@ -760,8 +763,7 @@ module mz_tb
     if (!write && value != "-" && (rdata & mask) != (expected & mask))
       fail($sformatf("port=apb addr=%03h field=PRDATA expected=%08h seen=%08h mask=%08h", addr, expected, rdata, mask));
     if (addr == 12'h084) begin
-      if (write && !slverr && is_itcm(debug_mem_addr))
-        for (int unsigned i = 0; i < 4; i++) mzm_write8(debug_mem_addr + i, wdata[8*i+:8]);
+      if (write && slverr) mz_sys_predict_pkg::debug_refused(debug_mem_addr);
       debug_mem_addr += 4;
     end
     if (!write || slverr) return;
@@ -808,7 +810,9 @@ module mz_tb
     debug_forget();
     mzm_reset(0);
     mzm_set_itcm_ways(0);
-    converted_ways = 0;
+    mz_dma_model_pkg::reset();
+    mz_sys_predict_pkg::reset();
+    ovl_channel = 7;
     traffic_on = 0;
     for (int r = 0; r < NumRegions; r++) set_region(r, RegionLoading);
     region_settling = '{default: 0};
@@ -873,6 +877,7 @@ module mz_tb
     bit ok;
     int unsigned wait_cycles;
     debugger_access(1, 12'h080, $sformatf("%0d", addr), 0, '1);
+    mz_sys_predict_pkg::debug_word(addr & ~32'h3, data, 1);
     u_apb.start_write(12'h084, data);
     repeat ($urandom_range(8)) @(posedge clk);
     #1;
@@ -1228,6 +1233,8 @@ module mz_tb
     traffic_on = 0;
     repeat (4) @(posedge clk);
     void'(dram_compare(0, "end of test"));
+    mz_dma_model_pkg::final_check();
+    mz_sys_predict_pkg::final_check();
 
     if (u_lockstep.measure_on && u_lockstep.measure_last != 0)
       $display("MEASURE cycles=%0d bundles=%0d", u_lockstep.measure_last - u_lockstep.measure_first + 1,
