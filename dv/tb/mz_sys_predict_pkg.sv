@@ -18,6 +18,7 @@ package mz_sys_predict_pkg;
   write_t host_writes[$];
   write_t debug_writes[$];
 
+  int unsigned flip_addr = 0;         // a predicted AP byte to change (checker self-test only)
   longint unsigned host_matched = 0;
   longint unsigned debug_matched = 0;
   longint unsigned dma_matched = 0;
@@ -31,6 +32,10 @@ package mz_sys_predict_pkg;
     w.addr = addr & ~32'hf;
     w.be = addr[3] ? {strb, 8'h00} : {8'h00, strb};
     w.data = addr[3] ? {data, 64'h0} : {64'h0, data};
+    if (flip_addr != 0 && w.addr == (flip_addr & ~32'hf) && w.be[flip_addr[3:0]]) begin
+      w.data[8*flip_addr[3:0]] ^= 1'b1;
+      flip_addr = 0;
+    end
     w.optional = 0;
     w.issued = cycle;
     host_writes.push_back(w);

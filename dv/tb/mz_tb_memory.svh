@@ -116,6 +116,7 @@
         end
       end
       "sync_word": mzm_sync_word(int'(number(words[1])));
+      "predict_flip": mz_sys_predict_pkg::flip_addr = int'(number(words[1]));
       "order_poke": begin
         int unsigned addr = int'(number(words[1]));
         if (!history.exists(addr)) fail($sformatf("script: order_poke of %08h, which the core never stored", addr));

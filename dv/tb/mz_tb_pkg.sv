@@ -49,7 +49,10 @@ package mz_tb_pkg;
         "irq_depth_6", "irq_depth_7", "irq_depth_8", "irq_in_wfi", "irq_in_loop_body", "irq_in_buffered_body",
         "irq_in_last_pass", "irq_after_back_edge", "irq_after_loop_setup", "irq_between_lih_and_consumer",
         "irq_before_trap", "trap_fetch_mpu", "trap_load_mpu", "trap_store_mpu", "mpu_switch", "dbg_halt_request",
-        "dbg_halt_bkpt", "dbg_halt_watchpoint", "dbg_register_write", "reset_debug_with_write", "load_loose_bits_differ"};
+        "dbg_halt_bkpt", "dbg_halt_watchpoint", "dbg_register_write", "reset_debug_with_write", "load_loose_bits_differ",
+        "sys_write_pair", "dma_model_start", "dma_model_overlay", "dma_model_abort", "dma_model_wait_frame",
+        "dma_model_read_done", "dma_model_write_done", "dma_model_read_error", "dma_model_write_error",
+        "dma_model_tcm_error", "dma_model_bad_descriptor"};
     foreach (names[i]) if (!cover_count.exists(names[i])) cover_count[names[i]] = 0;
   endfunction
 
