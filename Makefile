@@ -12,7 +12,7 @@ TOP      := mz_dsp
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt -f $(RTL_F) --top-module $(TOP)
 SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
-.PHONY: all lint test test-top test-core test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
+.PHONY: all lint test test-top test-core test-faults test-unit test-model elab model synth mutants mutants-ci mutants-draw clean
 .PHONY: coverage
 .PHONY: formal formal-prove formal-sim
 
@@ -53,6 +53,10 @@ test-model:
 
 test-top:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py $(RUN_ARGS)
+
+# Deliberate faults in a copy of the RTL that the lockstep write checks must catch
+test-faults:
+	$(PYTHON) dv/tests/run_faults.py --build $(BUILD)/faults --jobs 1
 
 # Lockstep subset for the mutants of the core pipeline
 test-core:
