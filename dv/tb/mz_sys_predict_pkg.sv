@@ -142,6 +142,7 @@ package mz_sys_predict_pkg;
     end
     fail($sformatf("field=SYS_WRITE addr=%08h source=%s expected=next write of a requester:%s seen=%04h/%032h",
                    addr, requester, heads(), be, data));
+    $finish;
   endfunction
 
   // END OF TEST

@@ -93,7 +93,8 @@ compiler. The test command is
 `make lint` runs Verilator -Wall and slang, `make elab` checks the elaborated
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
 synth` synthesizes for ASAP7, `make mutants` runs the mutation table, `make
-coverage` measures line and branch coverage of the RTL over the lockstep suite,
+test-faults` runs the deliberate faults that the lockstep write checks must
+catch, `make coverage` measures line and branch coverage of the RTL over the lockstep suite,
 and `make formal` runs the SymbiYosys proofs.
 
 ## Results
