@@ -418,7 +418,7 @@ package mz_dma_model_pkg;
     for (int unsigned n = 0; n < Channels; n++)
       if (tcm_rows[n].size() != 0)
         text = {text, $sformatf(" ch%0d %08h=%032h%s", n, tcm_rows[n][0].addr, tcm_rows[n][0].data,
-                                tcm_rows[n][0].optional ? " (optional)" : "")};
+                                tcm_rows[n][0].optional ? string'(" (optional)") : string'(""))};
     return text == "" ? " none" : text;
   endfunction
 
