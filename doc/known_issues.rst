@@ -50,13 +50,10 @@ Verification:
   Latency is measured only with the program and handlers in the ITCM.
 - The DR-5 case of the latency test and its store case do not show the store
   buffer full when the request arrives. It is inferred from the store rate.
-- A load of IRQ_PENDING0 in one of the three records after an edge may read
-  the edge's bit either way, so the model takes the whole word from the design
-  for such a load. ``irq_pending_poll`` compares every other load of the word.
 - An edge that rises while a W1C of its bit may still sit in the store buffer,
   or between the CORE_CTRL.RESET write and the model's core reset, is left
   undecided. Its entry is accepted and its absence is not caught, and a load of
-  IRQ_PENDING0 in that state takes the design's value.
+  IRQ_PENDING0 in that state may read its bit either way.
 - The checks of where an edge comes from are partly coarse. The DMA channel
   view reads SIZE, CTRL and NEXT of a descriptor from the model when the one
   before it ends, so software must not change those fields of a linked
@@ -101,8 +98,21 @@ Verification:
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered
   a read of that block or line with an error before, not only for the access
   that the failed fill served.
-- DMA data into DRAM is checked only where a test compares it with
-  ``expect_copy``, and DMA data into the TCMs comes from the trace.
+- The DMA model reads a linked descriptor when the one before it completes in
+  the model (its last row landed or its last B response came) or when the core
+  clears FRAME for a descriptor with WAIT. Software must not change a linked
+  descriptor of a running chain at any other time.
+- W data of a DMA write transfer is predicted from the model's DTCM at the
+  burst's AW. Tests leave the source rows alone while such a transfer runs,
+  and they write the rows first, because DTCM bytes never written since the
+  reset read 0 in the model and random in the design.
+- After an abort, an error or in a descriptor with a failing row, the rows a
+  channel still writes are checked for order only. How soon a channel stops
+  after an abort is checked in the DMA unit bench, not at the top.
+- The DMA model starts an overlay load at the CMD write when the script
+  expects OVL_LOAD to succeed, and aborts a channel at every DMA_ABORT CMD
+  write with a channel below 8. A core START racing OVL_LOAD on OVL_CH is not
+  modelled, and no test makes one.
 - When a D-cache fill fails, the testbench puts the line's DRAM bytes back into
   the model at the last read beat, so tests keep stores away from failing lines.
 - ``dcache_errors`` shows that the MSHRs are free after the errors by four

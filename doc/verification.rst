@@ -30,6 +30,12 @@ Model                Job
                      ID ranges, DRAM addresses only
 ``mz_apb_bfm``       debug host on APB, with the PREADY check of the debug reset
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
+``mz_dma_model``     transaction-level model of the DMA channels, which
+                     predicts every burst and every row a channel lands
+                     (package ``mz_dma_model_pkg``)
+``mz_sys_predict``   predicted system-port writes of the AP, the debugger and
+                     the DMA, matched against the trace (package
+                     ``mz_sys_predict_pkg``)
 ===================  ==========================================================
 
 Both memory models read and write one DRAM image (``mz_dram_pkg``), so the DMA
@@ -79,14 +85,12 @@ script to read.
 A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
 read of that block (fetch) or line (load) with an error. In that case the
 checker tells the model to take the trap for that one bundle, and anywhere
-else the trap is a mismatch. Maintenance walks and channel starts change
-nothing in the model's memory, so tests invalidate only lines without dirty
-data and write DRAM from outside only where the core does not hold the line.
-The D-cache and the DMA are not built yet, so the DMA memory model also fails
-the run on any valid from its master. The cache memory model serves the
-I-cache. Words of a program image at DRAM addresses are written straight into
-the cache memory model and the reference model, since the AP port cannot reach
-DRAM.
+else the trap is a mismatch. Maintenance walks change nothing in the model's
+memory, so tests invalidate only lines without dirty data and write DRAM from
+outside only where the core does not hold the line. Channel starts reach the
+DMA model (see Predicted writes). Words of a program image at DRAM addresses
+are written straight into the cache memory model and the reference model,
+since the AP port cannot reach DRAM.
 
 Every monitor samples at the falling edge and every driver changes one time
 unit after the rising edge, so no process races the design's own flops.
@@ -113,13 +117,13 @@ record with a difference stops the run with one line per differing field::
 
 The model is kept in step with everything the core does not do itself:
 
-- AP writes into the ITCM are written into the model when their B response is
-  OKAY.
-- System-port writes into the DTCM are taken from ``trace_o.sys_write`` in
-  cycle order. A retire record goes to the model before a system-port write of
+- System-port writes into both TCMs land in the model in the cycle they
+  appear on ``trace_o.sys_write`` or ``trace_o.itcm_write``, with the address
+  and data that the AP, debugger or DMA prediction gave (see Predicted
+  writes). A retire record goes to the model before a system-port write of
   the same cycle.
-- DMA writes into the ITCM come from ``trace_o.itcm_write`` and DMA writes into
-  DRAM from the W beats on the DMA master that get OKAY.
+- DMA writes into DRAM land in the model at their W beat, with the data that
+  the DMA model predicted, unless the burst gets an error response.
 - Image words at DRAM addresses, ``dram_fill`` and ``dram_write`` go into the
   DRAM image and the model at once.
 - A successful OVL_COMMIT sets the region LIVE in the model, and a system reset
@@ -146,6 +150,79 @@ that bundle, a fetch that returns bytes of a region that is not LIVE, or of an
 I-cache line whose DRAM bytes changed and which an invalidate covered, fails
 the run as a WORD mismatch. Tests that change code in DRAM do so while the core
 runs elsewhere, and they invalidate before the core runs it again.
+Predicted writes
+~~~~~~~~~~~~~~~~
+
+Every write that reaches a TCM through the system port, and every burst on the
+DMA master, is predicted by the testbench before the design makes it. The trace
+only says when a write lands. Its address and data must be those of the next
+predicted write of one requester, and the model then takes the predicted bytes.
+A write that matches no requester stops the run::
+
+   FAIL test=dma_selftest seed=1 cycle=7274 field=SYS_WRITE addr=00112000 source=any expected=next write of a requester: dma ch0 00117f00=f2f3f0f1f6f7f4f5fafbf8f9fefffcfd seen=ffff/f2f3f0f1f6f7f4f5fafbf8f9fefffcfd
+
+The predictions come from three places.
+
+- The AP side. Each W beat the slave accepts into the DTCM, or into an ITCM
+  region that the address map answers OKAY, becomes one write of its row, in
+  beat order, with the strobed lanes of the beat. Two halves of one row from
+  one burst may land as a single write, and in the ITCM they must, so a pair
+  is tried first there. Bytes of an ITCM write outside the predicted lanes are
+  the read-modify-write of the row and must equal the model.
+- The debugger. A MEM_DATA write over APB to a TCM word the map answers OKAY
+  becomes one word write at MEM_ADDR, and a PSLVERR withdraws it. The write
+  that ``reset debug_busy`` leaves in flight may land or not.
+- The DMA model (``dv/tb/mz_dma_model_pkg.sv``), described below.
+
+The AP and the debugger each write in their own order, and so does every DMA
+channel. The order between requesters is free, as the interface specification
+leaves it (round robin on the system port). At the end of every test each
+prediction that never landed fails the run, as does a channel still running.
+
+The DMA model
+^^^^^^^^^^^^^
+
+The DMA model follows each channel at transaction level. It sees the channel
+register stores of every retired bundle (DESC, START, ABORT and the W1C of
+FRAME), the OVL_LOAD and DMA_ABORT commands the AP sends, the address and
+response handshakes of the DMA master and the R data the memory model returns.
+It reads descriptors from the model's DTCM when the channel would: at START, at
+the end of the descriptor before, or when the core clears FRAME for a
+descriptor with WAIT. From the descriptor it walks rows and strides, cuts each
+row into bursts of at most 8 beats that end at the row end and at a 4 KB
+boundary, and checks:
+
+=============================  =================================================
+Check                          Rule
+=============================  =================================================
+``field=AR``, ``field=AW``     each burst of a channel is its next predicted
+                               burst, address and length, in transfer order
+``field=SYS_WRITE``            each row a channel writes into a TCM is the TCM
+                               row of its next R beat with that beat's data
+``field=WDATA``                each W beat carries the source row as the model
+                               holds it when the burst's AW is taken
+``field=DMA_DONE``             an edge of source 16 + n comes with a descriptor
+                               with IRQ completed in the model, or an error,
+                               within 16 cycles, so its rows must have landed
+``field=DMA_ROW``,             at the end of the test no row is still due and
+``field=DMA_END``              no channel is running
+=============================  =================================================
+
+A read transfer completes in the model when its last row has landed, and a
+write transfer at its last B response. The model then sets FRAME where IRQ is
+set, stops at LAST, waits for FRAME to be cleared where WAIT is set, and
+otherwise reads NEXT. An overlay load is one row of ``len`` bytes from ``src``
+to the region base with LAST set.
+
+Errors and aborts follow the DMA microarchitecture. A bad descriptor moves
+nothing. An R beat that is not OKAY drops that beat and every later one of the
+channel, and a row the address map refuses (a region that is not LOADING, past
+the converted ways or outside a memory) never lands. After an abort, an error,
+or in a descriptor with a failing row, the rest of the transfer may land or
+not, but what lands must still be the next row in order, so the landed bytes
+form a prefix and the hole of the failing row is the only gap. The other
+channels are not touched.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -189,8 +266,13 @@ unsure bit:
   reset, which may have met the reset
 
 An unsure source is accepted at entry but never demanded by the wait bound,
-and a load of IRQ_PENDING0 while one is unsure takes the design's value. A new
-edge of the source or its entry makes it sure again.
+and a load of IRQ_PENDING0 may read its bit either way. A new edge of the
+source or its entry makes it sure again.
+
+A load of IRQ_PENDING0 reads the register before its bundle commits, so a bit
+whose edge rose in the last three trace cycles may read either way as well.
+The model marks these bits and the unsure ones for the loaded register, the
+checker takes them from the design and compares every other bit of the word.
 
 Edge sources
 ~~~~~~~~~~~~
@@ -334,6 +416,8 @@ Command                                               Action
                                                       whose loads take the design's value
 ``order_poke ADDR DATA``                              changes the newest value a DRAM byte may take
                                                       (checker self-test only)
+``predict_flip ADDR``                                 inverts bit 0 of the byte at ADDR in the next AP
+                                                      write predicted there (checker self-test only)
 ``expect_copy DST SRC LEN``                           the model's bytes at DST (DRAM image for DRAM) against
                                                       SRC
 ``CMD ... nowait=1`` / ``wait_cmd [expect_err=E]``    starts a command and finishes it later
@@ -472,6 +556,11 @@ irq_selftest_edge      the irq_dma program with channel 0's edges kept from
 irq_selftest_frame     the irq_dma program with IRQ cleared in the model's
                        copy of both descriptors, the run must fail at the
                        first edge of source 16
+dma_selftest           the irq_dma program with the DST of descriptor B
+                       changed in the model only, the run must fail on the
+                       first row of B with SYS_WRITE
+host_selftest          one predicted AP byte changed, the run must fail on
+                       the row that carries it with SYS_WRITE
 irq_wfi                WFI woken by a doorbell with IE set, by irq_i with IE
                        clear and no entry, a WFI that does not wait because a
                        request is pending, CORE_STATUS.WFI, a RETI with no
@@ -879,6 +968,15 @@ mpu_switch                            a set switch in the trace
 dbg_halt_request, _bkpt,              a halt after a request or step, a BKPT, a
 _watchpoint, dbg_register_write       watchpoint, and a debugger register write
 reset_debug_with_write                a debug reset with a MEM_DATA write in flight
+load_loose_bits_differ                an IRQ_PENDING0 load read a bit of an edge in its
+                                      window other than the model
+sys_write_pair                        two AP beats of one row landed as one write
+dma_model_start, _overlay, _abort,    the DMA model started a chain or an overlay load,
+_wait_frame                           aborted a running channel, or held a chain for
+                                      FRAME
+dma_model_read_done, _write_done      a descriptor completed in the model
+dma_model_read_error, _write_error,   the model stopped a channel on an error response,
+_tcm_error, _bad_descriptor           a refused TCM row or a bad descriptor
 ====================================  ==================================================
 
 Results
@@ -983,14 +1081,42 @@ the source checks on and every cover point hit, and ``make test-model`` passed.
 load of IRQ_PENDING0 in the record right after an edge read the bit as clear,
 while the trace timing then specified that it would read it set. The load reads
 the register before its bundle commits, so the interface specification now
-leaves the bit open for a load in the three records after an edge, and the
-model takes such a load's value from the design.
+leaves the bit open for a load in the three records after an edge. The
+checker takes only that bit of such a load from the design and compares the
+rest of the word.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand. All kept lockstep,
 but at seed 5 source 16 was never entered and the run failed its own entry
 count. Its first edge came while more urgent handlers of the storm ran, and
 at every later edge of source 27 a handler of level 0 to 5 was running, up to
 the program's end.
+
+With the write predictions on, ``dv/run_tests.py`` ran every test of the
+suite at the seeds it lists (143 runs, in four batches), and all passed. The
+first batch of 73 ran before the run was made to stop at the first unmatched
+write, which changes nothing in a passing run.
+The first run found two faults of the tests, not of the design. The APB model
+held PENABLE after PREADY for the MEM_DATA write that ``reset debug_busy``
+leaves in flight, so the debug unit took a second write at MEM_ADDR + 4 in
+``debug_reset_halted``, which the trace had copied into the model before. The
+model now lowers PENABLE at PREADY. ``dma_errors`` wrote DTCM rows to DRAM that
+no one had written since the reset, and its script now fills them.
+
+==================================  ==========================================
+Run                                 Writes matched
+==================================  ==========================================
+random_mixed, seed 1                7,434 AP writes, 11,708 DMA rows, 1,469
+                                    bursts
+random_edges, seed 2                9,884 AP writes, 25,791 DMA rows, 3,230
+                                    bursts
+overlay_playback, seed 1            199 AP writes, 3,728 DMA rows, 646 bursts,
+                                    1,440 W beats
+dma_abort_bank, seed 1              2,581 AP writes, 640 DMA rows, 113 bursts,
+                                    256 W beats
+debug_session                       1,032 AP writes, 2 MEM_DATA writes
+irq_pending_poll, seed 1            2 loads whose window bit differed from
+                                    the model
+==================================  ==========================================
 
 Code coverage
 -------------
@@ -1181,6 +1307,42 @@ The directed tests derived from the Murphi counterexamples and deliberate bugs
 are listed in the model checking note under "Directed tests for the RTL
 testbench". Those that need the caches, the DMA or the loop buffers join the
 suite with their units. The DTCM flag-byte case runs now as ``dtcm_rmw``.
+
+Deliberate faults in the write checks
+-------------------------------------
+
+The faults below are deliberate test bugs. Each is one line changed in a copy of
+the RTL under ``$BUILD/faults``, never in ``rtl``, and it shows that a check of
+the predicted writes fires. ``dv/tests/faults.csv`` holds the rows and ``make
+test-faults`` applies each one, runs its test and passes only when the run
+fails with the named check. Every row needs a testbench build of its own, so
+the target is not part of CI, and the suite carries the cheaper
+``dma_selftest``, ``host_selftest`` and the other checker self-tests instead.
+Row F6 checks the bit-wise compare of an IRQ_PENDING0 load.
+
+====  ===========================  ========================================  ================  ==========================================
+Row   File                         Fault                                     Test run          What the check printed
+====  ===========================  ========================================  ================  ==========================================
+F1    ``rtl/dma/mz_dma_chan.sv``   the TCM address of every row after the    random_mixed      ``field=SYS_WRITE addr=00111290``, next
+                                   first is 16 bytes past DST + r *          seed 1            row of channel 0 predicted at 00111280
+                                   DST_STRIDE                                                  with the same data
+F2    ``rtl/dma/mz_dma_chan.sv``   the DRAM address of every row after the   random_mixed      ``port=dma field=AR id=0 expected=addr
+                                   first is 16 bytes past SRC + r *          seed 1            80200280 len 7 seen=addr 80200290 len 7``
+                                   SRC_STRIDE
+F3    ``rtl/host/mz_host.sv``      bit 0 of every AP write into the DTCM     host_bursts       ``field=SYS_WRITE addr=00100000``, the
+                                   inverted                                  seed 1            AP's first beat predicted ...d1bc, seen
+                                                                                               ...d1bd
+F4    ``rtl/host/mz_host.sv``      every AP write into the DTCM goes to the  host_bursts       ``field=SYS_WRITE addr=00100010``, the
+                                   other row of its 32 bytes                 seed 1            AP's first beat predicted at 00100000
+F5    ``rtl/dma/mz_dma_buf.sv``    the system-port write of every sixth      dma_pingpong      ``field=SYS_WRITE addr=00111060``, next
+                                   TCM row of a 128-byte group carries no    seed 1            row of channel 0 predicted at 00111050
+                                   byte enable, so that beat is dropped
+F6    ``rtl/irq/mz_irq.sv``        a load of IRQ_PENDING0 reads bit 16       irq_pending_poll  ``field=RD_DATA[1] expected=8000000
+                                   inverted while bit 27 is pending          seed 1            seen=8010000``
+====  ===========================  ========================================  ================  ==========================================
+
+F4 first ran on ``boot``, which writes only the ITCM, and that run passed.
+The row names ``host_bursts`` since.
 
 Formal proofs
 -------------
