@@ -1339,6 +1339,11 @@ F5    ``rtl/dma/mz_dma_buf.sv``    the system-port write of every sixth      dma
                                    byte enable, so that beat is dropped
 F6    ``rtl/irq/mz_irq.sv``        a load of IRQ_PENDING0 reads bit 16       irq_pending_poll  ``field=RD_DATA[1] expected=8000000
                                    inverted while bit 27 is pending          seed 1            seen=8010000``
+F7    ``rtl/dma/mz_dma_buf.sv``    bit 0 of the third W beat of every DMA    dma_abort_bank    ``port=dma addr=80620020 field=WDATA
+                                   write burst inverted                      seed 1            id=2``, predicted ...49c6 from 00118020,
+                                                                                               seen ...49c7
+F8    ``rtl/dma/mz_dma_buf.sv``    the last row of the first ping-pong       dma_pingpong      ``field=DMA_DONE channel=0``, edge at
+                                   frame (00111770) carries no byte enable   seed 1            cycle 356 with row 00111770 still due
 ====  ===========================  ========================================  ================  ==========================================
 
 F4 first ran on ``boot``, which writes only the ITCM, and that run passed.
