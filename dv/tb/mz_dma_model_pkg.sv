@@ -54,7 +54,6 @@ package mz_dma_model_pkg;
     int unsigned addr;
     row_t data;
     bit optional;
-    int unsigned serial;              // descriptor it belongs to
   } tcm_row_t;
 
   typedef struct {
@@ -71,7 +70,6 @@ package mz_dma_model_pkg;
   // CHANNEL STATE
   channel_state_e state[Channels];
   descriptor_t current[Channels];
-  int unsigned serial[Channels];      // descriptors started since the system reset
   bit frame[Channels];
   word_t desc_register[Channels];
   int unsigned next_row[Channels];
@@ -81,7 +79,6 @@ package mz_dma_model_pkg;
   tcm_row_t tcm_rows[Channels][$];
   int unsigned edge_causes[Channels];  // descriptors with IRQ ended and errors, since the last edge
   longint unsigned edge_seen[Channels];  // cycle of an edge still waiting for its cause, 0 for none
-  longint unsigned landed[Channels];
 
   burst_t bursts[int unsigned];
   int unsigned burst_serial = 0;
@@ -163,7 +160,6 @@ package mz_dma_model_pkg;
     for (int guard = 0; guard < 64; guard++) begin
       current[n] = read_descriptor(address);
       desc_register[n] = address;
-      serial[n]++;
       next_row[n] = 0;
       next_offset[n] = 0;
       dropping[n] = 0;
@@ -297,7 +293,6 @@ package mz_dma_model_pkg;
     d.bad = 0;
     check_rows(d);
     current[n] = d;
-    serial[n]++;
     next_row[n] = 0;
     next_offset[n] = 0;
     dropping[n] = 0;
@@ -355,7 +350,7 @@ package mz_dma_model_pkg;
         if (state[n] != ChStop) stop(n, 1);
         cover_hit("dma_model_tcm_error");
       end else
-        tcm_rows[n].push_back('{addr: addr, data: data, optional: state[n] == ChStop, serial: serial[n]});
+        tcm_rows[n].push_back('{addr: addr, data: data, optional: state[n] == ChStop});
     end
     if (last) begin
       if (open_bursts[n] != 0) open_bursts[n]--;
@@ -408,7 +403,6 @@ package mz_dma_model_pkg;
   function automatic void row_landed(int unsigned n);
     void'(tcm_rows[n].pop_front());
     rows_checked++;
-    landed[n]++;
     check_complete(n);
   endfunction
 
