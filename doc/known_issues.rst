@@ -109,6 +109,9 @@ Verification:
 - After an abort, an error or in a descriptor with a failing row, the rows a
   channel still writes are checked for order only. How soon a channel stops
   after an abort is checked in the DMA unit bench, not at the top.
+- AP and MEM_DATA writes into the ITCM are predicted from the region states
+  the AP knows. A write into a region whose OVL_LOAD transfer may already have
+  sealed it would be predicted as landing, and no test makes one.
 - The DMA model starts an overlay load at the CMD write when the script
   expects OVL_LOAD to succeed, and aborts a channel at every DMA_ABORT CMD
   write with a channel below 8. A core START racing OVL_LOAD on OVL_CH is not
