@@ -1346,8 +1346,9 @@ F8    ``rtl/dma/mz_dma_buf.sv``    the last row of the first ping-pong       dma
                                    frame (00111770) carries no byte enable   seed 1            cycle 356 with row 00111770 still due
 ====  ===========================  ========================================  ================  ==========================================
 
-F4 first ran on ``boot``, which writes only the ITCM, and that run passed.
-The row names ``host_bursts`` since.
+``make test-faults`` on the testbench as committed caught all eight rows (8
+passed, 0 failed). F4 first ran on ``boot``, which writes only the ITCM, and
+that run passed, so the row names ``host_bursts`` since.
 
 Formal proofs
 -------------
