@@ -33,6 +33,11 @@ EXIT_CONFIGS = [("reg", size, offset) for size in (1, 2, 3, 6) for offset in ran
 EXIT_CONFIGS += [("mispredict", long, offset) for long in (False, True) for offset in range(4)]
 EXIT_CONFIGS += [("mispredict_reg", False, offset) for offset in range(4)]
 EXIT_CONFIGS += [("taken", wide, offset) for wide in (False, True) for offset in range(4)]
+# The same jumps with the body start in the last block of a BTB set range, so
+# that the first group of each pass reaches the jump in set 0
+EXIT_CONFIGS += [("taken_wrap", wide, offset) for wide, offset in
+                 ((False, 2), (False, 3), (True, 1), (True, 2), (True, 3))]
+BTB_RANGE = 0x200          # bytes covered by the 32 sets of 16 bytes
 
 # Nests entered by interrupt source 32 (irq_i[0]). The testbench sweeps the
 # line across every bundle from the set-up to the outer exit, one entry per
@@ -206,6 +211,10 @@ def program():
             emit(f"movi r12, {BRANCH_INNER} | movi r5, {BRANCH_PASS}", 2)
             inner, outer, passes = "r12", str(BRANCH_OUTER), BRANCH_OUTER
         else:
+            if kind == "taken_wrap":
+                # Six words of set-up lie ahead of the body
+                while (state["addr"] + 24) % BTB_RANGE != BTB_RANGE - 16 + 4 * offset:
+                    emit("nop", 1)
             emit(f"movi r5, {BRANCH_PASS}", 1)
             inner, outer, passes = str(BRANCH_INNER), str(BRANCH_OUTER), BRANCH_OUTER
         pad((offset + 3) % 4)
