@@ -76,22 +76,26 @@ module mz_btb #(
       && (!lookup_hit[0] || (lookup_entry[1].offset < lookup_entry[0].offset));
 
   // NEXT BLOCK LOOKUP
-  // A hit here counts only when the first block has none. The last set has
-  // no next lookup, which would need an increment of the tag.
+  // A hit here counts only when the first block has none. The next block of
+  // the last set lies in set 0 under the next tag.
+  logic [WordAddrWidth-3:0] next_block;
   logic [IndexWidth-1:0] next_index;
+  logic [TagWidth-1:0] next_tag;
   logic [2:0] next_words;
   entry_t [Ways-1:0] next_entry;
   logic [Ways-1:0] next_hit;
   logic next_way;
 
-  assign next_index = lookup_index + IndexWidth'(1);
+  assign next_block = lookup_word_addr_i[WordAddrWidth-1:2] + (WordAddrWidth - 2)'(1);
+  assign next_index = next_block[IndexWidth-1:0];
+  assign next_tag = next_block[WordAddrWidth-3-:TagWidth];
   assign next_words = lookup_span_i - (BlockWords - 3'(lookup_word_addr_i[1:0]));
   assign next_entry = entry_q[next_index];
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == lookup_tag)
-          && next_entry[way].counter[1] && (lookup_index != '1)
+      next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == next_tag)
+          && next_entry[way].counter[1]
           && (lookup_span_i > BlockWords - 3'(lookup_word_addr_i[1:0]))
           && (3'(next_entry[way].offset) < next_words);
     end
