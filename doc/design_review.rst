@@ -85,6 +85,11 @@ R-6    The asynchronous assertion of the       data        The assertion is sync
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   writes and a debugger write in flight, an
        request that mz_tcm samples.                        access finishes.                           APB access in the first cycle after),
                                                                                                       ``reset_mixed_debug``, test-debug
+R-7    A loop buffer group that starts in the  target      The second BTB read of the last set is     ``loop_cost`` (jumps in buffered bodies that
+       last BTB set reaches a taken branch in  missed      made in set 0 under the next tag, so       start in the last block of a 512-byte range,
+       the next block, which is never looked               every word a buffer replays is looked      299 predicted jumps with no extra cycle)
+       up, so the branch mispredicts on every              up.
+       buffered pass.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

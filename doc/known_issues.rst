@@ -171,8 +171,6 @@ Design:
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
   range with the words held, at about three cycles each.
-- A loop buffer group whose first block lies in the last BTB set has its second
-  part not looked up, so a taken branch there mispredicts on every pass.
 - The synchronized system reset gates data logic in mz_dtcm, and the internal
   debug reset leaves one flop and reaches about 800 flop resets in mz_debug.
   Both buffer trees are for the first layout to time.

@@ -233,7 +233,8 @@ address, which is where the path enters the block. Its word must also lie
 within the words that F1 requests. When both ways hit, the one with the lower
 offset wins, because that branch is met first. A loop buffer group that
 reaches into the next block is also looked up there by a second read, which
-counts only when the first block has no hit. A hit that
+counts only when the first block has no hit. The block after the last set
+is read in set 0 and compared with the next tag. A hit that
 goes out with a request makes the target the next F1 address, below redirect,
 restart and replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and
@@ -433,9 +434,8 @@ words from that address, which may cross a 16-byte block. F2 reads the buffer
 one cycle later. The BTB is looked up for the block of the F1 address and,
 through a second read, for the next block, so a taken branch anywhere in the
 group ends it and is predicted. A hit counts only where its word lies in the
-group, and the first one wins. The second read is not made from the last BTB
-set, because the tag would need an increment there. So a 3-word body at byte 8
-of a block runs at one bundle per cycle.
+group, and the first one wins. So a 3-word body at byte 8 of a block runs at
+one bundle per cycle.
 
 Every landing block is held for one cycle in a fill stage and then written
 into the buffer of each loop whose short body holds its words, so the buffer
@@ -475,9 +475,11 @@ window, each inside an outer loop of three passes:
   eight passes, so it mispredicts in EX1 on the seventh and eighth passes,
   with immediate and with register counts
 - a jump over one bundle in a buffered body, in a bundle of its own and with
-  two other operations
+  two other operations, at every start offset, and again at each start offset
+  in the last block of a 512-byte range that puts the jump in the next block,
+  which lies in BTB set 0
 
-The run checks 144 exits, all retiring one cycle after the last pass, and 184
+The run checks 164 exits, all retiring one cycle after the last pass, and 299
 jumps after their first, all predicted at no cost (``make test
 TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
 
