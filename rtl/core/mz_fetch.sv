@@ -105,8 +105,8 @@ module mz_fetch #(
   logic [1:0] f2_applied_q;
   logic [1:0] loop_early;
   logic [1:0] loop_early_write;
-  word_t [BlockWords-1:0] buffer_use_word;
-  logic buffer_held;
+  word_t [1:0][BlockWords-1:0] buffer_view_word;
+  logic [1:0] buffer_held;
   logic buffer_clear;
   logic [PushWidth-1:0] f2_span_q;
   logic f2_buffer_loop_q;
@@ -115,7 +115,7 @@ module mz_fetch #(
   logic buffer_ok;
   logic [1:0] loop_valid;
   word_addr_t [1:0] loop_start;
-  word_addr_t [1:0] loop_last;
+  logic [1:0][2:0] loop_length;
   logic [1:0] loop_setup_write;
   logic [BlockWords-1:0] f2_fault;
   logic [StackPtrWidth-1:0] f2_checkpoint_q;
@@ -209,6 +209,12 @@ module mz_fetch #(
   // A back edge is predicted like a BTB hit, and the earlier of the two wins.
   // A set-up landing in F2 sends the F1 block of that cycle round again, so
   // that it is looked up with the new loop state.
+  logic [1:0] loop_short;
+  logic [1:0] buffer_early;  // F1 reads held words of that buffer
+
+  assign buffer_early = {buffer_use && buffer_loop && buffer_held[1],
+                         buffer_use && !buffer_loop && buffer_held[0]};
+
   mz_loop_predict #(
       .Cfg(Cfg)
   ) u_loop_predict (
@@ -226,13 +232,14 @@ module mz_fetch #(
       .hit_offset_o        (loop_offset),
       .target_o            (loop_target),
       .checkpoint_o        (loop_checkpoint),
-      .early_i             (buffer_use && buffer_held),
-      .early_word_i        (buffer_use_word),
+      .early_i             (buffer_early),
+      .early_word_i        (buffer_view_word),
       .early_o             (loop_early),
       .early_write_o       (loop_early_write),
       .valid_o             (loop_valid),
       .start_o             (loop_start),
-      .last_o              (loop_last),
+      .short_o             (loop_short),
+      .length_o            (loop_length),
       .setup_write_o       (loop_setup_write),
       .land_i              (f2_land),
       .block_word_addr_i   (f2_addr_q[AddrWidth-1:2]),
@@ -261,7 +268,7 @@ module mz_fetch #(
 
   // LOOP BUFFERS
   // A short body is served from its buffer as one group of up to four words,
-  // which need not lie in one block. The BTB is not looked up for it.
+  // which need not lie in one block.
   assign buffer_clear = flush_region_i || restart
       || (redirect_i.valid && (redirect_i.kind != RedirBranch));
 
@@ -272,7 +279,8 @@ module mz_fetch #(
       .rst_ni(rst_ni),
       .loop_valid_i(loop_valid),
       .loop_start_i(loop_start),
-      .loop_last_i(loop_last),
+      .loop_short_i(loop_short),
+      .loop_length_i(loop_length),
       .clear_all_i(buffer_clear),
       .clear_i(loop_early_write),
       .setup_i(loop_setup_write & {2{!flush}}),
@@ -284,8 +292,8 @@ module mz_fetch #(
       .use_loop_o(buffer_loop),
       .use_slot_o(buffer_slot),
       .use_span_o(buffer_span),
-      .use_word_o(buffer_use_word),
-      .use_held_o(buffer_held),
+      .view_word_o(buffer_view_word),
+      .view_held_o(buffer_held),
       .block_i(f2_applied_q & {2{f2_valid_q}}),
       .fill_i(f2_land && !flush),
       .fill_word_i(f2_word),

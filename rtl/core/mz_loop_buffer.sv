@@ -21,7 +21,8 @@ module mz_loop_buffer #(
     // Loop state
     input logic [NumLoops-1:0]                    loop_valid_i,
     input logic [NumLoops-1:0][WordAddrWidth-1:0] loop_start_i,
-    input logic [NumLoops-1:0][WordAddrWidth-1:0] loop_last_i,
+    input logic [NumLoops-1:0]                    loop_short_i,   // at most eight body words
+    input logic [NumLoops-1:0][    SlotWidth-1:0] loop_length_i,  // body words minus one
     input logic                                   clear_all_i,
     input logic [NumLoops-1:0]                    clear_i,       // new start taken in F1
 
@@ -37,8 +38,8 @@ module mz_loop_buffer #(
     output logic                           use_loop_o,
     output logic [    SlotWidth-1:0]       use_slot_o,
     output logic [    PushWidth-1:0]       use_span_o,
-    output logic [   BlockWords-1:0][31:0] use_word_o,
-    output logic                           use_held_o,      // every word is already in the buffer
+    output logic [     NumLoops-1:0][BlockWords-1:0][31:0] view_word_o,  // each buffer at F1
+    output logic [     NumLoops-1:0]                   view_held_o,  // every word is in the buffer
 
     // Fill from every block that lands
     input logic                        fill_i,
@@ -54,19 +55,21 @@ module mz_loop_buffer #(
 );
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [WordAddrWidth-3:0] block_addr_t;
+  typedef logic [4:0] distance_t;  // two's complement words
 
   logic [NumLoops-1:0][BufferWords-1:0][31:0] word_q;
   logic [NumLoops-1:0][BufferWords-1:0] present_q;
 
   // BODY SIZE
   // Only bodies of at most eight words run from the buffer.
-  word_addr_t [NumLoops-1:0] body_words;
+  logic [NumLoops-1:0][SlotWidth:0] body_words;
   logic [NumLoops-1:0] short_body;
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
-      body_words[n] = loop_last_i[n] - loop_start_i[n] + word_addr_t'(1);
-      short_body[n] = loop_valid_i[n] && (loop_last_i[n] - loop_start_i[n] < word_addr_t'(BufferWords));
+      body_words[n] = {1'b0, loop_length_i[n]} + (SlotWidth + 1)'(1);
+      short_body[n] = loop_valid_i[n] && loop_short_i[n];
     end
   end
 
@@ -112,32 +115,79 @@ module mz_loop_buffer #(
   // F1 CHOICE
   // A word counts as held when it is in the buffer, in the fill stage or in
   // the block now in F2, which lands before the buffer is read. A block that
-  // does not land cancels this request too.
-  word_addr_t [NumLoops-1:0] position;
+  // does not land cancels this request too. The F1 address is compared by
+  // block, and positions come from the low bits, because this choice feeds
+  // the F1 lookups and the loop state in the same cycle.
+  function automatic distance_t block_distance(input word_addr_t addr, input word_addr_t base);
+    block_addr_t addr_block;
+    block_addr_t base_block;
+    distance_t low;
+
+    addr_block = addr[WordAddrWidth-1:2];
+    base_block = base[WordAddrWidth-1:2];
+    low = distance_t'(addr[1:0]) - distance_t'(base[1:0]);
+    if (addr_block == base_block) begin
+      return low;
+    end else if (addr_block == base_block + block_addr_t'(1)) begin
+      return low + distance_t'(BlockWords);
+    end else if (addr_block + block_addr_t'(1) == base_block) begin
+      return low - distance_t'(BlockWords);
+    end
+    return distance_t'(-16);  // out of reach of every word of a group
+  endfunction
+
+  function automatic logic in_range(input distance_t distance, input logic [PushWidth-1:0] count);
+    return !distance[4] && (distance[3:0] < 4'(count));
+  endfunction
+
+  logic [WordAddrWidth-4:0] f1_high;
+  logic [NumLoops-1:0] near;
+  logic [NumLoops-1:0][SlotWidth-1:0] position;
   logic [NumLoops-1:0] in_body;
+  logic [NumLoops-1:0][SlotWidth:0] rest;
   logic [NumLoops-1:0][PushWidth-1:0] span;
   logic [NumLoops-1:0] ready;
+  distance_t f2_distance;
+  distance_t fill_distance;
+  logic [BlockWords-1:0] in_f2;
+  logic [BlockWords-1:0] in_fill;
+
+  assign f1_high = f1_word_addr_i[WordAddrWidth-1:SlotWidth];
+  assign f2_distance = block_distance(f1_word_addr_i, f2_word_addr_i);
+  assign fill_distance = block_distance(f1_word_addr_i, fill_addr_q);
+
+  always_comb begin
+    for (int k = 0; k < BlockWords; k++) begin
+      distance_t f2_word_distance;
+      distance_t fill_word_distance;
+
+      f2_word_distance = f2_distance + distance_t'(k);
+      fill_word_distance = fill_distance + distance_t'(k);
+      in_f2[k] = f2_valid_i && in_range(f2_word_distance, f2_count_i);
+      in_fill[k] = fill_valid_q && in_range(fill_word_distance, PushWidth'(BlockWords))
+          && fill_ok_q[fill_word_distance[1:0]];
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
-      position[n] = f1_word_addr_i - loop_start_i[n];
-      in_body[n]  = short_body[n] && (position[n] < body_words[n]);
-      if (body_words[n] - position[n] < word_addr_t'(BlockWords)) begin
-        span[n] = PushWidth'(body_words[n] - position[n]);
-      end else begin
-        span[n] = PushWidth'(BlockWords);
-      end
+      logic [WordAddrWidth-4:0] start_high;
+      logic [SlotWidth-1:0] start_low;
+
+      start_high = loop_start_i[n][WordAddrWidth-1:SlotWidth];
+      start_low = loop_start_i[n][SlotWidth-1:0];
+      position[n] = f1_word_addr_i[SlotWidth-1:0] - start_low;
+      near[n] = ((f1_high == start_high) && (f1_word_addr_i[SlotWidth-1:0] >= start_low))
+          || ((f1_high == start_high + (WordAddrWidth - 3)'(1))
+          && (f1_word_addr_i[SlotWidth-1:0] < start_low));
+      in_body[n] = short_body[n] && near[n] && (position[n] <= loop_length_i[n]);
+      rest[n] = body_words[n] - {1'b0, position[n]};
+      span[n] = (rest[n] < (SlotWidth + 1)'(BlockWords)) ? PushWidth'(rest[n])
+                                                          : PushWidth'(BlockWords);
       ready[n] = in_body[n] && !block_i[n];
       for (int k = 0; k < BlockWords; k++) begin
-        word_addr_t addr;
-        logic in_f2;
-
-        addr  = f1_word_addr_i + word_addr_t'(k);
-        in_f2 = f2_valid_i && (addr - f2_word_addr_i < word_addr_t'(f2_count_i));
-        if (PushWidth'(k) < span[n] && !present_q[n][position[n][SlotWidth-1:0]+SlotWidth'(k)]
-            && !in_f2 && !staged(
-                addr, fill_valid_q, fill_addr_q, fill_ok_q
-            )) begin
+        if (PushWidth'(k) < span[n] && !present_q[n][position[n]+SlotWidth'(k)]
+            && !in_f2[k] && !in_fill[k]) begin
           ready[n] = 1'b0;
         end
       end
@@ -146,15 +196,19 @@ module mz_loop_buffer #(
 
   assign use_o = ready[0] || ready[1];
   assign use_loop_o = !ready[0];
-  assign use_slot_o = position[use_loop_o][SlotWidth-1:0];
+  assign use_slot_o = position[use_loop_o];
   assign use_span_o = span[use_loop_o];
 
+  // Both buffers are read at their own position, so that a set-up among the
+  // words is found before the buffer is chosen.
   always_comb begin
-    use_held_o = 1'b1;
-    for (int k = 0; k < BlockWords; k++) begin
-      use_word_o[k] = word_q[use_loop_o][use_slot_o+SlotWidth'(k)];
-      if (PushWidth'(k) < use_span_o && !present_q[use_loop_o][use_slot_o+SlotWidth'(k)]) begin
-        use_held_o = 1'b0;
+    for (int n = 0; n < NumLoops; n++) begin
+      view_held_o[n] = 1'b1;
+      for (int k = 0; k < BlockWords; k++) begin
+        view_word_o[n][k] = word_q[n][position[n]+SlotWidth'(k)];
+        if (PushWidth'(k) < span[n] && !present_q[n][position[n]+SlotWidth'(k)]) begin
+          view_held_o[n] = 1'b0;
+        end
       end
     end
   end
@@ -173,7 +227,7 @@ module mz_loop_buffer #(
         distance = fill_addr_q + word_addr_t'(k) - loop_start_i[n];
         fill_slot[n][k] = distance[SlotWidth-1:0];
         fill_hit[n][k] = fill_valid_q && fill_ok_q[k] && short_body[n]
-            && (distance < body_words[n]);
+            && (distance < word_addr_t'(body_words[n]));
       end
     end
   end

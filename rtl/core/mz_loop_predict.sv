@@ -31,15 +31,16 @@ module mz_loop_predict #(
     output logic [                1:0]       hit_offset_o,        // from the lookup address
     output logic [  WordAddrWidth-1:0]       target_o,
     output logic [CheckpointWidth-1:0]       checkpoint_o,
-    input  logic                             early_i,             // F1 reads held buffer words
-    input  logic [     BlockWords-1:0][31:0] early_word_i,
+    input  logic [       NumLoops-1:0]                  early_i,       // F1 reads that buffer's words
+    input  logic [       NumLoops-1:0][BlockWords-1:0][31:0] early_word_i,  // each buffer at F1
     output logic [       NumLoops-1:0]       early_o,
     output logic [       NumLoops-1:0]       early_write_o,
 
     // State for the loop buffers
     output logic [NumLoops-1:0]                    valid_o,
     output logic [NumLoops-1:0][WordAddrWidth-1:0] start_o,
-    output logic [NumLoops-1:0][WordAddrWidth-1:0] last_o,
+    output logic [NumLoops-1:0]                    short_o,        // at most eight body words
+    output logic [NumLoops-1:0][              2:0] length_o,       // body words minus one
     output logic [NumLoops-1:0]                    setup_write_o,
 
     // F2 predecode
@@ -71,11 +72,13 @@ module mz_loop_predict #(
 );
 
   localparam int unsigned BitE = 30;
-  localparam logic [4:0] MajorLoop = 5'd29;
+  localparam int unsigned BufferWords = 8;
 
   import mz_fetch_pkg::count_left;
+  import mz_fetch_pkg::is_loop_setup;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [WordAddrWidth-3:0] block_addr_t;
   typedef logic [LoopCountWidth-1:0] count_t;
 
   // LOOP STATE
@@ -85,10 +88,16 @@ module mz_loop_predict #(
   count_t [NumLoops-1:0] count_q;
   word_addr_t [NumLoops-1:0] start_q;
   word_addr_t [NumLoops-1:0] last_q;  // last body word, LEn - 4
+  logic [NumLoops-1:0] short_q;
+  logic [NumLoops-1:0][2:0] length_q;
 
   // F1 LOOKUP
+  // The last word is compared by block, with the offset from the low bits,
+  // to keep a subtraction out of the path from the lookup to the loop state.
   logic [NumLoops-1:0] in_block;
-  word_addr_t [NumLoops-1:0] distance;
+  block_addr_t lookup_block;
+  block_addr_t lookup_next;
+  logic [NumLoops-1:0] reached;
   logic [NumLoops-1:0][1:0] offset;
   logic [NumLoops-1:0] take;
   logic pick;
@@ -96,11 +105,18 @@ module mz_loop_predict #(
   logic [1:0] limit;
   logic [NumLoops-1:0] passed;
 
+  assign lookup_block = lookup_word_addr_i[WordAddrWidth-1:2];
+  assign lookup_next  = lookup_block + block_addr_t'(1);
+
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
-      distance[n] = last_q[n] - lookup_word_addr_i;
-      offset[n] = distance[n][1:0];
-      in_block[n] = enable_i && valid_q[n] && (distance[n] < word_addr_t'(lookup_span_i));
+      offset[n] = last_q[n][1:0] - lookup_word_addr_i[1:0];
+      reached[n] = ((last_q[n][WordAddrWidth-1:2] == lookup_block)
+          && (last_q[n][1:0] >= lookup_word_addr_i[1:0]))
+          || ((last_q[n][WordAddrWidth-1:2] == lookup_next)
+          && (last_q[n][1:0] < lookup_word_addr_i[1:0]));
+      in_block[n] = enable_i && valid_q[n] && reached[n]
+          && (PushWidth'(offset[n]) < lookup_span_i);
       take[n] = in_block[n] && (!known_q[n] || (count_q[n] != count_t'(1)));
     end
   end
@@ -158,6 +174,8 @@ module mz_loop_predict #(
   word_addr_t [NumLoops-1:0] self_start;
   logic self_loop;
   logic [NumLoops-1:0] write_setup;
+  word_addr_t [BlockWords-1:0] land_start;  // as if word k set a loop up
+  word_addr_t [BlockWords-1:0] land_last;
 
   // The self mark is decided for every word in parallel and only then is
   // the set-up word chosen, because this path starts at the response. A first
@@ -173,9 +191,9 @@ module mz_loop_predict #(
       word_self[k] = (word_i[k][12:2] == '0) && (word_edge[k] < 3'(count_i)) &&
           mark_allows(word_edge[k]) && word_i[word_edge[k][1:0]][BitE] &&
           (!word_i[k][23] || (word_i[k][22:14] != '0));
-      is_setup[k] = land_i && (PushWidth'(k) < count_i) && word_i[k][BitE]
-          && (word_i[k][29:25] == MajorLoop) && (word_i[k][12:0] != '0)
-          && (word_i[k][23] || (word_i[k][17:13] == '0));
+      is_setup[k] = land_i && (PushWidth'(k) < count_i) && is_loop_setup(word_i[k]);
+      land_start[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(1);
+      land_last[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(word_i[k][12:0]);
     end
   end
 
@@ -196,9 +214,8 @@ module mz_loop_predict #(
         end
       end
 
-      new_start[n] = block_word_addr_i + word_addr_t'(found_index[n]) + word_addr_t'(1);
-      new_last[n] = block_word_addr_i + word_addr_t'(found_index[n])
-          + word_addr_t'(found_word[n][12:0]);
+      new_start[n] = land_start[found_index[n]];
+      new_last[n] = land_last[found_index[n]];
       new_known[n] = found_word[n][23];
       new_count[n] = new_known[n] ? found_word[n][22:13] : '0;
       new_valid[n] = !(new_known[n] && (new_count[n] == '0));
@@ -246,11 +263,16 @@ module mz_loop_predict #(
   // F1 PREDECODE
   // Words that F1 reads from a buffer are in flops, so a set-up among them
   // takes effect at the end of this cycle and the next group is looked up
-  // with it. Only the words up to a predicted back edge count.
+  // with it. Only the words up to a predicted back edge count. A group never
+  // sets up the loop whose buffer it is read from, so loop n is looked for in
+  // the other buffer only, and the start and last word are formed for every
+  // word before the set-up word is chosen.
   logic [PushWidth-1:0] early_count;
   logic [NumLoops-1:0] early_found;
   logic [NumLoops-1:0][1:0] early_index;
   logic [NumLoops-1:0][31:0] early_setup_word;
+  word_addr_t [BlockWords-1:0] early_start;
+  word_addr_t [NumLoops-1:0][BlockWords-1:0] early_last;
 
   always_comb begin
     if (hit_o) begin
@@ -263,28 +285,31 @@ module mz_loop_predict #(
   end
 
   always_comb begin
+    for (int k = 0; k < BlockWords; k++) begin
+      early_start[k] = lookup_word_addr_i + word_addr_t'(k) + word_addr_t'(1);
+    end
     for (int n = 0; n < NumLoops; n++) begin
       early_found[n] = 1'b0;
       early_index[n] = '0;
-      early_setup_word[n] = '0;
       for (int k = 0; k < BlockWords; k++) begin
-        if (early_i && (PushWidth'(k) < early_count) && early_word_i[k][BitE]
-            && (early_word_i[k][29:25] == MajorLoop) && (early_word_i[k][12:0] != '0)
-            && (early_word_i[k][23] || (early_word_i[k][17:13] == '0))
-            && (early_word_i[k][24] == n[0])) begin
+        logic [31:0] word;
+
+        word = early_word_i[1-n][k];
+        early_last[n][k] = lookup_word_addr_i + word_addr_t'(k) + word_addr_t'(word[12:0]);
+        if (early_i[1-n] && (PushWidth'(k) < early_count) && is_loop_setup(word)
+            && (word[24] == n[0])) begin
           early_found[n] = 1'b1;
           early_index[n] = 2'(k);
-          early_setup_word[n] = early_word_i[k];
         end
       end
+      early_setup_word[n] = early_word_i[1-n][early_index[n]];
     end
   end
 
   // A set-up of the same loop landing in F2 wins, and F2 takes this one later
   logic [NumLoops-1:0] early_take;
 
-  // A group never sets up the loop whose buffer it is read from
-  assign early_take = early_found & ~write_setup & ~buffer_busy_i;
+  assign early_take = early_found & ~write_setup;
   assign early_o = early_take;
   assign early_write_o = early_take & {NumLoops{advance_i}};
 
@@ -295,7 +320,8 @@ module mz_loop_predict #(
   assign setup_write_o = buffer_setup;
   assign valid_o = valid_q;
   assign start_o = start_q;
-  assign last_o = last_q;
+  assign short_o = short_q;
+  assign length_o = length_q;
 
   // The checkpoint of a block that F1 issues while a set-up lands already
   // holds the set-up, because the block follows it.
@@ -362,6 +388,23 @@ module mz_loop_predict #(
     end
   end
 
+  // BODY SIZE
+  // Whether a body fits a buffer is kept beside its start and last word, so
+  // the buffer choice in F1 needs no subtraction. A set-up word gives the
+  // body length directly, and it is never zero.
+  word_addr_t [NumLoops-1:0] restore_body;  // last word minus start
+
+  function automatic logic short_length(input logic [12:0] length);
+    return length <= 13'(BufferWords);
+  endfunction
+
+  always_comb begin
+    for (int n = 0; n < NumLoops; n++) begin
+      restore_body[n] = restore_i.end_addr[n][mz_pkg::AddrWidth-1:2]
+          - restore_i.start[n][mz_pkg::AddrWidth-1:2] - word_addr_t'(1);
+    end
+  end
+
   // STATE UPDATE
   // Every back edge counts down, so an unknown count holds the negated number
   // of edges predicted since its set-up. A redirect that carries no loop state
@@ -373,6 +416,8 @@ module mz_loop_predict #(
   count_t [NumLoops-1:0] count_d;
   word_addr_t [NumLoops-1:0] start_d;
   word_addr_t [NumLoops-1:0] last_d;
+  logic [NumLoops-1:0] short_d;
+  logic [NumLoops-1:0][2:0] length_d;
   logic [NumLoops-1:0] keeps;  // the count is left alone
   logic [NumLoops-1:0] steps;  // the count goes one edge down
   logic [NumLoops-1:0] sets_up;
@@ -384,6 +429,8 @@ module mz_loop_predict #(
     count_d   = count_q;
     start_d   = start_q;
     last_d    = last_q;
+    short_d   = short_q;
+    length_d  = length_q;
     keeps     = '0;
     steps     = '0;
     sets_up   = '0;
@@ -396,6 +443,8 @@ module mz_loop_predict #(
           defined_d[n] = 1'b1;
           start_d[n]   = restore_i.start[n][mz_pkg::AddrWidth-1:2];
           last_d[n]    = restore_i.end_addr[n][mz_pkg::AddrWidth-1:2] - word_addr_t'(1);
+          short_d[n]   = restore_body[n] < word_addr_t'(BufferWords);
+          length_d[n]  = restore_body[n][2:0];
         end
       end
     end else if (flush_i) begin
@@ -423,6 +472,8 @@ module mz_loop_predict #(
           known_d[n]   = new_known[n];
           start_d[n]   = new_start[n];
           last_d[n]    = new_last[n];
+          short_d[n]   = short_length(found_word[n][12:0]);
+          length_d[n]  = 3'(found_word[n][12:0] - 13'd1);
           count_d[n]   = new_count[n];
           if (self_mark_o && (self_loop == n[0])) begin
             count_d[n] = new_count[n] - count_t'(1);
@@ -440,9 +491,10 @@ module mz_loop_predict #(
           known_d[n] = early_setup_word[n][23];
           count_d[n] = early_setup_word[n][23] ? early_setup_word[n][22:13] : '0;
           valid_d[n] = !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
-          start_d[n] = lookup_word_addr_i + word_addr_t'(early_index[n]) + word_addr_t'(1);
-          last_d[n] = lookup_word_addr_i + word_addr_t'(early_index[n])
-              + word_addr_t'(early_setup_word[n][12:0]);
+          start_d[n] = early_start[early_index[n]];
+          last_d[n] = early_last[n][early_index[n]];
+          short_d[n] = short_length(early_setup_word[n][12:0]);
+          length_d[n] = 3'(early_setup_word[n][12:0] - 13'd1);
         end else if (advance_i && hit_o && (pick == n[0])) begin
           steps[n]   = 1'b1;
           count_d[n] = take_step[n] ? left_step[n].count : count_q[n] - count_t'(1);
@@ -478,6 +530,8 @@ module mz_loop_predict #(
       count_q   <= '0;
       start_q   <= '0;
       last_q    <= '0;
+      short_q   <= '1;
+      length_q  <= '0;
       pending_q <= '0;
       applied_q <= '0;
     end else begin
@@ -487,6 +541,8 @@ module mz_loop_predict #(
       count_q   <= count_d;
       start_q   <= start_d;
       last_q    <= last_d;
+      short_q   <= short_d;
+      length_q  <= length_d;
       pending_q <= (offered & ~apply & ~drop) | reoffer;
       applied_q <= apply;
     end
@@ -530,6 +586,13 @@ module mz_loop_predict #(
 
   reoffer_not_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (reoffer & pending_q) == '0);
+
+  body_size_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      short_q == {last_q[1] - start_q[1] < word_addr_t'(BufferWords),
+                  last_q[0] - start_q[0] < word_addr_t'(BufferWords)}
+      && (!short_q[0] || length_q[0] == 3'(last_q[0] - start_q[0]))
+      && (!short_q[1] || length_q[1] == 3'(last_q[1] - start_q[1])));
 
   self_mark_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
