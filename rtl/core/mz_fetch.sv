@@ -210,6 +210,7 @@ module mz_fetch #(
   // A set-up landing in F2 sends the F1 block of that cycle round again, so
   // that it is looked up with the new loop state.
   logic [1:0] loop_short;
+  word_t [BlockWords-1:0] f2_data;  // F2 words before fault marking
   logic [1:0] buffer_early;  // F1 reads held words of that buffer
 
   assign buffer_early = {buffer_use && buffer_loop && buffer_held[1],
@@ -244,6 +245,8 @@ module mz_fetch #(
       .land_i              (f2_land),
       .block_word_addr_i   (f2_addr_q[AddrWidth-1:2]),
       .word_i              (f2_word),
+      .data_i              (f2_data),
+      .fault_i             (f2_fault),
       .count_i             (f2_count),
       .marked_i            (f2_pred_q),
       .mark_index_i        (f2_mark_index),
@@ -447,6 +450,7 @@ module mz_fetch #(
       .buffer_word_i        (buffer_word),
       .buffer_ok_i          (buffer_ok),
       .word_o               (f2_word),
+      .data_o               (f2_data),
       .fault_o              (f2_fault),
       .count_o              (f2_count),
       .mark_index_o         (f2_mark_index),

@@ -67,6 +67,7 @@ module mz_fetch_f2
     input  word_t      [BlockWords-1:0] buffer_word_i,
     input  logic                        buffer_ok_i,
     output word_t      [BlockWords-1:0] word_o,         // from the entry word on
+    output word_t      [BlockWords-1:0] data_o,         // the same before fault marking
     output logic       [BlockWords-1:0] fault_o,
     output logic       [ PushWidth-1:0] count_o,
     output logic       [           1:0] mark_index_o,   // from the entry word
@@ -191,6 +192,7 @@ module mz_fetch_f2
   assign f2_drop = f2_valid_q && !f2_arrive;
 
   // WORD MARKING
+  word_t [BlockWords-1:0] f2_data;
   word_t [BlockWords-1:0] f2_word;
   mz_cause_e [BlockWords-1:0] f2_cause;
 
@@ -213,8 +215,9 @@ module mz_fetch_f2
         f2_cause[index] = CauseFetchMpu;
       end
 
-      f2_word[index] = (f2_port_q == mz_fetch_pkg::PortBuffer) ? buffer_word_i[index]
+      f2_data[index] = (f2_port_q == mz_fetch_pkg::PortBuffer) ? buffer_word_i[index]
                                                                : f2_rsp.data[32*source+:32];
+      f2_word[index] = f2_data[index];
       if (f2_cause[index] != CauseNone) begin
         f2_word[index] = FaultWord;
       end
@@ -223,6 +226,7 @@ module mz_fetch_f2
   end
 
   assign word_o = f2_word;
+  assign data_o = f2_data;
 
   // PREDICTION CHECK
   // A hit is kept only when its word has E, because only then does a bundle

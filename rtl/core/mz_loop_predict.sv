@@ -47,6 +47,8 @@ module mz_loop_predict #(
     input  logic                           land_i,
     input  logic [WordAddrWidth-1:0]       block_word_addr_i,  // entry word of the block
     input  logic [   BlockWords-1:0][31:0] word_i,             // from the entry word on
+    input  logic [   BlockWords-1:0][31:0] data_i,             // the same before fault marking
+    input  logic [   BlockWords-1:0]       fault_i,
     input  logic [    PushWidth-1:0]       count_i,
     input  logic                           marked_i,
     input  logic [              1:0]       mark_index_i,       // from the entry word
@@ -176,6 +178,7 @@ module mz_loop_predict #(
   logic [NumLoops-1:0] write_setup;
   word_addr_t [BlockWords-1:0] land_start;  // as if word k set a loop up
   word_addr_t [BlockWords-1:0] land_last;
+  count_t [BlockWords-1:0] land_count_less;  // immediate count after a first edge
 
   // The self mark is decided for every word in parallel and only then is
   // the set-up word chosen, because this path starts at the response. A first
@@ -185,15 +188,24 @@ module mz_loop_predict #(
         || (mark_loop_i && (index == {1'b0, mark_index_i}));
   endfunction
 
+  // A faulting word is replaced by a NOP with E, which is no set-up, so the
+  // words are decoded before that replacement and only the E bits follow it.
+  logic [BlockWords-1:0] word_end;
+
   always_comb begin
     for (int k = 0; k < BlockWords; k++) begin
-      word_edge[k] = 3'(k) + {1'b0, word_i[k][1:0]};
-      word_self[k] = (word_i[k][12:2] == '0) && (word_edge[k] < 3'(count_i)) &&
-          mark_allows(word_edge[k]) && word_i[word_edge[k][1:0]][BitE] &&
-          (!word_i[k][23] || (word_i[k][22:14] != '0));
-      is_setup[k] = land_i && (PushWidth'(k) < count_i) && is_loop_setup(word_i[k]);
+      word_end[k] = data_i[k][BitE] || fault_i[k];
+    end
+    for (int k = 0; k < BlockWords; k++) begin
+      word_edge[k] = 3'(k) + {1'b0, data_i[k][1:0]};
+      word_self[k] = (data_i[k][12:2] == '0) && (word_edge[k] < 3'(count_i)) &&
+          mark_allows(word_edge[k]) && word_end[word_edge[k][1:0]] &&
+          (!data_i[k][23] || (data_i[k][22:14] != '0));
+      is_setup[k] = land_i && (PushWidth'(k) < count_i) && !fault_i[k]
+          && is_loop_setup(data_i[k]);
       land_start[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(1);
-      land_last[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(word_i[k][12:0]);
+      land_last[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(data_i[k][12:0]);
+      land_count_less[k] = data_i[k][22:13] - count_t'(1);
     end
   end
 
@@ -205,10 +217,10 @@ module mz_loop_predict #(
       found_edge[n] = '0;
       found_self[n] = 1'b0;
       for (int k = 0; k < BlockWords; k++) begin
-        if (is_setup[k] && (word_i[k][24] == n[0])) begin
+        if (is_setup[k] && (data_i[k][24] == n[0])) begin
           found[n] = 1'b1;
           found_index[n] = 2'(k);
-          found_word[n] = word_i[k];
+          found_word[n] = data_i[k];
           found_edge[n] = word_edge[k];
           found_self[n] = word_self[k];
         end
@@ -231,7 +243,7 @@ module mz_loop_predict #(
           && (stale_distance[n] < word_addr_t'(BlockWords))
           && (!found[n] || applied_i[n] || (stale_distance[n][1:0] < found_index[n]));
       stale_self[n] = ({1'b0, stale_distance[n][1:0]} < 3'(count_i)) &&
-          mark_allows({1'b0, stale_distance[n][1:0]}) && word_i[stale_distance[n][1:0]][BitE];
+          mark_allows({1'b0, stale_distance[n][1:0]}) && word_end[stale_distance[n][1:0]];
       if (stale_candidate[n]) begin
         edge_index[n] = {1'b0, stale_distance[n][1:0]};
       end
@@ -476,7 +488,7 @@ module mz_loop_predict #(
           length_d[n]  = 3'(found_word[n][12:0] - 13'd1);
           count_d[n]   = new_count[n];
           if (self_mark_o && (self_loop == n[0])) begin
-            count_d[n] = new_count[n] - count_t'(1);
+            count_d[n] = new_known[n] ? land_count_less[found_index[n]] : '1;
           end
         end else if (undo[n]) begin
           {valid_d[n], known_d[n], count_d[n]} =
