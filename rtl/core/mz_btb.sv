@@ -88,7 +88,7 @@ module mz_btb #(
 
   assign next_block = lookup_word_addr_i[WordAddrWidth-1:2] + (WordAddrWidth - 2)'(1);
   assign next_index = next_block[IndexWidth-1:0];
-  assign next_tag = next_block[WordAddrWidth-3-:TagWidth];
+  assign next_tag   = next_block[WordAddrWidth-3-:TagWidth];
   assign next_words = lookup_span_i - (BlockWords - 3'(lookup_word_addr_i[1:0]));
   assign next_entry = entry_q[next_index];
 

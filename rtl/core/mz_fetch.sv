@@ -213,8 +213,8 @@ module mz_fetch #(
   word_t [BlockWords-1:0] f2_data;  // F2 words before fault marking
   logic [1:0] buffer_early;  // F1 reads held words of that buffer
 
-  assign buffer_early = {buffer_use && buffer_loop && buffer_held[1],
-                         buffer_use && !buffer_loop && buffer_held[0]};
+  assign buffer_early[1] = buffer_use && buffer_loop && buffer_held[1];
+  assign buffer_early[0] = buffer_use && !buffer_loop && buffer_held[0];
 
   mz_loop_predict #(
       .Cfg(Cfg)

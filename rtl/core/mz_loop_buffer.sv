@@ -24,22 +24,24 @@ module mz_loop_buffer #(
     input logic [NumLoops-1:0]                    loop_short_i,   // at most eight body words
     input logic [NumLoops-1:0][    SlotWidth-1:0] loop_length_i,  // body words minus one
     input logic                                   clear_all_i,
-    input logic [NumLoops-1:0]                    clear_i,       // new start taken in F1
+    input logic [NumLoops-1:0]                    clear_i,        // new start taken in F1
 
     input logic [NumLoops-1:0] setup_i,  // set-up landing in F2
 
     // F1 choice, from registers only
-    input  logic [WordAddrWidth-1:0]       f1_word_addr_i,
-    input  logic                           f2_valid_i,
-    input  logic [WordAddrWidth-1:0]       f2_word_addr_i,
-    input  logic [    PushWidth-1:0]       f2_count_i,
-    input  logic [     NumLoops-1:0]       block_i,         // that buffer starts again this cycle
-    output logic                           use_o,
-    output logic                           use_loop_o,
-    output logic [    SlotWidth-1:0]       use_slot_o,
-    output logic [    PushWidth-1:0]       use_span_o,
-    output logic [     NumLoops-1:0][BlockWords-1:0][31:0] view_word_o,  // each buffer at F1
-    output logic [     NumLoops-1:0]                   view_held_o,  // every word is in the buffer
+    input  logic [WordAddrWidth-1:0] f1_word_addr_i,
+    input  logic                     f2_valid_i,
+    input  logic [WordAddrWidth-1:0] f2_word_addr_i,
+    input  logic [    PushWidth-1:0] f2_count_i,
+    input  logic [     NumLoops-1:0] block_i,         // that buffer starts again this cycle
+    output logic                     use_o,
+    output logic                     use_loop_o,
+    output logic [    SlotWidth-1:0] use_slot_o,
+    output logic [    PushWidth-1:0] use_span_o,
+
+    // Both buffers at the F1 address
+    output logic [NumLoops-1:0][BlockWords-1:0][31:0] view_word_o,
+    output logic [NumLoops-1:0]                       view_held_o,  // every word is in the buffer
 
     // Fill from every block that lands
     input logic                        fill_i,
@@ -121,7 +123,7 @@ module mz_loop_buffer #(
   function automatic distance_t block_distance(input word_addr_t addr, input word_addr_t base);
     block_addr_t addr_block;
     block_addr_t base_block;
-    distance_t low;
+    distance_t   low;
 
     addr_block = addr[WordAddrWidth-1:2];
     base_block = base[WordAddrWidth-1:2];
@@ -164,8 +166,8 @@ module mz_loop_buffer #(
       f2_word_distance = f2_distance + distance_t'(k);
       fill_word_distance = fill_distance + distance_t'(k);
       in_f2[k] = f2_valid_i && in_range(f2_word_distance, f2_count_i);
-      in_fill[k] = fill_valid_q && in_range(fill_word_distance, PushWidth'(BlockWords))
-          && fill_ok_q[fill_word_distance[1:0]];
+      in_fill[k] = fill_valid_q && in_range(fill_word_distance, PushWidth'(BlockWords)) &&
+          fill_ok_q[fill_word_distance[1:0]];
     end
   end
 

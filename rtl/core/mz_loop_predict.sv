@@ -19,28 +19,30 @@ module mz_loop_predict #(
     // verilator lint_on SYNCASYNCNET
 
     // F1 lookup
-    input  logic [  WordAddrWidth-1:0]       lookup_word_addr_i,
-    input  logic [      PushWidth-1:0]       lookup_span_i,       // words from the lookup address
-    input  logic                             enable_i,
-    input  logic                             btb_hit_i,
-    input  logic [                1:0]       btb_offset_i,        // from the lookup address
-    input  logic                             advance_i,
-    input  logic [       NumLoops-1:0]       buffer_busy_i,       // F1 reads that loop's buffer
-    output logic                             hit_o,
-    output logic                             hit_loop_o,
-    output logic [                1:0]       hit_offset_o,        // from the lookup address
-    output logic [  WordAddrWidth-1:0]       target_o,
-    output logic [CheckpointWidth-1:0]       checkpoint_o,
-    input  logic [       NumLoops-1:0]                  early_i,       // F1 reads that buffer's words
-    input  logic [       NumLoops-1:0][BlockWords-1:0][31:0] early_word_i,  // each buffer at F1
-    output logic [       NumLoops-1:0]       early_o,
-    output logic [       NumLoops-1:0]       early_write_o,
+    input  logic [  WordAddrWidth-1:0] lookup_word_addr_i,
+    input  logic [      PushWidth-1:0] lookup_span_i,       // words from the lookup address
+    input  logic                       enable_i,
+    input  logic                       btb_hit_i,
+    input  logic [                1:0] btb_offset_i,        // from the lookup address
+    input  logic                       advance_i,
+    input  logic [       NumLoops-1:0] buffer_busy_i,       // F1 reads that loop's buffer
+    output logic                       hit_o,
+    output logic                       hit_loop_o,
+    output logic [                1:0] hit_offset_o,        // from the lookup address
+    output logic [  WordAddrWidth-1:0] target_o,
+    output logic [CheckpointWidth-1:0] checkpoint_o,
+
+    // F1 predecode of buffer words
+    input  logic [NumLoops-1:0]                       early_i,       // F1 reads that buffer's words
+    input  logic [NumLoops-1:0][BlockWords-1:0][31:0] early_word_i,  // each buffer at F1
+    output logic [NumLoops-1:0]                       early_o,
+    output logic [NumLoops-1:0]                       early_write_o,
 
     // State for the loop buffers
     output logic [NumLoops-1:0]                    valid_o,
     output logic [NumLoops-1:0][WordAddrWidth-1:0] start_o,
-    output logic [NumLoops-1:0]                    short_o,        // at most eight body words
-    output logic [NumLoops-1:0][              2:0] length_o,       // body words minus one
+    output logic [NumLoops-1:0]                    short_o,       // at most eight body words
+    output logic [NumLoops-1:0][              2:0] length_o,      // body words minus one
     output logic [NumLoops-1:0]                    setup_write_o,
 
     // F2 predecode
@@ -117,8 +119,7 @@ module mz_loop_predict #(
           && (last_q[n][1:0] >= lookup_word_addr_i[1:0]))
           || ((last_q[n][WordAddrWidth-1:2] == lookup_next)
           && (last_q[n][1:0] < lookup_word_addr_i[1:0]));
-      in_block[n] = enable_i && valid_q[n] && reached[n]
-          && (PushWidth'(offset[n]) < lookup_span_i);
+      in_block[n] = enable_i && valid_q[n] && reached[n] && (PushWidth'(offset[n]) < lookup_span_i);
       take[n] = in_block[n] && (!known_q[n] || (count_q[n] != count_t'(1)));
     end
   end
@@ -201,8 +202,7 @@ module mz_loop_predict #(
       word_self[k] = (data_i[k][12:2] == '0) && (word_edge[k] < 3'(count_i)) &&
           mark_allows(word_edge[k]) && word_end[word_edge[k][1:0]] &&
           (!data_i[k][23] || (data_i[k][22:14] != '0));
-      is_setup[k] = land_i && (PushWidth'(k) < count_i) && !fault_i[k]
-          && is_loop_setup(data_i[k]);
+      is_setup[k] = land_i && (PushWidth'(k) < count_i) && !fault_i[k] && is_loop_setup(data_i[k]);
       land_start[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(1);
       land_last[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(data_i[k][12:0]);
       land_count_less[k] = data_i[k][22:13] - count_t'(1);
@@ -305,11 +305,12 @@ module mz_loop_predict #(
       early_index[n] = '0;
       for (int k = 0; k < BlockWords; k++) begin
         logic [31:0] word;
+        logic setup;
 
         word = early_word_i[1-n][k];
+        setup = is_loop_setup(word) && (word[24] == n[0]);
         early_last[n][k] = lookup_word_addr_i + word_addr_t'(k) + word_addr_t'(word[12:0]);
-        if (early_i[1-n] && (PushWidth'(k) < early_count) && is_loop_setup(word)
-            && (word[24] == n[0])) begin
+        if (early_i[1-n] && (PushWidth'(k) < early_count) && setup) begin
           early_found[n] = 1'b1;
           early_index[n] = 2'(k);
         end
