@@ -195,7 +195,7 @@ With both changes, ``make synth UNIT=mz_fetch`` gave 85,847 cells,
 10,058.6 um2, 6,610 flops and 36.6 ps of setup slack with no failing
 endpoint. After the loop checkpoint gained its known bit, the queue, aligner
 and bundle PC moved into mz_fetch_al and a register count is offered again
-after a dropped block, it gives 86,558 cells, 10,118.9 um2, 6,678 flops and
+after a dropped block, it gave 86,558 cells, 10,118.9 um2, 6,678 flops and
 98.6 ps of setup slack. The worst path runs from register to register inside
 mz_loop_predict, from the last-word register of loop 0 to that of loop 1 (57
 cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and ends at the
@@ -256,6 +256,78 @@ mz_loop_predict for the loop buffer compare in mz_loop_buffer, the fetch
 address select and the BTB lookup in mz_btb, and comes back to the loop
 registers across four kept modules. The flat run maps that logic as one and
 meets, so a hierarchical flow for layout must flatten mz_fetch.
+
+Loop state path of mz_fetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The worst path of the flat top run and of ``make synth UNIT=mz_fetch`` ran
+from the last-word register of loop 0 to that of loop 1. It chose the loop
+buffer in F1 through 30-bit subtractions of the loop start and last word and
+their compares, fanned that choice out to the word mux of the buffers,
+predecoded the chosen words for a LOOP and added the F1 address, the word
+index and the body length into the new last word. Placement took 736 ps from
+the worst fetch path in an earlier layout, so we shortened the path in the
+RTL. No fetch path gained a cycle, and the changes are these:
+
+- Each loop copy keeps a flag for a body of at most eight words and the body
+  length beside its start and last word. A set-up word gives the length
+  directly, and a commit restore forms it from LSn and LEn.
+- The buffer choice compares the F1 address with the loop start, the F2 block
+  and the fill stage by block and takes word positions from the low bits. The
+  back-edge lookup compares the last word of each loop by block as well.
+- Both buffers are read at their own position. A group never sets up the
+  loop whose buffer it comes from, so loop n is predecoded from the other
+  buffer only, and the buffer choice no longer steers the word mux.
+- The start and last word of a set-up are formed for every word of the group
+  in parallel with the predecode, in F1 and in F2, and the set-up word then
+  selects one of them. F2 also forms the count after a first back edge for
+  every word.
+- F2 predecodes its words before a faulting word is replaced by the fault
+  NOP, and the fault reaches only the E bits that the self mark reads.
+
+Each row below is one run of ``make synth UNIT=mz_fetch``, with the changes
+added in this order:
+
+===========================  ======  ==========  =====  ==========  ========  =======  ===============================
+Run                          Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing  Worst path
+===========================  ======  ==========  =====  ==========  ========  =======  ===============================
+before                       86,558  10,118.9    6,678  98.6        0.0       0        last word of loop 0 to last
+                                                                                       word of loop 1, 57 cells
+compares by block, both      83,803  9,892.0     6,686  337.4       0.0       0        ``itcm_rsp_i`` to the count of
+buffers read, parallel adds                                                            loop 0, 34 cells
+count per word               83,272  9,838.3     6,686  247.9       0.0       0        ``itcm_rsp_i`` to the count of
+                                                                                       loop 0, 37 cells
+predecode before the fault   83,641  9,864.6     6,686  521.0       0.0       0        ``itcm_rsp_i`` to a queue
+                                                                                       entry, 35 cells
+===========================  ======  ==========  =====  ==========  ========  =======  ===============================
+
+The last row is the design. Its worst register-to-register path runs from the
+F1 address to the count of loop 0 and meets by 820.9 ps (35 cells), and every
+path from ``itcm_rsp_i`` into the loop state has more slack than the one into
+the queue. Before the change the worst path from ``itcm_rsp_i`` met by
+166.6 ps and ended at the last word of loop 0. The third row lost 89.5 ps
+against the second for a change that only removes a decrement, which shows
+how far ABC moves these paths for a small change of structure.
+
+A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
+two variables above) shows the same path shortened across the kept modules:
+
+======  ==========  ============  =======  ===========================================
+RTL     Slack (ps)  TNS (ps)      Failing  Worst path
+======  ==========  ============  =======  ===========================================
+before  -985.2      -548,351.8    1,005    last word of loop 0 through mz_loop_buffer,
+                                           the fetch address select and mz_btb back
+                                           into mz_loop_predict, 76 cells
+after   -179.8      -83,912.2     766      start of loop 1 through the F2 read of
+                                           mz_loop_buffer and mz_fetch_f2 into the F2
+                                           predecode and the last word of loop 1, 60
+                                           cells
+======  ==========  ============  =======  ===========================================
+
+The worst path no longer passes the BTB lookup. The F2 read of a buffer
+still forms the word address from the loop start and then compares it with
+the fill stage in full, which the flat run maps well and the hierarchical run
+does not. A hierarchical flow must therefore still flatten mz_fetch.
 
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
 the DTCM). Failing counts setup endpoints with negative slack.

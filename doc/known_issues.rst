@@ -182,11 +182,14 @@ Design:
   request connections close to the adder.
 - The whole top meets 2.78 ns before layout by 35.8 ps (flat ``make synth``),
   but that run used the RTL before the splits of mz_fetch, mz_lsu and
-  mz_icache and the interrupt source and RETI changes. Those were checked with
-  unit runs only (mz_fetch 98.6 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and
-  the top has not been synthesized again. A flat top run takes over three
-  hours on this machine. A hierarchical flow must flatten mz_fetch, whose
-  worst path crosses four of its modules (-776.5 ps when they are kept).
+  mz_icache, the interrupt source and RETI changes and the shorter loop state
+  path of mz_fetch. Those were checked with unit runs only (mz_fetch
+  521.0 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and the top has not been
+  synthesized again. A flat top run takes over three hours on this machine. A
+  hierarchical flow must flatten mz_fetch, whose worst path crosses several
+  of its modules. Kept apart, they failed by 776.5 ps in the top run, and by
+  179.8 ps in a run of mz_fetch alone after the loop state change, on the F2
+  read of a loop buffer into the loop state.
 - ``make pnr`` has not been run on the current design.
 - CI runs lint, ``make test``, ``make coverage``, elab, ``make formal`` and the
   53 mutation rows. A run of ``.ci/run`` on a clean clone took 41 minutes on 8

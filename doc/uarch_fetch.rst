@@ -427,7 +427,10 @@ Loop buffers
 ~~~~~~~~~~~~
 
 Each loop has a buffer of 8 words from its start address in mz_loop_buffer,
-used for bodies of at most 8 words. When F1 reaches an address in such a body
+used for bodies of at most 8 words. The loop copy keeps whether a body fits
+and its length beside the start and last word, and F1 compares its address
+with the start by 16-byte block, so the choice of buffer needs no subtraction
+(Implementation, Results). When F1 reaches an address in such a body
 and every word it needs is in the buffer, in the fill stage or in the block now
 in F2, it issues to the buffer instead of memory. The buffer returns up to four
 words from that address, which may cross a 16-byte block. F2 reads the buffer
@@ -538,6 +541,8 @@ reoffer_not_pending         a register count offered again never meets
                             one still pending for the same loop
 advance_misses_setup        F1 never advances with a buffer that a landing
                             set-up starts again
+body_size_kept              the kept body size of a loop agrees with its start
+                            and last word
 use_inside_body             a buffer group lies inside the buffer
 ==========================  =====================================================
 
@@ -674,9 +679,9 @@ register counts, seeds 7 and 8         responses dropped after a count (seed 8
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
-``make synth UNIT=mz_fetch``           98.6 ps worst setup slack at the WC
-                                       corner, no failing endpoint, 86,558
-                                       cells, 6,678 flops
+``make synth UNIT=mz_fetch``           521.0 ps worst setup slack at the WC
+                                       corner, no failing endpoint, 83,641
+                                       cells, 6,686 flops
 =====================================  =========================================
 
 The cost of a predicted back edge for loop seed 1 is given below as the
