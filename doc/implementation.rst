@@ -299,18 +299,23 @@ count per word               83,272  9,838.3     6,686  247.9       0.0       0 
                                                                                        loop 0, 37 cells
 predecode before the fault   83,641  9,864.6     6,686  521.0       0.0       0        ``itcm_rsp_i`` to a queue
                                                                                        entry, 35 cells
+Verible formatting           83,855  9,907.4     6,686  484.2       0.0       0        ``itcm_rsp_i`` to the count of
+                                                                                       loop 1, 31 cells
 ===========================  ======  ==========  =====  ==========  ========  =======  ===============================
 
-The last row is the design. Its worst register-to-register path runs from the
-F1 address to the count of loop 0 and meets by 820.9 ps (35 cells), and every
-path from ``itcm_rsp_i`` into the loop state has more slack than the one into
-the queue. Before the change the worst path from ``itcm_rsp_i`` met by
-166.6 ps and ended at the last word of loop 0. The third row lost 89.5 ps
-against the second for a change that only removes a decrement, which shows
-how far ABC moves these paths for a small change of structure.
+The last row is the design. It differs from the row above only in layout and
+in two rewrites of the same logic, and its worst register-to-register path
+runs from the F2 address to the last word of loop 0 and meets by 864.5 ps (36
+cells). Before the change the worst path from ``itcm_rsp_i`` met by 166.6 ps
+and ended at the last word of loop 0. The third row lost 89.5 ps against the
+second for a change that only removes a decrement, and the last row lost
+36.8 ps for none, which shows how far ABC moves these paths for a small change
+of structure.
 
 A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
-two variables above) shows the same path shortened across the kept modules:
+two variables above) shows the same path shortened across the kept modules.
+The run after the change used the RTL of the fourth row above, which has the
+same logic as the design:
 
 ======  ==========  ============  =======  ===========================================
 RTL     Slack (ps)  TNS (ps)      Failing  Worst path

@@ -184,7 +184,7 @@ Design:
   but that run used the RTL before the splits of mz_fetch, mz_lsu and
   mz_icache, the interrupt source and RETI changes and the shorter loop state
   path of mz_fetch. Those were checked with unit runs only (mz_fetch
-  521.0 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and the top has not been
+  484.2 ps, mz_lsu 26.7 ps, mz_icache 516.2 ps), and the top has not been
   synthesized again. A flat top run takes over three hours on this machine. A
   hierarchical flow must flatten mz_fetch, whose worst path crosses several
   of its modules. Kept apart, they failed by 776.5 ps in the top run, and by

@@ -679,8 +679,8 @@ register counts, seeds 7 and 8         responses dropped after a count (seed 8
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
-``make synth UNIT=mz_fetch``           521.0 ps worst setup slack at the WC
-                                       corner, no failing endpoint, 83,641
+``make synth UNIT=mz_fetch``           484.2 ps worst setup slack at the WC
+                                       corner, no failing endpoint, 83,855
                                        cells, 6,686 flops
 =====================================  =========================================
 
