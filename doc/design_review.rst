@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. R-7 to R-12 were found later in the RTL and hold for
+added the cases marked R. R-7 to R-13 were found later in the RTL and hold for
 it. Each other finding holds for the plan as it was, and the table gives the
 fix and the test or run that covers it.
 
@@ -111,6 +111,11 @@ R-12   MPU_COMMIT during the core-reset        protection  The sequencer holds t
        active, depending on whether the                    and asks again in the first cycle after    running and held)
        switch came before or after the reset.              the core reset, so the named set is
                                                            always active after the sequence.
+R-13   A loop buffer group that starts in the  target      The second BTB read of the last set is     ``loop_cost`` (jumps in buffered bodies that
+       last BTB set reaches a taken branch in  missed      made in set 0 under the next tag, so       start in the last block of a 512-byte range,
+       the next block, which is never looked               every word a buffer replays is looked      299 predicted jumps with no extra cycle)
+       up, so the branch mispredicts on every              up.
+       buffered pass.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

@@ -225,8 +225,6 @@ Design:
   its start and end in fetch's copy until the next set-up or commit redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
   range with the words held, at about three cycles each.
-- A loop buffer group whose first block lies in the last BTB set has its second
-  part not looked up, so a taken branch there mispredicts on every pass.
 - The internal debug reset leaves one flop and reaches 945 flop bits in
   mz_debug (``make elab``). Its buffer tree, like those of the system and core
   resets, is for the first layout to time.
@@ -254,11 +252,15 @@ Design:
   the same path gave 224.9 ps. It has not been worked on.
 - The whole top meets 2.78 ns before layout by 35.8 ps (flat ``make synth``),
   but that run used the RTL before the splits of mz_fetch, mz_lsu and
-  mz_icache and the interrupt source and RETI changes. Those were checked with
-  unit runs only (mz_fetch 98.6 ps, mz_lsu 149.2 ps, mz_icache 516.2 ps), and
-  the top has not been synthesized again. A flat top run takes over three
-  hours on this machine. A hierarchical flow must flatten mz_fetch, whose
-  worst path crosses four of its modules (-776.5 ps when they are kept).
+  mz_icache, the interrupt source and RETI changes, the shorter loop state path
+  of mz_fetch, the EX2 MPU check of mz_lsu and the DMAC shift in EX2. Those
+  were checked with unit runs only (mz_fetch 484.2 ps, mz_lsu 149.2 ps,
+  mz_icache 516.2 ps), and the top has not been synthesized again. A flat top
+  run takes over three hours on this machine. A hierarchical flow must flatten
+  mz_fetch, whose worst path crosses several of its modules. Kept apart, they
+  failed by 776.5 ps in the top run, and by 179.8 ps in a run of mz_fetch alone
+  after the loop state change, on the F2 read of a loop buffer into the loop
+  state.
 - ``make pnr`` has not been run on the current design.
 - CI runs lint, ``make test``, ``make coverage``, elab, ``make formal`` and the
   53 mutation rows. A run of ``.ci/run`` on a clean clone took 41 minutes on 8
