@@ -619,7 +619,30 @@ Each routed netlist also ran one lockstep test in place of its RTL inside the
 RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency`` and
 mz_axi_arb with ``dram_data``. Both passed.
 
-The units that are not yet in the table have not been laid out. Before this
+The units that are not yet in the table have not been laid out. Five of
+them are past the 40,000 cells that one layout run on this machine can hold
+in its 24 GB, so they need runs at reduced sizes or of their sub-modules:
+
+===========  =======  =====================================================
+Unit         Cells    Source of the figure
+===========  =======  =====================================================
+mz_dcache    93,246   synthesis step of ``make pnr UNIT=mz_dcache``, with
+                      8,468 plus 1,004 flops. We stopped that run before
+                      placement.
+mz_fetch     83,855   ``make synth UNIT=mz_fetch``
+mz_dma       68,111   ``make synth UNIT=mz_dma``
+mz_exu       55,858   ``make synth UNIT=mz_exu``
+mz_issue     48,149   ``make synth UNIT=mz_issue``, before the interrupt
+                      and refetch changes of the commit stage
+===========  =======  =====================================================
+
+The configuration struct can shrink mz_fetch (``btb_entries``) for a layout
+at reduced size. The D-cache keeps its 4,608 tag bits in flops, past the 4,096
+bits we allow an array in flops, so its tags must move behind the RAM wrapper
+or the reason they cannot must be given. The DMA channel count is a
+package constant (``DmaChannels``), not a field of the struct, so mz_dma can
+only be laid out as its sub-modules. mz_lsu (37,016 cells), mz_icache and
+mz_mpu fit in one run and have not been run yet. Before this
 flow existed we took an early mz_fetch (6,229 cells, before the BTB and the
 return stack) through the whole flow, with 827.4 ps of setup and 20.0 ps of
 hold slack at WC, and a later mz_fetch of 40,836 cells through detailed
