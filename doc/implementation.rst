@@ -606,14 +606,17 @@ Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS
 ==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
 mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8
 mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4
+mz_debug    7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0
 ==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
 
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>``. mz_irq and mz_axi_arb ran on commit
-9db0dc4, and no file of either unit has changed since. Both took about 75
-minutes on a machine that other jobs kept busy.
+9db0dc4 and mz_debug on commit e5ebef5, and no file of these units has changed
+since. Each took 60 to 80 minutes on a machine that other jobs kept busy.
+mz_debug's internal reset, one flop that drives every register of the unit,
+meets recovery and removal after clock tree synthesis.
 
 Each routed netlist also ran one lockstep test in place of its RTL inside the
 RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency`` and
