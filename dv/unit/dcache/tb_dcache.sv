@@ -436,8 +436,10 @@ module tb_dcache;
       bit err[NumMemSlots];
       dword_t data[NumMemSlots];
       bit all_granted;
+      bit [7:0] buffered[NumMemSlots];  // bytes a buffered store held at EX1
       for (int s = 0; s < NumMemSlots; s++) begin
         granted[s] = s >= count;
+        buffered[s] = '0;
         miss[s] = 1'b0;
         err[s] = 1'b0;
       end
@@ -458,9 +460,14 @@ module tb_dcache;
           load_req[s].be <= 8'(((1 << (1 << size_log[s])) - 1) << addr[s][2:0]);
         end
         #1;
+        // A store granted in the load's EX2 cycle leaves the buffer before
+        // the data is checked, so the bytes it covers are taken at EX1.
         for (int s = 0; s < NumMemSlots; s++) begin
           if (wanted[s] && load_rsp[s].gnt) begin
             granted[s] = 1'b1;
+            for (int b = 0; b < (1 << size_log[s]); b++) begin
+              buffered[s][b] = sb_covers(addr[s] + 32'(b));
+            end
           end
         end
         all_granted = granted[0] && granted[1];
@@ -533,9 +540,7 @@ module tb_dcache;
             a = addr[s] + 32'(b);
             if (!line_excluded(
                     a
-                ) && !sb_covers(
-                    a
-                ) && data[s][(addr[s][2:0]+b)*8+:8] !== arch_byte(
+                ) && !buffered[s][b] && data[s][(addr[s][2:0]+b)*8+:8] !== arch_byte(
                     a
                 )) begin
               fail($sformatf(
@@ -616,9 +621,15 @@ module tb_dcache;
   // invalidated, and loads must see the new data.
   task automatic invalidate_case();
     word_t unused;
+
+    // Wait for a walk left by the traffic, because DC_CMD is ignored while BUSY
+    // is set
+    wait_walk();
     start_walk(pool[0], pool[NumPoolLines-1] | 32'h3F, 3);
     wait_walk();
     if (writes.size() != 0) fail("BUSY fell before the walk's write-backs had their B responses");
+    creg_access(RegStatus, 1'b0, '0, unused);
+    if (unused[15:8] != 8'd128) fail($sformatf("walk over 16 KB visited %0d sets", unused[15:8]));
     foreach (arch[a]) begin
       if (!line_excluded(a) && dram_byte(a) !== arch[a]) begin
         fail($sformatf(
@@ -710,9 +721,11 @@ module tb_dcache;
     invalidate_case();
     traffic(3000);
 
-    // Core reset: the clean must leave DRAM equal to the program's stores
+    // Core reset: the clean must leave DRAM equal to the program's stores.
+    // The last register access is dropped first, because a DC_CMD write still
+    // held on the bus would start a walk once the reset ends.
     drain_sb();
-    @(negedge clk);
+    idle_cycle();
     clean_all <= 1'b1;
     begin
       int unsigned waited;
@@ -746,7 +759,7 @@ module tb_dcache;
 
     // After the reset, loads read what the clean wrote
     clean_all <= 1'b0;
-    @(negedge clk);
+    idle_cycle();
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
