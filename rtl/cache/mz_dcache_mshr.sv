@@ -341,13 +341,39 @@ module mz_dcache_mshr
   assign fill_err_line_o = mshr_q[r_mshr].line;
 
   // INSTALL
+  // Ready MSHRs are offered in turn, starting after the last one installed.
+  // A ready MSHR therefore waits for at most NumMshrs - 1 other installs.
+  logic [NumMshrs-1:0] ready_mask;
+  logic [NumMshrs-1:0] after_last_q;  // above the last MSHR installed
+  logic [NumMshrs-1:0] ready_after;
+
+  for (genvar m = 0; m < NumMshrs; m++) begin : g_ready
+    assign ready_mask[m] = mshr_q[m].state == MshrReady;
+  end
+
+  assign ready_after = ready_mask & after_last_q;
+
   always_comb begin
-    ready_o = 1'b0;
+    ready_o = |ready_mask;
     ready_idx_o = '0;
     for (int m = NumMshrs - 1; m >= 0; m--) begin
-      if (mshr_q[m].state == MshrReady) begin
-        ready_o = 1'b1;
+      if (ready_mask[m]) begin
         ready_idx_o = MshrWidth'(m);
+      end
+    end
+    for (int m = NumMshrs - 1; m >= 0; m--) begin
+      if (ready_after[m]) begin
+        ready_idx_o = MshrWidth'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_last_q <= '0;
+    end else if (install_start_i) begin
+      for (int m = 0; m < NumMshrs; m++) begin
+        after_last_q[m] <= MshrWidth'(m) > ready_idx_o;
       end
     end
   end
@@ -562,6 +588,10 @@ module mz_dcache_mshr
 
   install_of_ready_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) install_start_i |-> ready_o);
+
+  offered_line_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o |-> mshr_q[ready_idx_o].state == MshrReady);
 `endif
 
 endmodule
