@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. R-7 to R-12 were found later in the RTL and hold for
+added the cases marked R. R-7 to R-13 were found later in the RTL and hold for
 it. Each other finding holds for the plan as it was, and the table gives the
 fix and the test or run that covers it.
 
@@ -111,6 +111,12 @@ R-12   MPU_COMMIT during the core-reset        protection  The sequencer holds t
        active, depending on whether the                    and asks again in the first cycle after    running and held)
        switch came before or after the reset.              the core reset, so the named set is
                                                            always active after the sequence.
+R-13   Store misses to new lines refill MSHRs  minor       Ready MSHRs are installed in turn from     dcache_mshr harness, task stores
+       0 to 2 as soon as they are freed, and               the one after the last installed, so a     (``install_turn`` and ``free_bound``, bounded
+       the installer always takes the                      ready MSHR waits for at most three other   at depth 64) and ``formal-sim`` at the design
+       lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, test-dcache
+       waits with its fill complete without
+       bound.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

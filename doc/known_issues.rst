@@ -16,11 +16,6 @@ Failing tests
 
 No test in the lockstep suite is known to fail.
 
-- In ``make formal`` the ``stores`` task of the dcache_mshr harness fails
-  ``install_turn`` at depth 29 and ``free_bound`` at depth 63, on the MSHR
-  install order described under Design. Both are listed in
-  ``dv/tests/known_fail.txt`` and do not fail the target.
-
 Missed targets
 --------------
 
@@ -167,19 +162,6 @@ Design:
   banks. The FIR over DRAM buffers takes 4% more cycles than over the DTCM.
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
-- mz_dcache_mshr offers the installer the lowest-numbered MSHR whose fill is
-  complete, so MSHR 3 can wait without bound while MSHRs 0 to 2 are filled
-  and installed in turn. The dcache_mshr harness finds it with store misses to
-  new lines, an AXI slave that is always ready and sends beats at once, and
-  clean installs of four cycles. MSHR 3 is ready at step 15, and MSHRs 0, 2,
-  1 and 0 again start their installs at steps 16, 20, 24 and 28, where a fair
-  choice would have taken MSHR 3 by the fourth. A directed run of the block
-  alone in a scratch Verilator testbench, with stores to a new line in every
-  cycle, kept MSHR 3 ready for 1,964 of 2,000 cycles while each of the others
-  was installed 133 times. Each refill must complete within the installs of the two other
-  MSHRs (8 cycles for clean victims, 16 for dirty ones), so whether the whole
-  D-cache can starve MSHR 3 depends on the DRAM latency of the system, which
-  was not checked. The specification gives no bound for the wait.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
   hole in the landed bytes, so the prefix rule does not hold for that
   descriptor.
@@ -255,10 +237,10 @@ Design:
 - The formal harnesses cover eight blocks. In the MSHR harness the line
   buffer check is proved for one watched position (byte 5 of row 2 of one
   line, with every beat order), because the free choice of position did not
-  finish, and the MSHR wait holds no proof, only the failing store task. The
-  MSHR in the error state, which waits for the pipeline, has no bound. The
-  drain harness leaves out loads, forwarding and the limit of six DRAM
-  entries. The interrupt harness lets the commit stage take any entry that
+  finish, and the MSHR wait holds no proof, only a bounded check of 64 steps
+  under store traffic. The MSHR in the error state, which waits for the
+  pipeline, has no bound. The drain harness leaves out loads, forwarding and
+  the limit of six DRAM entries. The interrupt harness lets the commit stage take any entry that
   ``irq_pending_o`` offers, so STATUS.IE, the run state and the core-reset
   sequence are outside it.
 - The AXI arbiter harness holds every AR until its handshake, as the I-cache

@@ -124,6 +124,13 @@ third miss to one set waits. Only one line
 is installed at a time, and a fill waits to be installed while a store
 read-modify-write is in its write cycle.
 
+MSHRs whose fills are complete are installed in turn, starting with the MSHR
+after the one installed last and wrapping from MSHR 3 to MSHR 0. A ready MSHR
+therefore waits for at most three installs of other MSHRs, however often those
+MSHRs are refilled. An install takes 4 cycles, or 8 when the victim is dirty,
+and an install with a dirty victim also waits for a free write-back buffer
+entry.
+
 Write-back
 ----------
 

@@ -1875,15 +1875,16 @@ harness uses at most two cores.
        ``beat_forwarded``
      - 4 MSHRs as built, 2 sets (128 built) of 4 lines each, one data bit per
        byte, the watched byte fixed at byte 5 of row 2 of one line
-     - 116 s
+     - 154 s
      - the MSHR wait, the error state's wait for the pipeline, other watched
        positions
    * - dcache_mshr stores
      - bounded, depth 64, ``install_turn`` and ``free_bound``
      - as above with store misses only, an AXI slave that is always ready and
        never fails, no walk, stall or dirty victim
-     - 77 s
-     - both fail as listed, see the known issues
+     - 90 s
+     - loads, fill errors, walks, stalls and dirty victims, and traces longer
+       than 64 steps
    * - lsu_drain entries8
      - proof
      - 8 entries and 64-bit data as built, two rows per DTCM bank and in each
@@ -1897,7 +1898,10 @@ other and one Verilator build and run of about 35 s. The interrupt, MSHR and
 drain harnesses take 2 min 38 s of it, most of it the MSHR proof. A second
 run, at a load of about 13 on the 8 cores, took 10 min 51 s, and a last run
 after small changes to the stimulus of the interrupt and drain harnesses took
-8 min 59 s at a load of about 10.
+8 min 59 s at a load of about 10. The two dcache_mshr rows were measured
+again after review case R-13 was fixed, with ``formal-prove`` of that harness
+alone (``python3 dv/formal/run_formal.py prove --harness dcache_mshr``) at a
+load of about 9.
 
 At the arbiter's design sizes (a W queue of 4 and 4 tracked writes) neither a
 proof nor a useful bound finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
@@ -1916,9 +1920,12 @@ The MSHR harness stands for the design at its small sizes for these reasons.
   row of a fill is free, so row 2 arrives as the first, second, third or
   fourth beat, and every row and byte goes through the same loop body of the
   line buffer. ``formal-sim`` watches free positions at the design sizes.
-- The ``stores`` task cuts the traffic to what the failing case needs, so the
-  counterexample is found in CI time. A counterexample there is one of the
-  full harness, whose traffic includes it.
+- The ``stores`` task keeps only the traffic that refills MSHRs as fast as
+  they are freed, which is the case that starved MSHR 3 before review case
+  R-13 was fixed. A counterexample there is one of the full harness, whose
+  traffic includes it. With the whole traffic, ``abc pdr`` gave no result for
+  the two wait properties in 600 s, so they are checked in this bounded task
+  only.
 
 Each harness was run once against a deliberate fault in a scratch copy of the
 RTL, which was not committed. Each fault was caught by the property named,
@@ -1972,7 +1979,7 @@ The Verilator cycles of the first five rows were measured when the testbench
 held five harnesses. Each harness now draws other random bits, so those
 cycles would differ today.
 
-Eleven further faults were run through ``formal-prove`` only, and each failed
+Twelve further faults were run through ``formal-prove`` only, and each failed
 the properties named:
 
 - host_fifo, ready set with the FIFO full: ``ready_has_space`` and
@@ -1992,6 +1999,9 @@ the properties named:
 - dcache_mshr, a miss joins only an MSHR that is already filling, so a second
   miss to a line waiting for its read takes another MSHR: ``one_owner`` at
   depth 4.
+- dcache_mshr, the installer always takes the lowest-numbered ready MSHR, as
+  before review case R-13 was fixed: ``install_turn`` at depth 29 and
+  ``free_bound`` at depth 63 (task stores).
 - lsu_drain, a DRAM store in entry 1 drains past a register store in entry 0:
   ``entry1_passes`` at depth 3.
 - lsu_drain, a DTCM drain sends the data of entry 0 on either port:
