@@ -314,15 +314,23 @@ placement, 30 % port budgets) gives these figures.
 =============================  ===============================================
 Item                           Result
 =============================  ===============================================
-cells, area                    93,246 cells, 17,139 um2 with the 16 macros
-flops                          9,488
-worst setup slack              49.5 ps, ``store_req_i`` to ``store_gnt_o``
-                               (port budgets on both ends)
-worst register to register     1054 ps slack, the EX2 set of slot 1 through
+cells, area                    92,410 cells, 17,057 um2 with the 16 macros
+flops                          9,491
+worst setup slack              -87.4 ps, ``store_req_i`` to ``store_gnt_o``
+                               (port budgets on both ends), the only failing
+                               endpoint
+worst register to register     1030 ps slack, the EX2 set of slot 1 through
                                the tag compare and the MSHR allocation into a
                                line buffer
 worst hold slack               58.5 ps
 =============================  ===============================================
+
+Before the install order of review case R-13 the same target gave 93,246
+cells, 9,488 flops and 49.5 ps of slack on the same path. That path does not
+pass through the install choice, whose logic is unchanged from the store
+request to ``store_gnt_o``. ABC is given the clock period without the port
+budgets, so it does not see this path as critical, and it now maps it at 28
+cells instead of 23.
 
 Limits
 ------
