@@ -24,7 +24,7 @@ layout only, and on the RTL before the last splits), except this one.
 
 - ``make synth UNIT=mz_dcache`` misses 2.78 ns by 87.4 ps on the path from
   ``store_req_i`` to ``store_gnt_o`` with 30 % port budgets on both ends. The
-  path met by 49.5 ps before the install order of review case R-13 changed
+  path met by 49.5 ps before the install order of review case R-14 changed
   the netlist that ABC maps, although the logic of that path is unchanged.
 
 Weaknesses

@@ -325,7 +325,7 @@ worst register to register     1030 ps slack, the EX2 set of slot 1 through
 worst hold slack               58.5 ps
 =============================  ===============================================
 
-Before the install order of review case R-13 the same target gave 93,246
+Before the install order of review case R-14 the same target gave 93,246
 cells, 9,488 flops and 49.5 ps of slack on the same path. That path does not
 pass through the install choice, whose logic is unchanged from the store
 request to ``store_gnt_o``. ABC is given the clock period without the port

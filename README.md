@@ -90,14 +90,25 @@ compiler. The test command is
     make test
 
 `make test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
+`make test` runs the unit tests and then the whole lockstep suite once, on a
+testbench built with line coverage, and checks the coverage figures as it ends.
 `make lint` runs Verilator -Wall and slang, `make elab` checks the elaborated
 design in Yosys, `make model` runs the Murphi models (needs rumur), `make
 synth` synthesizes for ASAP7, `make mutants` runs the mutation table, `make
-coverage` measures line and branch coverage of the RTL over the lockstep suite,
-`make formal` runs the SymbiYosys proofs, `make test-faults` runs the deliberate
-faults that the lockstep write checks must catch, and `make axi-selftest` puts
-deliberate faults on the two AXI masters of a scratch testbench and checks that
-every AXI rule of the testbench fires.
+coverage` runs the lockstep suite and its coverage report alone, `make formal`
+runs the SymbiYosys proofs, `make test-faults` runs the deliberate faults that
+the lockstep write checks must catch, and `make axi-selftest` puts deliberate
+faults on the two AXI masters of a scratch testbench and checks that every AXI
+rule of the testbench fires.
+
+`make pnr UNIT=<module>` lays out one unit with the OpenROAD flow on ASAP7 and
+prints its sign-off row, and `make pnr-table PNR_UNITS="..."` prints the rows
+of the units laid out so far. Units past 40,000 cells are to be laid out at
+reduced sizes or as their sub-modules, and five of them have not been laid out
+yet (doc/implementation.rst, Layout). `make gls UNIT=<module>` runs a lockstep
+test with the routed netlist of a unit in place of its RTL, and `make gls`
+without UNIT checks the netlist of `make synth` from unknown values in Icarus
+and runs a lockstep test on it. That whole-top form has not been run yet.
 
 ## Results
 
@@ -118,11 +129,12 @@ Measured with the commands named, on the RTL as it stands.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
-| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.1% of branches, 103 of 103 cover points | `make coverage` |
-| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | 26.7 ps at worst (mz_lsu) in the unit runs of doc/implementation.rst, some of which predate the last merges | `make synth UNIT=<unit>` |
-| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 35.8 ps, no failing endpoint, 471,744 cells, on the RTL before the last unit splits and interrupt changes (see doc/known_issues.rst) | `make synth` |
-| formal properties of the host FIFO, store buffer, cache and system port arbiters and interrupt arbiter | every property proved | 34 of 34 proved, the cache arbiter at half its queue sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
-
+| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, 153 of 153 cover points, at commit d12e2c5 | `make test` (or `make coverage`) |
+| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | -87.4 ps on the in-to-out path `store_req_i` to `store_gnt_o` of mz_dcache, a known issue; mz_lsu 149.2 ps, mz_exu 271.1 ps, mz_fetch 484.2 ps | `make synth UNIT=<unit>` |
+| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 35.8 ps, no failing endpoint, 471,744 cells, on the RTL before the last unit splits and timing changes (see doc/known_issues.rst) | `make synth` |
+| layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met by mz_irq, mz_axi_arb and mz_debug (doc/implementation.rst, Layout); the other ten units not laid out yet | `make pnr UNIT=<unit>` |
+| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session | `make gls UNIT=<unit>` |
+| formal properties of the host FIFO, store buffer, LSU drain choice, cache and system port arbiters, interrupt arbiter and controller, and D-cache MSHRs | every property proved | 47 of 47 hold, two of them bounded at depth 64, some at reduced sizes (doc/verification.rst), and the same checks clean in Verilator at the design sizes | `make formal` |
 The lockstep suite, the unit tests, the mutation table and the formal proofs
 are described in doc/verification.rst, and the known issues in
 doc/known_issues.rst.
