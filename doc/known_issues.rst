@@ -19,13 +19,20 @@ No test in the lockstep suite is known to fail.
 Missed targets
 --------------
 
-No figure is missed, with the limits given under Weaknesses (timing before
-layout only, and on the RTL before the last splits), except this one.
-
-- ``make synth UNIT=mz_dcache`` misses 2.78 ns by 87.4 ps on the path from
-  ``store_req_i`` to ``store_gnt_o`` with 30 % port budgets on both ends. The
-  path met by 49.5 ps before the install order of review case R-14 changed
-  the netlist that ABC maps, although the logic of that path is unchanged.
+- ``make synth UNIT=mz_dcache`` misses 2.78 ns by 87.4 ps on the in-to-out path
+  from ``store_req_i`` to ``store_gnt_o``, with 30% port budgets on both ends.
+  The path met by 49.5 ps before the install order of review case R-14
+  changed the netlist that ABC maps, although the logic of that path is
+  unchanged. In the top the path starts and ends in mz_lsu, and the top has
+  not been timed with this change.
+- Layout. Only mz_irq, mz_axi_arb and mz_debug have been laid out with ``make
+  pnr``, and each meets every sign-off figure. mz_dcache (93,246 cells),
+  mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
+  layout run on this machine holds and have no run at reduced size yet, and
+  mz_lsu, mz_tcm, mz_host, mz_icache and mz_mpu have no finished run. The
+  D-cache keeps 4,608 tag bits in flops.
+- CI time. ``.ci/run`` is to take under 30 minutes on 8 cores and under 90 on
+  2. The measured runs are given under Weaknesses and miss both.
 
 Weaknesses
 ----------
@@ -248,12 +255,12 @@ Design:
   failed by 776.5 ps in the top run, and by 179.8 ps in a run of mz_fetch alone
   after the loop state change, on the F2 read of a loop buffer into the loop
   state.
-- ``make pnr`` has not been run on the current design.
-- CI runs lint, ``make test``, ``make coverage``, elab, ``make formal`` and the
-  53 mutation rows. A run of ``.ci/run`` on a clean clone took 41 minutes on 8
-  cores while a synthesis job ran beside it, above the half hour the
-  requirements aim at, and takes longer on fewer cores. That run had five
-  formal harnesses. With eight, ``make formal`` alone took 7 min 22 s.
+- CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
+  and the 54 mutation rows. A clean-clone ``.ci/run`` took 75 minutes on 8
+  cores and more than 51 minutes before its mutants on 2 cores, both under a
+  load of 15 to 20 and before the compiler cache was added (verification
+  note, CI run time). The deliberate-fault targets ``make test-faults`` and
+  ``make axi-selftest`` are not part of CI.
 - The formal harnesses cover eight blocks. In the MSHR harness the line
   buffer check is proved for one watched position (byte 5 of row 2 of one
   line, with every beat order), because the free choice of position did not

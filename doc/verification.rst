@@ -2174,3 +2174,35 @@ the properties named:
   ``entry1_passes`` at depth 3.
 - lsu_drain, a DTCM drain sends the data of entry 0 on either port:
   ``writes_exact`` at depth 3.
+
+CI run time
+-----------
+
+``.ci/run`` runs lint, ``make test`` (the unit tests and the lockstep suite
+with its coverage report), ``make elab``, ``make formal`` and ``make
+mutants-ci``, and prints the time of each step. Its testbenches are built
+through ccache, because every mutant builds a testbench again in a copy of the
+tree and only the mutated module's C++ differs. A second build of the mz_irq
+unit testbench with one mutated line took 7.2 CPU seconds against 31.8 for the
+first.
+
+We measured two runs on clean clones, both before the compiler cache was
+added, while up to three layout runs, a flat synthesis of the top and other
+test builds kept the 8 cores at a load of 15 to 20:
+
+===========================  =================  ==========================
+Step                         8 cores, 6120845   2 cores (taskset), d12e2c5
+===========================  =================  ==========================
+lint                         8 s                12 s
+``make test``                535 s              2,486 s
+``make elab``                34 s               64 s
+``make formal``              577 s              505 s
+``make mutants-ci``          3,356 s            stopped after 15 minutes,
+                                                at row M16 of 54
+all steps                    75 min 11 s        over 51 minutes
+===========================  =================  ==========================
+
+The 8-core run used 222 CPU minutes, most of them in the mutant builds. It
+passed, with 170 lockstep runs, 47 mutants killed and 6 proved equivalent. The
+aims of 30 minutes on 8 cores and 90 on 2 are missed on these figures. A run
+with the compiler cache, and a run on a quiet machine, have not been measured.
