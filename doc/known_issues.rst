@@ -256,7 +256,7 @@ Design:
   after the loop state change, on the F2 read of a loop buffer into the loop
   state.
 - CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
-  and the 54 mutation rows. A clean-clone ``.ci/run`` took 75 minutes on 8
+  and the 53 mutation rows. A clean-clone ``.ci/run`` took 75 minutes on 8
   cores and more than 51 minutes before its mutants on 2 cores, both under a
   load of 15 to 20 and before the compiler cache was added (verification
   note, CI run time). The deliberate-fault targets ``make test-faults`` and
