@@ -2198,7 +2198,7 @@ lint                         8 s                12 s
 ``make elab``                34 s               64 s
 ``make formal``              577 s              505 s
 ``make mutants-ci``          3,356 s            stopped after 15 minutes,
-                                                at row M16 of 54
+                                                at row M16 of 53
 all steps                    75 min 11 s        over 51 minutes
 ===========================  =================  ==========================
 
