@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Lays out one unit with the OpenROAD flow and prints its sign-off row.
 set -euo pipefail
 
 if [ $# -ne 1 ] || [ -z "${UNIT:-}" ]; then

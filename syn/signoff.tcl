@@ -1,5 +1,3 @@
-# Sign-off figures of a finished layout, sourced by the flow after its final report.
-
 # RESET PINS
 # The flow leaves recovery and removal checks off, so they are switched on for
 # this report to time the asynchronous reset pins against the built clock tree.

@@ -1,9 +1,9 @@
 // Gate-level stand-in for the ASAP7 macro fakeram_256x128.
 module fakeram_256x128 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [7:0]   addr_in,
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
     input  logic [127:0] wd_in,
     output logic [127:0] rd_out
 );

@@ -8,8 +8,8 @@ module mz_gls_ram #(
     input  logic                 ce_in,
     input  logic                 we_in,
     input  logic [AddrWidth-1:0] addr_in,
-    input  logic [Width-1:0]     wd_in,
-    output logic [Width-1:0]     rd_out
+    input  logic [    Width-1:0] wd_in,
+    output logic [    Width-1:0] rd_out
 );
 
   logic [Width-1:0] mem[Depth];
