@@ -619,8 +619,16 @@ mz_debug's internal reset, one flop that drives every register of the unit,
 meets recovery and removal after clock tree synthesis.
 
 Each routed netlist also ran one lockstep test in place of its RTL inside the
-RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency`` and
-mz_axi_arb with ``dram_data``. Both passed.
+RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency``,
+mz_axi_arb with ``dram_data`` and mz_debug with ``debug_session``. All three
+passed.
+
+The first run of mz_tcm (24,336 cells and 48 macros, commit d12e2c5) stopped
+in detailed placement. The die came out at 508 um square for 40%
+utilization, and 247 buffers that the resizer had added for slew at the macro
+pins could not be placed legally, which points at the 2 um halos between the
+macros. A second run with wider macro halos or channels has not been made.
+mz_host (commit d12e2c5) was still routing when these notes were written.
 
 The units that are not yet in the table have not been laid out. Five of
 them are past the 40,000 cells that one layout run on this machine can hold

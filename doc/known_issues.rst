@@ -30,7 +30,9 @@ Missed targets
   mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
   layout run on this machine holds and have no run at reduced size yet, and
   mz_lsu, mz_tcm, mz_host, mz_icache and mz_mpu have no finished run. The
-  D-cache keeps 4,608 tag bits in flops.
+  first run of mz_tcm stopped in detailed placement with 247 slew buffers at
+  the macro pins left unplaced (implementation note, Layout). The D-cache keeps
+  4,608 tag bits in flops.
 - CI time. ``.ci/run`` is to take under 30 minutes on 8 cores and under 90 on
   2. The measured runs are given under Weaknesses and miss both.
 
