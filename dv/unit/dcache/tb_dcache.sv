@@ -664,6 +664,21 @@ module tb_dcache;
   endtask
 
   // Random traffic
+  // DIRECTED: a walk that ends with one write-back still waiting for its B
+  // response keeps BUSY set until that response arrives, and no longer.
+  task automatic single_write_back_case();
+    addr_t line;
+    line = pool[1];
+    while (sb.size() >= SbDepth) idle_cycle();
+    commit_store(line | 32'h8, 3);
+    idle_cycle();
+    commit <= 1'b1;
+    drain_sb();
+    start_walk(line, line | 32'h3F, 3);
+    wait_walk();
+    if (writes.size() != 0) fail("BUSY fell before the write-back of a one-line walk had its B response");
+  endtask
+
   task automatic traffic(int unsigned bundles);
     for (int unsigned n = 0; n < bundles; n++) begin
       int unsigned pick;
@@ -719,6 +734,7 @@ module tb_dcache;
 
     traffic(3000);
     invalidate_case();
+    single_write_back_case();
     traffic(3000);
 
     // Core reset: the clean must leave DRAM equal to the program's stores.
