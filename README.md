@@ -62,12 +62,14 @@ What is built and runs in the tests:
 - An MPU with two sets of 16 regions, checks on fetch and both data slots, and
   a set switch at one bundle boundary.
 - An APB debug unit with halt, resume, single step, four breakpoints, two
-  watchpoints, register and TCM access and performance counters. The debugger
-  can interrupt the core instead of halting it, through DCTRL.IRQ or a
-  watchpoint.
+  watchpoints, register and TCM access and nine performance counters, which
+  count demand misses per cache and I-cache prefetches apart. The debugger can
+  interrupt the core instead of halting it, through DCTRL.IRQ or a watchpoint.
 - A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16
   doorbells each way, boot and core reset control, and the OVL_LOAD,
-  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands.
+  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands. The AP can read
+  every DMA channel's STATUS and BYTES, and ID and CONFIG registers name the
+  block, its release and its sizes to the AP and the core.
 
 The known issues, including the paths that miss timing, are listed in
 doc/known_issues.rst.
