@@ -628,7 +628,8 @@ in detailed placement. The die came out at 508 um square for 40%
 utilization, and 247 buffers that the resizer had added for slew at the macro
 pins could not be placed legally, which points at the 2 um halos between the
 macros. A second run with wider macro halos or channels has not been made.
-mz_host (commit d12e2c5) was still routing when these notes were written.
+A run of mz_host (commit d12e2c5) was stopped in detailed routing, which
+had not converged after an hour, to free the machine for a CI run.
 
 The units that are not yet in the table have not been laid out. Five of
 them are past the 40,000 cells that one layout run on this machine can hold
