@@ -33,8 +33,11 @@ Missed targets
   first run of mz_tcm stopped in detailed placement with 247 slew buffers at
   the macro pins left unplaced (implementation note, Layout). The D-cache keeps
   4,608 tag bits in flops.
-- CI time. ``.ci/run`` is to take under 30 minutes on 8 cores and under 90 on
-  2. The measured runs are given under Weaknesses and miss both.
+- CI time on 2 cores. ``.ci/run`` is to take under 90 minutes on 2 cores. The
+  one 2-core run, before the compiler cache and under load, spent 51 minutes
+  before its mutants, and no 2-core run with the cache has been measured. On
+  8 cores the run with the cache took 26 min 37 s (verification note, CI run
+  time).
 
 Weaknesses
 ----------
@@ -258,11 +261,9 @@ Design:
   after the loop state change, on the F2 read of a loop buffer into the loop
   state.
 - CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
-  and the 53 mutation rows. A clean-clone ``.ci/run`` took 75 minutes on 8
-  cores and more than 51 minutes before its mutants on 2 cores, both under a
-  load of 15 to 20 and before the compiler cache was added (verification
-  note, CI run time). The deliberate-fault targets ``make test-faults`` and
-  ``make axi-selftest`` are not part of CI.
+  and the 53 mutation rows, and the formal harnesses run one after another.
+  The deliberate-fault targets ``make test-faults`` and ``make axi-selftest``
+  are not part of CI.
 - The formal harnesses cover eight blocks. In the MSHR harness the line
   buffer check is proved for one watched position (byte 5 of row 2 of one
   line, with every beat order), because the free choice of position did not

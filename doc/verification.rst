@@ -2192,23 +2192,28 @@ tree and only the mutated module's C++ differs. A second build of the mz_irq
 unit testbench with one mutated line took 7.2 CPU seconds against 31.8 for the
 first.
 
-We measured two runs on clean clones, both before the compiler cache was
-added, while up to three layout runs, a flat synthesis of the top and other
-test builds kept the 8 cores at a load of 15 to 20:
+We measured three runs on clean clones. The first two ran before the compiler
+cache was added, while up to three layout runs, a flat synthesis of the top
+and other test builds kept the 8 cores at a load of 15 to 20. The third ran
+with the cache on an otherwise idle machine:
 
-===========================  =================  ==========================
-Step                         8 cores, 6120845   2 cores (taskset), d12e2c5
-===========================  =================  ==========================
-lint                         8 s                12 s
-``make test``                535 s              2,486 s
-``make elab``                34 s               64 s
-``make formal``              577 s              505 s
-``make mutants-ci``          3,356 s            stopped after 15 minutes,
-                                                at row M16 of 53
-all steps                    75 min 11 s        over 51 minutes
-===========================  =================  ==========================
+=====================  ================  ====================  =================
+Step                   8 cores, 6120845  2 cores (taskset),    8 cores, 2be5d88,
+                       under load        d12e2c5, under load   idle, with ccache
+=====================  ================  ====================  =================
+lint                   8 s               12 s                  9 s
+``make test``          535 s             2,486 s               366 s
+``make elab``          34 s              64 s                  22 s
+``make formal``        577 s             505 s                 481 s
+``make mutants-ci``    3,356 s           stopped after 15      718 s
+                                         minutes, at row M16
+                                         of 53
+all steps              75 min 11 s       over 51 minutes       26 min 37 s
+=====================  ================  ====================  =================
 
-The 8-core run used 222 CPU minutes, most of them in the mutant builds. It
-passed, with 170 lockstep runs, 47 mutants killed and 6 proved equivalent. The
-aims of 30 minutes on 8 cores and 90 on 2 are missed on these figures. A run
-with the compiler cache, and a run on a quiet machine, have not been measured.
+Each of the three passed every step it finished. The last one ran 172
+lockstep runs with every cover point hit, killed 47 mutants and proved 6
+equivalent, and ccache answered 71% of the C++ compilations of the whole run
+from its cache. It meets the aim of 30 minutes on 8 cores. A run on 2 cores
+with the cache has not been measured, so the aim of 90 minutes there is not
+shown to be met.
