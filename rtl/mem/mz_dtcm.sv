@@ -10,6 +10,7 @@ module mz_dtcm
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             port_open_i,       // low in the first cycle after reset
     // Core ports
     input  dtcm_req_t      [NumMemSlots-1:0] core_req_i,
     output dtcm_rsp_t      [NumMemSlots-1:0] core_rsp_o,
@@ -77,19 +78,6 @@ module mz_dtcm
     return merged;
   endfunction
 
-  // PORT OPEN
-  // Grants start from a flop one cycle after the reset ends, so the reset
-  // reaches only flop reset pins.
-  logic port_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_open_q <= 1'b0;
-    end else begin
-      port_open_q <= 1'b1;
-    end
-  end
-
   // CORE PORT DECODE
   bank_t [NumMemSlots-1:0] core_bank;
   row_t  [NumMemSlots-1:0] core_row;
@@ -114,7 +102,7 @@ module mz_dtcm
   always_comb begin
     core_gnt = '0;
     for (int p = 0; p < NumMemSlots; p++) begin
-      core_gnt[p] = port_open_q && core_req_i[p].valid && !wb_valid_q[core_bank[p]] &&
+      core_gnt[p] = port_open_i && core_req_i[p].valid && !wb_valid_q[core_bank[p]] &&
           !claim_now_i[core_bank[p]] && !(core_rmw[p] && claim_next_i[core_bank[p]]);
     end
     if (core_gnt[0] && core_req_i[1].valid && core_bank[0] == core_bank[1]) begin

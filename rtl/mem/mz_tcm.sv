@@ -64,9 +64,10 @@ module mz_tcm
   assign sys_decerr = !sys_itcm && !sys_dtcm;
   assign sys_slverr = sys_itcm && sys_req_i.we && (region_state[sys_region] != RegionLoading);
 
-  // The port opens from a flop one cycle after the reset ends, so the reset
-  // reaches only flop reset pins. It takes nothing in the write-back cycle of
-  // its own read-modify-write, so at most one system write is traced per cycle.
+  // The ports open from a flop one cycle after the reset ends, so the reset
+  // reaches only flop reset pins. mz_dtcm gates its core grants with the same
+  // flop. The system port takes nothing in the write-back cycle of its own
+  // read-modify-write, so at most one system write is traced per cycle.
   logic port_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,6 +171,7 @@ module mz_tcm
   ) u_dtcm (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .port_open_i     (port_open_q),
       .core_req_i      (dtcm_req_i),
       .core_rsp_o      (dtcm_rsp_o),
       .sys_valid_i     (sys_req_i.valid && !sys_stall && sys_dtcm),
