@@ -551,8 +551,9 @@ We found one failing path in the units and two thin margins in the top.
 
   We then took the reset nets off every data path. mz_dtcm granted core
   accesses only while its reset input was high, and mz_tcm stalled its system
-  port on the same input. Each now opens its ports from a flop that the reset
-  clears and the first clock after it sets, so the grant paths start at a flop.
+  port on the same input. Both now open their ports from one flop in mz_tcm
+  that the reset clears and the first clock after it sets, so the grant paths
+  start at a flop.
   After the system reset the ports open one cycle later, which no requester
   sees, because the core is held until RUN and a host, DMA or debug request
   takes more than one cycle to reach mz_tcm. The internal debug reset flop of
