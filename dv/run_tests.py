@@ -313,7 +313,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the suite and the known issues")
     parser.add_argument("--model", action="store_true", help="run the programs on the standalone model only")
     parser.add_argument("--suite", default=SUITE, help="suite file, dv/tests/suite.txt by default")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--filelist", default=RTL_LIST, help="design file list, rtl/mz_dsp.f by default")
     parser.add_argument("--coverage", action="store_true",
                         help="line and branch coverage of the RTL, built and merged in $BUILD/coverage")

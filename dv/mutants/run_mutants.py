@@ -123,7 +123,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--units", nargs="+", help="run only the rows of these units")
     parser.add_argument("--rows", nargs="+", help="run only these rows")
     args = parser.parse_args()
