@@ -47,4 +47,11 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+# mz_tcm holds 48 macros. With 2 um between them the resizer's slew buffers at
+# the macro pins found no legal site in detailed placement, so its channels are
+# wider.
+ifeq ($(DESIGN_NAME),mz_tcm)
+  export MACRO_PLACE_HALO = 10 10
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
