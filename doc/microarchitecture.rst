@@ -44,15 +44,24 @@ I-cache data   4 ways x 512 x 128                      fakeram_256x128     8
 D-cache data   2 ways x 4 columns of 512 x 32          fakeram7_256x32     16
 =============  ======================================  ==================  =====
 
-The macros have no write mask, so a write narrower than a macro row is merged
-or becomes an atomic read-modify-write. Tags, the BTB and the register file are
-flops. Every RAM sits behind mz_ram_sp, whose simulation model returns unknown
-read data in any cycle that does not follow a read.
+The macros have no write mask. A write narrower than a macro row is therefore
+merged or becomes an atomic read-modify-write. Tags, the BTB and the register
+file are flops. Each RAM is placed behind mz_ram_sp, whose simulation model
+returns unknown read data in any cycle that does not follow a read.
 
 Unit notes
 ----------
 
-Each unit has its own note: fetch, core pipeline, execute datapaths, memory
-(LSU and TCM), cache (I-cache, shared AXI master and region 4), D-cache, host,
-DMA and interrupt controller. The rules for the units that are not built yet
-are in the note of that name.
+The units are described in separate notes:
+
+- fetch
+- core pipeline
+- execute datapaths
+- memory (LSU and TCM)
+- cache (I-cache, shared AXI master and region 4)
+- D-cache
+- host
+- DMA
+- interrupt controller
+
+The rules for the units that are not built yet are in the note of that name.
