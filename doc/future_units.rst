@@ -2,9 +2,9 @@ Rules for units not built yet
 =============================
 
 The caches, zero-overhead loop buffers, interrupt controller, MPU, DMA and debug
-unit follow the architecture, and the rules below settle the cases where the
-plan left a hole. Each rule has a test in the test plan that runs once its unit
-lands.
+unit follow the architecture. The rules below settle the cases that the
+architecture leaves open. Each rule has a test in the verification note, and
+the test runs once its unit is in the suite.
 
 Fetch side
 ----------
@@ -21,8 +21,8 @@ Fetch side
 D-cache
 -------
 
-- Before every maintenance walk, including the clean of the core-reset
-  sequence, the walk waits until every MSHR whose line lies in the range has
+- Before a maintenance walk starts, including the clean of the core-reset
+  sequence, it waits until each MSHR whose line lies in the range has
   installed its line or failed. New misses in the range wait until the walk
   ends.
 - A fill that returns an AXI error and holds store data raises the imprecise
