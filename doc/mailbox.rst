@@ -68,13 +68,14 @@ channel OVL_CH is busy, or any overlay transfer is open     BUSY
 ==========================================================  ==============
 
 The command then records ``src`` and ``len`` for the region (``ovl_src`` and
-``ovl_len`` in mz_host_seq), clears the region's failure record, sets the region
-LOADING and drops the fetch queue, F2 and loop buffer entries that came from
-it, so no bundle of the old image runs afterwards. It then starts channel
-OVL_CH on one row of ``len`` bytes from ``src`` to the region's base and ends
-with OK once the channel has taken the start. Where a core START took the
-channel first, the command ends with BUSY and the region stays LOADING. A
-``len`` of 0 moves nothing and seals the region at once.
+``ovl_len`` in mz_host_seq, both 0 after the system reset) and clears the
+region's failure record. It sets the region LOADING and drops the fetch queue,
+F2 and loop buffer entries that came from it, so no bundle of the old image
+runs afterwards. It then starts channel OVL_CH on one row of ``len`` bytes from
+``src`` to the region's base and ends with OK once the channel has taken the
+start. Where a core START took the channel first, the command ends with BUSY
+and the region stays LOADING. A ``len`` of 0 moves nothing and seals the region
+at once.
 
 The transfer stays open until the channel ends. The region becomes SEALED when
 the transfer has written exactly ``len`` bytes without error, which is the
@@ -101,12 +102,11 @@ The steps are:
 3. A LOADING region with no transfer open is closed, which makes it SEALED. A
    LIVE region fails with REGION_STATE.
 4. Drop the fetch queue, BTB and loop buffer entries that came from the
-   region, and invalidate every I-cache line of the DRAM range that the
-   region's last OVL_LOAD read (``src`` to ``src + len - 1``), with the fetch
-   words from that range. The sequencer records ``src`` and ``len`` per region
-   (``ovl_src`` and ``ovl_len`` in mz_host_seq) when an OVL_LOAD is accepted,
-   and both read 0 after the system reset. The I-cache holds only DRAM lines,
-   so the region's own range needs no walk.
+   region, and invalidate each I-cache line of the DRAM range that the
+   region's last accepted OVL_LOAD read (``src`` to ``src + len - 1``, as
+   recorded under `OVL_LOAD`_), with the fetch words from that range. The
+   region's ITCM range needs no walk, because the I-cache holds only DRAM
+   lines.
 5. Once the walk is done, redirect fetch from the commit stage at the next
    bundle boundary, as MPU_COMMIT does. Bundles that decode took from the old
    lines before the walk ended are dropped there and fetched again, so none of
@@ -115,7 +115,7 @@ The steps are:
    ends at once. Without a walk (``len`` of 0) the step is left out.
 6. Set the region LIVE.
 
-Boot uses this path: the host writes region 0 directly, then sends
+Boot uses this path. The host writes region 0 directly and then sends
 ``OVL_COMMIT region=0``, which seals and commits it.
 
 REPART
@@ -173,9 +173,9 @@ The channel fetches no more descriptors and issues no new burst, drops the R
 data that still arrives, sends in full only the write bursts whose AW has gone
 out, and waits for its B and system-port responses. The other channels go on.
 The channel's BYTES register gives the length of the prefix of its current
-descriptor that landed, and the AP reads it at DMA_BYTES[ch] once the command
-has ended, with the channel's STATUS at DMA_STATUS[ch]. An abort of the channel carrying an overlay transfer
-ends that transfer ABORTED.
+descriptor that landed. The AP reads it at DMA_BYTES[ch] once the command has
+ended, and the channel's STATUS at DMA_STATUS[ch]. An abort of the channel
+carrying an overlay transfer ends that transfer ABORTED.
 
 Commands that need a unit that the build does not have yet end at once with
 NOT_BUILT, and the known-issues list names them.
