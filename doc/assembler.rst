@@ -225,11 +225,13 @@ Step      Result
 0         the bundle committed
 1         the bundle trapped
 2         the core waits after WFI, and nothing ran
-below 0   model error: -2 interrupt stack overflow, -3 RETI with no level,
-          -4 interrupt source out of range, -1 out of memory
+-1        model error, out of memory
+-2        model error, interrupt stack overflow
+-3        model error, RETI with no level
+-4        model error, interrupt source out of range
 ========  ====================================================================
 
-A model error stops the model until ``mzm_reset``. A trapped bundle has LEN equal
+A model error (a negative result) stops the model until ``mzm_reset``. A trapped bundle has LEN equal
 to the number of words fetched, up to and including a word whose fetch faulted,
 and the WORD entry of a faulting word is zero.
 
