@@ -231,9 +231,9 @@ Step      Result
 -4        model error, interrupt source out of range
 ========  ====================================================================
 
-A model error (a negative result) stops the model until ``mzm_reset``. A trapped bundle has LEN equal
-to the number of words fetched, up to and including a word whose fetch faulted,
-and the WORD entry of a faulting word is zero.
+A model error (a negative result) stops the model until ``mzm_reset``. A
+trapped bundle has LEN equal to the number of words fetched, up to and including
+a word whose fetch faulted, and the WORD entry of a faulting word is zero.
 
 Beyond the binding calls the model has ``mzm_clear_memory`` (system reset of the
 memories, region states and mailbox), ``mzm_set_itcm_ways``,
