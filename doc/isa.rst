@@ -2,10 +2,8 @@ Instruction set
 ===============
 
 The manzanita core issues bundles of up to three operations per cycle. A bundle is
-one to three 32-bit words in instruction memory, and two bits of every word say how
-the words fill the three issue slots. This note defines the bundle format, the
-slot rules, the encoding and exact semantics of every operation, the control
-registers and the traps. The data format is little-endian two's complement
+one to three 32-bit words in instruction memory, and two bits of each word say how
+the words fill the three issue slots. Data is little-endian two's complement
 throughout.
 
 The split between data and immediate register files, the dual multiply-add, the
@@ -33,8 +31,8 @@ holds bits 31:0 and the odd register bits 63:32. A pair is named by its even
 register in assembly (``r4`` as a pair means r4:r5) and in encodings. An odd
 number in a field that names a pair makes the bundle illegal.
 
-Every register and control register resets to zero except where the table under
-`Control registers`_ says otherwise. PC resets to the host register BOOT_PC.
+Registers and control registers reset to zero, except ILEVEL, which resets to 8.
+PC resets to the host register BOOT_PC.
 
 Bundles
 -------
@@ -99,7 +97,7 @@ Illegal bundles
 A bundle is illegal, and traps with cause ILLEGAL before any of it takes effect,
 when any of these holds:
 
-- a word goes into slot 3 or higher, or three words have no E
+- the words do not fit the slots (`Slot assignment`_)
 - an operation sits in a slot that lacks its unit
 - a reserved major opcode, function code or control register number is used, or a
   field the encoding marks as zero is not zero
@@ -117,8 +115,8 @@ when any of these holds:
 Execution order inside a bundle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every operation reads the state before the bundle, and every write of the bundle
-happens together after it. A load in slot 2 does not see a store in slot 1 of the
+Each operation reads the state before the bundle, and all writes of the bundle
+happen together after it. A load in slot 2 does not see a store in slot 1 of the
 same bundle. Where two stores of one bundle write the same byte, the store in slot
 2 provides it.
 
@@ -142,7 +140,8 @@ The other formats are given with their operations.
 Immediate and fusion
 ~~~~~~~~~~~~~~~~~~~~
 
-Every format with a 12-bit immediate has the 3-bit field fz. Its value K is:
+Each format with a 12-bit immediate has the 3-bit field fz, which selects the
+value K:
 
 =====  ==============================================
 fz     K
@@ -237,11 +236,11 @@ Bi-directional shift
 
 For a signed amount s in -32 to 31:
 
-- s >= 0 shifts left by s and saturates: the result is ``sat32(ra * 2^s)`` from
-  the exact product.
-- s < 0 shifts right arithmetically by n = -s with rounding to nearest, ties up:
-  the result is ``(ra + 2^(n-1)) >>> n`` computed in 33 bits, which cannot
-  overflow. For n = 32 this gives 0 for every ra.
+- With s >= 0, ra is shifted left by s and saturated. The result is
+  ``sat32(ra * 2^s)`` of the exact product.
+- With s < 0, ra is shifted right arithmetically by n = -s and rounded to
+  nearest, ties up. The result is ``(ra + 2^(n-1)) >>> n`` computed in 33 bits,
+  which cannot overflow. For n = 32 this gives 0 for any ra.
 
 Multiplies
 ----------
@@ -304,15 +303,15 @@ is the rb field and len is ``fn[4:0] + 1``.
 =======  =====  ==============================================================
 fn[9:7]  Name   Result
 =======  =====  ==============================================================
-0        FSR    bits 31:0 of ``{ra+1, ra} >> rb[4:0]``; fn[6:0] zero
-1        FSL    bits 63:32 of ``{ra+1, ra} << rb[4:0]``; fn[6:0] zero
-2        FSRI   bits 31:0 of ``{ra+1, ra} >> fn[4:0]``; rb and fn[6:5] zero
-3        FSLI   bits 63:32 of ``{ra+1, ra} << fn[4:0]``; rb and fn[6:5] zero
-4        CLS    number of bits below bit 31 of ra that equal bit 31, 0 to 31;
+0        FSR    bits 31:0 of ``{ra+1, ra} >> rb[4:0]``, fn[6:0] zero
+1        FSL    bits 63:32 of ``{ra+1, ra} << rb[4:0]``, fn[6:0] zero
+2        FSRI   bits 31:0 of ``{ra+1, ra} >> fn[4:0]``, rb and fn[6:5] zero
+3        FSLI   bits 63:32 of ``{ra+1, ra} << fn[4:0]``, rb and fn[6:5] zero
+4        CLS    number of bits below bit 31 of ra that equal bit 31, 0 to 31,
                 rb and fn[6:0] zero
-5        EXTS   ``ra[pos+len-1:pos]`` sign-extended; fn[6:5] zero
-6        EXTU   ``ra[pos+len-1:pos]`` zero-extended; fn[6:5] zero
-7        INS    rd with bits ``pos+len-1:pos`` replaced by ``ra[len-1:0]``;
+5        EXTS   ``ra[pos+len-1:pos]`` sign-extended, fn[6:5] zero
+6        EXTU   ``ra[pos+len-1:pos]`` zero-extended, fn[6:5] zero
+7        INS    rd with bits ``pos+len-1:pos`` replaced by ``ra[len-1:0]``,
                 fn[6:5] zero
 =======  =====  ==============================================================
 
@@ -357,24 +356,23 @@ Bits    Field     Meaning
 12:0              zero
 ======  ========  ===========================================================
 
-The access uses the address ``BASE + INDEX`` and then updates INDEX, where s is
-STRIDE and L is LEN:
+The access uses the address ``BASE + INDEX`` and then updates INDEX. Below, s
+is STRIDE and L is LEN, and the first mode that applies is used.
 
-- Bit-reverse mode (bit g of AGBREV set): with ``m = ~(size - 1)``,
-  ``INDEX = rev(rev(INDEX & m) + rev(s & m)) & m``, where rev reverses the 32
-  bits. This is an addition whose carries run from high bits to low bits and
-  drop below the access size. With INDEX starting at 0 and s equal to half a
-  buffer of 2\ :sup:`k` bytes, it visits the elements in bit-reversed order.
-- Linear mode (L = 0): ``INDEX = INDEX + s``, modulo 2\ :sup:`32`.
-- Modulo mode (L != 0): ``t = INDEX + s``. Where s >= 0 (signed) and t >= L
+- In bit-reverse mode (bit g of AGBREV set), ``INDEX = rev(rev(INDEX & m) +
+  rev(s & m)) & m`` with ``m = ~(size - 1)``, where rev reverses the 32 bits.
+  This is an addition whose carries run from high bits to low bits and drop
+  below the access size. With INDEX starting at 0 and s equal to half a buffer
+  of 2\ :sup:`k` bytes, it visits the elements in bit-reversed order.
+- In linear mode (L = 0), ``INDEX = INDEX + s``, modulo 2\ :sup:`32`.
+- In modulo mode (L != 0), ``t = INDEX + s``. Where s >= 0 (signed) and t >= L
   (unsigned), INDEX becomes ``t - L``. Where s < 0 and t < 0 (signed), INDEX
   becomes ``t + L``. Otherwise INDEX becomes t. The result lies in 0 to L-1
   when INDEX did and ``|s| <= L``. Software keeps to that rule, and outside it
   the formula still defines the result.
 
 The update is part of the bundle and commits with it, so a trapped access leaves
-INDEX unchanged. Two memory operations of one bundle may not name the same
-generator.
+INDEX unchanged.
 
 Alignment and targets
 ~~~~~~~~~~~~~~~~~~~~~
@@ -397,13 +395,12 @@ D-cache fill returned an AXI error    LOAD_BUS
 ====================================  ==============================
 
 Misalignment is checked first, then the target, then privilege, then the MPU.
-The MPU checks fetches and data accesses to every target with the privilege
+The MPU checks fetches and data accesses to all targets with the privilege
 of the bundle (STATUS.USER), and where no region contains the address it
 allows supervisor accesses and refuses user ones. Its regions are described
-in the MPU note.
-For core-local registers the size is part of the target check, and a reserved
-offset is checked after privilege, so user code cannot probe which offsets
-exist.
+in the MPU note. For core-local registers the size is part of the target check,
+and a reserved offset is checked after privilege, so user code cannot probe
+which offsets exist.
 
 Immediate registers
 -------------------
@@ -423,8 +420,8 @@ Operation   Encoding and effect
 ==========  =============================================================
 BR          major 25, bits 24:22 cond, 21:17 ra, 16:12 rb, 11:0 off12.
             Where the condition holds, ``PC = PC + 4 * sext(off12)``.
-            cond: 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU, 5 GEU
-            (unsigned); 6 and 7 reserved.
+            The conditions are 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU
+            and 5 GEU (unsigned), and 6 and 7 are reserved.
 J           major 26, bits 24:0 off25. ``PC = PC + 4 * sext(off25)``.
 CALL        major 27, as J, and ``r31 =`` the fall-through address.
 ==========  =============================================================
@@ -458,10 +455,9 @@ BKPT traps with BREAKPOINT while the debugger has not set DCTRL.BKPT_EN. With
 BKPT_EN set, the bundle commits with BKPT as a NOP and the core halts after it.
 
 MTC to a read-only register, and MTC or MFC naming a reserved cr, make the
-bundle illegal. A
-bundle holding MTC commits, and the bundles after it are fetched again, so the
-new value is seen by everything after it. MFC reads the value after every older
-bundle has committed.
+bundle illegal. A bundle holding MTC commits, and the bundles after it are
+fetched again, so the new value is seen by all later bundles. MFC reads the
+value after all older bundles have committed.
 
 Zero-overhead loops
 ~~~~~~~~~~~~~~~~~~~
@@ -472,8 +468,8 @@ LOOP (major 29) sets up loop n:
 Bits    Field   Meaning
 ======  ======  ==============================================================
 24      n       0 for LOOP0 (inner), 1 for LOOP1 (outer)
-23      imm     1: count is u10 in bits 22:13. 0: count is register ra in bits
-                22:18, bits 17:13 zero
+23      imm     when 1, the count is u10 in bits 22:13. When 0, the count is
+                register ra in bits 22:18, and bits 17:13 are zero
 12:0    len     body length in words, 1 to 8191
 ======  ======  ==============================================================
 
@@ -498,8 +494,8 @@ a body leaves the count unchanged. A body must lie wholly inside the loop, so
 Traps
 -----
 
-A trap is taken at the commit point of the bundle that causes it. The bundle
-writes nothing. The core then sets:
+A trap is taken at the commit point of the bundle that causes it, and the
+bundle writes nothing (`Execution order inside a bundle`_). The core then sets:
 
 - ``EPC =`` the bundle's address, except for TRAP, where EPC is its fall-through
   address
@@ -567,8 +563,8 @@ core runs and no core-reset sequence is under way. A request whose priority is
 equal to or greater than the running level waits, so a handler is preempted
 only by a more urgent one.
 
-An interrupt is taken between two bundles, never inside one. Every older bundle
-has committed whole, and the interrupted bundle and every younger one write
+An interrupt is taken between two bundles, not inside one. All older bundles
+have committed whole, and the interrupted bundle and all younger ones write
 nothing and run again after RETI. The interrupt is taken in preference to a
 trap of the interrupted bundle, which then traps when it runs again. Entry does
 the following:
@@ -640,15 +636,14 @@ cr     Name      RW   Contents
 =====  ========  ===  ==============================================================
 
 Writes to bits shown as zero are dropped, so CAUSE keeps bits 12:8 and 6:0.
-AGBREV is not a register of an address generator for the bundle rules.
-Numbers 14 to 31 are reserved. ILEVEL
-resets to 8. All others reset to zero.
+AGBREV is not a register of an address generator for the bundle rules. Numbers
+14 to 31 are reserved. Reset values are given under `Architectural state`_.
 
 Assembly syntax
 ---------------
 
-The assembler under ``dv/asm`` takes one bundle per line, operations separated
-by ``|`` and the line ending the bundle, for example::
+The assembler under ``dv/asm`` takes one bundle per line, with the operations
+separated by ``|``, for example::
 
        lih   i0, 0x00100
        movi  r2, i0:0x040 | movi r3, 0
@@ -656,7 +651,5 @@ by ``|`` and the line ending the bundle, for example::
        dmac  r8, r4, r6, 15 | dmac r9, r4, r7, 15 | ld r4, ag0
        bne   r2, r3, loop
 
-The assembler places each operation in the first slot at or after the previous
-one that has its unit, and sets P and E to match. ``nop`` fills a slot on
-purpose. A fused immediate is written ``ik:imm12``, a plain one as a number, and
-``zx:imm12`` asks for zero extension.
+Slot placement, fillers and the immediate forms are given in the assembler note
+(Assembler and reference model, Source lines and Operands).
