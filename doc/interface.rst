@@ -1,17 +1,14 @@
 Interface specification
 =======================
 
-mz_dsp is the top level. It has one clock, clk_i, at 360 MHz, and every port is
-synchronous to it. This note gives what is seen at the ports: the signals, the
-address map, the host and core-local registers, the reset domains, and the
-outcome wherever two requests meet on one address or resource. The instruction
-set is in the instruction set specification, and the mailbox commands in the
-mailbox protocol.
+mz_dsp is the top level. It has one clock, clk_i, at 360 MHz, and all ports are
+synchronous to it. The operations of the core are given in the instruction set
+specification and the host commands in the mailbox protocol.
 
 Ports
 -----
 
-Every bus port is a request struct and a response struct, passed to mz_dsp as
+Each bus port is a request struct and a response struct, passed to mz_dsp as
 type parameters. The defaults are in mz_pkg.
 
 ===============  =====  ==================  ===========================================
@@ -84,17 +81,16 @@ cycle, and irq is given in every cycle.
 
 - mpu (mz_mpu_trace_t) has three write slots, in the order core write, host
   lane 0, host lane 1. A slot gives the block offset and the value stored,
-  after dropped bits, for every write that reached a region register of the
-  inactive set, whether or not the value changed. Later slots win where two name one register. sw_valid and
-  sw_set give a set switch, which follows the writes of its cycle. A switch
-  taken after a bundle appears with that bundle's record.
-- dbg (mz_dbg_trace_t) gives a debugger write of DPC or a core register:
+  after dropped bits, for each write that reached a region register of the
+  inactive set, whether or not the value changed. Later slots win where two
+  name one register. sw_valid and sw_set give a set switch, which follows the
+  writes of its cycle. A switch taken after a bundle appears with that
+  bundle's record.
+- dbg (mz_dbg_trace_t) gives a debugger write of DPC or a core register as
   kind (0 data register, 1 immediate register, 2 control register, 3 PC),
   index and the value kept, so a control register write shows only the bits
   that an MTC keeps. It appears two cycles after the core took the write,
   while the core is halted.
-  index and value. Control register writes keep only the bits that an MTC
-  keeps.
 - irq (mz_irq_trace_t) gives in inputs the edge inputs of sources 16 to 31
   (bit n is source 16 + n) in every cycle, including cycles with no record.
   Bit n shows the value that mz_irq sampled at the end of the cycle whose
@@ -129,8 +125,8 @@ Host port
 ---------
 
 The slave takes INCR, WRAP and FIXED bursts of 1 to 8 bytes per beat, with reads
-and writes in parallel. Every beat is decoded on its own address and performed
-on its own. A read beat carries its own response. A write burst gets one B
+and writes in parallel. Each beat is decoded at its address and performed
+separately, and each read beat carries its response. A write burst gets one B
 response, DECERR if any beat was DECERR, otherwise SLVERR if any beat was
 SLVERR, otherwise OKAY. A beat that gets an error writes nothing. Exclusive
 accesses are performed as normal ones and answered OKAY, so an exclusive
@@ -162,15 +158,30 @@ DMA master
 ``dma_req_o`` carries only INCR bursts of 1 to 8 beats of 16 bytes with full
 strobes. The AXI ID is the channel number (0 to 7), AxCACHE is 0011, AxPROT and
 AxLOCK are zero, and no burst crosses a 4 KB boundary. At most four bursts are
-outstanding, reads and writes together. AW is issued only once every beat of
-its burst is buffered, and W beats follow AW order. Channel n drives interrupt
-source 16 + n.
+outstanding, reads and writes together. AW is issued only once all beats of
+its burst are buffered, and W beats follow AW order.
+
+Cache master
+------------
+
+``cache_req_o`` carries I-cache fills on IDs 0 to 7 and D-cache traffic on IDs
+8 to 15 (cache microarchitecture, Shared AXI master). The D-cache reads lines on
+ARID 8 to 11 (one per MSHR) and writes back on AWID 12 and 13 (one per
+write-back buffer entry), with one transaction per ID at a time. Each burst is
+4 beats of 16 bytes within one line. D-cache fills are WRAP bursts from the beat
+that missed, and write-backs are INCR bursts from the line base with all strobes
+set. The D-cache does not have a read and a write of one line outstanding
+together.
+
+An I-cache read of a line waits while a write to that line has not had its B
+response, so code written through the D-cache and cleaned is fetched new after
+the I-cache range invalidate.
 
 Host registers
 --------------
 
-The host register block sits at 0x0020_0000 on the slave port. The core sees
-its own registers at the same offsets, and the mailbox words appear on both
+The host register block is placed at 0x0020_0000 on the slave port. The core
+sees its registers at the same offsets, and the mailbox words appear on both
 sides. W1S and W1C bits are set or cleared by writing ones.
 
 ======  =============  =====  ========  ==============================================
@@ -202,12 +213,9 @@ Offset  Name           Host   Core      Contents
 
 Region states are 0 LOADING, 1 SEALED and 2 LIVE. On the core side an offset
 marked -- is reserved and traps LOAD_UNMAPPED or STORE_UNMAPPED, a core write to
-a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is high while
-``D2A_PENDING & D2A_IRQ_EN`` is not zero. Every other offset below 0x1000 is
-reserved. The blocks at 0x1000 (interrupts), 0x2000 (MPU), 0x3000 (cache
-control) and 0x4000 (DMA channels) are given with their units. The cache
-control block is split in halves, 0x3000 to 0x37FF for the I-cache and 0x3800
-to 0x3FFF for the D-cache.
+a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is
+high while ``D2A_PENDING & D2A_IRQ_EN`` is not zero. All other offsets below
+0x1000 are reserved.
 
 Host writes to a read-only register are ignored and answered OKAY, W1S
 registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
@@ -215,10 +223,39 @@ A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
 
-DMA_STATUS[n] and DMA_BYTES[n] read the channel's own STATUS and BYTES
-registers (DMA channel registers below), so the AP can see how a transfer
-ended and how many bytes of it landed, for example after DMA_ABORT or an
-OVL_LOAD that failed. A 64-bit read at 0x200 + 8n returns both.
+DMA_STATUS[n] and DMA_BYTES[n] read the STATUS and BYTES registers of the
+channel (`DMA channel registers`_), so the AP can see how a transfer ended and
+how many bytes of it landed, for example after DMA_ABORT or an OVL_LOAD that
+failed. A 64-bit read at 0x200 + 8n returns both.
+
+Core control
+~~~~~~~~~~~~
+
+After the system reset the core is held, with all ITCM regions LOADING. Boot
+consists of host writes into region 0, ``OVL_COMMIT region=0`` and a write of
+RUN. RUN starts the core at BOOT_PC when it is held and is ignored otherwise. It
+reads 1 while the core runs.
+
+Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core
+is held again. The sequence runs these steps:
+
+#. block fetch, prefetch and new cache requests
+#. let the store buffer drain
+#. clean the D-cache
+#. wait for all outstanding transactions on the cache master
+#. reset the core domain for four cycles
+
+RUN then starts the core again. Where RUN and RESET are written together, RESET
+wins.
+
+CMD_STATUS
+~~~~~~~~~~
+
+A write to CMD while BUSY is clear starts a command, sets BUSY and clears DONE,
+REFUSED and ERR. The command ends by clearing BUSY and setting DONE, with ERR zero
+for success or an error code. A write to CMD while BUSY is set is refused. It
+sets REFUSED and leaves the running command, ERR and DONE alone. The codes and
+commands are in the mailbox protocol.
 
 ID and CONFIG
 ~~~~~~~~~~~~~
@@ -243,6 +280,87 @@ CONFIG    31:20    --      zero
 The default build reads ID = 0x4D5A_0100 and CONFIG = 0x0008_4477 (128 KB
 ITCM, 128 KB DTCM, four I-cache ways, a 16 KB D-cache and eight channels).
 
+Core-local blocks
+-----------------
+
+Beside the host registers the core-local window holds four blocks, at 0x1000
+(interrupts), 0x2000 (MPU), 0x3000 (cache control) and 0x4000 (DMA channels).
+
+Interrupt registers
+~~~~~~~~~~~~~~~~~~~
+
+The interrupt block is placed at offset 0x1000 of the core-local window, and
+only the core reaches it. mz_irq has 64 sources:
+
+========  ==========================  =======  ===================================
+Source    Origin                      Kind     Cleared by
+========  ==========================  =======  ===================================
+0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
+16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
+24        debug unit, DCTRL.IRQ or    edge     entry, or W1C to IRQ_PENDING0
+          watchpoint
+25        performance counter         edge     entry, or W1C to IRQ_PENDING0
+          overflow
+26        D-cache imprecise bus       edge     entry, or W1C to IRQ_PENDING0
+          error
+27        command sequencer, command  edge     entry, or W1C to IRQ_PENDING0
+          ended
+28-31     reserved, raised only by    edge     entry, or W1C to IRQ_PENDING0
+          IRQ_SET0
+32-63     irq_i[31:0]                 level    the device lowering irq_i
+========  ==========================  =======  ===================================
+
+A doorbell is pending while its A2D_PENDING bit is set, and a line source
+follows its irq_i bit one cycle later. An edge source becomes pending one cycle
+after a rising edge of its input or a W1S to IRQ_SET0, and stays pending until
+it is cleared. Where a set and a clear of one edge source meet in a cycle, it
+stays pending.
+
+======  =============  ====  =================================================
+Offset  Name           Core  Contents
+======  =============  ====  =================================================
+0x1000  IRQ_PENDING0   W1C   pending sources 31:0. Bits 15:0 read A2D_PENDING
+                             and ignore writes.
+0x1004  IRQ_PENDING1   R     pending sources 63:32, irq_i as sampled
+0x1008  IRQ_SET0       W1S   raises edge sources 31:16, reads zero
+0x1010  IRQ_ENABLE0    RW    enables of sources 31:0, reset 0
+0x1014  IRQ_ENABLE1    RW    enables of sources 63:32, reset 0
+0x1020  IRQ_PRIO[n]    RW    priorities of sources 8n to 8n+7, n = 0..7, at
+                             0x1020 + 4n. Bits 4k+2:4k hold source 8n+k,
+                             bits 4k+3 are zero. Reset 0.
+0x1040  IRQ_ACTIVE     R     bit p set while level p is running
+======  =============  ====  =================================================
+
+All other offsets from 0x1000 to 0x1FFF are reserved and trap LOAD_UNMAPPED
+or STORE_UNMAPPED. A write to a read-only register or bit is dropped. The
+registers are in the core reset domain.
+
+Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), and by a
+committed bundle that hits a watchpoint with WP_CTRL bit 2 (IRQ) set, which
+then does not halt the core. A run-mode monitor on the core is called this way
+without halting it. Source 27 is raised once for each mailbox command that
+ends, in the cycle CMD_STATUS.DONE rises, whatever ERR holds. A refused CMD
+write ends no command and raises nothing.
+
+Both units drive a one-cycle pulse from a flop, and each event gives one edge.
+Watchpoint hits in back-to-back bundles are the exception and give one edge
+together. An event that meets a core reset is lost with the rest of the
+interrupt state.
+
+A unit whose output stays high until software clears it (the performance
+counter overflow, for example) gives one edge per rising of the output. Its
+handler clears the event at the unit and reads the status of the unit again
+until it reads zero, because an event that arrives while the output is still
+high makes no new edge.
+
+A store to these registers takes effect when it leaves the store buffer, after
+the bundle has committed. RETI waits for the stores of older bundles to leave
+the buffer (Instruction set, Interrupts). A handler that clears its source with
+a store (to IRQ_PENDING0, A2D_PENDING or a register of the unit) and then
+returns at once is therefore not entered again for the same event. A store in
+the RETI bundle itself is not ordered this way, because it enters the store
+buffer when RETI commits.
+
 MPU registers
 ~~~~~~~~~~~~~
 
@@ -262,9 +380,120 @@ Offset                      Name         Host   Core   Contents
                                                        else 0
 ==========================  ===========  =====  =====  =============================================
 
-Every other offset of the block is reserved. A write to a register of the
+All other offsets of the block are reserved. A write to a register of the
 active set is dropped and answered like a write to a read-only register. The
 region rules and the set switch are in the MPU note.
+
+Cache control registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache control block is split in two halves. The I-cache has offsets 0x3000
+to 0x37FF and the D-cache 0x3800 to 0x3FFF. The I-cache registers are core-local
+only, need supervisor mode and are in the core reset domain.
+
+======  ============  =====  ==================================================
+Offset  Name          Core   Contents
+======  ============  =====  ==================================================
+0x3000  IC_LOCK       RW     bits 3:0, way w is not chosen as a victim while
+                             bit w is set, reset 0
+0x3004  IC_INV_ADDR   RW     first byte of the invalidate range, reset 0
+0x3008  IC_INV_LEN    RW     length of the range in bytes, reset 0
+0x300C  IC_INV_CTRL   RW     write bit 0 START, read bit 0 BUSY
+======  ============  =====  ==================================================
+
+START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
+``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
+and drops fetch queue, BTB and loop buffer words in that range. A length of 0
+covers nothing. BUSY reads 1 from the START write until the invalidate is
+done, and a START while BUSY is set is ignored. The invalidate is done once the
+lines are cleared and the commit stage has redirected fetch at a bundle
+boundary, so bundles that decode took from the old lines are fetched again.
+After BUSY reads 0 no fetch returns a byte of a covered line and no bundle
+fetched from one retires, so the code can run from the range without an ISYNC.
+OVL_COMMIT invalidates the DRAM source of its overlay by the same rule. Other
+I-cache offsets are reserved.
+
+D-cache registers
+~~~~~~~~~~~~~~~~~
+
+The D-cache registers are core-local only. Offsets of 0x3800 to 0x3FFF that
+are not listed are reserved.
+
+======  ============  ====  =====================================================
+Offset  Name          Core  Contents
+======  ============  ====  =====================================================
+0x3800  DC_START      RW    first byte of the range, bits 31:6 kept, reset 0
+0x3804  DC_END        RW    last byte of the range, bits 31:6 kept, reset 0
+0x3808  DC_CMD        W     bits 1:0 start a walk (1 CLEAN, 2 INVALIDATE,
+                            3 CLEAN_INVALIDATE), 0 does nothing, reads as zero
+0x380C  DC_STATUS     R     bit 0 BUSY, bits 15:8 sets the walk has visited
+0x3810  DC_ERR        W1C   bit 0 PENDING, bit 1 WB (the last error was a
+                            write-back)
+0x3814  DC_ERR_ADDR   R     line address of the last failed store-miss fill or
+                            write-back
+======  ============  ====  =====================================================
+
+A walk covers the lines from the line of DC_START to the line of DC_END, and
+none when DC_END is below DC_START. A write to DC_CMD while BUSY is set is
+dropped. BUSY reads 1 from the cycle after the DC_CMD write reaches the block
+until all lines of the range are dropped or written back and each write-back
+that the walk started has its B response. Software polls DC_STATUS for
+completion. A clean followed by an I-cache invalidate of the same range
+is therefore safe once BUSY reads 0.
+
+The architectural effect of a walk is on DRAM and on later loads only:
+
+- CLEAN makes DRAM hold every store to the range that drained before the walk.
+- INVALIDATE drops the lines. A later load of the range reads DRAM, and a
+  store still held only in a dropped line is lost.
+- CLEAN_INVALIDATE does both, so no store is lost and later loads read DRAM.
+
+DC_ERR.PENDING drives interrupt source 26 (imprecise bus error) and is set by a
+failed fill that held store data or a write-back that got SLVERR or DECERR.
+
+DMA channel registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel n has eight words at ``0x4000 + 0x20 * n`` in the core-local block. The
+block is not reachable from the host port, which starts and stops channels
+with OVL_LOAD and DMA_ABORT and reads STATUS and BYTES at DMA_STATUS[n] and
+DMA_BYTES[n] of the host register block. Offsets 0x4100 and above and words 5
+to 7 of each channel are reserved and answer err, as does any access that is not
+a 32-bit word.
+
+======  ========  ======  =======================================================
+Offset  Name      Core    Contents
+======  ========  ======  =======================================================
+0x00    CTRL      W       bit 0 START, bit 1 ABORT, reads 0
+0x04    STATUS    R/W1C   bit 0 BUSY (R), 1 DONE, 2 ERROR, 3 ABORTED, 4 FRAME,
+                          bits 10:8 ERR (R)
+0x08    DESC      RW      first descriptor for START, then the address of the
+                          descriptor in use, bits 4:0 zero
+0x0C    BYTES     R       destination bytes of the current descriptor that
+                          have landed
+0x10    COUNT     R       descriptors completed since START
+======  ========  ======  =======================================================
+
+START while BUSY is clear sets BUSY, clears DONE, ERROR, ABORTED, ERR, BYTES
+and COUNT and reads the descriptor at DESC. FRAME is left for software to
+clear, and a ping-pong chain must clear it before START, or a FRAME left from
+the last run hands over the first buffer while it is still being filled.
+Clearing ERROR also clears ERR. BYTES is cleared when a descriptor that is not
+the last completes. START while BUSY is set is ignored, and START with ABORT is
+an abort. A write of DESC while BUSY is set is ignored. Interrupt source 16 + n
+is high while FRAME or ERROR of channel n is set.
+
+===  ==========  ================================================================
+ERR  Name        Cause
+===  ==========  ================================================================
+1    DESCRIPTOR  descriptor outside the DTCM, a field not aligned as given
+                 under `DMA descriptors`_, a direction not listed there, or a
+                 DRAM-side burst below 0x8000_0000
+2    READ        an AXI read beat was not OKAY
+3    WRITE       an AXI write response was not OKAY
+4    TCM         a system-port response was not OKAY (a region not LOADING, an
+                 address outside a memory)
+===  ==========  ================================================================
 
 DMA descriptors
 ~~~~~~~~~~~~~~~
@@ -311,230 +540,11 @@ move the SRC of the descriptor it has just consumed to the next frame in DRAM.
 A channel that runs ahead of the kernel waits in WAIT, so a buffer is never
 refilled while the kernel still owns it.
 
-DMA channel registers
-~~~~~~~~~~~~~~~~~~~~~
-
-Channel n has eight words at ``0x4000 + 0x20 * n`` in the core-local block. The
-block is not reachable from the host port, which starts and stops channels
-with OVL_LOAD and DMA_ABORT and reads STATUS and BYTES at DMA_STATUS[n] and
-DMA_BYTES[n] of the host register block.
-Offsets 0x4100 and above and words 5 to 7 of each channel are reserved and
-answer err, as does any access that is not a 32-bit word.
-
-======  ========  ======  =======================================================
-Offset  Name      Core    Contents
-======  ========  ======  =======================================================
-0x00    CTRL      W       bit 0 START, bit 1 ABORT, reads 0
-0x04    STATUS    R/W1C   bit 0 BUSY (R), 1 DONE, 2 ERROR, 3 ABORTED, 4 FRAME,
-                          bits 10:8 ERR (R)
-0x08    DESC      RW      first descriptor for START, then the address of the
-                          descriptor in use, bits 4:0 zero
-0x0C    BYTES     R       destination bytes of the current descriptor that
-                          have landed
-0x10    COUNT     R       descriptors completed since START
-======  ========  ======  =======================================================
-
-START while BUSY is clear sets BUSY, clears DONE, ERROR, ABORTED, ERR, BYTES
-and COUNT and reads the descriptor at DESC. FRAME is left for software to
-clear, and a ping-pong chain must clear it before START, or a FRAME left from
-the last run hands over the first buffer while it is still being filled.
-Clearing ERROR also clears ERR. BYTES is cleared when a descriptor that is not
-the last completes. START while BUSY is set is ignored, and START with ABORT is
-an abort. A write of DESC while BUSY is set is ignored. Interrupt source 16 + n
-is high while FRAME or ERROR of channel n is set.
-
-===  ==========  ================================================================
-ERR  Name        Cause
-===  ==========  ================================================================
-1    DESCRIPTOR  descriptor outside the DTCM, a field not aligned as above, a
-                 direction not listed, or a DRAM-side burst below 0x8000_0000
-2    READ        an AXI read beat was not OKAY
-3    WRITE       an AXI write response was not OKAY
-4    TCM         a system-port response was not OKAY (a region not LOADING, an
-                 address outside a memory)
-===  ==========  ================================================================
-
-D-cache registers
-~~~~~~~~~~~~~~~~~
-
-The D-cache registers are core-local only. Every offset of 0x3800 to 0x3FFF
-not listed is reserved.
-
-======  ============  ====  =====================================================
-Offset  Name          Core  Contents
-======  ============  ====  =====================================================
-0x3800  DC_START      RW    first byte of the range, bits 31:6 kept, reset 0
-0x3804  DC_END        RW    last byte of the range, bits 31:6 kept, reset 0
-0x3808  DC_CMD        W     bits 1:0 start a walk: 1 CLEAN, 2 INVALIDATE,
-                            3 CLEAN_INVALIDATE, 0 does nothing. Reads as zero
-0x380C  DC_STATUS     R     bit 0 BUSY, bits 15:8 sets the walk has visited
-0x3810  DC_ERR        W1C   bit 0 PENDING, bit 1 WB (the last error was a
-                            write-back)
-0x3814  DC_ERR_ADDR   R     line address of the last failed store-miss fill or
-                            write-back
-======  ============  ====  =====================================================
-
-A walk covers every line from the line of DC_START to the line of DC_END, and
-none when DC_END is below DC_START. A write to DC_CMD while BUSY is set is
-dropped. BUSY reads 1 from the cycle after the DC_CMD write reaches the block
-until every line of the range is dropped or written back and every
-write-back the walk started has its B response, so software polls DC_STATUS
-for completion. A clean followed by an I-cache invalidate of the same range
-is therefore safe once BUSY reads 0.
-
-The architectural effect of a walk is on DRAM and on later loads only:
-
-- CLEAN makes DRAM hold every store to the range that drained before the walk.
-- INVALIDATE drops the lines. A later load of the range reads DRAM, and a
-  store still held only in a dropped line is lost.
-- CLEAN_INVALIDATE does both, so no store is lost and later loads read DRAM.
-
-DC_ERR.PENDING drives interrupt source 26 (imprecise bus error) and is set by a
-failed fill that held store data or a write-back that got SLVERR or DECERR.
-
-Cache master
-~~~~~~~~~~~~
-
-``cache_req_o`` carries I-cache fills on IDs 0 to 7 and D-cache traffic on IDs
-8 to 15. The D-cache reads lines on ARID 8 to 11 (one per MSHR) and writes back
-on AWID 12 and 13 (one per write-back buffer entry), with one transaction per
-ID at a time. Every burst is 4 beats of 16 bytes within one line. D-cache
-fills are WRAP bursts from the beat that missed, and write-backs are INCR
-bursts from the line base with every strobe set. The D-cache never has a read
-and a write of one line outstanding together.
-
-Cache control registers
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The cache control block is split in two halves. The I-cache has offsets 0x3000
-to 0x37FF and the D-cache 0x3800 to 0x3FFF. The I-cache registers are core-local
-only, need supervisor mode and are in the core reset domain.
-
-======  ============  =====  ==================================================
-Offset  Name          Core   Contents
-======  ============  =====  ==================================================
-0x3000  IC_LOCK       RW     bits 3:0, way w is never chosen as a victim while
-                             bit w is set, reset 0
-0x3004  IC_INV_ADDR   RW     first byte of the invalidate range, reset 0
-0x3008  IC_INV_LEN    RW     length of the range in bytes, reset 0
-0x300C  IC_INV_CTRL   RW     write bit 0 START, read bit 0 BUSY
-======  ============  =====  ==================================================
-
-START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
-``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
-and drops fetch queue, BTB and loop buffer words in that range. A length of 0
-covers nothing. BUSY reads 1 from the START write until the invalidate is
-done, and a START while BUSY is set is ignored. The invalidate is done once the
-lines are cleared and the commit stage has redirected fetch at a bundle
-boundary, so bundles that decode took from the old lines are fetched again.
-After BUSY reads 0 no fetch returns a byte of a covered line and no bundle
-fetched from one retires, so the code can run from the range without an ISYNC.
-OVL_COMMIT invalidates its overlay's DRAM source by the same rule. Other
-I-cache offsets are reserved.
-Interrupt registers
-~~~~~~~~~~~~~~~~~~~
-
-The interrupt block sits at offset 0x1000 of the core-local window and only
-the core reaches it. mz_irq has 64 sources:
-
-========  ==========================  =======  ===================================
-Source    Origin                      Kind     Cleared by
-========  ==========================  =======  ===================================
-0-15      A2D_PENDING bits 15:0       level    core W1C to A2D_PENDING
-16-23     DMA channels 0 to 7         edge     entry, or W1C to IRQ_PENDING0
-24        debug unit, DCTRL.IRQ or    edge     entry, or W1C to IRQ_PENDING0
-          watchpoint
-25        performance counter         edge     entry, or W1C to IRQ_PENDING0
-          overflow
-26        D-cache imprecise bus       edge     entry, or W1C to IRQ_PENDING0
-          error
-27        command sequencer, command  edge     entry, or W1C to IRQ_PENDING0
-          ended
-28-31     reserved, raised only by    edge     entry, or W1C to IRQ_PENDING0
-          IRQ_SET0
-32-63     irq_i[31:0]                 level    the device lowering irq_i
-========  ==========================  =======  ===================================
-
-A doorbell is pending while its A2D_PENDING bit is set, and a line source
-follows its irq_i bit one cycle later. An edge source becomes pending one cycle
-after a rising edge of its input or a W1S to IRQ_SET0, and stays pending until
-it is cleared. Where a set and a clear of one edge source meet in a cycle, it
-stays pending.
-
-Source 24 is raised by a debugger write of 1 to DCTRL bit 3 (IRQ), and by a
-committed bundle that hits a watchpoint with WP_CTRL bit 2 (IRQ) set, which
-then does not halt the core. A run-mode monitor on the core is called this way
-without halting it. Source 27 is raised once for every mailbox command that
-ends, in the cycle CMD_STATUS.DONE rises, whatever ERR holds. A refused CMD
-write ends no command and raises nothing.
-
-Both units drive a one-cycle pulse from a flop, and each event gives one edge.
-Watchpoint hits in back-to-back bundles are the exception and give one edge
-together. An event that meets a core reset is lost with the rest of the
-interrupt state.
-
-A unit whose output stays high until software clears it (the performance
-counter overflow, for example) gives one edge per rising of the output. Its
-handler clears the event at the unit and reads the unit's status again until
-it reads zero, because an event that arrives while the output is still high
-makes no new edge.
-
-======  =============  ====  =================================================
-Offset  Name           Core  Contents
-======  =============  ====  =================================================
-0x1000  IRQ_PENDING0   W1C   pending sources 31:0. Bits 15:0 read A2D_PENDING
-                             and ignore writes.
-0x1004  IRQ_PENDING1   R     pending sources 63:32, irq_i as sampled
-0x1008  IRQ_SET0       W1S   raises edge sources 31:16, reads zero
-0x1010  IRQ_ENABLE0    RW    enables of sources 31:0, reset 0
-0x1014  IRQ_ENABLE1    RW    enables of sources 63:32, reset 0
-0x1020  IRQ_PRIO[n]    RW    priorities of sources 8n to 8n+7, n = 0..7, at
-                             0x1020 + 4n. Bits 4k+2:4k hold source 8n+k,
-                             bits 4k+3 are zero. Reset 0.
-0x1040  IRQ_ACTIVE     R     bit p set while level p is running
-======  =============  ====  =================================================
-
-Every other offset from 0x1000 to 0x1FFF is reserved and traps LOAD_UNMAPPED
-or STORE_UNMAPPED. A write to a read-only register or bit is dropped. The
-registers are in the core reset domain.
-
-A store to these registers takes effect when it leaves the store buffer, after
-the bundle has committed. RETI does not issue until every store of an older
-bundle has left the store buffer. A handler that clears its source with a
-store (to IRQ_PENDING0, A2D_PENDING or a unit's own register) and then returns
-at once is therefore not entered again for the same event. A store in the RETI
-bundle itself is not ordered this way, because it enters the store buffer when
-RETI commits.
-
-Core control
-~~~~~~~~~~~~
-
-After the system reset the core is held, with every ITCM region LOADING. Boot is
-host writes into region 0, ``OVL_COMMIT region=0``, and a write of RUN. RUN
-starts the core at BOOT_PC when it is held and is ignored otherwise. It reads 1
-while the core runs.
-
-Writing 1 to RESET starts the core-reset sequence, which reads 1 until the core
-is held again. The sequence blocks fetch, prefetch and new cache requests, lets
-the store buffer drain, cleans the D-cache, waits for every outstanding
-transaction on the cache master and then resets the core domain for four
-cycles. RUN then starts it again. Where RUN and RESET are written together,
-RESET wins.
-
-CMD_STATUS
-~~~~~~~~~~
-
-A write to CMD while BUSY is clear starts a command, sets BUSY and clears DONE,
-REFUSED and ERR. The command ends by clearing BUSY and setting DONE, with ERR zero
-for success or an error code. A write to CMD while BUSY is set is refused. It
-sets REFUSED and leaves the running command, ERR and DONE alone. The codes and
-commands are in the mailbox protocol.
-
 Debug port
 ----------
 
-The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. Every
-register is 32 bits, and a write with PSTRB other than 0xF or an access to a
+The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. All
+registers are 32 bits, and a write with PSTRB other than 0xF or an access to a
 reserved offset gets PSLVERR. The register map and the run-control rules are
 in the debug unit note.
 
@@ -568,12 +578,11 @@ core                  the core-reset sequence         fetch, issue, execute, LSU
 debug                 dbg_presetn_i low               mz_debug registers and requests   everything else
 ====================  ==============================  ================================  ==============================
 
-Every reset is asserted and released synchronously to clk_i inside the block.
+Each reset is asserted and released synchronously to clk_i inside the block.
 rst_ni and dbg_presetn_i may change at any time, and each is first passed
-through mz_reset_sync. For the debug reset the block holds PREADY low, stops new
-debug requests and lets an accepted system-port access finish before the
-internal reset asserts, so the rest of the block never sees a partly reset
-request.
+through mz_reset_sync. The debug reset is applied in steps so that the rest of
+the block does not see a partly reset request (debug unit microarchitecture,
+Debug reset).
 
 No port accepts a transfer while the logic behind it is in reset. During the
 system reset the slave holds AWREADY, WREADY and ARREADY low and the masters drive
@@ -643,7 +652,6 @@ OVL_COMMIT) against fetch                     at the next bundle decode has not 
                                               branches in the range one cycle later. The
                                               commit stage then redirects at the next bundle
                                               boundary, and the invalidate is done after it
-a command written while another runs          refused, REFUSED set
 an interrupt and a trap of the same bundle    the interrupt is taken, the bundle runs again
                                               after RETI
 an interrupt and a bundle held in EX2 (load   the interrupt is taken at once, the held bundle
@@ -678,11 +686,3 @@ bundle
 debug reset while the core is halted          the halt request clears and the core resumes
 debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts
 ============================================  ===================================================
-
-Cache master IDs
-~~~~~~~~~~~~~~~~
-
-The I-cache uses AXI IDs 0 to 7 and the D-cache 8 to 15 on ``cache_req_o``
-(cache microarchitecture, Shared AXI master). An I-cache read of a line waits
-while a write to that line has not had its B response, so code written through
-the D-cache and cleaned is fetched new after the I-cache range invalidate.
