@@ -2,8 +2,8 @@ Model checking of the memory protocols
 ======================================
 
 The store path and the fetch side both hold state that several requesters
-read and write out of order. Before their RTL is written we check them with two
-Murphi models in ``dv/murphi``, run by the rumur model checker. Each model is
+read and write out of order. We check them with two Murphi models in
+``dv/murphi``, written ahead of the RTL and run by the rumur model checker. Each model is
 cut to the smallest size at which requests still collide: two addresses in one
 line or one bank, two slots, one fill in flight. Every state the checker
 reaches is tested against the properties below, and a deadlock or a state from
@@ -122,28 +122,28 @@ share every rule:
 Checks
 ~~~~~~
 
-A store whose data a failed fill dropped, and which the bus-error interrupt
-reported, is exempt from the DRAM checks (store path rule 7).
-
-* Every store to T0 and RG is written exactly once and in order (the value
+* Each store to T0 and RG is written exactly once and in order (the value
   written is always the previous one plus one).
-* DRAM never goes backwards (a write-back never carries a value older than
-  DRAM), and a core reset finds every committed store to A0 and A1 in DRAM.
+* DRAM does not go backwards (no write-back carries a value older than DRAM),
+  and a core reset finds all committed stores to A0 and A1 in DRAM.
 * The newest copy of A0 and A1 in the hierarchy (buffer, MSHR store data,
   cache, write-back buffer, DRAM, in that order) always equals the last
   committed store.
 * Every load returns the last committed store. A load of B0 after an
   invalidate of LB that was issued after the DMA write returns the DMA data.
 * A clean of LA completes only when every older store to LA is in DRAM.
-* Neither read-modify-write in the DTCM row overwrites the other writer's
-  byte, and the system request never waits more than 4 bank cycles.
-* A register write never passes an older TCM store.
-* DRAM stores never occupy the kept entries.
+* Neither read-modify-write in the DTCM row overwrites the byte of the other
+  writer, and the system request waits at most 4 bank cycles.
+* A register write does not pass an older TCM store.
+* DRAM stores stay out of the kept entries.
 * An MSHR holding a failed fill exists only while its load waits to replay,
   and no two MSHRs hold the same line.
 * From every reachable state the store buffer, the MSHRs, the write-back
   buffer, the walk and the bank can drain (liveness), and no state is without
   a successor.
+
+A store whose data a failed fill dropped, and which the bus-error interrupt
+reported, is exempt from the DRAM checks (store path rule 7).
 
 Left out
 ~~~~~~~~
@@ -225,10 +225,10 @@ Checks
 * A retired ITCM block never comes from a partly written overlay, and never
   from an image older than the one the region's last OVL_COMMIT made LIVE.
 * The loop buffer only feeds code from the current loop start.
-* The region holding the last retired bundle stays LIVE (design review DR-3
-  and OVL_LOAD's own refusal).
+* The region holding the last retired bundle stays LIVE (Design review, DR-3,
+  and the refusal in OVL_LOAD).
 * No fill installs into a converted way, and no lookup hits a converted way.
-* The demand fill and the prefetch never hold the same line.
+* The demand fill and the prefetch do not hold the same line at once.
 * From every reachable state the sequencer, the invalidate, the transfer and
   both fills can become idle with F2 not waiting (liveness), and no state is
   without a successor.
@@ -253,8 +253,8 @@ Left out
 Specification rules
 -------------------
 
-The models needed the rules below. They are not in the architecture as
-written and should go into the specification.
+The models needed the rules below. The architecture as written does not state
+them, and they belong in the specification.
 
 Store path
 ~~~~~~~~~~
@@ -334,9 +334,9 @@ Fetch side
 Counterexamples found
 ---------------------
 
-The fixes from the design review and the starvation rule were written into
-the models before the first run. The traces below came up during development, and each
-led to the rule named.
+The fixes listed in the design review document and the starvation rule were
+in the models from their first run. The traces below came up while the models
+were developed, and each led to the rule named.
 
 .. list-table::
    :header-rows: 1
@@ -368,9 +368,9 @@ Deliberate test bugs
 Each property was shown to fail by a change of one statement to a copy of the
 model built outside the repository. A few copies change a second statement,
 either the same fix in its second place or a rule or invariant disabled so
-that the intended check is the one that fires. None of these copies is kept. Every run below
-stopped with the error shown, within 4 s, except the failed-prefetch one,
-which needs the whole liveness pass (37 s).
+that the intended check is the one that fires. None of these copies is kept.
+Each run below stopped with the error shown within 4 s, except the
+failed-prefetch one, which needs the whole liveness pass (37 s).
 
 A starved system request that wins between the core's read and write-back
 cannot happen under store path rule 11. That copy explored the same 2,126,348
@@ -452,10 +452,11 @@ that bug is reported as listed.
      - OVL_COMMIT keeps the region's queue and F2 entries
      - fetch returned bytes from before the region's commit
    * - fetch_inval
-     - OVL_COMMIT seals a region whose transfer failed (design review DR-1)
+     - OVL_COMMIT seals a region whose transfer failed (Design review, DR-1)
      - fetch returned bytes of a partly written overlay
    * - fetch_inval
-     - OVL_LOAD does not refuse the region of the committed PC (design review DR-3)
+     - OVL_LOAD does not refuse the region of the committed PC (Design review,
+       DR-3)
      - retired code stays LIVE
    * - fetch_inval
      - F2 does not check the region state
