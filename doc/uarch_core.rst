@@ -99,7 +99,7 @@ DMAC accumulator of a DMAC         late catch-up, see below   1
 =================================  =========================  =======
 
 DE stalls only while a used half has its youngest writer in a stage that cannot
-supply it yet. Every issued bundle gets a two-bit tag. Where a DMAC reads its
+supply it yet. Each issued bundle gets a two-bit tag. Where a DMAC reads its
 accumulator and the youngest writer is a DMAC in EX1 or EX2, the bundle issues
 with the producer's tag and slot instead of stalling. When the producer passes
 EX3, its result is copied into the waiting accumulator register, in EX1 or EX2,
@@ -123,7 +123,7 @@ branch mispredict in EX1    DE and fetch are cleared, EX1 and EX2 continue
 commit-stage redirect       DE and EX1 are cleared, the LSU gets flush_i
 ==========================  ===================================================
 
-Every hold comes from a register: ex2_hold_o is a flop in the LSU, and the stall
+Each hold comes from a register. ex2_hold_o is a flop in the LSU, and the stall
 is computed from the DE and stage registers. bundle_ready_o to fetch does not
 include the flushes of the same cycle, because fetch drops everything it holds
 then anyway.
@@ -140,6 +140,7 @@ the committed loop registers can confirm. EX1 therefore leaves it to EX2 when
 slot 2 holds no branch or a branch whose target differs from pred_target. A
 not-taken branch whose target equals pred_target was a BTB prediction and is
 corrected in EX1 as before.
+
 Resolution and the mz_bp_update_t record are produced in the first cycle the
 bundle spends in EX1, so a bundle held in EX1 reports once.
 
@@ -175,11 +176,11 @@ Two requests from outside redirect at the next bundle boundary without a
 bundle of their own. An MPU switch waits for a bundle that commits or traps,
 or for an empty EX2. A refetch after an I-cache range invalidate
 (``refetch_req_i``) is also taken at an interrupt entry. Both redirect to the
-next PC, so every younger bundle is fetched again. ``refetch_done_o`` answers
+next PC, so all younger bundles are fetched again. ``refetch_done_o`` answers
 the refetch in the cycle after the redirect. A core that is not running gets
 no redirect, and the answer follows the request by one cycle.
 
-We read the control registers for MFC in EX2. Every older bundle has committed
+We read the control registers for MFC in EX2. All older bundles have committed
 by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
 address generator registers come from the LSU's committed copies.
 
@@ -195,7 +196,7 @@ they differ, so a correctly predicted back edge costs nothing and a wrong one
 is repaired like a mispredict, from EX2. The loop registers and the retire
 record are written exactly as before.
 
-Every commit redirect carries the loop registers after the redirecting bundle
+Each commit redirect carries the loop registers after the redirecting bundle
 to fetch, and an EX1 redirect carries the loop counts that came with the
 branch bundle from fetch (``mz_bundle_t.loop``, kept in ``mz_issue_info_t``).
 A LOOP with a register count that commits without a redirect sends its count
@@ -267,10 +268,10 @@ Known issues
   count are listed in the known issues.
 - There is no interrupt controller. RETI commits as a refetch of the
   fall-through address, and WFI waits for irq_pending_i, which the top ties low.
-  repaired from EX2 at about five cycles. Fetch cannot know a register count
-  and forgets every count at a redirect, so such loops pay this once at exit.
-  Fetch has no path from the committed loop registers, so after an MTC to LSn
-  or LEn its copy of that loop stays stale until the next set-up.
+- Fetch cannot know a register count and forgets all counts at a redirect, so
+  such loops pay the repair once at exit. Fetch has no path from the committed
+  loop registers, so after an MTC to LSn or LEn its copy of that loop stays
+  stale until the next set-up.
 - The bundle record carries expanded slots only. For a bundle that overflows
   its slots, the word pushed past slot 2 is lost and the record's WORD field
   differs from the model. A raw word field in mz_bundle_t would fix this.
@@ -280,10 +281,11 @@ Verification
 
 We ran the lockstep suite of the repository with assertions on, together with
 55 further seeds of the random programs. Fetch predicted every branch not taken
-in these runs, so EX1 resolved every taken branch as a mispredict. One extra case of pipeline corners was
-also run (DMAC accumulators at distance 1 to 3, pairs from two writers, MTI and
-fusion, MFC after MTC, nested loops with a shared end, a mispredicted branch
-beside an address generator update). It is not yet part of the suite.
+in these runs, so EX1 resolved every taken branch as a mispredict. One extra
+case of pipeline corners was also run (DMAC accumulators at distance 1 to 3,
+pairs from two writers, MTI and fusion, MFC after MTC, nested loops with a
+shared end, a mispredicted branch beside an address generator update). It is
+not yet part of the suite.
 
 =====================  =====================================================
 Case                   Result
