@@ -1,8 +1,8 @@
 Debug unit microarchitecture
 ============================
 
-mz_debug is the debugger's way into the DSP. It sits behind the 4 KB APB port
-in the debug reset domain and gives run control (halt, resume and single step
+mz_debug connects the debugger to the DSP. It is placed behind the 4 KB APB
+port in the debug reset domain and provides run control (halt, resume and single step
 by bundle), four instruction breakpoints, two data watchpoints, access to the
 core registers while the core is halted, access to the TCMs through the system
 port (requester SysSrcDebug), and nine performance counters.
@@ -56,7 +56,7 @@ BKPT               BKPT_EN set                          the bundle commits with 
 =================  ===================================  ==================================
 
 The first bundle after RESUME or STEP is not stopped by a breakpoint on its
-own PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
+PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
 compares the data address of the access, and a bundle that traps sets off no
 watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as before.
 
@@ -93,8 +93,18 @@ Offset      Name         RW    Contents
 0x100+4c    PERF_CNT[c]  RW    c = 0 to 8, counter value
 ==========  ===========  ====  ===============================================================
 
-DSTATUS.CAUSE is 0 none, 1 halt request, 2 step, 3 breakpoint, 4 watchpoint, 5
-BKPT. It keeps the cause of the last halt until the next one.
+DSTATUS.CAUSE keeps the cause of the last halt until the next one.
+
+=====  =============
+CAUSE  Last halt
+=====  =============
+0      none
+1      halt request
+2      step
+3      breakpoint
+4      watchpoint
+5      BKPT
+=====  =============
 
 DPC and REGDATA can be written only while the core is halted, and REGDATA read
 only then. Other accesses to them get PSLVERR. A DPC write sets the committed
@@ -125,8 +135,8 @@ A watchpoint with WP_CTRL.IRQ set does not halt the core. When a bundle that
 hits it commits, mz_commit sends ``wp_irq`` in mz_dbg_rsp_t for that cycle,
 and the same flop raises source 24 in the next cycle. The bundle and every
 later one run on, and the handler starts a few bundles after the access. Hits
-in back-to-back bundles keep the flop high and give a single edge. The monitor
-must treat one entry as one or more events. A hit on a watchpoint
+in back-to-back bundles keep the flop high and give a single edge, and the
+monitor must treat one entry as one or more events. A hit on a watchpoint
 without IRQ in the same bundle still halts the core.
 
 Performance counters
@@ -174,9 +184,8 @@ The internal reset is released by the same flop when the request rises, so the
 first APB transfer after the reset is accepted normally. A transfer still open
 when the reset asserts is never completed before it, and the requester sees it
 answered after the reset as a new transfer, with the registers at their reset
-values. The reset clears the
-halt request, the breakpoints and the watchpoints, so a core halted by the
-debugger resumes at DPC when the debug reset asserts.
+values. The reset clears the halt request, the breakpoints and the watchpoints,
+so a core halted by the debugger resumes at DPC when the debug reset asserts.
 
 Lockstep model
 --------------
