@@ -2,16 +2,14 @@ Execute leaf units
 ==================
 
 The execute stage of each slot is built from four leaf units in
-``rtl/core/exu``. mz_exu places an ALU in every slot and the other three in
+``rtl/core/exu``. mz_exu places an ALU in each slot and the other three in
 slots 0 and 1, and it owns the bypass network, the pipeline registers around
 the units and branch resolution. The ALU and the complex shifter are
 combinational and finish in EX1. The 32x32 multiplier returns its result in
-EX2, and the dual multiply-accumulate returns its result in EX3. The
-semantics of every operation are those of the instruction set specification,
-and this note covers how the units compute them and how the work is spread
-over the stages.
+EX2, and the dual multiply-accumulate returns its result in EX3. Each
+operation behaves as the instruction set specification defines it.
 
-Every unit takes the configuration parameter ``Cfg`` so that mz_exu can
+Each unit takes the configuration parameter ``Cfg`` so that mz_exu can
 instantiate them alike. None of the four has a configurable option.
 
 Interfaces
@@ -33,30 +31,32 @@ mz_mul32   valid_i       in     an operation enters EX1
            fn_i          in     ``mz_mul_fn_e``
            a_i, b_i      in     EX1 operands
            advance_i     in     EX1 moves to EX2 at the end of the cycle
-           result_o      out    EX2 result, 64 bits for MULW and MULWU, else zero-extended
+           result_o      out    EX2 result, 64 bits for MULW and MULWU, else
+                                zero-extended
 mz_dmac    valid_i       in     an operation enters EX1
            form_i        in     ``DmacWrap`` or ``DmacSat``, ignored for DMUL
            three_reg_i   in     DMUL
            sh_i          in     shift 0 to 63, 0 to 31 for DMUL
            x0_i, x1_i    in     rp.even and rp.odd, or ra and rb
            t_i           in     rt or rc
-           advance_i     in     EX1 moves to EX2 and EX2 to EX3 at the end of the cycle
+           advance_i     in     EX1 moves to EX2 and EX2 to EX3 at the end of
+                                the cycle
            acc_i         in     EX2 accumulator after the late bypass, registered
-                                    in the unit in every cycle
+                                in the unit in every cycle
            result_o      out    EX3 result
 =========  ============  =====  =====================================================
 
 The multi-cycle units have ``clk_i`` and ``rst_ni`` as well. Their valid bits
 and operation fields are reset, and their data registers load only when
 ``advance_i`` and the stage's valid bit are both high. While ``advance_i`` is
-low every register holds, so the EX1 inputs may change freely during a stall.
+low all registers hold, so the EX1 inputs may change freely during a stall.
 There is no flush input. A flushed operation is dropped by mz_exu, which stops
 looking at the result.
 
 ALU
 ---
 
-One 33-bit adder serves ADD, SUB, ADDS, SUBS and every compare. The operands
+One 33-bit adder serves ADD, SUB, ADDS, SUBS and all compares. The operands
 are extended by their sign for signed operations and by zero for MINU, MAXU,
 SLTU and SGEU, so bit 32 of ``a - b`` is the less-than flag in both cases
 and bits 32 and 31 differing is the saturation flag of ADDS and SUBS. MIN and
@@ -77,7 +77,7 @@ illegal, so the value never commits.
 Complex shifter
 ---------------
 
-Every operation except CLS is bits 31:0 of a 64-bit value shifted right by 0
+Each operation except CLS is bits 31:0 of a 64-bit value shifted right by 0
 to 32, so one funnel shifter is shared:
 
 ============  ===================  ================
@@ -185,13 +185,13 @@ writes directed vectors and at least 100,000 random vectors per unit on fixed
 seeds. The directed vectors cover:
 
 - SHB and SHBI for every amount from -32 to 31 on the extreme operands.
-- SAT for every ``u5``, every ALU function on a table of corner operands.
-- Every multiply function on the same table, including MULQ of 0x8000_0000
+- SAT for each ``u5``, and each ALU function on a table of corner operands.
+- Each multiply function on the same table, including MULQ of 0x8000_0000
   squared.
 - DMAC, DMACS and DMUL on full-scale operands (rp = {0x8000_0000,
   0x8000_0000}, rt = 0x8000_8000 and others) for shifts 0, 1, 15, 16, 31, 32,
   47, 48, 49, 62 and 63 with accumulators at both saturation bounds.
-- Every funnel amount, CLS on shifted corner values and every pos and len of
+- Each funnel amount, CLS on shifted corner values and each pos and len of
   the field operations.
 
 The testbenches of mz_mul32 and mz_dmac hold ``advance_i`` low on a quarter of
