@@ -1,7 +1,7 @@
 Host port microarchitecture
 ===========================
 
-mz_host is the AP's way into the DSP. It contains the 64-bit AXI4 slave, the
+mz_host connects the AP to the DSP. It contains the 64-bit AXI4 slave, the
 host register block with the mailbox, core control and the command sequencer.
 TCM traffic leaves through the 128-bit system port to mz_sys_arb, and region
 state changes go to mz_tcm.
@@ -136,23 +136,21 @@ together share the one request per cycle of the system port.
 Registers
 ---------
 
-The registers are those of the interface specification. A 64-bit beat writes
-the register of each lane that has strobes. The core-side bus is combinational
-and sees only the registers the core column allows.
+The registers are those of the interface specification (Host registers),
+including the read-only and W1S behaviour, the bits that BOOT_PC, OVL_CH and
+CMD keep, and a doorbell set and cleared in one cycle. A 64-bit beat writes the
+register of each lane that has strobes. The core-side bus is combinational and
+sees only the registers the core column allows.
 
-The following points are not fixed by the specification and are settled here:
+The host port also settles these points:
 
-- A host write to a register that is read-only for the host is ignored and
-  answered OKAY. D2A_SET is reserved for the host (SLVERR).
-- A2D_SET and D2A_SET read as zero from the side that may write them.
+- D2A_SET is reserved for the host (SLVERR).
 - The core reads A2D_PENDING. A core access to an offset the core column marks
-  "--" returns err, and a core write to a read-only register is ignored.
+  "--" returns err.
 - Offsets 0x1000 and above are SLVERR until the interrupt, MPU, cache and DMA
   blocks exist.
 - A write lane with no strobes is not checked. A register beat with no strobes
   is OKAY, while an ITCM beat with no strobes to a SEALED region is still SLVERR.
-- BOOT_PC keeps bits 31:2, OVL_CH keeps bits 2:0 and CMD keeps bits 7:0.
-- A set and a clear of one doorbell in the same cycle leave it set.
 
 Core control
 ------------
@@ -249,13 +247,16 @@ against a reference model of the interface specification. A behavioural model
 of mz_tcm grants at a random rate and answers in order after a random latency.
 Reads and writes run in parallel, and a burst waits only while it overlaps an
 open burst of the other kind. The TCM contents are compared byte for byte
-after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
-RUN, every command error code, a command refused while another runs, the merge
-rule on ITCM row writes, the mailbox from both sides, one cmd_ended_o pulse
-for every command that ends and none for a refused write, a doorbell set while
-the core clears it, the core-reset sequence with traffic running through it,
-and a system reset in mid-traffic with transfers offered in the first cycle after
-release.
+after each phase. The directed parts cover:
+
+- boot through region 0, OVL_COMMIT and RUN
+- each command error code, and a command refused while another runs
+- the merge rule on ITCM row writes
+- the mailbox from both sides, and a doorbell set while the core clears it
+- one cmd_ended_o pulse for each command that ends and none for a refused write
+- the core-reset sequence with traffic running through it
+- a system reset in mid-traffic, with transfers offered in the first cycle after
+  release
 
 The master changes its outputs only at clock edges, so every transfer is one
 handshake. Besides the per-ID checks, the testbench keeps its own count of the
