@@ -93,7 +93,7 @@ The decode stage makes the checks on the live region state:
   strobed, and then no lane is written
 
 A beat that passes goes to the system port (ITCM, DTCM) or writes the
-registers in this cycle. Every beat, or merged pair, enters an eight-entry
+registers in this cycle. Each beat, or merged pair, enters an eight-entry
 completion ring in burst order. Local results are complete on entry, and
 system-port writes complete when their response returns. The ring head drains
 one entry per cycle and folds the responses of the burst, DECERR over SLVERR
@@ -104,7 +104,7 @@ The low half of an aligned 64-bit pair of an INCR or WRAP burst waits in a hold
 register for the next beat, which is always the upper half of the same row.
 The pair leaves as one row write with both strobe bytes, a full-row write when
 both beats are fully strobed. The pair keeps the check made on its low half.
-Every other ITCM beat leaves as a row request with the strobes in its half,
+Any other ITCM beat leaves as a row request with the strobes in its half,
 and mz_tcm does the read-modify-write.
 
 Read side
@@ -166,7 +166,7 @@ Reset      core_rst_no low for four cycles                  count done, to Held
 
 CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
 outside Held is ignored. When RUN and RESET are written together, RESET wins.
-CORE_STATUS.RUNNING and WFI are the core's own signals and RESETTING is
+CORE_STATUS.RUNNING and WFI are signals of the core, and RESETTING is
 Quiesce or Reset. HALTED means a debugger halt only, so it reads 0 until the
 debug unit exists, and a core held in Held reads 0 in every CORE_STATUS bit.
 The core reset is held for four cycles rather than one, which costs nothing and
@@ -182,7 +182,7 @@ while BUSY is set only sets REFUSED.
 
 The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
 flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
-DONE reads 1, and mz_irq sees it as a rising edge of source 27. Every command
+DONE reads 1, and mz_irq sees it as a rising edge of source 27. Each command
 that ends gives one edge, and a refused write gives none.
 
 ============  ============================================================
@@ -241,7 +241,7 @@ their normal results.
 Verification
 ------------
 
-The unit testbench drives random bursts of every type, size and length with
+The unit testbench drives random bursts of all types, sizes and lengths with
 random strobes, random valid gaps and long ready-low stretches on B and R,
 against a reference model of the interface specification. A behavioural model
 of mz_tcm grants at a random rate and answers in order after a random latency.
@@ -259,8 +259,8 @@ after each phase. The directed parts cover:
   release
 
 The master changes its outputs only at clock edges, so every transfer is one
-handshake. Besides the per-ID checks, the testbench keeps its own count of the
-handshakes on every channel. RVALID with no beat owed, or BVALID with no AW
+handshake. Besides the per-ID checks, the testbench counts the handshakes on
+each channel. RVALID with no beat owed, or BVALID with no AW
 and last W unanswered, fails in the cycle it is seen, and the counts must
 balance at the end. One directed phase sends single-beat register and DTCM
 reads and writes back to back with BREADY and RREADY low in the cycle after
