@@ -3,8 +3,8 @@ Interrupt controller
 
 mz_irq collects the 64 sources, keeps their enables, priorities and pending
 bits, chooses one candidate in a two-stage pipeline and holds the stack of
-running levels. It sits in mz_dsp on the core reset and answers the core-local
-register block at 0x1000. The commit stage of the core decides when the
+running levels. It is placed in mz_dsp on the core reset and answers the
+core-local register block at 0x1000. The commit stage of the core decides when the
 candidate is taken, so entry is precise and bundle-atomic like a trap.
 
 ==================  =================================================================
@@ -125,10 +125,11 @@ RETI commits as a transfer to the saved PC and restores STATUS, and the ack
 pops the level at the same edge.
 
 DE holds a RETI bundle while EX1 or EX2 holds a bundle with a store or the
-store buffer is not empty. A W1C store of the handler leaves the buffer and clears its pending
-bit at one edge, and RETI issues in the next cycle at the earliest, so the
-level is popped at least three cycles after the clear. The candidate check
-reads this cycle's pending bits, so the cleared source is never taken again.
+store buffer is not empty. A W1C store of the handler leaves the buffer and
+clears its pending bit at one edge, and RETI issues in the next cycle at the
+earliest. The level is therefore popped at least three cycles after the clear,
+and because the candidate check reads the pending bits of this cycle, the
+cleared source is not taken again.
 The wait is at DE and not in EX2, to avoid a commit-stage hold that the issue
 stage would not see. An entry still flushes DE while RETI waits.
 
@@ -136,9 +137,10 @@ RETI with no running level traps ILLEGAL in mz_commit, as a slot 2 cause next
 to PRIVILEGE, and pops nothing.
 
 An assertion in mz_issue (``reti_after_store_drain``) checks that the store
-buffer is empty in every cycle a RETI commits. Every lockstep test with a
-handler runs with it. Fetch sees the entry and RETI redirects like
-any other commit-stage redirect. Where its loop prediction after them is wrong,
+buffer is empty in each cycle a RETI commits. All lockstep tests with a
+handler run with it.
+
+Fetch sees the entry and RETI redirects like any other commit-stage redirect. Where its loop prediction after them is wrong,
 the commit stage repairs it as usual, because the loop registers are
 architectural and entry leaves them alone.
 
@@ -173,8 +175,8 @@ Verification
 ``make test-irq`` runs tb_mz_irq on seeds 1 to 3 for 200,000 cycles each. The
 testbench drives every source group at random, makes random register reads and
 writes (reserved offsets included), and plays the core by taking candidates
-and returning at random. Its own model keeps the pending, enable, priority and
-stack state from the rules above and checks every cycle:
+and returning at random. Its model keeps the pending, enable, priority and
+stack state from the rules above and checks in each cycle:
 
 - irq_pending_o and the source equal the model's best request of two cycles
   earlier, checked against this cycle's pending, enable and level, with no
@@ -183,8 +185,8 @@ stack state from the rules above and checks every cycle:
 - ILEVEL, the saved PC and STATUS of the running level, and every register
   read and its error flag
 
-A ladder phase raises eight sources of falling priority one by one, so every
-level nests. The run fails when a seed makes fewer than 1,000 entries, 100
+A ladder phase raises eight sources of falling priority one by one, so all
+levels nest. The run fails when a seed makes fewer than 1,000 entries, 100
 preemptions or 1,000 reads, never reaches all eight levels, or never sets and
 clears an edge source in one cycle.
 
