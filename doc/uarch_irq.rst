@@ -140,9 +140,10 @@ An assertion in mz_issue (``reti_after_store_drain``) checks that the store
 buffer is empty in each cycle a RETI commits. All lockstep tests with a
 handler run with it.
 
-Fetch sees the entry and RETI redirects like any other commit-stage redirect. Where its loop prediction after them is wrong,
-the commit stage repairs it as usual, because the loop registers are
-architectural and entry leaves them alone.
+Fetch sees the entry and RETI redirects like any other commit-stage redirect.
+Where its loop prediction after them is wrong, the commit stage repairs it as
+usual, because the loop registers are architectural and entry leaves them
+alone.
 
 WFI sets the wait flag at its commit unless irq_pending_o is already set, and
 irq_pending_o clears it. DE issues nothing while the flag is set.
