@@ -3,12 +3,10 @@ Memory microarchitecture
 
 The load/store unit (mz_lsu) turns the two memory operations of a bundle into
 DTCM reads, D-cache lookups, core-local register accesses and store buffer
-entries. The TCM block
-(mz_tcm) holds the ITCM regions and the DTCM banks and serves the fetch port, the
-two core data ports and the 128-bit system port in every cycle. mz_sys_arb merges
-the host, DMA and debug requesters onto the system port. This note describes how
-these units work inside. What is seen at the ports is in the interface
-specification.
+entries. The TCM block (mz_tcm) holds the ITCM regions and the DTCM banks and
+serves the fetch port, the two core data ports and the 128-bit system port in
+each cycle. mz_sys_arb merges the host, DMA and debug requesters onto the system
+port. Their behaviour at the ports is given in the interface specification.
 
 LSU pipeline
 ------------
@@ -53,7 +51,7 @@ D-cache note describes both. Causes are decided in this order:
 
 An MPU refusal (LOAD/STORE_MPU) counts only where none of these applies.
 
-The unit is split into the modules below. mz_lsu keeps every flop of the EX2
+The unit is split into the modules below. mz_lsu keeps all flops of the EX2
 state and instantiates the others, and mz_lsu_ex1 and mz_lsu_port hold no
 flops. The slot record that EX1 hands to EX2 and the byte merge are declared
 in mz_lsu_pkg.
@@ -100,7 +98,7 @@ so the age of an entry is its position.
   byte that both write.
 - A bundle leaves EX1 only when its stores will find room. The check counts the
   entries in use, the stores of the bundle in EX2 and its own stores, without
-  counting drains, so it can hold one cycle more than needed but never overflows.
+  counting drains. It can hold one cycle more than needed but cannot overflow.
 - Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
   first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
   in different banks, or when one of the two is a DRAM store and the other a
@@ -109,14 +107,14 @@ so the age of an entry is its position.
   or from entry 1 when entry 0 is a DTCM store.
 - A register store drains from entry 0 only, over ``creg_req_o``, so it never
   passes an older DTCM store.
-- Drains are chosen from registered state only, so they never wait for the
+- Drains are chosen from registered state only, so they do not wait for the
   EX1 address add. Beside an EX1 bundle a drain uses a port that no load of
   the bundle claims, and port 0 only when port 1 has no load either, so a
   drain that meets a load on one bank is the one refused. Beside a held EX2
   the load addresses are registered, and a drain avoids their banks.
 
 DRAM stores may hold at most 6 entries, so two are kept for TCM and register
-stores (review case DR-5). The EX1 check counts the DRAM entries in use and the
+stores (Design review, DR-5). The EX1 check counts the DRAM entries in use and the
 DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
 fit is not held, because the entries it waits for may wait for DRAM. Its
 store slot is marked for replay, the bundle is squashed at commit, and issue
@@ -170,9 +168,8 @@ Core-local registers
 A register load, and a register store as a probe for a reserved offset, use
 ``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
 register store. At that point every older TCM and register store is done,
-while older DRAM stores may still wait for an MSHR, so a register access never
-waits for DRAM. The probe is a read, which has no
-side effect on this bus. The first EX2 cycle of a bundle with a register access
+while older DRAM stores may still wait for an MSHR, so a register access does
+not wait for DRAM. The probe is a read, which has no side effect on this bus. The first EX2 cycle of a bundle with a register access
 is always held, so one access costs at least one cycle and two accesses in one
 bundle take one cycle each. Register writes are drained from the store buffer
 later.
@@ -261,11 +258,11 @@ ITCM regions
 Each region is LOADING, SEALED or LIVE and resets to LOADING. ``region_set_i``
 writes a state, which takes effect in the next cycle. Only a fetch from a LIVE
 region reads its RAM. Any other fetch is answered in the next cycle with
-``live`` low and data zero, so it never competes with the system port. System
-writes reach only LOADING regions, so fetch and system writes never meet on a
-RAM. A system read of a LIVE region loses to a fetch of the same region until it
-has waited 4 cycles. It then wins, and that fetch gets no response
-(``valid`` low in the next cycle) and must be fetched again.
+``live`` low and data zero, so it does not compete with the system port.
+System writes reach only LOADING regions, and fetch and system writes therefore
+do not meet on a RAM. A system read of a LIVE region loses to a fetch of the
+same region until it has waited 4 cycles. It then wins, and that fetch gets no
+response (``valid`` low in the next cycle) and must be fetched again.
 
 A system write with a partial mask is a read-modify-write of the 128-bit row,
 atomic in the same way as in the DTCM.
@@ -330,41 +327,43 @@ The unit testbenches are ``make test-mem``. Each runs three fixed seeds with a
 cycle watchdog, from random initial flop and RAM values, and the target exits
 non-zero when any run mismatches.
 
-============  ============================================================
-Testbench     Content
-============  ============================================================
-tb_tcm        golden byte model of both TCMs in which every access takes
-              effect at its grant; random traffic on the fetch port, both
-              core ports and the system port; every store size at every
-              offset with neighbours read back, from the core ports (DTCM)
-              and the system port (DTCM and ITCM); a host byte and a core
-              byte of one word at every offset in time from -6 to +6 cycles,
-              with core loads keeping the system port waiting, and with the
-              host starved; region state rules; region 4 at each converted
-              size, with a RAM standing in for the I-cache ways and random
-              traffic and fetch in it; fetch and DTCM
-              starvation with the wait bound and the claim checked every
-              cycle; every refusal must have a cause (a refusal in the first
-              cycle after a reset is caused by the port opening); system
-              resets in mid-traffic with no grant or response during reset
-tb_lsu        mz_lsu with the real mz_tcm, a pipeline driver that honours
-              the hold, commits, traps and squashes bundles, and a
-              bundle-level golden model of loads, stores, AG updates and
-              MFC; a store then a load to the same, an overlapping and an
-              adjacent address in consecutive bundles at every size and
-              offset; AG modes including values outside the software rule;
-              misaligned, unmapped, privilege and reserved register causes;
-              a D-cache stand-in whose fills all fail, so DRAM loads trap
-              with LOAD_BUS, and which takes DRAM stores at random and
-              checks them in commit order; bursts of DRAM stores that fill
-              the 6 DRAM entries, so bundles are squashed while TCM stores
-              among them commit; system traffic on the same banks; a core reset after a drain
-              with bundles in the first cycle after it; final DTCM and
-              register contents compared after the buffer drains
-tb_sys_arb    three random requesters, a slave with random grants and
-              latencies, responses checked per requester and in order, a
-              requester passed over at most twice
-============  ============================================================
+tb_tcm checks both TCMs against a golden byte model in which every access
+takes effect at its grant. It covers:
+
+- random traffic on the fetch port, both core ports and the system port
+- every store size at every offset with neighbours read back, from the core
+  ports (DTCM) and the system port (DTCM and ITCM)
+- a host byte and a core byte of one word at every offset in time from -6 to
+  +6 cycles, with core loads keeping the system port waiting, and with the
+  host starved
+- region state rules
+- region 4 at each converted size, with a RAM standing in for the I-cache ways
+  and random traffic and fetch in it
+- fetch and DTCM starvation with the wait bound and the claim checked every
+  cycle
+- a cause for every refusal (a refusal in the first cycle after a reset is
+  caused by the port opening)
+- system resets in mid-traffic with no grant or response during reset
+
+tb_lsu runs mz_lsu with the real mz_tcm, a pipeline driver that honours the
+hold, commits, traps and squashes bundles, and a bundle-level golden model of
+loads, stores, AG updates and MFC. It covers:
+
+- a store then a load to the same, an overlapping and an adjacent address in
+  consecutive bundles at every size and offset
+- AG modes including values outside the software rule
+- misaligned, unmapped, privilege and reserved register causes
+- a D-cache stand-in whose fills all fail, so DRAM loads trap with LOAD_BUS,
+  and which takes DRAM stores at random and checks them in commit order
+- bursts of DRAM stores that fill the 6 DRAM entries, so bundles are squashed
+  while TCM stores among them commit
+- system traffic on the same banks
+- a core reset after a drain with bundles in the first cycle after it
+- final DTCM and register contents compared after the buffer drains
+
+tb_sys_arb has three random requesters and a slave with random grants and
+latencies. Responses are checked per requester and in order, and a requester
+is passed over at most twice.
 
 ``make -f dv/unit/mem.mk lint-mem`` runs Verilator and slang on each unit.
 ``synth-mem`` synthesizes mz_tcm, mz_lsu and mz_sys_arb with Yosys, with the
@@ -376,8 +375,9 @@ Timing
 We synthesized the units with the project flow (ORFS Yosys, then OpenSTA at the
 WC corner, no placement), with the 30 % port budgets of the project constraints.
 The pair row was run once on a wrapper, not kept in the repository, that
-registers the pipeline inputs and connects mz_lsu to mz_tcm, so the path from the EX1 operands through the address add, the
-grant and the bank select into the macro inputs is timed as a register path.
+registers the pipeline inputs and connects mz_lsu to mz_tcm. The path from the
+EX1 operands through the address add, the grant and the bank select into the
+macro inputs is then timed as a register path.
 
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
