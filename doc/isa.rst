@@ -545,9 +545,9 @@ Code  Name              Event                                      FADDR
 Fetch causes come first, because the bundle's bits cannot be trusted. They
 report the first word of the bundle, in address order, that faults, and words
 after the E word are not part of the bundle. For one word the order is
-FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle counts
-its words up to and including the faulting word. ILLEGAL comes next. Among the
-operation causes the lowest slot wins.
+FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle
+counts its words up to and including the faulting word. ILLEGAL comes next.
+Among the operation causes the lowest slot wins.
 
 Interrupts
 ----------

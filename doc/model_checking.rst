@@ -3,11 +3,12 @@ Model checking of the memory protocols
 
 The store path and the fetch side both hold state that several requesters
 read and write out of order. We check them with two Murphi models in
-``dv/murphi``, written ahead of the RTL and run by the rumur model checker. Each model is
-cut to the smallest size at which requests still collide: two addresses in one
-line or one bank, two slots, one fill in flight. Every state the checker
-reaches is tested against the properties below, and a deadlock or a state from
-which the system can no longer drain is an error as well.
+``dv/murphi``, written ahead of the RTL and run by the rumur model checker.
+Each model is cut to the smallest size at which requests still collide (two
+addresses in one line or one bank, two slots, one fill in flight). Each state
+that the checker reaches is tested against the properties below, and a
+deadlock or a state from which the system can no longer drain is an error as
+well.
 
 ``store_path.m`` works at the level of messages. Each AXI channel, the store
 buffer, the MSHRs, the write-back buffer, the maintenance walk and the DTCM
