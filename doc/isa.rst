@@ -265,7 +265,7 @@ MULQ saturates only for ``0x8000_0000 * 0x8000_0000``, which gives
 Dual multiply-accumulate
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Major 10 uses the R format: rd is the accumulator, ra names the pair rp (even),
+Major 10 uses the R format. rd is the accumulator, ra names the pair rp (even),
 rb is rt, fn[5:0] is the shift sh and fn[9:6] the form.
 
 ::
