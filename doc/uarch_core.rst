@@ -302,8 +302,8 @@ dr6_store_load,        pass
 dr7_ag_branch
 straight               1.0 bundle per cycle, seeds 1 and 2
 random                 pass, seeds 1 to 60
-fir64                  seed 1: 19,771 cycles for 65,536 MACs (3.31 MACs per
-                       cycle); seed 2 stops on a host-port read check
+fir64                  seed 1 takes 19,771 cycles for 65,536 MACs (3.31 MACs
+                       per cycle), seed 2 stops on a host-port read check
 imdct                  seed 1 pass, seed 2 stops on a host-port read check
 loop_cost              no extra cycle at 736 back edges (2,602 bundles in
                        2,602 cycles)
