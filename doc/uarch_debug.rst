@@ -78,8 +78,8 @@ Offset      Name         RW    Contents
                                BKPT_EN
 0x004       DSTATUS      R     bit 0 HALTED, 1 RUNNING, 2 MEM_ERR (W1C), bits 6:4 CAUSE
 0x008       DPC          RW    next PC of a halted core, bits 1:0 zero
-0x010       REGSEL       RW    bits 7:0 register: 0 to 31 r0 to r31, 32 to 35 i0 to i3,
-                               64 + cr control register cr
+0x010       REGSEL       RW    bits 7:0 register, 0 to 31 for r0 to r31, 32 to 35 for
+                               i0 to i3, 64 + cr for control register cr
 0x014       REGDATA      RW    the selected register, while halted
 0x020+4b    BP_ADDR[b]   RW    b = 0 to 3, bit 0 EN, bits 31:2 bundle address
 0x040+16w   WP_ADDR[w]   RW    w = 0 or 1, data address
