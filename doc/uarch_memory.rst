@@ -43,8 +43,8 @@ so the bundle is squashed at commit, and a failed fill gives LOAD_BUS. The
 D-cache note describes both. Causes are decided in this order:
 
 #. misaligned (LOAD/STORE_MISALIGNED)
-#. bad target: ITCM, unmapped space, or a core-local register access that is
-   not 32 bits (LOAD/STORE_UNMAPPED)
+#. bad target, which is ITCM, unmapped space or a core-local register access
+   that is not 32 bits (LOAD/STORE_UNMAPPED)
 #. core-local register in user mode (PRIVILEGE)
 #. core-local register at a reserved offset, found by the EX2 probe below
    (LOAD/STORE_UNMAPPED)
