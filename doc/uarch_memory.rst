@@ -15,16 +15,15 @@ Slot 1 uses core port 0 and slot 2 uses core port 1. Both slots do the same work
 in the same stages.
 
 EX1
-  The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the new
-  index is computed beside it. The address is classified, checked for alignment
-  and privilege, and a DTCM load is put on its core port in the same cycle, so the
-  macro takes the address at the EX1/EX2 edge. The DTCM window is tested on the
-  two operands beside the add, so the request valid does not wait for the sum.
-  The D-cache request and the DTCM load offset take the EX1 sum, or the EX2
-  address while EX2 is held.
-  The load is also compared with the store buffer and with the stores of the
-  bundle in EX2. Every reason to hold is known by the end of EX1 and goes into
-  the ``ex2_hold_o`` flop.
+  The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the
+  new index is computed beside it. The address is classified, checked for
+  alignment and privilege, and a DTCM load is put on its core port in the same
+  cycle, so the macro takes the address at the EX1/EX2 edge. The request valid
+  does not wait for the sum, because the DTCM window is tested on the two
+  operands beside the add. The D-cache request and the DTCM load offset take the
+  EX1 sum, or the EX2 address while EX2 is held. The load is also compared with
+  the store buffer and with the stores of the bundle in EX2. Every reason to
+  hold is known by the end of EX1 and goes into the ``ex2_hold_o`` flop.
 
 EX2
   The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
@@ -91,34 +90,34 @@ Store buffer
 ------------
 
 The store buffer has 8 entries of one 64-bit row each, with a byte mask and a
-flag for core-local registers. Entries are kept oldest first in a shifting queue,
-so the age of an entry is its position.
+flag for core-local registers. Entries are kept oldest first in a shifting
+queue, and the position of an entry gives its age.
 
-- Up to two stores enter at commit, slot 1 before slot 2, so slot 2 provides a
-  byte that both write.
+- Up to two stores enter at commit, slot 1 before slot 2. Slot 2 therefore
+  provides a byte that both write.
 - A bundle leaves EX1 only when its stores will find room. The check counts the
   entries in use, the stores of the bundle in EX2 and its own stores, without
   counting drains. It can hold one cycle more than needed but cannot overflow.
 - Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
   first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
   in different banks, or when one of the two is a DRAM store and the other a
-  DTCM store, so stores to one address stay in order.
+  DTCM store. This keeps stores to one address in order.
 - A DRAM entry drains to the D-cache store port, one per cycle, from entry 0,
   or from entry 1 when entry 0 is a DTCM store.
-- A register store drains from entry 0 only, over ``creg_req_o``, so it never
-  passes an older DTCM store.
-- Drains are chosen from registered state only, so they do not wait for the
-  EX1 address add. Beside an EX1 bundle a drain uses a port that no load of
-  the bundle claims, and port 0 only when port 1 has no load either, so a
-  drain that meets a load on one bank is the one refused. Beside a held EX2
-  the load addresses are registered, and a drain avoids their banks.
+- A register store drains from entry 0 only, over ``creg_req_o``, and cannot
+  pass an older DTCM store.
+- Drains are chosen from registered state only and do not wait for the EX1
+  address add. Beside an EX1 bundle a drain uses a port that no load of the
+  bundle claims, and port 0 only when port 1 has no load either, so a drain that
+  meets a load on one bank is the one refused. Beside a held EX2 the load
+  addresses are registered, and a drain avoids their banks.
 
-DRAM stores may hold at most 6 entries, so two are kept for TCM and register
-stores (Design review, DR-5). The EX1 check counts the DRAM entries in use and the
-DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
-fit is not held, because the entries it waits for may wait for DRAM. Its
-store slot is marked for replay, the bundle is squashed at commit, and issue
-waits until a DRAM entry has left the buffer.
+DRAM stores may hold at most 6 entries, which keeps two for TCM and register
+stores (Design review, DR-5). The EX1 check counts the DRAM entries in use and
+the DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
+fit is not held, because the entries it waits for may wait for DRAM. Its store
+slot is marked for replay, the bundle is squashed at commit, and issue waits
+until a DRAM entry has left the buffer.
 
 Forwarding and partial overlap
 ------------------------------
@@ -138,11 +137,11 @@ some bytes covered            EX2 is held until no buffer entry covers
                               again
 ============================  ===========================================
 
-A load waiting on a partial overlap claims neither a port nor a bank, so the
-stores it waits for can drain. It reads the row in the first cycle in which no
-entry overlaps it. A drain that is a read-modify-write keeps its bank locked in
-the following cycle, so that read is refused and replayed until the write-back
-is done.
+A load waiting on a partial overlap claims neither a port nor a bank, to let the
+stores it waits for drain. It reads the row in the first cycle in which no entry
+overlaps it. A drain that is a read-modify-write keeps its bank locked in the
+following cycle, so that read is refused and replayed until the write-back is
+done.
 
 Bank conflicts and replay
 -------------------------
@@ -167,12 +166,12 @@ Core-local registers
 
 A register load, and a register store as a probe for a reserved offset, use
 ``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
-register store. At that point every older TCM and register store is done,
-while older DRAM stores may still wait for an MSHR, so a register access does
-not wait for DRAM. The probe is a read, which has no side effect on this bus. The first EX2 cycle of a bundle with a register access
-is always held, so one access costs at least one cycle and two accesses in one
-bundle take one cycle each. Register writes are drained from the store buffer
-later.
+register store. At that point every older TCM and register store is done, while
+older DRAM stores may still wait for an MSHR, so a register access does not wait
+for DRAM. The probe is a read, which has no side effect on this bus. The first
+EX2 cycle of a bundle with a register access is always held. One access
+therefore costs at least one cycle, and two accesses in one bundle take one
+cycle each. Register writes are drained from the store buffer later.
 
 Hold causes
 -----------
@@ -216,11 +215,11 @@ Per bank and cycle, the first of these takes the bank:
 
 The macros have no write mask. A write whose mask covers a whole 32-bit half
 writes that half at once. A half with a partial mask is read in the grant cycle
-and written back, merged, in the next cycle, and the whole bank is locked for that
-cycle. Nothing can reach the bank between the read and the write-back, so every
-read-modify-write is atomic and a host byte and a core byte of one word both
-survive. The system port takes no new request in the write-back cycle of its own
-read-modify-write, so at most one system write is traced per cycle.
+and written back, merged, in the next cycle, and the whole bank is locked for
+that cycle. Nothing can reach the bank between the read and the write-back, so
+every read-modify-write is atomic and a host byte and a core byte of one word
+both survive. The system port takes no new request in the write-back cycle of
+its read-modify-write, which limits the trace to one system write per cycle.
 
 These are the rules that the store path model checks (Model checking of the
 memory protocols, store path rules 11 and 12). The RTL locks the whole bank
@@ -233,9 +232,9 @@ Starvation bound
 ~~~~~~~~~~~~~~~~
 
 The TCM counts the cycles in which the request on the system port is refused. A
-request is never refused once it has waited 4 cycles, so it is granted at the
-latest in the fifth cycle after it appeared. For the DTCM the banks are claimed
-two cycles ahead:
+request is not refused once it has waited 4 cycles and is granted at the latest
+in the fifth cycle after it appeared. For the DTCM the banks are claimed two
+cycles ahead:
 
 ============  =====================================================
 Cycle         Event
@@ -270,8 +269,8 @@ atomic in the same way as in the DTCM.
 System port
 -----------
 
-Every request is answered exactly one cycle after its grant, so responses are in
-order without a queue.
+Each request is answered exactly one cycle after its grant. Responses are
+therefore in order without a queue.
 
 ======================================  ======  ======
 Access                                  Read    Write
@@ -288,8 +287,8 @@ ways. Its requests leave mz_tcm on ``region4_req_o`` with the row at byte offset
 bits 14:4, and the data comes back on ``region4_rdata_i`` one cycle later, so
 the region states, the read-modify-write and the arbitration with fetch are the
 same as for regions 0 to 3. A fetch past the converted size returns ``live``
-low. Errors are granted at once and touch no RAM. The host decodes its own
-registers, so the register space reaches the system port only by mistake and
+low. Errors are granted at once and touch no RAM. Because the host decodes its
+registers itself, the register space reaches the system port only by mistake and
 gets DECERR.
 
 ``sys_write_o`` traces each system write into the DTCM in the cycle it reaches the
