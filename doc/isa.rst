@@ -245,8 +245,8 @@ For a signed amount s in -32 to 31:
 Multiplies
 ----------
 
-Major 9 uses the R format with bits 9:3 of fn zero. The MULW forms write the pair
-rd, so rd is even.
+Major 9 uses the R format with bits 9:3 of fn zero. The MULW forms write the
+pair rd, which is named by its even register.
 
 ====  ======  ======================================================
 fn    Name    Result
@@ -273,9 +273,9 @@ rb is rt, fn[5:0] is the shift sh and fn[9:6] the form.
    sum = sext(rp.even * sext(rt[15:0])) + sext(rp.odd * sext(rt[31:16]))
    acc = sum >>> sh
 
-Each product is an exact 48-bit signed value, and sum is kept to 49 bits, so two
-full-scale products cannot wrap. sh is 0 to 63, and the shift is arithmetic on
-the 49-bit sum, so a shift of 48 or more gives 0 or -1.
+Each product is an exact 48-bit signed value. The sum is kept to 49 bits, which
+two full-scale products cannot overflow. sh is 0 to 63, and the shift is
+arithmetic on the 49-bit sum, so a shift of 48 or more gives 0 or -1.
 
 =======  =======  ==========================================================
 fn[9:6]  Name     Result
@@ -487,9 +487,9 @@ values from before the bundle:
    is still not zero, ``PC = LS1``.
 
 A bundle that writes loop n's registers (LOOPn, or MTC to LSn, LEn or LCn) takes
-no back edge of loop n. A taken branch, jump, call or return in the last bundle of
-a body leaves the count unchanged. A body must lie wholly inside the loop, so
-``LEn`` is the fall-through address of the body's last bundle.
+no back edge of loop n. A taken branch, jump, call or return in the last bundle
+of a body leaves the count unchanged. A body must lie wholly inside the loop,
+and ``LEn`` is then the fall-through address of the body's last bundle.
 
 Traps
 -----
@@ -578,16 +578,16 @@ the following:
 - sets ``PC = VBASE + 16 * source``
 
 EPC, TSTATUS, CAUSE, FADDR, the loop registers, the immediate registers and the
-address generators are left alone, so a handler that uses them saves them
-itself. A trap inside a handler uses EPC and TSTATUS as usual. Because STATUS.IE
-stays set, a more urgent source can preempt a handler before its first bundle,
-with no software prologue.
+address generators are left alone. A handler that uses them saves them itself. A
+trap inside a handler uses EPC and TSTATUS as usual. Because STATUS.IE stays
+set, a more urgent source can preempt a handler before its first bundle, with no
+software prologue.
 
 The level stack has one entry per priority, and a preempting request is always
-more urgent than the running one, so at most eight levels are running. RETI
-pops the top level. It sets PC and STATUS to the values pushed at its entry
-and the running level to the next less urgent running level, or 8. RETI is a
-transfer, so its bundle takes no loop back edge.
+more urgent than the running one, so at most eight levels are running. RETI pops
+the top level. It sets PC and STATUS to the values pushed at its entry and the
+running level to the next less urgent running level, or 8. Because RETI is a
+transfer, its bundle takes no loop back edge.
 
 RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
 an operation cause of slot 2, after PRIVILEGE. A fault of slot 1 wins over it,
