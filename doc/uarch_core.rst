@@ -44,8 +44,8 @@ nothing to the LSU, and its cause is raised at commit. This also keeps the
 bypass selects one-hot, because only legal bundles have writers in flight.
 
 Fused immediates read i0 to i3 through a small bypass from the LIH and MTI
-operations in EX1 and EX2. The immediate registers are written at commit, so no
-older write can be further away than EX2.
+operations in EX1 and EX2. Because the immediate registers are written at
+commit, no older write can be further away than EX2.
 
 Register file and read ports
 ----------------------------
@@ -76,17 +76,17 @@ MOVI, MFI, CALL, CALLR link  --              (value)      --
 
 Operand B takes the immediate in place of a register where the operation has
 one. MOVI, MFI and the link value of CALL and CALLR travel in operand B and come
-out unchanged in EX1, so they forward like an ALU result.
+out unchanged in EX1 and forward like an ALU result.
 
 Bypass and scoreboard
 ---------------------
 
 The operand registers at the start of EX1 are loaded from the register file or
 from any of the nine writers in EX1, EX2 and EX3. Each 32-bit half of a port
-chooses its own writer, so the two halves of a pair can come from different
-bundles. The youngest writer wins, and when no writer matches the register file
-provides the value. The selects are computed from registered state only, so the
-late data passes an AND-OR and one 2:1 multiplexer.
+chooses its writer separately, and the two halves of a pair can come from
+different bundles. The youngest writer wins, and when no writer matches the
+register file provides the value. The selects are computed from registered state
+only, so the late data passes an AND-OR and one 2:1 multiplexer.
 
 =================================  =========================  =======
 Result                             Forwarded from             Latency
@@ -180,21 +180,21 @@ next PC, so all younger bundles are fetched again. ``refetch_done_o`` answers
 the refetch in the cycle after the redirect. A core that is not running gets
 no redirect, and the answer follows the request by one cycle.
 
-We read the control registers for MFC in EX2. All older bundles have committed
-by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
-address generator registers come from the LSU's committed copies.
+We read the control registers for MFC in EX2. MFC needs no drain stall and
+forwards like a load, because all older bundles have committed by then. AGBREV
+and the address generator registers come from the LSU's committed copies.
 
 The loop check follows the instruction set specification with the values before
 the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn or LCn) skips
 the check of loop n, including its decrement.
 
-Fetch predicts back edges from its own copy of the loops, so the next PC is
+Fetch predicts back edges from its copy of the loops. The next PC is therefore
 compared with the address fetch went on to. That is the branch target for a
-taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule
-above, and the fall-through address otherwise. A bundle redirects only where
-they differ, so a correctly predicted back edge costs nothing and a wrong one
-is repaired like a mispredict, from EX2. The loop registers and the retire
-record are written exactly as before.
+taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule above,
+and the fall-through address otherwise. A bundle redirects only where they
+differ, so a correctly predicted back edge costs nothing and a wrong one is
+repaired like a mispredict, from EX2. The loop registers and the retire record
+are written exactly as before.
 
 Each commit redirect carries the loop registers after the redirecting bundle
 to fetch, and an EX1 redirect carries the loop counts that came with the
