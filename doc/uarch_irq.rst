@@ -4,8 +4,8 @@ Interrupt controller
 mz_irq collects the 64 sources, keeps their enables, priorities and pending
 bits, chooses one candidate in a two-stage pipeline and holds the stack of
 running levels. It is placed in mz_dsp on the core reset and answers the
-core-local register block at 0x1000. The commit stage of the core decides when the
-candidate is taken, so entry is precise and bundle-atomic like a trap.
+core-local register block at 0x1000. The commit stage of the core decides when
+the candidate is taken, which makes entry precise and bundle-atomic like a trap.
 
 ==================  =================================================================
 Module              Contents
@@ -42,8 +42,8 @@ same cycle, so an event is never lost.
 
 A source requests when it is pending and enabled.
 
-The internal sources are wired in mz_dsp. Each is a flop in its unit, so
-mz_irq sees no combinational path from another block.
+The internal sources are wired in mz_dsp. Each is a flop in its unit, and mz_irq
+sees no combinational path from another block.
 
 ======  ===============================  ==================================
 Source  Driver                           Input
@@ -70,7 +70,7 @@ priorities the lowest source number wins. The choice is registered twice:
   candidate: valid, source, priority and a one-hot copy of the source.
 
 The stages do not look at the running level. The best request has the lowest
-priority of all, so when it cannot be taken no other request can.
+priority of all. When it cannot be taken, no other request can.
 
 A candidate is two cycles old, so the take check is made against the current
 state:
@@ -92,12 +92,12 @@ preempts it at most two cycles later, before its first bundle issues.
 Level stack
 -----------
 
-The stack is a flop per level for the saved PC (bits 31:2) and the saved
-STATUS, and an eight-bit active mask. The running level is the lowest set bit
-of the mask, or 8 when it is empty, and is kept in a register next to the mask.
-Entry at level p sets bit p and writes entry p. RETI clears the bit of the
-running level. The saved PC and STATUS of the running level go to the core
-with the candidate, so RETI reads them in EX2 without a lookup in the core.
+The stack is a flop per level for the saved PC (bits 31:2) and the saved STATUS,
+and an eight-bit active mask. The running level is the lowest set bit of the
+mask, or 8 when it is empty, and is kept in a register next to the mask. Entry
+at level p sets bit p and writes entry p. RETI clears the bit of the running
+level. The saved PC and STATUS of the running level go to the core with the
+candidate, and RETI reads them in EX2 without a lookup in the core.
 
 A level cannot be entered twice, because entry needs a priority strictly below
 the running level, and an assertion checks that the entry's bit is clear.
@@ -165,10 +165,10 @@ Cycle  Step
 
 The host sets A2D_PENDING three cycles after it accepts the doorbell write, and
 the doorbell is pending in that cycle, so its first handler bundle issues nine
-cycles after the write is accepted. A held EX2 bundle, a full store buffer and
-a DMAC chain in flight add nothing, because entry waits for none of them. A
-write to IRQ_PRIO clears the stages, so a request that meets one waits up to
-two more cycles.
+cycles after the write is accepted. A held EX2 bundle, a full store buffer and a
+DMAC chain in flight add nothing, because entry waits for none of them. A
+request that meets a write to IRQ_PRIO waits up to two more cycles, because the
+write clears the stages.
 
 Verification
 ------------
