@@ -92,13 +92,13 @@ The decode stage makes the checks on the live region state:
 - a register beat is SLVERR when a lane with strobes is reserved or partially
   strobed, and then no lane is written
 
-A beat that passes goes to the system port (ITCM, DTCM) or writes the
-registers in this cycle. Each beat, or merged pair, enters an eight-entry
-completion ring in burst order. Local results are complete on entry, and
-system-port writes complete when their response returns. The ring head drains
-one entry per cycle and folds the responses of the burst, DECERR over SLVERR
-over OKAY. The last entry of a burst loads the B register. The system-port
-response code is folded in as well, so mz_tcm can add its own errors.
+A beat that passes goes to the system port (ITCM, DTCM) or writes the registers
+in this cycle. Each beat, or merged pair, enters an eight-entry completion ring
+in burst order. Local results are complete on entry, and system-port writes
+complete when their response returns. The ring head drains one entry per cycle
+and folds the responses of the burst, DECERR over SLVERR over OKAY. The last
+entry of a burst loads the B register. The system-port response code is folded
+in as well, which lets mz_tcm add its own errors.
 
 The low half of an aligned 64-bit pair of an INCR or WRAP burst waits in a hold
 register for the next beat, which is always the upper half of the same row.
@@ -176,9 +176,9 @@ Command sequencer
 -----------------
 
 A write to CMD while BUSY is clear latches the code, sets BUSY and clears DONE,
-REFUSED and ERR. The arguments are read in the next cycle, so a beat that
-writes CMD and ARG0 together starts the command with the new ARG0. A write
-while BUSY is set only sets REFUSED.
+REFUSED and ERR. Because the arguments are read in the next cycle, a beat that
+writes CMD and ARG0 together starts the command with the new ARG0. A write while
+BUSY is set only sets REFUSED.
 
 The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
 flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
@@ -233,9 +233,9 @@ ARG0 in the next cycle and stays in XferWait.
 Core reset
 ----------
 
-Nothing behind the host port is in the core domain. The TCMs, the register
-block and the converted-way count that decodes region 4 are all reset only by
-the system reset, so host accesses go on through the core-reset sequence with
+Nothing behind the host port is in the core domain. The TCMs, the register block
+and the converted-way count that decodes region 4 are all reset only by the
+system reset. Host accesses therefore go on through the core-reset sequence with
 their normal results.
 
 Verification
@@ -258,15 +258,15 @@ after each phase. The directed parts cover:
 - a system reset in mid-traffic, with transfers offered in the first cycle after
   release
 
-The master changes its outputs only at clock edges, so every transfer is one
+The master changes its outputs only at clock edges, and each transfer is one
 handshake. Besides the per-ID checks, the testbench counts the handshakes on
-each channel. RVALID with no beat owed, or BVALID with no AW
-and last W unanswered, fails in the cycle it is seen, and the counts must
-balance at the end. One directed phase sends single-beat register and DTCM
-reads and writes back to back with BREADY and RREADY low in the cycle after
-every handshake, so new AR and AW requests arrive while a response waits.
-CORE_STATUS is also checked for 0 after power-on, after the system reset and
-after the core-reset sequence.
+each channel. RVALID with no beat owed, or BVALID with no AW and last W
+unanswered, fails in the cycle it is seen, and the counts must balance at the
+end. One directed phase sends single-beat register and DTCM reads and writes
+back to back with BREADY and RREADY low in the cycle after every handshake, so
+new AR and AW requests arrive while a response waits. CORE_STATUS is also
+checked for 0 after power-on, after the system reset and after the core-reset
+sequence.
 
 ``make -f dv/unit/host/host.mk test-host`` runs seeds 1 to 3 with 3,000 random
 bursts per side and phase.
