@@ -48,10 +48,10 @@ mz_dmac    valid_i       in     an operation enters EX1
 
 The multi-cycle units have ``clk_i`` and ``rst_ni`` as well. Their valid bits
 and operation fields are reset, and their data registers load only when
-``advance_i`` and the stage's valid bit are both high. While ``advance_i`` is
-low all registers hold, so the EX1 inputs may change freely during a stall.
-There is no flush input. A flushed operation is dropped by mz_exu, which stops
-looking at the result.
+``advance_i`` and the stage's valid bit are both high. All registers hold while
+``advance_i`` is low, and the EX1 inputs may change freely during a stall. There
+is no flush input. A flushed operation is dropped by mz_exu, which stops looking
+at the result.
 
 ALU
 ---
@@ -71,8 +71,8 @@ shifter. SAT uses the same masking with the mask ``~0 << u5``, and its
 saturated values are the mask itself and its complement. ABS saturates only
 for 0x8000_0000.
 
-Function codes outside ``mz_alu_fn_e`` give zero. The decoder marks them
-illegal, so the value never commits.
+Function codes outside ``mz_alu_fn_e`` give zero. The value never commits,
+because the decoder marks them illegal.
 
 Complex shifter
 ---------------
@@ -147,14 +147,14 @@ Timing
 ------
 
 We synthesized each unit alone with the OpenROAD flow scripts' synthesis step
-(Yosys with the slang front end, ABC against the clock) at the ASAP7 slow
-corner (SS, RVT) and a 2.78 ns clock, then timed the netlist with OpenSTA.
-Inputs arrive 100 ps after the clock to stand for the clock-to-output time of
-the driving register, outputs drive the flow's default load and are required
-at the clock edge, and the clock is ideal. There is no placement, so wires
-add nothing. The figures show how much of the cycle each unit uses and leave
-room for what mz_exu puts around it (operand muxes, the bypass network and
-the setup time of the next register).
+(Yosys with the slang front end, ABC against the clock) at the ASAP7 slow corner
+(SS, RVT) and a 2.78 ns clock, then timed the netlist with OpenSTA. Inputs
+arrive 100 ps after the clock to stand for the clock-to-output time of the
+driving register, outputs drive the flow's default load and are required at the
+clock edge, and the clock is ideal. Without placement, wires add nothing. The
+figures show how much of the cycle each unit uses and leave room for what mz_exu
+puts around it (operand muxes, the bypass network and the setup time of the next
+register).
 
 =========  ==============================================  ===========
 Unit       Worst path                                      Arrival
