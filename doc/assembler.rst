@@ -192,9 +192,9 @@ Python tests::
 
 A test ends with ``trap 31``. The runner stops there, or at the bundle limit
 (1,000,000 by default), or on any trap with ``--stop-on-trap``. It prints
-``stop`` with the reason, the bundle count, PC, every data, immediate and control
-register, and one ``mem ADDR WORD`` line per word of each ``--dump-dtcm`` range.
-ADDR is a full address, so any memory can be dumped.
+``stop`` with the reason, the bundle count, PC, every data, immediate and
+control register, and one ``mem ADDR WORD`` line per word of each
+``--dump-dtcm`` range. ADDR is a full address, and any memory can be dumped.
 
 ==============  ================================================
 Exit status     Meaning
@@ -206,7 +206,7 @@ Exit status     Meaning
 ==============  ================================================
 
 ``--irq BUNDLE SOURCE`` takes interrupt SOURCE before the given bundle, or at
-once when the core waits in WFI. The model does no priority arbitration, so the
+once when the core waits in WFI. The model does no priority arbitration. The
 caller decides which source is taken. ``--irq-level`` sets the running priority
 that ILEVEL shows while the handler of a source runs.
 
@@ -238,7 +238,7 @@ a word whose fetch faulted, and the WORD entry of a faulting word is zero.
 Beyond the binding calls the model has ``mzm_clear_memory`` (system reset of the
 memories, region states and mailbox), ``mzm_set_itcm_ways``,
 ``mzm_set_irq_level``, ``mzm_waiting`` and ``mzm_irq_depth``. ``mzm_reset``
-resets only the core, so memory contents and region states survive it.
+resets only the core. Memory contents and region states survive it.
 
 The model holds DRAM as a sparse array and treats the core-local register block
 as the mailbox view of the interface specification. Core writes to registers
