@@ -107,8 +107,8 @@ CAUSE  Last halt
 =====  =============
 
 DPC and REGDATA can be written only while the core is halted, and REGDATA read
-only then. Other accesses to them get PSLVERR. A DPC write sets the committed
-PC, so RESUME and STEP start there. Data and immediate registers are reached
+only then. Other accesses to them get PSLVERR. RESUME and STEP start at the
+committed PC, which a DPC write sets. Data and immediate registers are reached
 through the ports of slot 0 once EX1 to EX3 are empty, and control registers
 through the MTC and MFC paths of the commit stage, which EX2 leaves free while
 the core is halted. A control register write keeps the bits an MTC keeps. A
@@ -190,8 +190,9 @@ so a core halted by the debugger resumes at DPC when the debug reset asserts.
 Lockstep model
 --------------
 
-Halts, steps and resumes change no architectural state, so the model follows
-the retire records through them. The trace carries what the model cannot see:
+The model follows the retire records through halts, steps and resumes, because
+these change no architectural state. The trace carries what the model cannot
+see:
 
 - ``retire.dbg_halt`` is set on the record of the bundle after which the core
   halted. A BKPT bundle that committed has it set, which tells the model that
