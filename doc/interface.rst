@@ -30,8 +30,8 @@ ap_irq_o         out    logic               DSP-to-AP doorbell interrupt, level
 trace_o          out    mz_trace_t          retire record and system-port DTCM writes
 ===============  =====  ==================  ===========================================
 
-trace_o carries one retire record per committed or trapped bundle, every
-system-port write into the DTCM and every system-port write into the ITCM. All
+trace_o carries one retire record per committed or trapped bundle, each
+system-port write into the DTCM and each system-port write into the ITCM. All
 pass through one register, so a record appears in the cycle after its bundle
 commits, a DTCM write in the cycle after it reaches the bank and an ITCM write
 in the cycle after its grant. It is there for the testbench and for a later
@@ -51,8 +51,8 @@ traps, and for every interrupt entry.
 - pc, len and next_pc give the bundle's address, its length in words and the
   address of the next bundle to run, after loop back edges. word holds the
   bundle's raw words.
-- A trapped bundle has every write enable clear, trap set, cause and faddr as
-  the trap sets them, and next_pc equal to ``VBASE + 0x400``.
+- A trapped bundle has all write enables clear, trap set, cause and faddr as the
+  trap sets them, and next_pc equal to ``VBASE + 0x400``.
 - slot[s] gives the data register write of slot s. A 32-bit write has rd_pair
   clear and bits 63:32 of rd_data zero. A pair write names the even register and
   carries the 64-bit value. CALL and CALLR write r31 through slot 2. imm_we,
@@ -64,9 +64,9 @@ traps, and for every interrupt entry.
   dropped. loop[n] is set when a LOOP or a back edge changes loop n, and
   carries all three loop registers after the bundle.
 - An interrupt entry has a record of its own, with irq set and irq_source the
-  source taken. Its pc is the interrupted PC that entry pushes, len and word
-  are zero, trap and every write enable are clear, and next_pc is
-  ``VBASE + 16 * irq_source``. Every other record has irq clear.
+  source taken. Its pc is the interrupted PC that entry pushes, len and word are
+  zero, trap and all write enables are clear, and next_pc is
+  ``VBASE + 16 * irq_source``. All other records have irq clear.
 - dbg_halt is set when the core halted for the debugger right after this
   bundle. A committed BKPT bundle with dbg_halt set entered debug and did not
   trap.
