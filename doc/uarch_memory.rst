@@ -122,7 +122,7 @@ until a DRAM entry has left the buffer.
 Forwarding and partial overlap
 ------------------------------
 
-A DTCM load in EX1 is compared by row address and byte mask with every buffer
+A DTCM load in EX1 is compared by row address and byte mask with each buffer
 entry and with the stores of the bundle in EX2, which are the youngest. For each
 byte the youngest covering store wins.
 
@@ -166,7 +166,7 @@ Core-local registers
 
 A register load, and a register store as a probe for a reserved offset, use
 ``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
-register store. At that point every older TCM and register store is done, while
+register store. At that point all older TCM and register stores are done, while
 older DRAM stores may still wait for an MSHR, so a register access does not wait
 for DRAM. The probe is a read, which has no side effect on this bus. The first
 EX2 cycle of a bundle with a register access is always held. One access
@@ -305,15 +305,15 @@ Resets
 ------
 
 mz_tcm and mz_sys_arb are in the system reset domain. The reset clears the
-region states to LOADING, the wait count, the claims and every pending
-write-back, and it keeps every grant low, so no transfer is taken while it is
+region states to LOADING, the wait count, the claims and all pending
+write-backs, and it keeps all grants low, so no transfer is taken while it is
 asserted. The grants are held by a flop in mz_tcm and one in mz_dtcm that the
-reset clears and the first clock after it sets, because the reset net must
-reach only reset pins. A request in the first cycle after the reset is
-therefore refused once. At the top no request can arrive in that cycle, since
-every requester is released by the same reset and drives its valid from a
-flop. RAM contents are not reset. A read-modify-write whose write-back falls
-into a system reset is lost, together with the requester that issued it.
+reset clears and the first clock after it sets, because the reset net must reach
+only reset pins. A request in the first cycle after the reset is therefore
+refused once. At the top no request can arrive in that cycle, since each
+requester is released by the same reset and drives its valid from a flop. RAM
+contents are not reset. A read-modify-write whose write-back falls into a system
+reset is lost, together with the requester that issued it.
 
 mz_lsu is in the core domain. The core-reset sequence lets the store buffer drain
 before it asserts the reset, so no committed store is lost. The reset clears the
