@@ -130,8 +130,8 @@ Checks
 * The newest copy of A0 and A1 in the hierarchy (buffer, MSHR store data,
   cache, write-back buffer, DRAM, in that order) always equals the last
   committed store.
-* Every load returns the last committed store. A load of B0 after an
-  invalidate of LB that was issued after the DMA write returns the DMA data.
+* Each load returns the last committed store. A load of B0 after an invalidate
+  of LB that was issued after the DMA write returns the DMA data.
 * A clean of LA completes only when every older store to LA is in DRAM.
 * Neither read-modify-write in the DTCM row overwrites the byte of the other
   writer, and the system request waits at most 4 bank cycles.
@@ -139,9 +139,9 @@ Checks
 * DRAM stores stay out of the kept entries.
 * An MSHR holding a failed fill exists only while its load waits to replay,
   and no two MSHRs hold the same line.
-* From every reachable state the store buffer, the MSHRs, the write-back
-  buffer, the walk and the bank can drain (liveness), and no state is without
-  a successor.
+* From each reachable state the store buffer, the MSHRs, the write-back buffer,
+  the walk and the bank can drain (liveness), and no state is without a
+  successor.
 
 A store whose data a failed fill dropped, and which the bus-error interrupt
 reported, is exempt from the DRAM checks (store path rule 7).
@@ -149,8 +149,8 @@ reported, is exempt from the DRAM checks (store path rule 7).
 Left out
 ~~~~~~~~
 
-* Partial overlap between loads and stores, byte masks, and forwarding of
-  mixed sizes. Every access is one word.
+* Partial overlap between loads and stores, byte masks, and forwarding of mixed
+  sizes. Each access is one word.
 * Two stores per cycle, the second DTCM bank of a 128-bit system access, and
   bank conflicts between the two core slots. A core load to the row is
   represented only as contention in the bank cycle.
@@ -230,9 +230,9 @@ Checks
   and the refusal in OVL_LOAD).
 * No fill installs into a converted way, and no lookup hits a converted way.
 * The demand fill and the prefetch do not hold the same line at once.
-* From every reachable state the sequencer, the invalidate, the transfer and
-  both fills can become idle with F2 not waiting (liveness), and no state is
-  without a successor.
+* From each reachable state the sequencer, the invalidate, the transfer and both
+  fills can become idle with F2 not waiting (liveness), and no state is without
+  a successor.
 
 Left out
 ~~~~~~~~
