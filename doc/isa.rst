@@ -359,11 +359,12 @@ Bits    Field     Meaning
 The access uses the address ``BASE + INDEX`` and then updates INDEX. Below, s
 is STRIDE and L is LEN, and the first mode that applies is used.
 
-- In bit-reverse mode (bit g of AGBREV set), ``INDEX = rev(rev(INDEX & m) +
-  rev(s & m)) & m`` with ``m = ~(size - 1)``, where rev reverses the 32 bits.
-  This is an addition whose carries run from high bits to low bits and drop
-  below the access size. With INDEX starting at 0 and s equal to half a buffer
-  of 2\ :sup:`k` bytes, it visits the elements in bit-reversed order.
+- In bit-reverse mode (bit g of AGBREV set),
+  ``INDEX = rev(rev(INDEX & m) + rev(s & m)) & m`` with ``m = ~(size - 1)``,
+  where rev reverses the 32 bits. This is an addition whose carries run from
+  high bits to low bits and drop below the access size. With INDEX starting at
+  0 and s equal to half a buffer of 2\ :sup:`k` bytes, it visits the elements
+  in bit-reversed order.
 - In linear mode (L = 0), ``INDEX = INDEX + s``, modulo 2\ :sup:`32`.
 - In modulo mode (L != 0), ``t = INDEX + s``. Where s >= 0 (signed) and t >= L
   (unsigned), INDEX becomes ``t - L``. Where s < 0 and t < 0 (signed), INDEX
