@@ -28,8 +28,8 @@ memory        the address map in the interface specification
 
 An aligned pair (r0:r1, r2:r3 and so on) is one 64-bit operand. The even register
 holds bits 31:0 and the odd register bits 63:32. A pair is named by its even
-register in assembly (``r4`` as a pair means r4:r5) and in encodings. An odd
-number in a field that names a pair makes the bundle illegal.
+register in assembly (``r4`` as a pair means r4:r5) and in encodings (see
+`Illegal bundles`_ for an odd number in a pair field).
 
 Registers and control registers reset to zero, except ILEVEL, which resets to 8.
 PC resets to the host register BOOT_PC.
