@@ -543,26 +543,9 @@ refilled while the kernel still owns it.
 Debug port
 ----------
 
-The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. All
-registers are 32 bits, and a write with PSTRB other than 0xF or an access to a
-reserved offset gets PSLVERR. The register map and the run-control rules are
-in the debug unit note.
-
-======  ===========  =============================================================
-Offset  Name         Use
-======  ===========  =============================================================
-0x000   DCTRL        HALT, RESUME, STEP, IRQ, BKPT_EN
-0x004   DSTATUS      HALTED, RUNNING, MEM_ERR, CAUSE of the last halt
-0x008   DPC          next PC of a halted core
-0x010   REGSEL       core register number for REGDATA
-0x014   REGDATA      core register access while halted
-0x020   BP_ADDR[4]   instruction breakpoints, at 0x020 + 4b
-0x040   WP[2]        watchpoint address, mask and control, at 0x040 + 16w
-0x080   MEM_ADDR     TCM address for MEM_DATA
-0x084   MEM_DATA     TCM word access through the system port
-0x0C0   PERF_CTRL    counter enable and clear, PERF_OVF and PERF_IRQ_EN follow
-0x100   PERF_CNT[9]  performance counters, at 0x100 + 4c
-======  ===========  =============================================================
+The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. The
+registers, their error responses and the run-control rules are given in the
+debug unit microarchitecture (APB registers, Run control).
 
 Reset domains
 -------------
