@@ -91,16 +91,17 @@ cycle, and irq is given in every cycle.
   index and the value kept, so a control register write shows only the bits
   that an MTC keeps. It appears two cycles after the core took the write,
   while the core is halted.
-- irq (mz_irq_trace_t) gives in inputs the edge inputs of sources 16 to 31
-  (bit n is source 16 + n) in every cycle, including cycles with no record.
+- irq (mz_irq_trace_t) gives the edge inputs of sources 16 to 31 in its field
+  ``inputs`` (bit n is source 16 + n) in every cycle, including cycles with no
+  record.
   Bit n shows the value that mz_irq sampled at the end of the cycle whose
   retire record it comes with. Where bit n reads 1 and read 0 in the cycle
   before, source 16 + n becomes pending after the retire record of the cycle,
   and an entry of the source can be taken from the next record on. A load of
   IRQ_PENDING0 reads the register before its bundle commits, so a load in any
-  of the next three records may read the bit either way.
-  mz_irq starts from zero after a core reset, and the first cycle after the
-  reset compares against 0.
+  of the next three records may read the bit either way. mz_irq starts from
+  zero after a core reset, and the first cycle after the reset compares against
+  0.
 
 Address map
 -----------
