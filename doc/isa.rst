@@ -2,10 +2,8 @@ Instruction set
 ===============
 
 The manzanita core issues bundles of up to three operations per cycle. A bundle is
-one to three 32-bit words in instruction memory, and two bits of every word say how
-the words fill the three issue slots. This note defines the bundle format, the
-slot rules, the encoding and exact semantics of every operation, the control
-registers and the traps. The data format is little-endian two's complement
+one to three 32-bit words in instruction memory, and two bits of each word say how
+the words fill the three issue slots. Data is little-endian two's complement
 throughout.
 
 The split between data and immediate register files, the dual multiply-add, the
@@ -30,11 +28,11 @@ memory        the address map in the interface specification
 
 An aligned pair (r0:r1, r2:r3 and so on) is one 64-bit operand. The even register
 holds bits 31:0 and the odd register bits 63:32. A pair is named by its even
-register in assembly (``r4`` as a pair means r4:r5) and in encodings. An odd
-number in a field that names a pair makes the bundle illegal.
+register in assembly (``r4`` as a pair means r4:r5) and in encodings (see
+`Illegal bundles`_ for an odd number in a pair field).
 
-Every register and control register resets to zero except where the table under
-`Control registers`_ says otherwise. PC resets to the host register BOOT_PC.
+Registers and control registers reset to zero, except ILEVEL, which resets to 8.
+PC resets to the host register BOOT_PC.
 
 Bundles
 -------
@@ -99,7 +97,7 @@ Illegal bundles
 A bundle is illegal, and traps with cause ILLEGAL before any of it takes effect,
 when any of these holds:
 
-- a word goes into slot 3 or higher, or three words have no E
+- the words do not fit the slots (`Slot assignment`_)
 - an operation sits in a slot that lacks its unit
 - a reserved major opcode, function code or control register number is used, or a
   field the encoding marks as zero is not zero
@@ -117,8 +115,8 @@ when any of these holds:
 Execution order inside a bundle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every operation reads the state before the bundle, and every write of the bundle
-happens together after it. A load in slot 2 does not see a store in slot 1 of the
+Each operation reads the state before the bundle, and all writes of the bundle
+happen together after it. A load in slot 2 does not see a store in slot 1 of the
 same bundle. Where two stores of one bundle write the same byte, the store in slot
 2 provides it.
 
@@ -142,7 +140,8 @@ The other formats are given with their operations.
 Immediate and fusion
 ~~~~~~~~~~~~~~~~~~~~
 
-Every format with a 12-bit immediate has the 3-bit field fz. Its value K is:
+Each format with a 12-bit immediate has the 3-bit field fz, which selects the
+value K:
 
 =====  ==============================================
 fz     K
@@ -237,17 +236,17 @@ Bi-directional shift
 
 For a signed amount s in -32 to 31:
 
-- s >= 0 shifts left by s and saturates: the result is ``sat32(ra * 2^s)`` from
-  the exact product.
-- s < 0 shifts right arithmetically by n = -s with rounding to nearest, ties up:
-  the result is ``(ra + 2^(n-1)) >>> n`` computed in 33 bits, which cannot
-  overflow. For n = 32 this gives 0 for every ra.
+- With s >= 0, ra is shifted left by s and saturated. The result is
+  ``sat32(ra * 2^s)`` of the exact product.
+- With s < 0, ra is shifted right arithmetically by n = -s and rounded to
+  nearest, ties up. The result is ``(ra + 2^(n-1)) >>> n`` computed in 33 bits,
+  which cannot overflow. For n = 32 this gives 0 for any ra.
 
 Multiplies
 ----------
 
-Major 9 uses the R format with bits 9:3 of fn zero. The MULW forms write the pair
-rd, so rd is even.
+Major 9 uses the R format with bits 9:3 of fn zero. The MULW forms write the
+pair rd, which is named by its even register.
 
 ====  ======  ======================================================
 fn    Name    Result
@@ -266,7 +265,7 @@ MULQ saturates only for ``0x8000_0000 * 0x8000_0000``, which gives
 Dual multiply-accumulate
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Major 10 uses the R format: rd is the accumulator, ra names the pair rp (even),
+Major 10 uses the R format. rd is the accumulator, ra names the pair rp (even),
 rb is rt, fn[5:0] is the shift sh and fn[9:6] the form.
 
 ::
@@ -274,9 +273,9 @@ rb is rt, fn[5:0] is the shift sh and fn[9:6] the form.
    sum = sext(rp.even * sext(rt[15:0])) + sext(rp.odd * sext(rt[31:16]))
    acc = sum >>> sh
 
-Each product is an exact 48-bit signed value, and sum is kept to 49 bits, so two
-full-scale products cannot wrap. sh is 0 to 63, and the shift is arithmetic on
-the 49-bit sum, so a shift of 48 or more gives 0 or -1.
+Each product is an exact 48-bit signed value. The sum is kept to 49 bits, which
+two full-scale products cannot overflow. sh is 0 to 63, and the shift is
+arithmetic on the 49-bit sum, so a shift of 48 or more gives 0 or -1.
 
 =======  =======  ==========================================================
 fn[9:6]  Name     Result
@@ -304,15 +303,15 @@ is the rb field and len is ``fn[4:0] + 1``.
 =======  =====  ==============================================================
 fn[9:7]  Name   Result
 =======  =====  ==============================================================
-0        FSR    bits 31:0 of ``{ra+1, ra} >> rb[4:0]``; fn[6:0] zero
-1        FSL    bits 63:32 of ``{ra+1, ra} << rb[4:0]``; fn[6:0] zero
-2        FSRI   bits 31:0 of ``{ra+1, ra} >> fn[4:0]``; rb and fn[6:5] zero
-3        FSLI   bits 63:32 of ``{ra+1, ra} << fn[4:0]``; rb and fn[6:5] zero
-4        CLS    number of bits below bit 31 of ra that equal bit 31, 0 to 31;
+0        FSR    bits 31:0 of ``{ra+1, ra} >> rb[4:0]``, fn[6:0] zero
+1        FSL    bits 63:32 of ``{ra+1, ra} << rb[4:0]``, fn[6:0] zero
+2        FSRI   bits 31:0 of ``{ra+1, ra} >> fn[4:0]``, rb and fn[6:5] zero
+3        FSLI   bits 63:32 of ``{ra+1, ra} << fn[4:0]``, rb and fn[6:5] zero
+4        CLS    number of bits below bit 31 of ra that equal bit 31, 0 to 31,
                 rb and fn[6:0] zero
-5        EXTS   ``ra[pos+len-1:pos]`` sign-extended; fn[6:5] zero
-6        EXTU   ``ra[pos+len-1:pos]`` zero-extended; fn[6:5] zero
-7        INS    rd with bits ``pos+len-1:pos`` replaced by ``ra[len-1:0]``;
+5        EXTS   ``ra[pos+len-1:pos]`` sign-extended, fn[6:5] zero
+6        EXTU   ``ra[pos+len-1:pos]`` zero-extended, fn[6:5] zero
+7        INS    rd with bits ``pos+len-1:pos`` replaced by ``ra[len-1:0]``,
                 fn[6:5] zero
 =======  =====  ==============================================================
 
@@ -357,24 +356,24 @@ Bits    Field     Meaning
 12:0              zero
 ======  ========  ===========================================================
 
-The access uses the address ``BASE + INDEX`` and then updates INDEX, where s is
-STRIDE and L is LEN:
+The access uses the address ``BASE + INDEX`` and then updates INDEX. Below, s
+is STRIDE and L is LEN, and the first mode that applies is used.
 
-- Bit-reverse mode (bit g of AGBREV set): with ``m = ~(size - 1)``,
-  ``INDEX = rev(rev(INDEX & m) + rev(s & m)) & m``, where rev reverses the 32
-  bits. This is an addition whose carries run from high bits to low bits and
-  drop below the access size. With INDEX starting at 0 and s equal to half a
-  buffer of 2\ :sup:`k` bytes, it visits the elements in bit-reversed order.
-- Linear mode (L = 0): ``INDEX = INDEX + s``, modulo 2\ :sup:`32`.
-- Modulo mode (L != 0): ``t = INDEX + s``. Where s >= 0 (signed) and t >= L
+- In bit-reverse mode (bit g of AGBREV set),
+  ``INDEX = rev(rev(INDEX & m) + rev(s & m)) & m`` with ``m = ~(size - 1)``,
+  where rev reverses the 32 bits. This is an addition whose carries run from
+  high bits to low bits and drop below the access size. With INDEX starting at
+  0 and s equal to half a buffer of 2\ :sup:`k` bytes, it visits the elements
+  in bit-reversed order.
+- In linear mode (L = 0), ``INDEX = INDEX + s``, modulo 2\ :sup:`32`.
+- In modulo mode (L != 0), ``t = INDEX + s``. Where s >= 0 (signed) and t >= L
   (unsigned), INDEX becomes ``t - L``. Where s < 0 and t < 0 (signed), INDEX
   becomes ``t + L``. Otherwise INDEX becomes t. The result lies in 0 to L-1
   when INDEX did and ``|s| <= L``. Software keeps to that rule, and outside it
   the formula still defines the result.
 
 The update is part of the bundle and commits with it, so a trapped access leaves
-INDEX unchanged. Two memory operations of one bundle may not name the same
-generator.
+INDEX unchanged.
 
 Alignment and targets
 ~~~~~~~~~~~~~~~~~~~~~
@@ -397,13 +396,12 @@ D-cache fill returned an AXI error    LOAD_BUS
 ====================================  ==============================
 
 Misalignment is checked first, then the target, then privilege, then the MPU.
-The MPU checks fetches and data accesses to every target with the privilege
+The MPU checks fetches and data accesses to all targets with the privilege
 of the bundle (STATUS.USER), and where no region contains the address it
 allows supervisor accesses and refuses user ones. Its regions are described
-in the MPU note.
-For core-local registers the size is part of the target check, and a reserved
-offset is checked after privilege, so user code cannot probe which offsets
-exist.
+in the MPU note. For core-local registers the size is part of the target check,
+and a reserved offset is checked after privilege, so user code cannot probe
+which offsets exist.
 
 Immediate registers
 -------------------
@@ -423,8 +421,8 @@ Operation   Encoding and effect
 ==========  =============================================================
 BR          major 25, bits 24:22 cond, 21:17 ra, 16:12 rb, 11:0 off12.
             Where the condition holds, ``PC = PC + 4 * sext(off12)``.
-            cond: 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU, 5 GEU
-            (unsigned); 6 and 7 reserved.
+            The conditions are 0 EQ, 1 NE, 2 LT, 3 GE (signed), 4 LTU
+            and 5 GEU (unsigned), and 6 and 7 are reserved.
 J           major 26, bits 24:0 off25. ``PC = PC + 4 * sext(off25)``.
 CALL        major 27, as J, and ``r31 =`` the fall-through address.
 ==========  =============================================================
@@ -458,10 +456,9 @@ BKPT traps with BREAKPOINT while the debugger has not set DCTRL.BKPT_EN. With
 BKPT_EN set, the bundle commits with BKPT as a NOP and the core halts after it.
 
 MTC to a read-only register, and MTC or MFC naming a reserved cr, make the
-bundle illegal. A
-bundle holding MTC commits, and the bundles after it are fetched again, so the
-new value is seen by everything after it. MFC reads the value after every older
-bundle has committed.
+bundle illegal. A bundle holding MTC commits, and the bundles after it are
+fetched again, so the new value is seen by all later bundles. MFC reads the
+value after all older bundles have committed.
 
 Zero-overhead loops
 ~~~~~~~~~~~~~~~~~~~
@@ -472,8 +469,8 @@ LOOP (major 29) sets up loop n:
 Bits    Field   Meaning
 ======  ======  ==============================================================
 24      n       0 for LOOP0 (inner), 1 for LOOP1 (outer)
-23      imm     1: count is u10 in bits 22:13. 0: count is register ra in bits
-                22:18, bits 17:13 zero
+23      imm     when 1, the count is u10 in bits 22:13. When 0, the count is
+                register ra in bits 22:18, and bits 17:13 are zero
 12:0    len     body length in words, 1 to 8191
 ======  ======  ==============================================================
 
@@ -491,15 +488,15 @@ values from before the bundle:
    is still not zero, ``PC = LS1``.
 
 A bundle that writes loop n's registers (LOOPn, or MTC to LSn, LEn or LCn) takes
-no back edge of loop n. A taken branch, jump, call or return in the last bundle of
-a body leaves the count unchanged. A body must lie wholly inside the loop, so
-``LEn`` is the fall-through address of the body's last bundle.
+no back edge of loop n. A taken branch, jump, call or return in the last bundle
+of a body leaves the count unchanged. A body must lie wholly inside the loop,
+and ``LEn`` is then the fall-through address of the body's last bundle.
 
 Traps
 -----
 
-A trap is taken at the commit point of the bundle that causes it. The bundle
-writes nothing. The core then sets:
+A trap is taken at the commit point of the bundle that causes it, and the
+bundle writes nothing (`Execution order inside a bundle`_). The core then sets:
 
 - ``EPC =`` the bundle's address, except for TRAP, where EPC is its fall-through
   address
@@ -549,9 +546,9 @@ Code  Name              Event                                      FADDR
 Fetch causes come first, because the bundle's bits cannot be trusted. They
 report the first word of the bundle, in address order, that faults, and words
 after the E word are not part of the bundle. For one word the order is
-FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle counts
-its words up to and including the faulting word. ILLEGAL comes next. Among the
-operation causes the lowest slot wins.
+FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle
+counts its words up to and including the faulting word. ILLEGAL comes next.
+Among the operation causes the lowest slot wins.
 
 Interrupts
 ----------
@@ -567,8 +564,8 @@ core runs and no core-reset sequence is under way. A request whose priority is
 equal to or greater than the running level waits, so a handler is preempted
 only by a more urgent one.
 
-An interrupt is taken between two bundles, never inside one. Every older bundle
-has committed whole, and the interrupted bundle and every younger one write
+An interrupt is taken between two bundles, not inside one. All older bundles
+have committed whole, and the interrupted bundle and all younger ones write
 nothing and run again after RETI. The interrupt is taken in preference to a
 trap of the interrupted bundle, which then traps when it runs again. Entry does
 the following:
@@ -582,16 +579,16 @@ the following:
 - sets ``PC = VBASE + 16 * source``
 
 EPC, TSTATUS, CAUSE, FADDR, the loop registers, the immediate registers and the
-address generators are left alone, so a handler that uses them saves them
-itself. A trap inside a handler uses EPC and TSTATUS as usual. Because STATUS.IE
-stays set, a more urgent source can preempt a handler before its first bundle,
-with no software prologue.
+address generators are left alone. A handler that uses them saves them itself. A
+trap inside a handler uses EPC and TSTATUS as usual. Because STATUS.IE stays
+set, a more urgent source can preempt a handler before its first bundle, with no
+software prologue.
 
 The level stack has one entry per priority, and a preempting request is always
-more urgent than the running one, so at most eight levels are running. RETI
-pops the top level. It sets PC and STATUS to the values pushed at its entry
-and the running level to the next less urgent running level, or 8. RETI is a
-transfer, so its bundle takes no loop back edge.
+more urgent than the running one, so at most eight levels are running. RETI pops
+the top level. It sets PC and STATUS to the values pushed at its entry and the
+running level to the next less urgent running level, or 8. Because RETI is a
+transfer, its bundle takes no loop back edge.
 
 RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
 an operation cause of slot 2, after PRIVILEGE. A fault of slot 1 wins over it,
@@ -640,15 +637,14 @@ cr     Name      RW   Contents
 =====  ========  ===  ==============================================================
 
 Writes to bits shown as zero are dropped, so CAUSE keeps bits 12:8 and 6:0.
-AGBREV is not a register of an address generator for the bundle rules.
-Numbers 14 to 31 are reserved. ILEVEL
-resets to 8. All others reset to zero.
+AGBREV is not a register of an address generator for the bundle rules. Numbers
+14 to 31 are reserved. Reset values are given under `Architectural state`_.
 
 Assembly syntax
 ---------------
 
-The assembler under ``dv/asm`` takes one bundle per line, operations separated
-by ``|`` and the line ending the bundle, for example::
+The assembler under ``dv/asm`` takes one bundle per line, with the operations
+separated by ``|``, for example::
 
        lih   i0, 0x00100
        movi  r2, i0:0x040 | movi r3, 0
@@ -656,7 +652,5 @@ by ``|`` and the line ending the bundle, for example::
        dmac  r8, r4, r6, 15 | dmac r9, r4, r7, 15 | ld r4, ag0
        bne   r2, r3, loop
 
-The assembler places each operation in the first slot at or after the previous
-one that has its unit, and sets P and E to match. ``nop`` fills a slot on
-purpose. A fused immediate is written ``ik:imm12``, a plain one as a number, and
-``zx:imm12`` asks for zero extension.
+Slot placement, fillers and the immediate forms are given in the assembler note
+(Assembler and reference model, Source lines and Operands).

@@ -44,8 +44,8 @@ nothing to the LSU, and its cause is raised at commit. This also keeps the
 bypass selects one-hot, because only legal bundles have writers in flight.
 
 Fused immediates read i0 to i3 through a small bypass from the LIH and MTI
-operations in EX1 and EX2. The immediate registers are written at commit, so no
-older write can be further away than EX2.
+operations in EX1 and EX2. Because the immediate registers are written at
+commit, no older write can be further away than EX2.
 
 Register file and read ports
 ----------------------------
@@ -76,17 +76,17 @@ MOVI, MFI, CALL, CALLR link  --              (value)      --
 
 Operand B takes the immediate in place of a register where the operation has
 one. MOVI, MFI and the link value of CALL and CALLR travel in operand B and come
-out unchanged in EX1, so they forward like an ALU result.
+out unchanged in EX1 and forward like an ALU result.
 
 Bypass and scoreboard
 ---------------------
 
 The operand registers at the start of EX1 are loaded from the register file or
 from any of the nine writers in EX1, EX2 and EX3. Each 32-bit half of a port
-chooses its own writer, so the two halves of a pair can come from different
-bundles. The youngest writer wins, and when no writer matches the register file
-provides the value. The selects are computed from registered state only, so the
-late data passes an AND-OR and one 2:1 multiplexer.
+chooses its writer separately, and the two halves of a pair can come from
+different bundles. The youngest writer wins, and when no writer matches the
+register file provides the value. The selects are computed from registered state
+only, so the late data passes an AND-OR and one 2:1 multiplexer.
 
 =================================  =========================  =======
 Result                             Forwarded from             Latency
@@ -99,7 +99,7 @@ DMAC accumulator of a DMAC         late catch-up, see below   1
 =================================  =========================  =======
 
 DE stalls only while a used half has its youngest writer in a stage that cannot
-supply it yet. Every issued bundle gets a two-bit tag. Where a DMAC reads its
+supply it yet. Each issued bundle gets a two-bit tag. Where a DMAC reads its
 accumulator and the youngest writer is a DMAC in EX1 or EX2, the bundle issues
 with the producer's tag and slot instead of stalling. When the producer passes
 EX3, its result is copied into the waiting accumulator register, in EX1 or EX2,
@@ -123,7 +123,7 @@ branch mispredict in EX1    DE and fetch are cleared, EX1 and EX2 continue
 commit-stage redirect       DE and EX1 are cleared, the LSU gets flush_i
 ==========================  ===================================================
 
-Every hold comes from a register: ex2_hold_o is a flop in the LSU, and the stall
+Each hold comes from a register. ex2_hold_o is a flop in the LSU, and the stall
 is computed from the DE and stage registers. bundle_ready_o to fetch does not
 include the flushes of the same cycle, because fetch drops everything it holds
 then anyway.
@@ -140,6 +140,7 @@ the committed loop registers can confirm. EX1 therefore leaves it to EX2 when
 slot 2 holds no branch or a branch whose target differs from pred_target. A
 not-taken branch whose target equals pred_target was a BTB prediction and is
 corrected in EX1 as before.
+
 Resolution and the mz_bp_update_t record are produced in the first cycle the
 bundle spends in EX1, so a bundle held in EX1 reports once.
 
@@ -175,27 +176,27 @@ Two requests from outside redirect at the next bundle boundary without a
 bundle of their own. An MPU switch waits for a bundle that commits or traps,
 or for an empty EX2. A refetch after an I-cache range invalidate
 (``refetch_req_i``) is also taken at an interrupt entry. Both redirect to the
-next PC, so every younger bundle is fetched again. ``refetch_done_o`` answers
+next PC, so all younger bundles are fetched again. ``refetch_done_o`` answers
 the refetch in the cycle after the redirect. A core that is not running gets
 no redirect, and the answer follows the request by one cycle.
 
-We read the control registers for MFC in EX2. Every older bundle has committed
-by then, so MFC needs no drain stall and forwards like a load. AGBREV and the
-address generator registers come from the LSU's committed copies.
+We read the control registers for MFC in EX2. MFC needs no drain stall and
+forwards like a load, because all older bundles have committed by then. AGBREV
+and the address generator registers come from the LSU's committed copies.
 
 The loop check follows the instruction set specification with the values before
 the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn or LCn) skips
 the check of loop n, including its decrement.
 
-Fetch predicts back edges from its own copy of the loops, so the next PC is
+Fetch predicts back edges from its copy of the loops. The next PC is therefore
 compared with the address fetch went on to. That is the branch target for a
-taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule
-above, and the fall-through address otherwise. A bundle redirects only where
-they differ, so a correctly predicted back edge costs nothing and a wrong one
-is repaired like a mispredict, from EX2. The loop registers and the retire
-record are written exactly as before.
+taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule above,
+and the fall-through address otherwise. A bundle redirects only where they
+differ, so a correctly predicted back edge costs nothing and a wrong one is
+repaired like a mispredict, from EX2. The loop registers and the retire record
+are written exactly as before.
 
-Every commit redirect carries the loop registers after the redirecting bundle
+Each commit redirect carries the loop registers after the redirecting bundle
 to fetch, and an EX1 redirect carries the loop counts that came with the
 branch bundle from fetch (``mz_bundle_t.loop``, kept in ``mz_issue_info_t``).
 A LOOP with a register count that commits without a redirect sends its count
@@ -267,10 +268,10 @@ Known issues
   count are listed in the known issues.
 - There is no interrupt controller. RETI commits as a refetch of the
   fall-through address, and WFI waits for irq_pending_i, which the top ties low.
-  repaired from EX2 at about five cycles. Fetch cannot know a register count
-  and forgets every count at a redirect, so such loops pay this once at exit.
-  Fetch has no path from the committed loop registers, so after an MTC to LSn
-  or LEn its copy of that loop stays stale until the next set-up.
+- Fetch cannot know a register count and forgets all counts at a redirect, so
+  such loops pay the repair once at exit. Fetch has no path from the committed
+  loop registers, so after an MTC to LSn or LEn its copy of that loop stays
+  stale until the next set-up.
 - The bundle record carries expanded slots only. For a bundle that overflows
   its slots, the word pushed past slot 2 is lost and the record's WORD field
   differs from the model. A raw word field in mz_bundle_t would fix this.
@@ -280,10 +281,11 @@ Verification
 
 We ran the lockstep suite of the repository with assertions on, together with
 55 further seeds of the random programs. Fetch predicted every branch not taken
-in these runs, so EX1 resolved every taken branch as a mispredict. One extra case of pipeline corners was
-also run (DMAC accumulators at distance 1 to 3, pairs from two writers, MTI and
-fusion, MFC after MTC, nested loops with a shared end, a mispredicted branch
-beside an address generator update). It is not yet part of the suite.
+in these runs, so EX1 resolved every taken branch as a mispredict. One extra
+case of pipeline corners was also run (DMAC accumulators at distance 1 to 3,
+pairs from two writers, MTI and fusion, MFC after MTC, nested loops with a
+shared end, a mispredicted branch beside an address generator update). It is
+not yet part of the suite.
 
 =====================  =====================================================
 Case                   Result
@@ -300,8 +302,8 @@ dr6_store_load,        pass
 dr7_ag_branch
 straight               1.0 bundle per cycle, seeds 1 and 2
 random                 pass, seeds 1 to 60
-fir64                  seed 1: 19,771 cycles for 65,536 MACs (3.31 MACs per
-                       cycle); seed 2 stops on a host-port read check
+fir64                  seed 1 takes 19,771 cycles for 65,536 MACs (3.31 MACs
+                       per cycle), seed 2 stops on a host-port read check
 imdct                  seed 1 pass, seed 2 stops on a host-port read check
 loop_cost              no extra cycle at 736 back edges (2,602 bundles in
                        2,602 cycles)

@@ -1,8 +1,8 @@
 Debug unit microarchitecture
 ============================
 
-mz_debug is the debugger's way into the DSP. It sits behind the 4 KB APB port
-in the debug reset domain and gives run control (halt, resume and single step
+mz_debug connects the debugger to the DSP. It is placed behind the 4 KB APB
+port in the debug reset domain and provides run control (halt, resume and single step
 by bundle), four instruction breakpoints, two data watchpoints, access to the
 core registers while the core is halted, access to the TCMs through the system
 port (requester SysSrcDebug), and nine performance counters.
@@ -56,7 +56,7 @@ BKPT               BKPT_EN set                          the bundle commits with 
 =================  ===================================  ==================================
 
 The first bundle after RESUME or STEP is not stopped by a breakpoint on its
-own PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
+PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
 compares the data address of the access, and a bundle that traps sets off no
 watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as before.
 
@@ -78,8 +78,8 @@ Offset      Name         RW    Contents
                                BKPT_EN
 0x004       DSTATUS      R     bit 0 HALTED, 1 RUNNING, 2 MEM_ERR (W1C), bits 6:4 CAUSE
 0x008       DPC          RW    next PC of a halted core, bits 1:0 zero
-0x010       REGSEL       RW    bits 7:0 register: 0 to 31 r0 to r31, 32 to 35 i0 to i3,
-                               64 + cr control register cr
+0x010       REGSEL       RW    bits 7:0 register, 0 to 31 for r0 to r31, 32 to 35 for
+                               i0 to i3, 64 + cr for control register cr
 0x014       REGDATA      RW    the selected register, while halted
 0x020+4b    BP_ADDR[b]   RW    b = 0 to 3, bit 0 EN, bits 31:2 bundle address
 0x040+16w   WP_ADDR[w]   RW    w = 0 or 1, data address
@@ -93,12 +93,22 @@ Offset      Name         RW    Contents
 0x100+4c    PERF_CNT[c]  RW    c = 0 to 8, counter value
 ==========  ===========  ====  ===============================================================
 
-DSTATUS.CAUSE is 0 none, 1 halt request, 2 step, 3 breakpoint, 4 watchpoint, 5
-BKPT. It keeps the cause of the last halt until the next one.
+DSTATUS.CAUSE keeps the cause of the last halt until the next one.
+
+=====  =============
+CAUSE  Last halt
+=====  =============
+0      none
+1      halt request
+2      step
+3      breakpoint
+4      watchpoint
+5      BKPT
+=====  =============
 
 DPC and REGDATA can be written only while the core is halted, and REGDATA read
-only then. Other accesses to them get PSLVERR. A DPC write sets the committed
-PC, so RESUME and STEP start there. Data and immediate registers are reached
+only then. Other accesses to them get PSLVERR. RESUME and STEP start at the
+committed PC, which a DPC write sets. Data and immediate registers are reached
 through the ports of slot 0 once EX1 to EX3 are empty, and control registers
 through the MTC and MFC paths of the commit stage, which EX2 leaves free while
 the core is halted. A control register write keeps the bits an MTC keeps. A
@@ -125,8 +135,8 @@ A watchpoint with WP_CTRL.IRQ set does not halt the core. When a bundle that
 hits it commits, mz_commit sends ``wp_irq`` in mz_dbg_rsp_t for that cycle,
 and the same flop raises source 24 in the next cycle. The bundle and every
 later one run on, and the handler starts a few bundles after the access. Hits
-in back-to-back bundles keep the flop high and give a single edge. The monitor
-must treat one entry as one or more events. A hit on a watchpoint
+in back-to-back bundles keep the flop high and give a single edge, and the
+monitor must treat one entry as one or more events. A hit on a watchpoint
 without IRQ in the same bundle still halts the core.
 
 Performance counters
@@ -174,15 +184,15 @@ The internal reset is released by the same flop when the request rises, so the
 first APB transfer after the reset is accepted normally. A transfer still open
 when the reset asserts is never completed before it, and the requester sees it
 answered after the reset as a new transfer, with the registers at their reset
-values. The reset clears the
-halt request, the breakpoints and the watchpoints, so a core halted by the
-debugger resumes at DPC when the debug reset asserts.
+values. The reset clears the halt request, the breakpoints and the watchpoints,
+so a core halted by the debugger resumes at DPC when the debug reset asserts.
 
 Lockstep model
 --------------
 
-Halts, steps and resumes change no architectural state, so the model follows
-the retire records through them. The trace carries what the model cannot see:
+The model follows the retire records through halts, steps and resumes, because
+these change no architectural state. The trace carries what the model cannot
+see:
 
 - ``retire.dbg_halt`` is set on the record of the bundle after which the core
   halted. A BKPT bundle that committed has it set, which tells the model that

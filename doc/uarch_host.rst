@@ -1,7 +1,7 @@
 Host port microarchitecture
 ===========================
 
-mz_host is the AP's way into the DSP. It contains the 64-bit AXI4 slave, the
+mz_host connects the AP to the DSP. It contains the 64-bit AXI4 slave, the
 host register block with the mailbox, core control and the command sequencer.
 TCM traffic leaves through the 128-bit system port to mz_sys_arb, and region
 state changes go to mz_tcm.
@@ -92,19 +92,19 @@ The decode stage makes the checks on the live region state:
 - a register beat is SLVERR when a lane with strobes is reserved or partially
   strobed, and then no lane is written
 
-A beat that passes goes to the system port (ITCM, DTCM) or writes the
-registers in this cycle. Every beat, or merged pair, enters an eight-entry
-completion ring in burst order. Local results are complete on entry, and
-system-port writes complete when their response returns. The ring head drains
-one entry per cycle and folds the responses of the burst, DECERR over SLVERR
-over OKAY. The last entry of a burst loads the B register. The system-port
-response code is folded in as well, so mz_tcm can add its own errors.
+A beat that passes goes to the system port (ITCM, DTCM) or writes the registers
+in this cycle. Each beat, or merged pair, enters an eight-entry completion ring
+in burst order. Local results are complete on entry, and system-port writes
+complete when their response returns. The ring head drains one entry per cycle
+and folds the responses of the burst, DECERR over SLVERR over OKAY. The last
+entry of a burst loads the B register. The system-port response code is folded
+in as well, which lets mz_tcm add its own errors.
 
 The low half of an aligned 64-bit pair of an INCR or WRAP burst waits in a hold
 register for the next beat, which is always the upper half of the same row.
 The pair leaves as one row write with both strobe bytes, a full-row write when
 both beats are fully strobed. The pair keeps the check made on its low half.
-Every other ITCM beat leaves as a row request with the strobes in its half,
+Any other ITCM beat leaves as a row request with the strobes in its half,
 and mz_tcm does the read-modify-write.
 
 Read side
@@ -136,23 +136,21 @@ together share the one request per cycle of the system port.
 Registers
 ---------
 
-The registers are those of the interface specification. A 64-bit beat writes
-the register of each lane that has strobes. The core-side bus is combinational
-and sees only the registers the core column allows.
+The registers are those of the interface specification (Host registers),
+including the read-only and W1S behaviour, the bits that BOOT_PC, OVL_CH and
+CMD keep, and a doorbell set and cleared in one cycle. A 64-bit beat writes the
+register of each lane that has strobes. The core-side bus is combinational and
+sees only the registers the core column allows.
 
-The following points are not fixed by the specification and are settled here:
+The host port also settles these points:
 
-- A host write to a register that is read-only for the host is ignored and
-  answered OKAY. D2A_SET is reserved for the host (SLVERR).
-- A2D_SET and D2A_SET read as zero from the side that may write them.
+- D2A_SET is reserved for the host (SLVERR).
 - The core reads A2D_PENDING. A core access to an offset the core column marks
-  "--" returns err, and a core write to a read-only register is ignored.
+  "--" returns err.
 - Offsets 0x1000 and above are SLVERR until the interrupt, MPU, cache and DMA
   blocks exist.
 - A write lane with no strobes is not checked. A register beat with no strobes
   is OKAY, while an ITCM beat with no strobes to a SEALED region is still SLVERR.
-- BOOT_PC keeps bits 31:2, OVL_CH keeps bits 2:0 and CMD keeps bits 7:0.
-- A set and a clear of one doorbell in the same cycle leave it set.
 
 Core control
 ------------
@@ -168,7 +166,7 @@ Reset      core_rst_no low for four cycles                  count done, to Held
 
 CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
 outside Held is ignored. When RUN and RESET are written together, RESET wins.
-CORE_STATUS.RUNNING and WFI are the core's own signals and RESETTING is
+CORE_STATUS.RUNNING and WFI are signals of the core, and RESETTING is
 Quiesce or Reset. HALTED means a debugger halt only, so it reads 0 until the
 debug unit exists, and a core held in Held reads 0 in every CORE_STATUS bit.
 The core reset is held for four cycles rather than one, which costs nothing and
@@ -178,13 +176,13 @@ Command sequencer
 -----------------
 
 A write to CMD while BUSY is clear latches the code, sets BUSY and clears DONE,
-REFUSED and ERR. The arguments are read in the next cycle, so a beat that
-writes CMD and ARG0 together starts the command with the new ARG0. A write
-while BUSY is set only sets REFUSED.
+REFUSED and ERR. Because the arguments are read in the next cycle, a beat that
+writes CMD and ARG0 together starts the command with the new ARG0. A write while
+BUSY is set only sets REFUSED.
 
 The step that ends a command clears BUSY and sets DONE and ERR at one edge. A
 flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
-DONE reads 1, and mz_irq sees it as a rising edge of source 27. Every command
+DONE reads 1, and mz_irq sees it as a rising edge of source 27. Each command
 that ends gives one edge, and a refused write gives none.
 
 ============  ============================================================
@@ -235,37 +233,40 @@ ARG0 in the next cycle and stays in XferWait.
 Core reset
 ----------
 
-Nothing behind the host port is in the core domain. The TCMs, the register
-block and the converted-way count that decodes region 4 are all reset only by
-the system reset, so host accesses go on through the core-reset sequence with
+Nothing behind the host port is in the core domain. The TCMs, the register block
+and the converted-way count that decodes region 4 are all reset only by the
+system reset. Host accesses therefore go on through the core-reset sequence with
 their normal results.
 
 Verification
 ------------
 
-The unit testbench drives random bursts of every type, size and length with
+The unit testbench drives random bursts of all types, sizes and lengths with
 random strobes, random valid gaps and long ready-low stretches on B and R,
 against a reference model of the interface specification. A behavioural model
 of mz_tcm grants at a random rate and answers in order after a random latency.
 Reads and writes run in parallel, and a burst waits only while it overlaps an
 open burst of the other kind. The TCM contents are compared byte for byte
-after each phase. Directed parts cover boot through region 0, OVL_COMMIT and
-RUN, every command error code, a command refused while another runs, the merge
-rule on ITCM row writes, the mailbox from both sides, one cmd_ended_o pulse
-for every command that ends and none for a refused write, a doorbell set while
-the core clears it, the core-reset sequence with traffic running through it,
-and a system reset in mid-traffic with transfers offered in the first cycle after
-release.
+after each phase. The directed parts cover:
 
-The master changes its outputs only at clock edges, so every transfer is one
-handshake. Besides the per-ID checks, the testbench keeps its own count of the
-handshakes on every channel. RVALID with no beat owed, or BVALID with no AW
-and last W unanswered, fails in the cycle it is seen, and the counts must
-balance at the end. One directed phase sends single-beat register and DTCM
-reads and writes back to back with BREADY and RREADY low in the cycle after
-every handshake, so new AR and AW requests arrive while a response waits.
-CORE_STATUS is also checked for 0 after power-on, after the system reset and
-after the core-reset sequence.
+- boot through region 0, OVL_COMMIT and RUN
+- each command error code, and a command refused while another runs
+- the merge rule on ITCM row writes
+- the mailbox from both sides, and a doorbell set while the core clears it
+- one cmd_ended_o pulse for each command that ends and none for a refused write
+- the core-reset sequence with traffic running through it
+- a system reset in mid-traffic, with transfers offered in the first cycle after
+  release
+
+The master changes its outputs only at clock edges, and each transfer is one
+handshake. Besides the per-ID checks, the testbench counts the handshakes on
+each channel. RVALID with no beat owed, or BVALID with no AW and last W
+unanswered, fails in the cycle it is seen, and the counts must balance at the
+end. One directed phase sends single-beat register and DTCM reads and writes
+back to back with BREADY and RREADY low in the cycle after every handshake, so
+new AR and AW requests arrive while a response waits. CORE_STATUS is also
+checked for 0 after power-on, after the system reset and after the core-reset
+sequence.
 
 ``make -f dv/unit/host/host.mk test-host`` runs seeds 1 to 3 with 3,000 random
 bursts per side and phase.

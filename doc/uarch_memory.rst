@@ -3,12 +3,10 @@ Memory microarchitecture
 
 The load/store unit (mz_lsu) turns the two memory operations of a bundle into
 DTCM reads, D-cache lookups, core-local register accesses and store buffer
-entries. The TCM block
-(mz_tcm) holds the ITCM regions and the DTCM banks and serves the fetch port, the
-two core data ports and the 128-bit system port in every cycle. mz_sys_arb merges
-the host, DMA and debug requesters onto the system port. This note describes how
-these units work inside. What is seen at the ports is in the interface
-specification.
+entries. The TCM block (mz_tcm) holds the ITCM regions and the DTCM banks and
+serves the fetch port, the two core data ports and the 128-bit system port in
+each cycle. mz_sys_arb merges the host, DMA and debug requesters onto the system
+port. Their behaviour at the ports is given in the interface specification.
 
 LSU pipeline
 ------------
@@ -17,16 +15,15 @@ Slot 1 uses core port 0 and slot 2 uses core port 1. Both slots do the same work
 in the same stages.
 
 EX1
-  The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the new
-  index is computed beside it. The address is classified, checked for alignment
-  and privilege, and a DTCM load is put on its core port in the same cycle, so the
-  macro takes the address at the EX1/EX2 edge. The DTCM window is tested on the
-  two operands beside the add, so the request valid does not wait for the sum.
-  The D-cache request and the DTCM load offset take the EX1 sum, or the EX2
-  address while EX2 is held.
-  The load is also compared with the store buffer and with the stores of the
-  bundle in EX2. Every reason to hold is known by the end of EX1 and goes into
-  the ``ex2_hold_o`` flop.
+  The address is formed as ``base + K`` or as ``AG.BASE + AG.INDEX``, and the
+  new index is computed beside it. The address is classified, checked for
+  alignment and privilege, and a DTCM load is put on its core port in the same
+  cycle, so the macro takes the address at the EX1/EX2 edge. The request valid
+  does not wait for the sum, because the DTCM window is tested on the two
+  operands beside the add. The D-cache request and the DTCM load offset take the
+  EX1 sum, or the EX2 address while EX2 is held. The load is also compared with
+  the store buffer and with the stores of the bundle in EX2. Every reason to
+  hold is known by the end of EX1 and goes into the ``ex2_hold_o`` flop.
 
 EX2
   The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
@@ -45,15 +42,15 @@ so the bundle is squashed at commit, and a failed fill gives LOAD_BUS. The
 D-cache note describes both. Causes are decided in this order:
 
 #. misaligned (LOAD/STORE_MISALIGNED)
-#. bad target: ITCM, unmapped space, or a core-local register access that is
-   not 32 bits (LOAD/STORE_UNMAPPED)
+#. bad target, which is ITCM, unmapped space or a core-local register access
+   that is not 32 bits (LOAD/STORE_UNMAPPED)
 #. core-local register in user mode (PRIVILEGE)
 #. core-local register at a reserved offset, found by the EX2 probe below
    (LOAD/STORE_UNMAPPED)
 
 An MPU refusal (LOAD/STORE_MPU) counts only where none of these applies.
 
-The unit is split into the modules below. mz_lsu keeps every flop of the EX2
+The unit is split into the modules below. mz_lsu keeps all flops of the EX2
 state and instantiates the others, and mz_lsu_ex1 and mz_lsu_port hold no
 flops. The slot record that EX1 hands to EX2 and the byte merge are declared
 in mz_lsu_pkg.
@@ -93,39 +90,39 @@ Store buffer
 ------------
 
 The store buffer has 8 entries of one 64-bit row each, with a byte mask and a
-flag for core-local registers. Entries are kept oldest first in a shifting queue,
-so the age of an entry is its position.
+flag for core-local registers. Entries are kept oldest first in a shifting
+queue, and the position of an entry gives its age.
 
-- Up to two stores enter at commit, slot 1 before slot 2, so slot 2 provides a
-  byte that both write.
+- Up to two stores enter at commit, slot 1 before slot 2. Slot 2 therefore
+  provides a byte that both write.
 - A bundle leaves EX1 only when its stores will find room. The check counts the
   entries in use, the stores of the bundle in EX2 and its own stores, without
-  counting drains, so it can hold one cycle more than needed but never overflows.
+  counting drains. It can hold one cycle more than needed but cannot overflow.
 - Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
   first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
   in different banks, or when one of the two is a DRAM store and the other a
-  DTCM store, so stores to one address stay in order.
+  DTCM store. This keeps stores to one address in order.
 - A DRAM entry drains to the D-cache store port, one per cycle, from entry 0,
   or from entry 1 when entry 0 is a DTCM store.
-- A register store drains from entry 0 only, over ``creg_req_o``, so it never
-  passes an older DTCM store.
-- Drains are chosen from registered state only, so they never wait for the
-  EX1 address add. Beside an EX1 bundle a drain uses a port that no load of
-  the bundle claims, and port 0 only when port 1 has no load either, so a
-  drain that meets a load on one bank is the one refused. Beside a held EX2
-  the load addresses are registered, and a drain avoids their banks.
+- A register store drains from entry 0 only, over ``creg_req_o``, and cannot
+  pass an older DTCM store.
+- Drains are chosen from registered state only and do not wait for the EX1
+  address add. Beside an EX1 bundle a drain uses a port that no load of the
+  bundle claims, and port 0 only when port 1 has no load either, so a drain that
+  meets a load on one bank is the one refused. Beside a held EX2 the load
+  addresses are registered, and a drain avoids their banks.
 
-DRAM stores may hold at most 6 entries, so two are kept for TCM and register
-stores (review case DR-5). The EX1 check counts the DRAM entries in use and the
-DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
-fit is not held, because the entries it waits for may wait for DRAM. Its
-store slot is marked for replay, the bundle is squashed at commit, and issue
-waits until a DRAM entry has left the buffer.
+DRAM stores may hold at most 6 entries, which keeps two for TCM and register
+stores (Design review, DR-5). The EX1 check counts the DRAM entries in use and
+the DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
+fit is not held, because the entries it waits for may wait for DRAM. Its store
+slot is marked for replay, the bundle is squashed at commit, and issue waits
+until a DRAM entry has left the buffer.
 
 Forwarding and partial overlap
 ------------------------------
 
-A DTCM load in EX1 is compared by row address and byte mask with every buffer
+A DTCM load in EX1 is compared by row address and byte mask with each buffer
 entry and with the stores of the bundle in EX2, which are the youngest. For each
 byte the youngest covering store wins.
 
@@ -140,11 +137,11 @@ some bytes covered            EX2 is held until no buffer entry covers
                               again
 ============================  ===========================================
 
-A load waiting on a partial overlap claims neither a port nor a bank, so the
-stores it waits for can drain. It reads the row in the first cycle in which no
-entry overlaps it. A drain that is a read-modify-write keeps its bank locked in
-the following cycle, so that read is refused and replayed until the write-back
-is done.
+A load waiting on a partial overlap claims neither a port nor a bank, to let the
+stores it waits for drain. It reads the row in the first cycle in which no entry
+overlaps it. A drain that is a read-modify-write keeps its bank locked in the
+following cycle, so that read is refused and replayed until the write-back is
+done.
 
 Bank conflicts and replay
 -------------------------
@@ -169,13 +166,12 @@ Core-local registers
 
 A register load, and a register store as a probe for a reserved offset, use
 ``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
-register store. At that point every older TCM and register store is done,
-while older DRAM stores may still wait for an MSHR, so a register access never
-waits for DRAM. The probe is a read, which has no
-side effect on this bus. The first EX2 cycle of a bundle with a register access
-is always held, so one access costs at least one cycle and two accesses in one
-bundle take one cycle each. Register writes are drained from the store buffer
-later.
+register store. At that point all older TCM and register stores are done, while
+older DRAM stores may still wait for an MSHR, so a register access does not wait
+for DRAM. The probe is a read, which has no side effect on this bus. The first
+EX2 cycle of a bundle with a register access is always held. One access
+therefore costs at least one cycle, and two accesses in one bundle take one
+cycle each. Register writes are drained from the store buffer later.
 
 Hold causes
 -----------
@@ -219,11 +215,11 @@ Per bank and cycle, the first of these takes the bank:
 
 The macros have no write mask. A write whose mask covers a whole 32-bit half
 writes that half at once. A half with a partial mask is read in the grant cycle
-and written back, merged, in the next cycle, and the whole bank is locked for that
-cycle. Nothing can reach the bank between the read and the write-back, so every
-read-modify-write is atomic and a host byte and a core byte of one word both
-survive. The system port takes no new request in the write-back cycle of its own
-read-modify-write, so at most one system write is traced per cycle.
+and written back, merged, in the next cycle, and the whole bank is locked for
+that cycle. Nothing can reach the bank between the read and the write-back, so
+every read-modify-write is atomic and a host byte and a core byte of one word
+both survive. The system port takes no new request in the write-back cycle of
+its read-modify-write, which limits the trace to one system write per cycle.
 
 These are the rules that the store path model checks (Model checking of the
 memory protocols, store path rules 11 and 12). The RTL locks the whole bank
@@ -236,9 +232,9 @@ Starvation bound
 ~~~~~~~~~~~~~~~~
 
 The TCM counts the cycles in which the request on the system port is refused. A
-request is never refused once it has waited 4 cycles, so it is granted at the
-latest in the fifth cycle after it appeared. For the DTCM the banks are claimed
-two cycles ahead:
+request is not refused once it has waited 4 cycles and is granted at the latest
+in the fifth cycle after it appeared. For the DTCM the banks are claimed two
+cycles ahead:
 
 ============  =====================================================
 Cycle         Event
@@ -261,11 +257,11 @@ ITCM regions
 Each region is LOADING, SEALED or LIVE and resets to LOADING. ``region_set_i``
 writes a state, which takes effect in the next cycle. Only a fetch from a LIVE
 region reads its RAM. Any other fetch is answered in the next cycle with
-``live`` low and data zero, so it never competes with the system port. System
-writes reach only LOADING regions, so fetch and system writes never meet on a
-RAM. A system read of a LIVE region loses to a fetch of the same region until it
-has waited 4 cycles. It then wins, and that fetch gets no response
-(``valid`` low in the next cycle) and must be fetched again.
+``live`` low and data zero, so it does not compete with the system port.
+System writes reach only LOADING regions, and fetch and system writes therefore
+do not meet on a RAM. A system read of a LIVE region loses to a fetch of the
+same region until it has waited 4 cycles. It then wins, and that fetch gets no
+response (``valid`` low in the next cycle) and must be fetched again.
 
 A system write with a partial mask is a read-modify-write of the 128-bit row,
 atomic in the same way as in the DTCM.
@@ -273,8 +269,8 @@ atomic in the same way as in the DTCM.
 System port
 -----------
 
-Every request is answered exactly one cycle after its grant, so responses are in
-order without a queue.
+Each request is answered exactly one cycle after its grant. Responses are
+therefore in order without a queue.
 
 ======================================  ======  ======
 Access                                  Read    Write
@@ -291,8 +287,8 @@ ways. Its requests leave mz_tcm on ``region4_req_o`` with the row at byte offset
 bits 14:4, and the data comes back on ``region4_rdata_i`` one cycle later, so
 the region states, the read-modify-write and the arbitration with fetch are the
 same as for regions 0 to 3. A fetch past the converted size returns ``live``
-low. Errors are granted at once and touch no RAM. The host decodes its own
-registers, so the register space reaches the system port only by mistake and
+low. Errors are granted at once and touch no RAM. Because the host decodes its
+registers itself, the register space reaches the system port only by mistake and
 gets DECERR.
 
 ``sys_write_o`` traces each system write into the DTCM in the cycle it reaches the
@@ -309,15 +305,15 @@ Resets
 ------
 
 mz_tcm and mz_sys_arb are in the system reset domain. The reset clears the
-region states to LOADING, the wait count, the claims and every pending
-write-back, and it keeps every grant low, so no transfer is taken while it is
+region states to LOADING, the wait count, the claims and all pending
+write-backs, and it keeps all grants low, so no transfer is taken while it is
 asserted. The grants are held by a flop in mz_tcm and one in mz_dtcm that the
-reset clears and the first clock after it sets, because the reset net must
-reach only reset pins. A request in the first cycle after the reset is
-therefore refused once. At the top no request can arrive in that cycle, since
-every requester is released by the same reset and drives its valid from a
-flop. RAM contents are not reset. A read-modify-write whose write-back falls
-into a system reset is lost, together with the requester that issued it.
+reset clears and the first clock after it sets, because the reset net must reach
+only reset pins. A request in the first cycle after the reset is therefore
+refused once. At the top no request can arrive in that cycle, since each
+requester is released by the same reset and drives its valid from a flop. RAM
+contents are not reset. A read-modify-write whose write-back falls into a system
+reset is lost, together with the requester that issued it.
 
 mz_lsu is in the core domain. The core-reset sequence lets the store buffer drain
 before it asserts the reset, so no committed store is lost. The reset clears the
@@ -330,41 +326,43 @@ The unit testbenches are ``make test-mem``. Each runs three fixed seeds with a
 cycle watchdog, from random initial flop and RAM values, and the target exits
 non-zero when any run mismatches.
 
-============  ============================================================
-Testbench     Content
-============  ============================================================
-tb_tcm        golden byte model of both TCMs in which every access takes
-              effect at its grant; random traffic on the fetch port, both
-              core ports and the system port; every store size at every
-              offset with neighbours read back, from the core ports (DTCM)
-              and the system port (DTCM and ITCM); a host byte and a core
-              byte of one word at every offset in time from -6 to +6 cycles,
-              with core loads keeping the system port waiting, and with the
-              host starved; region state rules; region 4 at each converted
-              size, with a RAM standing in for the I-cache ways and random
-              traffic and fetch in it; fetch and DTCM
-              starvation with the wait bound and the claim checked every
-              cycle; every refusal must have a cause (a refusal in the first
-              cycle after a reset is caused by the port opening); system
-              resets in mid-traffic with no grant or response during reset
-tb_lsu        mz_lsu with the real mz_tcm, a pipeline driver that honours
-              the hold, commits, traps and squashes bundles, and a
-              bundle-level golden model of loads, stores, AG updates and
-              MFC; a store then a load to the same, an overlapping and an
-              adjacent address in consecutive bundles at every size and
-              offset; AG modes including values outside the software rule;
-              misaligned, unmapped, privilege and reserved register causes;
-              a D-cache stand-in whose fills all fail, so DRAM loads trap
-              with LOAD_BUS, and which takes DRAM stores at random and
-              checks them in commit order; bursts of DRAM stores that fill
-              the 6 DRAM entries, so bundles are squashed while TCM stores
-              among them commit; system traffic on the same banks; a core reset after a drain
-              with bundles in the first cycle after it; final DTCM and
-              register contents compared after the buffer drains
-tb_sys_arb    three random requesters, a slave with random grants and
-              latencies, responses checked per requester and in order, a
-              requester passed over at most twice
-============  ============================================================
+tb_tcm checks both TCMs against a golden byte model in which every access
+takes effect at its grant. It covers:
+
+- random traffic on the fetch port, both core ports and the system port
+- every store size at every offset with neighbours read back, from the core
+  ports (DTCM) and the system port (DTCM and ITCM)
+- a host byte and a core byte of one word at every offset in time from -6 to
+  +6 cycles, with core loads keeping the system port waiting, and with the
+  host starved
+- region state rules
+- region 4 at each converted size, with a RAM standing in for the I-cache ways
+  and random traffic and fetch in it
+- fetch and DTCM starvation with the wait bound and the claim checked every
+  cycle
+- a cause for every refusal (a refusal in the first cycle after a reset is
+  caused by the port opening)
+- system resets in mid-traffic with no grant or response during reset
+
+tb_lsu runs mz_lsu with the real mz_tcm, a pipeline driver that honours the
+hold, commits, traps and squashes bundles, and a bundle-level golden model of
+loads, stores, AG updates and MFC. It covers:
+
+- a store then a load to the same, an overlapping and an adjacent address in
+  consecutive bundles at every size and offset
+- AG modes including values outside the software rule
+- misaligned, unmapped, privilege and reserved register causes
+- a D-cache stand-in whose fills all fail, so DRAM loads trap with LOAD_BUS,
+  and which takes DRAM stores at random and checks them in commit order
+- bursts of DRAM stores that fill the 6 DRAM entries, so bundles are squashed
+  while TCM stores among them commit
+- system traffic on the same banks
+- a core reset after a drain with bundles in the first cycle after it
+- final DTCM and register contents compared after the buffer drains
+
+tb_sys_arb has three random requesters and a slave with random grants and
+latencies. Responses are checked per requester and in order, and a requester
+is passed over at most twice.
 
 ``make -f dv/unit/mem.mk lint-mem`` runs Verilator and slang on each unit.
 ``synth-mem`` synthesizes mz_tcm, mz_lsu and mz_sys_arb with Yosys, with the
@@ -376,8 +374,9 @@ Timing
 We synthesized the units with the project flow (ORFS Yosys, then OpenSTA at the
 WC corner, no placement), with the 30 % port budgets of the project constraints.
 The pair row was run once on a wrapper, not kept in the repository, that
-registers the pipeline inputs and connects mz_lsu to mz_tcm, so the path from the EX1 operands through the address add, the
-grant and the bank select into the macro inputs is timed as a register path.
+registers the pipeline inputs and connects mz_lsu to mz_tcm. The path from the
+EX1 operands through the address add, the grant and the bank select into the
+macro inputs is then timed as a register path.
 
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
