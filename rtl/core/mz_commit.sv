@@ -1,4 +1,4 @@
-// Commit point at the end of EX2: traps, control registers, loop back edges and the retire record.
+// Commit point of the core at the end of EX2.
 module mz_commit
   import mz_pkg::*;
   import mz_issue_pkg::*;
@@ -114,8 +114,8 @@ module mz_commit
   logic is_wfi;
 
   // INTERRUPT ENTRY
-  // Entry drops the EX2 bundle even while the LSU holds it, so neither a
-  // replay nor a full store buffer delays the handler.
+  // Entry drops the EX2 bundle even while the LSU holds it, to keep a replay
+  // or a full store buffer from delaying the handler.
   logic take;
   logic reti_pop;
   addr_t irq_vector;
@@ -268,7 +268,7 @@ module mz_commit
 
   // MPU SET SWITCH
   // The switch follows the bundle leaving EX2 in this cycle, or is taken at
-  // once when EX2 is empty. Either way every younger bundle is fetched again
+  // once when EX2 is empty. Either way the younger bundles are fetched again
   // and checked against the new set.
   assign mpu_switch_o = mpu_switch_req_i && !take && (fire || (!ex2_valid_i && !hold_i));
 
@@ -328,6 +328,7 @@ module mz_commit
   end
 
   assign dbg_bkpt = ctrl.sys && (ctrl.sys_fn == SysBkpt) && dbg_i.bkpt_en;
+
   // An interrupt entry wins over a halt at the same boundary, and a step
   // waits for its bundle to run again after a D-cache replay.
   assign dbg_stop_before = ex2_valid_i && !hold_i && running_i && !dbg_halted_q && !dbg_skip_bp_q
@@ -370,12 +371,13 @@ module mz_commit
 
   assign dbg_step_o = dbg_step_q;
 
-  // A squashed bundle leaves no trace and runs again from its own address. A
+  // A squashed bundle leaves no trace and runs again from its PC. A
   // redirect that no leaving bundle asks for starts at the committed PC.
   assign commit_o = fire && !trap && !replay;
   assign flush_o = take || (fire && (trap || replay || is_rte || refetch || (next_pc != fetched_pc)))
       || mpu_switch_o || inval_refetch || dbg_take || dbg_resume;
   assign replay_o = fire && replay;
+
   always_comb begin
     if (take) redirect_pc_o = irq_vector;
     else if (fire) redirect_pc_o = replay ? ex2_info_i.pc : next_pc;
@@ -383,8 +385,8 @@ module mz_commit
   end
 
   // DEBUGGER CONTROL REGISTER ACCESS
-  // A halted core has no bundle in EX2, so the debugger takes over the MTC
-  // and MFC paths and their register number.
+  // The debugger takes over the MTC and MFC paths and their register number,
+  // which are free because a halted core has no bundle in EX2.
   logic dbg_cr;
   logic dbg_cr_legal;
   logic dbg_cr_we;
@@ -550,7 +552,7 @@ module mz_commit
   assign loop_count_o.count = loop_count_q[reg_count_n_q];
 
   // MFC READ
-  // MFC reads in EX2, where every older bundle has committed, so it needs no drain.
+  // MFC needs no drain, because the older bundles have committed when it reads in EX2.
   assign lsu_cr_rd_idx_o = cr_sel;
 
   always_comb begin
@@ -592,7 +594,7 @@ module mz_commit
   assign wfi_o = wfi_q;
 
   // COMMITTED PC
-  // A debugger write of DPC lands here, so resume and step start from it.
+  // A debugger write of DPC lands here, and resume and step start from it.
   logic dbg_pc_we;
 
   assign dbg_pc_we = dbg_halted_q && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);
@@ -613,6 +615,7 @@ module mz_commit
 
   assign committed_pc_o = committed_pc_q;
 
+  // INTERRUPT ACKNOWLEDGE
   always_comb begin
     irq_ack_o = '0;
     irq_ack_o.enter = take;
@@ -707,7 +710,7 @@ module mz_commit
     end
   end
 
-  // A committed bundle sits in EX3 while its record goes out, so its results are added here
+  // Register results join the record one cycle after commit, when the bundle is in EX3
   always_comb begin
     retire_o = retire_q;
     for (int s = 0; s < NumSlots; s++) begin

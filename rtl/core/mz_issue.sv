@@ -1,4 +1,4 @@
-// Decode and issue of whole bundles, register files, scoreboard and the control of EX1 to EX3.
+// Bundle decode and issue, with the stage control of EX1 to EX3.
 module mz_issue
   import mz_pkg::*;
   import mz_issue_pkg::*;
@@ -245,8 +245,8 @@ module mz_issue
   assign mtc_ag = slot_op[2].sys && (slot_op[2].sys_fn == SysMtc) && (slot_op[2].cr >= CrAgFirst)
       && slot_op[1].mem && slot_op[1].use_ag && (slot_op[2].cr[4:2] == slot_op[1].ag);
 
-  // RETI waits until every older store has left the store buffer, so a handler's
-  // W1C of its own source lands before the level drops.
+  // RETI waits until the older stores have left the store buffer, because the W1C
+  // that a handler writes to its source must land before the level drops.
   logic [Ex2:Ex1] older_store;
 
   always_comb begin
@@ -268,13 +268,14 @@ module mz_issue
       || double_imm || same_ag || mtc_ag);
   assign decoded_ok = !fetch_fault && !bundle_illegal;
 
-  // A faulting bundle issues with no operations, so it writes and forwards nothing
+  // A faulting bundle issues with its operations cleared to avoid writes and forwards
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       de_op_o[s] = decoded_ok ? slot_op[s] : '0;
     end
   end
 
+  // Bundle records for EX1
   mz_issue_info_t de_info;
   commit_info_t de_commit;
   tag_t tag_q;
@@ -316,8 +317,8 @@ module mz_issue
       wr_data[s] = wb_data_i[s];
     end
 
-    // A halted core has nothing in flight, so the debugger borrows the
-    // ports of slot 0.
+    // The debugger borrows the ports of slot 0, which are free because a
+    // halted core has nothing in flight.
     if (dbg_reg_access) begin
       rd_idx[0]  = dbg_i.reg_idx[RegIdxWidth-1:0];
       rd_pair[0] = 1'b0;
@@ -558,12 +559,15 @@ module mz_issue
         dbg_o.reg_rdata = dbg_i.reg_we ? dbg_i.reg_wdata : rd_data[0][XlenWidth-1:0];
       end
     end
+
+    // Performance events
     dbg_o.perf_bundle = ex_valid_q[Ex3];
     dbg_o.perf_stall_operand = de_valid_q && stall && !hold_i && !block;
     dbg_o.perf_stall_lsu = hold_i;
     dbg_o.perf_stall_fetch = running_q && !de_valid_q && !block;
     dbg_o.perf_trap = retire_o.valid && retire_o.trap;
   end
+
   assign idle_o = !(|ex_valid_q) && !retire_o.valid && sb_empty_i && (quiesce_i || !running_q);
   assign irq_block = !running_q || boot_i || quiesce_i;
 

@@ -16,6 +16,7 @@ package mz_issue_pkg;
 
   typedef logic [TagWidth-1:0] tag_t;
 
+  // DECODED OPERATION
   // Result source of an operation, which also fixes its latency
   typedef enum logic [2:0] {
     ResNone = 3'd0,
@@ -87,6 +88,7 @@ package mz_issue_pkg;
     logic [12:0]             loop_len;
   } mz_slot_op_t;
 
+  // ISSUE AND BYPASS
   // Bundle fields that travel with the operations
   typedef struct packed {
     addr_t      pc;

@@ -1,4 +1,4 @@
-// Operand scoreboard of DE, which picks bypass sources and stalls only where none is ready.
+// Operand scoreboard of DE, with bypass selection and stall.
 module mz_scoreboard
   import mz_pkg::*;
   import mz_issue_pkg::*;
@@ -131,6 +131,7 @@ module mz_scoreboard
     assign acc_late_o[s].slot = slot;
   end
 
+  // STALL
   assign stall_o = !(&ready);
 
   // ASSERTIONS

@@ -31,12 +31,13 @@ module mz_store_buffer
     input  logic   [NumMemSlots-1:0]                   head_done_i,
     output logic   [ CountWidth-1:0]                   count_o,
     output logic   [ CountWidth-1:0]                   dram_count_o,
-    // Lookups: the bytes of a row that entries cover, and the youngest data
+    // Covered bytes and youngest data of a row
     input  logic   [ NumLookups-1:0][RowAddrWidth-1:0] lookup_row_i,
     output logic   [ NumLookups-1:0][    RowBytes-1:0] lookup_hit_o,
     output dword_t [ NumLookups-1:0]                   lookup_data_o
 );
 
+  // ENTRIES
   typedef struct packed {
     logic                    creg;
     logic                    dram;
@@ -123,7 +124,7 @@ module mz_store_buffer
   end
 
   // LOOKUP
-  // Later entries are younger, so the last hit of each byte wins.
+  // The last hit of each byte wins, because later entries are younger.
   for (genvar l = 0; l < NumLookups; l++) begin : g_lookup
     always_comb begin
       lookup_hit_o[l]  = '0;
