@@ -138,7 +138,7 @@ module mz_exu
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_ex1_slot
     // verilator lint_off UNUSEDSIGNAL
-    mz_slot_op_t op;  // each unit takes its own fields
+    mz_slot_op_t op;  // units read only their fields
     // verilator lint_on UNUSEDSIGNAL
 
     assign op = ex_op_i[Ex1][s];
@@ -274,7 +274,7 @@ module mz_exu
 
   // A predicted bundle without a taken transfer is left to EX2 where it may be
   // a loop back edge, which only the committed loop registers can confirm.
-  // That holds for every bundle without a branch, and for one whose branch
+  // That applies to a bundle without a branch, and to one whose branch
   // target differs from the prediction.
   logic loop_guess;
 
@@ -358,6 +358,7 @@ module mz_exu
 
     assign result = ex_op_i[Ex2][s].result;
 
+    // The guarded indices stay in range in slots that skip the arm
     always_comb begin
       ex2_result[s] = ex2_result_q[s];
       if ((s > 0) && (result == ResLoad)) ex2_result[s] = mem_res_i[(s>0)?s-1 : 0].rdata;

@@ -20,7 +20,7 @@ module mz_exu_operand
   assign rf_half[0] = rf_data_i[31:0];
   assign rf_half[1] = rf_data_i[63:32];
 
-  // The select is ready early, so the late writer data passes only an AND-OR and one 2:1 mux
+  // The late writer data passes only an AND-OR and one 2:1 mux, because the select is ready early
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       word_t low_or;

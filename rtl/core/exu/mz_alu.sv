@@ -15,7 +15,7 @@ module mz_alu #(
   localparam word_t SatMax = {1'b0, {(XlenWidth - 1) {1'b1}}};
   localparam word_t SatMin = {1'b1, {(XlenWidth - 1) {1'b0}}};
 
-  // Cfg is unused. It is kept so that every execute unit instantiates alike.
+  // Cfg is unused. The execute units all take it to instantiate alike.
   // verilator lint_off UNUSEDPARAM
   localparam mz_cfg_t UnusedCfg = Cfg;
   // verilator lint_on UNUSEDPARAM
@@ -35,7 +35,7 @@ module mz_alu #(
   end
 
   // ADDER
-  // One 33-bit adder serves add, subtract, saturating forms and every compare.
+  // One 33-bit adder serves add, subtract, the saturating forms and all compares.
   logic [XlenWidth:0] a_ext;
   logic [XlenWidth:0] b_ext;
   logic [XlenWidth:0] sum;
@@ -118,6 +118,7 @@ module mz_alu #(
   word_t abs_result;
 
   assign negated = -a_i;
+
   always_comb begin
     if (!a_i[XlenWidth-1]) begin
       abs_result = a_i;

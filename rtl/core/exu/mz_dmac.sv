@@ -34,7 +34,7 @@ module mz_dmac #(
   localparam logic [ClampWidth-1:0] ClampMax = {1'b0, {XlenWidth{1'b1}}};
   localparam logic [ClampWidth-1:0] ClampMin = {1'b1, {XlenWidth{1'b0}}};
 
-  // Cfg is unused. It is kept so that every execute unit instantiates alike.
+  // Cfg is unused. The execute units all take it to instantiate alike.
   // verilator lint_off UNUSEDPARAM
   localparam mz_cfg_t UnusedCfg = Cfg;
   // verilator lint_on UNUSEDPARAM
@@ -96,7 +96,7 @@ module mz_dmac #(
   end
 
   // EX2 SUM
-  // Kept to 49 bits, so two full-scale products never wrap.
+  // 49 bits hold two full-scale products without a wrap.
   logic signed [SumWidth-1:0] sum;
 
   assign sum = (SumWidth'(x0_high_part_q) <<< HalfWidth) +
@@ -104,10 +104,10 @@ module mz_dmac #(
       SumWidth'(x1_low_part_q);
 
   // EX2 SHIFT AND CLAMP
-  // The sum is shifted and narrowed in EX2, so EX3 holds only the add of acc_i,
-  // which comes late from the bypass, and the saturation. A shifted sum
-  // outside 33 bits saturates whatever the accumulator holds, so it is
-  // clamped to 33 bits and the final add is only 34 bits wide.
+  // The sum is shifted and narrowed in EX2 to leave EX3 only the add of acc_i,
+  // which comes late from the bypass, and the saturation. A shifted sum is
+  // clamped to 33 bits, because outside that range it saturates whatever the
+  // accumulator holds, and the final add is then only 34 bits wide.
   logic signed [SumWidth-1:0] shifted;
   logic shifted_fits;
   logic [ClampWidth-1:0] clamped;
@@ -146,7 +146,7 @@ module mz_dmac #(
 
   // EX3 ACCUMULATOR
   // acc_i is the EX2 accumulator after the late bypass of mz_exu. It is
-  // loaded in every cycle, stalled or not, so that the add starts at a flop.
+  // loaded in each cycle, stalled or not, to start the add at a flop.
   word_t acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,7 +25,7 @@ module mz_mul32 #(
   localparam word_t QMin = {1'b1, {(XlenWidth - 1) {1'b0}}};
   localparam word_t QMax = {1'b0, {(XlenWidth - 1) {1'b1}}};
 
-  // Cfg is unused. It is kept so that every execute unit instantiates alike.
+  // Cfg is unused. The execute units all take it to instantiate alike.
   // verilator lint_off UNUSEDPARAM
   localparam mz_cfg_t UnusedCfg = Cfg;
   // verilator lint_on UNUSEDPARAM
@@ -58,8 +58,8 @@ module mz_mul32 #(
   assign low_high = PartialWidth'(a_low) * PartialWidth'(b_high);
   assign low_low = a_i[HalfWidth-1:0] * b_i[HalfWidth-1:0];
 
-  // MULQ overflows for one operand pair only, so it is found here rather than
-  // from the top bits of the sum in EX2.
+  // The MULQ overflow is found here from the operands rather than from the top
+  // bits of the sum in EX2, because only one operand pair overflows.
   assign q_overflow = (a_i == QMin) && (b_i == QMin);
 
   // EX1/EX2 REGISTER

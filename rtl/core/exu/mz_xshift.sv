@@ -19,13 +19,13 @@ module mz_xshift #(
   localparam int unsigned FunnelWidth = ShamtWidth + 1;
   localparam int unsigned CountWidth = ShamtWidth;
 
-  // Cfg is unused. It is kept so that every execute unit instantiates alike.
+  // Cfg is unused. The execute units all take it to instantiate alike.
   // verilator lint_off UNUSEDPARAM
   localparam mz_cfg_t UnusedCfg = Cfg;
   // verilator lint_on UNUSEDPARAM
 
   // FUNNEL
-  // Every shift is bits 31:0 of a 64-bit value shifted right by 0 to 32. A left
+  // Each shift is bits 31:0 of a 64-bit value shifted right by 0 to 32. A left
   // shift by k is the same funnel shifted right by 32 - k.
   dword_t funnel_in;
   logic [FunnelWidth-1:0] funnel_amount;
