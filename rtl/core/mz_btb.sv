@@ -1,4 +1,4 @@
-// Branch target buffer: two ways per set of fetch blocks, trained from EX1.
+// Two-way branch target buffer of fetch blocks, trained from EX1.
 module mz_btb #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     localparam int unsigned Ways = 2,
@@ -51,9 +51,9 @@ module mz_btb #(
   // LOOKUP
   // A block can hold two predicted branches. The first one at or after the
   // entry point that is predicted taken wins, and an entry whose branch lies
-  // before the entry point is not on this path. A loop buffer group can end
-  // before the block does, or reach into the next block, so a hit must also
-  // lie within the span.
+  // before the entry point is not on this path. A hit must also lie within
+  // the span, because a loop buffer group can end before the block does or
+  // reach into the next block.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
   entry_t [Ways-1:0] lookup_entry;
@@ -148,7 +148,7 @@ module mz_btb #(
   end
 
   // INVALIDATE
-  // The range compare is registered, so it runs on every entry from flops.
+  // The range is registered first to start the compare over all entries from flops.
   // Training is blocked in the cycle the entries are dropped.
   logic inval_q;
   logic [WordAddrWidth-1:0] inval_base_q;
@@ -180,6 +180,7 @@ module mz_btb #(
     end
   end
 
+  // Entry update
   always_comb begin
     write_entry = update_entry[update_way];
     write = 1'b0;

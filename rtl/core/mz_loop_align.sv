@@ -43,10 +43,10 @@ module mz_loop_align
   mz_loop_count_t [NumLoops-1:0] count_d;
 
   // BUNDLE STEP
-  // F1 counts a back edge when it looks the block up, before a set-up in
-  // that block lands, so the edge is applied first. A mark that F1 placed
-  // from an older state can follow a set-up to a count of one. It is a wrong
-  // prediction that commit repairs, and the count is left alone.
+  // The edge is applied before a set-up, because F1 counts a back edge when
+  // it looks the block up, before a set-up in that block lands. A mark that
+  // F1 placed from an older state can follow a set-up to a count of one. It
+  // is a wrong prediction that commit repairs, and the count is left alone.
   logic setup;
   logic setup_n;
   logic [NumLoops-1:0] steps;
@@ -85,8 +85,8 @@ module mz_loop_align
   end
 
   // REGISTER COUNT
-  // The same rule as in the F1 copy: the count is set against the edges from
-  // registers in a cycle without a redirect or a set-up of that loop.
+  // As in the F1 copy, the count is set against the edges from registers,
+  // but only in a cycle without a redirect or a set-up of that loop.
   logic [NumLoops-1:0] pending_q;
   word_t [NumLoops-1:0] pending_count_q;
   logic [NumLoops-1:0] offered;

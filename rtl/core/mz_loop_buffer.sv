@@ -1,4 +1,4 @@
-// Loop buffers: the first eight words of each short loop body, served to F2 in place of a fetch.
+// Loop buffers that serve short loop bodies to F2 in place of a fetch.
 module mz_loop_buffer #(
     // verilator lint_off UNUSEDPARAM
     // Every unit takes the configuration, although this one has no option.
@@ -43,7 +43,7 @@ module mz_loop_buffer #(
     output logic [NumLoops-1:0][BlockWords-1:0][31:0] view_word_o,
     output logic [NumLoops-1:0]                       view_held_o,  // every word is in the buffer
 
-    // Fill from every block that lands
+    // Fill from each landing block
     input logic                        fill_i,
     input logic [BlockWords-1:0][31:0] fill_word_i,  // from the entry word on
     input logic [BlockWords-1:0]       fill_fault_i,
@@ -60,6 +60,7 @@ module mz_loop_buffer #(
   typedef logic [WordAddrWidth-3:0] block_addr_t;
   typedef logic [4:0] distance_t;  // two's complement words
 
+  // BUFFER WORDS
   logic [NumLoops-1:0][BufferWords-1:0][31:0] word_q;
   logic [NumLoops-1:0][BufferWords-1:0] present_q;
 
@@ -76,8 +77,8 @@ module mz_loop_buffer #(
   end
 
   // FILL STAGE
-  // A landing block is registered first and written one cycle later, so the
-  // buffer write starts from flops. The F2 read takes words from this stage
+  // A landing block is registered first and written one cycle later, to
+  // start the buffer write from flops. The F2 read takes words from this stage
   // where the buffer does not hold them yet.
   logic fill_valid_q;
   word_addr_t fill_addr_q;
@@ -201,8 +202,8 @@ module mz_loop_buffer #(
   assign use_slot_o = position[use_loop_o];
   assign use_span_o = span[use_loop_o];
 
-  // Both buffers are read at their own position, so that a set-up among the
-  // words is found before the buffer is chosen.
+  // Both buffers are read, each at its position, to find a set-up among the
+  // words before the buffer is chosen.
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
       view_held_o[n] = 1'b1;

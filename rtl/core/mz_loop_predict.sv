@@ -153,7 +153,7 @@ module mz_loop_predict #(
   end
 
   // F2 PREDECODE
-  // A LOOP word sits in slot 2, so it is the last word of its bundle and the
+  // A LOOP word sits in slot 2. It is the last word of its bundle, and the
   // body starts at the next word. A word that only looks like one costs a
   // wrong prediction, which EX2 repairs.
   logic [BlockWords-1:0] is_setup;
@@ -189,8 +189,8 @@ module mz_loop_predict #(
         || (mark_loop_i && (index == {1'b0, mark_index_i}));
   endfunction
 
-  // A faulting word is replaced by a NOP with E, which is no set-up, so the
-  // words are decoded before that replacement and only the E bits follow it.
+  // The words are decoded before a faulting word is replaced by a NOP with E,
+  // which is no set-up. Only the E bits follow the replacement.
   logic [BlockWords-1:0] word_end;
 
   always_comb begin
@@ -236,7 +236,7 @@ module mz_loop_predict #(
       edge_index[n] = found_edge[n];
 
       // A block that F1 looked up while a set-up of loop n landed is checked
-      // here against the new state, so F1 need not fetch it again.
+      // here against the new state to save F1 a second fetch of it.
       stale_distance[n] = last_q[n] - block_word_addr_i;
       stale_candidate[n] = stale_i[n] && land_i && valid_q[n]
           && (!known_q[n] || (count_q[n] != count_t'(1)))
@@ -260,7 +260,7 @@ module mz_loop_predict #(
   assign self_target_o = self_start[self_loop];
   assign self_loop_o = self_loop;
 
-  // A set-up behind the self mark is not pushed, so it is not taken either.
+  // A set-up behind the self mark is not pushed and is not taken either.
   // One that F1 already took still starts its buffer again here.
   logic [NumLoops-1:0] buffer_setup;
 
@@ -273,12 +273,12 @@ module mz_loop_predict #(
   end
 
   // F1 PREDECODE
-  // Words that F1 reads from a buffer are in flops, so a set-up among them
-  // takes effect at the end of this cycle and the next group is looked up
-  // with it. Only the words up to a predicted back edge count. A group never
-  // sets up the loop whose buffer it is read from, so loop n is looked for in
-  // the other buffer only, and the start and last word are formed for every
-  // word before the set-up word is chosen.
+  // A set-up among the words that F1 reads from a buffer takes effect at the
+  // end of this cycle, because those words are in flops, and the next group
+  // is looked up with it. Only the words up to a predicted back edge count.
+  // Loop n is looked for in the other buffer only, because a group cannot set
+  // up the loop whose buffer it is read from. The start and last word are
+  // formed for each word before the set-up word is chosen.
   logic [PushWidth-1:0] early_count;
   logic [NumLoops-1:0] early_found;
   logic [NumLoops-1:0][1:0] early_index;
@@ -363,10 +363,11 @@ module mz_loop_predict #(
   // REGISTER COUNT
   // A committed register count is set against the back edges predicted so
   // far. Both results, with and without the edge of this cycle, come from
-  // registers and enter the next-state mux as data, so no subtraction follows
-  // it. A cycle that changes the count otherwise keeps the register count for
-  // later. A commit redirect already holds the count, and a new set-up of the
-  // loop starts another count, so both drop it.
+  // registers and enter the next-state mux as data, and no subtraction
+  // follows the mux. A cycle that changes the count otherwise keeps the
+  // register count for later. A commit redirect and a new set-up of the loop
+  // both drop it, because the redirect already holds the count and the
+  // set-up starts another one.
   logic [NumLoops-1:0] pending_q;
   mz_pkg::word_t [NumLoops-1:0] pending_count_q;
   logic [NumLoops-1:0] applied_q;  // a register count was taken in the last cycle
@@ -391,10 +392,10 @@ module mz_loop_predict #(
     end
   end
 
-  // A checkpoint restored in F2 was taken before the register count of the
-  // last cycle, so that count is offered again. It stays out of the offer of
-  // this cycle, which is never taken while a checkpoint is restored, to keep
-  // the late F2 checks off the count path.
+  // The register count of the last cycle is offered again when F2 restores a
+  // checkpoint, because the checkpoint was taken before that count. It stays
+  // out of the offer of this cycle, which is not taken while a checkpoint is
+  // restored, to keep the late F2 checks off the count path.
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
       reoffer[n] = applied_q[n] && !flush_i && (cancel_i || undo[n]);
@@ -402,9 +403,9 @@ module mz_loop_predict #(
   end
 
   // BODY SIZE
-  // Whether a body fits a buffer is kept beside its start and last word, so
-  // the buffer choice in F1 needs no subtraction. A set-up word gives the
-  // body length directly, and it is never zero.
+  // Whether a body fits a buffer is kept beside its start and last word, to
+  // keep a subtraction out of the buffer choice in F1. A set-up word gives
+  // the body length directly, and it is never zero.
   word_addr_t [NumLoops-1:0] restore_body;  // last word minus start
 
   function automatic logic short_length(input logic [12:0] length);
@@ -419,10 +420,11 @@ module mz_loop_predict #(
   end
 
   // STATE UPDATE
-  // Every back edge counts down, so an unknown count holds the negated number
-  // of edges predicted since its set-up. A redirect that carries no loop state
-  // makes every count unknown. A commit redirect to a loop's end then means
-  // the loop was left, and one to its start that it is running.
+  // Each back edge counts down, and an unknown count therefore holds the
+  // negated number of edges predicted since its set-up. A redirect that
+  // carries no loop state makes all counts unknown. A commit redirect to the
+  // end of a loop then means the loop was left, and one to its start that it
+  // is running.
   logic [NumLoops-1:0] defined_d;
   logic [NumLoops-1:0] valid_d;
   logic [NumLoops-1:0] known_d;
@@ -524,6 +526,7 @@ module mz_loop_predict #(
     end
   end
 
+  // Register count outcome
   logic [NumLoops-1:0] apply;
   logic [NumLoops-1:0] drop;
 

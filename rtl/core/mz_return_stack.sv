@@ -1,4 +1,4 @@
-// Return stack: a speculative copy for F1 and a resolved copy trained from EX1.
+// Return stack with a speculative copy for F1 and a resolved copy trained from EX1.
 module mz_return_stack #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     localparam int unsigned Depth = Cfg.return_stack_entries,
@@ -18,14 +18,14 @@ module mz_return_stack #(
     input  logic [WordAddrWidth-1:0] push_value_i,
     output logic [WordAddrWidth-1:0] top_o,
     output logic [     PtrWidth-1:0] ptr_o,
-    // bundles taken by decode
+    // Bundles taken by decode
     input  logic                     align_push_i,
     input  logic                     align_pop_i,
-    // resolved control transfers
+    // Resolved control transfers
     input  logic                     resolved_push_i,
     input  logic                     resolved_pop_i,
     input  logic [WordAddrWidth-1:0] resolved_value_i,
-    // repair, highest priority first
+    // Repair, highest priority first
     input  logic                     restore_resolved_i,
     input  logic                     restore_align_i,
     input  logic                     restore_checkpoint_i,
@@ -58,8 +58,8 @@ module mz_return_stack #(
   end
 
   // ALIGNER POINTER
-  // Follows the bundles decode takes, so a region restart can drop the
-  // updates of every block still held in fetch.
+  // Follows the bundles that decode takes, which lets a region restart drop
+  // the updates of the blocks still held in fetch.
   always_comb begin
     align_ptr_d = align_ptr_q;
     if (restore_resolved_i) begin
@@ -72,7 +72,7 @@ module mz_return_stack #(
   end
 
   // SPECULATIVE COPY
-  // The F2 checks arrive late, so they only reach registers here. The pointer
+  // The F2 checks arrive late and only reach registers here. The pointer
   // moves as if F1 went on and is corrected where it is read in the next
   // cycle. A push is written one cycle late, and the top is bypassed from it.
   logic restore_q;
