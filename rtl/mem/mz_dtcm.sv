@@ -270,6 +270,7 @@ module mz_dtcm
     end
   end
 
+  // WRITE-BACK STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= '0;

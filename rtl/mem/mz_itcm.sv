@@ -154,6 +154,7 @@ module mz_itcm
     end
   end
 
+  // PARTIAL WRITE-BACK
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;

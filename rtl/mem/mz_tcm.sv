@@ -1,4 +1,4 @@
-// Tightly coupled memories: ITCM regions, DTCM banks and the system port.
+// Tightly coupled memories and their shared system port.
 module mz_tcm
   import mz_pkg::*;
 #(
@@ -64,10 +64,9 @@ module mz_tcm
   assign sys_decerr = !sys_itcm && !sys_dtcm;
   assign sys_slverr = sys_itcm && sys_req_i.we && (region_state[sys_region] != RegionLoading);
 
+  // PORT OPEN
   // The ports open from a flop one cycle after the reset ends, so the reset
-  // reaches only flop reset pins. mz_dtcm gates its core grants with the same
-  // flop. The system port takes nothing in the write-back cycle of its own
-  // read-modify-write, so at most one system write is traced per cycle.
+  // reaches only flop reset pins. mz_dtcm gates its core grants with the same flop.
   logic port_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,6 +77,9 @@ module mz_tcm
     end
   end
 
+  // SYSTEM GRANT
+  // The system port takes nothing in the write-back cycle of its own
+  // read-modify-write, so at most one system write is traced per cycle.
   assign sys_stall = !port_open_q || itcm_wb_pending || dtcm_wb_pending;
 
   logic sys_gnt;
