@@ -57,12 +57,12 @@ module mz_axi_arb
   endfunction
 
   // WRITES WAITING FOR B
-  // An I-cache read of a line that a write still owes a B response waits for
-  // that response, so code written through the D-cache and cleaned is never
-  // read back old, whatever the clean reports. A write is tracked from the
-  // cycle after its AW grant, so no I-cache read is granted in the grant
-  // cycle itself, which keeps the burst's range arithmetic off the path to
-  // ARREADY.
+  // An I-cache read of a line that a write still owes a B response waits
+  // for that response, so code written through the D-cache and cleaned is
+  // never read back old, whatever the clean reports.
+  // A write is tracked from the cycle after its AW grant to keep the range
+  // arithmetic off the ARREADY path, and no I-cache read is granted in the
+  // grant cycle itself.
   tracked_t [NumTracked-1:0] track_q;  // oldest first
   tracked_t                  aw_lines;
   logic                      aw_take;

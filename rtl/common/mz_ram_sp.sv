@@ -38,6 +38,7 @@ module mz_ram_sp #(
 
   for (genvar m = 0; m < NumMacros; m++) begin : g_macro
     logic macro_req;
+
     assign macro_req = req_i && (select == SelWidth'(m));
 
     if (Width == 128) begin : g_256x128

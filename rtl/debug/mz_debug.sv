@@ -1,4 +1,4 @@
-// APB debug unit: run control, breakpoints, TCM access and performance counters.
+// APB debug unit with run control, breakpoints and performance counters.
 module mz_debug
   import mz_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Interrupt controller: sources, registers, candidate check and the stack of running levels.
+// Interrupt controller with a stack of running levels.
 module mz_irq
   import mz_pkg::*;
 #(
@@ -156,6 +156,7 @@ module mz_irq
       .onehot_o (cand_onehot)
   );
 
+  // CANDIDATE CHECK
   // The candidate is two cycles old, so it is checked against this cycle's
   // pending and enable bits and the running level before it may be taken.
   logic [IrqLevelWidth:0] ilevel_q;
