@@ -1,4 +1,4 @@
-// Read side of the host slave: beats, decode and in-order R data.
+// Read side of the host AXI slave.
 module mz_host_axi_rd #(
     parameter type ax_t = mz_pkg::mz_axi64_ax_t,
     parameter type r_t = mz_pkg::mz_axi64_r_t,
@@ -242,9 +242,10 @@ module mz_host_axi_rd #(
       r_o
   ));
 
-  // RLAST exactly on the last beat of each burst, bursts answered in order
+  // Burst order and RLAST check
   int unsigned len_queue  [$];
   int unsigned beats_sent;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_queue.delete();

@@ -1,4 +1,4 @@
-// Write side of the host slave: beats, decode, ITCM pair merge and B responses.
+// Write side of the host AXI slave.
 module mz_host_axi_wr #(
     parameter type ax_t = mz_pkg::mz_axi64_ax_t,
     parameter type w_t = mz_pkg::mz_axi64_w_t,
@@ -334,6 +334,7 @@ module mz_host_axi_wr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> w_head.last == beat_last);
 
   logic [AddrWidth-1:4] pair_row_q;
+
   always_ff @(posedge clk_i) begin
     if (d_fire && lower_half) pair_row_q <= d_addr_q[AddrWidth-1:4];
   end
@@ -345,6 +346,7 @@ module mz_host_axi_wr #(
   // One B per burst, never ahead of its AW and its last W
   int unsigned aw_open;
   int unsigned w_open;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_open <= 0;
@@ -359,7 +361,6 @@ module mz_host_axi_wr #(
 
   b_after_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_o |-> aw_open > 0 && w_open > 0);
-
 `endif
 
 endmodule

@@ -120,8 +120,8 @@ module mz_host_seq #(
   assign core_rst_no = core_rst_nq;
 
   assign core_ctrl_o = {30'd0, quiesce_o, core_state_q == CoreRunning};
-  // HALTED is a debugger halt only. A core held by the sequencer shows
-  // RUNNING and RESETTING low.
+
+  // HALTED is a debugger halt only. A held core shows RUNNING and RESETTING low.
   assign core_status_o = {28'd0, core_halted_i, core_wfi_i, quiesce_o, core_running_i};
 
   // COMMITTED PC REGION
