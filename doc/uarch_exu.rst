@@ -93,10 +93,9 @@ The field mask is ``len`` ones, shifted up by ``pos`` for INS. EXTS takes its
 sign bit directly from ``lo[pos + len - 1]`` in parallel with the shifter. CLS
 is a five-level leading-zero count of ``lo[30:0]`` XOR the sign bit.
 
-The specification leaves a field that runs past bit 31 undefined. We cut such a
-field at bit 31. EXTU returns the bits that exist, EXTS treats the missing
-sign bit as zero, so the result is the same as EXTU, and INS writes only bits
-up to 31.
+A field with ``pos + len > 32`` makes the bundle illegal (instruction set
+specification, Illegal bundles), and mz_decode marks it so. The shifter cuts
+such a field at bit 31, but the value never commits.
 
 32x32 multiplier
 ----------------
@@ -146,33 +145,8 @@ every cycle, so both operands of the add come from flops:
 Timing
 ------
 
-We synthesized each unit alone with the OpenROAD flow scripts' synthesis step
-(Yosys with the slang front end, ABC against the clock) at the ASAP7 slow corner
-(SS, RVT) and a 2.78 ns clock, then timed the netlist with OpenSTA. Inputs
-arrive 100 ps after the clock to stand for the clock-to-output time of the
-driving register, outputs drive the flow's default load and are required at the
-clock edge, and the clock is ideal. Without placement, wires add nothing. The
-figures show how much of the cycle each unit uses and leave room for what mz_exu
-puts around it (operand muxes, the bypass network and the setup time of the next
-register).
-
-=========  ==============================================  ===========
-Unit       Worst path                                      Arrival
-=========  ==============================================  ===========
-mz_alu     fn_i to result_o (EX1)                          1.03 ns
-mz_xshift  op_i to result_o (EX1)                          0.73 ns
-mz_mul32   b_i to partial product register (EX1)           1.47 ns
-mz_mul32   partial products to result_o (EX2)              1.40 ns
-mz_dmac    t_i to partial product register (EX1)           1.41 ns
-=========  ==============================================  ===========
-
-The EX2 and EX3 rows of mz_dmac were measured before the shift and clamp moved
-into EX2 and are left out. The Implementation note gives the figures of
-``make synth UNIT=mz_dmac`` under the project constraints (section Results).
-
-Note that these arrivals are well below the rule of thumb of 1.1 ns for a
-32-bit add at this corner, because an unplaced netlist carries no wire load.
-The layout of the full core is the real check.
+The synthesis figures of the four units, each from ``make synth UNIT=<unit>``,
+are in the implementation note (section Results).
 
 Verification
 ------------
