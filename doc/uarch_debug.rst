@@ -165,8 +165,9 @@ master is a demand fill.
 
 Counters run while PERF_CTRL.EN is set. A counter that wraps from 0xFFFF_FFFF
 to zero sets its PERF_OVF bit, and ``perf_irq_o`` is high while
-``PERF_OVF & PERF_IRQ_EN`` is not zero. That output is meant for an internal
-source of the interrupt controller.
+``PERF_OVF & PERF_IRQ_EN`` is not zero. That output drives interrupt source
+25, which becomes pending on each rising edge (interface specification,
+Interrupt registers).
 
 Debug reset
 -----------
