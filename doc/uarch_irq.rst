@@ -204,9 +204,10 @@ Four faults put into mz_irq and mz_irq_arb by hand were each caught within
 that does not clear stage 2, a clear that wins over a set, and a wrong running
 level with an empty stack.
 
-The lockstep suite passes with the controller in place (``make test``), but no
-test in it takes an interrupt yet, because the lockstep checker does not
-follow entries.
+At the top level, the interrupt tests of the lockstep suite (``irq_wfi`` to
+``irq_pending_poll`` in dv/tests/suite.txt) run programs with handlers and
+take interrupts from every source group. The checker follows each entry with
+the model's own copy of mz_irq (verification note, Interrupts).
 
 Synthesis
 ---------
