@@ -1,10 +1,10 @@
-Rules for units not built yet
+Rules beyond the architecture
 =============================
 
 The caches, zero-overhead loop buffers, interrupt controller, MPU, DMA and debug
 unit follow the architecture. The rules below settle the cases that the
-architecture leaves open. Each rule has a test in the verification note, and
-the test runs once its unit is in the suite.
+architecture leaves open, and the units are built to them. Each rule has a test
+in the verification note.
 
 Fetch side
 ----------
