@@ -63,5 +63,8 @@ The units are described in separate notes:
 - host
 - DMA
 - interrupt controller
+- MPU
+- debug unit
 
-The rules for the units that are not built yet are in the note of that name.
+The cases that the architecture leaves open are settled in the note Rules
+beyond the architecture.
