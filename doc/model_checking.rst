@@ -254,8 +254,11 @@ Left out
 Specification rules
 -------------------
 
-The models needed the rules below. The architecture as written does not state
-them, and they belong in the specification.
+The models needed the rules below. Most of them are now stated for the design
+in the interface specification, the mailbox protocol, the note Rules beyond
+the architecture or a unit note, as the table after the two lists gives,
+though not always in the same detail. The lists keep the form in which the
+models use them.
 
 Store path
 ~~~~~~~~~~
@@ -331,6 +334,41 @@ Fetch side
 #. A demand beat with an error is forwarded marked to trap, and the line is
    not installed. A fetch waiting on a prefetch beat that fails is not
    forwarded and misses again once the prefetch slot is free.
+
+The design states the rules in these places:
+
+==============  ==========================================================
+Rule            Stated in
+==============  ==========================================================
+store path 1    D-cache note (Stores), memory note (Store buffer)
+store path 2    D-cache note (Stores)
+store path 3    interface specification (Where requests meet)
+store path 5    D-cache note (MSHRs), which chooses the victim way at
+                allocation
+store path 6    interface specification (Cache master, Where requests meet)
+store path 7    Rules beyond the architecture (D-cache), interface
+                specification (D-cache registers)
+store path 8    Rules beyond the architecture (D-cache)
+store path 9    Rules beyond the architecture (D-cache), interface
+                specification (Where requests meet)
+store path 10   interface specification (Core control)
+store path 11   interface specification (Where requests meet), memory note
+                (DTCM arbitration)
+store path 12   memory note (Core-local registers)
+fetch side 1    interface specification (Address map, Where requests meet)
+fetch side 2    mailbox protocol (OVL_LOAD)
+fetch side 3    mailbox protocol (OVL_LOAD), where the failed OVL_COMMIT
+                also clears the mark
+fetch side 4    mailbox protocol (OVL_COMMIT)
+fetch side 5    mailbox protocol (REPART), interface specification (Where
+                requests meet)
+fetch side 6    interface specification (Cache control registers, Where
+                requests meet), Rules beyond the architecture (Fetch side)
+fetch side 7    Rules beyond the architecture (Fetch side)
+fetch side 8    instruction set specification (Traps, FETCH_BUS)
+==============  ==========================================================
+
+Store path rule 4 is not stated outside this note.
 
 Counterexamples found
 ---------------------
