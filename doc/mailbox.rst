@@ -50,7 +50,7 @@ ERR   Name              Meaning
 5     REGION_IN_USE     the committed PC lies in the region
 6     TRANSFER          the region's transfer ended with an error
 7     ABORTED           the region's transfer was aborted
-8     NOT_BUILT         the unit the command needs is not in this build
+8     NOT_BUILT         reserved, no command of this release returns it
 ====  ================  ==========================================================
 
 OVL_LOAD
@@ -176,6 +176,3 @@ The channel's BYTES register gives the length of the prefix of its current
 descriptor that landed. The AP reads it at DMA_BYTES[ch] once the command has
 ended, and the channel's STATUS at DMA_STATUS[ch]. An abort of the channel
 carrying an overlay transfer ends that transfer ABORTED.
-
-Commands that need a unit that the build does not have yet end at once with
-NOT_BUILT, and the known-issues list names them.
