@@ -53,6 +53,11 @@ dma_cmd_o          out   mz_dma_cmd_t                 overlay start and abort to
 dma_state_i        in    mz_dma_state_t               channel busy and end results
 dma_status_i       in    word_t [7:0]                 STATUS of every channel, for DMA_STATUS
 dma_bytes_i        in    word_t [7:0]                 BYTES of every channel, for DMA_BYTES
+itcm_ways_o        out   logic [1:0]                  converted I-cache ways, to mz_tcm and mz_icache
+icache_inval_o     out   mz_cache_range_t             OVL_COMMIT invalidate of the overlay source
+inval_done_i       in    logic                        pulse, the invalidate and its refetch are done
+release_ways_o     out   logic [3:0]                  REPART, the ways that change
+release_done_i     in    logic                        the released ways hold no line
 core_halted_i      in    logic                        CORE_STATUS.HALTED, from the core
 mpu_req_o          out   hreg_req_t                   host register lanes of block 0x2000
 mpu_rsp_i          in    hreg_rsp_t                   answered in the cycle of the request
@@ -60,13 +65,6 @@ mpu_switch_req_o   out   logic                        MPU_COMMIT waits for the s
 mpu_switch_set_o   out   logic                        the set named by ARG0
 mpu_switch_done_i  in    logic                        pulse, the set is active
 ================== ===== ============================ ====================================
-
-Register beats whose offset lies in 0x2000 to 0x2FFF are passed to the MPU on
-mpu_req_o instead of the host registers, with the same lanes, strobes and
-error rules. MPU_COMMIT checks its set number in the check state and then
-waits in a state of its own until mpu_switch_done_i. While quiesce_o is high
-the request is held low and a done pulse is ignored, so the switch is made
-after the core reset.
 
 The type parameters default to the mz_pkg structs.
 
@@ -147,8 +145,10 @@ The host port also settles these points:
 - D2A_SET is reserved for the host (SLVERR).
 - The core reads A2D_PENDING. A core access to an offset the core column marks
   "--" returns err.
-- Offsets 0x1000 and above are SLVERR until the interrupt, MPU, cache and DMA
-  blocks exist.
+- Register beats at 0x2000 to 0x2FFF are passed to the MPU on mpu_req_o
+  instead of the host registers, with the same lanes, strobes and error
+  rules. The interrupt, cache control and DMA blocks are core-local only, so
+  every other offset from 0x1000 up is SLVERR.
 - A write lane with no strobes is not checked. A register beat with no strobes
   is OKAY, while an ITCM beat with no strobes to a SEALED region is still SLVERR.
 
@@ -167,8 +167,8 @@ Reset      core_rst_no low for four cycles                  count done, to Held
 CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
 outside Held is ignored. When RUN and RESET are written together, RESET wins.
 CORE_STATUS.RUNNING and WFI are signals of the core, and RESETTING is
-Quiesce or Reset. HALTED means a debugger halt only, so it reads 0 until the
-debug unit exists, and a core held in Held reads 0 in every CORE_STATUS bit.
+Quiesce or Reset. HALTED comes from the core (core_halted_i) and means a
+debugger halt only, so a core held in Held reads 0 in every CORE_STATUS bit.
 The core reset is held for four cycles rather than one, which costs nothing and
 leaves margin for the reset tree of the core domain.
 
@@ -185,25 +185,30 @@ flop set at that edge drives ``cmd_ended_o`` for one cycle, the first in which
 DONE reads 1, and mz_irq sees it as a rising edge of source 27. Each command
 that ends gives one edge, and a refused write gives none.
 
-============  ============================================================
-State         Action
-============  ============================================================
-Idle          wait for a CMD write
-Check         check the arguments and end, or go on with OVL_COMMIT
-Seal          region_set_o to SEALED
-SealWait      wait until mz_tcm shows SEALED
-Flush         flush_region_o
-Invalidate    I-cache range invalidate, empty until the I-cache exists
-Live          region_set_o to LIVE
-LiveWait      wait for LIVE, then end with OK
-LoadSet       OVL_LOAD, region_set_o to LOADING
-LoadWait      wait until mz_tcm shows LOADING
-LoadFlush     flush_region_o
-LoadStart     overlay start to the DMA, end with OK or BUSY
-XferWait      OVL_COMMIT, wait while the region's transfer is open
-Abort         DMA_ABORT, abort request to the DMA
-AbortWait     wait until the channel is idle, then end with OK
-============  ============================================================
+==============  ============================================================
+State           Action
+==============  ============================================================
+Idle            wait for a CMD write
+Check           check the arguments and end, or go on with the command's steps
+Seal            region_set_o to SEALED
+SealWait        wait until mz_tcm shows SEALED
+Flush           flush_region_o
+Invalidate      icache_inval_o over the source of the last OVL_LOAD, wait for
+                inval_done_i, skipped when that load had len 0
+Live            region_set_o to LIVE
+LiveWait        wait for LIVE, then end with OK
+LoadSet         OVL_LOAD, region_set_o to LOADING
+LoadWait        wait until mz_tcm shows LOADING
+LoadFlush       flush_region_o
+LoadStart       overlay start to the DMA, end with OK or BUSY
+XferWait        OVL_COMMIT, wait while the region's transfer is open
+Abort           DMA_ABORT, abort request to the DMA
+AbortWait       wait until the channel is idle, then end with OK
+RepartRelease   REPART, release_ways_o, wait for release_done_i
+RepartFlush     flush_region_o for region 4
+RepartSet       new way count, region_set_o to LOADING, end with OK
+MpuWait         MPU_COMMIT, mpu_switch_req_o, end with OK at mpu_switch_done_i
+==============  ============================================================
 
 OVL_COMMIT goes from Check to Seal for a LOADING region and to Flush for a
 SEALED one. A host write that passed its check before the seal can still be on
@@ -211,9 +216,15 @@ its way to mz_tcm. mz_tcm checks the region state again at its grant and
 answers SLVERR, which the write side folds into B, so nothing lands in a SEALED
 region and the commit does not wait for host writes. A LIVE region ends with
 REGION_STATE, and a region whose transfer is still open goes to XferWait.
-OVL_LOAD goes on to LoadSet and DMA_ABORT to Abort once their checks pass.
-REPART and MPU_COMMIT end in Check with BAD_ARG, REGION_IN_USE or NOT_BUILT, in
-that order of checks, and their steps will be added as states after Check.
+OVL_LOAD goes on to LoadSet, DMA_ABORT to Abort and MPU_COMMIT to MpuWait
+once their checks pass. REPART goes on to RepartRelease when its checks pass
+and the count changes, and a REPART to the current count ends in Check with
+OK. release_ways_o stays set through RepartSet, so no fill is aimed at a
+changing way before the new count is in force.
+
+mpu_switch_req_o is held low while quiesce_o is high, and a done pulse is
+ignored then. An MPU_COMMIT that meets the core-reset sequence therefore makes
+its switch after the core reset, which has returned the MPU to set 0.
 
 A separate tracker follows the overlay transfer after OVL_LOAD has ended. It
 holds the open transfer's region and channel (``ovl_open_q``, ``ovl_region_q``,
@@ -250,7 +261,10 @@ open burst of the other kind. The TCM contents are compared byte for byte
 after each phase. The directed parts cover:
 
 - boot through region 0, OVL_COMMIT and RUN
-- each command error code, and a command refused while another runs
+- the error codes BAD_COMMAND, BAD_ARG, REGION_STATE, REGION_IN_USE and
+  ABORTED, and a command refused while another runs
+- REPART to each way count, and MPU_COMMIT, against stand-ins for the I-cache
+  way release and invalidate and for the MPU set switch
 - the merge rule on ITCM row writes
 - the mailbox from both sides, and a doorbell set while the core clears it
 - one cmd_ended_o pulse for each command that ends and none for a refused write
@@ -274,13 +288,14 @@ bursts per side and phase.
 ========================================  ===========================================
 Result (seeds 1 to 3)                     Value
 ========================================  ===========================================
-write and read bursts checked per seed    about 4,845 and 4,840
-B responses, seed 1                       OKAY 3,365, SLVERR 557, DECERR 930
-R beats, seed 1                           OKAY 29,565, SLVERR 6,461, DECERR 6,996
-system-port errors passed on, per seed    132 to 214 requests
+write and read bursts checked per seed    4,880 to 4,884 and 4,919 to 4,933
+B responses, seed 1                       OKAY 3,424, SLVERR 608, DECERR 848
+R beats, seed 1                           OKAY 29,271, SLVERR 6,565, DECERR 5,948
+system-port errors passed on, per seed    154 to 216 requests
 parallel DTCM writes and register reads   1,024 beats in 520 cycles
-directed phase, per seed                  308 ready drops after a handshake, 60 to
+directed phase, per seed                  308 ready drops after a handshake, 58 to
                                           64 requests taken while a response waits
+commands ended, per seed                  29, with 29 cmd_ended_o pulses
 transfers offered at reset release        accepted at the first edge after the
                                           readies rise
 ========================================  ===========================================
@@ -289,9 +304,11 @@ The system-port model answers SLVERR for the DTCM rows at 0x0010_0F00 to
 0x0010_0F3F, so the folding of port errors into R and B is checked on both
 sides.
 
-The following are not covered yet:
+The unit testbench does not cover the following:
 
 - host writes into a region while OVL_COMMIT seals it
-- REPART and MPU_COMMIT, which end with NOT_BUILT, and the overlay transfer
-  itself, which a stand-in for the DMA holds open until DMA_ABORT
-- region 4, which stays without ways until REPART exists
+- an overlay transfer that ends with DONE or ERROR, and the codes BUSY and
+  TRANSFER, because the DMA stand-in keeps a started channel busy until
+  DMA_ABORT. The lockstep tests ``dma_overlay`` and ``dma_abort_commit`` run
+  real transfers and end commands with both codes.
+- the MPU registers, which the stand-in answers as reserved offsets
