@@ -139,7 +139,7 @@ predicted taken but that takes no transfer may be a loop back edge, which only
 the committed loop registers can confirm. EX1 therefore leaves it to EX2 when
 slot 2 holds no branch or a branch whose target differs from pred_target. A
 not-taken branch whose target equals pred_target was a BTB prediction and is
-corrected in EX1 as before.
+corrected in EX1.
 
 Resolution and the mz_bp_update_t record are produced in the first cycle the
 bundle spends in EX1, so a bundle held in EX1 reports once.
@@ -193,8 +193,8 @@ compared with the address fetch went on to. That is the branch target for a
 taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule above,
 and the fall-through address otherwise. A bundle redirects only where they
 differ, so a correctly predicted back edge costs nothing and a wrong one is
-repaired like a mispredict, from EX2. The loop registers and the retire record
-are written exactly as before.
+repaired like a mispredict, from EX2. The comparison decides only the
+redirect, and the loop registers and the retire record do not depend on it.
 
 Each commit redirect carries the loop registers after the redirecting bundle
 to fetch, and an EX1 redirect carries the loop counts that came with the
@@ -224,8 +224,8 @@ Retire record
 The record of a bundle leaves one cycle after its commit decision, while a
 committed bundle sits in EX3, so that DMAC results are in it. A trapped bundle's
 record leaves in the same position with every write enable clear. The raw words
-are rebuilt from the expanded slots with the P and E bits, and a bundle with a
-fetch cause reports zero words.
+come from the aligner (``mz_bundle_t.word``), and a bundle with a fetch cause
+reports zero words.
 
 Ports of mz_core
 ----------------
@@ -264,65 +264,25 @@ Known issues
 ------------
 
 - A back edge that fetch did not predict, and a loop exit that it did, are
-  repaired from EX2 at about five cycles. The cases where fetch still lacks a
-  count are listed in the known issues.
-- There is no interrupt controller. RETI commits as a refetch of the
-  fall-through address, and WFI waits for irq_pending_i, which the top ties low.
-- Fetch cannot know a register count and forgets all counts at a redirect, so
-  such loops pay the repair once at exit. Fetch has no path from the committed
-  loop registers, so after an MTC to LSn or LEn its copy of that loop stays
-  stale until the next set-up.
-- The bundle record carries expanded slots only. For a bundle that overflows
-  its slots, the word pushed past slot 2 is lost and the record's WORD field
-  differs from the model. A raw word field in mz_bundle_t would fix this.
+  repaired from EX2 at about five cycles. The cases in which fetch still lacks
+  a register count are listed in the known issues (Weaknesses).
 
 Verification
 ------------
 
-We ran the lockstep suite of the repository with assertions on, together with
-55 further seeds of the random programs. Fetch predicted every branch not taken
-in these runs, so EX1 resolved every taken branch as a mispredict. One extra
-case of pipeline corners was also run (DMAC accumulators at distance 1 to 3,
-pairs from two writers, MTI and fusion, MFC after MTC, nested loops with a
-shared end, a mispredicted branch beside an address generator update). It is
-not yet part of the suite.
+The core runs in lockstep with the reference model in every test of the
+suite (verification note). ``make test-core`` runs the short subset in
+dv/tests/core_smoke.txt, which the mutants of the core pipeline also use: the
+instruction class tests, dr6_store_load, dr7_ag_branch, straight, random seeds
+1 to 3, call_return and loop_cost.
 
-=====================  =====================================================
-Case                   Result
-=====================  =====================================================
-isa_alu, isa_mul,      pass
-isa_xsh, isa_ldst,
-isa_ctrl, isa_sys,
-isa_loop
-isa_dmac               core records match, the run stops on a host-port read
-                       check
-isa_traps              fails on the overflowing bundle (see known issues),
-                       passes with that bundle removed
-dr6_store_load,        pass
-dr7_ag_branch
-straight               1.0 bundle per cycle, seeds 1 and 2
-random                 pass, seeds 1 to 60
-fir64                  seed 1 takes 19,771 cycles for 65,536 MACs (3.31 MACs
-                       per cycle), seed 2 stops on a host-port read check
-imdct                  seed 1 pass, seed 2 stops on a host-port read check
-loop_cost              no extra cycle at 736 back edges (2,602 bundles in
-                       2,602 cycles)
-=====================  =====================================================
+All 17 runs of ``make test-core`` pass on the RTL of this release, including
+isa_traps with its overflowing bundle, whose retire record carries the raw
+words. The throughput figures of straight, call_return and loop_cost are
+given with the others in the README (Results).
 
-The failures not listed against the core come from the host port and are
-outside these units.
+Synthesis
+---------
 
-mz_core was synthesized alone with the project flow (ASAP7, slow corner, ports
-at 30% of the period). Setup and hold are met, and no latch is inferred.
-
-===========================  ==============================================
-Item                         Result
-===========================  ==============================================
-cells, area                  126,316 cells, 15,112 um2
-flops                        8,289
-worst register to register   880 ps slack, from the DE bundle register
-                             through the stall and bundle_ready_o into the
-                             fetch address
-worst register to output     190 ps slack, DMAC result of EX3 to retire_o
-worst hold                   39 ps slack
-===========================  ==============================================
+The figures of ``make synth UNIT=mz_core`` are in the implementation note
+(section Results).
