@@ -33,11 +33,6 @@ Missed targets
   first run of mz_tcm stopped in detailed placement with 247 slew buffers at
   the macro pins left unplaced (implementation note, Layout). The D-cache keeps
   4,608 tag bits in flops.
-- CI time on 2 cores. ``.ci/run`` is to take under 90 minutes on 2 cores. The
-  one 2-core run, before the compiler cache and under load, spent 51 minutes
-  before its mutants, and no 2-core run with the cache has been measured. On
-  8 cores the run with the cache took 26 min 37 s (verification note, CI run
-  time).
 
 Weaknesses
 ----------

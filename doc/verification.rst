@@ -2192,28 +2192,32 @@ tree and only the mutated module's C++ differs. A second build of the mz_irq
 unit testbench with one mutated line took 7.2 CPU seconds against 31.8 for the
 first.
 
-We measured three runs on clean clones. The first two ran before the compiler
+We measured four runs on clean clones. The first two ran before the compiler
 cache was added, while up to three layout runs, a flat synthesis of the top
 and other test builds kept the 8 cores at a load of 15 to 20. The third ran
-with the cache on an otherwise idle machine:
+with the cache on an otherwise idle machine. The fourth ran with the cache
+under ``taskset -c 0,1``, while a flat synthesis of the top, a layout run and
+test builds kept the other six cores busy:
 
-=====================  ================  ====================  =================
-Step                   8 cores, 6120845  2 cores (taskset),    8 cores, 2be5d88,
-                       under load        d12e2c5, under load   idle, with ccache
-=====================  ================  ====================  =================
-lint                   8 s               12 s                  9 s
-``make test``          535 s             2,486 s               366 s
-``make elab``          34 s              64 s                  22 s
-``make formal``        577 s             505 s                 481 s
-``make mutants-ci``    3,356 s           stopped after 15      718 s
+=====================  ================  ====================  =================  =================
+Step                   8 cores, 6120845  2 cores (taskset),    8 cores, 2be5d88,  2 cores (taskset),
+                       under load        d12e2c5, under load   idle, with ccache  f6f6a43, with
+                                                                                  ccache
+=====================  ================  ====================  =================  =================
+lint                   8 s               12 s                  9 s                9 s
+``make test``          535 s             2,486 s               366 s              860 s
+``make elab``          34 s              64 s                  22 s               32 s
+``make formal``        577 s             505 s                 481 s              642 s
+``make mutants-ci``    3,356 s           stopped after 15      718 s              2,319 s
                                          minutes, at row M16
                                          of 53
-all steps              75 min 11 s       over 51 minutes       26 min 37 s
-=====================  ================  ====================  =================
+all steps              75 min 11 s       over 51 minutes       26 min 37 s        64 min 22 s
+=====================  ================  ====================  =================  =================
 
-Each of the three passed every step it finished. The last one ran 172
+Each of the four passed every step it finished. The last two each ran 172
 lockstep runs with every cover point hit, killed 47 mutants and proved 6
-equivalent, and ccache answered 71% of the C++ compilations of the whole run
-from its cache. It meets the aim of 30 minutes on 8 cores. A run on 2 cores
-with the cache has not been measured, so the aim of 90 minutes there is not
-shown to be met.
+equivalent. In the third, ccache answered 71% of the C++ compilations of the
+whole run from its cache. The third meets the aim of 30 minutes on 8 cores and
+the fourth the aim of 90 minutes on 2. The lockstep and mutant runners take
+their job count from the cores the process may use, so the pinned run ran two
+jobs at a time, as a 2-core machine would.
