@@ -140,9 +140,11 @@ module mz_loop_align
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  known_count_above_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[0].valid && count_q[0].known |-> count_q[0].count != '0);
+  for (genvar n = 0; n < NumLoops; n++) begin : g_count_check
+    known_count_above_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[n].valid && count_q[n].known |-> count_q[n].count != '0);
+  end
 `endif
 
 endmodule
