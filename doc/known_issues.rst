@@ -177,6 +177,12 @@ Verification:
 - The reference model does not hold DMA channel state, so the model's host
   view of DMA_STATUS and DMA_BYTES is not compared. ``host_dma_view`` checks
   those reads against the landed data and the transfers it set up.
+- Two rules of the Murphi models differ from the design. The store path
+  model chooses the D-cache victim when the fill installs, and mz_dcache
+  chooses it at allocation. The fetch side model keeps a region's failed mark
+  after a failed OVL_COMMIT until a new OVL_LOAD, and the sequencer clears it at
+  the failed OVL_COMMIT (mailbox protocol, OVL_LOAD). ``make model`` therefore
+  does not check the design's choice in either case (model checking note).
 
 Design:
 
