@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. R-7 to R-14 were found later in the RTL and hold for
-it. Each other finding holds for the plan as it was, and the table gives the
-fix and the test or run that covers it.
+added the cases marked R. R-7 and the later R cases were found in the RTL and
+hold for it. Each other finding holds for the plan as it was, and the table
+gives the fix and the test or run that covers it.
 
 Findings
 --------
@@ -122,6 +122,15 @@ R-14   Store misses to new lines refill MSHRs  hang        Ready MSHRs are insta
        lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, test-dcache
        waits with its fill complete without
        bound.
+R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F1 check into F2, and  ``mpu_bus_fetch`` (branches to refused DRAM
+       I-cache demand fill, because the                    the I-cache starts no fill for a miss      lines that are not cached, no AR covering
+       request does not wait for the check. A              whose F2 flop is set. F2 takes a refused   one), ``random_mpu`` (faulting probes to
+       branch or a wrong-path prediction into              block without an answer. A prefetch        uncached DRAM lines), test-icache (refused
+       refused DRAM code reads it on the cache             starts only when two checks in the         misses and prefetches in user and
+       AXI master, which another master's                  I-cache allow both granules of its line.   supervisor mode, every demand read at an
+       firewall or device can see, and the                                                        allowed block and every prefetch on an
+       next-line prefetch can read a refused                                                      allowed line), mutation row M55
+       line.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

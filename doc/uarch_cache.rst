@@ -54,7 +54,7 @@ line in a buffer, block not yet    no ``rsp.valid``
 arrived
 tag hit in way w                   ``rsp.valid`` with the block of way w
 miss                               no ``rsp.valid``, a fill starts in c+1 when a
-                                   buffer is free
+                                   buffer is free and the MPU allowed the fetch
 RAMs taken by the walk, a tag      no ``rsp.valid``
 write or an install write
 =================================  ================================================
@@ -67,7 +67,11 @@ Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A demand miss takes a line buffer in the compare cycle, picks the victim way
-and clears that way's valid bit for the set. The new tag is written in the next
+and clears that way's valid bit for the set. It does so only when fetch's MPU
+check allowed the block. Fetch checks the request in its own cycle and
+registers the result, and the cache reads that flop (``fetch_mpu_fault_i``) in
+the compare cycle, so a refused miss takes no buffer, starts no read and
+triggers no prefetch. Fetch does not repeat a refused request. The new tag is written in the next
 cycle from registers, so the RAM enables never wait for the compare. The read
 is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts
 at the missing block, so that block comes first. Fetch is answered from the
@@ -97,9 +101,14 @@ Next-line prefetch
 
 A demand miss, and the first fetch hit in a prefetched buffer, start a
 prefetch of the next line when the other buffer is free, that line is
-neither in the tags nor in a buffer, and a way of its set can take it. The
-check reads the tags in the first cycle after the trigger in which the tag
-RAMs are free, and compares them in the cycle after that. Prefetches never
+neither in the tags nor in a buffer, a way of its set can take it, and the
+active MPU set allows the fetch of both of its 32-byte granules. The check
+reads the tags in the first cycle after the trigger in which the tag RAMs are
+free, and compares them in the cycle after that. Two copies of mz_mpu_check
+test the line in the read cycle against ``mpu_region_i`` at the privilege
+``mpu_user_i``, and the result is registered for the compare. A prefetch
+therefore never reads a granule that the set refuses, and a line at the edge
+of a refused region is left to a demand fetch. Prefetches never
 run ahead of a demand miss:
 
 - When a demand and a prefetch read request both wait for the port, the
@@ -303,6 +312,9 @@ seeds 1 to 3 and fails on any of these:
 - A range or sequencer invalidate ends before a refetch was answered, or a
   refetch is asked for without a fetch invalidate before it.
 - No prefetch is withdrawn in the whole run.
+- A demand read starts at a block whose fetch the MPU refuses, or a prefetch
+  reads a line that holds a refused granule.
+- The MPU phase refuses no miss or no prefetch.
 
 The scenario mixes traffic with 40 rewrites and invalidates of code that is
 being fetched (by the core registers and by the sequencer port), a tight loop
@@ -310,28 +322,42 @@ over four lines rewritten and invalidated eight times, an invalidate of all of
 DRAM, way locks of three and of four ways, SLVERR on 80 blocks followed by a
 repair, a second invalidate of all of DRAM followed by 8,000 cycles in which
 the master refuses AR in every other window of 60 cycles while fetch gives up
-10% of its unanswered requests (this phase withdraws prefetches), six way
-conversions with region 4 traffic, a quiesce, and a core reset with region 4
-kept. The design's own assertions run throughout. Among them, ``ar_stable``
-in mz_icache_fill requires that a read request on the I-cache's client port
-keeps its valid and payload until its handshake.
+10% of its unanswered requests (this phase withdraws prefetches), an MPU
+phase, six way conversions with region 4 traffic, a quiesce, and a core reset
+with region 4 kept. The MPU phase runs 5,000 cycles in user mode and 5,000 in
+supervisor mode, each after an invalidate of all of DRAM. Its set allows fetch
+from the code window, takes it away from 12 runs of 1 to 64 granules that
+start on any granule, and gives it back to two runs of 1 to 8 granules. Each
+of the 12 runs refuses supervisor fetch with a chance of one half. The
+testbench applies the rule of the MPU note itself, drives fetch's registered
+result of each request, and lets fetch run on past a refused block as it does
+until the trap redirects it. The design's own assertions run throughout.
+Among them, ``ar_stable`` in mz_icache_fill requires that a read request on
+the I-cache's client port keeps its valid and payload until its handshake.
 
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        8,059 answers (4,485 from the ways), 33 error
-                           answers, 679 prefetches (5 withdrawn), 50
-                           invalidates, 10,822 D-cache beats
-test-icache, seed 2        8,372 answers (4,519 from the ways), 18 error
-                           answers, 743 prefetches (2 withdrawn), 50
-                           invalidates, 10,903 D-cache beats
-test-icache, seed 3        8,068 answers (4,283 from the ways), 58 error
-                           answers, 742 prefetches (5 withdrawn), 50
-                           invalidates, 10,906 D-cache beats
-test-icache, 40 seeds      ``ICACHE_SEEDS`` of 1 to 40 all pass, with 2 to 11
-                           prefetches withdrawn and 12 to 58 error answers per
-                           seed
+test-icache, seed 1        8,701 answers (4,741 from the ways), 33 error
+                           answers, 774 prefetches (5 withdrawn), 52
+                           invalidates, 12,120 D-cache beats, 152 refused
+                           fetches, 140 refused misses, 9 refused
+                           prefetches, 516 reads checked against the MPU
+test-icache, seed 2        8,939 answers (4,820 from the ways), 18 error
+                           answers, 819 prefetches (2 withdrawn), 52
+                           invalidates, 11,926 D-cache beats, 384 refused
+                           fetches, 369 refused misses, 9 refused
+                           prefetches, 508 reads checked against the MPU
+test-icache, seed 3        8,793 answers (4,599 from the ways), 58 error
+                           answers, 805 prefetches (5 withdrawn), 52
+                           invalidates, 11,971 D-cache beats, 95 refused
+                           fetches, 81 refused misses, 8 refused
+                           prefetches, 533 reads checked against the MPU
 =========================  ==================================================
+
+The 40-seed run of ``ICACHE_SEEDS`` 1 to 40 was made before the MPU phase was
+added, and it passed with 2 to 11 prefetches withdrawn and 12 to 58 error
+answers per seed. It has not been repeated since.
 
 We checked that the testbench fails with each of these faults put into the
 RTL by hand: no valid bits cleared by the walk, a failed block answered again,

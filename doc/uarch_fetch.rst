@@ -40,6 +40,10 @@ loop_count_i        in     register count of a committed LOOP
                            (mz_loop_reg_count_t)
 bundle_o            out    bundle to decode, with fetch's loop counts before it
 bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
+mpu_region_i        in     active MPU set (mz_mpu_set_t) for the execute check
+user_i              in     privilege of the execute check (STATUS.USER)
+icache_mpu_fault_o  out    the I-cache request of the last cycle was refused by
+                           the MPU, from the F2 flop
 ==================  =====  ===================================================
 
 Units that need a new fetch input should add it beside ``inval_i`` and keep
@@ -156,7 +160,13 @@ slots and ``illegal`` follow the normal rule with the replacement word, so
 every field of ``bundle_o`` is defined. Decode reports the fetch cause ahead
 of ILLEGAL.
 
-The fetch port has no MPU input yet, so FETCH_MPU is never produced here.
+F1 checks the block address against the active MPU set in the cycle of the
+request, and the result is registered into F2 with the block. Every word of a
+refused block is marked FETCH_MPU unless it is FETCH_UNMAPPED. The same flop
+drives ``icache_mpu_fault_o``, so the I-cache starts no fill for a refused
+miss, and F2 takes a refused I-cache block at once instead of waiting for
+``rsp.valid``. The rule for fetches and the bus is in the MPU
+microarchitecture note (Fetches and the bus).
 
 Redirect, replay and region flush
 ---------------------------------
@@ -173,7 +183,9 @@ again in the next cycle. The request F1 made in the cycle of the drop is
 cancelled, so blocks still enter the queue in address order. A drop costs two
 cycles. The I-cache port follows the same rule: a request that sees no
 ``rsp.valid`` in the next cycle is issued again until it is answered, so the
-cache must accept a repeated request for a line it is still filling.
+cache must accept a repeated request for a line it is still filling. A block
+that the MPU refused is not issued again, because F2 takes it without an
+answer.
 
 ``flush_region_i`` names an ITCM region. When any word held in the queue, the
 block register or F2 comes from that region, fetch drops everything it holds

@@ -9,9 +9,9 @@ old one stays in force. ``MPU_COMMIT set=N`` makes set N active at one bundle
 boundary.
 
 mz_mpu holds the registers, takes writes from the core and the host, and
-switches the sets. The checks themselves are three copies of mz_mpu_check, one
-in fetch and one per memory slot in the LSU, each fed with the active set from
-mz_mpu.
+switches the sets. The checks themselves are copies of mz_mpu_check, each fed
+with the active set from mz_mpu. Fetch has one, the LSU has one per memory
+slot, and the I-cache has two for its next-line prefetch.
 
 Regions
 -------
@@ -103,15 +103,18 @@ Each check compares the address with all 16 bases and limits at once, picks
 the highest match, and reads the permission bit of that region for the access
 type and privilege. Every input of a check comes from flops.
 
-=======  ================================================  ============================
-Check    Address                                           Result
-=======  ================================================  ============================
-fetch    F1 block address (a flop)                         registered into F2, marks all
-                                                           four words of the block
-slot 1   EX2 address register, with STATUS.USER of the     EX2 cause of the slot, under
-         bundle and the LSU's copy of the active set       every LSU cause
-slot 2   as slot 1                                         as slot 1
-=======  ================================================  ============================
+========  ================================================  ============================
+Check     Address                                           Result
+========  ================================================  ============================
+fetch     F1 block address (a flop)                         registered into F2, marks all
+                                                            four words of the block and
+                                                            holds back an I-cache fill
+prefetch  I-cache prefetch line, both granules, with the    registered, starts the
+          fetch privilege                                   prefetch only when both allow
+slot 1    EX2 address register, with STATUS.USER of the     EX2 cause of the slot, under
+          bundle and the LSU's copy of the active set       every LSU cause
+slot 2    as slot 1                                         as slot 1
+========  ================================================  ============================
 
 A 16-byte fetch block lies inside one 32-byte granule, so one fetch check
 covers the whole block. Words from a loop buffer are checked on their F1
@@ -132,6 +135,44 @@ address generator updates included, and FADDR gets the data address. A load
 that the MPU refuses may still read the DTCM or probe a register, which has no
 side effect. A refused store never enters the store buffer, because its bundle
 does not commit.
+
+Fetches and the bus
+-------------------
+
+A fetch that the MPU refuses makes no read on the cache AXI master. Only two
+kinds of I-cache read leave the core, and each is checked before it starts:
+
+- A demand fill reads the line of a fetch that missed. Fetch checks the block
+  in F1, in the cycle of the request, and registers the result into F2. The
+  I-cache compares its tags in the next cycle and reads that flop
+  (``icache_mpu_fault_o`` of mz_fetch) there. A refused miss takes no line
+  buffer, picks no victim, starts no read and triggers no prefetch.
+- A next-line prefetch reads a line only when the active set allows the fetch
+  of both of its granules at the privilege of the fetch check. The I-cache
+  checks the line in the cycle it reads the tags for the prefetch, registers
+  the result, and starts the prefetch in the next cycle only when both checks
+  allowed it.
+
+A refused block that hits in a cache way or in a line buffer is read from
+there, which makes no bus access, and its words are marked FETCH_MPU as
+usual. F2 takes a refused I-cache block at once, without waiting for an
+answer, so a refused miss is never requested again. This holds on every
+path, so a wrong-path prediction or a branch into refused code reads nothing.
+
+The check is made on the access, and a fill always reads a whole 64-byte line.
+A line holds two granules, so the fill for a permitted fetch also reads the
+other granule of its line, even when the set refuses it. Those words then sit
+in the cache, and a fetch of them is still refused, because every fetch is
+checked on its own address. A prefetch never reads a refused granule. Software
+that must keep code off the bus should therefore give its regions bounds on
+64-byte lines (an even BASE and an odd LIMIT), so that no line mixes a granule
+that allows fetch with one that refuses it.
+
+Both checks are at most one cycle older than the read they allow. A fill that
+was allowed before a set switch or a change of STATUS.USER is not stopped. It
+completes and installs its line, and every fetch of that line after the switch
+is checked against the new set. The qualification costs no cycle, because a
+permitted miss starts its fill in the compare cycle as before.
 
 Ports of mz_mpu
 ---------------

@@ -57,6 +57,8 @@ module mz_dsp
   mz_fetch_rsp_t                      itcm_fetch_rsp;
   mz_fetch_req_t                      icache_fetch_req;
   mz_fetch_rsp_t                      icache_fetch_rsp;
+  logic                               icache_mpu_fault;
+  logic                               fetch_user;
   mz_dtcm_req_t  [   NumMemSlots-1:0] dtcm_req;
   mz_dtcm_rsp_t  [   NumMemSlots-1:0] dtcm_rsp;
   logic          [               7:0] dtcm_sys_claim;
@@ -119,6 +121,8 @@ module mz_dsp
       .itcm_rsp_i        (itcm_fetch_rsp),
       .icache_req_o      (icache_fetch_req),
       .icache_rsp_i      (icache_fetch_rsp),
+      .icache_mpu_fault_o(icache_mpu_fault),
+      .fetch_user_o      (fetch_user),
       .dtcm_req_o        (dtcm_req),
       .dtcm_rsp_i        (dtcm_rsp),
       .dtcm_sys_claim_i  (dtcm_sys_claim),
@@ -217,27 +221,30 @@ module mz_dsp
       .axi_req_t(axi_mst_req_t),
       .axi_rsp_t(axi_mst_rsp_t)
   ) u_icache (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_n),
-      .sys_rst_ni      (sys_rst_n),
-      .fetch_req_i     (icache_fetch_req),
-      .fetch_rsp_o     (icache_fetch_rsp),
-      .axi_req_o       (cache_client_req[0]),
-      .axi_rsp_i       (cache_client_rsp[0]),
-      .creg_req_i      (icache_creg_req),
-      .creg_rsp_o      (icache_creg_rsp),
-      .seq_inval_i     (icache_seq_inval),
-      .seq_inval_done_o(icache_seq_inval_done),
-      .fetch_inval_o   (icache_fetch_inval),
-      .refetch_req_o   (icache_refetch_req),
-      .refetch_done_i  (icache_refetch_done),
-      .itcm_ways_i     (itcm_ways),
-      .release_ways_i  (icache_release_ways),
-      .release_done_o  (icache_release_done),
-      .r4_req_i        (region4_req),
-      .r4_rdata_o      (region4_rdata),
-      .quiesce_i       (quiesce),
-      .idle_o          (icache_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .sys_rst_ni       (sys_rst_n),
+      .fetch_req_i      (icache_fetch_req),
+      .fetch_rsp_o      (icache_fetch_rsp),
+      .fetch_mpu_fault_i(icache_mpu_fault),
+      .mpu_region_i     (mpu_region),
+      .mpu_user_i       (fetch_user),
+      .axi_req_o        (cache_client_req[0]),
+      .axi_rsp_i        (cache_client_rsp[0]),
+      .creg_req_i       (icache_creg_req),
+      .creg_rsp_o       (icache_creg_rsp),
+      .seq_inval_i      (icache_seq_inval),
+      .seq_inval_done_o (icache_seq_inval_done),
+      .fetch_inval_o    (icache_fetch_inval),
+      .refetch_req_o    (icache_refetch_req),
+      .refetch_done_i   (icache_refetch_done),
+      .itcm_ways_i      (itcm_ways),
+      .release_ways_i   (icache_release_ways),
+      .release_done_o   (icache_release_done),
+      .r4_req_i         (region4_req),
+      .r4_rdata_o       (region4_rdata),
+      .quiesce_i        (quiesce),
+      .idle_o           (icache_idle)
   );
 
 

@@ -17,6 +17,9 @@ module mz_icache
     input  logic                          sys_rst_ni,        // region 4 path
     input  mz_fetch_req_t                 fetch_req_i,
     output mz_fetch_rsp_t                 fetch_rsp_o,
+    input  logic                          fetch_mpu_fault_i, // request of the last cycle refused
+    input  mz_mpu_set_t                   mpu_region_i,
+    input  logic                          mpu_user_i,
     output axi_req_t                      axi_req_o,
     input  axi_rsp_t                      axi_rsp_i,
     input  creg_req_t                     creg_req_i,
@@ -52,6 +55,7 @@ module mz_icache
   localparam int unsigned PlruWidth = NumWays - 1;
   localparam int unsigned TagRamDepth = 2 * NumSets;
   localparam int unsigned TagRamWidth = 32;
+  localparam int unsigned LineGrains = LineBytes >> MpuGrainBits;
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -380,7 +384,9 @@ module mz_icache
 
   // DEMAND ALLOCATION
   // A buffer that answers the request of this cycle is not taken, because
-  // its data and error bits are read in the next cycle.
+  // its data and error bits are read in the next cycle. Fetch checks the
+  // request against the MPU in the request cycle and registers the result,
+  // so a refused miss is known here and starts no fill.
   logic    [ NumBuffers-1:0] buf_free;
   logic    [ NumBuffers-1:0] buf_reclaim;
   logic                      demand_blocked;
@@ -399,7 +405,7 @@ module mz_icache
   assign demand_blocked = quiesce_i || walk_busy;
 
   always_comb begin
-    demand_alloc = miss && !demand_blocked;
+    demand_alloc = miss && !demand_blocked && !fetch_mpu_fault_i;
     if (buf_free != '0) demand_idx = first_index(buf_free);
     else if (buf_reclaim != '0) demand_idx = first_index(buf_reclaim);
     else if (buf_withdraw != '0) demand_idx = first_index(buf_withdraw);
@@ -423,7 +429,9 @@ module mz_icache
 
   // PREFETCH
   // A trigger waits for a cycle in which the tag RAMs are free, and the
-  // tags are compared in the cycle after that read.
+  // tags are compared in the cycle after that read. The line is checked
+  // against the MPU in the read cycle, and it is prefetched only when the
+  // active set allows the fetch of every granule in it.
   logic                      trigger_valid;
   line_t                     trigger_line;
   logic                      pf_pending_q;
@@ -438,6 +446,8 @@ module mz_icache
   logic    [BufIdxWidth-1:0] pf_idx;
   victim_t                   pf_victim;
   logic                      buf_first_hit;
+  logic    [ LineGrains-1:0] pf_grain_allow;
+  logic                      pf_cmp_allow_q;
 
   assign buf_first_hit = buf_answer && buf_prefetch[buf_answer_idx] && !error_answered;
 
@@ -457,6 +467,16 @@ module mz_icache
   assign pf_cmp_set = pf_cmp_line_q[SetWidth-1:0];
   assign pf_cmp_tag = pf_cmp_line_q[LineWidth-1:SetWidth];
   assign pf_read_go = pf_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
+
+  for (genvar grain = 0; grain < LineGrains; grain++) begin : g_pf_check
+    mz_mpu_check u_check (
+        .region_i(mpu_region_i),
+        .addr_i  ({pf_line_q, OffsetWidth'(grain << MpuGrainBits)}),
+        .user_i  (mpu_user_i),
+        .access_i(MpuExec),
+        .allow_o (pf_grain_allow[grain])
+    );
+  end
 
   always_comb begin
     pf_in_cache  = 1'b0;
@@ -485,8 +505,8 @@ module mz_icache
   );
 
   assign pf_idx = first_index(buf_free);
-  assign pf_alloc = pf_cmp_q && !pf_in_cache && !pf_in_buffer && pf_victim.found &&
-      buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
+  assign pf_alloc = pf_cmp_q && pf_cmp_allow_q && !pf_in_cache && !pf_in_buffer &&
+      pf_victim.found && buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,10 +514,12 @@ module mz_icache
       pf_cmp_q <= 1'b0;
       pf_line_q <= '0;
       pf_cmp_line_q <= '0;
+      pf_cmp_allow_q <= 1'b0;
     end else begin
       pf_cmp_q <= pf_read_go;
       if (pf_read_go) begin
-        pf_cmp_line_q <= pf_line_q;
+        pf_cmp_line_q  <= pf_line_q;
+        pf_cmp_allow_q <= &pf_grain_allow;
       end
       if (trigger_valid) begin
         pf_pending_q <= 1'b1;

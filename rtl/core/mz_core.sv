@@ -36,6 +36,8 @@ module mz_core
     input fetch_rsp_t itcm_rsp_i,
     output fetch_req_t icache_req_o,
     input fetch_rsp_t icache_rsp_i,
+    output logic icache_mpu_fault_o,  // I-cache request of the last cycle refused
+    output logic fetch_user_o,  // privilege of the fetch check
     input logic flush_region_i,
     input logic [RegionIdxWidth-1:0] flush_region_idx_i,
     input mz_fetch_inval_t fetch_inval_i,  // tied off until the I-cache exists
@@ -102,7 +104,8 @@ module mz_core
       .bundle_o          (bundle),
       .bundle_ready_i    (bundle_ready),
       .mpu_region_i      (mpu_region_i),
-      .user_i            (fetch_user)
+      .user_i            (fetch_user),
+      .icache_mpu_fault_o(icache_mpu_fault_o)
   );
 
   // ISSUE
@@ -199,6 +202,7 @@ module mz_core
   );
 
   assign fetch_user = lsu_user;
+  assign fetch_user_o = fetch_user;
 
   // EXECUTE
   mz_exu #(

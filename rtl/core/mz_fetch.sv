@@ -28,8 +28,9 @@ module mz_fetch #(
     input  logic                                                    bundle_ready_i,
 
     // MPU active set and privilege for the execute check
-    input mz_pkg::mz_mpu_set_t mpu_region_i,
-    input logic                user_i
+    input  mz_pkg::mz_mpu_set_t mpu_region_i,
+    input  logic                user_i,
+    output logic                icache_mpu_fault_o  // I-cache request of the last cycle refused
 );
 
   import mz_pkg::*;
@@ -395,7 +396,9 @@ module mz_fetch #(
 
   // MPU CHECK
   // The F1 address is a flop, and a 16-byte block never spans two MPU
-  // granules, so one check covers the block and is registered into F2.
+  // granules, so one check covers the block and is registered into F2. The
+  // I-cache compares its tags in that cycle and takes the registered result
+  // to keep a refused miss from starting a fill.
   logic f1_mpu_allow;
 
   mz_mpu_check u_mpu_check (
@@ -432,6 +435,7 @@ module mz_fetch #(
       .f1_stack_checkpoint_i(stack_ptr),
       .f1_loop_checkpoint_i (loop_checkpoint),
       .f1_mpu_fault_i       (!f1_mpu_allow),
+      .mpu_fault_o          (icache_mpu_fault_o),
       .valid_o              (f2_valid_q),
       .addr_o               (f2_addr_q),
       .region_o             (f2_region_q),

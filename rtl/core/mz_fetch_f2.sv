@@ -45,6 +45,7 @@ module mz_fetch_f2
     input logic       [      StackPtrWidth-1:0] f1_stack_checkpoint_i,
     input logic       [LoopCheckpointWidth-1:0] f1_loop_checkpoint_i,
     input logic                                 f1_mpu_fault_i,
+    output logic                                mpu_fault_o,            // F2 block refused by the MPU
 
     // F2 register
     output logic                            valid_o,
@@ -177,6 +178,7 @@ module mz_fetch_f2
   assign span_o             = f2_span_q;
   assign stack_checkpoint_o = f2_checkpoint_q;
   assign loop_checkpoint_o  = f2_loop_checkpoint_q;
+  assign mpu_fault_o        = f2_mpu_fault_q;
 
   // RESPONSE
   // A port that withholds rsp.valid has not read the block, so it is
@@ -185,10 +187,13 @@ module mz_fetch_f2
   logic f2_arrive;
   logic f2_drop;
 
+  // A refused I-cache block is taken without an answer. The cache starts no
+  // fill for it, so a miss would otherwise be requested again for ever.
   assign f2_rsp = (f2_port_q == mz_fetch_pkg::PortIcache) ? icache_rsp_i : itcm_rsp_i;
   assign f2_arrive = f2_valid_q && ((f2_port_q == mz_fetch_pkg::PortNone)
       || (f2_port_q == mz_fetch_pkg::PortBuffer && buffer_ok_i)
-      || (f2_port_q != mz_fetch_pkg::PortBuffer && f2_rsp.valid));
+      || (f2_port_q != mz_fetch_pkg::PortBuffer && f2_rsp.valid)
+      || (f2_port_q == mz_fetch_pkg::PortIcache && f2_mpu_fault_q));
   assign f2_drop = f2_valid_q && !f2_arrive;
 
   // WORD MARKING

@@ -56,6 +56,7 @@ module tb_fetch;
   mz_bundle_t bundle;
   logic bundle_ready;
   mz_mpu_set_t mpu_open;
+  logic icache_mpu_fault;
   mz_loop_reg_count_t loop_count;
 
   // One region over the whole map allows every fetch, so the MPU never
@@ -81,7 +82,8 @@ module tb_fetch;
       .bundle_o          (bundle),
       .bundle_ready_i    (bundle_ready),
       .mpu_region_i      (mpu_open),
-      .user_i            (1'b0)
+      .user_i            (1'b0),
+      .icache_mpu_fault_o(icache_mpu_fault)
   );
 
   initial clk = 1'b0;
@@ -845,6 +847,10 @@ module tb_fetch;
         ex1_stage = de_stage;
         de_stage  = '{default: '0};
       end
+    end
+
+    if (icache_mpu_fault) begin
+      fail("I-cache refusal under a set that allows every fetch");
     end
 
     itcm_pending = itcm_req.valid;

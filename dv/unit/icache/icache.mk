@@ -9,6 +9,7 @@ ICACHE_RTL := \
 	rtl/cache/mz_icache_regs.sv \
 	rtl/cache/mz_icache_walk.sv \
 	rtl/cache/mz_icache_victim.sv \
+	rtl/mpu/mz_mpu_check.sv \
 	rtl/cache/mz_icache_fill.sv \
 	rtl/cache/mz_icache.sv
 

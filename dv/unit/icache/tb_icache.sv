@@ -44,6 +44,9 @@ module tb_icache;
   block_t                     r4_rdata;
   logic                       quiesce;
   logic                       idle;
+  logic                       fetch_mpu_fault = 1'b0;
+  mz_mpu_set_t                mpu_set;
+  logic                       mpu_user = 1'b0;
 
   mz_icache dut (
       .clk_i           (clk),
@@ -51,6 +54,9 @@ module tb_icache;
       .sys_rst_ni      (sys_rst_n),
       .fetch_req_i     (fetch_req),
       .fetch_rsp_o     (fetch_rsp),
+      .fetch_mpu_fault_i(fetch_mpu_fault),
+      .mpu_region_i    (mpu_set),
+      .mpu_user_i      (mpu_user),
       .axi_req_o       (client_req[0]),
       .axi_rsp_i       (client_rsp[0]),
       .creg_req_i      (creg_req),
@@ -395,7 +401,13 @@ module tb_icache;
       kind_e next_kind;
       next_kind = KindWant;
       if (fetch_req.valid && fetch_rsp.valid) check_answer(fetch_req.addr, fetch_rsp);
-      if (kind == KindWant && fetch_rsp.valid) begin
+      if (kind == KindWant && fetch_mpu_fault) begin
+        // Fetch runs on past a refused block until the trap redirects it
+        refused_wants++;
+        stuck = 0;
+        if ($urandom_range(3) != 0) want_addr = next_block(want_addr);
+        else want_addr = random_block();
+      end else if (kind == KindWant && fetch_rsp.valid) begin
         answers++;
         stuck = 0;
         // After an error the bundle traps and the handler returns to it
@@ -423,6 +435,97 @@ module tb_icache;
       end
     end
   end
+
+  // MPU
+  // Fetch registers its execute check of each request, and the cache reads
+  // the result in the next cycle. The rule is modelled here from the MPU
+  // microarchitecture note, apart from mz_mpu_check.
+  int refused_wants = 0;
+  int refused_misses = 0;
+  int refused_prefetches = 0;
+  int mpu_ar_checked = 0;
+  bit mpu_checking = 0;
+
+  function automatic bit fetch_allowed(addr_t addr);
+    for (int r = MpuRegions - 1; r >= 0; r--) begin
+      if (mpu_set[r].enable && addr[31:5] >= mpu_set[r].base && addr[31:5] <= mpu_set[r].limit)
+        return mpu_user ? mpu_set[r].user[2] : mpu_set[r].supervisor[2];
+    end
+    return !mpu_user;
+  endfunction
+
+  function automatic mz_mpu_set_t open_set();
+    mz_mpu_set_t set;
+    set = '0;
+    set[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
+    return set;
+  endfunction
+
+  // The code window is executable in both modes. Regions 1 to 12 take X away
+  // from runs of 1 to 64 granules that start on any granule, so a line can be
+  // half refused, and regions 13 and 14 give it back to a few granules.
+  function automatic mz_mpu_set_t refusing_set();
+    mz_mpu_set_t set;
+    set = '0;
+    set[0] = '{
+        enable: 1'b1,
+        user: 3'b111,
+        supervisor: 3'b111,
+        base: CodeBase[31:5],
+        limit: 27'((CodeBase + (CodeBlocks << 4) - 1) >> 5)
+    };
+    for (int r = 1; r < 15; r++) begin
+      int unsigned first;
+      int unsigned grains;
+      first = (CodeBase >> 5) + $urandom_range(CodeBlocks / 2 - 1);
+      grains = (r < 13) ? $urandom_range(1, 64) : $urandom_range(1, 8);
+      set[r].enable = 1'b1;
+      set[r].base = 27'(first);
+      set[r].limit = 27'(first + grains - 1);
+      set[r].user = (r < 13) ? 3'b011 : 3'b111;
+      set[r].supervisor = (r < 13) ? {$urandom_range(1) == 1, 2'b11} : 3'b111;
+    end
+    return set;
+  endfunction
+
+  always @(posedge clk) begin
+    fetch_mpu_fault <= rst_n && fetch_req.valid && !fetch_allowed(fetch_req.addr);
+  end
+
+  // Every I-cache read must start at a block whose fetch is allowed, and a
+  // prefetch must cover only allowed granules.
+  always @(posedge clk) begin
+    if (rst_n && mpu_checking && client_req[0].ar_valid && client_rsp[0].ar_ready) begin
+      automatic addr_t addr = client_req[0].ar.addr;
+      mpu_ar_checked++;
+      if (client_req[0].ar.id[2] == 1'b0 && !fetch_allowed(addr))
+        fail($sformatf("demand read at %h, whose fetch the MPU refuses", addr));
+      if (client_req[0].ar.id[2] == 1'b1 &&
+          (!fetch_allowed(addr & ~32'h3f) || !fetch_allowed((addr & ~32'h3f) + 32)))
+        fail($sformatf("prefetch of line %h, which holds a refused granule", addr & ~32'h3f));
+    end
+    if (rst_n && mpu_checking && dut.miss && fetch_mpu_fault) refused_misses++;
+    if (rst_n && mpu_checking && dut.pf_cmp_q && !dut.pf_cmp_allow_q) refused_prefetches++;
+  end
+
+  // Fetch stops and the cache drains before the set or the mode changes, so
+  // no read checked against the old set is presented after it.
+  task automatic mpu_switch(mz_mpu_set_t set, logic user);
+    int waited = 0;
+    mpu_checking = 0;
+    fetch_enable = 0;
+    wait_cycles(50);
+    while (!idle && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!idle) fail("cache not idle before an MPU switch");
+    mpu_set = set;
+    mpu_user = user;
+    wait_cycles(5);
+    fetch_enable = 1;
+    mpu_checking = 1;
+  endtask
 
   // CORE REGISTER ACCESS
   task automatic creg_write(logic [15:0] offset, word_t data);
@@ -603,6 +706,7 @@ module tb_icache;
     release_ways = '0;
     r4_req = '0;
     quiesce = 1'b0;
+    mpu_set = open_set();
     client_req[1] = '0;
     client_req[1].r_ready = 1'b1;
     client_req[1].b_ready = 1'b1;
@@ -676,6 +780,20 @@ module tb_icache;
     ar_pause = 0;
     redirect_percent = 0;
 
+    // MPU refusals in user and then supervisor mode, from a cold cache
+    begin
+      mz_mpu_set_t set;
+      set = refusing_set();
+      mpu_switch(set, 1'b1);
+      core_invalidate(32'h8000_0000, 32'h8000_0000);
+      wait_cycles(5000);
+      mpu_switch(set, 1'b0);
+      core_invalidate(32'h8000_0000, 32'h8000_0000);
+      wait_cycles(5000);
+      mpu_switch(open_set(), 1'b0);
+      mpu_checking = 0;
+    end
+
     // Way conversion with traffic on both sides
     for (int step = 0; step < 6; step++) begin
       int unsigned ways;
@@ -722,11 +840,15 @@ module tb_icache;
              answers, ram_answers, error_seen, prefetches);
     $display("tb_icache: %0d prefetches withdrawn, %0d invalidates, %0d D-cache beats", withdrawals,
              invals_seen, dc_done);
+    $display("tb_icache: %0d refused fetches, %0d refused misses, %0d refused prefetches, %0d reads checked",
+             refused_wants, refused_misses, refused_prefetches, mpu_ar_checked);
     if (error_seen == 0) fail("no error answer was seen");
     if (prefetches == 0 || ram_answers == 0) fail("no prefetch or no answer from the ways");
     if (answers < 5000) fail($sformatf("only %0d answers", answers));
     if (invals_seen < 20) fail($sformatf("only %0d invalidates", invals_seen));
     if (withdrawals == 0) fail("no prefetch was withdrawn");
+    if (refused_misses == 0 || refused_prefetches == 0 || mpu_ar_checked == 0)
+      fail("the MPU phase refused no miss or no prefetch, or checked no read");
     if (errors == 0) $display("tb_icache: PASSED");
     else $display("tb_icache: FAILED with %0d errors", errors);
     $finish(errors != 0);
