@@ -69,7 +69,7 @@ Line buffers and fills
 A demand miss takes a line buffer in the compare cycle, picks the victim way
 and clears that way's valid bit for the set. It does so only when fetch's MPU
 check allowed the block. Fetch checks the request in its own cycle and
-registers the result, and the cache reads that flop (``fetch_mpu_fault_i``) in
+registers the result, and the cache reads that flop (``fetch_refused_i``) in
 the compare cycle, so a refused miss takes no buffer, starts no read and
 triggers no prefetch. Fetch does not repeat a refused request. The new tag is written in the next
 cycle from registers, so the RAM enables never wait for the compare. The read

@@ -168,8 +168,9 @@ that must keep code off the bus should therefore give its regions bounds on
 64-byte lines (an even BASE and an odd LIMIT), so that no line mixes a granule
 that allows fetch with one that refuses it.
 
-Both checks are at most one cycle older than the read they allow. A fill that
-was allowed before a set switch or a change of STATUS.USER is not stopped. It
+Each check is made in the cycle before its fill or prefetch takes a line
+buffer, and the read request can wait for the port after that. A fill that was
+allowed before a set switch or a change of STATUS.USER is not stopped. It
 completes and installs its line, and every fetch of that line after the switch
 is checked against the new set. The qualification costs no cycle, because a
 permitted miss starts its fill in the compare cycle as before.

@@ -17,7 +17,7 @@ module mz_icache
     input  logic                          sys_rst_ni,        // region 4 path
     input  mz_fetch_req_t                 fetch_req_i,
     output mz_fetch_rsp_t                 fetch_rsp_o,
-    input  logic                          fetch_mpu_fault_i, // request of the last cycle refused
+    input  logic                          fetch_refused_i,   // MPU refused the last request
     input  mz_mpu_set_t                   mpu_region_i,
     input  logic                          mpu_user_i,
     output axi_req_t                      axi_req_o,
@@ -405,7 +405,7 @@ module mz_icache
   assign demand_blocked = quiesce_i || walk_busy;
 
   always_comb begin
-    demand_alloc = miss && !demand_blocked && !fetch_mpu_fault_i;
+    demand_alloc = miss && !demand_blocked && !fetch_refused_i;
     if (buf_free != '0) demand_idx = first_index(buf_free);
     else if (buf_reclaim != '0) demand_idx = first_index(buf_reclaim);
     else if (buf_withdraw != '0) demand_idx = first_index(buf_withdraw);

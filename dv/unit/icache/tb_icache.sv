@@ -44,7 +44,7 @@ module tb_icache;
   block_t                     r4_rdata;
   logic                       quiesce;
   logic                       idle;
-  logic                       fetch_mpu_fault = 1'b0;
+  logic                       fetch_refused = 1'b0;
   mz_mpu_set_t                mpu_set;
   logic                       mpu_user = 1'b0;
 
@@ -54,7 +54,7 @@ module tb_icache;
       .sys_rst_ni      (sys_rst_n),
       .fetch_req_i     (fetch_req),
       .fetch_rsp_o     (fetch_rsp),
-      .fetch_mpu_fault_i(fetch_mpu_fault),
+      .fetch_refused_i (fetch_refused),
       .mpu_region_i    (mpu_set),
       .mpu_user_i      (mpu_user),
       .axi_req_o       (client_req[0]),
@@ -401,7 +401,7 @@ module tb_icache;
       kind_e next_kind;
       next_kind = KindWant;
       if (fetch_req.valid && fetch_rsp.valid) check_answer(fetch_req.addr, fetch_rsp);
-      if (kind == KindWant && fetch_mpu_fault) begin
+      if (kind == KindWant && fetch_refused) begin
         // Fetch runs on past a refused block until the trap redirects it
         refused_wants++;
         stuck = 0;
@@ -489,7 +489,7 @@ module tb_icache;
   endfunction
 
   always @(posedge clk) begin
-    fetch_mpu_fault <= rst_n && fetch_req.valid && !fetch_allowed(fetch_req.addr);
+    fetch_refused <= rst_n && fetch_req.valid && !fetch_allowed(fetch_req.addr);
   end
 
   // Every I-cache read must start at a block whose fetch is allowed, and a
@@ -504,7 +504,7 @@ module tb_icache;
           (!fetch_allowed(addr & ~32'h3f) || !fetch_allowed((addr & ~32'h3f) + 32)))
         fail($sformatf("prefetch of line %h, which holds a refused granule", addr & ~32'h3f));
     end
-    if (rst_n && mpu_checking && dut.miss && fetch_mpu_fault) refused_misses++;
+    if (rst_n && mpu_checking && dut.miss && fetch_refused) refused_misses++;
     if (rst_n && mpu_checking && dut.pf_cmp_q && !dut.pf_cmp_allow_q) refused_prefetches++;
   end
 
