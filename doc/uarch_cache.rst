@@ -363,7 +363,11 @@ We checked that the testbench fails with each of these faults put into the
 RTL by hand: no valid bits cleared by the walk, a failed block answered again,
 no poisoning at the walk start, a failed line installed, no hold of an
 I-cache read behind a write, and the AR hold of mz_icache_fill never set
-(mutation row M36, which ``ar_stable`` reports on seeds 1 to 3).
+(mutation row M36, which ``ar_stable`` reports on seeds 1 to 3). With the
+MPU term taken out of the demand allocation (mutation row M55), seeds 1 to 3
+fail with 33, 79 and 45 demand reads of refused blocks. With the MPU term
+taken out of the prefetch allocation, they fail with 1, 2 and 4 prefetches of
+lines that hold a refused granule.
 
 Top-level tests:
 

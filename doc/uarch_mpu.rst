@@ -156,11 +156,11 @@ kinds of I-cache read leave the core, and each is checked before it starts:
 A refused block that hits in a cache way or in a line buffer is read from
 there, which makes no bus access, and its words are marked FETCH_MPU as
 usual. F2 takes a refused I-cache block at once, without waiting for an
-answer, so a refused miss is never requested again. This holds on every
-path, so a wrong-path prediction or a branch into refused code reads nothing.
+answer, and never requests a refused miss again. The rule holds on wrong paths
+too, and a branch or a wrong-path prediction into refused code reads nothing.
 
 The check is made on the access, and a fill always reads a whole 64-byte line.
-A line holds two granules, so the fill for a permitted fetch also reads the
+A line holds two granules, and the fill for a permitted fetch also reads the
 other granule of its line, even when the set refuses it. Those words then sit
 in the cache, and a fetch of them is still refused, because every fetch is
 checked on its own address. A prefetch never reads a refused granule. Software
