@@ -67,16 +67,20 @@ Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A demand miss takes a line buffer in the compare cycle, picks the victim way
-and clears that way's valid bit for the set. It does so only when fetch's MPU
-check allowed the block. Fetch checks the request in its own cycle and
-registers the result, and the cache reads that flop (``fetch_refused_i``) in
-the compare cycle, so a refused miss takes no buffer, starts no read and
-triggers no prefetch. Fetch does not repeat a refused request. The new tag is written in the next
+and clears that way's valid bit for the set. The new tag is written in the next
 cycle from registers, so the RAM enables never wait for the compare. The read
 is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts
 at the missing block, so that block comes first. Fetch is answered from the
 buffer as each block arrives and goes on from the buffer while the rest of the
 line comes in.
+
+A miss takes a buffer only when fetch's MPU check allowed the block. Fetch
+checks the request in its own cycle and registers the result, and the cache
+reads that flop (``fetch_refused_i``) in the compare cycle. A refused miss
+takes no buffer, starts no read and triggers no prefetch, and fetch does not
+repeat the request. The fill of an allowed block reads the whole line, whatever
+the set says about the other granule of the line (MPU microarchitecture,
+Fetches and the bus).
 
 Each arrived block is written into the victim way in a cycle without a lookup.
 While both buffers are taken, a miss may be waiting for one, so the writes then
@@ -99,17 +103,16 @@ Victim choice:
 Next-line prefetch
 ~~~~~~~~~~~~~~~~~~
 
-A demand miss, and the first fetch hit in a prefetched buffer, start a
-prefetch of the next line when the other buffer is free, that line is
-neither in the tags nor in a buffer, a way of its set can take it, and the
-active MPU set allows the fetch of both of its 32-byte granules. The check
-reads the tags in the first cycle after the trigger in which the tag RAMs are
-free, and compares them in the cycle after that. Two copies of mz_mpu_check
-test the line in the read cycle against ``mpu_region_i`` at the privilege
-``mpu_user_i``, and the result is registered for the compare. A prefetch
-therefore never reads a granule that the set refuses, and a line at the edge
-of a refused region is left to a demand fetch. Prefetches never
-run ahead of a demand miss:
+A demand miss, and the first fetch hit in a prefetched buffer, start a prefetch
+of the next line when the other buffer is free, that line is neither in the
+tags nor in a buffer, a way of its set can take it, and the active MPU set
+allows the fetch of both of its 32-byte granules. The check reads the tags in
+the first cycle after the trigger in which the tag RAMs are free, and compares
+them in the cycle after that. Two copies of mz_mpu_check test the line in the
+read cycle against ``mpu_region_i`` at the privilege ``mpu_user_i``, and the
+result is registered for the compare. A prefetch therefore never reads a
+granule that the set refuses, and a line at the edge of a refused region is
+left to a demand fetch. Prefetches never run ahead of a demand miss:
 
 - When a demand and a prefetch read request both wait for the port, the
   demand one is presented first.
