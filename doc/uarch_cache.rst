@@ -403,13 +403,21 @@ for the data and four for the tags.
 ========================  ======================================================
 Figure                    Result
 ========================  ======================================================
-cells                     32,882, 16,060.5 um2
-flops, latches            2,317, none
-worst setup slack         516.2 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
+cells                     34,996, 16,293.0 um2
+flops, latches            2,319, none
+worst setup slack         618.9 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
                           the way mask and the tag compare
-worst reg2reg slack       1,617.5 ps, lookup line register to the pseudo-LRU
-                          bits
+worst reg2reg slack       1,546.5 ps, tag RAM of way 3 to the pseudo-LRU bits
+``fetch_refused_i``       1,110.5 ps, to the pseudo-LRU bits through the demand
+                          allocation
+prefetch MPU check        1,148.2 ps into ``pf_cmp_allow_q`` from an input
+                          port, 1,830.1 ps from ``pf_line_q``
 ========================  ======================================================
+
+The last two rows come from ``report_checks`` of OpenSTA on the same netlist,
+with the constraints of ``syn/sta.tcl``. The same run without the MPU terms
+gave 32,507 cells (16,017.5 um2), 2,318 flops and 517.5 ps on the same worst
+path.
 
 ``make synth UNIT=mz_axi_arb`` gives 3,618 cells (463.2 um2), 358 flops, no
 latch and 271.7 ps of worst setup slack, on a path from a client request port
