@@ -207,3 +207,9 @@ in the same cycle. The LSU reads a registered copy of the active set, so no
 path runs from ``region_o`` through the compares to the commit point. The
 fetch check starts at a flop. Neither adds a cycle, so loads keep their
 latency of two and fetch keeps one bundle per cycle.
+
+The I-cache reads the fetch result only from the F2 flop, and it registers the
+result of its prefetch checks, which start at the prefetch line register. No
+compare therefore lies in front of an I-cache RAM enable or a read request.
+The slack of these paths is given in the Timing sections of the fetch and
+cache notes.
