@@ -691,9 +691,13 @@ register counts, seeds 7 and 8         responses dropped after a count (seed 8
 loops, seeds 1 to 3                    no predicted transfer above the bound
 yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
                                        latch, no undriven net
-``make synth UNIT=mz_fetch``           484.2 ps worst setup slack at the WC
-                                       corner, no failing endpoint, 83,855
-                                       cells, 6,686 flops
+``make synth UNIT=mz_fetch``           413.6 ps worst setup slack at the WC
+                                       corner (``itcm_rsp_i`` to the loop
+                                       count), no failing endpoint, 83,638
+                                       cells, 6,686 flops. The F2 MPU flop
+                                       has 1,210.5 ps to its worst endpoint
+                                       and 1,771.2 ps to
+                                       ``icache_mpu_fault_o``
 =====================================  =========================================
 
 The cost of a predicted back edge for loop seed 1 is given below as the

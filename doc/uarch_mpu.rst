@@ -211,5 +211,5 @@ latency of two and fetch keeps one bundle per cycle.
 The I-cache reads the fetch result only from the F2 flop, and it registers the
 result of its prefetch checks, which start at the prefetch line register. No
 compare therefore lies in front of an I-cache RAM enable or a read request.
-The slack of these paths is given in the Timing sections of the fetch and
-cache notes.
+The slack of these paths is given in the fetch note (Verification) and the
+cache note (Timing).
