@@ -407,21 +407,27 @@ predecode before the fault   83,641  9,864.6     6,686  521.0       0.0       0 
                                                                                        entry, 35 cells
 Verible formatting           83,855  9,907.4     6,686  484.2       0.0       0        ``itcm_rsp_i`` to the count of
                                                                                        loop 1, 31 cells
+I-cache MPU output           83,638  9,873.4     6,686  413.6       0.0       0        ``itcm_rsp_i`` to the loop
+                                                                                       count, 35 cells
 ===========================  ======  ==========  =====  ==========  ========  =======  ===============================
 
-The last row is the design. It differs from the row above only in layout and
-in two rewrites of the same logic, and its worst register-to-register path
-runs from the F2 address to the last word of loop 0 and meets by 864.5 ps (36
-cells). Before the change the worst path from ``itcm_rsp_i`` met by 166.6 ps
-and ended at the last word of loop 0. The third row lost 89.5 ps against the
-second for a change that only removes a decrement, and the last row lost
-36.8 ps for none, which shows how far ABC moves these paths for a small change
-of structure.
+The last row is the design. It adds the F2 MPU fault as an output for the
+I-cache and lets F2 take a refused I-cache block without an answer. Its worst
+path starts at the ``live`` bit of the ITCM response, and the paths that start
+at the F2 MPU flop meet by 1,210.5 ps. The Verible row differs from the one
+before it only in layout and in two rewrites of the same logic, and its worst
+register-to-register path runs from the F2 address to the last word of loop 0
+and meets by 864.5 ps (36 cells). Before the change the worst path from
+``itcm_rsp_i`` met by 166.6 ps and ended at the last word of loop 0. The third
+row lost 89.5 ps against the second for a change that only removes a
+decrement, and the Verible row lost 36.8 ps for none, which shows how far ABC
+moves these paths for a small change of structure. We have not found which
+part of the last change cost its 70.6 ps.
 
 A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
 two variables above) shows the same path shortened across the kept modules.
-The run after the change used the RTL of the fourth row above, which has the
-same logic as the design:
+The run after the change used the RTL of the fourth row above, which had the
+same logic as the design before the I-cache MPU output:
 
 ======  ==========  ============  =======  ===========================================
 RTL     Slack (ps)  TNS (ps)      Failing  Worst path

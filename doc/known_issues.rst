@@ -253,8 +253,8 @@ Design:
   but that run used the RTL before the splits of mz_fetch, mz_lsu and
   mz_icache, the interrupt source and RETI changes, the shorter loop state path
   of mz_fetch, the EX2 MPU check of mz_lsu and the DMAC shift in EX2. Those
-  were checked with unit runs only (mz_fetch 484.2 ps, mz_lsu 149.2 ps,
-  mz_icache 516.2 ps), and the top has not been synthesized again. A flat top
+  were checked with unit runs only (mz_fetch 413.6 ps, mz_lsu 149.2 ps,
+  mz_icache 618.9 ps), and the top has not been synthesized again. A flat top
   run takes over three hours on this machine. A hierarchical flow must flatten
   mz_fetch, whose worst path crosses several of its modules. Kept apart, they
   failed by 776.5 ps in the top run, and by 179.8 ps in a run of mz_fetch alone
