@@ -126,11 +126,11 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        I-cache demand fill, because the                    the I-cache starts no fill for a miss      lines that are not cached, no AR covering
        request does not wait for the check. A              whose F2 flop is set. F2 takes a refused   one), ``random_mpu`` (faulting probes to
        branch or a wrong-path prediction into              block without an answer. A prefetch        uncached DRAM lines), test-icache (refused
-       refused DRAM code reads it on the cache             starts only when two checks in the         misses and prefetches in user and
-       AXI master, which another master's                  I-cache allow both granules of its line.   supervisor mode, every demand read at an
-       firewall or device can see, and the                                                        allowed block and every prefetch on an
-       next-line prefetch can read a refused                                                      allowed line), mutation row M55
-       line.
+       refused DRAM code reads it on the                   starts only when two checks in the         misses and prefetches in user and supervisor
+       cache AXI master, where another                     I-cache allow both granules of its line.   mode, every demand read at an allowed block
+       master's firewall or device sees it,                                                           and every prefetch on an allowed line),
+       and the next-line prefetch can read a                                                          mutation row M55
+       refused line.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only
