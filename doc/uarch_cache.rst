@@ -358,9 +358,11 @@ test-icache, seed 3        8,793 answers (4,599 from the ways), 58 error
                            prefetches, 533 reads checked against the MPU
 =========================  ==================================================
 
-The 40-seed run of ``ICACHE_SEEDS`` 1 to 40 was made before the MPU phase was
-added, and it passed with 2 to 11 prefetches withdrawn and 12 to 58 error
-answers per seed. It has not been repeated since.
+With the MPU phase, ``ICACHE_SEEDS`` of 4 to 10 also pass, with 80 to 237
+refused misses and 1 to 11 refused prefetches per seed. The 40-seed run of
+seeds 1 to 40 was made before the MPU phase was added, and it passed with 2
+to 11 prefetches withdrawn and 12 to 58 error answers per seed. It has not
+been repeated since.
 
 We checked that the testbench fails with each of these faults put into the
 RTL by hand: no valid bits cleared by the walk, a failed block answered again,
