@@ -57,6 +57,8 @@ module mz_dsp
   mz_fetch_rsp_t                      itcm_fetch_rsp;
   mz_fetch_req_t                      icache_fetch_req;
   mz_fetch_rsp_t                      icache_fetch_rsp;
+  logic                               icache_mpu_fault;
+  logic                               fetch_user;
   mz_dtcm_req_t  [   NumMemSlots-1:0] dtcm_req;
   mz_dtcm_rsp_t  [   NumMemSlots-1:0] dtcm_rsp;
   logic          [               7:0] dtcm_sys_claim;
@@ -119,6 +121,8 @@ module mz_dsp
       .itcm_rsp_i        (itcm_fetch_rsp),
       .icache_req_o      (icache_fetch_req),
       .icache_rsp_i      (icache_fetch_rsp),
+      .icache_mpu_fault_o(icache_mpu_fault),
+      .fetch_user_o      (fetch_user),
       .dtcm_req_o        (dtcm_req),
       .dtcm_rsp_i        (dtcm_rsp),
       .dtcm_sys_claim_i  (dtcm_sys_claim),
@@ -222,6 +226,9 @@ module mz_dsp
       .sys_rst_ni      (sys_rst_n),
       .fetch_req_i     (icache_fetch_req),
       .fetch_rsp_o     (icache_fetch_rsp),
+      .fetch_refused_i (icache_mpu_fault),
+      .mpu_region_i    (mpu_region),
+      .mpu_user_i      (fetch_user),
       .axi_req_o       (cache_client_req[0]),
       .axi_rsp_i       (cache_client_rsp[0]),
       .creg_req_i      (icache_creg_req),
