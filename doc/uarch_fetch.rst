@@ -198,8 +198,7 @@ Invalidate
 ~~~~~~~~~~
 
 ``inval_i`` names a byte range from ``base`` to ``limit``, both included. The
-I-cache range invalidate and OVL_COMMIT drive it, and the top ties it to zero
-until the I-cache exists. In the cycle ``inval_i.valid`` is set, fetch acts as
+I-cache range invalidate and OVL_COMMIT drive it. In the cycle ``inval_i.valid`` is set, fetch acts as
 follows:
 
 - Everything held in F2, the block register and the queue is dropped, and

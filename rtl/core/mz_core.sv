@@ -40,7 +40,7 @@ module mz_core
     output logic fetch_user_o,  // privilege of the fetch check
     input logic flush_region_i,
     input logic [RegionIdxWidth-1:0] flush_region_idx_i,
-    input mz_fetch_inval_t fetch_inval_i,  // tied off until the I-cache exists
+    input mz_fetch_inval_t fetch_inval_i,
 
     // Data
     output dtcm_req_t [   NumMemSlots-1:0] dtcm_req_o,
