@@ -52,6 +52,41 @@ invalidate or OVL_COMMIT has started since it was accepted, because its buffer
 then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
 every strobe and at most four bursts open.
 
+Refused lines
+~~~~~~~~~~~~~
+
+An access that the MPU refuses may not reach the cache master. A test names
+the DRAM lines that no permitted access of its program can reach, and
+``mz_axi_check`` on the cache master fails the run when an AR covers one of
+them. The check is made in the cycle the AR is first presented, because the
+interconnect sees it from then on, and it covers every 64-byte line of the
+burst. The failure line gives the cycle, ARADDR, ARID and the line::
+
+   FAIL test=mpu_bus_load seed=1 cycle=3737 port=cache field=ARADDR addr=80040000 id=8
+   line=80040000 expected=no read of a refused line seen=read
+
+A program declares the lines with one or more lines ``#refused FIRST LAST``,
+the first and last byte of a run of whole lines, which the assembler reads as
+a comment. ``dv/run_tests.py`` collects them from every program the script
+loads and passes them to the testbench as ``+refused=<run>/refused.txt``. The
+testbench fails on a range that is not made of whole DRAM lines. The lines come
+from the program and its MPU sets, never from the design, and we declare a line
+only when all of these hold:
+
+- Both of its 32-byte granules are refused to every access type and privilege
+  that the program uses, in every set that can be active while it runs.
+- No permitted fetch lies in the line before it or close below it, because the
+  I-cache prefetches the next line after a demand miss and after the first hit
+  in a prefetched buffer (Cache microarchitecture, Next-line prefetch), and
+  sequential fetch runs ahead of a taken branch.
+- No permitted load or store of the program can address it. Bundles on a
+  mispredicted path are dropped before EX1, so only fetch runs ahead of the
+  program.
+
+The lockstep checker also counts MPU traps whose FADDR lies in a declared line
+(cover point ``mpu_fault_refused_line``), so a test can show that its refused
+lines were in fact probed.
+
 AXI rule self-test
 ~~~~~~~~~~~~~~~~~~
 
@@ -833,6 +868,22 @@ mpu_core_reset         MPU_COMMIT set=1 written 0 to 38 cycles after a RESET    
                        quiesce, in the reset and in the cycles around the
                        reset's end. STATUS must read 1 after every sequence,
                        and the program's load of it is compared in lockstep
+mpu_bus_load           user loads that set 1 refuses on 1 KB of DRAM that no
+                       access has brought into the D-cache: in slot 1, in
+                       slot 2 alone and behind a DTCM load, beside an allowed
+                       DRAM miss in slot 2 and behind one in slot 1, in both
+                       slots, a refused store, and a refused load after the
+                       allowed lines have filled. The 1 KB is declared
+                       refused, and the trap log is checked against the MPU
+                       rule by hand
+mpu_bus_fetch          user JR and CALLR into 1 KB of DRAM that set 1 does not
+                       let user code execute and that the I-cache does not
+                       hold, then a JR that EX1 takes in a bundle that traps
+                       LOAD_MPU in slot 1, so its refused target is fetched on
+                       a wrong path and trained into the BTB, and the same JR
+                       to an allowed target, predicted into the refused line.
+                       The 1 KB is declared refused, and the trap log is
+                       checked against the MPU rule by hand
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
@@ -1068,7 +1119,17 @@ random_mpu             a mixed program (``mzgen.py mixed_mpu``) that writes a
                        set 1 is active a loop runs a refused probe 16 times
                        while source 32 is swept over every pass. Every bundle
                        that may fault has its resume point set before it, and
-                       the test fails unless some MPU fault was taken
+                       the test fails unless some MPU fault was taken.
+                       Set 1 also refuses every access to a 1 KB page at
+                       0x8006_0000. When the program reads set 1 active right
+                       before its second ring, it points region 1 of the
+                       inactive set 0 at the page with no permission. Probes
+                       into the page (loads and stores in slot 1, slot 2 or
+                       both, beside an allowed load of the DRAM window, and
+                       calls) run only after they read that region back, so
+                       whichever set is active refuses them. The generator
+                       declares the lines that both sets refuse, and the test
+                       fails unless a probe trapped on one of them
 reset_mixed_core       the core reset at the same point, MPU_STATUS read in
                        the first cycle after it, region states, the way map
                        and OVL_CH kept, the overlay transfer and the DMA chain
@@ -1317,6 +1378,8 @@ mpu_fetch_after_switch                a FETCH_MPU trap on the first record after
                                       switch
 mpu_fault_after_irq                   an MPU trap on the bundle that the last entry
                                       interrupted, when it runs again
+mpu_fault_refused_line                an MPU trap whose FADDR lies in a line that the
+                                      test declares refused
 reset_<domain>_at_<event>             a system, core or debug reset that met an event of
                                       "Resets timed on events"
 reset_<domain>_then_access            the first APB and AP accesses after a timed reset
@@ -1514,6 +1577,72 @@ debug_session                       1,032 AP writes, 2 MEM_DATA writes
 irq_pending_poll, seed 1            2 loads whose window bit differed from
                                     the model
 ==================================  ==========================================
+
+Refused lines
+~~~~~~~~~~~~~
+
+The RTL on which the refused-line check was written lets a load that the MPU
+refuses allocate an MSHR, and a refused fetch start a demand fill. The three
+tests that declare lines therefore fail on it, each at its first refused
+access, until the LSU and fetch are changed. They are not in the known-failure
+list, because the change is merged together with them. These failures are the
+self-test of the check: the fault is the one the check is there for, and it
+fires in every test and at every seed. The cases below come from
+``make test TEST=<name> [SEED=n]``.
+
+================  ====  ======  ==========================  =========================================
+Test              Seed  Cycle   Expected                    Seen
+================  ====  ======  ==========================  =========================================
+mpu_bus_load      1     3,737   no AR on 8004_0000 to       AR 8004_0000, ID 8 (D-cache fill for the
+                                8004_03FF                   refused load in slot 1)
+mpu_bus_fetch     1     3,797   no AR on 8004_0000 to       AR 8004_0000, ID 0 (I-cache demand fill
+                                8004_03FF                   for the JR)
+random_mpu        1     22,746  no AR on 8006_0000 to       AR 8006_00D0, ID 0 (demand fill for a
+                                8006_03FF                   call)
+random_mpu        2     23,239  as seed 1                   AR 8006_0210, ID 0 (demand fill for a call)
+random_mpu        3     22,177  as seed 1                   AR 8006_00C0, ID 9 (D-cache fill)
+random_mpu        4     21,311  as seed 1                   AR 8006_0050, ID 8 (D-cache fill)
+random_mpu        5     21,659  as seed 1                   AR 8006_0090, ID 8 (D-cache fill)
+random_mpu        6     21,525  as seed 1                   AR 8006_0230, ID 8 (D-cache fill)
+================  ====  ======  ==========================  =========================================
+
+To see each case of the directed tests on its own, we ran copies of them
+(not committed) that declare one line at a time. Every refused load reads its
+line: slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
+(8004_0040 and 8004_0080), slot 1 beside an allowed miss (8004_00C0), slot 2
+behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and
+8004_0180, IDs 8 and 9) and the load after the allowed fills (8004_03C0). The
+refused store reads nothing, as the MPU note says. On the fetch side the JR,
+the CALLR and the JR taken in EX1 in a trapping bundle each start a demand
+fill (ID 0) of their line. The next line is read as well, by a prefetch
+(ID 5) after each JR and by fetch running on past the CALLR target (ID 1).
+The predicted fetch of the last case would find its line already filled by
+the case before, so in one more copy the first fill of that line was answered
+with SLVERR, which keeps a line out of the I-cache. The line was then read
+twice at seeds 100 and 101 and once at seed 102, and only once at seeds 200
+and 201 with the predicted case left out, so a fetch that the BTB predicts
+into a refused line reaches the bus too.
+
+The check was also run where it must stay silent:
+
+- ``mpu_faults``, ``mpu_random`` seeds 1 to 4, ``mpu_nomatch``,
+  ``mpu_core_reset``, ``dram_data`` seeds 1 and 2 and ``fir64`` seeds 1 and 2
+  passed on the testbench with the check. They declare no lines, so these runs
+  show only that the testbench change leaves them as they were.
+- ``random_mpu`` seeds 1 to 6 with the generated lines declared and every
+  refused probe skipped (a copy with the gates turned into jumps) passed. The
+  program's own traffic, its fetch run-ahead and the prefetches never read the
+  page, on this RTL.
+- ``random_mpu`` seeds 1 to 6 with every probe run and no line declared passed
+  in lockstep, so the refused probes trap as the model says. Once ring 1 has
+  written set 0, the programs run 8, 13, 10, 5, 12 and 14 refused probes (4,
+  4, 4, 1, 1 and 4 of them calls).
+- Both directed programs with no line declared passed, with the trap logs
+  equal to the lists in their ``check.py``.
+
+The tests have not run on the RTL with the change, which did not exist when
+they were written. ``make coverage``, ``make axi-selftest`` and the whole
+suite were not run.
 
 Code coverage
 -------------

@@ -44,6 +44,7 @@ class Run:
         self.log = ""
         self.measure = {}
         self.notes = []
+        self.refused = []
 
 
 # SUITE AND KNOWN ISSUES
@@ -125,6 +126,9 @@ def assemble(run, source):
     with open(path) as f:
         source_text = f.read()
     lines, assembler = mzasm.assemble_text(source_text, raw=".bundle" in source_text)
+    # "#refused FIRST LAST" names whole DRAM lines that no permitted access of the program reaches
+    for match in re.finditer(r"^#refused\s+(\S+)\s+(\S+)\s*$", source_text, re.M):
+        run.refused.append((int(match.group(1), 0), int(match.group(2), 0)))
     image = os.path.join(run.dir, os.path.basename(source)[:-2] + ".img")
     with open(image, "w") as f:
         f.write("\n".join(lines) + "\n")
@@ -184,6 +188,11 @@ def run_rtl(run, binary, coverage=False):
                "+verilator+rand+reset+2", f"+verilator+seed+{run.seed}"]
     if coverage:
         command.append(f"+verilator+coverage+file+{os.path.join(run.dir, 'coverage.dat')}")
+    if run.refused:
+        path = os.path.join(run.dir, "refused.txt")
+        with open(path, "w") as f:
+            f.writelines(f"{first:08x} {last:08x}\n" for first, last in run.refused)
+        command.append(f"+refused={path}")
     started = time.time()
     try:
         result = subprocess.run(command, cwd=run.dir, capture_output=True, text=True, timeout=SIM_TIMEOUT)

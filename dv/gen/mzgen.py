@@ -788,6 +788,11 @@ PERM_R, PERM_W, PERM_EN = 0x1, 0x2, 0x100
 SWEEP_PASSES = 16
 RINGS = 16                # DSP-to-AP doorbells, each asking the AP for the next set switch
 SWEEP_RING = 4            # an even ring asks for set 1
+REFUSED_PAGE = 0x8006_0000
+REFUSED_BYTES = 0x400
+REFUSED_TARGETS = 4       # code entry points in the refused page
+SET0_REGION = 1           # set 0 region that the program points at the refused page
+LINE = 64
 
 
 class MpuMixedProgram(MixedProgram):
@@ -807,6 +812,10 @@ class MpuMixedProgram(MixedProgram):
         self.probe_ag_base = PROBE_PAGES[0] + 32 * rng.randrange(PROBE_GRANULES)
         self.ring_points = [1 + k * blocks // RINGS for k in range(RINGS)]
         self.blocks_done = 0
+        self.refused_region = (REFUSED_PAGE, REFUSED_PAGE + REFUSED_BYTES - 32, PERM_EN)
+        lines = sorted(rng.sample(range(REFUSED_BYTES // LINE), REFUSED_TARGETS))
+        self.refused_targets = {f"refused_code{n}": REFUSED_PAGE + LINE * line + 4 * rng.randrange(12)
+                                for n, line in enumerate(lines)}
 
     # Set 1
     def draw_regions(self):
@@ -833,6 +842,31 @@ class MpuMixedProgram(MixedProgram):
                 return perm & 3
         return 3
 
+    def refused_lines(self):
+        """Runs of DRAM lines that set 1 and the later set 0 both refuse to supervisor loads, stores and
+        fetches, with no permitted code in the 1 KB below, so no fetch runs ahead or prefetches into them."""
+        def allows(regions, address):
+            for first, last, perm in reversed([(0, 0xFFFF_FFE0, PERM_EN | 0x77)] + regions):
+                if perm & PERM_EN and first >> 5 <= address >> 5 <= last >> 5:
+                    return perm & 7
+            return 7
+
+        sets = (self.regions + [self.refused_region], [self.refused_region])
+        code = [(DRAM_CODE, GUARD_DRAM + GUARD_BYTES)]
+        declared = []
+        for page, size in ((PROBE_PAGES[1], 32 * PROBE_GRANULES), (GUARD_DRAM, GUARD_BYTES),
+                           (REFUSED_PAGE, REFUSED_BYTES)):
+            for line in range(page, page + size, LINE):
+                if any(allows(regions, line + offset) for regions in sets for offset in (0, 32)):
+                    continue
+                if any(first <= line and line - 0x400 < last for first, last in code):
+                    continue
+                if declared and declared[-1][1] + 1 == line:
+                    declared[-1][1] = line + LINE - 1
+                else:
+                    declared.append([line, line + LINE - 1])
+        return declared
+
     def varied(self, page):
         granules = [self.permission(page + 32 * g) for g in range(PROBE_GRANULES)]
         return any(not p & PERM_R for p in granules) and any(not p & PERM_W for p in granules) and 3 in granules
@@ -842,7 +876,7 @@ class MpuMixedProgram(MixedProgram):
         lines = self.lines
         lines.append(f"        mtc status, r{ZERO}")
         self.creg(28, MPU_BLOCK)
-        for index, (first, last, perm) in enumerate(self.regions, 1):
+        for index, (first, last, perm) in enumerate(self.regions + [self.refused_region], 1):
             offset = 0x200 + 16 * index
             constant(lines, 2, first)
             constant(lines, 3, last)
@@ -873,6 +907,8 @@ class MpuMixedProgram(MixedProgram):
             self.data_probe()
         elif choice < 0.18:
             self.guarded_call()
+        elif choice < 0.22:
+            self.refused_probe()
         else:
             super().block()
 
@@ -944,6 +980,80 @@ class MpuMixedProgram(MixedProgram):
         lines.append("        " + " | ".join(ops))
         lines.append(f"{resume}:")
 
+    def refused_access(self, written):
+        """A load or store on the refused page, with i3 holding the page."""
+        rng = self.rng
+        store = rng.random() < 0.3
+        names = STORE_SIZES if store else LOAD_SIZES
+        name = rng.choice(list(names))
+        size = names[name]
+        if store:
+            reg = rng.randrange(0, 20, 2) if size == 8 else self.reg()
+        else:
+            choices = [r for r in (self.pair_registers if size == 8 else DATA_REGS)
+                       if r not in written and not (size == 8 and r + 1 in written)]
+            if not choices:
+                return None
+            reg = rng.choice(choices)
+            written.update((reg, reg + 1) if size == 8 else (reg,))
+        return f"{name} r{reg}, [r{ZERO}+i3:0x{rng.randrange(0, REFUSED_BYTES, size):03x}]"
+
+    def allowed_dram_load(self, written):
+        """A load from the DRAM window, which both sets allow and which may miss."""
+        rng = self.rng
+        name = rng.choice(["lb", "lhu", "lw"])
+        size = LOAD_SIZES[name]
+        reg = self.reg(exclude=written)
+        written.add(reg)
+        return f"{name} r{reg}, [r{DRAM_DATA}+{rng.randrange(0, WINDOW, size)}]"
+
+    def refused_probe(self):
+        """A data access or a call into the refused page. It runs only once set 0 refuses the page as
+        well as set 1, so no set that can be active allows it, and a line the RTL reads for it is an error."""
+        rng = self.rng
+        lines = self.lines
+        resume = self.label("refused_resume")
+        lines.append(f"        lih i3, hi({resume})")
+        lines.append(f"        movi r{RESUME}, i3:lo({resume})")
+        self.creg(28, MPU_BLOCK)
+        lines.append(f"        . | lw r29, [r28+0x{0x108 + 16 * SET0_REGION:x}]")
+        lines.append(f"        . | . | beq r29, r{ZERO}, {resume}")
+        if rng.random() < 0.3:
+            target = rng.choice(sorted(self.refused_targets))
+            lines.append(f"        lih i3, hi({target})")
+            lines.append(f"        movi r29, i3:lo({target})")
+            lines.append(self.bundle("callr r29"))
+        else:
+            lines.append(f"        lih i3, 0x{REFUSED_PAGE >> 12:05x}")
+            written, ags = set(), set()
+            ops = [self.operation(0, written, ags) or "."]
+            mode = rng.choice(["slot1", "slot2", "both"])
+            if mode == "slot1":
+                ops += [self.refused_access(written), self.allowed_dram_load(written)]
+            elif mode == "slot2":
+                ops += [self.allowed_dram_load(written), self.refused_access(written)]
+            else:
+                ops += [self.refused_access(written), self.refused_access(written)]
+            lines.append("        " + " | ".join(op or "." for op in ops))
+        lines.append(f"{resume}:")
+
+    def refuse_in_set0(self):
+        """Points a region of set 0 at the refused page, with no permission. Called right after the
+        poll of ring 1 with r29 clear when set 1 was read active. No switch can then come before this
+        ring's doorbell, which drains after these writes, so the writes land in the inactive set 0."""
+        lines = self.lines
+        skip = self.label("set0_done")
+        offset = 0x100 + 16 * SET0_REGION
+        lines.append(f"        . | . | bne r29, r{ZERO}, {skip}")
+        lines.append(f"        lih i3, 0x{REFUSED_PAGE >> 12:05x}")
+        lines.append(f"        movi r29, i3:0x{REFUSED_PAGE & 0xFFF:03x}")
+        lines.append(f"        . | sw r29, [r28+0x{offset:x}]")
+        lines.append(f"        movi r29, i3:0x{(REFUSED_PAGE + REFUSED_BYTES - 32) & 0xFFF:03x}")
+        lines.append(f"        . | sw r29, [r28+0x{offset + 4:x}]")
+        lines.append(f"        movi r29, 0x{PERM_EN:x}")
+        lines.append(f"        . | sw r29, [r28+0x{offset + 8:x}]")
+        lines.append(f"{skip}:")
+
     def ring(self, number):
         """Doorbell 0 to the AP. A ring merged into one still pending would lose a switch, so a bounded
         poll first waits for the set that the ring before asked for, which the AP commits after its clear."""
@@ -959,6 +1069,8 @@ class MpuMixedProgram(MixedProgram):
             lines.append(f"        . | . | beq r29, r{ZERO}, {done}")
             lines.append(f"        . | . | bne r{COUNTER}, r{ZERO}, {wait}")
             lines.append(f"{done}:")
+            if number == 1:
+                self.refuse_in_set0()
         self.creg(28)
         lines.append("        movi r29, 1")
         lines.append("        . | sw r29, [r28+0x048]")
@@ -1003,6 +1115,10 @@ class MpuMixedProgram(MixedProgram):
         lines.append(self.bundle("callr r29"))
         lines.append(f"{resume}:")
 
+    def emit(self):
+        lines = super().emit()
+        return [f"#refused 0x{first:08x} 0x{last:08x}" for first, last in self.refused_lines()] + lines
+
     def guarded_bodies(self, dram):
         """Leaf functions spinning a counted loop, so a set switch often lands while they run."""
         lines = self.lines
@@ -1017,6 +1133,10 @@ class MpuMixedProgram(MixedProgram):
             lines.append(f"        addi r{COUNTER}, r{COUNTER}, -1")
             lines.append(self.bundle(f"bne r{COUNTER}, r{ZERO}, {top}"))
             lines.append(self.bundle("ret"))
+        if dram:
+            for name, address in sorted(self.refused_targets.items(), key=lambda item: item[1]):
+                lines.append(f"        .org 0x{address:08x}")
+                lines.append(f"{name}:   ret")
 
 
 # RANDOM MPU REGIONS

@@ -45,6 +45,20 @@ module mz_axi_check
     endcase
   endfunction
 
+  // A read of the cache master may not cover a line that the test declares refused. The
+  // check is made when the AR is first presented, because the interconnect sees it from then on.
+  function automatic void check_refused(mz_axi128_ax_t ax);
+    int unsigned beat = 1 << ax.size;
+    int unsigned bytes = beat * (ax.len + 1);
+    int unsigned first = ax.burst == AxiBurstWrap ? ax.addr & ~(bytes - 1) : ax.addr;
+    int unsigned last = ax.burst == AxiBurstFixed ? (ax.addr & ~(beat - 1)) + beat - 1
+                      : ax.burst == AxiBurstWrap ? first + bytes - 1 : (ax.addr & ~(beat - 1)) + bytes - 1;
+    for (longint unsigned line = first & ~32'h3f; line <= last; line += 64)
+      if (refused_line(int'(line)))
+        fail($sformatf("port=%s field=ARADDR addr=%08h id=%0d line=%08h expected=no read of a refused line seen=read",
+                       Name, ax.addr, ax.id, line));
+  endfunction
+
   // Valids stay up with a stable payload until the handshake.
   always @(negedge clk_i) begin
     if (!rst_ni) last_valid = 0;
@@ -58,7 +72,10 @@ module mz_axi_check
           fail($sformatf("port=%s field=ARVALID expected=held seen=dropped or changed", Name));
       end
       if (req_i.aw_valid && (!last_valid || !last_req.aw_valid || last_rsp.aw_ready)) check_ax("AW", req_i.aw);
-      if (req_i.ar_valid && (!last_valid || !last_req.ar_valid || last_rsp.ar_ready)) check_ax("AR", req_i.ar);
+      if (req_i.ar_valid && (!last_valid || !last_req.ar_valid || last_rsp.ar_ready)) begin
+        check_ax("AR", req_i.ar);
+        if (Name == "cache") check_refused(req_i.ar);
+      end
       last_req = req_i;
       last_rsp = rsp_i;
       last_valid = 1;

@@ -544,6 +544,7 @@ module mz_lockstep
     if (r.cause[4:0] == CauseFetchMpu && switch_fresh) cover_hit("mpu_fetch_after_switch");
     if ((data || r.cause[4:0] == CauseFetchMpu) && interrupted_pending && r.pc == interrupted_pc)
       cover_hit("mpu_fault_after_irq");
+    if ((data || r.cause[4:0] == CauseFetchMpu) && refused_line(r.faddr)) cover_hit("mpu_fault_refused_line");
   endfunction
 
   // End of program: TRAP with code 31

@@ -1249,9 +1249,34 @@ module mz_tb
     $asserton;
   end
 
+  // REFUSED LINES
+  // Each line of the file is the first and the last byte of a run of whole DRAM lines.
+  task automatic read_refused(string path);
+    int fd = $fopen(path, "r");
+    int unsigned first;
+    int unsigned last;
+    if (fd == 0) begin
+      fail($sformatf("script: cannot open %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      string line;
+      if ($fgets(line, fd) == 0) break;
+      if ($sscanf(line, "%h %h", first, last) != 2) continue;
+      if (first < DramBase || first[5:0] != 0 || last[5:0] != 6'h3f || last < first) begin
+        fail($sformatf("script: refused range %08h to %08h is not whole DRAM lines", first, last));
+        break;
+      end
+      for (longint unsigned addr = first; addr <= last; addr += 64) refused_lines[int'(addr)] = 1;
+    end
+    $fclose(fd);
+    $display("REFUSED lines=%0d", refused_lines.num());
+  endtask
+
   // MAIN
   initial begin
     string script;
+    string refused_path;
     if (!$value$plusargs("script=%s", script)) script = "test.mbx";
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -1259,6 +1284,7 @@ module mz_tb
     void'($value$plusargs("ap_gap=%d", u_ap.gap_percent));
     void'($value$plusargs("ap_ready=%d", u_ap.ready_percent));
     void'($value$plusargs("stall_limit=%d", u_lockstep.stall_limit));
+    if ($value$plusargs("refused=%s", refused_path)) read_refused(refused_path);
 
     cover_register();
     u_dma_mem.expect_idle = 0;

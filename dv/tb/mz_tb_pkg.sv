@@ -24,6 +24,14 @@ package mz_tb_pkg;
     end
   endfunction
 
+  // REFUSED LINES
+  // 64-byte lines that the test declares out of reach of every permitted access of its program
+  bit refused_lines[int unsigned];
+
+  function automatic bit refused_line(int unsigned addr);
+    return refused_lines.exists(addr & ~32'h3f);
+  endfunction
+
   // COVER POINTS
   // Every point is registered at zero, so a point no run reaches still shows up.
   int unsigned cover_count[string];
@@ -50,7 +58,8 @@ package mz_tb_pkg;
         "irq_in_last_pass", "irq_after_back_edge", "irq_after_loop_setup", "irq_between_lih_and_consumer",
         "irq_before_trap", "trap_fetch_mpu", "trap_load_mpu", "trap_store_mpu", "mpu_switch", "dbg_halt_request",
         "dbg_halt_bkpt", "dbg_halt_watchpoint", "dbg_register_write", "reset_debug_with_write", "mpu_fault_slot_1",
-        "mpu_fault_slot_2", "mpu_fault_fused", "mpu_fetch_after_switch", "mpu_fault_after_irq", "load_loose_bits_differ",
+        "mpu_fault_slot_2", "mpu_fault_fused", "mpu_fetch_after_switch", "mpu_fault_after_irq", "mpu_fault_refused_line",
+        "load_loose_bits_differ",
         "sys_write_pair", "dma_model_start", "dma_model_overlay", "dma_model_abort", "dma_model_wait_frame",
         "dma_model_read_done", "dma_model_write_done", "dma_model_read_error", "dma_model_write_error",
         "dma_model_tcm_error", "dma_model_bad_descriptor"};
