@@ -85,7 +85,9 @@ only when all of these hold:
 
 The lockstep checker also counts MPU traps whose FADDR lies in a declared line
 (cover point ``mpu_fault_refused_line``), so a test can show that its refused
-lines were in fact probed.
+lines were in fact probed. ``refused_selftest`` declares a line that its
+program is allowed to read, and it passes only when the check stops the run
+on that read.
 
 AXI rule self-test
 ~~~~~~~~~~~~~~~~~~
@@ -685,6 +687,9 @@ dram_selftest          one model byte of a stored DRAM word is changed after
                        the clean, the DRAM compare must fail
 order_selftest         the newest stored value of a dirty DRAM byte is changed
                        in the order list, the write-back must fail WRITE_ORDER
+refused_selftest       a line is declared refused that the reset MPU set lets
+                       the program read, the load's fill must fail ARADDR
+                       with that line
 boot                   reset states, host writes into region 0, OVL_COMMIT,       DR-1
                        SLVERR on the LIVE region, second commit refused, RUN,
                        a DSP-to-AP doorbell with its message and ap_irq_o
@@ -1586,8 +1591,10 @@ refuses allocate an MSHR, and a refused fetch start a demand fill. The three
 tests that declare lines therefore fail on it, each at its first refused
 access, until the LSU and fetch are changed. They are not in the known-failure
 list, because the change is merged together with them. These failures are the
-self-test of the check: the fault is the one the check is there for, and it
-fires in every test and at every seed. The cases below come from
+self-test of the check on the design fault it is there for, and it fires in
+every test and at every seed. ``refused_selftest`` stays as the self-test once
+the change is in, and on this RTL it stopped at cycle 94 on the fill of its
+load (ARADDR 8004_0010, ID 8). The cases below come from
 ``make test TEST=<name> [SEED=n]``.
 
 ================  ====  ======  ==========================  =========================================
