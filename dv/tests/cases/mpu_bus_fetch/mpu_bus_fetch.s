@@ -9,7 +9,7 @@
         .entry start
 start:  j main
 
-# Trap handler: log CAUSE and FADDR, resume at r26
+# Trap handler logs CAUSE and FADDR
         .org 0x400
 trap:
         mfc r28, cause
@@ -31,7 +31,7 @@ main:
         movi r22, i3:lo(DATA)
         movi r25, 0
 
-# Set 1: everything allowed, except 1 KB of DRAM and one DTCM granule that user code cannot touch
+# Set 1 refuses user access to 1 KB of DRAM and one DTCM granule
         lih i3, hi(0xffffffe0)
         movi r2, i3:lo(0xffffffe0)
         movi r3, 0x177
@@ -50,7 +50,7 @@ main:
         . | sw r3, [r20+0x228]
         . | lw r5, [r20+0x228]
 
-# Ring the AP for MPU_COMMIT set=1 and wait for the switch
+# Ask the AP for set 1
         movi r7, 1
         . | sw r7, [r21+0x048]
 wait_set:
@@ -81,7 +81,8 @@ f1:
         . | . | callr r2
 f2:
 
-# A jump whose bundle traps in slot 1, so its target is fetched on a wrong path and trained into the BTB
+# The hop bundle traps in slot 1 after EX1 has taken its JR, so the refused target is
+# fetched on a wrong path and enters the BTB
         lih i3, hi(f3)
         movi r26, i3:lo(f3)
         lih i3, hi(far_c)
@@ -91,7 +92,7 @@ f2:
         j hop
 f3:
 
-# The same jump to an allowed target, predicted to the refused line
+# Same JR, predicted into the refused line
         lih i3, hi(f4)
         movi r26, i3:lo(f4)
         movi r3, i3:lo(f4)
@@ -108,7 +109,7 @@ done:   j done
 hop:
         . | lw r4, [r27+0] | jr r3
 
-# Code that user fetches may not reach
+# Refused code
         .org 0x80040000
 far_a:  trap 30
         .org 0x80040134

@@ -9,7 +9,7 @@
         .entry start
 start:  j main
 
-# Trap handler: log CAUSE and FADDR, resume at r26
+# Trap handler logs CAUSE and FADDR
         .org 0x400
 trap:
         mfc r28, cause
@@ -31,7 +31,7 @@ main:
         movi r22, i3:lo(DATA)
         movi r25, 0 | movi r1, 0x5a
 
-# Set 1: everything allowed, except 1 KB of DRAM that user code can neither read nor write
+# Set 1 refuses user access to 1 KB of DRAM
         lih i3, hi(0xffffffe0)
         movi r2, i3:lo(0xffffffe0)
         movi r3, 0x177
@@ -45,7 +45,7 @@ main:
         . | sw r3, [r20+0x218]
         . | lw r5, [r20+0x218]
 
-# Ring the AP for MPU_COMMIT set=1 and wait for the switch
+# Ask the AP for set 1
         movi r7, 1
         . | sw r7, [r21+0x048]
 wait_set:
@@ -66,7 +66,7 @@ wait_set:
 
         .org 0x3000
 user:
-# Refused in slot 1, then in slot 2 alone and behind an allowed DTCM load
+# Refused load in each slot
         lih i3, hi(u1)
         movi r26, i3:lo(u1)
         . | lw r4, [r23+0x000]
@@ -80,7 +80,7 @@ u2:
         . | lw r6, [r22+0x000] | ld r8, [r23+0x088]
 u3:
 
-# Refused beside an allowed DRAM miss, in either slot
+# Refused beside an allowed miss
         lih i3, hi(u4)
         movi r26, i3:lo(u4)
         . | lw r9, [r23+0x0c4] | lw r10, [r24+0x000]
@@ -90,7 +90,7 @@ u4:
         . | lw r11, [r24+0x100] | lbu r12, [r23+0x107]
 u5:
 
-# Both slots refused, then a refused store
+# Both slots, then a store
         lih i3, hi(u6)
         movi r26, i3:lo(u6)
         . | lh r13, [r23+0x14a] | lw r14, [r23+0x180]
@@ -100,7 +100,7 @@ u6:
         . | sw r1, [r23+0x1c0]
 u7:
 
-# The allowed lines read back, and the refused ones again after the misses
+# Refused after the allowed fills
         . | lw r15, [r24+0x004] | lw r16, [r24+0x104]
         lih i3, hi(u8)
         movi r26, i3:lo(u8)
