@@ -1643,7 +1643,9 @@ The check was also run where it must stay silent:
 - ``random_mpu`` seeds 1 to 6 with every probe run and no line declared passed
   in lockstep, so the refused probes trap as the model says. Once ring 1 has
   written set 0, the programs run 8, 13, 10, 5, 12 and 14 refused probes (4,
-  4, 4, 1, 1 and 4 of them calls).
+  4, 4, 1, 1 and 4 of them calls). The runs took 49, 57, 48, 37, 53 and 44
+  MPU faults in all. The ``random_mpu`` row of the results table above comes
+  from the generator before these probes were added.
 - Both directed programs with no line declared passed, with the trap logs
   equal to the lists in their ``check.py``.
 
