@@ -1649,9 +1649,24 @@ The check was also run where it must stay silent:
 - Both directed programs with no line declared passed, with the trap logs
   equal to the lists in their ``check.py``.
 
-The tests have not run on the RTL with the change, which did not exist when
-they were written. ``make coverage``, ``make axi-selftest`` and the whole
-suite were not run.
+We also ran them on a copy of the RTL that holds the fetch side of the change
+only, before it was merged. There the I-cache takes no buffer for a miss that
+fetch's MPU check refused, and it prefetches only lines whose two granules
+both allow fetch.
+
+- ``mpu_bus_fetch``, ``refused_selftest``, ``mpu_faults`` and
+  ``mpu_nomatch`` passed, and ``mpu_bus_load`` still failed at cycle 3,737 as
+  above.
+- The copies of ``mpu_bus_fetch`` that declare one line at a time passed for
+  all 16 lines of the range.
+- ``random_mpu`` seeds 1 to 6 failed on D-cache fills only (IDs 8 and 9).
+  With the data probes skipped and the calls kept (a copy), seeds 1 to 6
+  passed with 4, 4, 4, 1, 1 and 4 fetch traps on refused lines, while the
+  same copy failed at its first refused call on the RTL before the change.
+
+The tests have not run on the RTL with the load side of the change, which did
+not exist when they were written. ``make coverage`` and the whole suite were
+not run.
 
 Code coverage
 -------------
