@@ -113,6 +113,14 @@ and ``straight_dram``) passed. The target took 2 min 37 s of wall time, most of
 it the build, while other jobs kept the 8 cores busy. It is not part of CI (see
 the known issues).
 
+A later run, on the testbench with the refused-line check, fired 27 of the 28
+rules, and the four control runs passed. The fifth DMA burst of
+``bursts_outstanding`` is now reported first by the DMA model's burst
+prediction (``port=dma field=AR id=0 expected=addr 80600100 len 7
+seen=addr 80700000 len 0``), so the row's own rule is never reached. The row
+fails in the same way on the tree before the check (``--fault
+bursts_outstanding``), so the refused-line change is not the cause.
+
 .. list-table::
    :header-rows: 1
 
