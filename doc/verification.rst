@@ -1672,9 +1672,21 @@ both allow fetch.
   passed with 4, 4, 4, 1, 1 and 4 fetch traps on refused lines, while the
   same copy failed at its first refused call on the RTL before the change.
 
-The tests have not run on the RTL with the load side of the change, which did
-not exist when they were written. ``make coverage`` and the whole suite were
-not run.
+Last we ran them on a copy of the RTL with both sides of the change, the
+fetch side above and the LSU side that keeps a refused load off the D-cache
+master, again before they were merged. All 52 runs passed:
+
+- ``mpu_bus_load``, ``mpu_bus_fetch`` and ``refused_selftest``.
+- ``random_mpu`` seeds 1 to 6, with 8, 13, 10, 5, 12 and 14 MPU traps on
+  refused lines, the number of refused probes that each program runs after
+  ring 1.
+- ``mpu_faults``, ``mpu_random`` seeds 1 to 4, ``mpu_nomatch``,
+  ``mpu_core_reset``, ``dram_data`` seeds 1 and 2 and ``fir64`` seeds 1 and 2
+  (18,755 cycles, as before).
+- The copies of both directed tests that declare one line at a time, for all
+  16 lines of each range.
+
+``make coverage`` and the whole suite were not run.
 
 Code coverage
 -------------
