@@ -78,7 +78,7 @@ only when all of these hold:
 - No permitted fetch lies in the line before it or close below it, because the
   I-cache prefetches the next line after a demand miss and after the first hit
   in a prefetched buffer (Cache microarchitecture, Next-line prefetch), and
-  sequential fetch runs ahead of a taken branch.
+  fetch runs on past a block until a branch or a trap redirects it.
 - No permitted load or store of the program can address it. Bundles on a
   mispredicted path are dropped before EX1, so only fetch runs ahead of the
   program.
@@ -1596,7 +1596,7 @@ Refused lines
 
 The RTL on which the refused-line check was written lets a load that the MPU
 refuses allocate an MSHR, and a refused fetch start a demand fill. The three
-tests that declare lines therefore fail on it, each at its first refused
+tests that probe refused lines therefore fail on it, each at its first refused
 access, until the LSU and fetch are changed. They are not in the known-failure
 list, because the change is merged together with them. These failures are the
 self-test of the check on the design fault it is there for, and it fires in
