@@ -1302,41 +1302,39 @@ test-debug     the APB side of mz_debug with a TCM responder and a core stand-in
                read their reset values). Seeds 1 to 3
 =============  =====================================================================
 
-Later units
-~~~~~~~~~~~
+Cases that waited for their units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests wait for their units and are not in the suite yet:
+These cases could not run before the caches, the interrupt controller, the
+DMA, the MPU and the debug unit were built. Each now runs in the suite:
 
-- interrupt latency from irq_i to the first handler bundle, an interrupt on the
-  last bundle of a loop body, two requests of rising priority (DR-10) and
-  during a stream of DRAM store misses (DR-5)
-- the R-1 case: a load miss, a write to its line by another master and an
-  interrupt that squashes the load arrive together, and the handler
-  invalidates the line and must read the new data
-- error injection on data fills (DR-2), D-cache maintenance against MSHRs still
-  filling and a store-miss fill with SLVERR (the D-cache cases of the rules for
-  units not built yet). Instruction fills and prefetches with errors run in
-  ``test-icache`` only so far
-- interrupt latency during a stream of DRAM store misses (DR-5)
-- interrupts together with debug halts
-- error injection on data fills, instruction fills and prefetches (DR-2), D-cache
-  maintenance against MSHRs still filling and a store-miss fill with SLVERR
-  (the D-cache cases of the rules for units not built yet)
-- core reset with DRAM stores buffered and fills in flight, every store in
-  DRAM exactly once (DR-4)
-- OVL_LOAD with an AXI error mid-transfer and DMA_ABORT during a waiting commit
-  (DR-1), DMA abort against another channel on the same bank
-- REPART with a transfer into region 4 open (DR-3). The PC case runs in
-  ``test-host`` and the core reset with a LIVE region 4 in ``region4``
-- a range invalidate from a program, once the reference model knows the
-  I-cache registers
-- MPU_COMMIT at a bundle boundary and a fused constant in a bundle that takes
-  an MPU fault
-- dbg_presetn_i falling in every phase of a debugger write into the DTCM
-  while the DMA fills frames: the write lands whole or not at all, PREADY is
-  low, and no other DTCM word changes (R-6)
-- a loop buffer cleared by an I-cache range invalidate and by an MPU set switch
-  while its loop runs (R-2, the parts that wait for those units)
+=============================================  ============================================
+Case                                           Tests
+=============================================  ============================================
+interrupt latency from irq_i, two requests of  ``irq_latency``, ``irq_nest8``
+rising priority (DR-10), a handler behind
+DRAM store misses (DR-5)
+an interrupt in the middle of a loop body      ``loop_cost``, ``irq_loops``
+the R-1 load miss, foreign write and squash    ``dcache_r1``
+errors on data and instruction fills and       ``dcache_errors``, ``icache_errors``,
+prefetches (DR-2), maintenance against MSHRs   ``dcache_walk``, test-dcache seeds 2 and 3
+still filling, a store-miss fill with SLVERR
+an interrupt request while the core is halted  ``irq_sources`` (DCTRL.IRQ while halted)
+core reset with DRAM stores buffered and       ``reset_core_dram``, ``dcache_reset``,
+fills in flight (DR-4)                         ``reset_core_events``
+OVL_LOAD with an AXI error half way and        ``dma_overlay``, ``dma_abort_commit``,
+DMA_ABORT during a waiting commit (DR-1), an   ``dma_abort_bank``
+abort beside another channel on one bank
+REPART with a transfer into region 4 open      ``dma_abort_commit``, ``region4``
+(DR-3)
+a range invalidate from a program              ``ic_inv_stale``, ``ovl_commit_stale``
+MPU_COMMIT at a bundle boundary, a fused       ``mpu_faults``, ``random_mpu``
+constant in a bundle with an MPU fault
+the debug reset during a debugger write into   ``debug_reset_halted``, ``reset_mixed_debug``,
+the DTCM (R-6)                                 ``reset_debug_events``, test-debug
+a loop buffer cleared by a range invalidate    ``dma_overlay``, ``mpu_faults``,
+and by an MPU set switch (R-2)                 ``loop_restore``
+=============================================  ============================================
 
 Cover points
 ------------
