@@ -1,7 +1,8 @@
 DMA microarchitecture
 =====================
 
-mz_dma moves data between DRAM and the TCMs for eight channels. Each channel
+mz_dma moves data between DRAM and the TCMs for ``Cfg.dma_channels`` channels,
+eight in the default build. Each channel
 runs a chain of linked 2D descriptors that it reads from the DTCM. DRAM is
 reached through the DMA's own 128-bit AXI4 master and the TCMs through the
 system port (requester SysSrcDma). Every byte passes through a buffer inside
@@ -31,13 +32,34 @@ axi_req_o       out    axi_req_t           dma_req_o of mz_dsp
 axi_rsp_i       in     axi_rsp_t           dma_rsp_i of mz_dsp
 cmd_i           in     mz_dma_cmd_t        overlay start and abort from mz_host_seq
 state_o         out    mz_dma_state_t      channel busy, end and result to mz_host_seq
-status_o        out    word_t [7:0]        STATUS of every channel, to the host registers
-bytes_o         out    word_t [7:0]        BYTES of every channel, to the host registers
-irq_o           out    logic [7:0]         channel interrupts, sources 16 to 23
+status_o        out    word_t [N-1:0]      STATUS of every channel, to the host registers
+bytes_o         out    word_t [N-1:0]      BYTES of every channel, to the host registers
+irq_o           out    logic [N-1:0]       channel interrupts, sources 16 to 16 + N - 1
 ==============  =====  ==================  ==============================================
 
 The DMA is in the system reset domain only. A core reset leaves every channel
 running.
+
+Channel count
+-------------
+
+The channel count N is taken from ``Cfg.dma_channels`` and must be a power of
+two from 2 to ``DmaChannels`` (8). It sets the width of ``status_o``,
+``bytes_o`` and ``irq_o``, the channel index of the arbiters, the buffer tags
+and the AXI IDs, and the channel registers decoded in block 0x4000 (32 bytes
+per channel, with everything above 32N reserved). The channel fields of
+``mz_dma_cmd_t`` and the vectors of ``mz_dma_state_t`` stay at ``DmaChannels``
+because mz_host_seq reads them, and mz_dma drives the channels it does not
+build as idle. An overlay start or abort for such a channel is ignored.
+
+The host window at 0x200 + 8n has room for ``DmaChannels`` channels, and N
+cannot be larger. mz_dsp ties the window entries and interrupt sources of
+channels that are not built to zero.
+
+``MzDmaLayoutCfg`` in mz_pkg is the default configuration with two channels.
+It is used to lay out mz_dma on its own, because the eight-channel build is
+too large for one layout run. It is passed to the flow as
+``VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg``.
 
 Descriptors and registers
 -------------------------
@@ -242,6 +264,27 @@ ignores the 4 KB boundary (assertion ``burst_inside_page``), an AW issued before
 its burst is buffered (wrong DRAM rows and a hung channel, with the assertion
 switched off), rows of one channel drained out of order (prefix check), and
 an abort that no longer drops buffered rows (rows written after the abort).
+
+``make test-dma-reduced`` builds the same testbench with ``Channels = 2``,
+which gives mz_dma the configuration ``MzDmaLayoutCfg``, and runs seeds 1 to 3
+with 80 rounds each. The chain beside the ping-pong pair runs on channel 1, the
+overlay and the register checks use channel 1, and aborts come within 375
+cycles of the start instead of 1,500 because two channels finish sooner. The
+register checks also expect the offsets from 0x40 up to be reserved, an
+overlay start and an abort for channel 2 to be ignored, and the state bits of
+channels 2 to 7 to stay clear throughout.
+
+==========================================  =======================================
+Result (``make test-dma-reduced``)          Value
+==========================================  =======================================
+channels ended DONE, ABORTED                103 to 115, 19 to 28 per seed
+channels ended with ERROR READ, WRITE,      6 to 7, 1 to 6, 9 to 11, 8 to 9
+TCM, DESCRIPTOR                             per seed
+destination rows checked                    15,502 to 16,984 per seed
+AXI bursts, read and write                  1,391 to 1,491 and 502 to 557
+bursts outstanding, largest                 4
+W pauses inside a burst                     0
+==========================================  =======================================
 
 The top-level test ``overlay_playback`` runs a playback kernel on ping-pong
 frames of 480 samples (channel 0 in, channel 1 out to DRAM) for six frames,

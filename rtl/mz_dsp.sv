@@ -403,10 +403,18 @@ module mz_dsp
       .axi_rsp_i (dma_rsp_i),
       .cmd_i     (dma_cmd),
       .state_o   (dma_state),
-      .status_o  (dma_status),
-      .bytes_o   (dma_bytes),
-      .irq_o     (dma_irq)
+      .status_o  (dma_status[Cfg.dma_channels-1:0]),
+      .bytes_o   (dma_bytes[Cfg.dma_channels-1:0]),
+      .irq_o     (dma_irq[Cfg.dma_channels-1:0])
   );
+
+  // Channels that are not built read as zero in the host window, and their
+  // interrupt sources stay low.
+  if (Cfg.dma_channels < DmaChannels) begin : g_dma_unbuilt
+    assign dma_status[DmaChannels-1:Cfg.dma_channels] = '0;
+    assign dma_bytes[DmaChannels-1:Cfg.dma_channels] = '0;
+    assign dma_irq[DmaChannels-1:Cfg.dma_channels] = '0;
+  end
 
   // INTERRUPTS
   // Internal sources 24 to 31, in the order of the interrupt registers

@@ -939,10 +939,23 @@ package mz_pkg;
   } mz_trace_t;
 
   // DMA
+  // mz_dma builds Cfg.dma_channels channels. The channel fields of the command
+  // and state structs and the host window are sized for DmaChannels.
   localparam int unsigned DmaChannels = 8;
   localparam int unsigned DmaChannelWidth = 3;
 
   typedef logic [DmaChannelWidth-1:0] dma_channel_t;
+
+  function automatic mz_cfg_t cfg_with_dma_channels(input mz_cfg_t cfg,
+                                                    input int unsigned channels);
+    mz_cfg_t result;
+    result = cfg;
+    result.dma_channels = channels;
+    return result;
+  endfunction
+
+  // Two channels keep mz_dma inside one layout run
+  localparam mz_cfg_t MzDmaLayoutCfg = cfg_with_dma_channels(MzDefaultCfg, 2);
 
   // Channel status error codes
   typedef enum logic [2:0] {

@@ -1,4 +1,4 @@
-// Eight-channel descriptor DMA between DRAM and the TCMs.
+// Descriptor DMA between DRAM and the TCMs, with Cfg.dma_channels channels.
 module mz_dma
   import mz_pkg::*;
 #(
@@ -10,7 +10,9 @@ module mz_dma
     parameter type axi_req_t = mz_axi128_req_t,
     parameter type axi_rsp_t = mz_axi128_rsp_t,
     parameter int unsigned BufSlots = 4,
-    parameter int unsigned SlotBeats = 8
+    parameter int unsigned SlotBeats = 8,
+    localparam int unsigned Channels = Cfg.dma_channels,
+    localparam int unsigned ChannelWidth = $clog2(Channels)
 ) (
     input  logic                            clk_i,
     // Assertions also read the reset in their disable condition
@@ -24,21 +26,24 @@ module mz_dma
     output axi_req_t                        axi_req_o,
     input  axi_rsp_t                        axi_rsp_i,
     input  mz_dma_cmd_t                     cmd_i,
-    output mz_dma_state_t                   state_o,
-    output word_t         [DmaChannels-1:0] status_o,    // STATUS of every channel, for the host
-    output word_t         [DmaChannels-1:0] bytes_o,     // BYTES of every channel, for the host
-    output logic          [DmaChannels-1:0] irq_o
+    output mz_dma_state_t                   state_o,     // channels not built read idle
+    output word_t         [   Channels-1:0] status_o,    // STATUS of every channel, for the host
+    output word_t         [   Channels-1:0] bytes_o,     // BYTES of every channel, for the host
+    output logic          [   Channels-1:0] irq_o
 );
 
-  localparam int unsigned Channels = DmaChannels;
   localparam int unsigned BeatsWidth = $clog2(SlotBeats + 1);
   localparam logic [11:0] BlockBytesUsed = 12'(Channels * 32);
 
   typedef logic [BeatsWidth-1:0] beats_t;
+  typedef logic [ChannelWidth-1:0] channel_t;
 
-  // The channel count is fixed by the register map and the interrupt sources
-  mz_cfg_t unused_cfg;
-  assign unused_cfg = Cfg;
+  // The arbiters wrap their pointers at a power of two, and the host window
+  // and the state struct hold at most DmaChannels channels.
+  if (Channels < 2 || Channels > DmaChannels ||
+      (Channels & (Channels - 1)) != 0) begin : g_cfg_check
+    $error("mz_dma: Cfg.dma_channels must be a power of two from 2 to %0d", DmaChannels);
+  end
 
   // CHANNEL SIGNALS
   logic         [Channels-1:0]      start;
@@ -74,10 +79,10 @@ module mz_dma
 
   // REGISTER DECODE
   logic                             reg_known;
-  dma_channel_t                     reg_channel;
+  channel_t                         reg_channel;
   logic         [         4:0]      reg_offset;
 
-  assign reg_channel = creg_req_i.offset[7:5];
+  assign reg_channel = creg_req_i.offset[ChannelWidth+4:5];
   assign reg_offset = creg_req_i.offset[4:0];
   assign reg_known = (creg_req_i.offset[11:0] < BlockBytesUsed) &&
       (reg_offset inside {DmaRegCtrl, DmaRegStatus, DmaRegDesc, DmaRegBytes, DmaRegCount});
@@ -87,7 +92,7 @@ module mz_dma
 
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
-      automatic logic hit = reg_write && (reg_channel == dma_channel_t'(c));
+      automatic logic hit = reg_write && (reg_channel == channel_t'(c));
       start[c] = hit && (reg_offset == DmaRegCtrl) && creg_req_i.wdata[0];
       abort_pulse[c] = (hit && (reg_offset == DmaRegCtrl) && creg_req_i.wdata[1]) ||
           (cmd_i.abort_request && (cmd_i.abort_channel == dma_channel_t'(c)));
@@ -122,13 +127,13 @@ module mz_dma
 
   // CHANNELS
   logic         desc_rsp_any;
-  dma_channel_t desc_rsp_channel;
+  channel_t     desc_rsp_channel;
   logic         desc_rsp_row;
   block_t       desc_rsp_data;
   logic         desc_rsp_err;
 
   for (genvar c = 0; c < Channels; c++) begin : g_channel
-    assign desc_rsp_valid[c] = desc_rsp_any && (desc_rsp_channel == dma_channel_t'(c));
+    assign desc_rsp_valid[c] = desc_rsp_any && (desc_rsp_channel == channel_t'(c));
 
     mz_dma_chan #(
         .MaxBurstBeats(SlotBeats)
@@ -180,8 +185,8 @@ module mz_dma
   logic                        slot_free;
   logic                        ar_free;
   logic         [Channels-1:0] burst_ready;
-  dma_channel_t                burst_next_q;
-  dma_channel_t                burst_choice;
+  channel_t                    burst_next_q;
+  channel_t                    burst_choice;
   logic                        burst_take;
 
   always_comb begin
@@ -194,7 +199,7 @@ module mz_dma
     burst_choice = '0;
     burst_take   = 1'b0;
     for (int k = Channels - 1; k >= 0; k--) begin
-      automatic dma_channel_t index = burst_next_q + dma_channel_t'(k);
+      automatic channel_t index = burst_next_q + channel_t'(k);
       if (burst_ready[index]) begin
         burst_choice = index;
         burst_take   = 1'b1;
@@ -211,13 +216,13 @@ module mz_dma
     if (!rst_ni) begin
       burst_next_q <= '0;
     end else if (burst_take) begin
-      burst_next_q <= burst_choice + dma_channel_t'(1);
+      burst_next_q <= burst_choice + channel_t'(1);
     end
   end
 
   // DESCRIPTOR ARBITER
-  dma_channel_t desc_next_q;
-  dma_channel_t desc_choice;
+  channel_t     desc_next_q;
+  channel_t     desc_choice;
   logic         desc_any;
   logic         desc_taken;
 
@@ -225,7 +230,7 @@ module mz_dma
     desc_choice = '0;
     desc_any = 1'b0;
     for (int k = Channels - 1; k >= 0; k--) begin
-      automatic dma_channel_t index = desc_next_q + dma_channel_t'(k);
+      automatic channel_t index = desc_next_q + channel_t'(k);
       if (desc_req[index]) begin
         desc_choice = index;
         desc_any = 1'b1;
@@ -242,7 +247,7 @@ module mz_dma
     if (!rst_ni) begin
       desc_next_q <= '0;
     end else if (desc_taken) begin
-      desc_next_q <= desc_choice + dma_channel_t'(1);
+      desc_next_q <= desc_choice + channel_t'(1);
     end
   end
 
@@ -291,11 +296,11 @@ module mz_dma
   // OUTPUTS
   always_comb begin
     state_o = '0;
-    state_o.ovl_taken = cmd_i.ovl_start && !busy[cmd_i.ovl_channel];
-    state_o.busy = busy;
-    state_o.done = done;
-    state_o.error = failed;
-    state_o.aborted = aborted;
+    state_o.ovl_taken = |ovl_start;
+    state_o.busy = DmaChannels'(busy);
+    state_o.done = DmaChannels'(done);
+    state_o.error = DmaChannels'(failed);
+    state_o.aborted = DmaChannels'(aborted);
   end
 
   assign status_o = status_word;
@@ -304,18 +309,12 @@ module mz_dma
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial begin
-    assert (Cfg.dma_channels == Channels)
-    else $fatal(1, "mz_dma: the configuration must name %0d channels", Channels);
-  end
-
   one_burst_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(burst_ack));
 
   overlay_start_only_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_o.ovl_taken |=> busy[$past(
-      cmd_i.ovl_channel
-  )]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_o.ovl_taken |=> |($past(ovl_start) & busy));
 
   register_access_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) creg_req_i.valid |-> !$isunknown(

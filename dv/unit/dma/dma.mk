@@ -7,7 +7,11 @@ DMA_SEEDS ?= 1 2 3
 DMA_ROUNDS ?= 40
 DMA_RTL := rtl/mz_pkg.sv rtl/dma/mz_dma_chan.sv rtl/dma/mz_dma_buf.sv rtl/dma/mz_dma.sv
 
-.PHONY: test-dma lint-dma
+# The reduced build is the channel count of MzDmaLayoutCfg
+DMA_REDUCED_CHANNELS ?= 2
+DMA_REDUCED_ROUNDS ?= 80
+
+.PHONY: test-dma test-dma-reduced lint-dma
 
 test-dma: $(DMA_BUILD)/Vtb_dma
 	@status=0; \
@@ -27,7 +31,29 @@ $(DMA_BUILD)/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
 	  --Mdir $(DMA_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
 	  $(DMA_RTL) dv/unit/dma/tb_dma.sv > $(DMA_BUILD)/build.log 2>&1 || (tail -30 $(DMA_BUILD)/build.log; exit 1)
 
+# The reduced build has the same seeds and more rounds, because each round
+# runs fewer channels.
+test-dma-reduced: $(DMA_BUILD)/reduced/Vtb_dma
+	@status=0; \
+	for seed in $(DMA_SEEDS); do \
+	  log=$(DMA_BUILD)/reduced/seed$$seed.log; \
+	  $(DMA_BUILD)/reduced/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	  grep "^tb_dma\|ERROR\|%Error\|%Fatal" $$log | head -20; \
+	  grep -q "^tb_dma: PASSED" $$log || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "test-dma-reduced: FAILED, logs in $(DMA_BUILD)/reduced"; exit 1; fi; \
+	echo "test-dma-reduced: passed on seeds $(DMA_SEEDS) with $(DMA_REDUCED_CHANNELS) channels"
+
+$(DMA_BUILD)/reduced/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
+	mkdir -p $(DMA_BUILD)/reduced
+	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "-s" \
+	  --Mdir $(DMA_BUILD)/reduced/obj -o ../Vtb_dma --top-module tb_dma \
+	  -GChannels=$(DMA_REDUCED_CHANNELS) $(DMA_RTL) dv/unit/dma/tb_dma.sv \
+	  > $(DMA_BUILD)/reduced/build.log 2>&1 || (tail -30 $(DMA_BUILD)/reduced/build.log; exit 1)
+
 lint-dma:
 	verilator --lint-only -Wall rtl/lint.vlt $(DMA_RTL) --top-module mz_dma
 	slang -q $(DMA_RTL) --top mz_dma
+	slang -q $(DMA_RTL) --top mz_dma -G Cfg=mz_pkg::MzDmaLayoutCfg
 	@echo "lint-dma: verilator and slang clean"

@@ -1,8 +1,15 @@
 // Unit testbench of mz_dma against its own descriptor model.
-module tb_dma;
+module tb_dma
   import mz_pkg::*;
+#(
+    parameter int unsigned Channels = DmaChannels
+);
 
-  localparam int unsigned Channels = DmaChannels;
+  localparam mz_cfg_t Cfg = cfg_with_dma_channels(MzDefaultCfg, Channels);
+  localparam int unsigned CheckChannel = Channels > 3 ? 3 : Channels - 1;
+  localparam int unsigned ChainChannel = Channels > 5 ? 5 : Channels - 1;
+  localparam int unsigned OverlayChannel = Channels - 1;
+  localparam int unsigned AbortWindow = 1500 * Channels / DmaChannels;  // fewer channels end sooner
   localparam int unsigned DescBase = 32'h0011_e000;
   localparam int unsigned DramWindow = 32'h0010_0000;
   localparam int unsigned TcmWindow = 32'h3000;
@@ -30,7 +37,9 @@ module tb_dma;
   word_t [Channels-1:0] view_bytes;
   logic [Channels-1:0] irq;
 
-  mz_dma u_dut (
+  mz_dma #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .creg_req_i(creg_req),
@@ -173,7 +182,7 @@ module tb_dma;
   endfunction
 
   function automatic void check_ax(mz_axi128_ax_t ax, string kind);
-    if (ax.id > 7) fail($sformatf("%s: ID %0d is not a channel", kind, ax.id));
+    if (ax.id >= Channels) fail($sformatf("%s: ID %0d is not a channel", kind, ax.id));
     if (ax.burst != AxiBurstIncr || ax.size != 3'd4 || ax.len > 7)
       fail($sformatf("%s: burst type %0d size %0d len %0d", kind, ax.burst, ax.size, ax.len));
     if ((ax.addr & 32'hfff) + 16 * (ax.len + 1) > 32'h1000)
@@ -273,6 +282,13 @@ module tb_dma;
         axi_rsp.r.last <= r_beat == ar_list[r_index].ax.len;
       end else axi_rsp.r_valid <= 1'b0;
     end
+  end
+
+  // Channels that are not built stay idle in the state struct
+  always @(posedge clk) begin
+    if (rst_n && ({state.busy, state.done, state.error, state.aborted} &
+                  {4{~DmaChannels'((1 << Channels) - 1)}}) != '0)
+      fail("state: a channel that is not built is not idle");
   end
 
   always @(posedge clk) begin
@@ -619,7 +635,7 @@ module tb_dma;
       aborted_by_tb[c] = 0;
       abort_noted[c] = 0;
       writes_after_abort[c] = 0;
-      abort_at[c] = $urandom_range(99) < abort_percent ? $urandom_range(10, 1500) : 0;
+      abort_at[c] = $urandom_range(99) < abort_percent ? $urandom_range(10, AbortWindow) : 0;
     end
     for (int unsigned c = 0; c < Channels; c++) begin
       reg_write(c, DmaRegDesc, DescBase + 32'h100 * c);
@@ -730,13 +746,13 @@ module tb_dma;
     d.row_bytes = length;
     d.src_stride = 0;
     d.dst_stride = 0;
-    chain[7].delete();
-    chain[7].push_back(d);
-    snapshot(7);
+    chain[OverlayChannel].delete();
+    chain[OverlayChannel].push_back(d);
+    snapshot(OverlayChannel);
     @(negedge clk);
     cmd = '0;
     cmd.ovl_start = 1'b1;
-    cmd.ovl_channel = 3'd7;
+    cmd.ovl_channel = dma_channel_t'(OverlayChannel);
     cmd.ovl_src = d.src;
     cmd.ovl_dst = d.dst;
     cmd.ovl_len = length;
@@ -744,33 +760,35 @@ module tb_dma;
     if (!state.ovl_taken) fail("overlay: start on an idle channel not taken");
     @(negedge clk);
     cmd.ovl_start = 1'b0;
-    if (!state.busy[7]) fail("overlay: channel not busy after the start");
+    if (!state.busy[OverlayChannel]) fail("overlay: channel not busy after the start");
     // A second start on the busy channel is refused
     cmd.ovl_start = 1'b1;
     #1;
-    if (state.ovl_taken && state.busy[7]) fail("overlay: start on a busy channel taken");
+    if (state.ovl_taken && state.busy[OverlayChannel])
+      fail("overlay: start on a busy channel taken");
     @(negedge clk);
     cmd.ovl_start = 1'b0;
     if (abort_after != 0) begin
       repeat (abort_after) @(negedge clk);
       cmd.abort_request = 1'b1;
-      cmd.abort_channel = 3'd7;
+      cmd.abort_channel = dma_channel_t'(OverlayChannel);
       @(negedge clk);
       cmd.abort_request = 1'b0;
     end
     wait_idle(100000);
-    reg_read(7, DmaRegStatus, status);
-    reg_read(7, DmaRegBytes, bytes);
-    classify(7, d, state_of);
+    reg_read(OverlayChannel, DmaRegStatus, status);
+    reg_read(OverlayChannel, DmaRegBytes, bytes);
+    classify(OverlayChannel, d, state_of);
     // The overlay descriptor has IRQ clear, so FRAME stays clear too
     if (status[4]) fail($sformatf("overlay: FRAME set, status %08h", status));
     if (abort_after == 0) begin
-      if (!state.done[7] || status[2] || status[3]) fail($sformatf("overlay: status %08h", status));
+      if (!state.done[OverlayChannel] || status[2] || status[3])
+        fail($sformatf("overlay: status %08h", status));
       if (bytes != length) fail($sformatf("overlay: BYTES %0d for %0d", bytes, length));
       foreach (state_of[i]) if (state_of[i] != 1) fail($sformatf("overlay: row %0d not loaded", i));
     end else begin
       int landed = 0;
-      if (!(state.aborted[7] || state.done[7]))
+      if (!(state.aborted[OverlayChannel] || state.done[OverlayChannel]))
         fail($sformatf("overlay: status %08h after abort", status));
       foreach (state_of[i]) begin
         if (state_of[i] == 1) landed++;
@@ -782,34 +800,51 @@ module tb_dma;
                state_of.size());
     end
     rows_checked += state_of.size();
-    reg_write(7, DmaRegStatus, 32'h1e);
+    reg_write(OverlayChannel, DmaRegStatus, 32'h1e);
   endtask
 
   task automatic register_checks();
     word_t value;
     expect_reserved(32'h014);
-    expect_reserved(32'h0fc);
-    expect_reserved(32'h100);
+    expect_reserved(32 * Channels - 4);
+    expect_reserved(32 * Channels);
     expect_reserved(32'h002);
-    reg_write(3, DmaRegDesc, 32'h0011_e31f);
-    reg_read(3, DmaRegDesc, value);
+    reg_write(CheckChannel, DmaRegDesc, 32'h0011_e31f);
+    reg_read(CheckChannel, DmaRegDesc, value);
     if (value != 32'h0011_e300) fail($sformatf("DESC reads %08h", value));
-    reg_read(3, DmaRegCtrl, value);
+    reg_read(CheckChannel, DmaRegCtrl, value);
     if (value != 0) fail($sformatf("CTRL reads %08h", value));
     // A descriptor outside the DTCM stops at once with DESCRIPTOR
-    reg_write(3, DmaRegDesc, 32'h8000_0000);
-    reg_write(3, DmaRegCtrl, 32'h1);
+    reg_write(CheckChannel, DmaRegDesc, 32'h8000_0000);
+    reg_write(CheckChannel, DmaRegCtrl, 32'h1);
     wait_idle(100);
-    reg_read(3, DmaRegStatus, value);
+    reg_read(CheckChannel, DmaRegStatus, value);
     if (value != (32'h4 | (DmaErrDescriptor << 8)))
       fail($sformatf("bad descriptor address: status %08h", value));
-    if (!irq[3]) fail("bad descriptor address: no interrupt");
-    reg_write(3, DmaRegStatus, 32'h1e);
-    if (irq[3]) fail("interrupt still high after the clear");
+    if (!irq[CheckChannel]) fail("bad descriptor address: no interrupt");
+    reg_write(CheckChannel, DmaRegStatus, 32'h1e);
+    if (irq[CheckChannel]) fail("interrupt still high after the clear");
     // START with ABORT is an abort, and abort of an idle channel does nothing
-    reg_write(3, DmaRegCtrl, 32'h3);
-    reg_read(3, DmaRegStatus, value);
+    reg_write(CheckChannel, DmaRegCtrl, 32'h3);
+    reg_read(CheckChannel, DmaRegStatus, value);
     if (value != 0) fail($sformatf("START with ABORT: status %08h", value));
+    // An overlay start or abort for a channel that is not built is ignored
+    if (Channels < DmaChannels) begin
+      @(negedge clk);
+      cmd = '0;
+      cmd.ovl_start = 1'b1;
+      cmd.ovl_channel = dma_channel_t'(Channels);
+      cmd.ovl_src = DramBase;
+      cmd.ovl_len = 32'h100;
+      cmd.abort_request = 1'b1;
+      cmd.abort_channel = dma_channel_t'(Channels);
+      #1;
+      if (state.ovl_taken) fail("overlay start on a channel that is not built was taken");
+      @(negedge clk);
+      cmd = '0;
+      repeat (4) @(posedge clk);
+      if (state.busy != 0) fail("a channel went busy after a start for one that is not built");
+    end
   endtask
 
   // MAIN
@@ -832,22 +867,22 @@ module tb_dma;
       latency_max   = $urandom_range(0, 60);
       random_round(round < 4 ? 0 : 15, round < 4 ? 0 : 25);
     end
-    make_chain(5, 4, 0);
-    write_chain(5);
-    snapshot(5);
-    aborted_by_tb[5] = 0;
-    reg_write(5, DmaRegDesc, DescBase + 32'h500);
-    reg_write(5, DmaRegCtrl, 32'h1);
+    make_chain(ChainChannel, 4, 0);
+    write_chain(ChainChannel);
+    snapshot(ChainChannel);
+    aborted_by_tb[ChainChannel] = 0;
+    reg_write(ChainChannel, DmaRegDesc, DescBase + 32'h100 * ChainChannel);
+    reg_write(ChainChannel, DmaRegCtrl, 32'h1);
     ping_pong(8);
     wait_idle(20000);
-    check_channel(5);
+    check_channel(ChainChannel);
     overlay(32'h8000, 0);
     overlay(0, 0);
     overlay(32'h4000, $urandom_range(20, 600));
 
     $display(
-        "tb_dma: seed %0d rounds %0d: DONE %0d, ABORTED %0d, errors read %0d write %0d tcm %0d descriptor %0d",
-        seed, rounds, checked_done, checked_aborted, checked_error[DmaErrRead],
+        "tb_dma: %0d channels, seed %0d rounds %0d: DONE %0d, ABORTED %0d, errors read %0d write %0d tcm %0d descriptor %0d",
+        Channels, seed, rounds, checked_done, checked_aborted, checked_error[DmaErrRead],
         checked_error[DmaErrWrite], checked_error[DmaErrTcm], checked_error[DmaErrDescriptor]);
     $display(
         "tb_dma: %0d rows checked, %0d AR and %0d AW bursts, at most %0d outstanding, %0d R and %0d B errors",
