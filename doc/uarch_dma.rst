@@ -1,12 +1,12 @@
 DMA microarchitecture
 =====================
 
-mz_dma moves data between DRAM and the TCMs for ``Cfg.dma_channels`` channels,
-eight in the default build. Each channel
-runs a chain of linked 2D descriptors that it reads from the DTCM. DRAM is
-reached through the DMA's own 128-bit AXI4 master and the TCMs through the
-system port (requester SysSrcDma). Every byte passes through a buffer inside
-the DMA, so neither side waits on the other within a burst.
+mz_dma moves data between DRAM and the TCMs for N channels, where N is
+``Cfg.dma_channels`` and eight in the default build. Each channel runs a chain
+of linked 2D descriptors that it reads from the DTCM. DRAM is reached through
+the DMA's own 128-bit AXI4 master and the TCMs through the system port
+(requester SysSrcDma). Every byte passes through a buffer inside the DMA, so
+neither side waits on the other within a burst.
 
 ==================  ================================================================
 Module              Contents
@@ -39,27 +39,6 @@ irq_o           out    logic [N-1:0]       channel interrupts, sources 16 to 16 
 
 The DMA is in the system reset domain only. A core reset leaves every channel
 running.
-
-Channel count
--------------
-
-The channel count N is taken from ``Cfg.dma_channels`` and must be a power of
-two from 2 to ``DmaChannels`` (8). It sets the width of ``status_o``,
-``bytes_o`` and ``irq_o``, the channel index of the arbiters, the buffer tags
-and the AXI IDs, and the channel registers decoded in block 0x4000 (32 bytes
-per channel, with everything above 32N reserved). The channel fields of
-``mz_dma_cmd_t`` and the vectors of ``mz_dma_state_t`` stay at ``DmaChannels``
-because mz_host_seq reads them, and mz_dma drives the channels it does not
-build as idle. An overlay start or abort for such a channel is ignored.
-
-The host window at 0x200 + 8n has room for ``DmaChannels`` channels, and N
-cannot be larger. mz_dsp ties the window entries and interrupt sources of
-channels that are not built to zero.
-
-``MzDmaLayoutCfg`` in mz_pkg is the default configuration with two channels.
-It is used to lay out mz_dma on its own, because the eight-channel build is
-too large for one layout run. It is passed to the flow as
-``VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg``.
 
 Descriptors and registers
 -------------------------
@@ -212,6 +191,40 @@ two channels on one DTCM bank                  round robin at the burst arbiter,
                                                the system port's own bound
 =============================================  ==========================================
 
+Channel count
+-------------
+
+The channel count N must be a power of two from 2 to ``DmaChannels`` (8). It
+sets the width of ``status_o``, ``bytes_o`` and ``irq_o``, the channel index of
+the arbiters, the buffer tags and the AXI IDs, and the channel registers
+decoded in block 0x4000 (32 bytes per channel, with everything above 32N
+reserved). The channel fields of ``mz_dma_cmd_t`` and the vectors of
+``mz_dma_state_t`` stay at ``DmaChannels`` because mz_host_seq reads them, and
+mz_dma drives the channels it does not build as idle. An overlay start or abort
+for such a channel is ignored.
+
+The host window at 0x200 + 8n has room for ``DmaChannels`` channels, and N
+cannot be larger. mz_dsp ties the window entries and interrupt sources of
+channels that are not built to zero.
+
+``MzDmaLayoutCfg`` in mz_pkg is the default configuration with two channels,
+for a layout run of mz_dma on its own. The flow takes it as
+``VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg``, and ``BufSlots 2`` can
+be added to the same list. Most of the cells are in the shared burst buffer,
+so two channels alone are still past the cell limit of one layout run
+(implementation note, Layout).
+
+==============================  =======  =====  ======================
+Build of mz_dma                 Cells    Flops  Worst setup slack (WC)
+==============================  =======  =====  ======================
+8 channels, 4 slots (default)   69,471   7,767  717.5 ps
+2 channels, 4 slots             48,888   5,617  778.1 ps
+2 channels, 2 slots             28,759   3,358  819.7 ps
+==============================  =======  =====  ======================
+
+The figures are from ``make synth UNIT=mz_dma`` with the parameters in
+``VERILOG_TOP_PARAMS``.
+
 Verification
 ------------
 
@@ -267,24 +280,29 @@ an abort that no longer drops buffered rows (rows written after the abort).
 
 ``make test-dma-reduced`` builds the same testbench with ``Channels = 2``,
 which gives mz_dma the configuration ``MzDmaLayoutCfg``, and runs seeds 1 to 3
-with 80 rounds each. The chain beside the ping-pong pair runs on channel 1, the
-overlay and the register checks use channel 1, and aborts come within 375
-cycles of the start instead of 1,500 because two channels finish sooner. The
-register checks also expect the offsets from 0x40 up to be reserved, an
-overlay start and an abort for channel 2 to be ignored, and the state bits of
-channels 2 to 7 to stay clear throughout.
+with 80 rounds each. ``DMA_REDUCED_SLOTS=2`` builds it with two buffer slots as
+well, and the testbench then allows at most two bursts outstanding. The chain
+beside the ping-pong pair runs on channel 1, the overlay and the register
+checks use channel 1, and aborts come within 375 cycles of the start instead of
+1,500 because two channels finish sooner. The register checks also expect the
+offsets from 0x40 up to be reserved, an overlay start and an abort for channel
+2 to be ignored, and the state bits of channels 2 to 7 to stay clear
+throughout.
 
-==========================================  =======================================
-Result (``make test-dma-reduced``)          Value
-==========================================  =======================================
-channels ended DONE, ABORTED                103 to 115, 19 to 28 per seed
-channels ended with ERROR READ, WRITE,      6 to 7, 1 to 6, 9 to 11, 8 to 9
-TCM, DESCRIPTOR                             per seed
-destination rows checked                    15,502 to 16,984 per seed
-AXI bursts, read and write                  1,391 to 1,491 and 502 to 557
-bursts outstanding, largest                 4
-W pauses inside a burst                     0
-==========================================  =======================================
+=====================================  ======================  ======================
+Result per seed (seeds 1 to 3)         4 slots                 2 slots
+=====================================  ======================  ======================
+channels ended DONE, ABORTED           103 to 115, 19 to 28    102 to 115, 19 to 25
+channels ended with ERROR READ         6 to 7                  7 to 13
+channels ended with ERROR WRITE        1 to 6                  1 to 7
+channels ended with ERROR TCM          9 to 11                 3 to 7
+channels ended with ERROR DESCRIPTOR   8 to 9                  7 to 16
+destination rows checked               15,502 to 16,984        16,241 to 17,178
+AXI read bursts                        1,391 to 1,491          1,338 to 1,480
+AXI write bursts                       502 to 557              470 to 623
+bursts outstanding, largest            4                       2
+W pauses inside a burst                0                       0
+=====================================  ======================  ======================
 
 The top-level test ``overlay_playback`` runs a playback kernel on ping-pong
 frames of 480 samples (channel 0 in, channel 1 out to DRAM) for six frames,

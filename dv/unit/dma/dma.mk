@@ -7,9 +7,12 @@ DMA_SEEDS ?= 1 2 3
 DMA_ROUNDS ?= 40
 DMA_RTL := rtl/mz_pkg.sv rtl/dma/mz_dma_chan.sv rtl/dma/mz_dma_buf.sv rtl/dma/mz_dma.sv
 
-# The reduced build is the channel count of MzDmaLayoutCfg
+# The reduced build has the channel count of MzDmaLayoutCfg. Set
+# DMA_REDUCED_SLOTS=2 to test the half-size burst buffer as well.
 DMA_REDUCED_CHANNELS ?= 2
+DMA_REDUCED_SLOTS ?= 4
 DMA_REDUCED_ROUNDS ?= 80
+DMA_REDUCED_BUILD := $(DMA_BUILD)/reduced_$(DMA_REDUCED_CHANNELS)ch_$(DMA_REDUCED_SLOTS)slots
 
 .PHONY: test-dma test-dma-reduced lint-dma
 
@@ -33,24 +36,24 @@ $(DMA_BUILD)/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
 
 # The reduced build has the same seeds and more rounds, because each round
 # runs fewer channels.
-test-dma-reduced: $(DMA_BUILD)/reduced/Vtb_dma
+test-dma-reduced: $(DMA_REDUCED_BUILD)/Vtb_dma
 	@status=0; \
 	for seed in $(DMA_SEEDS); do \
-	  log=$(DMA_BUILD)/reduced/seed$$seed.log; \
-	  $(DMA_BUILD)/reduced/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) \
+	  log=$(DMA_REDUCED_BUILD)/seed$$seed.log; \
+	  $(DMA_REDUCED_BUILD)/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
 	  grep "^tb_dma\|ERROR\|%Error\|%Fatal" $$log | head -20; \
 	  grep -q "^tb_dma: PASSED" $$log || status=1; \
 	done; \
-	if [ $$status -ne 0 ]; then echo "test-dma-reduced: FAILED, logs in $(DMA_BUILD)/reduced"; exit 1; fi; \
-	echo "test-dma-reduced: passed on seeds $(DMA_SEEDS) with $(DMA_REDUCED_CHANNELS) channels"
+	if [ $$status -ne 0 ]; then echo "test-dma-reduced: FAILED, logs in $(DMA_REDUCED_BUILD)"; exit 1; fi; \
+	echo "test-dma-reduced: passed on seeds $(DMA_SEEDS) with $(DMA_REDUCED_CHANNELS) channels and $(DMA_REDUCED_SLOTS) slots"
 
-$(DMA_BUILD)/reduced/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
-	mkdir -p $(DMA_BUILD)/reduced
+$(DMA_REDUCED_BUILD)/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
+	mkdir -p $(DMA_REDUCED_BUILD)
 	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "-s" \
-	  --Mdir $(DMA_BUILD)/reduced/obj -o ../Vtb_dma --top-module tb_dma \
-	  -GChannels=$(DMA_REDUCED_CHANNELS) $(DMA_RTL) dv/unit/dma/tb_dma.sv \
-	  > $(DMA_BUILD)/reduced/build.log 2>&1 || (tail -30 $(DMA_BUILD)/reduced/build.log; exit 1)
+	  --Mdir $(DMA_REDUCED_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
+	  -GChannels=$(DMA_REDUCED_CHANNELS) -GBufSlots=$(DMA_REDUCED_SLOTS) $(DMA_RTL) dv/unit/dma/tb_dma.sv \
+	  > $(DMA_REDUCED_BUILD)/build.log 2>&1 || (tail -30 $(DMA_REDUCED_BUILD)/build.log; exit 1)
 
 lint-dma:
 	verilator --lint-only -Wall rtl/lint.vlt $(DMA_RTL) --top-module mz_dma

@@ -2,7 +2,8 @@
 module tb_dma
   import mz_pkg::*;
 #(
-    parameter int unsigned Channels = DmaChannels
+    parameter int unsigned Channels = DmaChannels,
+    parameter int unsigned BufSlots = 4
 );
 
   localparam mz_cfg_t Cfg = cfg_with_dma_channels(MzDefaultCfg, Channels);
@@ -38,7 +39,8 @@ module tb_dma
   logic [Channels-1:0] irq;
 
   mz_dma #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .BufSlots(BufSlots)
   ) u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
@@ -227,7 +229,7 @@ module tb_dma
         bursts_written++;
       end
       if (outstanding > max_outstanding) max_outstanding = outstanding;
-      if (outstanding > 4) fail($sformatf("AXI: %0d bursts outstanding", outstanding));
+      if (outstanding > BufSlots) fail($sformatf("AXI: %0d bursts outstanding", outstanding));
 
       // W beats are accepted only for an AW already taken
       if (axi_req.w_valid && axi_rsp.w_ready) begin
