@@ -45,7 +45,7 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dcache test-irq \
+test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dma-reduced test-dcache test-irq \
 	test-mpu test-debug
 
 test-model:
