@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. R-7 to R-14 were found later in the RTL and hold for
+added the cases marked R. R-7 to R-15 were found later in the RTL and hold for
 it. Each other finding holds for the plan as it was, and the table gives the
 fix and the test or run that covers it.
 
@@ -122,6 +122,12 @@ R-14   Store misses to new lines refill MSHRs  hang        Ready MSHRs are insta
        lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, test-dcache
        waits with its fill complete without
        bound.
+R-15   A load that the MPU refuses, to a       protection  The LSU sets ``dc_load_use_o`` only for a  ``mpu_bus_load`` (refused loads of uncached
+       DRAM line that misses the D-cache,                  load that its EX2 check allows, so a       DRAM lines in both slots and beside an
+       allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that
+       on the cache AXI master before its                  and starts no fill or write-back. A        covers a refused line), ``random_mpu``
+       bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines)
+       installed.                                          buffer.
 =====  ======================================  ==========  =========================================  =============================================
 
 The budget reviewer also found that the queue rule sustains 3-word bundles only

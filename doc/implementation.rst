@@ -224,6 +224,38 @@ ABC, which maps without port delays, buffers it as a chain of ten or eleven
 buffers (about 450 ps) in the worst runs, with the request paths at its far
 end. The worst register-to-register slack of the design is 1,188.6 ps.
 
+A load that the MPU refuses must not allocate an MSHR, so ``dc_load_use_o``
+now also takes the slot's EX2 MPU result (MPU microarchitecture, Data accesses
+on the bus). mz_dcache did not change. Each row below is one run of ``make
+synth UNIT=mz_lsu``:
+
+==========================  ======  ==========  =====  ==========  ========  =======
+Run                         Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
+==========================  ======  ==========  =====  ==========  ========  =======
+before                      37,016  4,685.8     3,649  149.2       0.0       0
+MPU result on the lookup    37,958  4,793.6     3,649  191.8       0.0       0
+==========================  ======  ==========  =====  ==========  ========  =======
+
+Both worst paths run from ``op_i[135]`` to ``dtcm_req_o[90]``, so the 42 ps
+between them is the spread of the mapping. ``dc_load_use_o`` used to leave a
+flop at 377.3 ps and now arrives at 1,285.1 ps, after the region compares,
+which still meets its port budget by 660.9 ps. The worst register-to-register
+slack is 1,259.9 ps.
+
+The top path is longer than either unit shows. In ``make synth
+UNIT=mz_dcache`` (92,410 cells, 9,491 flops, -87.4 ps from ``store_req_i`` to
+``store_gnt_o``) the logic from ``load_use_i`` takes 1,186 ps to the MSHR line
+buffers and 1,040 ps to ``store_gnt_o``, because the store port is offered an
+MSHR after both loads. In mz_lsu the logic from ``dc_store_gnt_i`` into the
+store buffer takes 634 ps. From the EX2 address register the sum is about
+2,471 ps to the line buffers and 2,960 ps through the store grant into the
+store buffer, against 2,757 ps before setup. These sums have no wires, and
+each unit maps the region compares as ripple chains of about 1 ns because ABC
+sees no budget on them there, so they are estimates. Should the top miss on
+this path, the lookup can allocate as before, and the D-cache can drop an
+MSHR that only refused loads allocated in the next cycle, before it can
+issue its AR.
+
 mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
 34-bit accumulate add and the saturation to ``result_o``. ABC maps without
 the port delays, so it trades the speed of an in-to-out cone for area as long

@@ -227,7 +227,7 @@ Design:
 - The internal debug reset leaves one flop and reaches 945 flop bits in
   mz_debug (``make elab``). Its buffer tree, like those of the system and core
   resets, is for the first layout to time.
-- mz_lsu meets 2.78 ns alone by 149.2 ps (``make synth UNIT=mz_lsu``), short
+- mz_lsu meets 2.78 ns alone by 191.8 ps (``make synth UNIT=mz_lsu``), short
   of the 278 ps margin kept for placement. A logically equal edit in the EX2
   result path gives 251.5 ps, so the figure moves by about 100 ps with the
   mapping. Every path below 278 ps runs from the AG number ``op_i[s].ag`` to
@@ -243,6 +243,11 @@ Design:
   now lie in front of the commit decision at the top. The top has not been
   synthesized with this change. The copy is correct only because a set switch
   flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
+- The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
+  allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
+  buffer in mz_lsu. Summed from the unit netlists, that top path takes about
+  2,960 ps against 2,757 ps (implementation note, Results). It has not been
+  timed at the top.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.
 - mz_exu meets 2.78 ns alone by 271.1 ps (``make synth UNIT=mz_exu``), short of

@@ -39,9 +39,15 @@ Result     Effect
 hit        data of the hit way, merged with forwarded store bytes as for
            the DTCM
 miss       the LSU marks the slot for replay, and the D-cache allocates or
-           joins an MSHR
+           joins an MSHR when ``load_use_i`` is set
 error      the line's MSHR holds a failed fill, the load traps with LOAD_BUS
 =========  ==================================================================
+
+The LSU sets ``load_use_i`` in EX2 for a load whose data it needs and which
+the MPU allows. A lookup without it reads the arrays and may update LRU on a
+hit, but allocates and joins no MSHR, so it never starts a fill or a victim
+write-back. A load that the MPU refuses therefore makes no AXI transaction
+(MPU microarchitecture, Data accesses on the bus).
 
 A load that is refused a column is replayed from EX2 in the next cycle while
 EX2 is held, exactly as a refused DTCM load. A column is refused when:
@@ -230,6 +236,7 @@ Port                   Dir    Type                  Use
 load_req_i             in     mz_dc_load_req_t x2   load lookup of each slot in EX1
 load_rsp_o             out    mz_dc_load_rsp_t x2   grant in EX1, hit, error and data in EX2
 load_use_i             in     logic x2              EX2, the LSU needs the data (no forwarding)
+                                                        and the MPU allows the load
 store_req_i            in     mz_dc_store_req_t     DRAM store drained from the store buffer
 store_gnt_o            out    logic                 the store was taken this cycle
 flush_i, replay_i      in     logic                 LSU flush, and whether it is a replay
@@ -259,9 +266,11 @@ Part               Content
 driver             bundles of one or two loads of every size, held and asked
                    again while refused, squashed on a miss with
                    ``replay_wait`` honoured, abandoned at random by a flush
-                   that is not a replay; a store buffer of 6 entries drained
-                   through the store port; DC_CMD walks with random ranges
-                   during traffic
+                   that is not a replay; loads that the MPU refuses, to 4
+                   lines of their own and with ``load_use_i`` low, alone or
+                   beside an allowed load, trapped in slot order; a store
+                   buffer of 6 entries drained through the store port;
+                   DC_CMD walks with random ranges during traffic
 byte model         program-order memory, every load byte checked unless a
                    buffered store covers it; the history of every byte, so a
                    write-back that carries an older value than the previous
@@ -269,9 +278,11 @@ byte model         program-order memory, every load byte checked unless a
 AXI memory         random ready on every channel, random latency, R beats
                    interleaved across IDs, SLVERR on fills and write-backs of
                    chosen lines; checks of burst form, IDs 8 to 13, one
-                   transaction per ID, valid held with a stable payload, and
-                   no read of a line whose write-back has no B response
-errors             LOAD_BUS only for a failing line, never a hit on it, at
+                   transaction per ID, valid held with a stable payload, no
+                   read of a line whose write-back has no B response, and no
+                   AR or AW of a refused line
+errors             LOAD_BUS only for a failing line, never a hit on it, no
+                   hit or error on a refused line, at
                    most 40 replays of one bundle, DC_ERR_ADDR always a
                    failing line, interrupts raised when stores hit a failing
                    fill
@@ -286,19 +297,21 @@ end                the core-reset clean must report idle, DRAM must equal
 ====  ============================================================  ======
 Seed  Traffic of one run                                            Result
 ====  ============================================================  ======
-1     4,983 loads, 1,702 replays, 576 answered from a line buffer,  pass
-      130 walks, 2,608 fills, 1,496 write-backs
-2     4,703 loads, 169 LOAD_BUS traps, 167 bus error interrupts,    pass
-      300 failed fills, 57 failed write-backs
-3     4,800 loads, 153 LOAD_BUS traps, 162 bus error interrupts,    pass
-      296 failed fills, 63 failed write-backs
+1     4,898 loads, 1,612 replays, 541 answered from a line buffer,  pass
+      183 refused (13 beside an allowed miss), 104 walks, 2,564
+      fills, 1,512 write-backs
+2     4,407 loads, 159 LOAD_BUS traps, 153 bus error interrupts,    pass
+      226 refused, 277 failed fills, 53 failed write-backs
+3     4,540 loads, 132 LOAD_BUS traps, 157 bus error interrupts,    pass
+      230 refused, 285 failed fills, 58 failed write-backs
 ====  ============================================================  ======
 
-We broke the design three times by hand to see the testbench fail. A
+We broke the design four times by hand to see the testbench fail. A
 read-modify-write that rewrites its whole column fails on the write-back
 history, a fill that does not wait for the write-back of its line fails on the
 AXI order check, and a line buffer that answers one beat early fails on load
-data, each at every seed.
+data, each at every seed. A copy whose MSHRs ignore ``load_use_i`` fails at
+seed 1 on an AR of a refused line.
 
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM, so lines are
 evicted dirty and filled again, and reads it back with two loads per bundle.

@@ -133,6 +133,62 @@ that the MPU refuses may still read the DTCM or probe a register, which has no
 side effect. A refused store never enters the store buffer, because its bundle
 does not commit.
 
+Data accesses on the bus
+------------------------
+
+A data access that the MPU refuses never reaches the AXI master of the
+D-cache. The D-cache looks up a DRAM load in EX1, before the check, but that
+lookup only reads the tag and data arrays. The check is made in EX2, in the
+cycle in which the D-cache compares the tags and allocates an MSHR for a
+miss, and the D-cache allocates or joins an MSHR only for a lookup whose
+``load_use_i`` is set. The LSU sets ``dc_load_use_o`` for a slot only when the
+EX2 data of the slot is needed and its own check allows the load. Without an
+MSHR there is no fill, and a victim is written back only when a filled line is
+installed, so a refused load starts neither.
+
+===============  ================================================================
+Access           Effect in the D-cache and on its AXI master
+===============  ================================================================
+load, allowed    a hit returns its data, a miss allocates or joins an MSHR, whose
+                 fill and victim write-back go out as usual
+load, refused    reads the arrays and, on a hit, updates the LRU bit of its set.
+                 It allocates and joins no MSHR, so no fill and no write-back is
+                 started for it. The slot traps with LOAD_MPU
+store, allowed   enters the store buffer at commit and drains into the D-cache
+store, refused   never enters the store buffer, because its bundle does not
+                 commit, so the D-cache never sees it
+===============  ================================================================
+
+Each slot is qualified by its own check. When one load of a bundle is refused
+and the other misses on a line it may read, the allowed load still allocates
+its MSHR in that EX2 cycle. If the allowed load is in slot 1, the bundle is
+squashed for the replay first, as the trap order requires, and slot 2 traps
+with LOAD_MPU when the bundle runs again. If the refused load is in slot 1, the
+bundle traps at once. The fill of the slot 2 load is not cancelled. It
+completes and installs its line like the fill of any abandoned bundle, so a
+later load of that line hits.
+
+The check is on the access, not on the line. A line is 64 bytes and a region
+granule 32 bytes, so the fill for an allowed access reads the whole line,
+including a granule of it that the active set refuses. The bytes of that
+granule are then held in the cache, but a load of them still traps, because
+every load is checked. A dirty line is written back whole with every strobe
+set, so the refused granule is written back with the bytes the fill read. No
+refused store can change them. Memory that the core must never read or write,
+such as the secure or device memory of another master, must therefore share
+no 64-byte line with a granule that the core may access.
+
+The check also covers only accesses made under the active set. A line that
+allowed accesses brought in, or made dirty, under an earlier set is written
+back when it is evicted or cleaned, whatever the active set says by then. To
+keep a range that a new set refuses off the bus, software cleans and
+invalidates it with a D-cache walk before the commit of that set.
+
+The data checks end at the slot's cause in ``res_o`` and, through
+``dc_load_use_o``, at the MSHR allocation in mz_dcache. The allocation
+already waits for the EX2 tag compare, so the check adds no cycle to a load
+hit or miss.
+
 Ports of mz_mpu
 ---------------
 

@@ -355,13 +355,6 @@ module mz_lsu
     assign dc_err[s] = read_q[s] && ex2_q[s].dram && dc_load_rsp_i[s].err;
   end
 
-  // D-CACHE LOADS
-  // Only a lookup whose data is used may allocate an MSHR.
-  for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
-    assign dc_load_use_o[s] = read_q[s] && ex2_q[s].dram;
-  end
-
-
   assign dc_flush_o  = flush_i;
   assign dc_replay_o = replay_i;
   assign dc_commit_o = commit_i;
@@ -519,6 +512,14 @@ module mz_lsu
     );
   end
 
+  // D-CACHE LOADS
+  // Only a lookup whose data is used may allocate an MSHR. A load that the
+  // MPU refuses must not, because its fill or the victim's write-back would
+  // put the refused line on the AXI master before the bundle traps.
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
+    assign dc_load_use_o[s] = read_q[s] && ex2_q[s].dram && mpu_allow[s];
+  end
+
   // EX2 RESULTS
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_result
     dword_t row_data;
@@ -567,6 +568,10 @@ module mz_lsu
 
   dram_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sb_dram_count) <= DramEntries);
+
+  refused_store_never_buffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sb_push[0] |-> mpu_allow[0]) and (sb_push[1] |-> mpu_allow[1]));
 
   mpu_copy_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

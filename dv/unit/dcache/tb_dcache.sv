@@ -4,6 +4,7 @@ module tb_dcache;
 
   localparam mz_cfg_t Cfg = MzDefaultCfg;
   localparam int unsigned NumPoolLines = 24;
+  localparam int unsigned NumRefusedLines = 4;
   localparam int unsigned SbDepth = 6;
   localparam int unsigned ReplayLimit = 40;
   localparam int unsigned IdleLimit = 20000;
@@ -36,6 +37,7 @@ module tb_dcache;
   mz_axi128_req_t                     axi_req;
   mz_axi128_rsp_t                     axi_rsp;
   logic                               irq;
+  logic             [NumMemSlots-1:0] load_use = '1;
 
   mz_dcache #(
       .Cfg(Cfg)
@@ -44,7 +46,7 @@ module tb_dcache;
       .rst_ni       (rst_n),
       .load_req_i   (load_req),
       .load_rsp_o   (load_rsp),
-      .load_use_i   ('1),
+      .load_use_i   (load_use),
       .store_req_i  (store_req),
       .store_gnt_o  (store_gnt),
       .flush_i      (flush),
@@ -88,6 +90,8 @@ module tb_dcache;
   logic [7:0] history[addr_t][$];
   int unsigned written_index[addr_t];
   addr_t pool[NumPoolLines];
+  addr_t refused_pool[NumRefusedLines];
+  bit refused_line[addr_t];  // loaded only with load_use_i low, never on the bus
   bit read_bad[addr_t];  // fills of these lines fail
   bit write_bad[addr_t];  // write-backs of these lines fail
   int unsigned stores_to_read_bad = 0;
@@ -246,6 +250,11 @@ module tb_dcache;
           !(axi_req.w_valid && axi_req.w == axi_req_prev.w))
         fail("W dropped or changed before ready");
 
+      if (axi_req.ar_valid && refused_line.exists(line_of(axi_req.ar.addr)))
+        fail($sformatf("AR of refused line %08x", axi_req.ar.addr));
+      if (axi_req.aw_valid && refused_line.exists(line_of(axi_req.aw.addr)))
+        fail($sformatf("AW of refused line %08x", axi_req.aw.addr));
+
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         read_t rd;
         if (axi_req.ar.id < 8 || axi_req.ar.id > 11) fail($sformatf("ARID %0d", axi_req.ar.id));
@@ -383,6 +392,8 @@ module tb_dcache;
   int unsigned loads_hit_first = 0;
   int unsigned replays = 0;
   int unsigned load_traps = 0;
+  int unsigned refused_loads = 0;
+  int unsigned refused_beside_miss = 0;
   int unsigned abandons = 0;
   int unsigned walks = 0;
   int unsigned irqs = 0;
@@ -422,11 +433,22 @@ module tb_dcache;
   task automatic run_loads(int count, bit may_abandon);
     addr_t addr    [NumMemSlots];
     int    size_log[NumMemSlots];
+    bit    refused [NumMemSlots];
     bit    done;
     int    tries;
+    for (int s = 0; s < NumMemSlots; s++) refused[s] = 1'b0;
     for (int s = 0; s < count; s++) begin
       size_log[s] = $urandom % 4;
       addr[s] = random_addr(size_log[s]);
+    end
+
+    // A load that the MPU refuses, alone or beside an allowed one
+    if (may_abandon && chance(8)) begin
+      int s;
+      s = $urandom % count;
+      refused[s] = 1'b1;
+      addr[s] = refused_pool[$urandom%NumRefusedLines] |
+          (32'($urandom % 64) & ~32'((1 << size_log[s]) - 1));
     end
     done  = 1'b0;
     tries = 0;
@@ -455,6 +477,7 @@ module tb_dcache;
         creg_req <= '0;
         for (int s = 0; s < NumMemSlots; s++) begin
           wanted[s] = !granted[s];
+          load_use[s] <= !refused[s];
           load_req[s].valid <= wanted[s];
           load_req[s].addr <= {addr[s][31:3], 3'd0};
           load_req[s].be <= 8'(((1 << (1 << size_log[s])) - 1) << addr[s][2:0]);
@@ -480,6 +503,8 @@ module tb_dcache;
             miss[s] = !load_rsp[s].hit && !load_rsp[s].err;
             err[s]  = load_rsp[s].err;
             if (load_rsp[s].hit && load_rsp[s].err) fail("load both hits and fails");
+            if (refused[s] && (load_rsp[s].hit || load_rsp[s].err))
+              fail($sformatf("refused line %08x found in the cache or an MSHR", addr[s]));
             data[s] = load_rsp[s].rdata;
           end
         end
@@ -489,8 +514,15 @@ module tb_dcache;
         end
       end
 
-      // Commit decision in the order of the slots
-      if ((count > 0 && err[0]) || (count > 1 && !miss[0] && err[1])) begin
+      // Commit decision in the order of the slots. A refused slot traps and
+      // never replays, and a replay of slot 1 comes before a trap of slot 2.
+      if (refused[0] || (count > 1 && refused[1] && !miss[0] && !err[0])) begin
+        refused_loads++;
+        if (refused[0] && count > 1 && miss[1]) refused_beside_miss++;
+        flush  <= 1'b1;
+        replay <= 1'b0;
+        done = 1'b1;
+      end else if ((count > 0 && err[0]) || (count > 1 && !miss[0] && err[1])) begin
         int s;
         s = err[0] ? 0 : 1;
         if (!read_bad.exists(line_of(addr[s])))
@@ -563,6 +595,7 @@ module tb_dcache;
     flush  <= 1'b0;
     replay <= 1'b0;
     commit <= 1'b0;
+    load_use <= '1;
   endtask
 
   task automatic run_store();
@@ -712,6 +745,12 @@ module tb_dcache;
     for (int i = 0; i < NumPoolLines; i++) begin
       pool[i] = DramBase + 32'((i % 8) * 64 + (i / 8) * 8192 + (seed % 4) * 4096);
     end
+
+    // Refused lines share sets with the pool under a tag of their own
+    for (int i = 0; i < NumRefusedLines; i++) begin
+      refused_pool[i] = DramBase + 32'(i * 64 + 3 * 8192 + (seed % 4) * 4096);
+      refused_line[refused_pool[i]] = 1'b1;
+    end
     if (with_errors) begin
       read_bad[pool[5]]   = 1'b1;
       write_bad[pool[10]] = 1'b1;
@@ -772,6 +811,7 @@ module tb_dcache;
     if (with_errors && stores_to_read_bad > 0 && irqs == 0) fail("no bus error interrupt");
     if (with_errors && read_errors > 0 && load_traps == 0) fail("no LOAD_BUS from failed fills");
     if (forwarded == 0) fail("no load was answered from a line buffer");
+    if (refused_beside_miss == 0) fail("no refused load beside an allowed miss");
 
     // After the reset, loads read what the clean wrote
     clean_all <= 1'b0;
@@ -784,9 +824,9 @@ module tb_dcache;
     for (int n = 0; n < 200; n++) run_loads(1 + ($urandom % 2), 1'b0);
 
     $display(
-        "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d abandoned, %0d walks, %0d loads from a line buffer, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
-        seed, label, loads_done, loads_hit_first, replays, load_traps, abandons, walks, forwarded, irqs,
-        read_bursts, read_errors, write_bursts, write_errors);
+        "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d refused (%0d beside an allowed miss), %0d abandoned, %0d walks, %0d loads from a line buffer, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
+        seed, label, loads_done, loads_hit_first, replays, load_traps, refused_loads, refused_beside_miss,
+        abandons, walks, forwarded, irqs, read_bursts, read_errors, write_bursts, write_errors);
     if (errors == 0) $display("tb_dcache: PASSED");
     else $display("tb_dcache: FAILED with %0d errors", errors);
     $finish;
