@@ -682,9 +682,9 @@ mz_issue     48,149   ``make synth UNIT=mz_issue``, before the interrupt
 ===========  =======  =====================================================
 
 The configuration struct can shrink mz_fetch (``btb_entries``) for a layout
-at reduced size. The D-cache keeps its 4,608 tag bits in flops, past the 4,096
-bits we allow an array in flops, so its tags must move behind the RAM wrapper
-or the reason they cannot must be given. The DMA channel count is a
+at reduced size. The D-cache keeps its 4,864 tag bits in flops, past the 4,096
+bits we allow an array in flops, for the reason given in the D-cache note
+(Organization). The DMA channel count is a
 package constant (``DmaChannels``), not a field of the struct, so mz_dma can
 only be laid out as its sub-modules. mz_lsu (37,016 cells), mz_icache and
 mz_mpu fit in one run and have not been run yet. Before this

@@ -32,7 +32,7 @@ Missed targets
   mz_lsu, mz_tcm, mz_host, mz_icache and mz_mpu have no finished run. The
   first run of mz_tcm stopped in detailed placement with 247 slew buffers at
   the macro pins left unplaced (implementation note, Layout). The D-cache keeps
-  4,608 tag bits in flops.
+  4,864 tag bits in flops (D-cache, Organization).
 - CI time on 2 cores. ``.ci/run`` is to take under 90 minutes on 2 cores. The
   one 2-core run, before the compiler cache and under load, spent 51 minutes
   before its mutants, and no 2-core run with the cache has been measured. On

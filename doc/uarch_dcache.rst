@@ -25,6 +25,25 @@ is 2 ways x 4 columns, each an mz_ram_sp of 512 x 32 (two fakeram7_256x32
 macros) addressed by ``{set, row}``. A row of one way is the four columns
 side by side, so one AXI beat is one row write.
 
+The tags hold 4,864 bits (128 sets, 2 ways, 19 bits), which is past the
+4,096 bits we allow an array in flops. They stay in flops because up to five
+readers look at different sets in one cycle:
+
+- the EX2 lookup of each load slot, on its registered address
+- the store port, whose hit decides ``store_gnt_o`` in the cycle of the
+  request
+- the walk, at the set it visits
+- the installer, which takes the victim's tag as the address of its
+  write-back when it starts
+
+mz_ram_sp has one port and returns its data in the next cycle. Behind it the
+tags would need a copy for each reader, and each copy two macros, because a
+lookup needs both ways at once and 38 bits do not fit one 32-bit word. Every
+install would write all copies. The loads could read their copies in EX1
+beside the data array, but the store port would need one more cycle for every
+DRAM store it drains, unless the store buffer sent the address of its next
+head a cycle early. We keep the flops.
+
 Loads
 -----
 
