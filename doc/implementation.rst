@@ -251,10 +251,16 @@ store buffer takes 634 ps. From the EX2 address register the sum is about
 2,471 ps to the line buffers and 2,960 ps through the store grant into the
 store buffer, against 2,757 ps before setup. These sums have no wires, and
 each unit maps the region compares as ripple chains of about 1 ns because ABC
-sees no budget on them there, so they are estimates. Should the top miss on
-this path, the lookup can allocate as before, and the D-cache can drop an
-MSHR that only refused loads allocated in the next cycle, before it can
-issue its AR.
+sees no budget on them there, so they are estimates.
+
+We then shortened the store grant of mz_dcache (D-cache, Timing). With that
+change ``make synth UNIT=mz_dcache`` gives 92,563 cells, 9,491 flops and
+121.2 ps of setup slack, and the logic from ``load_use_i`` takes 1,046 ps to
+the MSHR state and 841 ps to ``store_gnt_o``. The sums become about 2,331 ps
+and 2,761 ps, so the path through the store grant is still about 4 ps short
+before any wire. Should the top miss on it, the lookup can allocate as
+before, and the D-cache can drop an MSHR that only refused loads allocated in
+the next cycle, before it can issue its AR.
 
 mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
 34-bit accumulate add and the saturation to ``result_o``. ABC maps without
@@ -354,7 +360,8 @@ mz_icache     516.2       no latch, after the AR hold repair and the
                           fill split (584.6 before)
 mz_axi_arb    271.7       after the AR hold and read-before-write
                           repairs
-mz_dcache     49.5        1,054 ps register to register, 9,488 flops
+mz_dcache     121.2       1,084 ps register to register, 9,491 flops,
+                          after the store grant change (-87.4 before)
 mz_irq        2,081       register to register
 ============  ==========  ============================================
 

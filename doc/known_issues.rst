@@ -19,12 +19,6 @@ No test in the lockstep suite is known to fail.
 Missed targets
 --------------
 
-- ``make synth UNIT=mz_dcache`` misses 2.78 ns by 87.4 ps on the in-to-out path
-  from ``store_req_i`` to ``store_gnt_o``, with 30% port budgets on both ends.
-  The path met by 49.5 ps before the install order of review case R-14
-  changed the netlist that ABC maps, although the logic of that path is
-  unchanged. In the top the path starts and ends in mz_lsu, and the top has
-  not been timed with this change.
 - Layout. Only mz_irq, mz_axi_arb and mz_debug have been laid out with ``make
   pnr``, and each meets every sign-off figure. mz_dcache (93,246 cells),
   mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
@@ -246,7 +240,7 @@ Design:
 - The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
   allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
   buffer in mz_lsu. Summed from the unit netlists, that top path takes about
-  2,960 ps against 2,757 ps (implementation note, Results). It has not been
+  2,761 ps against 2,757 ps (implementation note, Results). It has not been
   timed at the top.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.

@@ -346,23 +346,25 @@ placement, 30 % port budgets) gives these figures.
 =============================  ===============================================
 Item                           Result
 =============================  ===============================================
-cells, area                    92,410 cells, 17,057 um2 with the 16 macros
+cells, area                    92,563 cells, 17,075 um2 with the 16 macros
 flops                          9,491
-worst setup slack              -87.4 ps, ``store_req_i`` to ``store_gnt_o``
-                               (port budgets on both ends), the only failing
-                               endpoint
-worst register to register     1030 ps slack, the EX2 set of slot 1 through
-                               the tag compare and the MSHR allocation into a
-                               line buffer
+worst setup slack              121.2 ps, ``store_req_i`` to ``store_gnt_o``
+                               (port budgets on both ends, 22 cells)
+worst register to register     1,084.4 ps slack, the EX2 set of slot 1
+                               through the tag compare and the MSHR
+                               allocation into an MSHR state register
 worst hold slack               58.5 ps
 =============================  ===============================================
 
-Before the install order of review case R-14 the same target gave 93,246
-cells, 9,488 flops and 49.5 ps of slack on the same path. That path does not
-pass through the install choice, whose logic is unchanged from the store
-request to ``store_gnt_o``. ABC is given the clock period without the port
-budgets, so it does not see this path as critical, and it now maps it at 28
-cells instead of 23.
+The store path used to miss by 87.4 ps (92,410 cells, 28 cells on the path),
+and 49.5 ps of slack before the install order of review case R-14. It ran
+from the store line through the two walk range compares into the MSHR offer,
+which the tag hit gated, and then through the buffer tree of the MSHR update
+to ``store_gnt_o``. The store port is now offered an MSHR whether or not its
+line hits, and the hit only gates the update and picks the grant at the end,
+so the tag compare and the offer run side by side. The change adds no cycle
+and no state, and ABC, which is given the clock period without the port
+budgets, still does not see this path as critical.
 
 Limits
 ------

@@ -26,8 +26,9 @@ module mz_dcache_mshr
     output logic          [NumMemSlots-1:0]                lookup_err_o,
     output logic          [NumMemSlots-1:0]                lookup_fwd_o,
     output block_t        [NumMemSlots-1:0]                lookup_row_o,
-    // Store misses
+    // Store drains, offered an MSHR before their tag result is known
     input  logic                                           store_i,
+    input  logic                                           store_hit_i,
     input  logic          [  LineWidth-1:0]                store_line_i,
     input  logic          [   RowWidth-1:0]                store_row_i,
     input  block_t                                         store_data_i,
@@ -271,7 +272,13 @@ module mz_dcache_mshr
     end
   end
 
+  // The store port is offered an MSHR whether or not its line hits, and the
+  // hit only gates the update. The tag compare and the offer then run side by
+  // side into store_gnt_o of mz_dcache, its slowest in-to-out path.
+  logic [NumAllocs-1:0] granted;
+
   assign store_gnt_o = got[NumMemSlots];
+  assign granted = {got[NumMemSlots] && !store_hit_i, got[NumMemSlots-1:0]};
 
   // AR CHANNEL
   logic                 ar_valid_q;
@@ -443,7 +450,7 @@ module mz_dcache_mshr
       end
 
       for (int r = 0; r < NumAllocs; r++) begin
-        if (got[r]) begin
+        if (granted[r]) begin
           if (is_new[r]) begin
             mshr_q[got_idx[r]].state <= MshrIssue;
             mshr_q[got_idx[r]].line <= want_line[r];
@@ -462,7 +469,7 @@ module mz_dcache_mshr
           end
         end
       end
-      if (got[NumMemSlots]) begin
+      if (granted[NumMemSlots]) begin
         mshr_q[got_idx[NumMemSlots]].has_store <= 1'b1;
       end
     end
@@ -478,7 +485,7 @@ module mz_dcache_mshr
         data = data_q[m][row];
         mask = mask_q[m][row];
         for (int r = 0; r < NumAllocs; r++) begin
-          if (got[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
+          if (granted[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
             mask = '0;
           end
         end
@@ -489,7 +496,7 @@ module mz_dcache_mshr
             end
           end
         end
-        if (got[NumMemSlots] && got_idx[NumMemSlots] == MshrWidth'(m) &&
+        if (granted[NumMemSlots] && got_idx[NumMemSlots] == MshrWidth'(m) &&
             store_row_i == RowWidth'(row)) begin
           for (int b = 0; b < BlockBytes; b++) begin
             if (store_mask_i[b]) begin
@@ -522,12 +529,12 @@ module mz_dcache_mshr
         logic [RowsPerLine-1:0] need;
         need = settled ? '0 : need_q[m];
         for (int r = 0; r < NumAllocs; r++) begin
-          if (got[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
+          if (granted[r] && is_new[r] && got_idx[r] == MshrWidth'(m)) begin
             need = '0;
           end
         end
         for (int r = 0; r < NumMemSlots; r++) begin
-          if (got[r] && got_idx[r] == MshrWidth'(m) && !settled) begin
+          if (granted[r] && got_idx[r] == MshrWidth'(m) && !settled) begin
             need[lookup_addr_i[r][LineOffsetWidth-1:$clog2(BlockBytes)]] = 1'b1;
           end
         end

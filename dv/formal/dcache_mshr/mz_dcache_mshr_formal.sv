@@ -270,6 +270,7 @@ module mz_dcache_mshr_formal
       .lookup_fwd_o       (lookup_fwd),
       .lookup_row_o       (lookup_row),
       .store_i            (store),
+      .store_hit_i        (1'b0),
       .store_line_i       (store_line),
       .store_row_i        (store_row),
       .store_data_i       (store_data),
