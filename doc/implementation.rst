@@ -237,9 +237,9 @@ MPU result on the lookup    37,958  4,793.6     3,649  191.8       0.0       0
 ==========================  ======  ==========  =====  ==========  ========  =======
 
 Both worst paths run from ``op_i[135]`` to ``dtcm_req_o[90]``, so the 42 ps
-between them is the spread of the mapping. ``dc_load_use_o`` used to leave a
-flop at 377.3 ps and now arrives at 1,285.1 ps, after the region compares,
-which still meets its port budget by 660.9 ps. The worst register-to-register
+between them is the spread of the mapping. ``dc_load_use_o`` used to arrive
+at 377.3 ps, from flops and one gate, and now arrives at 1,285.1 ps, after the
+region compares. It still meets its port budget by 660.9 ps. The worst register-to-register
 slack is 1,259.9 ps.
 
 The top path is longer than either unit shows. In ``make synth

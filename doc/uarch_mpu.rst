@@ -166,7 +166,7 @@ squashed for the replay first, as the trap order requires, and slot 2 traps
 with LOAD_MPU when the bundle runs again. If the refused load is in slot 1, the
 bundle traps at once. The fill of the slot 2 load is not cancelled. It
 completes and installs its line like the fill of any abandoned bundle, so a
-later load of that line hits.
+later load of that line can hit.
 
 The check is on the access, not on the line. A line is 64 bytes and a region
 granule 32 bytes, so the fill for an allowed access reads the whole line,
