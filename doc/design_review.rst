@@ -122,6 +122,12 @@ R-14   Store misses to new lines refill MSHRs  hang        Ready MSHRs are insta
        lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, test-dcache
        waits with its fill complete without
        bound.
+R-15   A load that the MPU refuses, to a       protection  The LSU sets ``dc_load_use_o`` only for a  ``mpu_bus_load`` (refused loads of uncached
+       DRAM line that misses the D-cache,                  load that its EX2 check allows, so a       DRAM lines in both slots and beside an
+       allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that
+       on the cache AXI master before its                  and starts no fill or write-back. A        covers a refused line), ``random_mpu``
+       bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines)
+       installed.                                          buffer.
 R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F1 check into F2, and  ``mpu_bus_fetch`` (branches to refused DRAM
        I-cache demand fill, because the                    the I-cache starts no fill for a miss      lines that are not cached, no AR covering
        request does not wait for the check. A              whose F2 flop is set. F2 takes a refused   one), ``random_mpu`` (faulting probes to

@@ -224,6 +224,44 @@ ABC, which maps without port delays, buffers it as a chain of ten or eleven
 buffers (about 450 ps) in the worst runs, with the request paths at its far
 end. The worst register-to-register slack of the design is 1,188.6 ps.
 
+A load that the MPU refuses must not allocate an MSHR, so ``dc_load_use_o``
+now also takes the slot's EX2 MPU result (MPU microarchitecture, Data accesses
+on the bus). mz_dcache did not change. Each row below is one run of ``make
+synth UNIT=mz_lsu``:
+
+==========================  ======  ==========  =====  ==========  ========  =======
+Run                         Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
+==========================  ======  ==========  =====  ==========  ========  =======
+before                      37,016  4,685.8     3,649  149.2       0.0       0
+MPU result on the lookup    37,958  4,793.6     3,649  191.8       0.0       0
+==========================  ======  ==========  =====  ==========  ========  =======
+
+Both worst paths run from ``op_i[135]`` to ``dtcm_req_o[90]``, so the 42 ps
+between them is the spread of the mapping. ``dc_load_use_o`` used to arrive
+at 377.3 ps, from flops and one gate, and now arrives at 1,285.1 ps, after the
+region compares. It still meets its port budget by 660.9 ps. The worst register-to-register
+slack is 1,259.9 ps.
+
+The top path is longer than either unit shows. In ``make synth
+UNIT=mz_dcache`` (92,410 cells, 9,491 flops, -87.4 ps from ``store_req_i`` to
+``store_gnt_o``) the logic from ``load_use_i`` takes 1,186 ps to the MSHR line
+buffers and 1,040 ps to ``store_gnt_o``, because the store port is offered an
+MSHR after both loads. In mz_lsu the logic from ``dc_store_gnt_i`` into the
+store buffer takes 634 ps. From the EX2 address register the sum is about
+2,471 ps to the line buffers and 2,960 ps through the store grant into the
+store buffer, against 2,757 ps before setup. These sums have no wires, and
+each unit maps the region compares as ripple chains of about 1 ns because ABC
+sees no budget on them there, so they are estimates.
+
+We then shortened the store grant of mz_dcache (D-cache, Timing). With that
+change ``make synth UNIT=mz_dcache`` gives 92,563 cells, 9,491 flops and
+121.2 ps of setup slack, and the logic from ``load_use_i`` takes 1,046 ps to
+the MSHR state and 841 ps to ``store_gnt_o``. The sums become about 2,331 ps
+and 2,761 ps, so the path through the store grant is still about 4 ps short
+before any wire. Should the top miss on it, the lookup can allocate as
+before, and the D-cache can drop an MSHR that only refused loads allocated in
+the next cycle, before it can issue its AR.
+
 mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
 34-bit accumulate add and the saturation to ``result_o``. ABC maps without
 the port delays, so it trades the speed of an in-to-out cone for area as long
@@ -322,7 +360,8 @@ mz_icache     516.2       no latch, after the AR hold repair and the
                           fill split (584.6 before)
 mz_axi_arb    271.7       after the AR hold and read-before-write
                           repairs
-mz_dcache     49.5        1,054 ps register to register, 9,488 flops
+mz_dcache     121.2       1,084 ps register to register, 9,491 flops,
+                          after the store grant change (-87.4 before)
 mz_irq        2,081       register to register
 ============  ==========  ============================================
 
@@ -656,9 +695,9 @@ mz_issue     48,149   ``make synth UNIT=mz_issue``, before the interrupt
 ===========  =======  =====================================================
 
 The configuration struct can shrink mz_fetch (``btb_entries``) for a layout
-at reduced size. The D-cache keeps its 4,608 tag bits in flops, past the 4,096
-bits we allow an array in flops, so its tags must move behind the RAM wrapper
-or the reason they cannot must be given. The DMA channel count is a
+at reduced size. The D-cache keeps its 4,864 tag bits in flops, past the 4,096
+bits we allow an array in flops, for the reason given in the D-cache note
+(Organization). The DMA channel count is a
 package constant (``DmaChannels``), not a field of the struct, so mz_dma can
 only be laid out as its sub-modules. mz_lsu (37,016 cells), mz_icache and
 mz_mpu fit in one run and have not been run yet. Before this

@@ -19,12 +19,6 @@ No test in the lockstep suite is known to fail.
 Missed targets
 --------------
 
-- ``make synth UNIT=mz_dcache`` misses 2.78 ns by 87.4 ps on the in-to-out path
-  from ``store_req_i`` to ``store_gnt_o``, with 30% port budgets on both ends.
-  The path met by 49.5 ps before the install order of review case R-14
-  changed the netlist that ABC maps, although the logic of that path is
-  unchanged. In the top the path starts and ends in mz_lsu, and the top has
-  not been timed with this change.
 - Layout. Only mz_irq, mz_axi_arb and mz_debug have been laid out with ``make
   pnr``, and each meets every sign-off figure. mz_dcache (93,246 cells),
   mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
@@ -32,7 +26,7 @@ Missed targets
   mz_lsu, mz_tcm, mz_host, mz_icache and mz_mpu have no finished run. The
   first run of mz_tcm stopped in detailed placement with 247 slew buffers at
   the macro pins left unplaced (implementation note, Layout). The D-cache keeps
-  4,608 tag bits in flops.
+  4,864 tag bits in flops (D-cache, Organization).
 
 Weaknesses
 ----------
@@ -228,7 +222,7 @@ Design:
 - The internal debug reset leaves one flop and reaches 945 flop bits in
   mz_debug (``make elab``). Its buffer tree, like those of the system and core
   resets, is for the first layout to time.
-- mz_lsu meets 2.78 ns alone by 149.2 ps (``make synth UNIT=mz_lsu``), short
+- mz_lsu meets 2.78 ns alone by 191.8 ps (``make synth UNIT=mz_lsu``), short
   of the 278 ps margin kept for placement. A logically equal edit in the EX2
   result path gives 251.5 ps, so the figure moves by about 100 ps with the
   mapping. Every path below 278 ps runs from the AG number ``op_i[s].ag`` to
@@ -244,6 +238,11 @@ Design:
   now lie in front of the commit decision at the top. The top has not been
   synthesized with this change. The copy is correct only because a set switch
   flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
+- The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
+  allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
+  buffer in mz_lsu. Summed from the unit netlists, that top path takes about
+  2,761 ps against 2,757 ps (implementation note, Results). It has not been
+  timed at the top.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.
 - mz_exu meets 2.78 ns alone by 271.1 ps (``make synth UNIT=mz_exu``), short of
