@@ -59,8 +59,9 @@ What is built and runs in the tests:
 - An interrupt controller for 64 sources with eight nesting levels, PC and
   STATUS saved per level in hardware, vectored entry taken precisely at commit,
   RETI and WFI.
-- An MPU with two sets of 16 regions, checks on fetch and both data slots, and
-  a set switch at one bundle boundary.
+- An MPU with two sets of 16 regions, checks on fetch, next-line prefetch and
+  both data slots, and a set switch at one bundle boundary. A refused fetch or
+  load starts no read on the cache master.
 - An APB debug unit with halt, resume, single step, four breakpoints, two
   watchpoints, register and TCM access and nine performance counters, which
   count demand misses per cache and I-cache prefetches apart. The debugger can
@@ -132,7 +133,7 @@ Measured with the commands named, on the RTL as it stands.
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
 | line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, 153 of 153 cover points, at commit d12e2c5 | `make test` (or `make coverage`) |
-| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | -87.4 ps on the in-to-out path `store_req_i` to `store_gnt_o` of mz_dcache, a known issue; mz_lsu 149.2 ps, mz_exu 271.1 ps, mz_fetch 484.2 ps | `make synth UNIT=<unit>` |
+| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | mz_dcache 121.2 ps (`store_req_i` to `store_gnt_o`), mz_lsu 191.8 ps, mz_exu 271.1 ps, mz_fetch 413.6 ps | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 35.8 ps, no failing endpoint, 471,744 cells, on the RTL before the last unit splits and timing changes (see doc/known_issues.rst) | `make synth` |
 | layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met by mz_irq, mz_axi_arb and mz_debug (doc/implementation.rst, Layout); the other ten units not laid out yet | `make pnr UNIT=<unit>` |
 | routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session | `make gls UNIT=<unit>` |
