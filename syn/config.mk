@@ -47,11 +47,12 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
-# mz_tcm holds 48 macros. With 2 um between them the resizer's slew buffers at
-# the macro pins found no legal site in detailed placement, so its channels are
-# wider.
+# mz_tcm is 48 macros and little logic. Its halos are 5 um, because 2 um left
+# no rows between the macros for the buffers at their pins, and 10 um left the
+# macro placer no solution. The lower utilization gives the placer room.
 ifeq ($(DESIGN_NAME),mz_tcm)
-  export MACRO_PLACE_HALO = 10 10
+  export MACRO_PLACE_HALO = 5 5
+  export CORE_UTILIZATION = 30
 else
   export MACRO_PLACE_HALO = 2 2
 endif
