@@ -1002,4 +1002,13 @@ package mz_pkg;
     block_t      wdata;
   } mz_way_ram_req_t;
 
+  // LAYOUT AT REDUCED SIZE
+  function automatic mz_cfg_t mz_layout_cfg(input int unsigned btb_entries,
+                                            input int unsigned dcache_bytes);
+    mz_cfg_t cfg = MzDefaultCfg;
+    cfg.btb_entries  = btb_entries;
+    cfg.dcache_bytes = dcache_bytes;
+    return cfg;
+  endfunction
+
 endpackage

@@ -56,3 +56,14 @@ ifeq ($(DESIGN_NAME),mz_tcm)
 else
   export MACRO_PLACE_HALO = 2 2
 endif
+
+# REDUCED SIZES
+# With PNR_SIZE=reduced a unit past about 40,000 cells is built with fewer BTB
+# entries or a smaller D-cache, so that its layout fits the memory of one run.
+ifeq ($(PNR_SIZE),reduced)
+  ifeq ($(DESIGN_NAME),mz_fetch)
+    export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(8,16384)
+  else ifeq ($(DESIGN_NAME),mz_dcache)
+    export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(64,8192)
+  endif
+endif

@@ -22,7 +22,7 @@ fi
 
 flow=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk"
   "WORK_HOME=$build" "DESIGN_NAME=$unit" "NUM_CORES=${NUM_CORES:-$(nproc)}"
-  "POST_FINAL_REPORT_TCL=$root/syn/signoff.tcl")
+  "POST_FINAL_REPORT_TCL=$root/syn/signoff.tcl" "PNR_SIZE=${PNR_SIZE:-full}")
 
 # LAYOUT
 # Every step runs again from synthesis, so an RTL edit is never hidden by make.
@@ -34,7 +34,7 @@ start=$(date +%s)
   echo "pnr: the flow stopped for $unit, see $log" >&2
   exit 1
 }
-echo "pnr: $unit laid out in $(( ($(date +%s) - start) / 60 )) minutes"
+echo "pnr: $unit (${PNR_SIZE:-full} size) laid out in $(( ($(date +%s) - start) / 60 )) minutes"
 
 # REPORT
 python3 "$root/syn/pnr_table.py" --build "$build" "$unit"
