@@ -598,68 +598,189 @@ recovery or removal slack at either corner).
 
 The flow places every input and output pin on the die edge with the port
 delays of the constraint file, so a unit is timed in layout against the same
-budgets as in ``make synth``. The die is sized for 40% utilization. No
-layout, netlist or log is committed.
+budgets as in ``make synth``. The die is sized for 40% utilization, with 2 um
+macro halos and a placement density of 0.60. Two units are set apart in
+``syn/config.mk``:
 
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
-Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal
+=======  ==================================  ======================================
+Unit     Setting                             Reason
+=======  ==================================  ======================================
+mz_tcm   5 um macro halos, 30% utilization   48 macros with little logic, see below
+mz_host  30% utilization, density 0.50       routing did not converge at 40%
+=======  ==================================  ======================================
+
+No layout, netlist or log is committed.
+
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
                                         (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
-mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8
-mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4
-mz_debug    7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8      9db0dc4
+mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4      9db0dc4
+mz_debug    7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0      e5ebef5
+==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
-by ``make pnr-table PNR_UNITS=<unit>``. mz_irq and mz_axi_arb ran on commit
-9db0dc4 and mz_debug on commit e5ebef5, and no file of these units has changed
-since. Each took 60 to 80 minutes on a machine that other jobs kept busy.
-mz_debug's internal reset, one flop that drives every register of the unit,
-meets recovery and removal after clock tree synthesis.
+by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
+no file of these units has changed since. Each run took 60 to 80 minutes on
+a machine that other jobs kept busy. mz_debug's internal reset, one flop that
+drives every register of the unit, meets recovery and removal after clock tree
+synthesis.
 
 Each routed netlist also ran one lockstep test in place of its RTL inside the
-RTL top (``make gls UNIT=<unit>``, see below): mz_irq with ``irq_latency``,
-mz_axi_arb with ``dram_data`` and mz_debug with ``debug_session``. All three
-passed.
+RTL top (``make gls UNIT=<unit>``, see below):
 
-The first run of mz_tcm (24,336 cells and 48 macros, commit d12e2c5) stopped
-in detailed placement. The die came out at 508 um square for 40%
-utilization, and 247 buffers that the resizer had added for slew at the macro
-pins could not be placed legally, which points at the 2 um halos between the
-macros. A second run with wider macro halos or channels has not been made.
-A run of mz_host (commit d12e2c5) was stopped in detailed routing, which
-had not converged after an hour, to free the machine for a CI run.
+==========  =================  ======
+Unit        Test               Result
+==========  =================  ======
+mz_irq      ``irq_latency``    pass
+mz_axi_arb  ``dram_data``      pass
+mz_debug    ``debug_session``  pass
+==========  =================  ======
 
-The units that are not yet in the table have not been laid out. Five of
-them are past the 40,000 cells that one layout run on this machine can hold
-in its 24 GB, so they need runs at reduced sizes or of their sub-modules:
+mz_tcm
+~~~~~~
 
-===========  =======  =====================================================
-Unit         Cells    Source of the figure
-===========  =======  =====================================================
-mz_dcache    93,246   synthesis step of ``make pnr UNIT=mz_dcache``, with
-                      8,468 plus 1,004 flops. We stopped that run before
-                      placement.
-mz_fetch     83,855   ``make synth UNIT=mz_fetch``
-mz_dma       68,111   ``make synth UNIT=mz_dma``
-mz_exu       55,858   ``make synth UNIT=mz_exu``
-mz_issue     48,149   ``make synth UNIT=mz_issue``, before the interrupt
-                      and refetch changes of the commit stage
-===========  =======  =====================================================
+mz_tcm holds 16 fakeram7_2048x39 macros (DTCM) and 32 fakeram_256x128 macros
+(ITCM), 99,135 um2 in all, beside about 2,500 um2 of cells. It took three
+runs:
 
-The configuration struct can shrink mz_fetch (``btb_entries``) for a layout
-at reduced size. The D-cache keeps its 4,608 tag bits in flops, past the 4,096
-bits we allow an array in flops, so its tags must move behind the RAM wrapper
-or the reason they cannot must be given. The DMA channel count is a
-package constant (``DmaChannels``), not a field of the struct, so mz_dma can
-only be laid out as its sub-modules. mz_lsu (37,016 cells), mz_icache and
-mz_mpu fit in one run and have not been run yet. Before this
-flow existed we took an early mz_fetch (6,229 cells, before the BTB and the
-return stack) through the whole flow, with 827.4 ps of setup and 20.0 ps of
-hold slack at WC, and a later mz_fetch of 40,836 cells through detailed
-placement, where the worst setup slack was 229.1 ps on the BTB training path.
+* The first run (commit d12e2c5, 2 um halos, 40%) stopped in detailed
+  placement, because 247 buffers that the resizer had added for slew at the
+  macro pins could not be placed legally. The tapcell step of the platform
+  cuts the cell rows 2 um around every macro, so two neighbouring macros with
+  2 um halos have no row between them, which we take to be the cause. Its
+  logs were not kept.
+* The second run (commit f6f6a43, 10 um halos, 40%) stopped in macro
+  placement (MPL-0040). The die was 508 um square, and the macros with their
+  halos took 242,613 um2 of the 253,726 um2 core.
+* The third run (commit d3a91fa, 5 um halos, 30%) has a die of 586 um, in
+  which the macros with halos take 166,074 um2 of the 338,361 um2 core.
+
+The third run placed every cell, but after clock tree synthesis the flow's
+setup repair stopped at -1,106.7 ps (at ``region4_req_o[0]``), and its hold
+repair, with 6,412 failing endpoints, left the worst one at -806.1 ps for
+700 iterations. We
+stopped the run there and built the clock tree again on the placed design
+with ``syn/cts_paths.tcl``, timed with placement parasitics before any
+repair:
+
+* The clock reaches the flops after 673 ps and the macros after up to
+  1,368 ps. The ``clk_i`` pin sits on the die edge, about 400 ps of wire
+  buffers away from the root of the tree, and the macro tree spans the die.
+* The worst setup path at WC (-1,600.4 ps) runs from the ITCM macro
+  ``u_itcm.g_region[2].g_ram.u_ram.g_macro[2]`` (``rd_out[40]``) to
+  ``region4_req_o[40]``. It starts 1,331 ps late and spends 649 ps in one
+  buffer stage on the wire from the macro to the logic.
+* The worst register-to-register path at WC (-543.7 ps) runs from
+  ``rd_out[111]`` of the same macro through the write merge back to its
+  ``wd_in[111]``, about 1,900 ps of it in wire buffers.
+* The worst hold path at BC (-661.8 ps) runs from ``dtcm_req_i[39]`` to
+  ``u_dtcm.wb_data_q[159]``. The data arrives after 236 ps and the clock
+  after 887 ps.
+
+The logic of these paths met in ``make synth UNIT=mz_tcm`` by 445.7 ps, so
+the loss is clock latency and wire, a floorplan problem and not an RTL one.
+The port delays of the unit assume an ideal clock at ``clk_i``, which a block
+of 0.34 mm2 with its clock pin on the edge cannot give. A further run needs
+the macros placed beside their logic by a macro placement script, the clock
+pin in the middle of that edge, and port delays that include the clock
+latency of the unit as the top will see it. The miss is listed in the known
+issues.
+
+The script runs in the build folder of a placed unit through the flow's
+``run`` target:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     WORK_HOME=$PWD/build/pnr DESIGN_NAME=mz_tcm \
+     RUN_SCRIPT=$PWD/syn/cts_paths.tcl run
+
+mz_host
+~~~~~~~
+
+mz_host has 1,680 port bits and 3,190 flops. The first run (commit d12e2c5)
+was stopped in detailed routing after an hour without converging, to free the
+machine for a CI run, and its logs were not kept. At 40% its die was about
+81 um square. The second run (commit b12923b) gives it 30% utilization and a
+placement density of 0.50, which widens the die to about 94 um and spreads
+the register read muxes.
+That run had not finished when this note was written.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=<unit>`` on commit 0501e17 sized the two units below,
+which have not been laid out:
+
+=========  =======  ==========  =====  ==========  =====================================
+Unit       Cells    Area (um2)  Flops  Slack (ps)  Layout
+=========  =======  ==========  =====  ==========  =====================================
+mz_mpu     20,822   2,481.9     2,079  675.3       beside another unit below 25,000 cells
+mz_icache  32,507   16,017.5    2,318  517.5       alone, on four cores
+=========  =======  ==========  =====  ==========  =====================================
+
+mz_lsu (37,016 cells) also fits in one run alone. mz_icache, mz_lsu, mz_fetch
+and mz_dcache were being changed while these runs were made, so their layouts
+must name the commit they ran on.
+
+Reduced runs
+~~~~~~~~~~~~
+
+A unit past about 40,000 cells cannot be laid out on this machine beside
+other work, since a 60,000-cell run needs about 18 GB of the 24 GB. Such a
+unit is built smaller from the configuration struct with ``PNR_SIZE=reduced``
+(``make pnr UNIT=<unit> PNR_SIZE=reduced``, and ``make synth`` takes the same
+variable to check the size). ``syn/config.mk`` then passes
+``Cfg=mz_pkg::mz_layout_cfg(<btb_entries>, <dcache_bytes>)`` to the top
+parameter, which is the default struct with those two fields replaced. A
+reduced run stands for the full unit only on the paths that the smaller field
+leaves unchanged, so each choice below names the paths that keep their full
+length. The size figures come from ``make synth UNIT=<unit> PNR_SIZE=reduced``
+on commit 0501e17.
+
+==========  =================  =======  =====  ==========  ======================
+Unit        Reduced to         Cells    Flops  Slack (ps)  Full size
+==========  =================  =======  =====  ==========  ======================
+mz_fetch    8 BTB entries      47,295   3,154  506.8       86,558 cells, 64 entries
+mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
+==========  =================  =======  =====  ==========  ======================
+
+* **mz_fetch.** The BTB holds 4,064 of the 6,678 flops of the unit. With 8
+  entries (four sets of two ways) every path outside mz_btb keeps its full
+  length: the loop predictor with its back-edge path, the F2 predecode from
+  ``itcm_rsp_i``, the return stack, the loop buffers, the queue, the aligner
+  and the MPU check. The BTB lookup and training paths lose three levels of
+  set select and write decode, so mz_btb is to be laid out alone at full size
+  as well (28,548 cells at synthesis), where those paths keep their length up
+  to the port budgets. The reduced unit still has 47,295 cells, so it must run alone
+  on the four cores of both slots.
+* **mz_dcache.** 8 KB is the smallest size the RAM wrapper maps, one macro of
+  256 rows per way and column. It halves the 4,608 tag bits, which sit in
+  flops, and shortens the tag select of every lookup and of the store grant by
+  one level. The MSHRs, the write-back buffer and the AXI side keep their full
+  size. At 66,402 cells the reduced unit is still too large for one run, and
+  the tags must move behind the RAM wrapper in any case (4,608 bits is past the
+  4,096 bits allowed in flops). The unit is laid out after that change, at
+  full size if it then fits.
+* **mz_exu and mz_issue.** The struct has no field that shrinks them. Their
+  worst paths cross sub-module boundaries. In mz_exu they run from
+  ``ex_op_i`` through the EX1 result logic of mz_alu and the bypass of
+  mz_exu_operand into the EX1 operand registers, and from the EX1 operand
+  register into the first partial-product register of a DMAC. In mz_issue the
+  worst path runs from ``ex2_ctrl_data_i`` through mz_commit to
+  ``redirect_o.pc``. Runs of mz_alu, mz_dmac,
+  mz_exu_operand, mz_decode, mz_scoreboard, mz_regfile and mz_commit alone
+  would end those paths at port budgets and time none of them at full length.
+  Both units are therefore laid out whole, each alone on four cores while the
+  flat synthesis of the top is not running (55,858 and 48,149 cells, about
+  17 GB and 15 GB, two hours or more each).
+* **mz_dma.** Its channel count is becoming a field of the struct. The reduced
+  run will take fewer channels through ``mz_layout_cfg`` once mz_dma reads
+  it.
 
 Gate level
 ----------

@@ -25,14 +25,27 @@ Missed targets
   changed the netlist that ABC maps, although the logic of that path is
   unchanged. In the top the path starts and ends in mz_lsu, and the top has
   not been timed with this change.
-- Layout. Only mz_irq, mz_axi_arb and mz_debug have been laid out with ``make
-  pnr``, and each meets every sign-off figure. mz_dcache (93,246 cells),
-  mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
-  layout run on this machine holds and have no run at reduced size yet, and
-  mz_lsu, mz_tcm, mz_host, mz_icache and mz_mpu have no finished run. The
-  first run of mz_tcm stopped in detailed placement with 247 slew buffers at
-  the macro pins left unplaced (implementation note, Layout). The D-cache keeps
-  4,608 tag bits in flops.
+- Layout of mz_tcm. Three runs of ``make pnr UNIT=mz_tcm`` did not finish
+  (implementation note, Layout). The third (commit d3a91fa) was stopped in
+  the hold repair after clock tree synthesis, which it could not close. Its
+  best figures, after the tree was built and timed with placement
+  parasitics, are -1,600.4 ps of setup slack at WC from an ITCM macro
+  (``u_itcm.g_region[2].g_ram.u_ram.g_macro[2]``, ``rd_out[40]``) to
+  ``region4_req_o[40]``, -543.7 ps at WC from register to register (the read
+  data of the same macro back to its ``wd_in[111]``), and -661.8 ps of hold
+  slack at BC from ``dtcm_req_i[39]`` to ``u_dtcm.wb_data_q[159]``. The flow's
+  own setup repair reached -1,106.7 ps at ``region4_req_o[0]``. The clock
+  reaches the flops after 673 ps and the macros after up to 1,368 ps on a
+  586 um die, and the macro outputs cross the die to the logic in the middle.
+  This is a floorplan problem and not an RTL one. The port delays of the unit
+  assume an ideal clock at ``clk_i``, and the spread of the macros adds wire
+  to every path that reaches them.
+- Layout. mz_irq, mz_axi_arb and mz_debug meet every sign-off figure with
+  ``make pnr``. mz_dcache, mz_fetch, mz_dma, mz_exu and mz_issue are past the
+  40,000 cells that one layout run on this machine holds and have no run yet,
+  at reduced size or whole, and mz_lsu and mz_icache have not been laid out.
+  The reduced mz_dcache (8 KB) still has 66,402 cells, so the D-cache cannot be
+  laid out before its 4,608 tag bits leave the flops.
 - CI time on 2 cores. ``.ci/run`` is to take under 90 minutes on 2 cores. The
   one 2-core run, before the compiler cache and under load, spent 51 minutes
   before its mutants, and no 2-core run with the cache has been measured. On
