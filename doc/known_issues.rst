@@ -150,10 +150,12 @@ Verification:
   the model at the last read beat, so tests keep stores away from failing lines.
 - ``dcache_errors`` shows that the MSHRs are free after the errors by four
   fills open at once afterwards, not by reading MSHR state.
-- ``make axi-selftest`` shows every rule of the AXI checker and of the memory
-  model's burst shape checks firing on a deliberate fault, but it is not part
-  of CI, because CI already takes longer than the half hour the requirements
-  aim at. The faults are applied between the design's master ports and the
+- ``make axi-selftest`` fails on one of its 28 rows. The fifth DMA burst that
+  the ``bursts_outstanding`` row adds is reported first by the DMA model's
+  burst prediction, which sees an AR it did not predict, so the memory model's
+  limit of four open bursts is not shown firing. The other 27 rules fire on
+  their deliberate faults. The target is not part of CI, because CI already
+  takes longer than the half hour the requirements aim at. The faults are applied between the design's master ports and the
   memory models of a scratch testbench, and the two response ID rules see
   the fault on the checker's input only.
 - No test checks directly that a core-register store leaves the store buffer

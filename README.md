@@ -102,7 +102,7 @@ coverage` runs the lockstep suite and its coverage report alone, `make formal`
 runs the SymbiYosys proofs, `make test-faults` runs the deliberate faults that
 the lockstep write checks must catch, and `make axi-selftest` puts deliberate
 faults on the two AXI masters of a scratch testbench and checks that every AXI
-rule of the testbench fires.
+rule of the testbench fires (27 of its 28 rules do, see doc/known_issues.rst).
 
 `make pnr UNIT=<module>` lays out one unit with the OpenROAD flow on ASAP7 and
 prints its sign-off row, and `make pnr-table PNR_UNITS="..."` prints the rows
