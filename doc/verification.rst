@@ -1744,30 +1744,28 @@ both places.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These are the figures of ``make coverage`` on the RTL as committed, over the
-141 runs of the suite, all of which passed.
+These are the figures of ``make test`` (its ``test-suite`` step, the same as
+``make coverage``) on commit 066b27e, over the 175 runs of the suite, all of
+which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
-cache      1,070 of 1,075, 99.5%   472 of 476, 99.2%
+cache      1,087 of 1,090, 99.7%   482 of 485, 99.4%
 common     24 of 24, 100%          15 of 15, 100%
-core       2,055 of 2,065, 99.5%   1,038 of 1,044, 99.4%
-core/exu   138 of 138, 100%        53 of 53, 100%
-debug      221 of 221, 100%        80 of 82, 97.6%
-dma        501 of 502, 99.8%       220 of 222, 99.1%
-host       561 of 561, 100%        292 of 298, 98.0%
+core       2,113 of 2,128, 99.3%   1,054 of 1,061, 99.3%
+core/exu   141 of 141, 100%        55 of 55, 100%
+debug      219 of 219, 100%        82 of 84, 97.6%
+dma        496 of 497, 99.8%       221 of 223, 99.1%
+host       570 of 570, 100%        295 of 301, 98.0%
 irq        102 of 102, 100%        46 of 46, 100%
-mem        282 of 282, 100%        107 of 108, 99.1%
+mem        287 of 287, 100%        109 of 110, 99.1%
 mpu        97 of 97, 100%          38 of 38, 100%
 top        24 of 24, 100%          4 of 4, 100%
-total      5,075 of 5,091, 99.7%   2,365 of 2,386, 99.1%
+total      5,160 of 5,179, 99.6%   2,401 of 2,422, 99.1%
 =========  ======================  ======================
 
-All 103 cover points were hit. The 32 points of the timed resets were added
-later. Their three tests hit every one of them in the runs of
-``dv/run_tests.py`` given under Results, and ``make coverage`` has not been run
-since. The 18 exclusions remove 122 points: the
+All 154 cover points were hit. The 18 exclusions remove 122 points: the
 assertion code of nine files, seven case defaults whose case already names
 every state, and two arms of the cache master's write tracking that need an
 I-cache write or a WRAP write, neither of which the clients make.
@@ -1776,8 +1774,9 @@ I-cache write or a WRAP write, neither of which the clients make.
 ``user_creg`` and ``mpu_nomatch`` were written for holes of the first
 measurement. Those were the two deepest interrupt levels, the sequencer's
 argument errors, the DMA error paths, the debugger's DPC write, core-local
-accesses that trap and an access that no MPU region matches. These holes are
-left:
+accesses that trap and an access that no MPU region matches. These holes were
+left at an earlier measurement, and the table was not checked again against
+the figures above:
 
 =====  =====================  =====================================================
 Unit   File                   Not reached by the suite

@@ -132,7 +132,7 @@ Measured with the commands named, on the RTL as it stands.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.71% | `make test TEST=overlay_playback` |
-| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, 153 of 153 cover points, at commit d12e2c5 | `make test` (or `make coverage`) |
+| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, 154 of 154 cover points, 175 lockstep runs, at commit 066b27e | `make test` (or `make coverage`) |
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | mz_dcache 121.2 ps (`store_req_i` to `store_gnt_o`), mz_lsu 191.8 ps, mz_exu 271.1 ps, mz_fetch 413.6 ps | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 35.8 ps, no failing endpoint, 471,744 cells, on the RTL before the last unit splits and timing changes (see doc/known_issues.rst) | `make synth` |
 | layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met by mz_irq, mz_axi_arb and mz_debug (doc/implementation.rst, Layout); the other ten units not laid out yet | `make pnr UNIT=<unit>` |
