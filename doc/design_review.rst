@@ -127,7 +127,9 @@ R-15   A load that the MPU refuses, to a       protection  The LSU sets ``dc_loa
        allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that
        on the cache AXI master before its                  and starts no fill or write-back. A        covers a refused line), ``random_mpu``
        bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines)
-       installed.                                          buffer.
+       installed.                                          buffer.                                    test-dcache (refused loads alone and beside
+                                                                                                      allowed ones, no AR or AW to their lines),
+                                                                                                      mutation row M56
 R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F1 check into F2, and  ``mpu_bus_fetch`` (branches to refused DRAM
        I-cache demand fill, because the                    the I-cache starts no fill for a miss      lines that are not cached, no AR covering
        request does not wait for the check. A              whose F2 flop is set. F2 takes a refused   one), ``random_mpu`` (faulting probes to
