@@ -662,10 +662,9 @@ runs:
 The third run placed every cell, but after clock tree synthesis the flow's
 setup repair stopped at -1,106.7 ps (at ``region4_req_o[0]``), and its hold
 repair, with 6,412 failing endpoints, left the worst one at -806.1 ps for
-700 iterations. We
-stopped the run there and built the clock tree again on the placed design
-with ``syn/cts_paths.tcl``, timed with placement parasitics before any
-repair:
+700 iterations. We stopped the run there and built the clock tree again on
+the placed design with ``syn/cts_paths.tcl``, timed with placement
+parasitics before any repair:
 
 * The clock reaches the flops after 673 ps and the macros after up to
   1,368 ps. The ``clk_i`` pin sits on the die edge, about 400 ps of wire
@@ -684,11 +683,10 @@ repair:
 The logic of these paths met in ``make synth UNIT=mz_tcm`` by 445.7 ps, so
 the loss is clock latency and wire, a floorplan problem and not an RTL one.
 The port delays of the unit assume an ideal clock at ``clk_i``, which a block
-of 0.34 mm2 with its clock pin on the edge cannot give. A further run needs
-the macros placed beside their logic by a macro placement script, the clock
-pin in the middle of that edge, and port delays that include the clock
-latency of the unit as the top will see it. The miss is listed in the known
-issues.
+of 0.34 mm2 with its clock pin on the edge cannot give. A further run needs a
+macro placement script that puts the macros beside their logic, the clock pin
+at the middle of the nearest edge, and port delays that include the clock
+latency the unit will see in the top. The miss is listed in the known issues.
 
 The script runs in the build folder of a placed unit through the flow's
 ``run`` target:
@@ -704,28 +702,48 @@ mz_host
 
 mz_host has 1,680 port bits and 3,190 flops. The first run (commit d12e2c5)
 was stopped in detailed routing after an hour without converging, to free the
-machine for a CI run, and its logs were not kept. At 40% its die was about
-81 um square. The second run (commit b12923b) gives it 30% utilization and a
-placement density of 0.50, which widens the die to about 94 um and spreads
-the register read muxes.
-That run had not finished when this note was written.
+machine for a CI run, and its logs were not kept. The second run (commit
+b12923b) gives it 30% utilization and a placement density of 0.50, a die of
+107 um in place of about 92 um at 40%.
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+Global routing had no overflow and used 14% of the tracks. After it the unit
+met with 208.4 ps of setup slack at WC (``u_seq.flush_region_idx_o[2]`` to
+``icache_inval_o[3]``), 33.1 ps of hold slack and 46.5 ps of removal slack at
+BC, with estimated parasitics. Detailed routing was again the slow step:
 
-``make synth UNIT=<unit>`` on commit 0501e17 sized the two units below,
-which have not been laid out:
+* The first pass took 31 minutes and left 5,931 violations, most of them
+  end-of-line keep-out, spacing and shorts on M2 at the cell pins.
+* The second pass took another 31 minutes and left 500.
 
-=========  =======  ==========  =====  ==========  =====================================
-Unit       Cells    Area (um2)  Flops  Slack (ps)  Layout
-=========  =======  ==========  =====  ==========  =====================================
-mz_mpu     20,822   2,481.9     2,079  675.3       beside another unit below 25,000 cells
-mz_icache  32,507   16,017.5    2,318  517.5       alone, on four cores
-=========  =======  ==========  =====  ==========  =====================================
+We stopped the run in the third pass, to end within the session, so the unit
+has no sign-off row. Global routing had spare tracks and one pass cut the
+violations by a factor of twelve, so the run needs router time rather than
+another floorplan: four cores, or a start at the beginning of a session.
 
-mz_lsu (37,016 cells) also fits in one run alone. mz_icache, mz_lsu, mz_fetch
-and mz_dcache were being changed while these runs were made, so their layouts
-must name the commit they ran on.
+mz_mpu and mz_icache
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=<unit>`` on commit 0501e17 gives the sizes below:
+
+=========  =======  ==========  =====  ==========
+Unit       Cells    Area (um2)  Flops  Slack (ps)
+=========  =======  ==========  =====  ==========
+mz_mpu     20,822   2,481.9     2,079  675.3
+mz_icache  32,507   16,017.5    2,318  517.5
+=========  =======  ==========  =====  ==========
+
+The run of mz_mpu (commit b12923b, 40%, a die of 83 um) went through clock
+tree synthesis and global routing, which had no overflow and used 21% of the
+tracks. After global routing the unit met with 228.5 ps of setup slack at WC
+(``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold slack and 29.0 ps
+of removal slack at BC, with estimated parasitics. The first pass of detailed
+routing took 26 minutes and left 6,894 violations, and we stopped the run
+there, because the passes still to come could not end within the session.
+
+mz_icache has not been laid out. At 32,507 cells it must run alone, and so
+must mz_lsu (37,016 cells). mz_icache, mz_lsu, mz_fetch and mz_dcache were
+being changed while these runs were made, so their layouts must name the
+commit they ran on.
 
 Reduced runs
 ~~~~~~~~~~~~
@@ -756,31 +774,31 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
   and the MPU check. The BTB lookup and training paths lose three levels of
   set select and write decode, so mz_btb is to be laid out alone at full size
   as well (28,548 cells at synthesis), where those paths keep their length up
-  to the port budgets. The reduced unit still has 47,295 cells, so it must run alone
-  on the four cores of both slots.
+  to the port budgets. The reduced unit still has 47,295 cells, so it must run
+  alone on four cores.
 * **mz_dcache.** 8 KB is the smallest size the RAM wrapper maps, one macro of
   256 rows per way and column. It halves the 4,608 tag bits, which sit in
   flops, and shortens the tag select of every lookup and of the store grant by
   one level. The MSHRs, the write-back buffer and the AXI side keep their full
   size. At 66,402 cells the reduced unit is still too large for one run, and
   the tags must move behind the RAM wrapper in any case (4,608 bits is past the
-  4,096 bits allowed in flops). The unit is laid out after that change, at
-  full size if it then fits.
+  4,096 bits allowed in flops). The unit is to be laid out after that
+  change, at full size if it then fits.
 * **mz_exu and mz_issue.** The struct has no field that shrinks them. Their
   worst paths cross sub-module boundaries. In mz_exu they run from
   ``ex_op_i`` through the EX1 result logic of mz_alu and the bypass of
   mz_exu_operand into the EX1 operand registers, and from the EX1 operand
   register into the first partial-product register of a DMAC. In mz_issue the
   worst path runs from ``ex2_ctrl_data_i`` through mz_commit to
-  ``redirect_o.pc``. Runs of mz_alu, mz_dmac,
-  mz_exu_operand, mz_decode, mz_scoreboard, mz_regfile and mz_commit alone
-  would end those paths at port budgets and time none of them at full length.
-  Both units are therefore laid out whole, each alone on four cores while the
-  flat synthesis of the top is not running (55,858 and 48,149 cells, about
-  17 GB and 15 GB, two hours or more each).
-* **mz_dma.** Its channel count is becoming a field of the struct. The reduced
-  run will take fewer channels through ``mz_layout_cfg`` once mz_dma reads
-  it.
+  ``redirect_o.pc``. Runs of mz_alu, mz_dmac, mz_exu_operand, mz_decode,
+  mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
+  budgets and time none of them at full length. Both units are therefore to
+  be laid out whole, each alone on four cores while the flat synthesis of the
+  top is not running (55,858 and 48,149 cells, about 17 GB and 15 GB, two
+  hours or more each). Every path then keeps its full length.
+* **mz_dma.** Its channel count is becoming a field of the struct. Once
+  mz_dma reads it, a third argument of ``mz_layout_cfg`` can give the reduced
+  run fewer channels.
 
 Gate level
 ----------

@@ -56,9 +56,9 @@ ifeq ($(DESIGN_NAME),mz_tcm)
 else
   export MACRO_PLACE_HALO = 2 2
 endif
-# mz_host has 1,680 port bits and wide register read muxes. At 40% its die
-# was about 81 um square and detailed routing had not converged after an hour,
-# so it gets a larger die and a lower placement density.
+# mz_host has 1,680 port bits and wide register read muxes. At 40% (a die of
+# about 92 um) detailed routing had not converged after an hour, so it gets a
+# larger die and a lower placement density.
 ifeq ($(DESIGN_NAME),mz_host)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50
