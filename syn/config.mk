@@ -66,7 +66,7 @@ endif
 
 # REDUCED SIZES
 # With PNR_SIZE=reduced a unit past about 40,000 cells is built with fewer BTB
-# entries or a smaller D-cache, so that its layout fits the memory of one run.
+# entries or a smaller D-cache, to cut the memory its layout needs.
 ifeq ($(PNR_SIZE),reduced)
   ifeq ($(DESIGN_NAME),mz_fetch)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(8,16384)
