@@ -844,7 +844,10 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
   (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not shrink
   with the channel count, so 2 channels still give 48,888 cells, and 2
   channels with the buffer parameter ``BufSlots`` at 2 give 28,759 cells (DMA
-  note, Channel count). Neither run has been made.
+  note, Channel count). ``PNR_SIZE=reduced`` takes the second form. It keeps
+  one channel's descriptor walk, address and burst logic and the AXI side at
+  full length, and shortens the channel arbiters and the buffer's slot select.
+  No layout of mz_dma has been run.
 
 Gate level
 ----------

@@ -66,11 +66,14 @@ endif
 
 # REDUCED SIZES
 # With PNR_SIZE=reduced a unit past about 40,000 cells is built with fewer BTB
-# entries or a smaller D-cache, to cut the memory its layout needs.
+# entries, a smaller D-cache or fewer DMA channels and buffer slots, to cut the
+# memory its layout needs.
 ifeq ($(PNR_SIZE),reduced)
   ifeq ($(DESIGN_NAME),mz_fetch)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(8,16384)
   else ifeq ($(DESIGN_NAME),mz_dcache)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(64,8192)
+  else ifeq ($(DESIGN_NAME),mz_dma)
+    export VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg BufSlots 2
   endif
 endif
