@@ -618,14 +618,16 @@ Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS
 mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8      9db0dc4
 mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4      9db0dc4
 mz_debug    7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0      e5ebef5
+mz_host     30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
 ==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
-by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
-no file of these units has changed since. Each run took 60 to 80 minutes on
-a machine that other jobs kept busy. mz_debug's internal reset, one flop that
+by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
+Since then only comments and blank lines have changed in the RTL of mz_host,
+and nothing in the other three. The runs took 60 to 80 minutes, and mz_host
+112 minutes, on a machine that other jobs kept busy. mz_debug's internal reset, one flop that
 drives every register of the unit, meets recovery and removal after clock tree
 synthesis.
 
@@ -706,19 +708,26 @@ machine for a CI run, and its logs were not kept. The second run (commit
 b12923b) gives it 30% utilization and a placement density of 0.50, a die of
 107 um in place of about 92 um at 40%.
 
-Global routing had no overflow and used 14% of the tracks. After it the unit
-met with 208.4 ps of setup slack at WC (``u_seq.flush_region_idx_o[2]`` to
-``icache_inval_o[3]``), 33.1 ps of hold slack and 46.5 ps of removal slack at
-BC, with estimated parasitics. Detailed routing was again the slow step:
+Global routing had no overflow and used 14% of the tracks. Detailed routing
+took 81 minutes on two cores and converged in its seventh pass:
 
-* The first pass took 31 minutes and left 5,931 violations, most of them
-  end-of-line keep-out, spacing and shorts on M2 at the cell pins.
-* The second pass took another 31 minutes and left 500.
+=====  ==========
+Pass   Violations
+=====  ==========
+1      5,931
+2      500
+3      242
+4      10
+5      2
+6      2
+7      0
+=====  ==========
 
-We stopped the run in the third pass, to end within the session, so the unit
-has no sign-off row. Global routing had spare tracks and one pass cut the
-violations by a factor of twelve, so the run needs router time rather than
-another floorplan: four cores, or a start at the beginning of a session.
+Most violations of the first pass were end-of-line keep-out, spacing and
+shorts on M2 at the cell pins. The die grew from about 92 um at 40% to
+107 um, and the run meets every sign-off figure (table above). The first run
+was stopped after about an hour of routing, which this run needed as well,
+so we cannot tell whether the smaller die alone would have converged.
 
 mz_mpu and mz_icache
 ~~~~~~~~~~~~~~~~~~~~

@@ -40,13 +40,8 @@ Missed targets
   This is a floorplan problem and not an RTL one. The port delays of the unit
   assume an ideal clock at ``clk_i``, and the spread of the macros adds wire
   to every path that reaches them.
-- Layout of mz_host. Two runs of ``make pnr UNIT=mz_host`` were stopped in
-  detailed routing (implementation note, Layout). The second (commit
-  b12923b, 30% utilization) met with 208.4 ps of setup slack at WC and
-  33.1 ps of hold slack at BC after global routing, and its best figure is
-  500 router violations after the second pass. Each pass of the router took about 31 minutes on two cores.
-- Layout. mz_irq, mz_axi_arb and mz_debug meet every sign-off figure with
-  ``make pnr``. The one run of mz_mpu (commit b12923b) was stopped after the
+- Layout. mz_irq, mz_axi_arb, mz_debug and mz_host meet every sign-off figure
+  with ``make pnr``. The one run of mz_mpu (commit b12923b) was stopped after the
   first pass of detailed routing with 6,894 violations. mz_dcache, mz_fetch,
   mz_dma, mz_exu and mz_issue are past the 40,000 cells that one layout run on
   this machine holds and have no run yet, at reduced size or whole, and
