@@ -642,6 +642,10 @@ mz_axi_arb  ``dram_data``      pass
 mz_debug    ``debug_session``  pass
 ==========  =================  ======
 
+The gate-level run of mz_host (``make gls UNIT=mz_host GLS_TEST=host_bursts``)
+was stopped while Verilator was still compiling the testbench, so mz_host has
+no gate-level result yet.
+
 mz_tcm
 ~~~~~~
 
