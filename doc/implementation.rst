@@ -391,6 +391,31 @@ other groups           in to register 418.5 ps, register to out 1,362.7 ps,
 latches                none
 =====================  ==================================================
 
+A second flat ``make synth`` of the top ran on commit f6f6a43, with the loop
+state, LSU, DMAC and D-cache MSHR changes of this note in and before the MPU
+bus rule (R-15, R-16), the D-cache store grant change and the DMA channel
+count from the struct. It took 3 hours 27 minutes on one core beside other
+work, and no path fails:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  479,309 with 76 macros, 174,267.6 um2
+flops                  45,332
+worst setup slack      314.6 ps at WC, no failing endpoint, from
+                       ``dma_rsp_i`` through the beat count of a DMA channel
+                       into its ``bytes_o`` register (33 cells deep)
+worst hold slack       31.1 ps, no failing endpoint
+other groups           register to register 489.4 ps (issue bundle
+                       register to a debug counter, 42 cells), register
+                       to out 1,204.7 ps, in to out 574.9 ps
+latches                none
+=====================  ==================================================
+
+The loop state path that set the first run's slack no longer limits the top.
+The report does not split the flops by unit, and the five nets above 200 loads
+are the reset nets and the internal debug reset, as before.
+
 A hierarchical run of the same RTL finished in 52 minutes (``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
 which the ORFS synthesis script reads). It keeps every module above about
@@ -687,9 +712,9 @@ mz_axi_arb  ``dram_data``      pass
 mz_debug    ``debug_session``  pass
 ==========  =================  ======
 
-The gate-level run of mz_host (``make gls UNIT=mz_host GLS_TEST=host_bursts``)
-was stopped while Verilator was still compiling the testbench, so mz_host has
-no gate-level result yet.
+The routed netlist of mz_host (commit b12923b) also passed ``host_bursts`` in
+place of its RTL inside the RTL top (``make gls UNIT=mz_host
+GLS_TEST=host_bursts``), on the RTL of commit e0d46fe.
 
 mz_tcm
 ~~~~~~

@@ -266,19 +266,17 @@ Design:
   the 278 ps margin, on the path from ``ex_op_i`` through the EX1 result logic
   and the operand bypass into the EX1 operand registers. Before the DMAC change
   the same path gave 224.9 ps. It has not been worked on.
-- The whole top meets 2.78 ns before layout by 35.8 ps (flat ``make synth``),
-  but that run used the RTL before the splits of mz_fetch, mz_lsu and
-  mz_icache, the interrupt source and RETI changes, the shorter loop state path
-  of mz_fetch, the EX2 MPU check of mz_lsu and the DMAC shift in EX2. Those
-  were checked with unit runs only (mz_fetch 413.6 ps, mz_lsu 149.2 ps,
-  mz_icache 618.9 ps), and the top has not been synthesized again. A flat top
-  run takes over three hours on this machine. A hierarchical flow must flatten
-  mz_fetch, whose worst path crosses several of its modules. Kept apart, they
-  failed by 776.5 ps in the top run, and by 179.8 ps in a run of mz_fetch alone
-  after the loop state change, on the F2 read of a loop buffer into the loop
-  state.
+- The whole top meets 2.78 ns before layout by 314.6 ps (flat ``make synth``
+  on commit f6f6a43). The MPU bus rule of R-15 and R-16, the D-cache store
+  grant change and the DMA channel count from the struct came later and were
+  checked with unit runs only (mz_fetch 413.6 ps, mz_lsu 191.8 ps, mz_icache
+  618.9 ps, mz_dcache 121.2 ps). A flat top run takes over three hours on this
+  machine. A hierarchical flow must flatten mz_fetch, whose worst path crosses
+  several of its modules. Kept apart, they failed by 776.5 ps in an earlier
+  top run, and by 179.8 ps in a run of mz_fetch alone after the loop state
+  change, on the F2 read of a loop buffer into the loop state.
 - CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
-  and the 53 mutation rows, and the formal harnesses run one after another.
+  and the 55 mutation rows, and the formal harnesses run one after another.
   The deliberate-fault targets ``make test-faults`` and ``make axi-selftest``
   are not part of CI.
 - The formal harnesses cover eight blocks. In the MSHR harness the line
