@@ -909,5 +909,6 @@ data into the old word, so they cannot be used.
 keeps the unit's ports but not its parameters, so the testbench is built with
 ``-Wno-PINNOTFOUND``.
 
-The whole-top checks of ``make gls`` have not run on the current RTL, because
-``make synth`` of the top has not finished on it.
+The whole-top checks of ``make gls`` have not been run. The flat ``make
+synth`` of commit f6f6a43 finished at the end of a session, with no time left
+for them.
