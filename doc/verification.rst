@@ -2391,3 +2391,10 @@ whole run from its cache. The third meets the aim of 30 minutes on 8 cores and
 the fourth the aim of 90 minutes on 2. The lockstep and mutant runners take
 their job count from the cores the process may use, so the pinned run ran two
 jobs at a time, as a 2-core machine would.
+
+A fifth run, on commit 9adcc02 with the MPU bus tests and mutation rows M55
+and M56, used all 8 cores while a flat synthesis of the top and a layout run
+were also going. It passed in 32 min 46 s (lint 8 s, ``make test`` 431 s,
+``make elab`` 31 s, ``make formal`` 559 s, ``make mutants-ci`` 937 s), with 175
+lockstep runs, 154 of 154 cover points, 49 mutants killed and 6 proved
+equivalent. It was not repeated on an idle machine.
