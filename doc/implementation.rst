@@ -821,7 +821,7 @@ tracks. After global routing the unit met with 228.5 ps of setup slack at WC
 (``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold slack and 29.0 ps
 of removal slack at BC, with estimated parasitics. The first pass of detailed
 routing took 26 minutes and left 6,894 violations, and we stopped the run
-there, because the passes still to come could not end within the session.
+there, because the passes still to come could not end in the time left.
 
 mz_icache has not been laid out. At 32,507 cells it must run alone, and so
 must mz_lsu (37,016 cells). mz_icache, mz_lsu, mz_fetch and mz_dcache were
@@ -909,6 +909,5 @@ data into the old word, so they cannot be used.
 keeps the unit's ports but not its parameters, so the testbench is built with
 ``-Wno-PINNOTFOUND``.
 
-The whole-top checks of ``make gls`` have not been run. The flat ``make
-synth`` of commit f6f6a43 finished at the end of a session, with no time left
-for them.
+The whole-top checks of ``make gls`` have not been run on the netlist of the
+flat ``make synth`` of commit f6f6a43.
