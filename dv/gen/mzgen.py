@@ -912,10 +912,11 @@ class MpuMixedProgram(MixedProgram):
         else:
             super().block()
 
-    def probe_access(self, page, written, ags, want=None):
-        """A load or store on the probe page, at a granule set 1 allows (want True), refuses (False) or any."""
+    def access_operands(self, store_chance, written):
+        """Mnemonic, size, store flag and data register of a random load or store, or None when no
+        destination register is free. A load's destination is added to written."""
         rng = self.rng
-        store = rng.random() < 0.5
+        store = rng.random() < store_chance
         names = STORE_SIZES if store else LOAD_SIZES
         name = rng.choice(list(names))
         size = names[name]
@@ -928,6 +929,15 @@ class MpuMixedProgram(MixedProgram):
                 return None
             reg = rng.choice(choices)
             written.update((reg, reg + 1) if size == 8 else (reg,))
+        return name, size, store, reg
+
+    def probe_access(self, page, written, ags, want=None):
+        """A load or store on the probe page, at a granule set 1 allows (want True), refuses (False) or any."""
+        rng = self.rng
+        operands = self.access_operands(0.5, written)
+        if operands is None:
+            return None
+        name, size, store, reg = operands
         if want is None and page == PROBE_PAGES[0] and PROBE_AG not in ags and rng.random() < 0.25:
             ags.add(PROBE_AG)
             return f"{name} r{reg}, ag{PROBE_AG}"
@@ -982,21 +992,11 @@ class MpuMixedProgram(MixedProgram):
 
     def refused_access(self, written):
         """A load or store on the refused page, with i3 holding the page."""
-        rng = self.rng
-        store = rng.random() < 0.3
-        names = STORE_SIZES if store else LOAD_SIZES
-        name = rng.choice(list(names))
-        size = names[name]
-        if store:
-            reg = rng.randrange(0, 20, 2) if size == 8 else self.reg()
-        else:
-            choices = [r for r in (self.pair_registers if size == 8 else DATA_REGS)
-                       if r not in written and not (size == 8 and r + 1 in written)]
-            if not choices:
-                return None
-            reg = rng.choice(choices)
-            written.update((reg, reg + 1) if size == 8 else (reg,))
-        return f"{name} r{reg}, [r{ZERO}+i3:0x{rng.randrange(0, REFUSED_BYTES, size):03x}]"
+        operands = self.access_operands(0.3, written)
+        if operands is None:
+            return None
+        name, size, _, reg = operands
+        return f"{name} r{reg}, [r{ZERO}+i3:0x{self.rng.randrange(0, REFUSED_BYTES, size):03x}]"
 
     def allowed_dram_load(self, written):
         """A load from the DRAM window, which both sets allow and which may miss."""
