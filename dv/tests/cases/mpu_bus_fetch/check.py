@@ -1,15 +1,12 @@
 import os
-import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "ref"))
+from trap_log import FETCH_MPU, LOAD_MPU, TRAP, cause, check_traps, refused_faults  # noqa: E402
 
 REFUSED = 0x8004_0000
 GUARD = 0x0010_2000
 LOG = 0x0010_1F00
-FETCH_MPU, LOAD_MPU, TRAP = 4, 10, 14
-
-
-def cause(code, slot=0, tcode=0):
-    return code | slot << 5 | tcode << 8
-
 
 # Every trap of the program in order. The predicted fetch of far_c traps nothing, because EX1 corrects it.
 EXPECTED = [
@@ -22,20 +19,10 @@ REFUSED_FAULTS = 2
 
 
 def check(run):
-    words = {}
-    with open(os.path.join(run.dir, "log.txt")) as f:
-        for line in f:
-            address, value = line.split()
-            words[int(address, 16)] = int(value, 16)
-    for index, (code, faddr) in enumerate(EXPECTED):
-        seen_cause = words.get(LOG + 8 * index, 0)
-        seen_faddr = words.get(LOG + 8 * index + 4, 0)
-        if seen_cause != code:
-            return False, f"trap {index}: CAUSE expected {code:#x} seen {seen_cause:#x}"
-        if faddr is not None and seen_faddr != faddr:
-            return False, f"trap {index}: FADDR expected {faddr:#x} seen {seen_faddr:#x}"
-    match = re.search(r"^COVER mpu_fault_refused_line (\d+)", run.log, re.M)
-    faults = int(match.group(1)) if match else 0
+    ok, message = check_traps(run, LOG, EXPECTED)
+    if not ok:
+        return ok, message
+    faults = refused_faults(run)
     if faults != REFUSED_FAULTS:
         return False, f"{faults} MPU traps on refused lines in the trace, the program makes {REFUSED_FAULTS}"
     return True, ""

@@ -1,14 +1,11 @@
 import os
-import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "ref"))
+from trap_log import LOAD_MPU, STORE_MPU, TRAP, cause, check_traps, refused_faults  # noqa: E402
 
 REFUSED = 0x8004_0000
 LOG = 0x0010_1F00
-LOAD_MPU, STORE_MPU, TRAP = 10, 11, 14
-
-
-def cause(code, slot=0, tcode=0):
-    return code | slot << 5 | tcode << 8
-
 
 # Every trap of the program in order, from the MPU rule and the slot order of the instruction set
 EXPECTED = [
@@ -24,26 +21,11 @@ EXPECTED = [
 ]
 
 
-def read_log(run):
-    words = {}
-    with open(os.path.join(run.dir, "log.txt")) as f:
-        for line in f:
-            address, value = line.split()
-            words[int(address, 16)] = int(value, 16)
-    return words
-
-
 def check(run):
-    words = read_log(run)
-    for index, (code, faddr) in enumerate(EXPECTED):
-        seen_cause = words.get(LOG + 8 * index, 0)
-        seen_faddr = words.get(LOG + 8 * index + 4, 0)
-        if seen_cause != code:
-            return False, f"trap {index}: CAUSE expected {code:#x} seen {seen_cause:#x}"
-        if faddr is not None and seen_faddr != faddr:
-            return False, f"trap {index}: FADDR expected {faddr:#x} seen {seen_faddr:#x}"
-    match = re.search(r"^COVER mpu_fault_refused_line (\d+)", run.log, re.M)
-    faults = int(match.group(1)) if match else 0
+    ok, message = check_traps(run, LOG, EXPECTED)
+    if not ok:
+        return ok, message
+    faults = refused_faults(run)
     if faults != len(EXPECTED) - 1:
         return False, f"{faults} MPU traps on refused lines in the trace, the program makes {len(EXPECTED) - 1}"
     return True, ""
