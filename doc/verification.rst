@@ -1830,9 +1830,10 @@ module, RAM wrappers left as black boxes where named) and listed in
 ``dv/mutants/waived.txt``. A proof is deterministic in what it reads, so
 ``equiv_mutant.py --record`` writes a SHA-256 fingerprint of its sources to
 ``dv/mutants/proofs.txt``: the row, the proof script, the black boxes, every
-package and the file of every module in the compared module's hierarchy. CI
-proves the row again only when that fingerprint has changed, and otherwise
-reports the recorded proof.
+package and the file of every module in the compared module's hierarchy,
+each with its comments and white space left out. CI proves the row again only
+when that fingerprint has changed, and otherwise reports the recorded proof.
+An edit of comments alone therefore does not make CI prove a row again.
 
 The first 30 rows gave 27 killed and 3 proved equivalent (M04, M05 and M18,
 loop bounds moved one past the end of an array). The draw for the new units

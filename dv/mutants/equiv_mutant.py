@@ -50,7 +50,8 @@ def rtl_files():
 
 def fingerprint(row, top, depth, blackbox=()):
     """Hash of every source the proof reads: the row, the script, the packages and
-    the file of each module in the compared top's hierarchy."""
+    the file of each module in the compared top's hierarchy. Comments and white
+    space are left out, because they cannot change the proof."""
     declared, instances, packages = {}, {}, []
     for name in rtl_files():
         text = (ROOT / name).read_text()
@@ -72,8 +73,16 @@ def fingerprint(row, top, depth, blackbox=()):
     digest.update(f"{row['file']}|{row['old']}|{row['new']}|{top}|{depth}|{SCRIPT}".encode())
     digest.update(" ".join(blackbox).encode())
     for name in sorted(set(packages) | {declared[module] for module in hierarchy}):
-        digest.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
+        digest.update(name.encode() + b"\0" + code_text(ROOT / name).encode())
     return digest.hexdigest()
+
+
+def code_text(path):
+    """Source without comments and with all white space as single blanks."""
+    text = path.read_text()
+    pattern = r'("(?:\\.|[^"\\])*")|/\*.*?\*/|//[^\n]*'
+    text = re.sub(pattern, lambda match: match.group(1) or " ", text, flags=re.S)
+    return " ".join(text.split())
 
 
 def recorded_proofs():
