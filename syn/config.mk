@@ -63,6 +63,12 @@ ifeq ($(DESIGN_NAME),mz_host)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50
 endif
+# mz_mpu left 6,894 violations after the first detailed routing pass at 40%,
+# on a die of 83 um, so it gets the settings of mz_host.
+ifeq ($(DESIGN_NAME),mz_mpu)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY    = 0.50
+endif
 
 # REDUCED SIZES
 # With PNR_SIZE=reduced a unit past about 40,000 cells is built with fewer BTB
