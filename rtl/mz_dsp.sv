@@ -176,8 +176,6 @@ module mz_dsp
   mz_creg_req_t                          dcache_creg_req;
   mz_creg_rsp_t                          dcache_creg_rsp;
 
-  // The I-cache takes the lower half of the cache control block and the
-  // D-cache the upper half.
   mz_dcache #(
       .Cfg      (Cfg),
       .axi_req_t(axi_mst_req_t),
@@ -203,6 +201,8 @@ module mz_dsp
       .bus_err_irq_o(dcache_bus_err_irq)
   );
 
+  // The I-cache takes the lower half of the cache control block and the
+  // D-cache the upper half.
   always_comb begin
     icache_creg_req = creg_block_req[CregBlockCache];
     icache_creg_req.valid = creg_block_req[CregBlockCache].valid &&
@@ -214,7 +214,6 @@ module mz_dsp
     if (creg_block_req[CregBlockCache].offset[CacheHalfBit])
       creg_block_rsp[CregBlockCache] = dcache_creg_rsp;
   end
-
 
   mz_icache #(
       .Cfg      (Cfg),
@@ -247,7 +246,6 @@ module mz_dsp
       .idle_o          (icache_idle)
   );
 
-
   mz_axi_arb #(
       .axi_req_t(axi_mst_req_t),
       .axi_rsp_t(axi_mst_rsp_t)
@@ -265,7 +263,6 @@ module mz_dsp
   mz_sys_rsp_t [NumSysPorts-1:0] sys_port_rsp;
   mz_sys_req_t                   sys_req;
   mz_sys_rsp_t                   sys_rsp;
-
 
   mz_sys_arb #(
       .Cfg     (Cfg),
@@ -454,8 +451,8 @@ module mz_dsp
   );
 
   // DEBUG
-  // An I-cache read with ARID bit 2 set is a prefetch, every other cache read
-  // a demand miss
+  // An I-cache read with ARID bit 2 set is a prefetch. Any other cache read
+  // is a demand miss.
   localparam int unsigned IcachePrefetchIdBit = 2;
 
   logic          [1:0] cache_fill;
@@ -492,9 +489,9 @@ module mz_dsp
   );
 
   // TRACE
-  // The trace leaves through a register, so the retire and write logic does
-  // not add to the output budget. Both records are delayed alike, which keeps
-  // their order.
+  // The trace leaves through a register, so the logic behind it does not add
+  // to the output budget. All records take the same one-cycle delay, which
+  // keeps their order.
   always_ff @(posedge clk_i or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       trace_o <= '0;

@@ -500,8 +500,9 @@ package mz_pkg;
   } mz_apb_rsp_t;
 
   // FETCH PORT (fetch to ITCM and I-cache)
-  // The request names a 16-byte block. The ITCM answers every request in the
-  // next cycle; the I-cache answers when rsp.valid is set.
+  // The request names a 16-byte block and is answered in the next cycle. A
+  // port that did not read the block (a RAM conflict or an I-cache miss)
+  // leaves rsp.valid clear, and fetch asks again.
   typedef struct packed {
     logic  valid;
     addr_t addr;
@@ -795,6 +796,7 @@ package mz_pkg;
     block_t      data;
     logic [15:0] be;
   } mz_itcm_write_t;
+
   // MPU
   localparam int unsigned MpuGrainBits = 5;  // 32-byte regions
   localparam int unsigned MpuSets = 2;
