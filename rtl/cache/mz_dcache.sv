@@ -327,9 +327,9 @@ module mz_dcache
   assign store_gnt_o = st_hit ? st_hit_ok : store_merged;
 
   // ENGINE START
-  // A line whose beats are all in is installed first, then the walk may
-  // write back a dirty line of its set. Neither starts in the write cycle of
-  // a read-modify-write, which holds its column.
+  // A line whose beats are all in is installed before the walk may write
+  // back a dirty line. Neither starts in the write cycle of a
+  // read-modify-write, which holds its column.
   logic               wb_free;
   logic [WbWidth-1:0] wb_free_idx;
   logic               inst_dirty;

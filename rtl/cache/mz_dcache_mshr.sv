@@ -414,7 +414,7 @@ module mz_dcache_mshr
       end
     end else begin
       // Once a bundle commits or is abandoned, no squashed load waits for a
-      // fill, and a failed one is no longer kept
+      // fill, and a failed one is no longer kept.
       if (settled) begin
         for (int m = 0; m < NumMshrs; m++) begin
           mshr_q[m].owed <= 1'b0;

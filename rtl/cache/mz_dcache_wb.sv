@@ -125,7 +125,7 @@ module mz_dcache_wb
   assign marked_o = |marked_q;
 
   // SENDER
-  // One burst at a time: AW first, then its four W beats.
+  // One burst is sent at a time, its AW ahead of its W beats.
   logic                  send_q;
   logic [EntryWidth-1:0] send_idx_q;
   logic                  aw_done_q;

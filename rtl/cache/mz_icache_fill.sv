@@ -278,7 +278,7 @@ module mz_icache_fill
   assign done_o = buf_done;
   assign complete_o = buf_complete;
 
-  // The I-cache never writes, so its write channels are only checked
+  // The I-cache never writes, so the write-channel responses go unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_write_channels;
   assign unused_write_channels = ^{axi_rsp_i.aw_ready, axi_rsp_i.w_ready, axi_rsp_i.b};

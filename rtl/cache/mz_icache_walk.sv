@@ -137,7 +137,7 @@ module mz_icache_walk
     end
   end
 
-  // The fetch invalidate follows the last clear by two cycles, so a block
+  // The fetch invalidate comes three cycles after the last clear, so a block
   // that a lookup read before the clear has reached fetch's queue by then.
   always_comb begin
     fetch_inval_o = '0;
