@@ -235,8 +235,8 @@ module mz_dtcm
 
       assign half_be = access_be[h*HalfBytes+:HalfBytes];
 
-      // A full half is written at once, a partial half is read now and
-      // written back next cycle while the bank stays locked.
+      // A full half is written at once. A partial half is read now and
+      // written back in the next cycle while the bank stays locked.
       always_comb begin
         half_req = 1'b0;
         half_we = 1'b0;
