@@ -61,8 +61,8 @@ module mz_mpu
   end
 
   // OFFSET DECODE
-  // Set s sits at 0x100 + 0x100 s, so offset bit 9 is the set, and region r
-  // sits at 16 r.
+  // Set s starts at 0x100 * (s + 1), so offset bit 9 selects the set. Region
+  // r sits 16 * r bytes into its set.
   function automatic logic is_region(input offset_t offset);
     return (offset[11:10] == 2'b00) && (offset[9:8] == 2'd1 || offset[9:8] == 2'd2) &&
         (offset[3:2] != 2'd3) && (offset[1:0] == 2'b00) &&
