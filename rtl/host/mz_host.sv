@@ -370,7 +370,6 @@ module mz_host #(
 
   assign itcm_ways_o = itcm_ways;
 
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   sys_request_held :

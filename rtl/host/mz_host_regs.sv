@@ -133,7 +133,7 @@ module mz_host_regs #(
   assign host_wr_err_o = |lane_err;
   assign lane_write = host_wr_valid_i ? lane_active : '0;
 
-  // Every register sits in the lane of its offset bit 2
+  // Offset bit 2 picks the lane, and bits 1:0 are never compared
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic host_hit(input logic [15:0] offset);
     return lane_write[offset[2]] && host_wr_offset_i[15:3] == offset[15:3];
