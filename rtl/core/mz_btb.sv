@@ -180,7 +180,7 @@ module mz_btb #(
     end
   end
 
-  // Entry update
+  // ENTRY UPDATE
   always_comb begin
     write_entry = update_entry[update_way];
     write = 1'b0;

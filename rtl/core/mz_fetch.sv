@@ -208,8 +208,9 @@ module mz_fetch #(
 
   // LOOP BACK EDGES
   // A back edge is predicted like a BTB hit, and the earlier of the two wins.
-  // A set-up landing in F2 sends the F1 block of that cycle round again, so
-  // that it is looked up with the new loop state.
+  // The F1 block of a cycle in which a set-up lands in F2 is checked against
+  // the new loop state in F2. It is looked up again only when it reads the
+  // buffer that the set-up starts again.
   logic [1:0] loop_short;
   word_t [BlockWords-1:0] f2_data;  // F2 words before fault marking
   logic [1:0] buffer_early;  // F1 reads held words of that buffer

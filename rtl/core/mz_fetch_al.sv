@@ -1,4 +1,4 @@
-// Fetch stage AL: queue, aligner, aligner loop copy and bundle PC.
+// Fetch stage AL, from the fetch queue to the bundle that decode takes.
 module mz_fetch_al
   import mz_pkg::*;
   import mz_fetch_pkg::entry_t;

@@ -1,4 +1,4 @@
-// Aligner: cuts the next bundle from the head of the fetch queue.
+// Aligner that cuts the next bundle from the head of the fetch queue.
 module mz_fetch_align #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     localparam int unsigned ReadWords = mz_pkg::NumSlots,

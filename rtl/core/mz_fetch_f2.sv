@@ -1,14 +1,11 @@
-// Fetch stage F2: response, word marking, prediction check, block register and queue acceptance.
+// Fetch stage F2, from the block response to the fetch queue.
 module mz_fetch_f2
   import mz_pkg::*;
   import mz_fetch_pkg::port_e;
   import mz_fetch_pkg::entry_t;
   import mz_fetch_pkg::word_addr_t;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Every unit takes the configuration, although this one has no option.
     parameter mz_cfg_t Cfg = MzDefaultCfg,
-    // verilator lint_on UNUSEDPARAM
     parameter type fetch_rsp_t = mz_fetch_rsp_t,
     localparam int unsigned QueueWords = Cfg.fetch_queue_words,
     localparam int unsigned BlockWords = mz_fetch_pkg::BlockWords,
@@ -245,6 +242,7 @@ module mz_fetch_f2
   logic [PushWidth-1:0] f2_count;
 
   assign f2_mark_index = f2_mark_q - f2_addr_q[3:2];
+
   // The marked word is read from the response at its block word, so the
   // check does not wait for the word alignment.
   always_comb begin
@@ -310,8 +308,8 @@ module mz_fetch_f2
   end
 
   // QUEUE ACCEPTANCE
-  // This is the one same-cycle path of the pipeline: a block enters the queue
-  // when the words left after this cycle's drain plus its own words fit. The
+  // A block enters the queue when its words fit beside the words left after
+  // this cycle's drain. This is the one same-cycle path of the pipeline. The
   // word count comes from registers, and a block cut by a self mark is
   // checked with its full count.
   logic hold_valid_q;

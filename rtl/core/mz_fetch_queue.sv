@@ -1,4 +1,4 @@
-// Fetch queue: a ring of instruction words, filled a block at a time.
+// Fetch queue, a ring of instruction words filled a block at a time.
 module mz_fetch_queue #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     parameter type entry_t = logic,

@@ -526,7 +526,7 @@ module mz_loop_predict #(
     end
   end
 
-  // Register count outcome
+  // REGISTER COUNT OUTCOME
   logic [NumLoops-1:0] apply;
   logic [NumLoops-1:0] drop;
 
