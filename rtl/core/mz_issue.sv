@@ -268,14 +268,14 @@ module mz_issue
       || double_imm || same_ag || mtc_ag);
   assign decoded_ok = !fetch_fault && !bundle_illegal;
 
-  // A faulting bundle issues with its operations cleared to avoid writes and forwards
+  // A faulting or illegal bundle issues with its operations cleared to avoid writes and forwards
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       de_op_o[s] = decoded_ok ? slot_op[s] : '0;
     end
   end
 
-  // Bundle records for EX1
+  // EX1 BUNDLE RECORDS
   mz_issue_info_t de_info;
   commit_info_t de_commit;
   tag_t tag_q;
