@@ -35,7 +35,7 @@ module mz_alu #(
   end
 
   // ADDER
-  // One 33-bit adder serves add, subtract, the saturating forms and all compares.
+  // One 33-bit adder serves add, subtract, the saturating forms, min, max and the ordered compares.
   logic [XlenWidth:0] a_ext;
   logic [XlenWidth:0] b_ext;
   logic [XlenWidth:0] sum;
