@@ -30,7 +30,7 @@ module mz_agu
 
   typedef logic [AgWidth-1:0] ag_t;
 
-  // The configuration carries no AG option yet
+  // The configuration has no AG option
   mz_cfg_t unused_cfg;
   assign unused_cfg = Cfg;
 

@@ -314,6 +314,7 @@ module mz_lsu
       (CountWidth + 1)'(DramEntries);
   assign room_ex1 = !dram_room_ex1 || ex1_stores + ex2_stores + (CountWidth + 1)'(sb_count) <=
       (CountWidth + 1)'(NumEntries);
+
   logic ex2_store_replay;
 
   always_comb begin

@@ -50,8 +50,8 @@ module mz_store_buffer
   logic   [ CountWidth-1:0] count_q;
 
   // REMOVAL AND PUSH
-  // Entry 1 may leave before entry 0 when the two sit in different banks, so
-  // the entries above a removed one move down by the number removed below.
+  // Entry 1 may leave before entry 0, so every entry above a removed one
+  // moves down by the number removed below it.
   logic   [ CountWidth-1:0] removed;
   logic   [ CountWidth-1:0] kept;
   logic   [ CountWidth-1:0] pushed;
