@@ -483,7 +483,7 @@ module mz_commit
     end
   end
 
-  // Next loop registers, from a committed loop update or an MTC
+  // Next loop registers
   addr_t [NumLoops-1:0] loop_start_next;
   addr_t [NumLoops-1:0] loop_end_next;
   word_t [NumLoops-1:0] loop_count_next;
