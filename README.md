@@ -3,7 +3,7 @@
 manzanita-dsp is a three-issue VLIW audio DSP subsystem for an always-on audio
 island, written in SystemVerilog for 360 MHz on ASAP7. This repository holds the
 RTL, the reference model and testbench, the specification and the synthesis
-set-up.
+and layout set-up.
 
 ```
    irq_i[31:0]        APB debug                     64-bit AXI4 slave (AP)
@@ -28,24 +28,26 @@ set-up.
 
 ## Features
 
-What is built and runs in the tests:
+The following is built and runs in the tests:
 
 - Bundles of one to three 32-bit operations with two compression bits per word,
   fetched as 16-byte blocks into an 8-word queue and aligned at one bundle per
   cycle, including bundles that cross blocks and lines.
 - A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
-  zero-overhead loops whose back edges and exits fetch predicts, with 8-word
-  loop buffers for short bodies and the loop state restored at every redirect.
-- Three issue slots with ALUs in all of them, and in slots 0 and 1 a two-stage
-  32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with a 49-bit
-  sum and a complex shifter. 32 data registers with nine read and three write
-  ports, four immediate registers fused into consumers, full bypass, precise
-  bundle-atomic traps at the end of EX2.
+  zero-overhead loops whose back edges and exits are predicted in fetch. Short
+  bodies run from 8-word loop buffers, and the loop state is restored at each
+  redirect.
+- Three issue slots with ALUs in all of them. Slots 0 and 1 also hold a
+  two-stage 32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with
+  a 49-bit sum and a complex shifter.
+- 32 data registers with nine read and three write ports, four immediate
+  registers fused into their consumers, full bypass, and precise bundle-atomic
+  traps at the end of EX2.
 - Two loads or stores of up to 64 bits per cycle, eight address generators
-  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding,
-  two of its entries kept for TCM and register stores.
-- 128 KB ITCM in four regions with LOADING, SEALED and LIVE states and 128 KB
-  DTCM in eight banks, with bank-conflict replay and a four-cycle starvation
+  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
+  Two of its entries are kept for TCM and register stores.
+- 128 KB ITCM in four regions with LOADING, SEALED and LIVE states, and 128 KB
+  DTCM in eight banks with bank-conflict replay and a four-cycle starvation
   bound for the system port.
 - A 32 KB four-way I-cache for code in DRAM with critical-block-first fills,
   next-line prefetch, way locking and range invalidate. REPART converts up to
@@ -55,35 +57,41 @@ What is built and runs in the tests:
   miss squashes its bundle, which runs again once the beat it needs is in.
   Both caches share one 128-bit AXI4 master.
 - An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
-  outstanding on its own 128-bit AXI4 master and per-channel abort.
-- An interrupt controller for 64 sources with eight nesting levels, PC and
-  STATUS saved per level in hardware, vectored entry taken precisely at commit,
-  RETI and WFI.
-- An MPU with two sets of 16 regions, checks on fetch, next-line prefetch and
-  both data slots, and a set switch at one bundle boundary. A refused fetch or
-  load starts no read on the cache master.
+  outstanding on a second 128-bit AXI4 master, and abort per channel.
+- An interrupt controller for 64 sources with eight nesting levels. PC and
+  STATUS are saved per level in hardware, and the vectored entry is taken
+  precisely at commit. RETI and WFI are supported.
+- An MPU with two sets of 16 regions, which checks fetch, next-line prefetch
+  and both data slots and switches sets at a bundle boundary. A refused fetch
+  or load starts no read on the cache master.
 - An APB debug unit with halt, resume, single step, four breakpoints, two
-  watchpoints, register and TCM access and nine performance counters, which
-  count demand misses per cache and I-cache prefetches apart. The debugger can
-  interrupt the core instead of halting it, through DCTRL.IRQ or a watchpoint.
+  watchpoints, register and TCM access and nine performance counters. Demand
+  misses of each cache and I-cache prefetches are counted separately. Through
+  DCTRL.IRQ or a watchpoint the debugger can interrupt the core instead of
+  halting it.
 - A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16
-  doorbells each way, boot and core reset control, and the OVL_LOAD,
-  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands. The AP can read
-  every DMA channel's STATUS and BYTES, and ID and CONFIG registers name the
-  block, its release and its sizes to the AP and the core.
+  doorbells in each direction, boot and core reset control, and the OVL_LOAD,
+  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands. The AP can read the
+  STATUS and BYTES registers of each DMA channel. The ID and CONFIG registers
+  give the block, its release and its sizes to the AP and the core.
 
-The known issues, including the paths that miss timing, are listed in
+The known issues, among them the paths that miss timing, are listed in
 doc/known_issues.rst.
 
 ## Documents
 
-doc/isa.rst (instruction set), doc/interface.rst (ports, address map,
-registers, resets), doc/mailbox.rst (commands), doc/microarchitecture.rst with
-the unit notes doc/uarch_*.rst, doc/future_units.rst (rules the units were
-built to), doc/assembler.rst, doc/verification.rst (test plan and results),
-doc/model_checking.rst (Murphi models), doc/implementation.rst (synthesis and
-timing), doc/design_review.rst and doc/known_issues.rst. include/mz_regs.h is
-the C register header.
+- doc/isa.rst, the instruction set
+- doc/interface.rst, ports, address map, registers and resets
+- doc/mailbox.rst, the host commands
+- doc/microarchitecture.rst, with the unit notes in doc/uarch_*.rst
+- doc/future_units.rst, the rules the units were built to
+- doc/assembler.rst
+- doc/verification.rst, the test plan and results
+- doc/model_checking.rst, the Murphi models
+- doc/implementation.rst, synthesis, timing and layout
+- doc/design_review.rst
+- doc/known_issues.rst
+- include/mz_regs.h, the C register header
 
 ## Running
 
@@ -92,32 +100,39 @@ compiler. The test command is
 
     make test
 
-`make test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
-`make test` runs the unit tests and then the whole lockstep suite once, on a
-testbench built with line coverage, and checks the coverage figures as it ends.
-`make lint` runs Verilator -Wall and slang, `make elab` checks the elaborated
-design in Yosys, `make model` runs the Murphi models (needs rumur), `make
-synth` synthesizes for ASAP7, `make mutants` runs the mutation table, `make
-coverage` runs the lockstep suite and its coverage report alone, `make formal`
-runs the SymbiYosys proofs, `make test-faults` runs the deliberate faults that
-the lockstep write checks must catch, and `make axi-selftest` puts deliberate
-faults on the two AXI masters of a scratch testbench and checks that every AXI
-rule of the testbench fires (27 of its 28 rules do, see doc/known_issues.rst).
+It runs the unit tests and then the whole lockstep suite once, on a testbench
+built with line coverage, and checks the coverage figures at the end. `make
+test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
 
-`make pnr UNIT=<module>` lays out one unit with the OpenROAD flow on ASAP7 and
-prints its sign-off row, and `make pnr-table PNR_UNITS="..."` prints the rows
-of the units laid out so far. Units past 40,000 cells are laid out at a
-reduced size from the configuration struct (`PNR_SIZE=reduced`, for mz_fetch,
-mz_dcache and mz_dma) or whole and alone (mz_exu and mz_issue), and none of
-them has been laid out yet (doc/implementation.rst, Layout). `make gls
-UNIT=<module>` runs a lockstep test with the routed netlist of a unit in place
-of its RTL, and `make gls` without UNIT checks the netlist of `make synth` from
-unknown values in Icarus and runs a lockstep test on it. That whole-top form
-has not been run yet.
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang |
+| `make elab` | checks the elaborated design in Yosys |
+| `make coverage` | the lockstep suite and its coverage report alone |
+| `make formal` | the SymbiYosys proofs |
+| `make model` | the Murphi models (needs rumur) |
+| `make mutants` | the mutation table |
+| `make test-faults` | deliberate faults that the lockstep write checks must catch |
+| `make axi-selftest` | deliberate faults on the two AXI masters of a scratch testbench, each of which must fire its AXI rule |
+| `make synth` | synthesis for ASAP7 and timing at the slow corner |
+| `make pnr UNIT=<module>` | layout of one unit with the OpenROAD flow on ASAP7, and its sign-off row |
+| `make pnr-table PNR_UNITS="..."` | the sign-off rows of the units laid out so far |
+| `make gls UNIT=<module> GLS_TEST=<test>` | a lockstep test (fir64 by default) with the routed netlist of a unit in place of its RTL |
+
+`make axi-selftest` fires 27 of its 28 rules, and the missing one is listed in
+doc/known_issues.rst. Without UNIT, `make gls` checks the netlist of `make
+synth` from unknown values in Icarus and runs a lockstep test on it. That
+whole-top form has not been run yet.
+
+Units past 40,000 cells are to be laid out either at a reduced size from the
+configuration struct (`PNR_SIZE=reduced`, for mz_fetch, mz_dcache and mz_dma)
+or whole and alone (mz_exu and mz_issue). None of them has been laid out yet
+(doc/implementation.rst, Layout).
 
 ## Results
 
-Measured with the commands named, on the RTL as it stands.
+Each figure was measured with the command in its row, on the current RTL
+unless the row names a commit.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
@@ -138,8 +153,9 @@ Measured with the commands named, on the RTL as it stands.
 | worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | mz_dcache 121.2 ps (`store_req_i` to `store_gnt_o`), mz_lsu 191.8 ps, mz_exu 271.1 ps, mz_fetch 413.6 ps | `make synth UNIT=<unit>` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 314.6 ps, no failing endpoint, 479,309 cells, on commit f6f6a43, before the MPU bus rule and the D-cache store grant change (doc/implementation.rst, Results) | `make synth` |
 | layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met by mz_irq, mz_axi_arb, mz_debug and mz_host (doc/implementation.rst, Layout); mz_tcm missed after three runs (-1,600.4 ps at WC after clock tree synthesis, from `syn/cts_paths.tcl`, a known issue); mz_mpu stopped in detailed routing; the other seven units not laid out yet | `make pnr UNIT=<unit>` |
-| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session, mz_host with host_bursts | `make gls UNIT=<unit>` |
+| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session, mz_host with host_bursts | `make gls UNIT=<unit> GLS_TEST=<test>` |
 | formal properties of the host FIFO, store buffer, LSU drain choice, cache and system port arbiters, interrupt arbiter and controller, and D-cache MSHRs | every property proved | 47 of 47 hold, two of them bounded at depth 64, some at reduced sizes (doc/verification.rst), and the same checks clean in Verilator at the design sizes | `make formal` |
+
 The lockstep suite, the unit tests, the mutation table and the formal proofs
 are described in doc/verification.rst, and the known issues in
 doc/known_issues.rst.
