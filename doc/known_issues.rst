@@ -1,10 +1,9 @@
 Known issues
 ============
 
-Each line names a feature that is missing or incomplete, a failing test, a
-missed target or a known weakness, with its reason. Failing tests stay in the
-suite and are listed in ``dv/tests/known_fail.txt`` with the pattern their
-failure must match, so they run on every ``make test`` without failing it.
+A test that fails stays in the suite and is listed in
+``dv/tests/known_fail.txt`` with the pattern its failure must match. It then
+runs in ``make test`` without failing the target.
 
 Missing or incomplete features
 ------------------------------
@@ -21,32 +20,31 @@ Missed targets
 
 - Layout of mz_tcm. Three runs of ``make pnr UNIT=mz_tcm`` did not finish
   (implementation note, Layout). The third (commit d3a91fa) was stopped in
-  the hold repair after clock tree synthesis, which it could not close. Its
-  best figures, after the tree was built and timed with placement
-  parasitics, are -1,600.4 ps of setup slack at WC from an ITCM macro
-  (``u_itcm.g_region[2].g_ram.u_ram.g_macro[2]``, ``rd_out[40]``) to
-  ``region4_req_o[40]``, -543.7 ps at WC from register to register (the read
-  data of the same macro back to its ``wd_in[111]``), and -661.8 ps of hold
-  slack at BC from ``dtcm_req_i[39]`` to ``u_dtcm.wb_data_q[159]``. The flow's
-  own setup repair reached -1,106.7 ps at ``region4_req_o[0]``. The clock
-  reaches the flops after 673 ps and the macros after up to 1,368 ps on a
-  586 um die, and the macro outputs cross the die to the logic in the middle.
-  This is a floorplan problem and not an RTL one. The port delays of the unit
-  assume an ideal clock at ``clk_i``, and the spread of the macros adds wire
-  to every path that reaches them.
-- Layout. mz_irq, mz_axi_arb, mz_debug and mz_host meet every sign-off figure
-  with ``make pnr``. The one run of mz_mpu (commit b12923b) was stopped after the
-  first pass of detailed routing with 6,894 violations. mz_dcache, mz_fetch,
-  mz_dma, mz_exu and mz_issue are past the 40,000 cells that one layout run on
-  this machine holds and have no run yet, at reduced size or whole, and
-  mz_lsu and mz_icache have not been laid out. The reduced mz_dcache (8 KB)
-  still has 66,402 cells, so it does not fit one run either. The D-cache keeps
-  4,864 tag bits in flops (D-cache note, Organization).
+  the hold repair after clock tree synthesis, which it could not close. The
+  tree was then built again with ``syn/cts_paths.tcl`` and timed with
+  placement parasitics. Its best figures are -1,600.4 ps of setup slack at WC
+  from an ITCM macro (``u_itcm.g_region[2].g_ram.u_ram.g_macro[2]``,
+  ``rd_out[40]``) to ``region4_req_o[40]``, -543.7 ps at WC from register to
+  register (the read data of the same macro back to its ``wd_in[111]``), and
+  -661.8 ps of hold slack at BC from ``dtcm_req_i[39]`` to
+  ``u_dtcm.wb_data_q[159]``. The setup repair of the flow reached -1,106.7 ps
+  at ``region4_req_o[0]``. The clock reaches the flops after 673 ps and the
+  macros after up to 1,368 ps on a 586 um die, and the macro outputs cross the
+  die to the logic in the middle. This is a floorplan problem and not an RTL
+  one. The port delays of the unit assume an ideal clock at ``clk_i``, and the
+  spread of the macros adds wire to the paths that reach them.
+- Layout of the other units. mz_irq, mz_axi_arb, mz_debug and mz_host meet the
+  sign-off figures with ``make pnr``. The one run of ``make pnr UNIT=mz_mpu``
+  (commit b12923b) was stopped after the first pass of detailed routing with
+  6,894 violations. mz_dcache, mz_fetch, mz_dma, mz_exu and mz_issue are past
+  the 40,000 cells that one layout run on this machine holds and have no run
+  yet, at reduced size or whole. mz_lsu and mz_icache have not been laid out.
+  The reduced mz_dcache (8 KB) still has 66,402 cells in ``make synth
+  UNIT=mz_dcache PNR_SIZE=reduced``, which is too many for one run as well.
+  The D-cache keeps 4,864 tag bits in flops (D-cache note, Organization).
 
-Weaknesses
-----------
-
-Verification:
+Weaknesses of verification
+--------------------------
 
 - The interrupt checker accepts an entry that was legal before core stores into
   the interrupt block drained, until a core-local load, a RETI or for 32
@@ -62,27 +60,27 @@ Verification:
 - The DR-5 case of the latency test and its store case do not show the store
   buffer full when the request arrives. It is inferred from the store rate.
 - An edge that rises while a W1C of its bit may still sit in the store buffer,
-  or between the CORE_CTRL.RESET write and the model's core reset, is left
+  or between the CORE_CTRL.RESET write and the core reset in the model, is left
   undecided. Its entry is accepted and its absence is not caught, and a load of
   IRQ_PENDING0 in that state may read its bit either way.
 - The checks of where an edge comes from are partly coarse. The DMA channel
   view reads SIZE, CTRL and NEXT of a descriptor from the model when the one
   before it ends, so software must not change those fields of a linked
   descriptor while the chain runs (SRC and DST may change). It counts dropped
-  beats after an abort, which can only let a later edge pass, and it restarts
+  beats after an abort, which can only let a later edge pass. It also restarts
   its walk at a START written while BUSY, which the hardware ignores and no
   test writes. System-port errors of the TCM side and DRAM rows below
   0x8000_0000 are predicted from the address map and the region states at
-  START, so a region that changes state during a transfer is not followed. The check runs one way only,
-  because the testbench does not know when software cleared FRAME, so a
-  missing channel edge is caught only by the ``expect_edges`` counts of the
-  directed tests. An overflow edge needs only PERF_IRQ_EN not zero, and the
-  D-cache error edges are bounded by the errors on the cache master, not
-  matched to them.
+  START, so a region that changes state during a transfer is not followed.
+  The check runs one way only, because the testbench does not know when
+  software cleared FRAME. A missing channel edge is caught only by the
+  ``expect_edges`` counts of the directed tests. An overflow edge needs only
+  PERF_IRQ_EN not zero, and the D-cache error edges are bounded by the errors
+  on the cache master, not matched to them.
 - The random programs enable source 16 (channel 0 frames) and 27 (command
   ended) in ``random_edges`` and ``reset_edges_core`` only. Sources 17 to 26
   are entered in directed tests only. A source of low priority can starve
-  under the interrupt storm (``random_edges`` at seed 5 never enters source
+  under the interrupt storm (``random_edges`` at seed 5 does not enter source
   16), so that test asks only that both sources rose and were not entered
   more often than they rose. Their entries are then checked by the wait
   bound alone.
@@ -95,12 +93,16 @@ Verification:
   for the commit.
 - In ``random_mpu`` only the probe bundles and the guarded calls can fault, and
   each has its resume point set just before it. Ordinary window accesses,
-  handlers and the user mode are never refused, and ``random_mixed`` still
+  handlers and the user mode are not refused, and ``random_mixed`` still
   switches to a set that refuses nothing the program reaches.
 - Performance counters 1, 4, 5 and 6 are not compared with the number of
   events a program causes. Counters 2 and 3 are compared in ``debug_stalls``
-  on one straight ITCM program without stores, so a wait that meets another
-  hold, a register access or a store buffer that is full is not counted there.
+  on one straight ITCM program without stores. A wait that meets another
+  hold, a register access or a full store buffer is not counted there.
+- ``debug_perf_miss`` bounds the I-cache demand and prefetch counts by the
+  lines of code and checks the D-cache count for equality. Which code lines a
+  prefetch reaches in time depends on the DRAM latency, so the split between
+  demand misses and prefetches is only bounded.
 - The resets of the ``reset_*_events`` tests are timed on what the ports show.
   SealWait, LiveWait, LoadWait and the MPU switch wait for nothing on a bus,
   so they are met only by a sweep of offsets after the CMD write, and no run
@@ -108,12 +110,12 @@ Verification:
   a fill or burst open that was accepted before the command, not that the
   command was waiting for it.
 - A core reset is started by an AP write, so it is timed on an event only to
-  within the few cycles between the write and its response, and the core's own
-  first access after its reset waits for the AP's RUN.
+  within the few cycles between the write and its response. The first access
+  of the core after its reset waits for the RUN of the AP.
 - A command open across a core reset demands no edge of source 27 when it
   ends, because the edge may have met the reset.
 - In ``loop_cost`` only one pair of levels nests (source 32 preempting the
-  handler of source 28), and every entry comes from irq_i[0] or IRQ_SET0.
+  handler of source 28), and all entries come from irq_i[0] or IRQ_SET0.
 - Where an entry lands on the exit bundle itself, the exit retires after RETI
   rather than after the last pass, and ``loop_cost`` does not time it.
 - The reference model does not hold cache contents. Tests invalidate only
@@ -124,7 +126,7 @@ Verification:
   as a handshake in ``test-icache`` only. ``ic_inv_stale`` runs the path at
   the top without ISYNC, but it also passes on the design without the refetch,
   because the branch on the BUSY load waits in decode and the fetch invalidate
-  drops every younger word.
+  drops all younger words.
 - The store-order check works per byte. A second write-back of a byte with the
   same value passes, so "exactly once" is checked as order and final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered
@@ -134,9 +136,9 @@ Verification:
   the model (its last row landed or its last B response came) or when the core
   clears FRAME for a descriptor with WAIT. Software must not change a linked
   descriptor of a running chain at any other time.
-- W data of a DMA write transfer is predicted from the model's DTCM at the
-  burst's AW. Tests leave the source rows alone while such a transfer runs,
-  and they write the rows first, because DTCM bytes never written since the
+- W data of a DMA write transfer is predicted from the DTCM of the model at the
+  AW of the burst. Tests leave the source rows alone while such a transfer
+  runs, and they write the rows first, because DTCM bytes not written since the
   reset read 0 in the model and random in the design.
 - After an abort, an error or in a descriptor with a failing row, the rows a
   channel still writes are checked for order only. How soon a channel stops
@@ -145,34 +147,39 @@ Verification:
   the AP knows. A write into a region whose OVL_LOAD transfer may already have
   sealed it would be predicted as landing, and no test makes one.
 - The DMA model starts an overlay load at the CMD write when the script
-  expects OVL_LOAD to succeed, and aborts a channel at every DMA_ABORT CMD
+  expects OVL_LOAD to succeed, and aborts a channel at each DMA_ABORT CMD
   write with a channel below 8. A core START racing OVL_LOAD on OVL_CH is not
   modelled, and no test makes one.
-- When a D-cache fill fails, the testbench puts the line's DRAM bytes back into
-  the model at the last read beat, so tests keep stores away from failing lines.
+- The reference model does not hold DMA channel state, so the host view of
+  DMA_STATUS and DMA_BYTES in the model is not compared. ``host_dma_view``
+  checks those reads against the landed data and the transfers it set up.
+- When a D-cache fill fails, the testbench puts the DRAM bytes of the line back
+  into the model at the last read beat, so tests keep stores away from failing
+  lines.
 - ``dcache_errors`` shows that the MSHRs are free after the errors by four
   fills open at once afterwards, not by reading MSHR state.
 - ``make axi-selftest`` fails on one of its 28 rows. The fifth DMA burst that
-  the ``bursts_outstanding`` row adds is reported first by the DMA model's
-  burst prediction, which sees an AR it did not predict, so the memory model's
-  limit of four open bursts is not shown firing. The other 27 rules fire on
-  their deliberate faults. The target is not part of CI, because CI already
-  takes longer than the half hour the requirements aim at. The faults are applied between the design's master ports and the
-  memory models of a scratch testbench, and the two response ID rules see
-  the fault on the checker's input only.
+  the ``bursts_outstanding`` row adds is reported first by the burst
+  prediction of the DMA model, which sees an AR it did not predict, so the
+  limit of four open bursts in the memory model is not shown firing. The other
+  27 rules fire on their deliberate faults. The faults are applied between the
+  master ports of the design and the memory models of a scratch testbench,
+  and the two response ID rules see the fault on the checker input only. The
+  target is not part of CI, because CI already runs longer than the half hour
+  it is meant to take.
 - No test checks directly that a core-register store leaves the store buffer
   after older DTCM stores. The order is checked in the Murphi store-path model
   only.
 - Code coverage is measured on the lockstep suite only, because the unit
   testbenches are built without it.
 - Verilator counts a block as covered whenever it runs, and expression and
-  toggle coverage are not measured. A combinational block evaluated every
+  toggle coverage are not measured. A combinational block evaluated in each
   cycle therefore counts in full, and the line and branch figures of ``make
   coverage`` say more about which code ran than about which cases it saw.
-- No unit is below 80% of its lines or branches. The holes that are left
-  (IC_LOCK writes, D-cache stores to a line with a failed fill, DMA descriptor
-  reads with an error, the sequencer's waits and a few pipeline corners) are
-  listed in the verification note under "Coverage results".
+- No unit is below 80% of its lines or branches in ``make coverage``. The holes
+  that are left (IC_LOCK writes, D-cache stores to a line with a failed fill,
+  DMA descriptor reads with an error, the sequencer waits and a few pipeline
+  corners) are listed in the verification note under "Coverage results".
 - In ``debug_dpc`` a DPC read just after a debugger write of DPC returned the
   new value from the design and the old one from the model, so that read is
   checked against the written value. The run after RESUME is in lockstep.
@@ -180,28 +187,41 @@ Verification:
   injected BTB training. After an EX1 restore it leaves out a loop whenever a
   LOOP of it at another address was read since the last redirect, which is
   wider than the wrong-path case it stands for.
-
-- ``debug_perf_miss`` bounds the I-cache demand and prefetch counts by the
-  lines of code and checks the D-cache count exactly. Which code lines a
-  prefetch reaches in time depends on the DRAM latency, so the split between
-  demand misses and prefetches is not checked exactly.
-- The reference model does not hold DMA channel state, so the model's host
-  view of DMA_STATUS and DMA_BYTES is not compared. ``host_dma_view`` checks
-  those reads against the landed data and the transfers it set up.
 - Two rules of the Murphi models differ from the design. The store path
   model chooses the D-cache victim when the fill installs, and mz_dcache
-  chooses it at allocation. The fetch side model keeps a region's failed mark
-  after a failed OVL_COMMIT until a new OVL_LOAD, and the sequencer clears it at
-  the failed OVL_COMMIT (mailbox protocol, OVL_LOAD). ``make model`` therefore
-  does not check the design's choice in either case (model checking note).
+  chooses it at allocation. The fetch side model keeps the failed mark of a
+  region after a failed OVL_COMMIT until a new OVL_LOAD, and the sequencer
+  clears it at the failed OVL_COMMIT (mailbox protocol, OVL_LOAD). ``make
+  model`` therefore does not check the choice of the design in either case
+  (model checking note).
+- CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
+  and the 55 mutation rows of ``make mutants-ci``, and the formal harnesses run
+  one after another. The deliberate-fault targets ``make test-faults`` and
+  ``make axi-selftest`` are not part of CI.
+- The formal harnesses of ``make formal`` cover eight blocks. In the MSHR
+  harness the line buffer check is proved for one watched position (byte 5 of
+  row 2 of one line, with all beat orders), because the free choice of
+  position did not finish. The MSHR wait has no proof, only a bounded check of
+  64 steps under store traffic, and the MSHR in the error state, which waits
+  for the pipeline, has no bound. The drain harness leaves out loads,
+  forwarding and the limit of six DRAM entries.
+- The interrupt harness lets the commit stage take any entry that
+  ``irq_pending_o`` offers, so STATUS.IE, the run state and the core-reset
+  sequence are outside it.
+- The AXI arbiter harness holds each AR until its handshake, as the I-cache
+  now does, so a withdrawn request is outside it. It leaves R idle, uses write
+  IDs with bits 2 and 1 clear, and bounds the wait of a demand read only while
+  no write is open.
 
-Design:
+Weaknesses of the design
+------------------------
 
 - Issue waits for a D-cache fill with no bound other than the DRAM latency. An
   interrupt is taken while issue waits, so the latency bound holds.
 - While a D-cache line is installed, DRAM loads are refused for up to 8 cycles,
   and two loads of one bundle meet on a D-cache column more often than on DTCM
-  banks. The FIR over DRAM buffers takes 4% more cycles than over the DTCM.
+  banks. The FIR over DRAM buffers (``make test TEST=fir64_dram``) takes 4%
+  more cycles than over the DTCM (``make test TEST=fir64``).
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
@@ -214,9 +234,10 @@ Design:
 - A lookup in the I-cache reads all four ways, and its tag macros use half of
   their rows.
 - A demand miss that arrives while a prefetch read request waits at the
-  arbiter waits for that request's handshake, and for a free buffer after it.
+  arbiter waits for the handshake of that request, and for a free buffer after
+  it.
 - No write is granted on the cache master while an I-cache read waits in the
-  arbiter's AR register, even a write to another line.
+  AR register of the arbiter, even a write to another line.
 - A register loop count that is no larger than the back edges fetch
   predicted before it arrived, or exceeds them by 1024 or more, stays unknown
   to fetch and costs one repair of about five cycles at the loop exit. So does
@@ -224,71 +245,57 @@ Design:
   in it mispredicted.
 - A register count that reaches fetch after a newer LOOP of the same loop was
   predecoded (two set-ups within about three bundles) is set against the newer
-  count. No test produces this case. It can only cost a repair at that loop's
-  exit, because commit checks every back edge.
-- RETI waits at issue for every older store, not only for stores to the
+  count. No test produces this case. It can only cost a repair at the exit of
+  that loop, because commit checks each back edge.
+- RETI waits at issue for all older stores, not only for stores to the
   core-local block, so a handler that ends with DRAM stores returns later than
   it needs to. Narrowing the wait would need a count of core-local stores in
   the store buffer.
 - Watchpoint hits with WP_CTRL.IRQ set in back-to-back bundles give a single
   edge of source 24, so a debug monitor sees one entry for several hits.
-- An EX1 restore sets the loop counts only, so a LOOP on the wrong path leaves
-  its start and end in fetch's copy until the next set-up or commit redirect.
+- An EX1 restore sets the loop counts only. A LOOP on the wrong path leaves
+  its start and end in the fetch copy until the next set-up or commit
+  redirect.
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
   range with the words held, at about three cycles each.
 - The internal debug reset leaves one flop and reaches 945 flop bits in
   mz_debug (``make elab``). Its buffer tree, like those of the system and core
-  resets, is for the first layout to time.
+  resets, is left for the first layout to time.
 - mz_lsu meets 2.78 ns alone by 191.8 ps (``make synth UNIT=mz_lsu``), short
   of the 278 ps margin kept for placement. A logically equal edit in the EX2
-  result path gives 251.5 ps, so the figure moves by about 100 ps with the
-  mapping. Every path below 278 ps runs from the AG number ``op_i[s].ag`` to
-  a DTCM or D-cache request. The AG number selects 129 register bits per slot
-  in mz_agu, and ABC, which maps without the port delays, buffers it as a
-  chain of up to eleven buffers with the request paths at the far end. At the
-  top the AG number comes straight from the EX1 operation register, while the
-  path goes on into mz_tcm and mz_dcache, and the top has not been measured
-  since the change.
+  result path gave 251.5 ps in an earlier run, so the figure moves by about
+  100 ps with the mapping. All paths below 278 ps run from the AG number
+  ``op_i[s].ag`` to a DTCM or D-cache request. The AG number selects 129
+  register bits per slot in mz_agu, and ABC, which maps without the port
+  delays, buffers it as a chain of up to eleven buffers with the request paths
+  at the far end. At the top the AG number comes straight from the EX1
+  operation register, while the path goes on into mz_tcm and mz_dcache. The
+  top has not been measured since the change.
 - The LSU MPU check reads the EX2 address and a copy of the active set that
-  mz_lsu registers in every cycle. Its result joins the slot's cause in
+  mz_lsu registers in each cycle. Its result joins the cause of the slot in
   ``res_o``, which the commit point reads in the same cycle, so the compares
   now lie in front of the commit decision at the top. The top has not been
   synthesized with this change. The copy is correct only because a set switch
   flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
-- The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
-  allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
-  buffer in mz_lsu. Summed from the unit netlists, that top path takes about
-  2,761 ps against 2,757 ps (implementation note, Results). It has not been
-  timed at the top.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.
+- The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
+  allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
+  buffer in mz_lsu. Summed from the netlists of ``make synth UNIT=mz_lsu`` and
+  ``make synth UNIT=mz_dcache``, that top path takes about 2,761 ps against
+  2,757 ps (implementation note, Results). It has not been timed at the top.
 - mz_exu meets 2.78 ns alone by 271.1 ps (``make synth UNIT=mz_exu``), short of
   the 278 ps margin, on the path from ``ex_op_i`` through the EX1 result logic
   and the operand bypass into the EX1 operand registers. Before the DMAC change
   the same path gave 224.9 ps. It has not been worked on.
 - The whole top meets 2.78 ns before layout by 314.6 ps (flat ``make synth``
-  on commit f6f6a43). The MPU bus rule of R-15 and R-16, the D-cache store
-  grant change and the DMA channel count from the struct came later and were
-  checked with unit runs only (mz_fetch 413.6 ps, mz_lsu 191.8 ps, mz_icache
-  618.9 ps, mz_dcache 121.2 ps). A flat top run takes over three hours on this
-  machine. A hierarchical flow must flatten mz_fetch, whose worst path crosses
-  several of its modules. Kept apart, they failed by 776.5 ps in an earlier
-  top run, and by 179.8 ps in a run of mz_fetch alone after the loop state
+  on commit f6f6a43). The MPU bus rule (design review, R-15 and R-16), the
+  D-cache store grant change and the DMA channel count from the struct came
+  later and were checked with ``make synth UNIT=<unit>`` only (mz_fetch
+  413.6 ps, mz_lsu 191.8 ps, mz_icache 618.9 ps, mz_dcache 121.2 ps). A flat
+  top run takes over three hours on this machine.
+- A hierarchical flow must flatten mz_fetch, whose worst path crosses several
+  of its modules. Kept apart, they failed by 776.5 ps in a hierarchical run of
+  ``make synth`` on the top (``SYNTH_HIERARCHICAL=1``), and by 179.8 ps in a
+  hierarchical run of ``make synth UNIT=mz_fetch`` after the loop state
   change, on the F2 read of a loop buffer into the loop state.
-- CI runs lint, ``make test`` (with the coverage report), elab, ``make formal``
-  and the 55 mutation rows, and the formal harnesses run one after another.
-  The deliberate-fault targets ``make test-faults`` and ``make axi-selftest``
-  are not part of CI.
-- The formal harnesses cover eight blocks. In the MSHR harness the line
-  buffer check is proved for one watched position (byte 5 of row 2 of one
-  line, with every beat order), because the free choice of position did not
-  finish, and the MSHR wait holds no proof, only a bounded check of 64 steps
-  under store traffic. The MSHR in the error state, which waits for the
-  pipeline, has no bound. The drain harness leaves out loads, forwarding and
-  the limit of six DRAM entries. The interrupt harness lets the commit stage take any entry that
-  ``irq_pending_o`` offers, so STATUS.IE, the run state and the core-reset
-  sequence are outside it.
-- The AXI arbiter harness holds every AR until its handshake, as the I-cache
-  now does, so a withdrawn request is outside it. It leaves R idle, uses write
-  IDs with bits 2 and 1 clear, and bounds a demand read's wait only while no
-  write is open.
