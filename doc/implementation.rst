@@ -3,7 +3,7 @@ Implementation
 
 We implement mz_dsp with the stock OpenROAD flow scripts on ASAP7. One
 configuration (``syn/config.mk``) and one constraint file
-(``syn/constraint.sdc``) serve the whole top and every unit, so a unit is
+(``syn/constraint.sdc``) serve the whole top and each unit, so a unit is
 synthesized and timed under the same rules as the design it sits in.
 
 Flow
@@ -29,14 +29,15 @@ The flow keeps its results, logs and reports under the build folder, in
 folders. The timing report is also kept as ``<unit>.sta.log``.
 
 Synthesis reads ``rtl/mz_dsp.f`` with the slang frontend and defines
-``SYNTHESIS`` and ``MZ_ASAP7_MACROS``, so every ``mz_ram_sp`` maps onto the
+``SYNTHESIS`` and ``MZ_ASAP7_MACROS``, so each ``mz_ram_sp`` maps onto the
 fakeram macros of the platform. The design is flattened.
 
 The generic ABC pass of Yosys is switched off (``-noabc``), because the flow
-maps the design against the liberty files with its own ABC run afterwards.
-On mz_dmac, running both passes gave 18 ps more slack and 2% less area for
-nearly five times the run time, so we keep the single pass. The platform's
-adder map is left empty, which leaves the carry chains to ABC.
+maps the design against the liberty files with a second ABC run afterwards.
+In ``make synth UNIT=mz_dmac`` both passes together gave 18 ps more slack and
+2% less area for nearly five times the run time, and we keep the single pass.
+The adder map of the platform is left empty, which leaves the carry chains to
+ABC.
 
 Libraries and corners
 ---------------------
@@ -74,18 +75,23 @@ output delay, minimum       50 ps
 ==========================  ==================================
 
 Every input except the clock and every output carries both delays, relative
-to ``clk``. The minimum stands for one flop's clock-to-output time outside
-the block. A unit without a clock port (mz_alu, mz_xshift) is timed against a
-virtual clock of the same period with no port delays, so its slack is the
-period minus its own delay.
+to ``clk``. The minimum stands for the clock-to-output time of one flop
+outside the block. The port delays leave 1112 ps for a path that enters and
+leaves a unit without passing a flop. Most such paths see more than that in
+the top, so a failing in-to-out path of a unit is checked again in the
+top-level run before it is called a finding.
 
-Before placement the reset nets have no buffer tree, so the report times
-data pins only and leaves recovery and removal checks to the layout flow.
-In the runs below the reset nets also reached some data logic, and one cell
-then drove thousands of loads. The report therefore gives the driver of every net with more than
-200 loads a delay of 200 ps and an output slew of 50 ps, which is what a
-buffer tree of that size costs, and lists those nets. Clock paths are ideal
-until clock tree synthesis.
+A unit without a clock port (mz_alu, mz_xshift) is timed against a virtual
+clock of the same period with no port delays. Its slack is the period minus
+the delay of the unit.
+
+Before placement the reset nets have no buffer tree, so the report times data
+pins only and leaves recovery and removal checks to the layout flow. In the
+runs below the reset nets also reached some data logic, and one cell then
+drove thousands of loads. The report therefore gives the driver of each net
+with more than 200 loads a delay of 200 ps and an output slew of 50 ps, which
+is what a buffer tree of that size costs, and lists those nets. Clock paths
+are ideal until clock tree synthesis.
 
 Results
 -------
@@ -93,7 +99,9 @@ Results
 Each row below is one run of ``make synth UNIT=<unit>``, and the last row is
 ``make synth`` on the top. All rows come from the same RTL. Slack is the
 worst setup slack at the WC corner over the four path groups (reg2reg,
-in2reg, reg2out, in2out). No run inferred a latch.
+in2reg, reg2out, in2out). Failing counts setup endpoints with negative
+slack, and the area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM
+and 16 for the DTCM). No run inferred a latch.
 
 ===============  =======  ==========  ======  ==========  =======  ============
 Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
@@ -115,7 +123,7 @@ mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
 The table predates the MPU. The EX1 address now also drives the 32 compares
-of each slot's MPU check, which end at the EX2 register. Synthesis buffers
+of the MPU check of each slot, which end at the EX2 register. Synthesis buffers
 each sum bit for that load with a chain of up to eight buffers, about 480 ps,
 and the DTCM request waited for the sum. We made two changes in mz_lsu, and
 each row below is one run of ``make synth UNIT=mz_lsu``:
@@ -136,17 +144,17 @@ window on the operands      37,294  4,539.1     -4.1        -4.1       1
 and the offset muxed last   38,023  4,619.2     27.0        0.0        0
 ==========================  ======  ==========  ==========  =========  ========
 
-Every run has 2,706 flops. Before the changes the worst path ran from
+Each run has 2,706 flops. Before the changes the worst path ran from
 ``op_i[1].ag`` to ``dtcm_req_o[1].valid``. After the first change it ran from
 the same input to bit 14 of ``dtcm_req_o[1].offset``, through the buffer
 chain of sum bit 14. After the second it runs from ``op_i[1].ag`` to bit 30
 of ``dc_load_req_o[1].addr``, again through a chain of six buffers on a
 loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 
-We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port, with every flop
+We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port, with all flops
 left in place. The flattened split maps differently and failed from
 ``op_i[1].ag`` to ``dc_load_req_o[1].valid``, which decoded the DRAM window
-from bit 31 of the loaded sum. mz_lsu_port now forms its own address add,
+from bit 31 of the loaded sum. mz_lsu_port now forms a separate address add,
 with the held EX2 address and zero muxed onto the operands, and takes the
 D-cache request and the DTCM load offset from it. Each row below is one run
 of ``make synth UNIT=mz_lsu``:
@@ -170,7 +178,7 @@ We then took the MPU compares off the EX1 sum. They now read the EX2 address
 register, and the fault is still decided in EX2, in the slot's cause of
 ``res_o``. With the set read straight from ``mpu_region_i``, the worst path
 ran from that input through the compares to ``res_o``, so mz_lsu also
-registers the active set in every cycle (944 flops). The set only switches
+registers the active set in each cycle (944 flops). The set only switches
 with a commit that flushes EX1, so the copy is current whenever EX2 holds a
 bundle, and an assertion checks this. The bank check of the drain choice now
 reads the EX2 addresses, which it uses only while EX2 is held, because a
@@ -210,14 +218,14 @@ The fifth row is the design. The sixth and eighth rows are the fifth and
 seventh with one logically equal change in the EX2 result path (the load data
 shift written with a concatenation in place of a product), made in a scratch
 copy to see how far the mapping moves. The AG address rows keep the port add
-for ``base + K`` and add ``AG.BASE + AG.INDEX`` of every AG in mz_agu, so that
+for ``base + K`` and add ``AG.BASE + AG.INDEX`` of each AG in mz_agu, so that
 EX1 only picks the address. The design keeps neither and takes the port
 address from the EX1 sum. The window row decodes the DTCM window from the sum
 instead of the add operands.
 
 The MPU change gained about 100 ps on the DTCM and D-cache request paths (127
 ps and 123 ps in the second run). No variant reached the margin of 278 ps, and
-a change away from the path moves the design by 102 ps. Every remaining path
+a change away from the path moves the design by 102 ps. Each remaining path
 below 278 ps starts at the AG number ``op_i[s].ag``. In mz_agu that number
 selects BASE, INDEX, STRIDE, LEN and the AGBREV bit, 129 bits per slot, and
 ABC, which maps without port delays, buffers it as a chain of ten or eleven
@@ -239,8 +247,8 @@ MPU result on the lookup    37,958  4,793.6     3,649  191.8       0.0       0
 Both worst paths run from ``op_i[135]`` to ``dtcm_req_o[90]``, so the 42 ps
 between them is the spread of the mapping. ``dc_load_use_o`` used to arrive
 at 377.3 ps, from flops and one gate, and now arrives at 1,285.1 ps, after the
-region compares. It still meets its port budget by 660.9 ps. The worst register-to-register
-slack is 1,259.9 ps.
+region compares. It still meets its port budget by 660.9 ps. The worst
+register-to-register slack is 1,259.9 ps.
 
 The top path is longer than either unit shows. In ``make synth
 UNIT=mz_dcache`` (92,410 cells, 9,491 flops, -87.4 ps from ``store_req_i`` to
@@ -263,17 +271,18 @@ before, and the D-cache can drop an MSHR that only refused loads allocated in
 the next cycle, before it can issue its AR.
 
 mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
-34-bit accumulate add and the saturation to ``result_o``. ABC maps without
-the port delays, so it trades the speed of an in-to-out cone for area as long
-as the cone stays shorter than the unit's longest paths, which run from flop
-to flop. An explicit prefix adder for the EX3 add made no difference, and
-shifting and clamping the sum in EX2 alone made the EX3 add a 32-cell chain. In mz_exu the accumulator is the EX3
-register ``ex3_acc_q``, and the late bypass ends at that register in EX2, so
-``acc_i`` never arrived late in the design. That register now sits in
-mz_dmac, which loads ``acc_i`` in every cycle as mz_exu did, and the shift
-and clamp run in EX2 into a 34-bit addend register in place of the 49-bit
-sum. EX3 keeps only the add and the saturation, and the result latency stays
-three cycles. Each row below is one run of ``make synth UNIT=mz_dmac``:
+34-bit accumulate add and the saturation to ``result_o``. ABC maps without the
+port delays, so it trades the speed of an in-to-out cone for area as long as
+the cone stays shorter than the unit's longest paths, which run from flop to
+flop. An explicit prefix adder for the EX3 add made no difference, and
+shifting and clamping the sum in EX2 alone made the EX3 add a 32-cell chain.
+In mz_exu the accumulator is the EX3 register ``ex3_acc_q``, and the late
+bypass ends at that register in EX2, so ``acc_i`` did not arrive late in the
+design. That register now sits in mz_dmac, which loads ``acc_i`` in each
+cycle as mz_exu did, and the shift and clamp run in EX2 into a 34-bit addend
+register in place of the 49-bit sum. EX3 keeps only the add and the
+saturation, and the result latency stays three cycles. Each row below is one
+run of ``make synth UNIT=mz_dmac``:
 
 ===================================  =====  ==========  =====  ==========  ========  =======
 Run                                  Cells  Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
@@ -314,11 +323,11 @@ its 46 ps gain is the spread of the mapping, and it stays below the margin of
 618.6 ps of setup slack, from PADDR to PRDATA, with 2,123.3 ps of
 register-to-register slack. Its internal reset flop drives 798 flop resets.
 
-The top has not been synthesized with the MPU, the debug unit and the DMA. We
-started ``make synth`` on the top at the slow corner, and after 48 minutes on
-a shared machine it was still in the ABC mapping step, so it gave no figures.
-The mz_dsp row above is therefore still from before those units, and the
-mz_lsu figures in this section come from ``make synth UNIT=mz_lsu`` alone.
+The mz_dsp row above is from before the MPU, the debug unit and the DMA. A
+first ``make synth`` of the top with those units was stopped after 48 minutes
+in the ABC mapping step on a shared machine and gave no figures. The mz_lsu
+figures in this section come from ``make synth UNIT=mz_lsu`` alone, and the
+later top runs are given further on in this section.
 
 The fetch row predates the loop buffers. With the loop buffers, loop restore
 and invalidate, ``make synth UNIT=mz_fetch`` gave -55.8 ps of setup slack and
@@ -331,7 +340,7 @@ them in two ways, neither of which adds a cycle to any fetch path:
   moves the speculative pointer before the checks are known, the next cycle
   reads the pointer through a registered correction, and a push is written
   one cycle late (Fetch microarchitecture, Return stack).
-- F2 decides the self mark of a set-up for every word in parallel from the
+- F2 decides the self mark of a set-up for all words in parallel from the
   low length bits and picks the set-up word afterwards, so the 13-bit length
   add and its compares left the path.
 
@@ -346,9 +355,11 @@ cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and ends at the
 same register.
 
 The DMA came after these runs and is not in the mz_dsp row. ``make synth
-UNIT=mz_dma`` gives 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096
+UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096
 hold the burst buffer, with 747.2 ps of setup slack on the in-to-out path from
 ``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from register to register.
+The DMA note (Channel count) gives a later run of the same target with
+69,471 cells, 7,767 flops and 717.5 ps.
 
 The caches and the interrupt controller were each synthesized alone with
 ``make synth UNIT=<unit>`` while they were built:
@@ -365,17 +376,21 @@ mz_dcache     121.2       1,084 ps register to register, 9,491 flops,
 mz_irq        2,081       register to register
 ============  ==========  ============================================
 
+With the MPU terms, ``make synth UNIT=mz_icache`` gives 618.9 ps (I-cache
+note, Timing).
+
 An earlier ``make synth`` on the top ran on the design with the trace
 register and the loop back-edge work, before the caches, DMA, interrupt
-controller, MPU and debug unit: 226,006 cells, 125,144.8 um2 and 205.4 ps of
-worst setup slack at the WC corner, on a path inside mz_loop_predict.
+controller, MPU and debug unit. It gave 226,006 cells, 125,144.8 um2 and
+205.4 ps of worst setup slack at the WC corner, on a path inside
+mz_loop_predict.
 
-With every unit in, a flat ``make synth`` of the top finished. It ran on the
+With all units in, a flat ``make synth`` of the top finished. It ran on the
 RTL as it was before the splits of mz_fetch, mz_lsu and mz_icache, the I-cache
 AR hold and arbiter repairs and the interrupt source and RETI changes, which
 came in while it ran. ABC took 2 hours 10 minutes of the 2 hours 24 minutes of
-synthesis on this machine while other jobs ran, and the timing script about
-70 minutes more:
+synthesis on this machine while other jobs ran, and the timing script took
+about 70 minutes more.
 
 =====================  ==================================================
 Item                   Result
@@ -393,9 +408,9 @@ latches                none
 
 A second flat ``make synth`` of the top ran on commit f6f6a43, with the loop
 state, LSU, DMAC and D-cache MSHR changes of this note in and before the MPU
-bus rule (R-15, R-16), the D-cache store grant change and the DMA channel
-count from the struct. It took 3 hours 27 minutes on one core beside other
-work, and no path fails:
+bus rule (design review, R-15 and R-16), the D-cache store grant change and
+the DMA channel count from the struct. It took 3 hours 27 minutes on one core
+beside other work, and no path fails.
 
 =====================  ==================================================
 Item                   Result
@@ -412,20 +427,20 @@ other groups           register to register 489.4 ps (issue bundle
 latches                none
 =====================  ==================================================
 
-The loop state path that set the first run's slack no longer limits the top.
-The report does not split the flops by unit, and the five nets above 200 loads
-are the reset nets and the internal debug reset, as before.
+The loop state path that set the slack of the first run no longer limits the
+top. The report does not split the flops by unit, and the five nets above 200
+loads are the reset nets and the internal debug reset, as before.
 
 A hierarchical run of the same RTL finished in 52 minutes (``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
-which the ORFS synthesis script reads). It keeps every module above about
-2,000 gate equivalents as its own module and maps each alone, so no logic is
+which the ORFS synthesis script reads). It keeps each module above about
+2,000 gate equivalents as a separate module and maps each alone, so no logic is
 optimized across those boundaries. It gave 529,899 cells and -776.5 ps with
-2,008 failing endpoints. Its worst path stays inside mz_fetch: it leaves
+2,008 failing endpoints. Its worst path stays inside mz_fetch. It leaves
 mz_loop_predict for the loop buffer compare in mz_loop_buffer, the fetch
 address select and the BTB lookup in mz_btb, and comes back to the loop
 registers across four kept modules. The flat run maps that logic as one and
-meets, so a hierarchical flow for layout must flatten mz_fetch.
+meets, and a hierarchical flow for layout must flatten mz_fetch.
 
 Loop state path of mz_fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,7 +452,7 @@ their compares, fanned that choice out to the word mux of the buffers,
 predecoded the chosen words for a LOOP and added the F1 address, the word
 index and the body length into the new last word. Placement took 736 ps from
 the worst fetch path in an earlier layout, so we shortened the path in the
-RTL. No fetch path gained a cycle, and the changes are these:
+RTL without adding a cycle to any fetch path:
 
 - Each loop copy keeps a flag for a body of at most eight words and the body
   length beside its start and last word. A set-up word gives the length
@@ -445,10 +460,10 @@ RTL. No fetch path gained a cycle, and the changes are these:
 - The buffer choice compares the F1 address with the loop start, the F2 block
   and the fill stage by block and takes word positions from the low bits. The
   back-edge lookup compares the last word of each loop by block as well.
-- Both buffers are read at their own position. A group never sets up the
+- Both buffers are read at their own position. A group does not set up the
   loop whose buffer it comes from, so loop n is predecoded from the other
   buffer only, and the buffer choice no longer steers the word mux.
-- The start and last word of a set-up are formed for every word of the group
+- The start and last word of a set-up are formed for each word of the group
   in parallel with the predecode, in F1 and in F2, and the set-up word then
   selects one of them. F2 also forms the count after a first back edge for
   every word.
@@ -509,14 +524,6 @@ The worst path no longer passes the BTB lookup. The F2 read of a buffer
 still forms the word address from the loop start and then compares it with
 the fill stage in full, which the flat run maps well and the hierarchical run
 does not. A hierarchical flow must therefore still flatten mz_fetch.
-
-The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
-the DTCM). Failing counts setup endpoints with negative slack.
-
-A unit's port delays leave 1112 ps for a path that enters and leaves the
-unit without passing a flop. Most such paths see more than that in the top,
-so a failing in-to-out path of a unit is checked again in the top-level run
-before it is called a finding.
 
 Critical paths
 --------------
@@ -582,17 +589,19 @@ We found one failing path in the units and two thin margins in the top.
   63.5 ps of slack. At the top the path goes on through the bank grant of
   mz_dtcm to the macro pins and meets with 851.9 ps of slack (1878 ps from
   the EX1 operation register to ``we_in`` of a DTCM macro), so the failure
-  comes from the unit's port budget. It still sets the EX1 budget: the drain choice waits for the
-  EX1 load address, and deciding it from the registered store-buffer heads
-  and the EX1 bank bits alone would shorten the path by the address add.
+  comes from the port budget of the unit. It still sets the EX1 budget,
+  because the drain choice waits for the EX1 load address. Deciding it from
+  the registered store-buffer heads and the EX1 bank bits alone would shorten
+  the path by the address add.
   The drain choice now uses registered state only, and the request valids
   decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
   row above is ``make synth UNIT=mz_lsu`` after that change, with the
   D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
   margin, and after the two changes above the unit met with 27.0 ps. After
-  the split and the port add it meets with 26.7 ps. With the MPU check in EX2
-  it meets with 149.2 ps, still short of the 278 ps margin (Results).
+  the split and the port add it met with 26.7 ps, and with the MPU check in
+  EX2 with 149.2 ps. With the MPU result on the lookup it meets with 191.8 ps,
+  still short of the 278 ps margin (Results).
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
@@ -608,45 +617,47 @@ We found one failing path in the units and two thin margins in the top.
   Registering the retire record at the mz_core boundary and ``sys_write_o``
   in mz_dtcm would remove both. The trace port of mz_dsp now leaves through a
   register, which ends both paths at a flop. The table above was measured
-  before that change and before the loop back-edge work in fetch and commit,
-  so ``make synth`` has to measure the top again.
+  before that change and before the loop back-edge work in fetch and commit.
+  The later runs of ``make synth`` on the top (Results) include both.
 * **Reset used as data.** Every net of the top with more than 200 loads is a
   reset net (``sys_rst_n``, ``core_rst_n`` and two internal copies, the
-  largest with 8646 loads). The synchronized system reset ``sys_rst_n``
-  (1673 loads on one inverter) reaches data logic as well as reset pins,
-  among it the system write path of mz_dtcm into ``trace_o`` and the
-  write-back row register ``wb_row_q`` of mz_dtcm. Timed with the nets as
+  largest with 8646 loads). The synchronized system reset ``sys_rst_n`` (1673
+  loads on one inverter) reaches data logic as well as reset pins, among it
+  the system write path of mz_dtcm into ``trace_o`` and the write-back row
+  register ``wb_row_q`` of mz_dtcm. Timed in ``make synth`` with the nets as
   synthesized, these paths have -7988 ps of slack. They meet with the
   buffer-tree model above, and the first top-level layout must confirm it.
 
-  We then took the reset nets off every data path. mz_dtcm granted core
+  We then took the reset nets off all data paths. mz_dtcm granted core
   accesses only while its reset input was high, and mz_tcm stalled its system
   port on the same input. Both now open their ports from one flop in mz_tcm
   that the reset clears and the first clock after it sets, so the grant paths
   start at a flop.
   After the system reset the ports open one cycle later, which no requester
   sees, because the core is held until RUN and a host, DMA or debug request
-  takes more than one cycle to reach mz_tcm. The internal debug reset flop of
-  mz_debug held its own value through a mux, so its net fed data logic as well.
+  takes more than one cycle to reach mz_tcm. Because the internal debug reset
+  flop of mz_debug held its value through a mux, its net fed data logic as
+  well.
   It is now loaded from the next state of the reset sequence.
 
   ``make elab`` now checks the rule on the flattened top. Every net on the
   reset pin of a flop may reach only reset pins, the flops of mz_reset_sync and
   a gate whose output is again such a net (the core reset, which ANDs the
-  system reset with the sequencer's flop, and the input of the debug
+  system reset with the flop of the sequencer, and the input of the debug
   synchronizer). The check passes on the current RTL. It failed, as it must,
   on three scratch copies, each with one deliberate test bug that was not
   committed: the old grant line of mz_dtcm, the old stall line of mz_tcm and
   the old debug reset flop of mz_debug.
 
-  The debug reset is still one flop that drives every register of mz_debug,
+  The debug reset is still one flop that drives all registers of mz_debug,
   945 flop bits in 58 registers with the ninth counter (``make elab`` prints
   them in ``build/elab/yosys.log``, before synthesis removes constant bits).
   It asserts and releases synchronously to ``clk_i``, so its buffer tree must
-  meet recovery and removal within one cycle at every flop, like the trees of
+  meet recovery and removal within one cycle at each flop, like the trees of
   ``sys_rst_n`` and ``core_rst_n``. No layout has timed these trees yet.
 
-The top has 201,362 cells, so ``make pnr`` has to run unit by unit.
+The top has 479,309 cells in the flat ``make synth`` of commit f6f6a43, so
+``make pnr`` has to run unit by unit.
 
 Layout
 ------
@@ -654,19 +665,19 @@ Layout
 ``make pnr UNIT=<module>`` takes one unit through the whole OpenROAD flow
 (synthesis, floorplan, placement, clock tree, global and detailed routing and
 the final report) with the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as ``make synth``. Every step runs again from
+``syn/constraint.sdc`` as ``make synth``. Each step runs again from
 synthesis. After the flow's final report, which extracts the routed
 parasitics with OpenRCX, ``syn/signoff.tcl`` times the unit at both corners
 with recovery and removal checks switched on, because the flow leaves them
 off, and counts the routed nets and the cells. ``syn/pnr_table.py`` reads that
-report and the router's last violation count into one row per unit, and it
-fails when a report, a line or a figure is missing or a line does not parse.
+report and the last violation count of the router into one row per unit, and
+it fails when a report, a line or a figure is missing or a line does not parse.
 ``make pnr-table PNR_UNITS="..."`` prints the rows of the units laid out in
 the same build folder, and exits with 1 when one of them misses a sign-off
 figure (an unrouted net, a router violation, or negative setup, hold,
 recovery or removal slack at either corner).
 
-The flow places every input and output pin on the die edge with the port
+The flow places all input and output pins on the die edge with the port
 delays of the constraint file, so a unit is timed in layout against the same
 budgets as in ``make synth``. The die is sized for 40% utilization, with 2 um
 macro halos and a placement density of 0.60. Two units are set apart in
@@ -697,12 +708,12 @@ slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
 Since then only comments and blank lines have changed in the RTL of mz_host,
 and nothing in the other three. The runs took 60 to 80 minutes, and mz_host
-112 minutes, on a machine that other jobs kept busy. mz_debug's internal reset, one flop that
-drives every register of the unit, meets recovery and removal after clock tree
-synthesis.
+112 minutes, on a machine that other jobs kept busy. The internal reset of
+mz_debug, one flop that drives all registers of the unit, meets recovery and
+removal after clock tree synthesis.
 
 Each routed netlist also ran one lockstep test in place of its RTL inside the
-RTL top (``make gls UNIT=<unit>``, see below):
+RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, see Gate level):
 
 ==========  =================  ======
 Unit        Test               Result
@@ -720,22 +731,22 @@ mz_tcm
 ~~~~~~
 
 mz_tcm holds 16 fakeram7_2048x39 macros (DTCM) and 32 fakeram_256x128 macros
-(ITCM), 99,135 um2 in all, beside about 2,500 um2 of cells. It took three
-runs:
+(ITCM), 99,135 um2 in all, beside about 2,500 um2 of cells. Three runs of
+``make pnr UNIT=mz_tcm`` were made:
 
 * The first run (commit d12e2c5, 2 um halos, 40%) stopped in detailed
   placement, because 247 buffers that the resizer had added for slew at the
   macro pins could not be placed legally. The tapcell step of the platform
-  cuts the cell rows 2 um around every macro, so two neighbouring macros with
-  2 um halos have no row between them, which we take to be the cause. Its
-  logs were not kept.
+  cuts the cell rows 2 um around each macro, so two neighbouring macros with
+  2 um halos have no row between them. We take this to be the cause, but the
+  logs of the run were not kept.
 * The second run (commit f6f6a43, 10 um halos, 40%) stopped in macro
   placement (MPL-0040). The die was 508 um square, and the macros with their
   halos took 242,613 um2 of the 253,726 um2 core.
 * The third run (commit d3a91fa, 5 um halos, 30%) has a die of 586 um, in
   which the macros with halos take 166,074 um2 of the 338,361 um2 core.
 
-The third run placed every cell, but after clock tree synthesis the flow's
+The third run placed all cells, but after clock tree synthesis the flow's
 setup repair stopped at -1,106.7 ps (at ``region4_req_o[0]``), and its hold
 repair, with 6,412 failing endpoints, left the worst one at -806.1 ps for
 700 iterations. We stopped the run there and built the clock tree again on
@@ -776,11 +787,11 @@ The script runs in the build folder of a placed unit through the flow's
 mz_host
 ~~~~~~~
 
-mz_host has 1,680 port bits and 3,190 flops. The first run (commit d12e2c5)
-was stopped in detailed routing after an hour without converging, to free the
-machine for a CI run, and its logs were not kept. The second run (commit
-b12923b) gives it 30% utilization and a placement density of 0.50, a die of
-107 um in place of about 92 um at 40%.
+mz_host has 1,680 port bits and 3,190 flops. The first run of ``make pnr
+UNIT=mz_host`` (commit d12e2c5) was stopped in detailed routing after an hour
+without converging, to free the machine for a CI run, and its logs were not
+kept. The second run (commit b12923b) gives it 30% utilization and a placement
+density of 0.50, a die of 107 um in place of about 92 um at 40%.
 
 Global routing had no overflow and used 14% of the tracks. Detailed routing
 took 81 minutes on two cores and converged in its seventh pass:
@@ -799,7 +810,7 @@ Pass   Violations
 
 Most violations of the first pass were end-of-line keep-out, spacing and
 shorts on M2 at the cell pins. The die grew from about 92 um at 40% to
-107 um, and the run meets every sign-off figure (table above). The first run
+107 um, and the run meets all sign-off figures (table above). The first run
 was stopped after about an hour of routing, which this run needed as well,
 so we cannot tell whether the smaller die alone would have converged.
 
@@ -815,24 +826,25 @@ mz_mpu     20,822   2,481.9     2,079  675.3
 mz_icache  32,507   16,017.5    2,318  517.5
 =========  =======  ==========  =====  ==========
 
-The run of mz_mpu (commit b12923b, 40%, a die of 83 um) went through clock
-tree synthesis and global routing, which had no overflow and used 21% of the
-tracks. After global routing the unit met with 228.5 ps of setup slack at WC
-(``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold slack and 29.0 ps
-of removal slack at BC, with estimated parasitics. The first pass of detailed
-routing took 26 minutes and left 6,894 violations, and we stopped the run
-there, because the passes still to come could not end in the time left.
+The run of ``make pnr UNIT=mz_mpu`` (commit b12923b, 40%, a die of 83 um) went
+through clock tree synthesis and global routing, which had no overflow and
+used 21% of the tracks. After global routing the unit met with 228.5 ps of
+setup slack at WC (``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold
+slack and 29.0 ps of removal slack at BC, with estimated parasitics. The first
+pass of detailed routing took 26 minutes and left 6,894 violations, and we
+stopped the run there, because the passes still to come could not end in the
+time left.
 
 mz_icache has not been laid out. At 32,507 cells it must run alone, and so
-must mz_lsu (37,016 cells). mz_icache, mz_lsu, mz_fetch and mz_dcache were
-being changed while these runs were made, so their layouts must name the
-commit they ran on.
+must mz_lsu (37,958 cells in the last mz_lsu run under Results). mz_icache,
+mz_lsu, mz_fetch and mz_dcache were being changed while these runs were made,
+so their layouts must name the commit they ran on.
 
 Reduced runs
 ~~~~~~~~~~~~
 
 A unit past about 40,000 cells cannot be laid out on this machine beside
-other work, since a 60,000-cell run needs about 18 GB of the 24 GB. Such a
+other work, because a 60,000-cell run needs about 18 GB of the 24 GB. Such a
 unit is built smaller from the configuration struct with ``PNR_SIZE=reduced``
 (``make pnr UNIT=<unit> PNR_SIZE=reduced``, and ``make synth`` takes the same
 variable to check the size). ``syn/config.mk`` then passes
@@ -851,7 +863,7 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
 ==========  =================  =======  =====  ==========  ======================
 
 * **mz_fetch.** The BTB holds 4,064 of the 6,678 flops of the unit. With 8
-  entries (four sets of two ways) every path outside mz_btb keeps its full
+  entries (four sets of two ways) all paths outside mz_btb keep their full
   length: the loop predictor with its back-edge path, the F2 predecode from
   ``itcm_rsp_i``, the return stack, the loop buffers, the queue, the aligner
   and the MPU check. The BTB lookup and training paths lose three levels of
@@ -862,7 +874,7 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
 * **mz_dcache.** 8 KB is the smallest size the RAM wrapper maps, one macro of
   256 rows per way and column. It halves the tag array, which holds 4,864 bits
   in flops at full size for the reason given in the D-cache note
-  (Organization), and shortens the tag select of every lookup and of the store
+  (Organization), and shortens the tag select of each lookup and of the store
   grant by one level. The MSHRs, the write-back buffer and the AXI side keep
   their full size. At 66,402 cells the reduced unit is still too large for one
   run, so the D-cache has no layout yet.
@@ -879,12 +891,13 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
   top is not running (55,858 and 48,149 cells, about 17 GB and 15 GB, two
   hours or more each). Every path then keeps its full length.
 * **mz_dma.** Its channel count is the struct field ``dma_channels``
-  (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not shrink
-  with the channel count, so 2 channels still give 48,888 cells, and 2
-  channels with the buffer parameter ``BufSlots`` at 2 give 28,759 cells (DMA
-  note, Channel count). ``PNR_SIZE=reduced`` takes the second form. It keeps
-  one channel's descriptor walk, address and burst logic and the AXI side at
-  full length, and shortens the channel arbiters and the buffer's slot select.
+  (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not
+  shrink with the channel count. In ``make synth UNIT=mz_dma`` 2 channels
+  still give 48,888 cells, and 2 channels with the buffer parameter
+  ``BufSlots`` at 2 give 28,759 cells (DMA note, Channel count).
+  ``PNR_SIZE=reduced`` takes the second form. It keeps one channel's
+  descriptor walk, address and burst logic and the AXI side at full length,
+  and shortens the channel arbiters and the slot select of the buffer.
   No layout of mz_dma has been run.
 
 Gate level
@@ -892,12 +905,12 @@ Gate level
 
 ``make gls`` runs two checks on the netlist of ``make synth`` with the cell
 models of the platform (``platforms/asap7/verilog/stdcell``) and the models of
-the three SRAM macros in ``dv/gls``. The platform's own macro models OR write
-data into the old word, so they cannot be used.
+the three SRAM macros in ``dv/gls``. The macro models of the platform OR the
+write data into the old word and cannot be used.
 
 * Icarus Verilog starts the netlist from X, holds both resets for eight
-  cycles, releases them with every input idle, and then checks for 400 cycles
-  that every control bit of the outputs is known (AXI valids and readies, APB
+  cycles, releases them with all inputs idle, and then checks for 400 cycles
+  that each control bit of the outputs is known (AXI valids and readies, APB
   PREADY and PSLVERR, ``ap_irq_o`` and the valid bits of ``trace_o``).
   ``dv/gls/mz_gls_ports.sv`` gives the port widths and the control bits from
   the package types.
