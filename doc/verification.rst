@@ -2,12 +2,13 @@ Verification
 ============
 
 The top level is checked in lockstep with the reference model. A SystemVerilog
-testbench (``dv/tb``) holds mz_dsp, a bus-functional model on every bus port and
-a checker that steps the C model over DPI for every retire record. The AP model
-runs a command script per test, so a test is a program in the project's
-assembly plus the AP's side of the story. Expected values come from the C model
-and, for the kernels and the DMAC corners, from NumPy fixed-point versions in
-``dv/ref``. Nothing is compared against values taken from the design.
+testbench (``dv/tb``) holds mz_dsp, a bus-functional model on each bus port and
+a checker that steps the C model over DPI for each retire record. The AP model
+runs a command script per test, so a test is a program in the DSP assembly
+language together with the script of the AP. Expected values come from the C
+model and, for the kernels and the DMAC corners, from NumPy fixed-point
+versions in ``dv/ref``. Nothing is compared against values taken from the
+design.
 
 Testbench
 ---------
@@ -39,9 +40,9 @@ Model                Job
 ===================  ==========================================================
 
 Both memory models read and write one DRAM image (``mz_dram_pkg``), so the DMA
-and the caches see each other's writes. A byte never written reads as a hash of
-its address, and the reference model uses the same hash, so the two agree
-without loading DRAM first.
+and the caches see the writes of the other side. A byte not yet written reads
+as a hash of its address, and the reference model uses the same hash, so the
+two agree without loading DRAM first.
 
 The cache model also checks the rules of the cache master: fills are 64-byte
 WRAP bursts, write-backs 64-byte INCR bursts from the line base with every
@@ -70,7 +71,7 @@ the first and last byte of a run of whole lines, which the assembler reads as
 a comment. ``dv/run_tests.py`` collects them from every program the script
 loads and passes them to the testbench as ``+refused=<run>/refused.txt``. The
 testbench fails on a range that is not made of whole DRAM lines. The lines come
-from the program and its MPU sets, never from the design, and we declare a line
+from the program and its MPU sets, not from the design, and we declare a line
 only when all of these hold:
 
 - Both of its 32-byte granules are refused to every access type and privilege
@@ -100,26 +101,27 @@ per fault, chosen with ``+axi_fault=<name>``. The design and the committed
 testbench are not changed. The faults below are deliberate test bugs. Most
 change what the master drives on its way to the model, and a few repeat a
 transaction that the master has just made or offer an extra one while the
-master's channel is idle, so the handshake rules stay intact. The two response
-rules see a wrong ID on the checker's input only, because a real wrong
+channel of the master is idle, so the handshake rules stay intact. The two
+response rules see a wrong ID on the checker input only, because a real wrong
 response would reach the design. A row passes only when the first failure of
 its run is the rule named, and each test also runs once without a fault and
 must pass. The target fails when a patch of the copy does not apply, the build
 fails, a control run fails or any rule does not fire.
 
-The results below are those of ``make axi-selftest`` at seed 1. All 28 rules
-fired and the four control runs (``boot``, ``dma_abort_bank``, ``dram_smoke``
-and ``straight_dram``) passed. The target took 2 min 37 s of wall time, most of
-it the build, while other jobs kept the 8 cores busy. It is not part of CI (see
-the known issues).
-
-A later run, on the testbench with the refused-line check, fired 27 of the 28
-rules, and the four control runs passed. The fifth DMA burst of
-``bursts_outstanding`` is now reported first by the DMA model's burst
-prediction (``port=dma field=AR id=0 expected=addr 80600100 len 7
-seen=addr 80700000 len 0``), so the row's own rule is never reached. The row
+On the current testbench, which holds the refused-line check, ``make
+axi-selftest`` fires 27 of the 28 rules, and the four control runs (``boot``,
+``dma_abort_bank``, ``dram_smoke`` and ``straight_dram``) pass. The fifth DMA
+burst of ``bursts_outstanding`` is reported first by the burst prediction of
+the DMA model (``port=dma field=AR id=0 expected=addr 80600100 len 7
+seen=addr 80700000 len 0``), so the rule of that row is not reached. The row
 fails in the same way on the tree before the check (``--fault
-bursts_outstanding``), so the refused-line change is not the cause.
+bursts_outstanding``), so the refused-line change is not the cause. The
+target is not part of CI (known issues, Weaknesses of verification).
+
+The table gives the first failure of each row in an earlier run of ``make
+axi-selftest`` at seed 1, in which all 28 rules fired and the four control
+runs passed. That run took 2 min 37 s of wall time, most of it the build,
+while other jobs kept the 8 cores busy.
 
 .. list-table::
    :header-rows: 1
@@ -273,20 +275,21 @@ bursts_outstanding``), so the refused-line change is not the cause.
 Store order in DRAM
 ~~~~~~~~~~~~~~~~~~~
 
-For every DRAM byte the core stores, the testbench keeps the list of values the
+For each DRAM byte the core stores, the testbench keeps the list of values the
 byte may hold: its DRAM value before the first store, then each retired store
-in order, then each DMA write. Every byte the cache master writes must match an
-entry at or after the last one it matched, so a write-back of stale data after
-newer data fails the run, and so does a write of a value never stored. A byte
-the core never stored may only be written with its current DRAM value. At the
-end of every run each DRAM byte the core did not store must equal the model,
+in order, then each DMA write. A byte that the cache master writes must match
+an entry at or after the last one it matched. A write-back of stale data after
+newer data therefore fails the run, as does a write of a value that was not
+stored. A byte that the core has not stored may only be written with its
+current DRAM value. At the end of each run each DRAM byte the core did not
+store must equal the model,
 and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
 D-cache) compares every byte. Bytes of a write that got an error response are
 left out, because the D-cache reports and drops them.
 
 A D-cache fill that ends with an error installs nothing, so the testbench then
-writes the line's DRAM bytes back into the model. Tests keep stores to such a
-line apart from the error in time.
+writes the DRAM bytes of the line back into the model. Tests keep stores to
+such a line apart from the error in time.
 
 Cache and DMA registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,40 +297,39 @@ Cache and DMA registers
 The model holds the registers that software writes (IC_LOCK, IC_INV_ADDR,
 IC_INV_LEN, DC_START, DC_END) and reads them back. Loads from status registers
 whose value depends on DRAM timing (IC_INV_CTRL, DC_STATUS, DC_ERR,
-DC_ERR_ADDR, and every DMA channel register except CTRL) are not compared.
-The model marks their destination register and the checker copies the design's
-value into it, so a polling loop runs the same number of times in both. Tests
+DC_ERR_ADDR, and all DMA channel registers except CTRL) are not compared. The
+model marks their destination register and the checker copies the value of the
+design into it, so a polling loop runs the same number of times in both. Tests
 check such values by storing what the program found into the DTCM for the
 script to read.
 
 A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
 read of that block (fetch) or line (load) with an error. In that case the
 checker tells the model to take the trap for that one bundle, and anywhere
-else the trap is a mismatch. Maintenance walks change nothing in the model's
-memory, so tests invalidate only lines without dirty data and write DRAM from
+else the trap is a mismatch. Maintenance walks change nothing in the memory of
+the model, so tests invalidate only lines without dirty data and write DRAM from
 outside only where the core does not hold the line. Channel starts reach the
 DMA model (see Predicted writes). Words of a program image at DRAM addresses
 are written straight into the cache memory model and the reference model,
 since the AP port cannot reach DRAM.
 
-Every monitor samples at the falling edge and every driver changes one time
-unit after the rising edge, so no process races the design's own flops.
-Verilator runs with random initial state (``+verilator+rand+reset+2`` and the
-test seed). The power-on reset falls before the first edge, and the design's
-assertions are switched on when it falls, because before that every flop
-holds a random value. A flop whose reset input is already low when simulation
-starts sees no falling edge and takes the reset at the first clock, so the
-design's checks of what a port does in reset start one edge into the reset.
-The testbench's own check of the slave's ready outputs runs in every cycle of
-every reset.
+Monitors sample at the falling edge and drivers change one time unit after
+the rising edge, so no process races the flops of the design. Verilator runs
+with random initial state (``+verilator+rand+reset+2`` and the test seed). The
+power-on reset falls before the first edge, and the assertions of the design
+are switched on when it falls, because before that each flop holds a random
+value. A flop whose reset input is already low when simulation starts sees no
+falling edge and takes the reset at the first clock, so the checks in the
+design of what a port does in reset start one edge into the reset. The
+testbench checks the ready outputs of the slave in each cycle of each reset.
 
 Lockstep checker
 ~~~~~~~~~~~~~~~~
 
-For every cycle with ``trace_o.retire.valid`` the checker calls ``mzm_step``
+For each cycle with ``trace_o.retire.valid`` the checker calls ``mzm_step``
 and compares the record field by field: PC, length, the raw words, next PC,
-trap, and for a trap the cause and fault address, every register and pair
-write, immediate register writes, both stores (data masked to the store size),
+trap, and for a trap the cause and fault address, all register and pair
+writes, immediate register writes, both stores (data masked to the store size),
 AG index updates, the control register write and both loop updates. The first
 record with a difference stops the run with one line per differing field::
 
@@ -345,12 +347,12 @@ The model is kept in step with everything the core does not do itself:
 - Image words at DRAM addresses, ``dram_fill`` and ``dram_write`` go into the
   DRAM image and the model at once.
 - A successful OVL_COMMIT sets the region LIVE in the model, and a system reset
-  clears the model's memory and sets every region LOADING.
+  clears the memory of the model and sets all regions LOADING.
 - AP writes into the host registers and the MPU block reach the model in the
   cycle the slave accepts the beat, so a doorbell is pending in the model
   before any entry it causes. A lane with a partial strobe is skipped, as the
   slave refuses it.
-- The testbench's irq_i value reaches the model in the cycle it changes.
+- The irq_i value of the testbench reaches the model in the cycle it changes.
 - The edge inputs of sources 16 to 31 (``trace_o.irq``) are applied after the
   retire record of their cycle, and an input that reads 1 after 0 makes its
   source pending in the model. A core reset in the model starts the inputs
@@ -360,18 +362,19 @@ The model is kept in step with everything the core does not do itself:
   their cycle. The debugger write is applied with the value the testbench
   wrote over APB, and the trace must show the same register and the value the
   model kept.
-- RUN resets the model's core state at BOOT_PC and enables the checker, and a
-  core reset disables it until the next RUN.
+- RUN resets the core state of the model at BOOT_PC and enables the checker,
+  and a core reset disables it until the next RUN.
 
-Because the raw words of every record are compared with the model's memory at
-that bundle, a fetch that returns bytes of a region that is not LIVE, or of an
-I-cache line whose DRAM bytes changed and which an invalidate covered, fails
-the run as a WORD mismatch. Tests that change code in DRAM do so while the core
-runs elsewhere, and they invalidate before the core runs it again.
+Because the raw words of each record are compared with the memory of the model
+at that bundle, a fetch that returns bytes of a region that is not LIVE, or of
+an I-cache line whose DRAM bytes changed and which an invalidate covered,
+fails the run as a WORD mismatch. Tests that change code in DRAM do so while
+the core runs elsewhere, and they invalidate before the core runs it again.
+
 Predicted writes
 ~~~~~~~~~~~~~~~~
 
-Every write that reaches a TCM through the system port, and every burst on the
+Each write that reaches a TCM through the system port, and each burst on the
 DMA master, is predicted by the testbench before the design makes it. The trace
 only says when a write lands. Its address and data must be those of the next
 predicted write of one requester, and the model then takes the predicted bytes.
@@ -392,23 +395,24 @@ The predictions come from three places.
   that ``reset debug_busy`` leaves in flight may land or not.
 - The DMA model (``dv/tb/mz_dma_model_pkg.sv``), described below.
 
-The AP and the debugger each write in their own order, and so does every DMA
-channel. The order between requesters is free, as the interface specification
-leaves it (round robin on the system port). At the end of every test each
-prediction that never landed fails the run, as does a channel still running.
+The writes of the AP are kept in order, as are those of the debugger and of
+each DMA channel. The order between requesters is free, as the interface
+specification leaves it (round robin on the system port). At the end of each
+test a prediction that did not land fails the run, as does a channel still
+running.
 
 The DMA model
 ^^^^^^^^^^^^^
 
 The DMA model follows each channel at transaction level. It sees the channel
-register stores of every retired bundle (DESC, START, ABORT and the W1C of
+register stores of each retired bundle (DESC, START, ABORT and the W1C of
 FRAME), the OVL_LOAD and DMA_ABORT commands the AP sends, the address and
 response handshakes of the DMA master and the R data the memory model returns.
-It reads descriptors from the model's DTCM when the channel would: at START, at
-the end of the descriptor before, or when the core clears FRAME for a
-descriptor with WAIT. From the descriptor it walks rows and strides, cuts each
-row into bursts of at most 8 beats that end at the row end and at a 4 KB
-boundary, and checks:
+It reads descriptors from the DTCM of the model when the channel would, which
+is at START, at the end of the descriptor before, or when the core clears
+FRAME for a descriptor with WAIT. From the descriptor it walks rows and
+strides, cuts each row into bursts of at most 8 beats that end at the row end
+and at a 4 KB boundary, and checks:
 
 =============================  =================================================
 Check                          Rule
@@ -433,9 +437,9 @@ otherwise reads NEXT. An overlay load is one row of ``len`` bytes from ``src``
 to the region base with LAST set.
 
 Errors and aborts follow the DMA microarchitecture. A bad descriptor moves
-nothing. An R beat that is not OKAY drops that beat and every later one of the
+nothing. An R beat that is not OKAY drops that beat and all later ones of the
 channel, and a row the address map refuses (a region that is not LOADING, past
-the converted ways or outside a memory) never lands. After an abort, an error,
+the converted ways or outside a memory) does not land. After an abort, an error,
 or in a descriptor with a failing row, the rest of the transfer may land or
 not, but what lands must still be the next row in order, so the landed bytes
 form a prefix and the hole of the failing row is the only gap. The other
@@ -444,19 +448,19 @@ channels are not touched.
 Interrupts
 ~~~~~~~~~~
 
-The model keeps its own copy of mz_irq, with the enables, priorities, edge
-pending bits, level stack, doorbells and lines. An entry has a record of
-its own (irq set), and the checker first asks the model whether the entry was
-legal after the last bundle, which needs the source pending, enabled and more
-urgent than ILEVEL, and STATUS.IE set. It then compares the interrupted PC, checks that the
-record writes nothing, enters the handler in the model and compares next_pc
-with the vector. An illegal entry fails the run::
+The model keeps a copy of mz_irq, with the enables, priorities, edge pending
+bits, level stack, doorbells and lines. An entry has a separate record (irq
+set), and the checker first asks the model whether the entry was legal after
+the last bundle, which needs the source pending, enabled and more urgent than
+ILEVEL, and STATUS.IE set. It then compares the interrupted PC, checks that
+the record writes nothing, enters the handler in the model and compares
+next_pc with the vector. An illegal entry fails the run::
 
    FAIL test=irq_selftest_entry seed=1 cycle=1893 pc=00002044 field=IRQ expected=no entry seen=source 32 (not pending, ilevel 8, pending 00000000_00000000, unsure 00000000)
 
-In every cycle the checker also asks the model which request it would take.
+In each cycle the checker also asks the model which request it would take.
 A request that stays takeable for more than 16 cycles without an entry fails
-the run. Four allowances follow the specification:
+the run, with four allowances:
 
 - Core stores into the interrupt block and W1C stores to A2D_PENDING take
   effect when they leave the store buffer. Until a core-local load retires, or
@@ -469,10 +473,11 @@ the run. Four allowances follow the specification:
 - No wait is counted from the CORE_CTRL.RESET write on, because the commit
   stage takes no entry during the core-reset sequence.
 
-RETI issues only once every store of an older bundle has left the store
-buffer, so the model takes every core store into the interrupt block as
-drained when a RETI bundle retires, before that bundle's own stores. A source that a handler clears and then returns from
-is therefore judged strictly, and a second entry of it fails the run.
+RETI issues only once all stores of older bundles have left the store
+buffer, so the model takes each core store into the interrupt block as
+drained when a RETI bundle retires, before the stores of that bundle. A
+source that a handler clears and then returns from is therefore judged
+strictly, and a second entry of it fails the run.
 
 Two cases leave an edge source undecided, and for these the model keeps an
 unsure bit:
@@ -480,22 +485,22 @@ unsure bit:
 - an edge that rose while a W1C of its bit to IRQ_PENDING0 may still have sat
   in the store buffer, which is pending only where the edge came after the
   drain
-- an edge that rose between the CORE_CTRL.RESET write and the model's own core
-  reset, which may have met the reset
+- an edge that rose between the CORE_CTRL.RESET write and the core reset in
+  the model, which may have met the reset
 
-An unsure source is accepted at entry but never demanded by the wait bound,
+An unsure source is accepted at entry but not demanded by the wait bound,
 and a load of IRQ_PENDING0 may read its bit either way. A new edge of the
 source or its entry makes it sure again.
 
 A load of IRQ_PENDING0 reads the register before its bundle commits, so a bit
 whose edge rose in the last three trace cycles may read either way as well.
-The model marks these bits and the unsure ones for the loaded register, the
-checker takes them from the design and compares every other bit of the word.
+The model marks these bits and the unsure ones for the loaded register. The
+checker takes them from the design and compares the other bits of the word.
 
 Edge sources
 ~~~~~~~~~~~~
 
-Besides following the edges, the testbench counts the rising inputs of every
+Besides following the edges, the testbench counts the rising inputs of each
 source from 16 to 31 in ``trace_o.irq`` and checks each against what caused
 it, as far as the testbench sees the cause. A rise of any other source from
 16 to 31 fails the run.
@@ -517,17 +522,17 @@ Source  Check at each rising input
         within 8 cycles
 ======  ==========================================================================
 
-The testbench follows each channel's descriptors in the model's DTCM from the
-core's START, at DESC as last stored or at the descriptor in use when DESC was
-not stored since. It counts the bytes of the descriptor in use off the R beats
-and the B responses (with their AW lengths) of the channel's ID on the DMA
-master. When they reach ROWS times ROW_BYTES, the descriptor has ended and the
-walk goes on at NEXT unless LAST is set. A descriptor that moves nothing ends at
-once, and one that breaks the DESCRIPTOR rules stops the walk and counts as an
-error.
+The testbench follows the descriptors of each channel in the DTCM of the model
+from the START of the core, at DESC as last stored or at the descriptor in use
+when DESC was not stored since. It counts the bytes of the descriptor in use
+off the R beats and the B responses (with their AW lengths) of the channel ID
+on the DMA master. When they reach ROWS times ROW_BYTES, the descriptor has
+ended and the walk goes on at NEXT unless LAST is set. A descriptor that moves
+nothing ends at once, and one that breaks the DESCRIPTOR rules stops the walk
+and counts as an error.
 
-``expect_edges`` compares a source's count with the number the test expects
-from its own set-up, for example one per descriptor with IRQ set.
+``expect_edges`` compares the count of a source with the number the test
+expects from its set-up, for example one per descriptor with IRQ set.
 
 The debug checks are made from the records as well. A bundle at an enabled
 breakpoint must not retire unless it is the first after RESUME or STEP, from
@@ -549,12 +554,12 @@ Running the tests
 ``make test`` runs the suite in ``dv/tests/suite.txt`` and ``make test
 TEST=fir64 SEED=3`` one test at one seed. Both call ``dv/run_tests.py``, which
 builds the testbench once into ``$BUILD/tb``, assembles each program, runs the
-test's own preparation (data images, generated programs), runs the simulation,
-runs the test's NumPy check and prints one line per test and seed. The last
+preparation of the test (data images, generated programs), runs the simulation,
+runs the NumPy check of the test and prints one line per test and seed. The last
 line is ``N passed, N failed``, and the exit code is non-zero when any test
 failed. A test listed in ``dv/tests/known_fail.txt`` still runs. Its failure is
 printed as a known issue and does not fail the suite, and the list is printed
-at the end of every run. ``--list`` prints the suite and the list, and
+at the end of each run. ``--list`` prints the suite and the list, and
 ``--model`` runs the programs on the standalone model only, which helps while
 writing a test. ``--filelist`` names another design file list.
 
@@ -1060,18 +1065,18 @@ RTL simulation can show of the last one, because a reset edge just before a
 clock edge with a request in flight needs gate-level timing.
 
 The random programs keep r0 to r23 for data and reserve r24 to r31 for the DTCM
-window base, a zero, the trap resume address, a loop count and the handler's
-copies. Every faulting bundle is preceded by a move of its resume point into
+window base, a zero, the trap resume address, a loop count and the copies of
+the handler. Each faulting bundle is preceded by a move of its resume point into
 r26, and the handler writes it into EPC before RTE, so a program runs through
 any number of traps.
 
 The interrupt programs (``mzgen.py irq``) add r30 as a frame pointer into a
-DTCM stack. Every handler lowers it by a 64-byte frame before it saves r28,
+DTCM stack. Each handler lowers it by a 64-byte frame before it saves r28,
 r29, i3, loop 0 and AG4, so a handler preempted before its first store loses
 nothing. Handlers may clobber r0 to r23, which only changes the data the main
 program works on. A handler raises only software sources more urgent than its
-own in the generator's first priority map, so software interrupts cannot chase
-each other for ever after a priority rewrite.
+own source in the first priority map of the generator, so software interrupts
+cannot chase each other for ever after a priority rewrite.
 
 Mixed programs and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1088,7 +1093,7 @@ register. Wide results therefore go only to r20 and r21.
 Before the first block the program starts DMA channel 0 on two descriptors that
 name each other, without WAIT or LAST. The channel copies 1,920-byte frames
 from 0x8020_0000 into DTCM buffers at 0x0011_1000 and 0x0011_2000 as three rows
-of 640 bytes until the program aborts it at the end. The program never reads
+of 640 bytes until the program aborts it at the end. The program does not read
 those buffers. It then clears STATUS.IE, so no handler writes memory after the
 final ``trap 31``.
 
@@ -1167,7 +1172,7 @@ Resets timed on events
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The tests above reset after a random wait. ``reset_system_events``,
-``reset_core_events`` and ``reset_debug_events`` time every reset on an event
+``reset_core_events`` and ``reset_debug_events`` time each reset on an event
 that the testbench sees at the ports instead, one event after the other in one
 run. They run mixed programs with a second channel (``mzgen.py
 mixed_dma_out``). Channel 1 streams two 1,920-byte DTCM frames at 0x0011_4000
@@ -1175,7 +1180,7 @@ and 0x0011_4800 to DRAM at 0x8030_0000 until the program aborts it, so write
 bursts are open on the DMA master as well as reads. ``reset_debug_events`` runs
 a program of 900 blocks, because the debug resets do not restart it.
 
-A monitor in the testbench counts the open transactions at the ports at every
+A monitor in the testbench counts the open transactions at the ports at each
 falling edge. These are the events:
 
 ===============  ================================================================
@@ -1203,9 +1208,9 @@ random delay of up to 20 cycles, and xfer_wait the same way at the start of a
 read of the overlay channel, with up to 60 cycles. The other events are waited
 for as levels. DMA_ABORT is written just after a read of the overlay channel
 starts. The system and debug resets fall in the cycle in which the event is
-open. A core reset is the AP's write of CORE_CTRL.RESET, sent with no gaps, and
-the event must still be open when that write's response arrives, or the run
-fails. Each reset that met its event counts the cover point
+open. A core reset is the write of CORE_CTRL.RESET by the AP, sent with no
+gaps, and the event must still be open when the response of that write
+arrives, or the run fails. Each reset that met its event counts the cover point
 ``reset_<domain>_at_<event>``. The AP keeps its writes in order, so the RESET
 write cannot meet an AP write burst, and the core domain has no ``ap_write``
 point. The memory models answer with 20 to 80 cycles of latency (60 to 100 for
@@ -1217,8 +1222,10 @@ SealWait, LiveWait, LoadWait and the MPU switch of MPU_COMMIT wait for no bus
 activity and last a few cycles. The ``command`` event reaches them by its
 offset only, after an OVL_LOAD, after an OVL_COMMIT of a region sealed by a load
 of no bytes and after an MPU_COMMIT, and the state that the reset met is not
-observed. A core reset is not timed on MPU_COMMIT, because the specification
-does not order the two.
+observed. A core reset is not timed on MPU_COMMIT, because the interface
+specification did not order the two when these tests were written. The
+mailbox protocol now orders them (MPU_COMMIT), and ``mpu_core_reset`` tests
+that order.
 
 After each reset the testbench offers an APB read of DSTATUS and an AP read of
 CORE_STATUS together, and counts ``reset_<domain>_then_access``. They are
@@ -1233,9 +1240,9 @@ interface specification and from the model:
   MPU_STATUS read their reset values. An AP burst is checked next, and the
   block boots again. The last boot runs to its end, and DRAM, the DTCM, the DMA
   buffers and the channel 1 copy are compared with the model.
-- Core reset: the sequence waits for every transaction on the cache master, so
+- Core reset: the sequence waits for all transactions on the cache master, so
   none may be open when CORE_STATUS first reads held. This is checked after
-  every core reset of every test. The host, the DMA and the commands go on. A
+  each core reset of each test. The host, the DMA and the commands go on. A
   command open at the reset ends with its own result (OK, and ABORTED for the
   later commit of the aborted region), the overlay must match its DRAM source,
   ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset, and
@@ -1243,7 +1250,7 @@ interface specification and from the model:
 - Debug reset: PREADY stays low while the reset is asserted, the APB read is
   answered once it ends, the AP read is answered meanwhile, and the breakpoint
   and the counter enable read their reset values. The program stays in
-  lockstep, every command ends with its own result, and the memories are
+  lockstep, each command ends with its own result, and the memories are
   compared at the end.
 
 A command that is open across a core reset can end inside it, and its edge of
@@ -1252,7 +1259,7 @@ specification allows. The edge check demands no edge for such a command.
 
 The cache check at the core reset was run once against a deliberate fault in a
 scratch copy of the RTL, which was not committed. The copy of mz_host_seq left
-Quiesce without waiting for ``core_idle_i``, and its own assertion
+Quiesce without waiting for ``core_idle_i``, and its assertion
 ``core_reset_after_idle`` was commented out so that the testbench check had to
 catch it. ``reset_core_events`` failed at seeds 1 and 2 with ``field=OPEN
 expected=none when the core is held seen=2 I-cache reads``, at its first reset.
@@ -1267,7 +1274,7 @@ step is two bundles of {DMAC, DMAC, LD64}, one loading the next sample pair and
 one the next coefficient pair, where a coefficient table entry holds the pair
 for the odd output in its low word and the pair for the even output in its
 high word. The NumPy version forms each output from aligned sample pairs, one
-DMAC sum with its shift of 15 per pair, exactly as the DMAC definition reads,
+DMAC sum with its shift of 15 per pair, as the DMAC definition reads,
 and it must also agree with the plain FIR to within one count per pair. The
 IMDCT uses a Q15 basis with the same pair rule and is held to the float IMDCT
 within the coefficient rounding.
@@ -1275,8 +1282,8 @@ within the coefficient rounding.
 MPU and debug unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two unit testbenches check these units against models of their own, on
-random traffic with fixed seeds.
+Two unit testbenches check these units against separate models, on random
+traffic with fixed seeds.
 
 =============  =====================================================================
 Target         What it checks
@@ -1306,7 +1313,7 @@ Cases that waited for their units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These cases could not run before the caches, the interrupt controller, the
-DMA, the MPU and the debug unit were built. Each now runs in the suite:
+DMA, the MPU and the debug unit were built. Each now runs in ``make test``:
 
 =============================================  ============================================
 Case                                           Tests
@@ -1340,7 +1347,7 @@ Cover points
 ------------
 
 Each run prints its cover points and the runner adds them up in
-``$BUILD/tb/cover.txt``. Every point of the table is registered at the start
+``$BUILD/tb/cover.txt``. Each point of the table is registered at the start
 of a run, so a point no run reached is in the file with a count of 0 and is
 printed after the results.
 
@@ -1520,8 +1527,8 @@ bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
 The edge-source rows come from runs of ``dv/run_tests.py`` after the debug and
 sequencer sources, the watchpoint interrupt, the RETI trap and the RETI store
 order were merged. On that build ``dv/run_tests.py`` with the whole suite
-passed every test at every seed it lists (127 runs), with the edges followed,
-the source checks on and every cover point hit, and ``make test-model`` passed.
+passed all tests at all seeds it lists (127 runs), with the edges followed,
+the source checks on and all cover points hit, and ``make test-model`` passed.
 ``reset_edges_core`` was added afterwards and passed at its three seeds.
 ``irq_pending_poll`` was added last and failed at seeds 1 to 3, because a
 load of IRQ_PENDING0 in the record right after an edge read the bit as clear,
@@ -1534,35 +1541,36 @@ rest of the word.
 The rows of ``random_edges`` at seeds 1 to 8, ``random_mpu``,
 ``debug_watch_read`` and ``debug_stalls`` come from runs of ``dv/run_tests.py``
 over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
-tests, with ``--jobs 2``, and every run of the tests as committed passed. The
+tests, with ``--jobs 2``, and all runs of the tests as committed passed. The
 whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
 ``random_mpu`` also ran once, by hand, and passed.
 
 Seeds 4 to 9 of ``random_edges`` also ran once, by hand, when the test still
 asked for an entry of each source. All kept lockstep, but at seed 5 source 16
-was never entered. Its one edge came while more urgent handlers of the storm
-ran, and at every later edge of source 27 a handler of level 0 to 5 was
-running, up to the program's end. The priority rule gives such a source no
+was not entered. Its one edge came while more urgent handlers of the storm
+ran, and at each later edge of source 27 a handler of level 0 to 5 was
+running, up to the end of the program. The priority rule gives such a source no
 entry, so the test now asks only for the rises and for no more entries than
 rises, and the suite runs seeds 1 to 8.
 
 The timed reset tests ran with ``dv/run_tests.py --jobs 2`` at seeds 1 to 8,
-and seeds 9 to 20 once by hand, and every run passed with every event met. No
+and seeds 9 to 20 once by hand, and all runs passed with all events met. No
 design fault was found. In a first version of the scripts, abort_wait at
 seeds 4, 5, 7 and 8 and xfer_wait at core seed 7 found no open burst of the
 overlay channel when they needed one, and those runs failed on
 ``RESET_EVENT``. DMA_ABORT is now written just after an overlay read starts, and
 xfer_wait waits for one. Copies of the system and debug tests with 0 to 30
 cycles of memory latency and bus event delays of up to 6 cycles also passed at
-seeds 1 to 10. They ran once, by hand, and are not in the suite. With the cache check at the core reset and the
-relaxed command edge in the testbench, the 51 runs of the existing tests that
+seeds 1 to 10. They ran once, by hand, and are not in the suite. With the
+cache check at the core reset and the relaxed command edge in the testbench,
+the 51 runs of the existing tests that
 use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
 ``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
 ``random_mixed``, ``random_edges``, ``region4``, ``icache_repart``,
 ``host_cmd_errors``, ``overlay_playback``, the DRAM kernels and the DRAM
 self-tests, at their suite seeds) passed as well.
 
-With the write predictions on, ``dv/run_tests.py`` ran every test of the
+With the write predictions on, ``dv/run_tests.py`` ran all tests of the
 suite at the seeds it lists (143 runs, in four batches), and all passed. The
 first batch of 73 ran before the run was made to stop at the first unmatched
 write, which changes nothing in a passing run.
@@ -1592,15 +1600,15 @@ irq_pending_poll, seed 1            2 loads whose window bit differed from
 Refused lines
 ~~~~~~~~~~~~~
 
-The RTL on which the refused-line check was written lets a load that the MPU
+The RTL on which the refused-line check was written let a load that the MPU
 refuses allocate an MSHR, and a refused fetch start a demand fill. The three
-tests that probe refused lines therefore fail on it, each at its first refused
-access, until the LSU and fetch are changed. They are not in the known-failure
-list, because the change is merged together with them. These failures are the
-self-test of the check on the design fault it is there for, and it fires in
-every test and at every seed. ``refused_selftest`` stays as the self-test once
-the change is in, and on this RTL it stopped at cycle 94 on the fill of its
-load (ARADDR 8004_0010, ID 8). The cases below come from
+tests that probe refused lines therefore failed on it, each at its first
+refused access. They were not put in the known-failure list, because the
+change of the LSU and fetch was merged together with them. These failures are
+the self-test of the check on the design fault it is there for, and it fired
+in each of these tests and at each seed. ``refused_selftest`` stays as the
+self-test now that the change is in, and on that RTL it stopped at cycle 94 on
+the fill of its load (ARADDR 8004_0010, ID 8). The cases below come from
 ``make test TEST=<name> [SEED=n]``.
 
 ================  ====  ======  ==========================  =========================================
@@ -1620,7 +1628,7 @@ random_mpu        6     21,525  as seed 1                   AR 8006_0230, ID 8 (
 ================  ====  ======  ==========================  =========================================
 
 To see each case of the directed tests on its own, we ran copies of them
-(not committed) that declare one line at a time. Every refused load reads its
+(not committed) that declare one line at a time. Each refused load read its
 line: slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
 (8004_0040 and 8004_0080), slot 1 beside an allowed miss (8004_00C0), slot 2
 behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and
@@ -1641,12 +1649,12 @@ The check was also run where it must stay silent:
 - ``mpu_faults``, ``mpu_random`` seeds 1 to 4, ``mpu_nomatch``,
   ``mpu_core_reset``, ``dram_data`` seeds 1 and 2 and ``fir64`` seeds 1 and 2
   passed on the testbench with the check. They declare no lines, so these runs
-  show only that the testbench change leaves them as they were.
-- ``random_mpu`` seeds 1 to 6 with the generated lines declared and every
-  refused probe skipped (a copy with the gates turned into jumps) passed. The
-  program's own traffic, its fetch run-ahead and the prefetches never read the
-  page, on this RTL.
-- ``random_mpu`` seeds 1 to 6 with every probe run and no line declared passed
+  show only that the testbench change left them as they were.
+- ``random_mpu`` seeds 1 to 6 with the generated lines declared and all
+  refused probes skipped (a copy with the gates turned into jumps) passed. On
+  that RTL the traffic of the program, its fetch run-ahead and the prefetches
+  did not read the page.
+- ``random_mpu`` seeds 1 to 6 with all probes run and no line declared passed
   in lockstep, so the refused probes trap as the model says. Once ring 1 has
   written set 0, the programs run 8, 13, 10, 5, 12 and 14 refused probes (4,
   4, 4, 1, 1 and 4 of them calls). The runs took 49, 57, 48, 37, 53 and 44
@@ -1657,7 +1665,7 @@ The check was also run where it must stay silent:
 
 We also ran them on a copy of the RTL that holds the fetch side of the change
 only, before it was merged. There the I-cache takes no buffer for a miss that
-fetch's MPU check refused, and it prefetches only lines whose two granules
+the MPU check of fetch refused, and it prefetches only lines whose two granules
 both allow fetch.
 
 - ``mpu_bus_fetch``, ``refused_selftest``, ``mpu_faults`` and
@@ -1684,19 +1692,20 @@ master, again before they were merged. All 52 runs passed:
 - The copies of both directed tests that declare one line at a time, for all
   16 lines of each range.
 
-``make coverage`` and the whole suite were not run.
+``make coverage`` and the whole suite were not run on these copies. The
+coverage results below come from the whole suite after the merge.
 
 Code coverage
 -------------
 
 The whole lockstep suite runs once, on a testbench built in
-``$BUILD/coverage`` with Verilator's line coverage (``--coverage-line``), and
+``$BUILD/coverage`` with the line coverage of Verilator (``--coverage-line``), and
 the coverage figures are checked as it ends. ``make test`` does this after the
 unit tests, and ``make coverage`` runs the suite and the report alone. A run of
 one test (``make test TEST=NAME``) uses the testbench in ``$BUILD/tb``, built
-without coverage. ``dv/coverage/scope.vlt`` turns coverage
-off for the testbench files, so only the RTL is counted, and the C model has no
-points. Each run writes its own ``coverage.dat``. The runner merges them with
+without coverage. ``dv/coverage/scope.vlt`` turns coverage off for the
+testbench files, so only the RTL is counted, and the C model has no points.
+Each run writes a separate ``coverage.dat``. The runner merges them with
 ``verilator_coverage`` into ``coverage.dat`` and an lcov file,
 ``coverage.info``, and ``dv/coverage/report.py`` gives the figures per unit
 (the folder under ``rtl/``) and in total. ``--files`` adds a line per file.
@@ -1706,16 +1715,16 @@ whole suite.
 
 The line figure counts the source lines that hold a coverage point. The branch
 figure counts what verilator_coverage writes as lcov branches, which are the
-arms of every ``if``, ``case`` and ``?:`` together with the statement blocks
+arms of each ``if``, ``case`` and ``?:`` together with the statement blocks
 that share a line with them. A module with several instances counts once, with
 the hits of all instances added. Verilator marks a block as hit whenever it
-runs, so a combinational block that is evaluated every cycle counts all of its
-lines whatever values it saw. Expression and toggle coverage are not measured.
+runs, so a combinational block that is evaluated in each cycle counts all of
+its lines whatever values it saw. Expression and toggle coverage are not measured.
 
 The targets are:
 
 - 90% of the lines and 90% of the branches in total, after exclusions
-- every cover point of the test plan hit at least once in the suite
+- each cover point of this note hit at least once in the suite
 
 Exclusions and misses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1728,14 +1737,14 @@ top level, one range per line with the text of its first line and the reason::
 A range that starts at ```ifndef SYNTHESIS`` runs to its ```endif``. The report
 fails when the first line of a range no longer holds the quoted text, so a
 range that moved with an edit has to be moved as well. Code that a test could
-reach is never excluded. It stays in the figures, and the holes are listed
+reach is not excluded. It stays in the figures, and the holes are listed
 below.
 
 A figure below its target is printed as ``MISSED``. The target still passes
 when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
 figure it must not fall below and the reason) and named in the "Missed
 targets" list of the known issues, as "line coverage", "branch coverage" or
-the cover point's name. A cover point is listed as ``cover:<point>`` with
+the name of the cover point. A cover point is listed as ``cover:<point>`` with
 ``-`` in place of the figure. The target fails when a tool is missing, a run
 fails or leaves no coverage data, the data or the cover point counts cannot
 be read, a figure falls below its listed floor, or a miss is not listed in
@@ -1767,13 +1776,13 @@ total      5,160 of 5,179, 99.6%   2,401 of 2,422, 99.1%
 
 All 154 cover points were hit. The 18 exclusions remove 122 points: the
 assertion code of nine files, seven case defaults whose case already names
-every state, and two arms of the cache master's write tracking that need an
+all states, and two arms of the write tracking of the cache master that need an
 I-cache write or a WRAP write, neither of which the clients make.
 
 ``irq_nest8``, ``host_cmd_errors``, ``dma_errors``, ``debug_dpc``,
 ``user_creg`` and ``mpu_nomatch`` were written for holes of the first
-measurement. Those were the two deepest interrupt levels, the sequencer's
-argument errors, the DMA error paths, the debugger's DPC write, core-local
+measurement. Those were the two deepest interrupt levels, the argument errors
+of the sequencer, the DMA error paths, the DPC write of the debugger, core-local
 accesses that trap and an access that no MPU region matches. These holes were
 left at an earlier measurement, and the table was not checked again against
 the figures above:
@@ -1853,19 +1862,20 @@ first left six alive:
 - M47 changes the reset value of the MPU's switch-done pulse. It was waived
   while the specification left MPU_COMMIT against a core reset open. The
   mailbox protocol now orders it (the switch is made in the first cycle after
-  the core reset), and ``mpu_core_reset``, the row's test, kills it: the
+  the core reset), and ``mpu_core_reset``, the test of the row, kills it. The
   command ends without a switch and STATUS reads 0.
 - M40 lets a B response clear the walk mark of the other write-back entry
   instead of its own. It was killed while the D-cache bench raced a directed
   walk against one left by the traffic. With that race removed it survived,
-  because every directed walk ended with both entries marked or none. The
+  because each directed walk ended with both entries marked or none. The
   bench now walks a single dirty line, so the walk ends with one write-back
-  waiting for its B response, and under the mutant BUSY never falls.
+  waiting for its B response, and under the mutant BUSY does not fall.
 
 Decisions
 ~~~~~~~~~
 
-The specification left these open, and the tests take them as follows:
+The interface specification left these open when the tests were written, and
+the tests take them as follows:
 
 - CORE_STATUS.HALTED is set only by a debugger halt, so a core held after the
   system reset reads CORE_STATUS = 0.
@@ -1873,16 +1883,16 @@ The specification left these open, and the tests take them as follows:
   writes.
 - Cause and fault address are compared only for a trapped bundle.
 - A retire record and a system-port DTCM write in the same cycle reach the
-  model in that order. Tests never let the core read a byte that the host
+  model in that order. Tests do not let the core read a byte that the host
   writes while the program runs, except a word named by ``sync_word``, whose
   loads the model takes from the retire record. A load can read the bank just
   before the host write lands and retire after its trace record, so the
   model cannot predict which value it sees.
-- The system port's starvation bound is checked from the AXI side as at most
+- The starvation bound of the system port is checked from the AXI side as at most
   12 cycles of extra read latency over the worst latency without core
   traffic. That is the bound of the interface specification for a read queued
   behind two host requests, each of the three waiting 4 cycles at a bank.
-- After the system reset the contents of the TCMs are unknown, so every test
+- After the system reset the contents of the TCMs are unknown, so each test
   writes the memory it reads.
 
 The directed tests derived from the Murphi counterexamples and deliberate bugs
@@ -1894,10 +1904,10 @@ Deliberate faults in the write checks
 -------------------------------------
 
 The faults below are deliberate test bugs. Each is one line changed in a copy of
-the RTL under ``$BUILD/faults``, never in ``rtl``, and it shows that a check of
+the RTL under ``$BUILD/faults``, not in ``rtl``, and it shows that a check of
 the predicted writes fires. ``dv/tests/faults.csv`` holds the rows and ``make
 test-faults`` applies each one, runs its test and passes only when the run
-fails with the named check. Every row needs a testbench build of its own, so
+fails with the named check. Each row needs a separate testbench build, so
 the target is not part of CI, and the suite carries the cheaper
 ``dma_selftest``, ``host_selftest`` and the other checker self-tests instead.
 Row F6 checks the bit-wise compare of an IRQ_PENDING0 load.
@@ -1951,22 +1961,23 @@ compare the two.
 - The shadow is a reference queue (store buffer), a linear scan of the requests
   (interrupt arbiter and controller), a copy of the registers and the level
   stack (interrupt controller) or one watched entry, chosen freely by the
-  solver, with the number of entries ahead of it. A proof for every choice of
-  watched entry holds for every entry, so a lost, duplicated or reordered entry
+  solver, with the number of entries ahead of it. A proof for any choice of
+  watched entry holds for all entries, so a lost, duplicated or reordered entry
   fails it. The MSHR harness watches one byte of one line buffer row in the
   same way.
-- Where the block's neighbours decide what it sees, the harness plays them by
-  the rules of their unit notes: the commit stage for the interrupt
-  controller, the install engine and an AXI slave for the MSHRs, and the store
-  buffer for the LSU's drain choice, which is the real mz_store_buffer.
+- Where the neighbours of the block decide what it sees, the harness plays
+  them by the rules of their unit notes. These are the commit stage for the
+  interrupt controller, the install engine and an AXI slave for the MSHRs, and
+  the store buffer for the drain choice of the LSU, which is the real
+  mz_store_buffer.
 - Data are cut to a few bits where only their identity matters. The solver
   still picks them freely, so a swapped entry shows up as a wrong value.
 - Under ``FORMAL`` each property is an immediate assertion in a clocked block,
   the form SymbiYosys reads. Otherwise the same check is a concurrent assertion
   of the same name, and Verilator runs it.
 
-The proofs use ``abc pdr``, which finds its own inductive invariant, so most
-harnesses hold no invariant about the block's internal state. The interrupt
+The proofs use ``abc pdr``, which finds an inductive invariant itself, so most
+harnesses hold no invariant about the internal state of the block. The interrupt
 arbiter has no state beyond its two stages and closes with k-induction
 (``smtbmc yices``). Note that Yosys checks an immediate assertion of a clocked
 block one step after the values it reads, so its induction depth is 6 for a
@@ -1974,16 +1985,16 @@ two-stage pipeline.
 
 Two harnesses read internal state by hierarchical name:
 
-- The interrupt controller's harness closes with k-induction at depth 8, and
+- The harness of the interrupt controller closes with k-induction at depth 8, and
   ``abc pdr`` did not finish on it (frame 7 after 4 minutes). Pending bits,
   enables, priorities and the stack persist, so induction needs them tied to
-  the shadow. ``shadow_state`` compares the controller's source, pending,
-  enable, priority and active flops and the saved PC and STATUS of the watched
+  the shadow. ``shadow_state`` compares the source, pending, enable, priority
+  and active flops of the controller and the saved PC and STATUS of the watched
   level with the shadow, and is proved like the other properties.
-- The MSHR harness reads each MSHR's state and line, as the block's own
-  assertions do, because ownership and the ready state do not reach the
+- The MSHR harness reads the state and line of each MSHR, as the assertions
+  of the block do, because ownership and the ready state do not reach the
   ports. Yosys reads no enum member through a hierarchical name, so the
-  harness names the state codes in the order of the block's state type.
+  harness names the state codes in the order of the state type of the block.
 
 The properties are these.
 
@@ -2131,7 +2142,7 @@ Running the proofs
 call ``dv/formal/run_formal.py``, and CI runs ``make formal`` after ``make
 elab``.
 
-- ``formal-prove`` runs every ``dv/formal/*/*.sby`` with ``sby -f`` in
+- ``formal-prove`` runs each ``dv/formal/*/*.sby`` with ``sby -f`` in
   ``$(BUILD)/formal``, with a limit of 600 s per harness, and prints one line
   per task and property with its status, its kind and the task's run time. It
   fails when a property is not PASS (FAIL, or UNKNOWN when undecided), when
@@ -2143,11 +2154,11 @@ elab``.
 - A property listed as ``formal:<harness>.<property>`` in
   ``dv/tests/known_fail.txt`` that fails with a counterexample is printed with
   its reason and does not fail the target. Undecided, it still fails.
-- ``formal-sim`` builds every harness at its default sizes, which are the
+- ``formal-sim`` builds all harnesses at their default sizes, which are the
   sizes of the design, into one Verilator model with
   ``dv/formal/mz_formal_tb.sv`` and runs it for 40,000 cycles with a reset
-  every 10,000 cycles (seed 1, ``SEED`` is not read). Each harness gets its own
-  random bits. The run fails when an assertion fires and when a harness
+  every 10,000 cycles (seed 1, ``SEED`` is not read). Each harness gets
+  separate random bits. The run fails when an assertion fires and when a harness
   flagged no checked event, for example a popped watched word or a routed
   watched response.
 
@@ -2155,7 +2166,7 @@ Proof results
 ~~~~~~~~~~~~~
 
 We measured these with ``make formal`` on the 8-core build host while other
-jobs ran. Every property of every task below is a full proof (PASS in prove
+jobs ran. All properties of the tasks below are full proofs (PASS in prove
 mode) at the sizes given, except in the bounded ``stores`` task of the MSHR
 harness. SymbiYosys runs the two tasks of one harness side by side, so a
 harness uses at most two cores.
@@ -2237,26 +2248,34 @@ harness uses at most two cores.
      - loads and forwarding, the limit of six DRAM entries, the EX1 address
        add, whose operands are the EX1 address and zero
 
-The whole target took 7 min 22 s, with the harnesses proved one after the
-other and one Verilator build and run of about 35 s. The interrupt, MSHR and
-drain harnesses take 2 min 38 s of it, most of it the MSHR proof. A second
-run, at a load of about 13 on the 8 cores, took 10 min 51 s, and a last run
-after small changes to the stimulus of the interrupt and drain harnesses took
-8 min 59 s at a load of about 10. The two dcache_mshr rows were measured
+The harnesses are proved one after the other, and the Verilator build and run
+takes about 35 s. The interrupt, MSHR and drain harnesses took 2 min 38 s of
+the first run below, most of it the MSHR proof. Each row is one run of ``make
+formal`` on the 8 cores:
+
+=========================================================  ==============  ===========
+Run                                                        Load            Time
+=========================================================  ==============  ===========
+first                                                      not given       7 min 22 s
+second                                                     about 13        10 min 51 s
+after small changes to the interrupt and drain stimulus    about 10        8 min 59 s
+=========================================================  ==============  ===========
+
+The two dcache_mshr rows were measured
 again after review case R-14 was fixed, with ``formal-prove`` of that harness
 alone (``python3 dv/formal/run_formal.py prove --harness dcache_mshr``) at a
 load of about 9.
 
-At the arbiter's design sizes (a W queue of 4 and 4 tracked writes) neither a
-proof nor a useful bound finished. ``abc pdr`` was stopped after 150 s, and ``abc bmc3`` needed 268 s
-for its tenth step, so those sizes run in ``formal-sim`` only.
+At the design sizes of the arbiter (a W queue of 4 and 4 tracked writes)
+neither a proof nor a useful bound finished. ``abc pdr`` was stopped after
+150 s, and ``abc bmc3`` needed 268 s for its tenth step, so those sizes run in ``formal-sim`` only.
 
 The MSHR harness stands for the design at its small sizes for these reasons.
 
 - The number of sets only decides which lines meet in a set. Two sets of two
   ways hold the claims of all four MSHRs, and four lines per set let a third
-  miss to one set wait, as in the design. The design's 128 sets add only sets
-  that never meet.
+  miss to one set wait, as in the design. The 128 sets of the design add only
+  sets that do not meet.
 - One data bit per byte still tells a beat from another beat or a store,
   because the solver chooses the bits.
 - The watched byte is fixed because ``abc pdr`` did not finish with a free
@@ -2357,8 +2376,8 @@ CI run time
 ``.ci/run`` runs lint, ``make test`` (the unit tests and the lockstep suite
 with its coverage report), ``make elab``, ``make formal`` and ``make
 mutants-ci``, and prints the time of each step. Its testbenches are built
-through ccache, because every mutant builds a testbench again in a copy of the
-tree and only the mutated module's C++ differs. A second build of the mz_irq
+through ccache, because each mutant builds a testbench again in a copy of the
+tree and only the C++ of the mutated module differs. A second build of the mz_irq
 unit testbench with one mutated line took 7.2 CPU seconds against 31.8 for the
 first.
 
@@ -2384,8 +2403,8 @@ lint                   8 s               12 s                  9 s              
 all steps              75 min 11 s       over 51 minutes       26 min 37 s        64 min 22 s
 =====================  ================  ====================  =================  =================
 
-Each of the four passed every step it finished. The last two each ran 172
-lockstep runs with every cover point hit, killed 47 mutants and proved 6
+Each of the four passed all steps it finished. The last two each ran 172
+lockstep runs with all cover points hit, killed 47 mutants and proved 6
 equivalent. In the third, ccache answered 71% of the C++ compilations of the
 whole run from its cache. The third meets the aim of 30 minutes on 8 cores and
 the fourth the aim of 90 minutes on 2. The lockstep and mutant runners take
@@ -2394,7 +2413,18 @@ jobs at a time, as a 2-core machine would.
 
 A fifth run, on commit 9adcc02 with the MPU bus tests and mutation rows M55
 and M56, used all 8 cores while a flat synthesis of the top and a layout run
-were also going. It passed in 32 min 46 s (lint 8 s, ``make test`` 431 s,
-``make elab`` 31 s, ``make formal`` 559 s, ``make mutants-ci`` 937 s), with 175
-lockstep runs, 154 of 154 cover points, 49 mutants killed and 6 proved
-equivalent. It was not repeated on an idle machine.
+were also going. It passed with 175 lockstep runs, 154 of 154 cover points, 49
+mutants killed and 6 proved equivalent, and it was not repeated on an idle
+machine:
+
+=====================  ==============================
+Step                   8 cores, 9adcc02, under load,
+                       with ccache
+=====================  ==============================
+lint                   8 s
+``make test``          431 s
+``make elab``          31 s
+``make formal``        559 s
+``make mutants-ci``    937 s
+all steps              32 min 46 s
+=====================  ==============================
