@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second reading of the plan and the requirements later
-added the cases marked R. R-7 and the later R cases were found in the RTL and
-hold for it. Each other finding holds for the plan as it was, and the table
-gives the fix and the test or run that covers it.
+The design was reviewed before any RTL was written, from the requirements and
+the first design notes alone. The review worked concrete cases through the
+notes and reported the faults it could show. A later second reading of the
+notes and the requirements added the cases marked R. R-7 and the later R cases
+were found in the RTL and hold for it. The other findings hold for the design
+as it was written at the time. The table gives the fix of each finding and the
+tests or runs that check it.
 
 Findings
 --------
@@ -141,7 +142,8 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        refused line.
 =====  ======================================  ==========  =========================================  =============================================
 
-The budget reviewer also found that the queue rule sustains 3-word bundles only
-because it uses the aligner's drain of the same cycle. It is the one same-cycle
-path in the pipeline, ``straight`` measures the rate, and its timing is in the
-implementation note.
+The review also found that the queue rule sustains 3-word bundles only
+because it uses the drain of the aligner in the same cycle. This is the one
+same-cycle path in the pipeline. ``straight`` measures the rate (``make test
+TEST=straight``), and the path is described in the fetch microarchitecture
+note (Queue and block register).
