@@ -17,8 +17,8 @@ arrives in a state that does not expect it is an error.
 
 ``fetch_inval.m`` works cycle by cycle. One rule advances F1, F2, the queue,
 the aligner, the fill slots, the command sequencer and the invalidate walk
-together. The core's action in the cycle and the AXI beat that arrives are
-chosen freely. Host commands, host writes, DMA beats and code writes to DRAM
+together. The action of the core in the cycle and the AXI beat that arrives
+are chosen freely. Host commands, host writes, DMA beats and code writes to DRAM
 happen between cycles. It contains only the stalls and bypasses that the
 architecture states, plus the rules listed under `Specification rules`_.
 
@@ -113,7 +113,7 @@ abandon the waiting load at any time. The host can request a core reset at any
 time.
 
 To stay inside the time limit the model starts in one of two scenarios, which
-share every rule:
+share all rules:
 
 * DRAM: two stores to A0, one to A1, one DMA write to B0, all loads,
   maintenance and the core reset.
@@ -132,7 +132,7 @@ Checks
   committed store.
 * Each load returns the last committed store. A load of B0 after an invalidate
   of LB that was issued after the DMA write returns the DMA data.
-* A clean of LA completes only when every older store to LA is in DRAM.
+* A clean of LA completes only when all older stores to LA are in DRAM.
 * Neither read-modify-write in the DTCM row overwrites the byte of the other
   writer, and the system request waits at most 4 bank cycles.
 * A register write does not pass an older TCM store.
@@ -204,7 +204,7 @@ prefetch of the next line. A block leaves F2 for the queue when there is room.
 The aligner retires the head block, or D1 and D2 together. A trap-marked
 block flushes the front end. Versions stand for contents. Each DRAM line and
 each region carries a version that a code write, host write, overlay transfer
-or REPART raises, and every block in flight carries the version it was read
+or REPART raises, and each block in flight carries the version it was read
 with.
 
 The two start scenarios are these:
@@ -223,8 +223,8 @@ Checks
 
 * A retired block of a DRAM line is never older than the version current when
   the last completed invalidate of that line was issued.
-* A retired ITCM block never comes from a partly written overlay, and never
-  from an image older than the one the region's last OVL_COMMIT made LIVE.
+* A retired ITCM block does not come from a partly written overlay, nor from an
+  image older than the one that the last OVL_COMMIT of the region made LIVE.
 * The loop buffer only feeds code from the current loop start.
 * The region holding the last retired bundle stays LIVE (Design review, DR-3,
   and the refusal in OVL_LOAD).
@@ -247,7 +247,7 @@ Left out
 * The core reset, the debug reset and the imprecise interrupt of a failed
   prefetch. A failed prefetch is checked only for not being forwarded or
   installed.
-* In the fill scenario region 4 never becomes LIVE, and the region scenario
+* In the fill scenario region 4 does not become LIVE, and the region scenario
   has no DRAM fetch, so fills aimed at a converting way are checked only
   with one REPART.
 
@@ -266,8 +266,8 @@ Store path
 #. A DRAM store commits only when the store buffer holds fewer DRAM stores
    than its size minus the kept entries. TCM and register stores may use any
    free entry.
-#. A DRAM store at the buffer's head that misses with no free MSHR stays in
-   the buffer. Stores to other addresses keep draining past it.
+#. A DRAM store at the head of the buffer that misses with no free MSHR stays
+   in the buffer. Stores to other addresses keep draining past it.
 #. There is at most one MSHR per line. A store to a line with an MSHR merges
    into that MSHR, also after the fill data has returned and before the line
    is installed. A load miss to such a line waits on the same MSHR.
@@ -275,8 +275,8 @@ Store path
    in the buffer until that load has replayed or been abandoned.
 #. The victim is chosen when the fill installs. A dirty victim moves to the
    write-back buffer, and the install waits while that buffer is occupied.
-#. A fill's AR is not issued while the write-back buffer holds the same line,
-   from the eviction until its B response.
+#. The AR of a fill is not issued while the write-back buffer holds the same
+   line, from the eviction until its B response.
 #. A fill that returns an error while it holds store data raises the imprecise
    bus-error interrupt with the line address, drops the store data and frees
    the MSHR unless a load waits on it. A store dropped this way is no longer
@@ -286,7 +286,7 @@ Store path
 #. A cache maintenance operation starts only when no older DRAM store is in
    the buffer. From its start to its end, a miss to a line in its range
    allocates no MSHR (loads and stores wait) while hits proceed. The walk
-   starts only when every MSHR whose line is in the range has installed its
+   starts only when each MSHR whose line is in the range has installed its
    line or failed. A clean completes when the write-back of the last dirty
    line in its range has had its B response.
 #. The core-reset sequence abandons a waiting load, waits for a running
@@ -294,11 +294,11 @@ Store path
    under rule 9, waits until no MSHR is busy, the write-back buffer is empty
    and no AXI transaction is outstanding, and only then asserts the reset.
 #. A narrow write to a DTCM row locks the row from its read to its write-back.
-   The locked write-back wins the next cycle against every requester. A core
+   The locked write-back wins the next cycle against all requesters. A core
    read-modify-write does not start once the waiting system request has lost
    3 cycles, so the system request still wins within 4.
-#. A register store leaves the buffer only after every older TCM store has
-   been written. A register load waits for every older TCM and register store
+#. A register store leaves the buffer only after all older TCM stores have
+   been written. A register load waits for all older TCM and register stores
    and is not forwarded.
 
 Fetch side
@@ -327,8 +327,8 @@ Fetch side
    When the invalidate completes, the queue, the F2 register and the loop
    buffer are flushed and fetch restarts from the next bundle, as after
    MPU_COMMIT.
-#. The loop buffer's valid bit is cleared by loop set-up, by a loop-state
-   write, by every I-cache invalidate and by every region-state change made by
+#. The valid bit of the loop buffer is cleared by loop set-up, by a loop-state
+   write, by each I-cache invalidate and by each region-state change made by
    OVL_LOAD, OVL_COMMIT or REPART. A back edge with the bit clear refetches
    from the loop start, and the buffer refills as the start block retires.
 #. A demand beat with an error is forwarded marked to trap, and the line is
@@ -373,8 +373,8 @@ Store path rule 4 is not stated outside this note.
 Counterexamples found
 ---------------------
 
-The fixes listed in the design review document and the starvation rule were
-in the models from their first run. The traces below came up while the models
+The fixes listed in the design review and the starvation rule were in the
+models from their first run. The traces below came up while the models
 were developed, and each led to the rule named.
 
 .. list-table::
@@ -508,52 +508,54 @@ Directed tests for the RTL testbench
 ------------------------------------
 
 Each case below comes from a counterexample or a deliberate bug above. The
-AXI memory model must be able to delay one ID's responses behind another's
-and inject SLVERR on a chosen beat.
+AXI memory model must be able to delay the responses of one ID behind those of
+another and inject SLVERR on a chosen beat.
 
 * Store-miss fill error before a clean. Store to DRAM line X (miss), then
   clean X by range, then a second store to the same word. Return SLVERR for
-  the fill. Expect the imprecise bus-error interrupt with X's address, the
-  clean to complete, every MSHR free afterwards, and the second store in DRAM
+  the fill. Expect the imprecise bus-error interrupt with the address of X, the
+  clean to complete, all MSHRs free afterwards, and the second store in DRAM
   after a further clean.
 * Core reset with a store in an MSHR. Store to DRAM line X (miss) with the fill
   delayed by 100 cycles, then request a core reset from the host. Expect the
   reset to wait for the fill, X to be written back, and DRAM to hold the
   store after the reset.
 * Invalidate over a load fill. Load Y (miss) with the fill delayed, DMA write
-  to Y, then invalidate Y's range from the DMA interrupt handler and load Y
+  to Y, then invalidate the range of Y from the DMA interrupt handler and load Y
   again. Expect the new DMA data.
 * Failed load fill abandoned. Load from DRAM (miss), return SLVERR, and raise
   an interrupt before the replay whose handler switches task. Repeat 5 times
-  and expect every later DRAM miss to proceed (no MSHR leak).
+  and expect all later DRAM misses to proceed (no MSHR leak).
 * DTCM flag bytes. The host writes byte 0 and the core stores byte 1 of the
-  same DTCM word, in every relative cycle offset from -6 to +6, with core loads
+  same DTCM word, at each relative cycle offset from -6 to +6, with core loads
   to the same bank keeping the system port waiting. Expect both bytes to
   survive and the system write to complete within 4 cycles of waiting.
 * Fill behind its own write-back. Dirty line X is evicted by a fill of Z in
   the same set while X is missed again, with the B response for X delayed.
-  Expect X's fill AR only after the B, and the loaded data equal to the
+  Expect the fill AR of X only after the B, and the loaded data equal to the
   stores.
 * Register write after a TCM store. Store a DMA descriptor word to DTCM and
   then start the channel by a register store, with the DTCM bank kept busy
   by system-port traffic. Expect the DMA to read the new descriptor.
 * OVL_LOAD behind prefetched code. Run from region 1, branch to region 0 code
-  that is already queued and send OVL_LOAD region=0 while the branch's
-  target blocks are in the queue. Expect those bundles to trap as not LIVE
+  that is already queued and send OVL_LOAD region=0 while the target blocks of
+  the branch are in the queue. Expect those bundles to trap as not LIVE
   rather than execute.
 * Two overlay loads. Send OVL_LOAD region=2 and, while its DMA transfer is
   running, OVL_LOAD region=3. Expect the second to be refused with the
   busy-resource code and region 2 to seal normally.
 * Failed overlay, then commit. Inject an AXI error into an OVL_LOAD transfer,
-  then send OVL_COMMIT twice. Expect both to fail and every fetch from the
-  region to trap.
+  then send OVL_COMMIT. Expect it to fail with TRANSFER and fetches from the
+  region to trap. The model also fails a second OVL_COMMIT, but the sequencer
+  clears the mark at the first (mailbox protocol, OVL_COMMIT), so on the design
+  a second OVL_COMMIT seals the region.
 * Invalidate over a straddling bundle. Place a bundle across the end of line
-  L0 into line L1, fetch L0 so that L1's fill is in flight, rewrite L1 in DRAM
-  and invalidate L1 before the fill returns. Expect the bundle to execute the
-  new code.
+  L0 into line L1, fetch L0 so that the fill of L1 is in flight, rewrite L1 in
+  DRAM and invalidate L1 before the fill returns. Expect the bundle to execute
+  the new code.
 * Loop buffer after a loop-state write. Interrupt a 12-bundle LOOP0 body at
   bundle 6, run a copy loop in LOOP0 in the handler, restore LOOP0 and return.
-  Expect the next back edge to execute the main loop's code.
+  Expect the next back edge to execute the code of the main loop.
 * REPART with a fill aimed at way 3. Start a miss whose victim is way 3 with
   the fill delayed, then send REPART itcm_ways=1. Expect the command to wait
   for the fill, then region 4 LOADING with no cache line left in way 3.
