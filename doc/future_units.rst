@@ -3,17 +3,18 @@ Rules beyond the architecture
 
 The caches, zero-overhead loop buffers, interrupt controller, MPU, DMA and debug
 unit follow the architecture. The rules below settle the cases that the
-architecture leaves open, and the units are built to them. Each rule has a test
-in the verification note.
+architecture leaves open, and the units are built to them. The design review
+names the tests of the cases behind most of these rules (R-1, R-2, R-4 to R-6
+and R-11).
 
 Fetch side
 ----------
 
 - Each loop buffer has a valid bit. It is cleared by a LOOP set-up or an MTC to
-  that loop's registers, by RTE and RETI, by any I-cache invalidate, by a change
-  of any region state and by an MPU set switch. While it is clear, fetch refills
-  the buffer from the loop's start address before the next back edge, and the
-  back edge is taken through the normal fetch path.
+  the registers of that loop, by RTE and RETI, by any I-cache invalidate, by a
+  change of any region state and by an MPU set switch. While it is clear, fetch
+  refills the buffer from the start address of the loop before the next back
+  edge, and the back edge is taken through the normal fetch path.
 - OVL_COMMIT drops queue, BTB and loop buffer entries that came from the region.
 - A range invalidate that covers a line with a fill in flight poisons the fill,
   so its data is neither installed nor forwarded and the fetch misses again.
@@ -32,7 +33,7 @@ D-cache
 - A failed fill for a load records the error for the replayed load, which traps
   with LOAD_BUS. Where the bundle is abandoned instead (an interrupt or trap
   flushes it), the MSHR is freed at the flush, so no MSHR waits for a replay
-  that never comes.
+  that does not come.
 
 Way conversion and core reset
 -----------------------------
@@ -49,6 +50,6 @@ Debug reset
 
 - The assertion of dbg_presetn_i is synchronized as well as its release. Before
   the internal debug reset asserts, PREADY is held low, new debug requests are
-  blocked, an accepted system-port access is finished and the unit's outputs
-  to the system port are isolated. The internal reset then asserts from a clk
+  blocked, an accepted system-port access is finished and the outputs of the
+  unit to the system port are isolated. The internal reset then asserts from a clk
   flop, so no partly reset request reaches mz_tcm.
