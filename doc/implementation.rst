@@ -376,8 +376,8 @@ mz_dcache     121.2       1,084 ps register to register, 9,491 flops,
 mz_irq        2,081       register to register
 ============  ==========  ============================================
 
-With the MPU terms, ``make synth UNIT=mz_icache`` gives 618.9 ps (I-cache
-note, Timing).
+With the MPU terms, ``make synth UNIT=mz_icache`` gives 618.9 ps (Cache
+microarchitecture, Timing).
 
 An earlier ``make synth`` on the top ran on the design with the trace
 register and the loop back-edge work, before the caches, DMA, interrupt
