@@ -109,7 +109,7 @@ test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
 | `make lint` | Verilator -Wall and slang |
 | `make elab` | checks the elaborated design in Yosys |
 | `make coverage` | the lockstep suite and its coverage report alone |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs, then the same properties in Verilator |
 | `make model` | the Murphi models (needs rumur) |
 | `make mutants` | the mutation table |
 | `make test-faults` | deliberate faults that the lockstep write checks must catch |
