@@ -53,266 +53,6 @@ invalidate or OVL_COMMIT has started since it was accepted, because its buffer
 then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
 every strobe and at most four bursts open.
 
-Refused lines
-~~~~~~~~~~~~~
-
-An access that the MPU refuses may not reach the cache master. A test names
-the DRAM lines that no permitted access of its program can reach, and
-``mz_axi_check`` on the cache master fails the run when an AR covers one of
-them. The check is made in the cycle the AR is first presented, because the
-interconnect sees it from then on, and it covers every 64-byte line of the
-burst. The failure line gives the cycle, ARADDR, ARID and the line::
-
-   FAIL test=mpu_bus_load seed=1 cycle=3737 port=cache field=ARADDR addr=80040000 id=8
-   line=80040000 expected=no read of a refused line seen=read
-
-A program declares the lines with one or more lines ``#refused FIRST LAST``,
-the first and last byte of a run of whole lines, which the assembler reads as
-a comment. ``dv/run_tests.py`` collects them from every program the script
-loads and passes them to the testbench as ``+refused=<run>/refused.txt``. The
-testbench fails on a range that is not made of whole DRAM lines. The lines come
-from the program and its MPU sets, not from the design, and we declare a line
-only when all of these hold:
-
-- Both of its 32-byte granules are refused to every access type and privilege
-  that the program uses, in every set that can be active while it runs.
-- No permitted fetch lies in the line before it or close below it, because the
-  I-cache prefetches the next line after a demand miss and after the first hit
-  in a prefetched buffer (Cache microarchitecture, Next-line prefetch), and
-  fetch runs on past a block until a branch or a trap redirects it.
-- No permitted load or store of the program can address it. Bundles on a
-  mispredicted path are dropped before EX1, so only fetch runs ahead of the
-  program.
-
-The lockstep checker also counts MPU traps whose FADDR lies in a declared line
-(cover point ``mpu_fault_refused_line``), so a test can show that its refused
-lines were in fact probed. ``refused_selftest`` declares a line that its
-program is allowed to read, and it passes only when the check stops the run
-on that read.
-
-AXI rule self-test
-~~~~~~~~~~~~~~~~~~
-
-``make axi-selftest`` (``dv/axi_selftest/run_axi_selftest.py``) shows that each
-of these rules fires. It copies the testbench into ``$BUILD/axi_selftest``, puts
-``dv/axi_selftest/mz_axi_faults.svh`` between each master port of mz_dsp and its
-memory model in the copy of mz_tb, builds the copy once and runs one short test
-per fault, chosen with ``+axi_fault=<name>``. The design and the committed
-testbench are not changed. The faults below are deliberate test bugs. Most
-change what the master drives on its way to the model, and a few repeat a
-transaction that the master has just made or offer an extra one while the
-channel of the master is idle, so the handshake rules stay intact. The two
-response rules see a wrong ID on the checker input only, because a real wrong
-response would reach the design. A row passes only when the first failure of
-its run is the rule named, and each test also runs once without a fault and
-must pass. The target fails when a patch of the copy does not apply, the build
-fails, a control run fails or any rule does not fire.
-
-On the current testbench, which holds the refused-line check, ``make
-axi-selftest`` fires 27 of the 28 rules, and the four control runs (``boot``,
-``dma_abort_bank``, ``dram_smoke`` and ``straight_dram``) pass. The fifth DMA
-burst of ``bursts_outstanding`` is reported first by the burst prediction of
-the DMA model (``port=dma field=AR id=0 expected=addr 80600100 len 7
-seen=addr 80700000 len 0``), so the rule of that row is not reached. The row
-fails in the same way on the tree before the check (``--fault
-bursts_outstanding``), so the refused-line change is not the cause. The
-target is not part of CI (known issues, Weaknesses of verification).
-
-The table gives the first failure of each row in an earlier run of ``make
-axi-selftest`` at seed 1, in which all 28 rules fired and the four control
-runs passed. That run took 2 min 37 s of wall time, most of it the build,
-while other jobs kept the 8 cores busy.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - Checker
-     - Deliberate fault
-     - Applied in
-     - First failure (test, cycle)
-   * - ID range of the port
-     - mz_axi_check
-     - ARID of the DMA master with bit 3 set
-     - mz_tb copy, port to model
-     - ``field=ARID expected=0..7 seen=8`` (dma_abort_bank, 6625)
-   * - AxSIZE at most 16 bytes
-     - mz_axi_check
-     - ARSIZE 5 (32 bytes) on D-cache fills
-     - mz_tb copy, port to model
-     - ``field=ARSIZE expected<=4 seen=5`` (dram_smoke, 132)
-   * - DRAM addresses only
-     - mz_axi_check
-     - AWADDR of the DMA master moved to 0x0011_8000
-     - mz_tb copy, port to model
-     - ``field=AWADDR expected=DRAM seen=00118000`` (dma_abort_bank, 6639)
-   * - no INCR burst across 4 KB
-     - mz_axi_check
-     - ARADDR of DMA reads of two or more beats moved to offset 0xFF0 of the page
-     - mz_tb copy, port to model
-     - ``field=ARADDR addr=80600ff0 len=7 size=4 crosses a 4 KB boundary`` (dma_abort_bank, 6625)
-   * - WRAP length 2, 4, 8 or 16
-     - mz_axi_check
-     - ARLEN 2 (three beats) on D-cache fills
-     - mz_tb copy, port to model
-     - ``field=ARLEN expected=1,3,7,15 for WRAP seen=2`` (dram_smoke, 132)
-   * - WRAP address aligned to the size
-     - mz_axi_check
-     - bit 0 of the D-cache fill address set
-     - mz_tb copy, port to model
-     - ``field=ARADDR expected=aligned WRAP seen=80000001`` (dram_smoke, 132)
-   * - FIXED length at most 16
-     - mz_axi_check
-     - DMA reads sent as FIXED bursts of 17 beats
-     - mz_tb copy, port to model
-     - ``field=ARLEN expected<=15 for FIXED seen=16`` (dma_abort_bank, 6625)
-   * - no reserved AxBURST
-     - mz_axi_check
-     - AWBURST 3 on the DMA master
-     - mz_tb copy, port to model
-     - ``field=AWBURST seen=reserved`` (dma_abort_bank, 6639)
-   * - AWVALID held until AWREADY
-     - mz_axi_check
-     - AWVALID of a write-back dropped for one cycle while AWREADY is low
-     - mz_tb copy, port to model
-     - ``field=AWVALID expected=held seen=dropped or changed`` (dram_smoke, 2083)
-   * - WVALID held until WREADY
-     - mz_axi_check
-     - WVALID of the DMA master dropped for one cycle while WREADY is low
-     - mz_tb copy, port to model
-     - ``field=WVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6642)
-   * - AR payload stable until ARREADY
-     - mz_axi_check
-     - ARADDR of a waiting DMA read changed for one cycle
-     - mz_tb copy, port to model
-     - ``field=ARVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6663)
-   * - R only for an open read of its ID
-     - mz_axi_check
-     - RID 15 on every cache read beat
-     - mz_axi_mem_bfm copy, checker input
-     - ``field=RID seen=15 with no read open`` (dram_smoke, 156)
-   * - B only for an open write of its ID
-     - mz_axi_check
-     - BID 15 on every cache write response
-     - mz_axi_mem_bfm copy, checker input
-     - ``field=BID seen=15 with no write open`` (dram_smoke, 2124)
-   * - 16-byte beats
-     - mz_axi_mem_bfm
-     - ARSIZE 3 (8 bytes) on D-cache fills
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad size`` (dram_smoke, 133)
-   * - fills are 4-beat WRAP bursts
-     - mz_axi_mem_bfm
-     - I-cache fills sent as INCR
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad fill burst`` (straight_dram, 167)
-   * - D-cache reads on IDs 8 to 11
-     - mz_axi_mem_bfm
-     - D-cache fills sent on ID 12
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad read ID`` (dram_smoke, 133)
-   * - one D-cache transaction per ID (read)
-     - mz_axi_mem_bfm
-     - the first D-cache fill sent again while it is open
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad second D-cache transaction on one ID`` (dram_smoke, 153)
-   * - no second I-cache read of a line while one is out
-     - mz_axi_mem_bfm
-     - the first I-cache fill sent again while it is open
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad second I-cache read of one line`` (straight_dram, 171)
-   * - write-backs are 4-beat INCR bursts from the line base
-     - mz_axi_mem_bfm
-     - write-backs sent as WRAP
-     - mz_tb copy, port to model
-     - ``field=AW seen=bad write-back burst`` (dram_smoke, 2088)
-   * - write-backs on IDs 12 and 13
-     - mz_axi_mem_bfm
-     - write-backs sent on ID 14
-     - mz_tb copy, port to model
-     - ``field=AW seen=bad write ID`` (dram_smoke, 2088)
-   * - one D-cache transaction per ID (write)
-     - mz_axi_mem_bfm
-     - the first write-back's AW sent again while it is open
-     - mz_tb copy, port to model
-     - ``field=AW seen=bad second D-cache transaction on one ID`` (dram_smoke, 2097)
-   * - DMA bursts are INCR of 1 to 8 beats
-     - mz_axi_mem_bfm
-     - DMA reads of 8 beats lengthened to 9
-     - mz_tb copy, port to model
-     - ``field=AR seen=bad DMA burst`` (dma_abort_bank, 6625)
-   * - every write strobe set
-     - mz_axi_mem_bfm
-     - WSTRB bit 0 of the DMA master cleared
-     - mz_tb copy, port to model
-     - ``addr=80620000 field=WSTRB expected=ffff seen=fffe`` (dma_abort_bank, 6642)
-   * - WLAST on the last beat only
-     - mz_axi_mem_bfm
-     - WLAST of the DMA master cleared
-     - mz_tb copy, port to model
-     - ``field=WLAST beat=7 expected=1 seen=0`` (dma_abort_bank, 6654)
-   * - no read overlapping a write waiting for B
-     - mz_axi_mem_bfm
-     - a D-cache fill sent to the line of a write-back that waits for B
-     - mz_tb copy, port to model
-     - ``addr=80000040 field=AR expected=after B of write 80000040 seen=read`` (dram_smoke, 2097)
-   * - at most four DMA bursts open
-     - mz_axi_mem_bfm
-     - a fifth DMA read offered while four bursts are open
-     - mz_tb copy, port to model
-     - ``field=BURSTS_OUTSTANDING expected<=4 seen=5`` (dma_abort_bank, 6641)
-   * - no valid during the system reset
-     - mz_axi_mem_bfm
-     - ARVALID of the cache master held high during the system reset
-     - mz_tb copy, port to model
-     - ``field=VALID expected=0 seen=1 during system reset`` (boot, 1)
-   * - no valid from a master that is not built
-     - mz_axi_mem_bfm
-     - the DMA model told that its master is not built
-     - mz_tb copy, DMA model set-up
-     - ``field=VALID expected=0 seen=1 (master not built)`` (dma_abort_bank, 6625)
-
-Store order in DRAM
-~~~~~~~~~~~~~~~~~~~
-
-For each DRAM byte the core stores, the testbench keeps the list of values the
-byte may hold: its DRAM value before the first store, then each retired store
-in order, then each DMA write. A byte that the cache master writes must match
-an entry at or after the last one it matched. A write-back of stale data after
-newer data therefore fails the run, as does a write of a value that was not
-stored. A byte that the core has not stored may only be written with its
-current DRAM value. At the end of each run each DRAM byte the core did not
-store must equal the model,
-and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
-D-cache) compares every byte. Bytes of a write that got an error response are
-left out, because the D-cache reports and drops them.
-
-A D-cache fill that ends with an error installs nothing, so the testbench then
-writes the DRAM bytes of the line back into the model. Tests keep stores to
-such a line apart from the error in time.
-
-Cache and DMA registers
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The model holds the registers that software writes (IC_LOCK, IC_INV_ADDR,
-IC_INV_LEN, DC_START, DC_END) and reads them back. Loads from status registers
-whose value depends on DRAM timing (IC_INV_CTRL, DC_STATUS, DC_ERR,
-DC_ERR_ADDR, and all DMA channel registers except CTRL) are not compared. The
-model marks their destination register and the checker copies the value of the
-design into it, so a polling loop runs the same number of times in both. Tests
-check such values by storing what the program found into the DTCM for the
-script to read.
-
-A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
-read of that block (fetch) or line (load) with an error. In that case the
-checker tells the model to take the trap for that one bundle, and anywhere
-else the trap is a mismatch. Maintenance walks change nothing in the memory of
-the model, so tests invalidate only lines without dirty data and write DRAM from
-outside only where the core does not hold the line. Channel starts reach the
-DMA model (see Predicted writes). Words of a program image at DRAM addresses
-are written straight into the cache memory model and the reference model,
-since the AP port cannot reach DRAM.
-
 Monitors sample at the falling edge and drivers change one time unit after
 the rising edge, so no process races the flops of the design. Verilator runs
 with random initial state (``+verilator+rand+reset+2`` and the test seed). The
@@ -547,6 +287,266 @@ Programs put a spinning ``j`` at the trap vector (0x400) so the core does not
 run unloaded ITCM after the end. A run also fails when no bundle retires for
 20,000 cycles while a program runs, or when the whole run passes 3,000,000
 cycles.
+
+Store order in DRAM
+~~~~~~~~~~~~~~~~~~~
+
+For each DRAM byte the core stores, the testbench keeps the list of values the
+byte may hold: its DRAM value before the first store, then each retired store
+in order, then each DMA write. A byte that the cache master writes must match
+an entry at or after the last one it matched. A write-back of stale data after
+newer data therefore fails the run, as does a write of a value that was not
+stored. A byte that the core has not stored may only be written with its
+current DRAM value. At the end of each run each DRAM byte the core did not
+store must equal the model,
+and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
+D-cache) compares every byte. Bytes of a write that got an error response are
+left out, because the D-cache reports and drops them.
+
+A D-cache fill that ends with an error installs nothing, so the testbench then
+writes the DRAM bytes of the line back into the model. Tests keep stores to
+such a line apart from the error in time.
+
+Cache and DMA registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model holds the registers that software writes (IC_LOCK, IC_INV_ADDR,
+IC_INV_LEN, DC_START, DC_END) and reads them back. Loads from status registers
+whose value depends on DRAM timing (IC_INV_CTRL, DC_STATUS, DC_ERR,
+DC_ERR_ADDR, and all DMA channel registers except CTRL) are not compared. The
+model marks their destination register and the checker copies the value of the
+design into it, so a polling loop runs the same number of times in both. Tests
+check such values by storing what the program found into the DTCM for the
+script to read.
+
+A FETCH_BUS or LOAD_BUS trap is expected only where the cache port answered a
+read of that block (fetch) or line (load) with an error. In that case the
+checker tells the model to take the trap for that one bundle, and anywhere
+else the trap is a mismatch. Maintenance walks change nothing in the memory of
+the model, so tests invalidate only lines without dirty data and write DRAM from
+outside only where the core does not hold the line. Channel starts reach the
+DMA model (see Predicted writes). Words of a program image at DRAM addresses
+are written straight into the cache memory model and the reference model,
+since the AP port cannot reach DRAM.
+
+Refused lines
+~~~~~~~~~~~~~
+
+An access that the MPU refuses may not reach the cache master. A test names
+the DRAM lines that no permitted access of its program can reach, and
+``mz_axi_check`` on the cache master fails the run when an AR covers one of
+them. The check is made in the cycle the AR is first presented, because the
+interconnect sees it from then on, and it covers every 64-byte line of the
+burst. The failure line gives the cycle, ARADDR, ARID and the line::
+
+   FAIL test=mpu_bus_load seed=1 cycle=3737 port=cache field=ARADDR addr=80040000 id=8
+   line=80040000 expected=no read of a refused line seen=read
+
+A program declares the lines with one or more lines ``#refused FIRST LAST``,
+the first and last byte of a run of whole lines, which the assembler reads as
+a comment. ``dv/run_tests.py`` collects them from every program the script
+loads and passes them to the testbench as ``+refused=<run>/refused.txt``. The
+testbench fails on a range that is not made of whole DRAM lines. The lines come
+from the program and its MPU sets, not from the design, and we declare a line
+only when all of these hold:
+
+- Both of its 32-byte granules are refused to every access type and privilege
+  that the program uses, in every set that can be active while it runs.
+- No permitted fetch lies in the line before it or close below it, because the
+  I-cache prefetches the next line after a demand miss and after the first hit
+  in a prefetched buffer (Cache microarchitecture, Next-line prefetch), and
+  fetch runs on past a block until a branch or a trap redirects it.
+- No permitted load or store of the program can address it. Bundles on a
+  mispredicted path are dropped before EX1, so only fetch runs ahead of the
+  program.
+
+The lockstep checker also counts MPU traps whose FADDR lies in a declared line
+(cover point ``mpu_fault_refused_line``), so a test can show that its refused
+lines were in fact probed. ``refused_selftest`` declares a line that its
+program is allowed to read, and it passes only when the check stops the run
+on that read.
+
+AXI rule self-test
+~~~~~~~~~~~~~~~~~~
+
+``make axi-selftest`` (``dv/axi_selftest/run_axi_selftest.py``) shows that each
+of these rules fires. It copies the testbench into ``$BUILD/axi_selftest``, puts
+``dv/axi_selftest/mz_axi_faults.svh`` between each master port of mz_dsp and its
+memory model in the copy of mz_tb, builds the copy once and runs one short test
+per fault, chosen with ``+axi_fault=<name>``. The design and the committed
+testbench are not changed. The faults below are deliberate test bugs. Most
+change what the master drives on its way to the model, and a few repeat a
+transaction that the master has just made or offer an extra one while the
+channel of the master is idle, so the handshake rules stay intact. The two
+response rules see a wrong ID on the checker input only, because a real wrong
+response would reach the design. A row passes only when the first failure of
+its run is the rule named, and each test also runs once without a fault and
+must pass. The target fails when a patch of the copy does not apply, the build
+fails, a control run fails or any rule does not fire.
+
+On the current testbench, which holds the refused-line check, ``make
+axi-selftest`` fires 27 of the 28 rules, and the four control runs (``boot``,
+``dma_abort_bank``, ``dram_smoke`` and ``straight_dram``) pass. The fifth DMA
+burst of ``bursts_outstanding`` is reported first by the burst prediction of
+the DMA model (``port=dma field=AR id=0 expected=addr 80600100 len 7
+seen=addr 80700000 len 0``), so the rule of that row is not reached. The row
+fails in the same way on the tree before the check (``--fault
+bursts_outstanding``), so the refused-line change is not the cause. The
+target is not part of CI (known issues, Weaknesses of verification).
+
+The table gives the first failure of each row in an earlier run of ``make
+axi-selftest`` at seed 1, in which all 28 rules fired and the four control
+runs passed. That run took 2 min 37 s of wall time, most of it the build,
+while other jobs kept the 8 cores busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checker
+     - Deliberate fault
+     - Applied in
+     - First failure (test, cycle)
+   * - ID range of the port
+     - mz_axi_check
+     - ARID of the DMA master with bit 3 set
+     - mz_tb copy, port to model
+     - ``field=ARID expected=0..7 seen=8`` (dma_abort_bank, 6625)
+   * - AxSIZE at most 16 bytes
+     - mz_axi_check
+     - ARSIZE 5 (32 bytes) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=ARSIZE expected<=4 seen=5`` (dram_smoke, 132)
+   * - DRAM addresses only
+     - mz_axi_check
+     - AWADDR of the DMA master moved to 0x0011_8000
+     - mz_tb copy, port to model
+     - ``field=AWADDR expected=DRAM seen=00118000`` (dma_abort_bank, 6639)
+   * - no INCR burst across 4 KB
+     - mz_axi_check
+     - ARADDR of DMA reads of two or more beats moved to offset 0xFF0 of the page
+     - mz_tb copy, port to model
+     - ``field=ARADDR addr=80600ff0 len=7 size=4 crosses a 4 KB boundary`` (dma_abort_bank, 6625)
+   * - WRAP length 2, 4, 8 or 16
+     - mz_axi_check
+     - ARLEN 2 (three beats) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=ARLEN expected=1,3,7,15 for WRAP seen=2`` (dram_smoke, 132)
+   * - WRAP address aligned to the size
+     - mz_axi_check
+     - bit 0 of the D-cache fill address set
+     - mz_tb copy, port to model
+     - ``field=ARADDR expected=aligned WRAP seen=80000001`` (dram_smoke, 132)
+   * - FIXED length at most 16
+     - mz_axi_check
+     - DMA reads sent as FIXED bursts of 17 beats
+     - mz_tb copy, port to model
+     - ``field=ARLEN expected<=15 for FIXED seen=16`` (dma_abort_bank, 6625)
+   * - no reserved AxBURST
+     - mz_axi_check
+     - AWBURST 3 on the DMA master
+     - mz_tb copy, port to model
+     - ``field=AWBURST seen=reserved`` (dma_abort_bank, 6639)
+   * - AWVALID held until AWREADY
+     - mz_axi_check
+     - AWVALID of a write-back dropped for one cycle while AWREADY is low
+     - mz_tb copy, port to model
+     - ``field=AWVALID expected=held seen=dropped or changed`` (dram_smoke, 2083)
+   * - WVALID held until WREADY
+     - mz_axi_check
+     - WVALID of the DMA master dropped for one cycle while WREADY is low
+     - mz_tb copy, port to model
+     - ``field=WVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6642)
+   * - AR payload stable until ARREADY
+     - mz_axi_check
+     - ARADDR of a waiting DMA read changed for one cycle
+     - mz_tb copy, port to model
+     - ``field=ARVALID expected=held seen=dropped or changed`` (dma_abort_bank, 6663)
+   * - R only for an open read of its ID
+     - mz_axi_check
+     - RID 15 on every cache read beat
+     - mz_axi_mem_bfm copy, checker input
+     - ``field=RID seen=15 with no read open`` (dram_smoke, 156)
+   * - B only for an open write of its ID
+     - mz_axi_check
+     - BID 15 on every cache write response
+     - mz_axi_mem_bfm copy, checker input
+     - ``field=BID seen=15 with no write open`` (dram_smoke, 2124)
+   * - 16-byte beats
+     - mz_axi_mem_bfm
+     - ARSIZE 3 (8 bytes) on D-cache fills
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad size`` (dram_smoke, 133)
+   * - fills are 4-beat WRAP bursts
+     - mz_axi_mem_bfm
+     - I-cache fills sent as INCR
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad fill burst`` (straight_dram, 167)
+   * - D-cache reads on IDs 8 to 11
+     - mz_axi_mem_bfm
+     - D-cache fills sent on ID 12
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad read ID`` (dram_smoke, 133)
+   * - one D-cache transaction per ID (read)
+     - mz_axi_mem_bfm
+     - the first D-cache fill sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad second D-cache transaction on one ID`` (dram_smoke, 153)
+   * - no second I-cache read of a line while one is out
+     - mz_axi_mem_bfm
+     - the first I-cache fill sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad second I-cache read of one line`` (straight_dram, 171)
+   * - write-backs are 4-beat INCR bursts from the line base
+     - mz_axi_mem_bfm
+     - write-backs sent as WRAP
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad write-back burst`` (dram_smoke, 2088)
+   * - write-backs on IDs 12 and 13
+     - mz_axi_mem_bfm
+     - write-backs sent on ID 14
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad write ID`` (dram_smoke, 2088)
+   * - one D-cache transaction per ID (write)
+     - mz_axi_mem_bfm
+     - the first write-back's AW sent again while it is open
+     - mz_tb copy, port to model
+     - ``field=AW seen=bad second D-cache transaction on one ID`` (dram_smoke, 2097)
+   * - DMA bursts are INCR of 1 to 8 beats
+     - mz_axi_mem_bfm
+     - DMA reads of 8 beats lengthened to 9
+     - mz_tb copy, port to model
+     - ``field=AR seen=bad DMA burst`` (dma_abort_bank, 6625)
+   * - every write strobe set
+     - mz_axi_mem_bfm
+     - WSTRB bit 0 of the DMA master cleared
+     - mz_tb copy, port to model
+     - ``addr=80620000 field=WSTRB expected=ffff seen=fffe`` (dma_abort_bank, 6642)
+   * - WLAST on the last beat only
+     - mz_axi_mem_bfm
+     - WLAST of the DMA master cleared
+     - mz_tb copy, port to model
+     - ``field=WLAST beat=7 expected=1 seen=0`` (dma_abort_bank, 6654)
+   * - no read overlapping a write waiting for B
+     - mz_axi_mem_bfm
+     - a D-cache fill sent to the line of a write-back that waits for B
+     - mz_tb copy, port to model
+     - ``addr=80000040 field=AR expected=after B of write 80000040 seen=read`` (dram_smoke, 2097)
+   * - at most four DMA bursts open
+     - mz_axi_mem_bfm
+     - a fifth DMA read offered while four bursts are open
+     - mz_tb copy, port to model
+     - ``field=BURSTS_OUTSTANDING expected<=4 seen=5`` (dma_abort_bank, 6641)
+   * - no valid during the system reset
+     - mz_axi_mem_bfm
+     - ARVALID of the cache master held high during the system reset
+     - mz_tb copy, port to model
+     - ``field=VALID expected=0 seen=1 during system reset`` (boot, 1)
+   * - no valid from a master that is not built
+     - mz_axi_mem_bfm
+     - the DMA model told that its master is not built
+     - mz_tb copy, DMA model set-up
+     - ``field=VALID expected=0 seen=1 (master not built)`` (dma_abort_bank, 6625)
 
 Running the tests
 -----------------
@@ -1597,8 +1597,8 @@ irq_pending_poll, seed 1            2 loads whose window bit differed from
                                     the model
 ==================================  ==========================================
 
-Refused lines
-~~~~~~~~~~~~~
+Refused-line runs
+~~~~~~~~~~~~~~~~~
 
 The RTL on which the refused-line check was written let a load that the MPU
 refuses allocate an MSHR, and a refused fetch start a demand fill. The three
