@@ -48,8 +48,8 @@ Way conversion and core reset
 Debug reset
 -----------
 
-- The assertion of dbg_presetn_i is synchronized as well as its release. Before
-  the internal debug reset asserts, PREADY is held low, new debug requests are
-  blocked, an accepted system-port access is finished and the outputs of the
-  unit to the system port are isolated. The internal reset then asserts from a clk
-  flop, so no partly reset request reaches mz_tcm.
+- The assertion of dbg_presetn_i is synchronized as well as its release.
+  Before the internal debug reset asserts, PREADY is held low, new debug
+  requests are blocked, an accepted system-port access is finished and the
+  outputs of the unit to the system port are isolated. The internal reset then
+  asserts from a clk flop, so no partly reset request reaches mz_tcm.
