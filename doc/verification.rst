@@ -1222,10 +1222,9 @@ SealWait, LiveWait, LoadWait and the MPU switch of MPU_COMMIT wait for no bus
 activity and last a few cycles. The ``command`` event reaches them by its
 offset only, after an OVL_LOAD, after an OVL_COMMIT of a region sealed by a load
 of no bytes and after an MPU_COMMIT, and the state that the reset met is not
-observed. A core reset is not timed on MPU_COMMIT, because the interface
-specification did not order the two when these tests were written. The
-mailbox protocol now orders them (MPU_COMMIT), and ``mpu_core_reset`` tests
-that order.
+observed. A core reset is not timed on MPU_COMMIT, because the two were not
+ordered when these tests were written. The mailbox protocol now orders them
+(MPU_COMMIT), and ``mpu_core_reset`` tests that order.
 
 After each reset the testbench offers an APB read of DSTATUS and an AP read of
 CORE_STATUS together, and counts ``reset_<domain>_then_access``. They are
@@ -1874,8 +1873,8 @@ first left six alive:
 Decisions
 ~~~~~~~~~
 
-The interface specification left these open when the tests were written, and
-the tests take them as follows:
+These cases were left open when the tests were written, and the tests take
+them as follows:
 
 - CORE_STATUS.HALTED is set only by a debugger halt, so a core held after the
   system reset reads CORE_STATUS = 0.
