@@ -547,8 +547,9 @@ another and inject SLVERR on a chosen beat.
 * Failed overlay, then commit. Inject an AXI error into an OVL_LOAD transfer,
   then send OVL_COMMIT. Expect it to fail with TRANSFER and fetches from the
   region to trap. The model also fails a second OVL_COMMIT, but the sequencer
-  clears the mark at the first (mailbox protocol, OVL_COMMIT), so on the design
-  a second OVL_COMMIT seals the region.
+  clears the mark at the first (mailbox protocol, OVL_LOAD and OVL_COMMIT), so
+  on the design a second OVL_COMMIT seals the region and sets it LIVE (known
+  issues).
 * Invalidate over a straddling bundle. Place a bundle across the end of line
   L0 into line L1, fetch L0 so that the fill of L1 is in flight, rewrite L1 in
   DRAM and invalidate L1 before the fill returns. Expect the bundle to execute
