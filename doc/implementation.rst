@@ -680,15 +680,17 @@ recovery or removal slack at either corner).
 The flow places all input and output pins on the die edge with the port
 delays of the constraint file, so a unit is timed in layout against the same
 budgets as in ``make synth``. The die is sized for 40% utilization, with 2 um
-macro halos and a placement density of 0.60. Two units are set apart in
+macro halos and a placement density of 0.60. Three units are set apart in
 ``syn/config.mk``:
 
-=======  ==================================  ======================================
+=======  ==================================  ==========================================
 Unit     Setting                             Reason
-=======  ==================================  ======================================
+=======  ==================================  ==========================================
 mz_tcm   5 um macro halos, 30% utilization   48 macros with little logic, see below
 mz_host  30% utilization, density 0.50       routing did not converge at 40%
-=======  ==================================  ======================================
+mz_mpu   30% utilization, density 0.50       6,894 violations after the first detailed
+                                             routing pass at 40%
+=======  ==================================  ==========================================
 
 No layout, netlist or log is committed.
 
