@@ -46,10 +46,9 @@ icache_mpu_fault_o  out    the I-cache request of the last cycle was refused by
                            the MPU, from the F2 flop
 ==================  =====  ===================================================
 
-Units that need a new fetch input should add it beside ``inval_i`` and keep
-the rule that every flush or restart enters through ``flush`` in mz_fetch, so
-that F2, the block register, the queue and the loop copies are dropped
-together.
+A new fetch input belongs beside ``inval_i``. All flushes and restarts must
+enter through ``flush`` in mz_fetch, because that drops F2, the block
+register, the queue and the loop copies together.
 
 Stages
 ------
@@ -73,9 +72,9 @@ is offered to decode in cycle r+3 when it lies in the first block, or r+4
 when it reaches into the second one. Decode registers ``bundle_o`` in the
 cycle it asserts ``bundle_ready_i``.
 
-The request address is a flop output, so the ITCM and the I-cache see it
-early in the cycle. The port is chosen from the address map of the interface
-specification:
+The request address is a flop output, and the ITCM and the I-cache see it
+early in the cycle. The port is chosen from the address map (Interface
+specification, Address map):
 
 =========================  =========  =====================================
 Address                    Port       Words marked
@@ -92,26 +91,26 @@ Queue and block register
 ------------------------
 
 We keep the queue as a ring with head and tail pointers and a count. Blocks
-are written at the tail and the aligner reads the three words at the head, so
-neither side depends on a shift. A block writes the words from its entry
+are written at the tail and the aligner reads the three words at the head.
+Neither side depends on a shift. A block writes the words from its entry
 point (the redirect or predicted target address, or word 0) up to the end of
 the block, or up to the last word of a predicted taken branch. Its word count
 ``n`` is known from F2 registers. It enters the queue when the words left
-after this cycle's drain plus its own words fit in eight::
+after the drain of this cycle plus the words of the block fit in eight::
 
    count - drain + n <= 8
 
 ``drain`` is the length of the bundle that decode takes in this cycle. This is
-the one same-cycle path of the pipeline (queue head, aligner, drain, compare,
-write enables), and it is kept to a 4-bit compare after the aligner's length
-logic. A block that arrives in F2 and does not fit is parked in the block
-register, and the block register always enters the queue ahead of a new
+the only same-cycle path of the pipeline (queue head, aligner, drain, compare,
+write enables), and it is kept to a 4-bit compare after the length logic of
+the aligner. A block that arrives in F2 and does not fit is parked in the
+block register, and the block register enters the queue ahead of a new
 arrival. The queue and the block register together hold twelve words.
 
-F1 never issues a block that could find no place. It adds the words held in
+F1 does not issue a block that could find no place. It adds the words held in
 the queue, in the block register and in F2, and it requests only while that
-sum is at most eight. The sum is taken from registers, so the request does
-not wait for the aligner. With 3-word bundles taken every cycle, F1 issues in
+sum is at most eight. The sum is taken from registers, and the request does
+not wait for the aligner. With 3-word bundles taken each cycle, F1 issues in
 three cycles out of four and the queue holds three to six words at the start
 of each cycle, which is enough for one bundle per cycle.
 
@@ -128,7 +127,7 @@ rule of the instruction set (Instruction set, Slot assignment):
 
 - The length is one, two or three words, ending at the first word with E, or
   three when none of the first three has E.
-- The bundle is complete when every word up to its E word is in the queue. It
+- The bundle is complete when all words up to its E word are in the queue. It
   is not offered before that, and it can straddle 16-byte blocks and 64-byte
   lines.
 - Slot 0 takes the first word unless its P bit is set. Slots that no word
@@ -148,25 +147,25 @@ flush changes it.
 Fault marking
 -------------
 
-F2 replaces every faulting word by 32'h4000_0000 (a NOP with E set, P clear)
+F2 replaces each faulting word by 32'h4000_0000 (a NOP with E set, P clear)
 and stores its cause beside it in the queue. The bundle therefore ends at its
 first faulting word without extra logic in the aligner, and it is offered as
 soon as that word is in the queue, without waiting for later words. Only the
-last word of a bundle can carry a fault, so ``fetch_cause`` is that word's
-cause and ``fetch_faddr`` is the bundle PC plus four for each earlier word.
-Words after a real E word never fault, because they are not part of the
+last word of a bundle can carry a fault. ``fetch_cause`` is the cause of that
+word, and ``fetch_faddr`` is the bundle PC plus four for each earlier word.
+Words after a real E word do not fault, because they are not part of the
 bundle. The length of a faulting bundle counts the faulting word, and the
-slots and ``illegal`` follow the normal rule with the replacement word, so
-every field of ``bundle_o`` is defined. Decode reports the fetch cause ahead
+slots and ``illegal`` follow the normal rule with the replacement word. All
+fields of ``bundle_o`` are thus defined. Decode reports the fetch cause ahead
 of ILLEGAL.
 
 F1 checks the block address against the active MPU set in the cycle of the
-request, and the result is registered into F2 with the block. Every word of a
-refused block is marked FETCH_MPU unless it is FETCH_UNMAPPED. The same flop
-drives ``icache_mpu_fault_o``, so the I-cache starts no fill for a refused
+request, and the result is registered into F2 with the block. All words of a
+refused block are marked FETCH_MPU unless they are FETCH_UNMAPPED. The same
+flop drives ``icache_mpu_fault_o``. The I-cache starts no fill for a refused
 miss, and F2 takes a refused I-cache block at once instead of waiting for
-``rsp.valid``. The rule for fetches and the bus is in the MPU
-microarchitecture note (Fetches and the bus).
+``rsp.valid``. The rule for fetches and the bus is given in MPU
+microarchitecture (Fetches and the bus).
 
 Redirect, replay and region flush
 ---------------------------------
@@ -180,26 +179,26 @@ first redirect.
 The TCM may withhold ``rsp.valid`` for one cycle when a starved host read takes
 the region. The block was then never read, so F2 drops it and F1 requests it
 again in the next cycle. The request F1 made in the cycle of the drop is
-cancelled, so blocks still enter the queue in address order. A drop costs two
-cycles. The I-cache port follows the same rule: a request that sees no
-``rsp.valid`` in the next cycle is issued again until it is answered, so the
+cancelled, and blocks still enter the queue in address order. A drop costs two
+cycles. The I-cache port follows the same rule. A request that sees no
+``rsp.valid`` in the next cycle is issued again until it is answered, and the
 cache must accept a repeated request for a line it is still filling. A block
 that the MPU refused is not issued again, because F2 takes it without an
 answer.
 
 ``flush_region_i`` names an ITCM region. When any word held in the queue, the
 block register or F2 comes from that region, fetch drops everything it holds
-and starts again at the next bundle that decode has not taken. Every word of a
+and starts again at the next bundle that decode has not taken. Each word of a
 block carries its region index for this compare. The bundle PC register keeps
-the address of the queue head, so the restart needs no address from outside.
+the address of the queue head, and the restart needs no address from outside.
 The same flush drops the BTB entries of branches that lie in the region.
 
 Invalidate
 ~~~~~~~~~~
 
 ``inval_i`` names a byte range from ``base`` to ``limit``, both included. The
-I-cache range invalidate and OVL_COMMIT drive it. In the cycle ``inval_i.valid`` is set, fetch acts as
-follows:
+I-cache range invalidate and OVL_COMMIT drive it. In the cycle in which
+``inval_i.valid`` is set, fetch acts as follows:
 
 - Everything held in F2, the block register and the queue is dropped, and
   fetch starts again at the next bundle that decode has not taken, as for a
@@ -207,13 +206,13 @@ follows:
   compare the range against the queue words, because a restart costs about
   three cycles and invalidates are rare.
 - Both loop buffers are cleared.
-- The BTB drops every entry whose branch word lies in the range. The compare
-  is registered, so the entries go one cycle later, and a hit on an old entry
-  in between costs at most a wrong prediction.
+- The BTB drops the entries whose branch word lies in the range. The compare
+  is registered, and the entries go one cycle later. A hit on an old entry in
+  between costs at most a wrong prediction.
 
 A redirect in the same cycle wins over the restart. Bundles that decode has
 already taken are not refetched here. The I-cache therefore asks the commit
-stage for a redirect after every invalidate and ends the invalidate only once
+stage for a redirect after each invalidate and ends the invalidate only once
 it is made.
 
 Branch target buffer
@@ -222,7 +221,7 @@ Branch target buffer
 The BTB has 64 entries in 32 sets of two ways. It is indexed by the block that
 holds the last word of a branch bundle (address bits 8:4) and tagged with the
 rest of that block address. Each entry also holds the word offset of the last
-word in the block, so a block can predict two branches. The entries are
+word in the block, which lets a block predict two branches. The entries are
 flops, because the lookup must be answered in the cycle that reads it.
 
 ==========  =====  =========================================================
@@ -244,27 +243,28 @@ address, which is where the path enters the block. Its word must also lie
 within the words that F1 requests. When both ways hit, the one with the lower
 offset wins, because that branch is met first. A loop buffer group that
 reaches into the next block is also looked up there by a second read, which
-counts only when the first block has no hit. The block after the last set
-is read in set 0 and compared with the next tag. A hit that
-goes out with a request makes the target the next F1 address, below redirect,
+counts only when the first block has no hit. The block after the last set is
+read in set 0 and compared with the next tag. A hit that goes out with a
+request makes the target the next F1 address, below redirect,
 restart and replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and
 return bits.
 
-Training uses ``bp_update_i`` in EX1. The entry is found by the bundle's last
-word. A taken transfer that matches counts up and refreshes the target, and
+Training uses ``bp_update_i`` in EX1. The entry is found by the last word of
+the bundle. A taken transfer that matches counts up and refreshes the target,
+and
 one that misses takes an empty way, or else the way whose turn it is (one bit
 per set), with the counter at 2. A not-taken transfer that matches counts
 down. An update in the cycle of a region flush is dropped.
 
-A marked word must end a bundle on every path into the block. A word with E
+A marked word must end a bundle on all paths into the block. A word with E
 (or a faulting word, which F2 replaces by a NOP with E) always does, and
-training only ever names such words. An entry left from code that has since
-changed can name a word without E, so F2 checks the E bit of the marked word.
-When it is clear, F2 drops the block and the request F1 makes in that cycle,
-and F1 fetches the block again without a prediction. This costs two cycles,
-like a dropped response, and keeps the word count of every block in F2 known
-from registers.
+training names only such words. An entry left from code that has since
+changed can name a word without E, and F2 therefore checks the E bit of the
+marked word. When it is clear, F2 drops the block and the request F1 makes in
+that cycle, and F1 fetches the block again without a prediction. This costs
+two cycles, like a dropped response, and keeps the word count of each block in
+F2 known from registers.
 
 Cost of a taken branch
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -275,7 +275,7 @@ after the branch bundle at the earliest. A correctly predicted taken transfer
 therefore costs nothing when its target bundle lies in the target block. It
 costs one cycle when the target bundle crosses into the next block and the
 queue holds nothing beyond the branch bundle, because that second block
-arrives a cycle later. A mispredicted transfer costs four cycles as before.
+arrives a cycle later. A mispredicted transfer costs four cycles.
 
 Return stack
 ------------
@@ -314,11 +314,11 @@ stack registers whether F2 restored the pointer or held F1. In the next cycle
 the pointer is read through that correction, which picks the F2 checkpoint or
 the pointer F1 started from. A push is written one cycle late for the same
 reason. Until it lands, the top is taken from the pending write, and a push
-that F1 did not keep is never written.
+that F1 did not keep is not written.
 
 We repair from the resolved copy rather than carry a checkpoint with each
 bundle, because ``mz_bundle_t`` has no field for one and the resolved copy
-also covers every redirect kind. The resolved copy is exact for a mispredict
+also covers all redirect kinds. The resolved copy is exact for a mispredict
 in EX1, which includes the update of the mispredicted bundle itself. An update
 in the cycle of an EX2 flush is left out. It is not exact after an EX2 flush,
 since EX1 may already have resolved the flushed bundle and one behind it, and
@@ -329,16 +329,16 @@ the oldest entries.
 Zero-overhead loops
 -------------------
 
-The architectural loop registers stay at commit. Fetch keeps its own copy of
-each loop (start, last body word, count and whether the count is known) in
-mz_loop_predict and predicts the back edge in F1 like a BTB hit: the word
+The architectural loop registers stay at commit. Fetch keeps a copy of each
+loop (start, last body word, count and whether the count is known) in
+mz_loop_predict and predicts the back edge in F1 like a BTB hit. The word
 before LEn is marked, the bundle that ends there leaves the aligner with
 ``pred_taken`` set and ``pred_target = LSn``, and F1 continues at LSn. EX2
-confirms the back edge or repairs it (Core microarchitecture, Commit).
+confirms the back edge or repairs it (Core pipeline, Commit).
 
 Loop set-up is predecoded. A word with E and major opcode 29 is taken as a
-LOOP, because LOOP sits in slot 2 and so ends its bundle. It writes the copy of
-loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the count from
+LOOP, because LOOP sits in slot 2 and therefore ends its bundle. It writes the
+copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the count from
 the immediate. A register count is unknown to fetch. A word that only looks
 like a LOOP costs a wrong prediction and nothing else. Words that come from
 memory are predecoded in F2, and words that F1 reads from a loop buffer are
@@ -367,7 +367,7 @@ looked up the words behind it is handled as follows:
   block itself, or the block checked again), F2 marks that word, cuts the
   block after it and sends F1 to LSn. A back edge of the other loop that F1
   had marked further on is undone.
-- That back edge lies at most three words after the set-up. F2 checks every
+- That back edge lies at most three words after the set-up. F2 checks each
   word for it in parallel, using the low two length bits where the others are
   zero, and picks the set-up word afterwards. This keeps the 13-bit length
   out of the path from the response to the queue.
@@ -380,8 +380,8 @@ from zero, so that a later register count can be set against them.
 Loop state after a redirect
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The copy may have run ahead of a redirected bundle, so every redirect replaces
-it. ``redirect_i.loop`` says what with:
+The copy may have run ahead of a redirected bundle, and each redirect
+therefore replaces it. ``redirect_i.loop`` selects the new state:
 
 ========================  ====================================================
 Redirect                  Loop state afterwards
@@ -398,7 +398,8 @@ invalidate                bundle
 A committed count converts as ``valid = LC != 0`` and ``known = LC < 1024``. A
 larger count stays unknown to fetch and costs one repair at exit. An MTC to
 LSn, LEn or LCn, a trap, RTE, RETI and any later interrupt entry or MPU switch
-are commit redirects, so they all restore the committed state by this path.
+are commit redirects, and all of them restore the committed state by this
+path.
 
 The counts carried with a bundle come from mz_loop_align, a second copy of the
 counts that steps with each bundle decode takes. A bundle whose last word is a
@@ -422,16 +423,16 @@ its count when it lies from 1 to 1023. Where fetch has already predicted LC
 back edges or more, the count stays unknown and EX2 repairs the exit.
 
 The subtraction works on registers, with and without the edge of the same
-cycle, so it adds no logic behind the next-state mux of the count. It is
-taken only in a cycle in which the count stays or goes one edge down. In any
-other cycle (an EX1 restore, a cancelled block) the count is held and taken
-later. A commit redirect drops it, because its restore already holds it, and
-so does a new set-up of the loop. A cancelled block whose checkpoint predates
-the subtraction restores the count as unknown, because the checkpoint holds
-the edge count of that time with its known bit clear. This happens when the
-count was taken in the cycle that F1 issued the block, so a count taken in
-the previous cycle is offered again in the cycle of a dropped response, a
-failed E check or an undone back edge. It is then set against the restored
+cycle, and adds no logic behind the next-state mux of the count. It is taken
+only in a cycle in which the count stays or goes one edge down. In other
+cycles (an EX1 restore, a cancelled block) the count is held and taken later.
+A commit redirect drops it, because its restore already holds it, and so does
+a new set-up of the loop. A cancelled block whose checkpoint predates the
+subtraction restores the count as unknown, because the checkpoint holds the
+edge count of that time with its known bit clear. This happens when the count
+was taken in the cycle in which F1 issued the block. A count taken in the
+previous cycle is therefore offered again in the cycle of a dropped response,
+a failed E check or an undone back edge. It is then set against the restored
 edge count, which gives the same result.
 
 Loop buffers
@@ -439,58 +440,59 @@ Loop buffers
 
 Each loop has a buffer of 8 words from its start address in mz_loop_buffer,
 used for bodies of at most 8 words. The loop copy keeps whether a body fits
-and its length beside the start and last word, and F1 compares its address
-with the start by 16-byte block, so the choice of buffer needs no subtraction
-(Implementation, Results). When F1 reaches an address in such a body
-and every word it needs is in the buffer, in the fill stage or in the block now
-in F2, it issues to the buffer instead of memory. The buffer returns up to four
-words from that address, which may cross a 16-byte block. F2 reads the buffer
-one cycle later. The BTB is looked up for the block of the F1 address and,
-through a second read, for the next block, so a taken branch anywhere in the
-group ends it and is predicted. A hit counts only where its word lies in the
-group, and the first one wins. So a 3-word body at byte 8 of a block runs at
-one bundle per cycle.
+and its length beside the start and last word. F1 compares its address with
+the start by 16-byte block, and the choice of buffer needs no subtraction
+(Implementation, Results). When F1 reaches an address in such a body and all
+words it needs are in the buffer, in the fill stage or in the block now in F2,
+it issues to the buffer instead of memory. The buffer returns up to four words
+from that address, which may cross a 16-byte block. F2 reads the buffer one
+cycle later. The BTB is looked up for the block of the F1 address and, through
+a second read, for the next block. A taken branch anywhere in the group thus
+ends it and is predicted. A hit counts only where its word lies in the group,
+and the first one wins. A 3-word body at byte 8 of a block runs at one bundle
+per cycle.
 
-Every landing block is held for one cycle in a fill stage and then written
-into the buffer of each loop whose short body holds its words, so the buffer
-write starts from flops. The F2 read takes a word from the fill stage where
-the buffer does not hold it yet. Each word has a valid bit, and the rules are:
+Each landing block is held for one cycle in a fill stage and then written into
+the buffer of each loop whose short body holds its words. The buffer write
+therefore starts from flops. The F2 read takes a word from the fill stage
+where the buffer does not hold it yet. Each word has a valid bit, and the
+rules are:
 
 - A set-up of loop n clears its buffer at once. The fill stage then writes
   the words of the set-up block that lie in the new body, because the write
   uses the start address of that cycle. An F1 read of that buffer in the
   cycle the set-up lands in F2 is issued again. F1 does not read the buffer
-  while a group whose set-up F1 predecoded is in F2, and such a group never
-  sets up the loop whose buffer it comes from. So the words held always
-  belong to the start address in the copy.
+  while a group whose set-up F1 predecoded is in F2, and such a group cannot
+  set up the loop whose buffer it comes from. The words held thus belong to
+  the start address in the copy.
 - A commit redirect (RTE, RETI, MTC, ISYNC, traps, and later interrupts and
   MPU set switches), a region flush of any region, a region restart and an
   invalidate clear both buffers.
-- Faulting words are never written. When F2 finds a word missing it drops the
+- Faulting words are not written. When F2 finds a word missing it drops the
   group, and F1 fetches it from memory.
 
 Cost of a back edge
 ~~~~~~~~~~~~~~~~~~~
 
-A back edge costs no cycle for every body that dv/tests/cases/loop_cost
-measures: inner bodies of 1 to 6 bundles at each word offset of the body
-start, inside an outer loop that sets the inner one up again on every pass,
-with separate and with shared ends. The test runs 32 such nests with 736 back
-edges in 2,602 bundles and 2,602 cycles. With every back edge taken as a
-redirect from EX2, the same window took 6,626 cycles (5.47 extra per back
+A back edge costs no cycle in the bodies that dv/tests/cases/loop_cost
+measures. These are inner bodies of 1 to 6 bundles at each word offset of the
+body start, inside an outer loop that sets the inner one up again on each
+pass, with separate and with shared ends. The test runs 32 such nests with 736
+back edges in 2,602 bundles and 2,602 cycles. With all back edges taken as
+redirects from EX2, the same window took 6,626 cycles (5.47 extra per back
 edge).
 
 A loop exit costs no cycle either in the loops that loop_cost runs after its
-window, each inside an outer loop of three passes:
+window. Each of them sits inside an outer loop of three passes:
 
 - register counts for both loops (9 inner passes), bodies of 1, 2, 3 and 6
   bundles at each start offset
 - a branch in a body of 5 words or 12 words that is taken on the seventh of
   eight passes, so it mispredicts in EX1 on the seventh and eighth passes,
   with immediate and with register counts
-- a jump over one bundle in a buffered body, in a bundle of its own and with
-  two other operations, at every start offset, and again at each start offset
-  in the last block of a 512-byte range that puts the jump in the next block,
+- a jump over one bundle in a buffered body, alone in its bundle and with two
+  other operations, at each start offset, and again at each start offset in
+  the last block of a 512-byte range that puts the jump in the next block,
   which lies in BTB set 0
 
 The run checks 164 exits, all retiring one cycle after the last pass, and 299
@@ -498,8 +500,8 @@ jumps after their first, all predicted at no cost (``make test
 TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
 
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
-happens at the exit of a loop whose count fetch does not know (the cases are
-in the known issues), and at a back edge of a loop that fetch holds as left.
+happens at the exit of a loop whose count fetch does not know (see Known
+issues), and at a back edge of a loop that fetch holds as left.
 
 Assertions
 ----------
@@ -564,12 +566,12 @@ Verification
 ------------
 
 The testbench (dv/unit/fetch) places an instruction image in a modelled ITCM
-and DRAM and compares every bundle that decode takes (PC, length, slots,
+and DRAM and compares each bundle that decode takes (PC, length, slots,
 ``illegal``, fetch cause and address) with a table from the reference model.
-The model is a Python program written from the instruction set specification.
-It cuts the bundle at every word address by the slot counter rule. Every run
-also checks that each bundle starts where the previous one led (its
-fall-through address, or its target when ``pred_taken`` is set).
+The model is a Python program written from Instruction set. It cuts the
+bundle at each word address by the slot counter rule. Each run also checks
+that a bundle starts where the previous one led (its fall-through address, or
+its target when ``pred_taken`` is set).
 
 The random runs generate streams of legal bundles, illegal ones (slot
 overflow, three words without E) and random words. They use windows that
@@ -578,27 +580,27 @@ into DTCM and DRAM with random bus errors, with regions that are not LIVE
 chosen per seed. They drive random redirects to any word, random drops of
 ``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes,
 invalidates of a range around the stream and one reset in mid-traffic followed
-by a redirect in the first cycle after it. Nothing trains the BTB here, so
-every bundle must come without a prediction, except a loop back edge. Every
-LOOP word served is recorded, and a predicted bundle must have one at
-``pred_target - 4`` whose body ends at the bundle's fall-through. A watchdog stops every run when no bundle is taken for
-200 cycles.
+by a redirect in the first cycle after it. Because nothing trains the BTB
+here, bundles must come without a prediction, except at a loop back edge. Each LOOP
+word served is recorded, and a predicted bundle must have one at
+``pred_target - 4`` whose body ends at the fall-through of the bundle. A
+watchdog stops a run when no bundle is taken for 200 cycles.
 
 The throughput runs hold ``bundle_ready_i`` high with all regions LIVE and
 count the cycles from the first bundle after each redirect to the last one
-before the next. Their streams hold no LOOP word, so they stay straight.
+before the next. Their streams hold no LOOP word and stay straight.
 
 The program runs use code with real control transfers in slot 2: counted
 loops, zero-overhead loops (LOOP0 alone or set up again inside LOOP1, with
 separate or shared ends), forward branches, direct and indirect calls,
 returns, jump tables and jumps, with main and eight functions in ITCM and four
 in DRAM. Calls chain up to twelve deep. Half of the LOOPs take an immediate
-count from 0 to 8. The others take a register count, chosen on every set-up
+count from 0 to 8. The others take a register count, chosen at each set-up
 from 0 to 8 or from 40 to 64 (an outer loop from 1 to 3 or 40 to 44), and 40
 percent of inner bodies hold a forward branch. The model executes the program
 without any predictor and writes the bundle stream of the true path, with the
-outcome of every transfer and loop back edge and the loop registers after
-each bundle.
+outcome of each transfer and loop back edge and the loop registers after each
+bundle.
 
 The testbench plays DE, EX1, EX2 and commit as the core does:
 
@@ -621,28 +623,28 @@ only, and are squashed by the redirect. On top of drops, random
 ``bundle_ready_i``, region flushes and a reset, the program runs inject EX2
 flushes and training updates for random words of the image, as an entry left
 from changed code would be. A quiet variant leaves out flushes, the reset and
-the injected training, and then requires every return whose stack entry
-cannot have been overwritten by deeper calls to be predicted to the right
-address.
+the injected training. It then requires each return whose stack entry cannot
+have been overwritten by deeper calls to be predicted to the right address.
 
 Runs without injected training (the quiet runs and the loop-state runs,
-``+stale_rate=0``) also check the loop copy. Every true-path bundle whose
+``+stale_rate=0``) also check the loop copy. A true-path bundle whose
 fall-through address is the end of a running loop must have its back edge or
-exit predicted, provided every running loop is exact. A loop becomes exact
+exit predicted, provided all running loops are exact. A loop becomes exact
 with a set-up that has an immediate count, a register count of 0 or a
 register count of at least 40, which arrives before fetch can have predicted
-that many back edges. A commit redirect makes every loop whose count is below
+that many back edges. A commit redirect makes all loops whose count is below
 1024 exact. A loop stops being exact on a reset or a boot redirect, and on an
 EX1 restore in two cases:
 
-- decode took the branch bundle no later than the cycle in which the loop's
-  register count arrived, so the counts it carries are still unknown
+- decode took the branch bundle no later than the cycle in which the register
+  count of the loop arrived, which leaves the counts that the bundle carries
+  unknown
 - a LOOP of the same loop at another address was read from memory since the
-  last redirect, so its start and end may be in fetch's copy
+  last redirect, which may have put its start and end in the fetch copy
 
-Both cases are listed in the known issues. The runs report how many loop ends
+Both cases are listed in Known issues. The runs report how many loop ends
 were checked and how many were left out. Two quiet runs
-(``+drop_after_count``) also drop every response in the cycle after a
+(``+drop_after_count``) also drop each response in the cycle after a
 register count arrives, which is where a dropped block restores a checkpoint
 from before the count. We checked that the loop check fails when
 ``loop_count_i`` is tied to zero, and when the commit redirects or the EX1
@@ -653,7 +655,7 @@ The loop runs measure the cost of correctly predicted taken transfers with
 its target bundle at the fetch output minus one. They run 96 loops of one to
 six bundles at every start offset in four mixes (all 3-word bundles, 1-word
 bundles with a 2-word branch, two random mixes), 24 passes each, and then 40
-loops that call a short function. Every cost must be at most one cycle, and
+loops that call a short function. Each cost must be at most one cycle, and
 one only when the target bundle crosses into the next block.
 
 ``make -C dv/unit/fetch test`` runs eight random seeds, three throughput
@@ -712,6 +714,6 @@ Loop bundles   offset 0    offset 1    offset 2    offset 3
 3 to 6         88 / 0      88 / 0      66 / 22     66 / 22
 =============  ==========  ==========  ==========  ==========
 
-Every 1-cycle case is a target bundle that crosses into the next block. The
+Each 1-cycle case is a target bundle that crosses into the next block. The
 loop runs measure loops in a steady state only. The first passes, which
 mispredict while the BTB learns, are not part of the table.
