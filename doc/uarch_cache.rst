@@ -2,11 +2,11 @@ Cache microarchitecture
 =======================
 
 The I-cache (mz_icache) serves fetch from DRAM at 0x8000_0000 and up. Its line
-fills and prefetches, and later the D-cache fills and write-backs, leave through
-one 128-bit AXI4 master, which mz_axi_arb shares between the two caches. Three
-of the I-cache ways can be converted into region 4 of the ITCM with REPART.
-This note describes how these units work inside. The registers and the address
-map are in the interface specification, and REPART in the mailbox protocol.
+fills and prefetches, and the fills and write-backs of the D-cache, leave
+through one 128-bit AXI4 master, which mz_axi_arb shares between the two
+caches. Three of the I-cache ways can be converted into region 4 of the ITCM
+with REPART. The registers and the address map are given in Interface
+specification, and the REPART command in Mailbox protocol.
 
 I-cache
 -------
@@ -25,11 +25,11 @@ replacement     tree pseudo-LRU, three bits per set, in flops
 line buffers    two, each one line with a valid and an error bit per block
 ==============  ==========================================================
 
-A lookup reads the tags and the block of every cache way in the request
-cycle, and the tags are compared in the next cycle, when the block of the hit
-way goes to fetch through a 4:1 mux. The valid bits stay in flops, so a core
-reset, a walk or a way release clears them at once, and the compare always
-sees their present value.
+A lookup reads the tags and the block of all cache ways in the request cycle,
+and the tags are compared in the next cycle, when the block of the hit way
+goes to fetch through a 4:1 mux. The valid bits are kept in flops. A core
+reset, a walk or a way release clears them at once, and the compare sees
+their present value.
 
 mz_icache holds the lookup, the RAMs, the allocation and the prefetch check.
 mz_icache_fill holds the two line buffers and drives the AXI read channels.
@@ -42,7 +42,7 @@ Lookup
 
 Fetch presents a 16-byte block address in cycle c. The I-cache compares it in
 the same cycle with the two line buffers, and reads the tag and data RAMs of
-every cache way when no buffer holds the line.
+all cache ways when no buffer holds the line.
 
 =================================  ================================================
 Case                               Answer in cycle c+1
@@ -59,7 +59,7 @@ RAMs taken by the walk, a tag      no ``rsp.valid``
 write or an install write
 =================================  ================================================
 
-Fetch issues a request that saw no ``rsp.valid`` again, so a miss is answered
+Fetch issues a request that saw no ``rsp.valid`` again, and a miss is answered
 on the first repeat after its block has arrived. A hit updates the pseudo-LRU
 bits of its set.
 
@@ -67,27 +67,25 @@ Line buffers and fills
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A demand miss takes a line buffer in the compare cycle, picks the victim way
-and clears that way's valid bit for the set. The new tag is written in the next
-cycle from registers, so the RAM enables never wait for the compare. The read
-is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP) that starts
-at the missing block, so that block comes first. Fetch is answered from the
-buffer as each block arrives and goes on from the buffer while the rest of the
-line comes in.
+and clears the valid bit of that way for the set. The new tag is written in the
+next cycle from registers, and the RAM enables do not wait for the compare.
+The read is a wrapping burst of four 16-byte beats (ARLEN 3, ARSIZE 4, WRAP)
+that starts at the missing block, which therefore comes first. Fetch is
+answered from the buffer as each block arrives and goes on from the buffer
+while the rest of the line comes in.
 
-A miss takes a buffer only when fetch's MPU check allowed the block. Fetch
-checks the request in its own cycle and registers the result, and the cache
-reads that flop (``fetch_refused_i``) in the compare cycle. A refused miss
-takes no buffer, starts no read and triggers no prefetch, and fetch does not
-repeat the request. The fill of an allowed block reads the whole line, whatever
-the set says about the other granule of the line (MPU microarchitecture,
-Fetches and the bus).
+A miss takes a buffer only when the MPU check of fetch allowed the block.
+Fetch checks the request in the request cycle and registers the result, and
+the cache reads that flop (``fetch_refused_i``) in the compare cycle. The
+handling of a refused miss and the granule rule for fills are given in MPU
+microarchitecture (Fetches and the bus).
 
 Each arrived block is written into the victim way in a cycle without a lookup.
-While both buffers are taken, a miss may be waiting for one, so the writes then
+While both buffers are taken, a miss may be waiting for one. The writes then
 go first and the lookup gets no answer. A buffer that answers the request of
 the cycle is not taken for a new miss, because its data and error bits are read
 in the next cycle. After the fourth write the valid bit is set and the buffer
-is free. A buffer is never freed before its last beat has arrived.
+is free. A buffer is not freed before its last beat has arrived.
 
 Victim choice:
 
@@ -95,10 +93,10 @@ Victim choice:
   buffer in the same set are candidates.
 - The first invalid candidate is taken, else the pseudo-LRU way when it is a
   candidate, else the next candidate above it.
-- When no way is a candidate (every way of the set is locked or converted),
-  the line is fetched into the buffer and served from there, but never
-  installed. The buffer keeps answering until a later miss takes it, so code
-  in such a set runs from DRAM one line at a time.
+- When no way is a candidate (all ways of the set are locked or converted),
+  the line is fetched into the buffer and served from there, but not
+  installed. The buffer keeps answering until a later miss takes it. Code in
+  such a set runs from DRAM one line at a time.
 
 Next-line prefetch
 ~~~~~~~~~~~~~~~~~~
@@ -110,19 +108,18 @@ allows the fetch of both of its 32-byte granules. The check reads the tags in
 the first cycle after the trigger in which the tag RAMs are free, and compares
 them in the cycle after that. Two copies of mz_mpu_check test the line in the
 read cycle against ``mpu_region_i`` at the privilege ``mpu_user_i``, and the
-result is registered for the compare. A prefetch therefore never reads a
-granule that the set refuses, and a line at the edge of a refused region is
-left to a demand fetch. Prefetches never run ahead of a demand miss:
+result is registered for the compare. A line at the edge of a refused region
+is left to a demand fetch. A prefetch does not run ahead of a demand miss:
 
 - When a demand and a prefetch read request both wait for the port, the
   demand one is presented first.
 - A read request on the I-cache port of mz_axi_arb holds with its payload
   from the cycle it is presented to its handshake, as AXI requires. A demand
-  miss never displaces a presented prefetch request, so it waits for that
+  miss does not displace a presented prefetch request and waits for that
   handshake.
-- A prefetch whose read request is not presented yet, because the other
-  buffer's demand request holds the port, is withdrawn when fetch misses and
-  no other buffer is free. Its buffer then serves the demand miss.
+- A prefetch whose read request is not presented yet, because the demand
+  request of the other buffer holds the port, is withdrawn when fetch misses
+  and no other buffer is free. Its buffer then serves the demand miss.
 - A prefetch whose request has been accepted completes and is installed like
   a demand fill.
 
@@ -133,18 +130,18 @@ AXI errors
 ~~~~~~~~~~
 
 A beat that returns SLVERR or DECERR sets the error bit of its block in the
-buffer, and a line with an error is never installed.
+buffer, and a line with an error is not installed.
 
 - A demand buffer answers a fetch of a failed block with ``bus_err`` on all
-  four words, so fetch marks them FETCH_BUS and the bundle that reaches the
+  four words. Fetch marks them FETCH_BUS, and the bundle that reaches the
   word traps precisely with its address. Blocks of the line that arrived
   without error are answered normally.
 - Once a failed block has been answered, the buffer answers no further fetch
   and is freed after its last beat. The fetch after the handler therefore
-  misses and reads DRAM again instead of finding the old error (review case
-  DR-2).
+  misses and reads DRAM again instead of finding the old error (Design
+  review, DR-2).
 - An error on a prefetch is dropped. The buffer stops answering at once and
-  is freed after its last beat, so a later demand fetch of the line reads it
+  is freed after its last beat, and a later demand fetch of the line reads it
   again.
 
 Way locking
@@ -152,41 +149,41 @@ Way locking
 
 IC_LOCK bit w keeps way w out of the victim choice. Lines already in a locked
 way stay there, hit normally and are still removed by a range invalidate. To
-lock code, software locks every way but one, fetches or runs the code and then
+lock code, software locks all ways but one, fetches or runs the code and then
 locks that way too.
 
 Range invalidate
 ~~~~~~~~~~~~~~~~
 
-A range is given by its first and last byte, and covers every line that holds
-a byte of it. Two requesters share one walker: the core through IC_INV_ADDR,
-IC_INV_LEN and IC_INV_CTRL, and the command sequencer for OVL_COMMIT. A
-sequencer request goes first when both wait.
+A range is given by its first and last byte, and covers all lines that hold a
+byte of it. The core (through IC_INV_ADDR, IC_INV_LEN and IC_INV_CTRL) and the
+command sequencer (for OVL_COMMIT) share one walker. A sequencer request goes
+first when both wait.
 
-#. At the start, every line buffer whose line lies in the range is poisoned.
-   It answers no further fetch, is never installed and is freed after its last
+#. At the start, each line buffer whose line lies in the range is poisoned.
+   It answers no further fetch, is not installed and is freed after its last
    beat.
 #. The walker visits one set per cycle, from the set of the first line, for
-   as many sets as the range has lines and at most 128. It clears every valid
-   line of a cache way in that set whose line address lies in the range.
+   as many sets as the range has lines and at most 128. In each set it clears
+   the valid lines of the cache ways whose line address lies in the range.
 #. Two cycles after the last clear the walker drives the fetch invalidate
-   (``mz_fetch_inval_t``) with the range, so fetch drops queue, BTB and loop
+   (``mz_fetch_inval_t``) with the range, and fetch drops queue, BTB and loop
    buffer words from it.
 #. mz_icache_regs then raises ``refetch_req_o`` to the commit stage. mz_commit
    redirects fetch at the next bundle boundary, as for an MPU switch, and
    answers with a one-cycle ``refetch_done_i``. A core that is not running is
-   answered without a redirect. The request is then done, BUSY falls or the
-   sequencer's request ends.
+   answered without a redirect. The request is then done, and BUSY falls or
+   the request of the sequencer ends.
 
 While the walk runs, no fill or prefetch starts, and while it reads the tag
 RAMs, one set per cycle, fetch is answered only from the line buffers. The
 walk reads the tags of a set in one cycle and clears the valid bits in the
 next. Blocks that fetch took before the walk ended are dropped by the fetch
 invalidate if they are still in fetch. Bundles that decode took before it can
-hold old words, and the commit-stage redirect drops every one of them that is
-younger than the bundle at the boundary. No bundle fetched from a covered line
-retires after the request is done, so software needs no ISYNC after BUSY reads
-0. The walker takes no new request until the refetch of the last one is done.
+hold old words, and the commit-stage redirect drops those that are younger
+than the bundle at the boundary. No bundle fetched from a covered line retires
+after the request is done, and software needs no ISYNC after BUSY reads 0.
+The walker takes no new request until the refetch of the last one is done.
 
 Region 4 and REPART
 ~~~~~~~~~~~~~~~~~~~
@@ -201,9 +198,10 @@ to ``(4 - w) * 8 KB``, with row ``offset[12:4]`` of its RAM.
   0 to 3.
 - The way map and the region 4 RAM path are in the system reset domain. The
   core reset clears the tags, line buffers, lock and invalidate registers of
-  the cache ways only, so a LIVE region 4 keeps its code (review case R-5).
+  the cache ways only, and a LIVE region 4 keeps its code (Design review,
+  R-5).
 
-REPART runs in the command sequencer as below (mailbox protocol, REPART):
+REPART runs in the command sequencer as below (Mailbox protocol, REPART):
 
 #. The checks refuse the command (BAD_ARG, REGION_IN_USE).
 #. In CmdRepartRelease the sequencer drives ``release_ways`` with the ways
@@ -212,7 +210,7 @@ REPART runs in the command sequencer as below (mailbox protocol, REPART):
    their valid bits and raises ``release_done``.
 #. CmdRepartFlush flushes region 4 from fetch, and CmdRepartSet writes the new
    ``itcm_ways`` and sets region 4 LOADING. ``release_ways`` stays set up to
-   and including the switch, so no fill is aimed at a way in between.
+   and including the switch, and no fill is aimed at a way in between.
 
 mz_itcm treats region 4 as a fifth region whose RAM is reached through
 ``region4_req_o``. mz_icache maps byte offset bits 14:13 to way
@@ -227,13 +225,13 @@ Resets and quiesce
 mz_icache is in the core domain except for its way map input and the region 4
 RAM path. While ``quiesce_i`` is high no fill or prefetch starts, and
 ``idle_o`` is high once no read request is presented and no buffer waits for a
-beat. mz_dsp adds ``idle_o`` to the core's idle signal, so the core-reset
-sequence waits for the I-cache's transactions to finish.
+beat. mz_dsp adds ``idle_o`` to the idle signal of the core, and the
+core-reset sequence waits for the I-cache transactions to finish.
 
 Shared AXI master
 -----------------
 
-mz_axi_arb has two client ports of the master's own types, port 0 for the
+mz_axi_arb has two client ports with the types of the master, port 0 for the
 I-cache and port 1 for the D-cache, and drives ``cache_req_o``.
 
 ==============  ========  ====================================================
@@ -241,20 +239,20 @@ Client          IDs       Use
 ==============  ========  ====================================================
 I-cache         0 to 7    demand fill of buffer b with ID b, prefetch into
                           buffer b with ID 4 + b
-D-cache         8 to 15   the D-cache's own assignment
+D-cache         8 to 15   assigned by the D-cache
 ==============  ========  ====================================================
 
-- AR and AW each pass through a register in front of the port, so every
-  valid held at the port stays until its handshake, whatever a client does.
-- AR: the clients take turns, starting after the client last granted. An
-  I-cache prefetch (ID bit 2 set) yields to a D-cache read once, in the first
-  grant cycle in which both are presented, and takes its turn after that. A
-  demand request therefore waits at most for two D-cache grants and the
-  prefetch request presented ahead of it.
-- AW: the clients take turns. W beats follow the granted AW order, through a
-  queue of four grants, and a client's W beats pass only once its AW has been
-  granted.
-- R and B go to the client named by ID bit 3, with that client's ready.
+- AR and AW each pass through a register in front of the port. A valid held
+  at the port stays until its handshake, whatever a client does.
+- AR requests take turns between the clients, starting after the client last
+  granted. An I-cache prefetch (ID bit 2 set) yields to a D-cache read once,
+  in the first grant cycle in which both are presented, and takes its turn
+  after that. A demand request therefore waits at most for two D-cache grants
+  and the prefetch request presented ahead of it.
+- AW requests also take turns. W beats follow the granted AW order through a
+  queue of four grants, and the W beats of a client pass only once its AW has
+  been granted.
+- R and B go to the client named by ID bit 3, with the ready of that client.
 
 Ordering per address:
 
@@ -262,15 +260,15 @@ Ordering per address:
   the arbiter until that response has arrived. The arbiter keeps the line
   range of up to four writes from the cycle after their AW grant to their B
   response, grants no I-cache read in the cycle of an AW grant, and holds an
-  AW while all four entries are in use. So code written through the D-cache,
-  cleaned and then invalidated in the I-cache is read back new, even where
-  the clean reports done before its B responses.
+  AW while all four entries are in use. Code written through the D-cache,
+  cleaned and then invalidated in the I-cache is thus read back new, even
+  where the clean reports done before its B responses.
 - No AW is granted while an I-cache read waits in the AR register, because
   that read was checked against the tracked writes at its grant only. A write
-  granted after the read therefore never reaches the port before it.
-- The D-cache orders its own reads and writes, and within one ID AXI keeps
-  the order.
-- The I-cache never has two reads of one line outstanding in buffers that
+  granted after the read therefore cannot reach the port before it.
+- The D-cache orders its reads and writes itself, and AXI keeps the order
+  within one ID.
+- The I-cache does not have two reads of one line outstanding in buffers that
   answer fetch.
 
 ===========  ====================================================
@@ -284,15 +282,15 @@ ARCACHE      0b0011
 ARPROT       0b100 (instruction, secure, unprivileged)
 ===========  ====================================================
 
-A 64-byte wrapping burst never crosses a 4 KB boundary.
+A 64-byte wrapping burst cannot cross a 4 KB boundary.
 
 Verification
 ------------
 
 The unit testbench (dv/unit/icache) runs mz_icache behind mz_axi_arb. An AXI
 memory answers with random latency, random gaps in R, reordering across IDs
-and random ready on every channel, and it takes read data from the image when
-the address is accepted, so a burst in flight can carry old contents. A
+and random ready on all channels. It takes read data from the image when the
+address is accepted, and a burst in flight can carry old contents. A
 D-cache stand-in on the second client issues reads and writes with IDs 8 to
 15, some of them into the code. The fetch driver follows the fetch protocol
 (a request that sees no answer is issued again after one other request) over
@@ -302,8 +300,8 @@ seeds 1 to 3 and fails on any of these:
 
 - An answer without ``bus_err`` differs from the image, or from a value that
   the block held before an unfinished invalidate.
-- An answer with ``bus_err`` has no failed beat left to match it, so an error
-  is never answered twice from one fill.
+- An answer with ``bus_err`` has no failed beat left to match it. This
+  catches an error that is answered twice from one fill.
 - No answer comes for the wanted block within 3,000 cycles.
 - A victim is a locked, converted or released way, or a converted way holds a
   valid line.
@@ -324,7 +322,7 @@ being fetched (by the core registers and by the sequencer port), a tight loop
 over four lines rewritten and invalidated eight times, an invalidate of all of
 DRAM, way locks of three and of four ways, SLVERR on 80 blocks followed by a
 repair, a second invalidate of all of DRAM followed by 8,000 cycles in which
-the master refuses AR in every other window of 60 cycles while fetch gives up
+the master refuses AR in alternate windows of 60 cycles while fetch gives up
 10% of its unanswered requests (this phase withdraws prefetches), an MPU
 phase, six way conversions with region 4 traffic, a quiesce, and a core reset
 with region 4 kept. The MPU phase runs 5,000 cycles in user mode and 5,000 in
@@ -332,11 +330,12 @@ supervisor mode, each after an invalidate of all of DRAM. Its set allows fetch
 from the code window, takes it away from 12 runs of 1 to 64 granules that
 start on any granule, and gives it back to two runs of 1 to 8 granules. Each
 of the 12 runs refuses supervisor fetch with a chance of one half. The
-testbench applies the rule of the MPU note itself, drives fetch's registered
-result of each request, and lets fetch run on past a refused block as it does
-until the trap redirects it. The design's own assertions run throughout.
-Among them, ``ar_stable`` in mz_icache_fill requires that a read request on
-the I-cache's client port keeps its valid and payload until its handshake.
+testbench applies the rule of MPU microarchitecture itself, drives the
+registered fetch result of each request, and lets fetch run on past a refused
+block, as fetch does until the trap redirects it. The assertions of the
+design run throughout. Among them, ``ar_stable`` in mz_icache_fill requires
+that a read request on the I-cache client port keeps its valid and payload
+until its handshake.
 
 =========================  ==================================================
 Run                        Result
@@ -429,9 +428,8 @@ registers the slack is 1,646.8 ps.
 Limits
 ------
 
-- Every lookup reads the tags and the block of all cache ways, so a lookup
-  costs four 128-bit reads and four tag reads. The tag macros use 128 of
-  their 256 rows.
+- A lookup reads all cache ways and costs four 128-bit reads and four tag
+  reads. The tag macros use 128 of their 256 rows.
 - Way locking is tested in the unit testbench only. At the top the core range
   invalidate runs in ``icache_split`` and the OVL_COMMIT invalidate in
   ``dma_overlay`` and ``ovl_commit_stale``.
