@@ -4,9 +4,9 @@ D-cache
 mz_dcache holds data from DRAM (0x8000_0000 and up) for the two memory slots
 of the core. It is 16 KB, two-way set associative with 64-byte lines and 128
 sets, write-back and write-allocate. A load hit returns its data in EX2, with
-the same timing as a DTCM load, so a kernel whose buffers sit in DRAM runs at
-TCM speed once its lines are in. Misses, write-backs and maintenance go
-through a 128-bit AXI4 master of its own.
+the same timing as a DTCM load. A kernel whose buffers sit in DRAM thus runs at
+TCM speed once its lines are in. Misses, write-backs and maintenance go out
+through the 128-bit AXI4 master port of the D-cache (``axi_req_o``).
 
 Organization
 ------------
@@ -23,24 +23,24 @@ column        3:2 (one 32-bit macro column)
 Tags, valid and dirty bits and one LRU bit per set are flops. The data array
 is 2 ways x 4 columns, each an mz_ram_sp of 512 x 32 (two fakeram7_256x32
 macros) addressed by ``{set, row}``. A row of one way is the four columns
-side by side, so one AXI beat is one row write.
+side by side, and one AXI beat is one row write.
 
 The tags hold 4,864 bits (128 sets, 2 ways, 19 bits), which is past the
-4,096 bits we allow an array in flops. They stay in flops because up to five
-readers look at different sets in one cycle:
+4,096 bits we allow an array in flops. They are kept in flops because up to
+five readers look at different sets in one cycle:
 
 - the EX2 lookup of each load slot, on its registered address
 - the store port, whose hit decides ``store_gnt_o`` in the cycle of the
   request
 - the walk, at the set it visits
-- the installer, which takes the victim's tag as the address of its
+- the installer, which takes the tag of the victim as the address of its
   write-back when it starts
 
 mz_ram_sp has one port and returns its data in the next cycle. Behind it the
 tags would need a copy for each reader, and each copy two macros, because a
-lookup needs both ways at once and 38 bits do not fit one 32-bit word. Every
+lookup needs both ways at once and 38 bits do not fit one 32-bit word. Each
 install would write all copies. The loads could read their copies in EX1
-beside the data array, but the store port would need one more cycle for every
+beside the data array, but the store port would need one more cycle for each
 DRAM store it drains, unless the store buffer sent the address of its next
 head a cycle early. We keep the flops.
 
@@ -59,17 +59,17 @@ hit        data of the hit way, merged with forwarded store bytes as for
            the DTCM
 miss       the LSU marks the slot for replay, and the D-cache allocates or
            joins an MSHR when ``load_use_i`` is set
-error      the line's MSHR holds a failed fill, the load traps with LOAD_BUS
+error      the MSHR of the line holds a failed fill, the load traps with
+           LOAD_BUS
 =========  ==================================================================
 
 The LSU sets ``load_use_i`` in EX2 for a load whose data it needs and which
 the MPU allows. A lookup without it reads the arrays and may update LRU on a
-hit, but allocates and joins no MSHR, so it never starts a fill or a victim
-write-back. A load that the MPU refuses therefore makes no AXI transaction
-(MPU microarchitecture, Data accesses on the bus).
+hit, but it allocates and joins no MSHR and starts no fill or victim
+write-back (MPU microarchitecture, Data accesses on the bus).
 
 A load that is refused a column is replayed from EX2 in the next cycle while
-EX2 is held, exactly as a refused DTCM load. A column is refused when:
+EX2 is held, as a refused DTCM load is. A column is refused when:
 
 - slot 1 reads the same column at another row (slot 1 wins)
 - the fill installer, the victim reader or the maintenance walk uses the
@@ -80,32 +80,32 @@ Replay
 ------
 
 A bundle with a missing load is squashed at commit. It writes nothing, makes
-no retire record and is fetched again from its own address. Issue waits
-(``replay_wait``) until every MSHR that a load of the squashed bundle
-allocated or joined holds the beat of that load, or has failed. A load that
-found no free MSHR makes issue wait until an MSHR is freed or the walk that
-held it ends. The bundle then runs again. A load whose line is still in an
-MSHR is answered from the line buffer once its beat is in, which counts as a
-hit, so the rest of the fill and the install do not delay it. A load of a
-failed fill traps with LOAD_BUS.
+no retire record and is fetched again from its address. Issue waits
+(``replay_wait``) until each MSHR that a load of the squashed bundle allocated
+or joined holds the beat of that load, or has failed. A load that found no
+free MSHR makes issue wait until an MSHR is freed or the walk that held it
+ends. The bundle then runs again. A load whose line is still in an MSHR is
+answered from the line buffer once its beat is in. This counts as a hit, and
+the rest of the fill and the install do not delay it. A load of a failed fill
+traps with LOAD_BUS.
 
 Replay has a lower priority than a fetch cause and ILLEGAL, and slot 1 comes
-before slot 2, so the trap order of the instruction set is kept. An interrupt
-may be taken while issue waits. The interrupt entry then flushes the LSU,
-which abandons the squashed bundle and frees every MSHR it left in the error
-state.
+before slot 2. The trap order of the instruction set is thus kept. An
+interrupt may be taken while issue waits. The interrupt entry then flushes the
+LSU, which abandons the squashed bundle and frees the MSHRs it left in the
+error state.
 
 Stores
 ------
 
 Committed DRAM stores enter the store buffer like DTCM stores. At most 6 of
-the 8 entries hold DRAM stores, so two are always there for TCM and register
-stores (review case DR-5). A DRAM store that finds no free entry of its 6
+the 8 entries hold DRAM stores, which keeps two for TCM and register stores
+(Design review, DR-5). A DRAM store that finds none of the 6 entries free
 squashes its bundle like a load miss, and issue waits until a DRAM entry
 leaves the buffer.
 
 DRAM entries drain through a store port of the D-cache, one per cycle, and
-only from the oldest two entries, so a DRAM store never passes an older
+only from the oldest two entries. A DRAM store therefore cannot pass an older
 store to the same address or an older register store. The tags are looked up
 in the drain cycle.
 
@@ -114,7 +114,8 @@ Case                   Drain
 =====================  =====================================================
 hit, whole columns     written in the grant cycle, the line becomes dirty
 hit, partial column    read in the grant cycle and written back merged in
-                       the next cycle, with the column locked (DR-9)
+                       the next cycle, with the column locked (Design
+                       review, DR-9)
 miss, MSHR free or     store bytes merged into the MSHR line buffer, the
 the line in an MSHR    entry leaves the buffer
 miss, no MSHR, or the  the entry waits
@@ -122,8 +123,8 @@ line in a walk range
 or being installed
 =====================  =====================================================
 
-Every write to the data array covers whole 32-bit columns, so a narrower store
-never rewrites bytes of its column that it does not own.
+Writes to the data array cover whole 32-bit columns. A narrower store
+therefore does not rewrite the other bytes of its column.
 
 MSHRs
 -----
@@ -143,11 +144,11 @@ mask, so store bytes win. After the last beat the installer:
 #. sets the tag valid, dirty when the MSHR holds store bytes, and updates
    LRU.
 
-The victim way is chosen at allocation: an invalid way that no MSHR claims,
-else the LRU way, or the other way when an MSHR already claims the LRU way. A
-third miss to one set waits. Only one line
-is installed at a time, and a fill waits to be installed while a store
-read-modify-write is in its write cycle.
+The victim way is chosen at allocation. It is an invalid way that no MSHR
+claims, else the LRU way, or the other way when an MSHR already claims the LRU
+way. A third miss to one set waits. Only one line is installed at a time, and
+a fill waits to be installed while a store read-modify-write is in its write
+cycle.
 
 MSHRs whose fills are complete are installed in turn, starting with the MSHR
 after the one installed last and wrapping from MSHR 3 to MSHR 0. A ready MSHR
@@ -162,9 +163,9 @@ Write-back
 The write-back buffer has 2 entries of one line. An entry issues an INCR
 burst of 4 beats from the line base, and is freed by its B response. A fill
 whose line has a write-back waiting for its B response does not issue its
-read until the response has come, so the read never overtakes the write.
-Writes of one line therefore reach DRAM in program order, and a line is
-written back only when it is dirty.
+read until the response has come, and the read cannot overtake the write.
+Writes of one line therefore reach DRAM in program order. A line is written
+back only when it is dirty.
 
 AXI master
 ----------
@@ -174,20 +175,20 @@ Item        Value
 ==========  ===================================================================
 IDs         fill of MSHR m on ARID 8 + m, write-back entry e on AWID 12 + e
 fill        ARLEN 3, ARSIZE 16 bytes, WRAP, address of the critical beat
-write-back  AWLEN 3, AWSIZE 16 bytes, INCR, line base, every strobe set
+write-back  AWLEN 3, AWSIZE 16 bytes, INCR, line base, all strobes set
 AxCACHE     0011, AxPROT 000, AxLOCK 0
 ==========  ===================================================================
 
-No two transactions with one ID are outstanding, so responses may return in
-any order. W beats follow the order of
-the AW addresses, one burst at a time.
+No two transactions with one ID are outstanding, and responses may return in
+any order. W beats follow the order of the AW addresses, one burst at a time.
 
 Maintenance
 -----------
 
 Software cleans, invalidates or cleans and invalidates the lines of an address
 range through the D-cache registers. A write to DC_CMD starts a walk. The walk
-first waits until no MSHR holds a line in the range (review case R-1). It then
+first waits until no MSHR holds a line in the range (Design review, R-1). It
+then
 visits one set per cycle, from the set of DC_START, for as many sets as the
 range has lines and at most 128. For each way whose valid line lies in the
 range:
@@ -201,39 +202,41 @@ INVALIDATE             the line is dropped, dirty data is lost
 CLEAN_INVALIDATE       a dirty line is written back, then dropped
 =====================  ==========================================
 
-A line to write back takes a free write-back buffer entry, so the walk may
+A line to write back takes a free write-back buffer entry, and the walk may
 stall on it. While the walk runs, no MSHR is allocated for a line in the
-range, so a load of the range is replayed and a store waits in the buffer.
-DC_STATUS shows the walk's progress. BUSY stays set after the last set until
-the write-back buffer entries that were in use at that point have their B
-responses, which covers every write-back of the walk. A write to DC_CMD while BUSY is set is
-ignored. A store to the range that drains after the walk passed its set may
-make the line dirty again, which is the order of the program.
+range. A load of the range is replayed, and a store waits in the buffer.
+DC_STATUS shows the progress of the walk. BUSY stays set after the last set
+until the write-back buffer entries that were in use at that point have their
+B responses, which covers all write-backs of the walk. A write to DC_CMD while
+BUSY is set is ignored. A store to the range that drains after the walk passed
+its set may make the line dirty again, which is the order of the program.
 
 Core reset
 ----------
 
 When the core-reset sequence quiesces the core and the store buffer is empty,
-the D-cache waits for its MSHRs and then cleans every line with a walk over
-all sets. It reports idle to the sequence once the walk is done, every
-write-back has its B response and no MSHR is filling. Only then is the core
-reset asserted (review cases DR-4 and R-1). The reset clears the tags, MSHRs,
+the D-cache waits for its MSHRs and then cleans all lines with a walk over all
+sets. It reports idle to the sequence once the walk is done, all write-backs
+have their B responses and no MSHR is filling. Only then is the core reset
+asserted (Design review, DR-4 and R-1). The reset clears the tags, MSHRs,
 write-back buffer and registers, and leaves the data array as it is.
 
 Errors
 ------
 
 A fill fails when any of its beats has a response other than OKAY. The line
-is not installed. Then:
+is not installed, and the MSHR is handled as follows:
 
-- an MSHR with store bytes sets DC_ERR.PENDING with the line address in
+- An MSHR with store bytes sets DC_ERR.PENDING with the line address in
   DC_ERR_ADDR, which raises ``bus_err_irq_o`` (interrupt source 26). The store
-  is reported, not retried, and is no longer owed to DRAM (review case R-4).
-- an MSHR that a squashed load waits for stays in the error state, and the
-  replayed load traps with LOAD_BUS and the load address (review case DR-2).
-- the MSHR is freed otherwise. An MSHR in the error state is freed at the next
-  commit, or when a flush that is not a replay abandons the squashed bundle,
-  because no squashed load waits for it after either.
+  is reported, not retried, and is no longer owed to DRAM (Design review,
+  R-4).
+- An MSHR that a squashed load waits for stays in the error state, and the
+  replayed load traps with LOAD_BUS and the load address (Design review,
+  DR-2).
+- Otherwise the MSHR is freed. An MSHR in the error state is freed at the
+  next commit, or when a flush that is not a replay abandons the squashed
+  bundle, because no squashed load waits for it after either.
 
 A write-back whose B response is not OKAY sets DC_ERR.PENDING with the line
 address and DC_ERR.WB. The data of the line is lost.
@@ -242,9 +245,9 @@ Registers
 ---------
 
 The registers DC_START, DC_END, DC_CMD, DC_STATUS, DC_ERR and DC_ERR_ADDR at
-0x3800 of the core-local space are in the interface specification. They
-answer on the core-local bus in the cycle of the access, like every
-core-local register, and reads have no side effect.
+0x3800 of the core-local space are given in Interface specification (D-cache
+registers). Like all core-local registers they answer on the core-local bus
+in the cycle of the access, and reads have no side effect.
 
 Ports
 -----
@@ -273,44 +276,44 @@ bus_err_irq_o          out    logic                 DC_ERR.PENDING, interrupt so
 Verification
 ------------
 
-``make test-dcache`` runs ``tb_dcache`` at seeds 1 to 3 and fails unless every
-run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail every
-fill of one line and every write-back of another. The testbench has its own
-models and does not look inside the design except to check that every MSHR is
-free at the end.
+``make test-dcache`` runs ``tb_dcache`` at seeds 1 to 3 and fails unless each
+run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail all
+fills of one line and all write-backs of another. The testbench keeps its
+models apart from the design and looks inside it only to check that all MSHRs
+are free at the end.
 
 =================  ===========================================================
 Part               Content
 =================  ===========================================================
-driver             bundles of one or two loads of every size, held and asked
+driver             Bundles of one or two loads of each size, held and asked
                    again while refused, squashed on a miss with
-                   ``replay_wait`` honoured, abandoned at random by a flush
-                   that is not a replay; loads that the MPU refuses, to 4
-                   lines of their own and with ``load_use_i`` low, alone or
-                   beside an allowed load, trapped in slot order; a store
-                   buffer of 6 entries drained through the store port;
-                   DC_CMD walks with random ranges during traffic
-byte model         program-order memory, every load byte checked unless a
-                   buffered store covers it; the history of every byte, so a
-                   write-back that carries an older value than the previous
-                   write-back, or a value never stored, fails
-AXI memory         random ready on every channel, random latency, R beats
-                   interleaved across IDs, SLVERR on fills and write-backs of
-                   chosen lines; checks of burst form, IDs 8 to 13, one
-                   transaction per ID, valid held with a stable payload, no
-                   read of a line whose write-back has no B response, and no
-                   AR or AW of a refused line
-errors             LOAD_BUS only for a failing line, never a hit on it, no
-                   hit or error on a refused line, at
-                   most 40 replays of one bundle, DC_ERR_ADDR always a
-                   failing line, interrupts raised when stores hit a failing
-                   fill
-directed           CLEAN_INVALIDATE of every pool line, then DRAM compared
-                   with no write left outstanding once BUSY falls; lines
-                   brought in clean, changed in DRAM behind the cache and
-                   invalidated, then loaded again
-end                the core-reset clean must report idle, DRAM must equal
-                   the program's stores, and after a reset loads read them
+                   ``replay_wait`` honoured, and abandoned at random by a
+                   flush that is not a replay. Loads that the MPU refuses go
+                   to 4 lines reserved for them with ``load_use_i`` low,
+                   alone or beside an allowed load, and trap in slot order.
+                   A store buffer of 6 entries drains through the store
+                   port. DC_CMD walks with random ranges run during traffic.
+byte model         Program-order memory, with each load byte checked unless a
+                   buffered store covers it. The history of each byte is
+                   kept, and a write-back that carries an older value than
+                   the previous write-back, or a value never stored, fails.
+AXI memory         Random ready on all channels, random latency, R beats
+                   interleaved across IDs, and SLVERR on fills and
+                   write-backs of chosen lines. It checks the burst form,
+                   IDs 8 to 13, one transaction per ID, valid held with a
+                   stable payload, no read of a line whose write-back has no
+                   B response, and no AR or AW of a refused line.
+errors             LOAD_BUS only for a failing line and no hit on it, no hit
+                   or error on a refused line, at most 40 replays of one
+                   bundle, DC_ERR_ADDR always a failing line, and interrupts
+                   raised when stores hit a failing fill.
+directed           CLEAN_INVALIDATE of all pool lines, then DRAM compared
+                   with no write left outstanding once BUSY falls. Lines are
+                   brought in clean, changed in DRAM behind the cache,
+                   invalidated and then loaded again.
+end                The core-reset clean must report idle, DRAM must equal
+                   the stores of the program, and after a reset loads read
+                   them.
 =================  ===========================================================
 
 ====  ============================================================  ======
@@ -325,17 +328,17 @@ Seed  Traffic of one run                                            Result
       230 refused, 285 failed fills, 58 failed write-backs
 ====  ============================================================  ======
 
-We broke the design four times by hand to see the testbench fail. A
+Four faults were put into the design by hand to see the testbench fail. A
 read-modify-write that rewrites its whole column fails on the write-back
 history, a fill that does not wait for the write-back of its line fails on the
 AXI order check, and a line buffer that answers one beat early fails on load
-data, each at every seed. A copy whose MSHRs ignore ``load_use_i`` fails at
-seed 1 on an AR of a refused line.
+data, each at all three seeds. A copy whose MSHRs ignore ``load_use_i`` fails
+at seed 1 on an AR of a refused line.
 
-In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM, so lines are
-evicted dirty and filled again, and reads it back with two loads per bundle.
-Every load is compared with the reference model. It does not use the D-cache
-registers, which the model does not know yet.
+In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
+back with two loads per bundle. Lines are thus evicted dirty and filled again.
+Each load is compared with the reference model. The test does not use the
+D-cache registers, which the model does not implement.
 
 Timing
 ------
@@ -356,14 +359,14 @@ worst register to register     1,084.4 ps slack, the EX2 set of slot 1
 worst hold slack               58.5 ps
 =============================  ===============================================
 
-The store path used to miss by 87.4 ps (92,410 cells, 28 cells on the path),
-and 49.5 ps of slack before the install order of review case R-14. It ran
-from the store line through the two walk range compares into the MSHR offer,
-which the tag hit gated, and then through the buffer tree of the MSHR update
-to ``store_gnt_o``. The store port is now offered an MSHR whether or not its
-line hits, and the hit only gates the update and picks the grant at the end,
-so the tag compare and the offer run side by side. The change adds no cycle
-and no state, and ABC, which is given the clock period without the port
+The store port is offered an MSHR whether or not its line hits. The hit only
+gates the update and picks the grant at the end, and the tag compare and the
+offer run side by side. With the offer gated by the tag hit, the path ran
+from the store line through the two walk range compares into the MSHR offer
+and then through the buffer tree of the MSHR update to ``store_gnt_o``. It
+missed by 87.4 ps (92,410 cells, 28 cells on the path), and had 49.5 ps of
+slack before the install order of Design review, R-14. The ungated offer adds
+no cycle and no state. ABC, which is given the clock period without the port
 budgets, still does not see this path as critical.
 
 Limits
@@ -373,12 +376,12 @@ Limits
   is equal and their rows differ. On the DTCM they meet only when they share
   one of eight banks, so a kernel that reads two DRAM buffers at once sees
   more slot 2 replays than the same kernel on the DTCM.
-- While a line is installed or a walk reads a dirty line, every DRAM load is
+- While a line is installed or a walk reads a dirty line, all DRAM loads are
   refused, for up to 8 cycles.
 - A DTCM store behind two DRAM stores that wait for an MSHR waits with them.
-  The two kept entries let the handler's first TCM stores commit, but not
-  drain.
+  The two kept entries let the first TCM stores of the handler commit, but
+  not drain.
 - A load partly covered by a buffered DRAM store waits for that store to
-  drain, which may wait for an MSHR and so for DRAM.
+  drain, which may wait for an MSHR and thus for DRAM.
 - When a failed fill and a failed write-back end in one cycle, DC_ERR_ADDR
-  keeps the fill's line.
+  keeps the line of the fill.
