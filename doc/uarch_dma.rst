@@ -4,8 +4,8 @@ DMA microarchitecture
 mz_dma moves data between DRAM and the TCMs for N channels, where N is
 ``Cfg.dma_channels`` and eight in the default build. Each channel runs a chain
 of linked 2D descriptors that it reads from the DTCM. DRAM is reached through
-the DMA's own 128-bit AXI4 master and the TCMs through the system port
-(requester SysSrcDma). Every byte passes through a buffer inside the DMA, so
+a 128-bit AXI4 master of the DMA and the TCMs through the system port
+(requester SysSrcDma). All data passes through a buffer inside the DMA, and
 neither side waits on the other within a burst.
 
 ==================  ================================================================
@@ -37,33 +37,33 @@ bytes_o         out    word_t [N-1:0]      BYTES of every channel, to the host r
 irq_o           out    logic [N-1:0]       channel interrupts, sources 16 to 16 + N - 1
 ==============  =====  ==================  ==============================================
 
-The DMA is in the system reset domain only. A core reset leaves every channel
+The DMA is in the system reset domain only. A core reset leaves the channels
 running.
 
 Descriptors and registers
 -------------------------
 
 The descriptor format, the channel registers and the error codes are given in
-the interface specification (DMA channel registers). A channel reads its
-descriptor as two system-port rows into its own registers and checks it before
-it issues any burst.
+Interface specification (DMA channel registers). A channel reads its
+descriptor as two system-port rows into its registers and checks it before it
+issues any burst.
 
 Bursts
 ------
 
 A channel cuts each row into bursts of up to 8 beats of 16 bytes (INCR, AxSIZE
 4, full strobes). A burst ends at the end of its row and at a 4 KB boundary of
-its DRAM address, so it never crosses 4 KB. The attributes and IDs on the
-master are those of the interface specification (DMA master). Requests of one
-channel, and the data they carry, stay in transfer order.
+its DRAM address. The attributes and IDs on the master are given in Interface
+specification (DMA master). Requests of one channel, and the data they carry,
+stay in transfer order.
 
 The buffer has four slots of eight beats. A burst takes a free slot when it is
-issued and holds it until it is done, so at most four bursts are in flight,
-reads and writes together, and R data never waits for space.
+issued and holds it until it is done. At most four bursts are thus in flight,
+reads and writes together, and R data does not wait for space.
 
 - A read burst issues AR at once. Beats go into the slot as they arrive and
-  leave as system-port writes in order, so DRAM latency overlaps the TCM side.
-  The slot is free when every beat has arrived and every write has been
+  leave as system-port writes in order, and DRAM latency overlaps the TCM
+  side. The slot is free when all beats have arrived and all writes have been
   answered.
 - A write burst reads its rows from the DTCM through the system port into the
   slot. Only when the whole burst is in the slot does it issue AW, and W follows
@@ -75,7 +75,8 @@ and, for a read, the AR register is free. Descriptor reads, rows to write and
 rows to read share the one system-port request register in round-robin order,
 and the request is held until granted. Responses come back in order and are
 routed by a four-entry tag queue. Buffered write bursts take AW in round-robin
-order of their slots, and a slot waits for the older slots of its own channel.
+order of their slots, and a slot waits for the older slots of the same
+channel.
 
 The buffer is 32 rows of 128 bits in flops rather than a macro, because it is
 written by R and by system-port responses and read for system-port writes and
@@ -87,15 +88,16 @@ Bandwidth
 At 360 MHz, eight channels of 480-sample frames of 32-bit samples at 48 kHz move
 8 x 1,920 bytes per 10 ms frame. That is 960 system-port rows and 16 descriptor
 rows per 3.6 million cycles, under 0.03 % of the system port, and 960 beats in
-120 bursts on the AXI master, under 0.03 % of its data bus. By the same count,
-four bursts of eight beats in flight give 32 beats per DRAM round trip, so at a
-DRAM latency of 100 cycles a 1,920-byte frame needs about 400 cycles.
+120 bursts on the AXI master, under 0.03 % of its data bus. Four bursts of
+eight beats in flight give 32 beats per DRAM round trip. At a DRAM latency of
+100 cycles a 1,920-byte frame therefore needs about 400 cycles.
 
 Abort
 -----
 
-ABORT in CTRL or DMA_ABORT stops a busy channel. It fetches no more
-descriptors and issues no new burst. Its AXI transactions finish on the bus:
+ABORT in CTRL or DMA_ABORT stops a busy channel. The channel fetches no more
+descriptors and issues no new burst, and its AXI transactions finish on the
+bus:
 
 - R beats of the channel that arrive after the abort are taken and dropped.
 - A row whose system-port write is already in the request register lands, and
@@ -103,17 +105,18 @@ descriptors and issues no new burst. Its AXI transactions finish on the bus:
 - A write burst whose AW has been issued is sent in full. One that has not is
   dropped with its buffered rows.
 
-The channel waits for every R last, B and system-port response of its own, then
-clears BUSY and sets ABORTED. It raises no interrupt, and the other channels
-and their slots are untouched. DMA_ABORT on an idle channel ends at once.
+The channel waits for the last R beats, the B responses and the system-port
+responses still owed to it, then clears BUSY and sets ABORTED. It raises no
+interrupt, and the other channels and their slots are untouched. DMA_ABORT on
+an idle channel ends at once.
 
 Which bytes landed follows from the order rule. The rows of earlier
 descriptors have all landed. Of the current descriptor, the landed bytes form a
 prefix of the transfer in row order, and BYTES gives its length. The one
 exception is a write burst that was already on the bus and then fails. It
 leaves a hole, and BYTES counts the bursts around it that were answered OKAY.
-An abort that arrives in the cycle a descriptor would complete wins, so
-the channel ends ABORTED with COUNT one short and BYTES equal to the full
+An abort that arrives in the cycle in which a descriptor would complete wins.
+The channel then ends ABORTED with COUNT one short and BYTES equal to the full
 descriptor.
 
 Errors
@@ -129,14 +132,15 @@ in DRAM. A bad descriptor is found before any of its bursts is issued.
 Overlay loads
 -------------
 
-OVL_LOAD starts channel OVL_CH with a descriptor held in the channel itself,
-not read from the DTCM: SRC is ``src``, DST the region base, one row of ``len``
-bytes, LAST set and IRQ clear. DESC keeps its old value. The channel then runs
-like any other, and ``state_o`` tells mz_host_seq when it ends and whether it
-ended with DONE, ERROR or ABORTED. The region becomes SEALED on DONE, which
-means the channel wrote exactly ``len`` bytes with OKAY. The start is refused
-when the channel is busy, which a core START can cause between the command's
-check and its start, and the command then ends with BUSY.
+OVL_LOAD starts channel OVL_CH with a descriptor that the channel builds
+instead of reading it from the DTCM. The descriptor has SRC ``src``, DST the
+region base, one row of ``len`` bytes, LAST set and IRQ clear. DESC keeps its
+old value. The channel then runs like any other, and ``state_o`` tells
+mz_host_seq when it ends and whether it ended with DONE, ERROR or ABORTED.
+The region becomes SEALED on DONE, which means the channel wrote exactly
+``len`` bytes with OKAY. The start is refused when the channel is busy, and
+the command then ends with BUSY. A core START between the check of the command
+and its start can cause this.
 
 =================  ====================================================================
 mz_dma_cmd_t       Meaning
@@ -162,16 +166,16 @@ aborted            clear
 Writes into the ITCM
 --------------------
 
-Every system-port write into the ITCM appears on ``trace_o.itcm_write`` with
+Each system-port write into the ITCM appears on ``trace_o.itcm_write`` with
 its source, address, data and byte enables, in the cycle after its grant and
 in order with the retire records and DTCM writes. The testbench applies the
-records with source SysSrcDma to the model, and AP writes keep their own path.
-Code in a region that is not LIVE cannot be fetched, so the exact cycle matters
-only for ordering against later writes.
+records with source SysSrcDma to the model, and AP writes take a separate
+path. Code in a region that is not LIVE cannot be fetched, and the cycle of
+the write matters only for ordering against later writes.
 
 DMA writes into the DTCM appear on ``trace_o.sys_write`` like any other
 system-port write. Core loads from the DMA block return values that depend on
-DRAM timing, so the model takes them from the retire record rather than
+DRAM timing. The model therefore takes them from the retire record rather than
 predicting them, and core stores to the block have no effect in the model
 beyond their retire record.
 
@@ -188,7 +192,7 @@ abort while a row waits for the system port    the row lands, BYTES counts it
 abort while a write burst waits for AW         the burst is dropped
 DMA writes into a region OVL_COMMIT seals      SLVERR, the channel ends with ERROR TCM
 two channels on one DTCM bank                  round robin at the burst arbiter, then
-                                               the system port's own bound
+                                               the bound of the system port
 =============================================  ==========================================
 
 Channel count
@@ -199,9 +203,9 @@ sets the width of ``status_o``, ``bytes_o`` and ``irq_o``, the channel index of
 the arbiters, the buffer tags and the AXI IDs, and the channel registers
 decoded in block 0x4000 (32 bytes per channel, with everything above 32N
 reserved). The channel fields of ``mz_dma_cmd_t`` and the vectors of
-``mz_dma_state_t`` stay at ``DmaChannels`` because mz_host_seq reads them, and
-mz_dma drives the channels it does not build as idle. An overlay start or abort
-for such a channel is ignored.
+``mz_dma_state_t`` stay at ``DmaChannels`` because mz_host_seq reads them.
+mz_dma drives the channels it does not build as idle, and an overlay start or
+abort for such a channel is ignored.
 
 The host window at 0x200 + 8n has room for ``DmaChannels`` channels, and N
 cannot be larger. mz_dsp ties the window entries and interrupt sources of
@@ -211,8 +215,8 @@ channels that are not built to zero.
 for a layout run of mz_dma on its own. The flow takes it as
 ``VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg``, and ``BufSlots 2`` can
 be added to the same list. Most of the cells are in the shared burst buffer,
-so two channels alone are still past the cell limit of one layout run
-(implementation note, Layout).
+and two channels alone are still past the cell limit of one layout run
+(Implementation, Layout).
 
 ==============================  =======  =====  ======================
 Build of mz_dma                 Cells    Flops  Worst setup slack (WC)
@@ -229,11 +233,11 @@ Verification
 ------------
 
 The unit testbench ``dv/unit/dma/tb_dma.sv`` drives the channel registers and
-the command port and keeps its own model of the descriptors. It has an AXI
-memory with random latency, reordering across IDs and backpressure on every
-channel, a system-port responder with random grants, and DRAM rows that answer
-SLVERR where a test places them. Destination rows start as the inverse of their
-source, so each row reads back as old or new and nothing else. Each seed runs:
+the command port and keeps a model of the descriptors. It has an AXI memory
+with random latency, reordering across IDs and backpressure on all channels, a
+system-port responder with random grants, and DRAM rows that answer SLVERR
+where a test places them. Destination rows start as the inverse of their
+source, and each row can only read back as old or new. Each seed runs:
 
 - register checks (reserved offsets, DESC alignment, a descriptor outside the
   DTCM, START with ABORT)
@@ -248,15 +252,15 @@ source, so each row reads back as old or new and nothing else. Each seed runs:
 - overlay starts of 32 KB and 0 bytes, a refused second start, and an overlay
   aborted after a random delay
 
-After every round the testbench checks STATUS, COUNT and BYTES of every channel
-and every destination row. Completed descriptors must have landed in full and
+After each round the testbench checks STATUS, COUNT and BYTES of all channels
+and all destination rows. Completed descriptors must have landed in full and
 later ones not at all. For the current descriptor of an aborted channel or one
 stopped by a read error, the landed rows must be a prefix whose length is
 BYTES, and an aborted channel may write at most two rows into its TCM window
-after the abort reaches it. The AXI checks are 4 KB, ID range, INCR of 16-byte beats with full
-strobes, WLAST, at most four bursts outstanding, no W before its AW, and no
-pause in W once a burst's AW is taken, which holds only if the burst was
-buffered in full.
+after the abort reaches it. The AXI checks cover the 4 KB boundary, the ID
+range, INCR of 16-byte beats with full strobes, WLAST, at most four bursts
+outstanding, no W before its AW, and no pause in W once the AW of a burst is
+taken. The last check holds only if the burst was buffered in full.
 
 ``make test-dma`` runs seeds 1 to 3.
 
@@ -272,11 +276,14 @@ bursts outstanding, largest                 4
 W pauses inside a burst                     0
 ==========================================  =======================================
 
-Hand-made faults in a scratch copy were caught as follows: a burst cut that
-ignores the 4 KB boundary (assertion ``burst_inside_page``), an AW issued before
-its burst is buffered (wrong DRAM rows and a hung channel, with the assertion
-switched off), rows of one channel drained out of order (prefix check), and
-an abort that no longer drops buffered rows (rows written after the abort).
+Faults put by hand into a scratch copy were caught as follows:
+
+- a burst cut that ignores the 4 KB boundary, by the assertion
+  ``burst_inside_page``
+- an AW issued before its burst is buffered, by wrong DRAM rows and a hung
+  channel, with the assertion switched off
+- rows of one channel drained out of order, by the prefix check
+- an abort that does not drop buffered rows, by rows written after the abort
 
 ``make test-dma-reduced`` builds the same testbench with ``Channels = 2``,
 which gives mz_dma the configuration ``MzDmaLayoutCfg``, and runs seeds 1 to 3
@@ -310,5 +317,5 @@ then resets the core and runs it again while the AP sends ``OVL_LOAD region=2
 src=0x80400000 len=0x8000`` and ``OVL_COMMIT region=2``. It prints both cycle
 counts and fails when the second run is more than 5 % slower, when the
 checksums of the two runs differ, or when the overlay channel does not start
-and end inside the second run. It needs the reference model's DMA registers,
-which this tree does not have yet (see the known issues).
+and end inside the second run. It needs the DMA registers of the reference
+model, which this tree does not have yet (Known issues).
