@@ -4,8 +4,8 @@ Microarchitecture
 The core is an in-order pipeline of eight stages that issues one bundle of up
 to three operations per cycle. Fetch brings 16-byte blocks into a queue, the
 aligner cuts the next bundle out of it, and decode issues the whole bundle or
-nothing. Every fault of a bundle is known at the end of EX2, which is the commit
-point, and results are written in EX3.
+nothing. All faults of a bundle are known at the end of EX2, which is the
+commit point, and results are written in EX3.
 
 Stages
 ------
@@ -21,7 +21,7 @@ DE     decode, immediate fusion, register read, scoreboard, issue
 EX1    ALU results, branch resolution, address add, multiplier stage 1,
        bank conflict check, forwarding decision against older stores
 EX2    DTCM read, 32x32 multiply done, commit point at the end
-EX3    DMAC done, write-back of every result
+EX3    DMAC done, write-back of all results
 =====  ==================================================================
 
 Latencies to a dependent bundle are 1 for ALU operations, 2 for loads and 32x32
@@ -29,8 +29,9 @@ multiplies, and 3 for DMACs. A DMAC that accumulates into the result of the
 DMAC just before it issues without a stall, through the late bypass into EX3. A
 branch mispredict costs 4 cycles.
 
-Every hold of the pipeline comes from registered state. The one same-cycle path
-is the queue's acceptance rule, which uses the aligner's drain of this cycle.
+All holds of the pipeline come from registered state. The only same-cycle path
+is the acceptance rule of the queue, which uses the drain of the aligner in
+this cycle.
 
 Memories
 --------
@@ -52,19 +53,19 @@ returns unknown read data in any cycle that does not follow a read.
 Unit notes
 ----------
 
-The units are described in separate notes:
+Each unit has a note of its own:
 
-- fetch
-- core pipeline
-- execute datapaths
-- memory (LSU and TCM)
-- cache (I-cache, shared AXI master and region 4)
+- Fetch microarchitecture
+- Core pipeline
+- Execute leaf units
+- Memory microarchitecture (LSU and TCM)
+- Cache microarchitecture (I-cache, shared AXI master and region 4)
 - D-cache
-- host
-- DMA
-- interrupt controller
-- MPU
-- debug unit
+- Host port microarchitecture
+- DMA microarchitecture
+- Interrupt controller
+- MPU microarchitecture
+- Debug unit microarchitecture
 
-The cases that the architecture leaves open are settled in the note Rules
-beyond the architecture.
+The cases that the architecture leaves open are settled in Rules beyond the
+architecture.
