@@ -20,26 +20,26 @@ DE     decode of three slots, immediate fusion, bundle rules, register read,
 EX1    ALU, shifter and immediate results, branch resolution, memory
        operations to the LSU, multiplier and DMAC stage 1
 EX2    load data, 32x32 product, MFC read, commit point at the end
-EX3    DMAC result, write-back of every result, retire record out
+EX3    DMAC result, write-back of all results, retire record out
 =====  ===================================================================
 
 Control (valid bits, decoded operations, bundle fields) lives in mz_issue and
-data lives in mz_exu. mz_exu has no valid bits of its own. It registers operands,
+data lives in mz_exu. mz_exu keeps no valid bits. It registers operands,
 results, the branch outcome and the tags of late accumulators, and it reads the
 stage control of mz_issue.
 
 Decode
 ------
 
-Each slot has its own mz_decode, which applies the slot-unit table, the reserved
-encodings, the zero fields and the pair rules of the instruction set
-specification. mz_issue adds the bundle rules: double data and immediate writes,
+Each slot has an instance of mz_decode, which applies the slot-unit table, the
+reserved encodings, the zero fields and the pair rules of Instruction set.
+mz_issue adds the bundle rules, which cover double data and immediate writes,
 one address generator named twice, and an MTC into an address generator that a
-memory operation of the bundle names. The aligner's overflow flag and the fetch
-cause come with the bundle.
+memory operation of the bundle names. The overflow flag of the aligner and the
+fetch cause come with the bundle.
 
-We let a bundle with a fetch cause or an illegal flag issue, but with every
-operation cleared. It therefore writes nothing, forwards nothing and sends
+We let a bundle with a fetch cause or an illegal flag issue, but with all
+operations cleared. It therefore writes nothing, forwards nothing and sends
 nothing to the LSU, and its cause is raised at commit. This also keeps the
 bypass selects one-hot, because only legal bundles have writers in flight.
 
@@ -86,7 +86,7 @@ from any of the nine writers in EX1, EX2 and EX3. Each 32-bit half of a port
 chooses its writer separately, and the two halves of a pair can come from
 different bundles. The youngest writer wins, and when no writer matches the
 register file provides the value. The selects are computed from registered state
-only, so the late data passes an AND-OR and one 2:1 multiplexer.
+only, and the late data passes an AND-OR and one 2:1 multiplexer.
 
 =================================  =========================  =======
 Result                             Forwarded from             Latency
@@ -101,10 +101,10 @@ DMAC accumulator of a DMAC         late catch-up, see below   1
 DE stalls only while a used half has its youngest writer in a stage that cannot
 supply it yet. Each issued bundle gets a two-bit tag. Where a DMAC reads its
 accumulator and the youngest writer is a DMAC in EX1 or EX2, the bundle issues
-with the producer's tag and slot instead of stalling. When the producer passes
-EX3, its result is copied into the waiting accumulator register, in EX1 or EX2,
-held or not. The producer is always at least one stage ahead, so the copy always
-happens before the consumer enters EX3, and an assertion checks this.
+with the tag and slot of the producer instead of stalling. When the producer
+passes EX3, its result is copied into the waiting accumulator register, in EX1
+or EX2, held or not. The producer is at least one stage ahead, and the copy
+therefore happens before the consumer enters EX3. An assertion checks this.
 
 Stalls, holds and flushes
 -------------------------
@@ -170,29 +170,29 @@ RETI                     saved PC of the level       transfer at commit
 =======================  ==========================  =========================
 
 An interrupt entry takes precedence over a trap and a commit. The bundle in EX2
-is dropped instead, and the interrupt controller note gives the details.
+is dropped instead (Interrupt controller).
 
 Two requests from outside redirect at the next bundle boundary without a
 bundle of their own. An MPU switch waits for a bundle that commits or traps,
 or for an empty EX2. A refetch after an I-cache range invalidate
 (``refetch_req_i``) is also taken at an interrupt entry. Both redirect to the
-next PC, so all younger bundles are fetched again. ``refetch_done_o`` answers
+next PC, and all younger bundles are fetched again. ``refetch_done_o`` answers
 the refetch in the cycle after the redirect. A core that is not running gets
 no redirect, and the answer follows the request by one cycle.
 
 We read the control registers for MFC in EX2. MFC needs no drain stall and
 forwards like a load, because all older bundles have committed by then. AGBREV
-and the address generator registers come from the LSU's committed copies.
+and the address generator registers come from the committed copies in the LSU.
 
-The loop check follows the instruction set specification with the values before
-the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn or LCn) skips
-the check of loop n, including its decrement.
+The loop check follows Instruction set (Zero-overhead loops) with the values
+from before the bundle. A bundle that writes loop n (LOOPn, or MTC to LSn, LEn
+or LCn) skips the check of loop n, including its decrement.
 
 Fetch predicts back edges from its copy of the loops. The next PC is therefore
 compared with the address fetch went on to. That is the branch target for a
 taken transfer, pred_target for a bundle that EX1 left to EX2 by the rule above,
 and the fall-through address otherwise. A bundle redirects only where they
-differ, so a correctly predicted back edge costs nothing and a wrong one is
+differ. A correctly predicted back edge thus costs nothing, and a wrong one is
 repaired like a mispredict, from EX2. The comparison decides only the
 redirect, and the loop registers and the retire record do not depend on it.
 
@@ -201,7 +201,7 @@ to fetch, and an EX1 redirect carries the loop counts that came with the
 branch bundle from fetch (``mz_bundle_t.loop``, kept in ``mz_issue_info_t``).
 A LOOP with a register count that commits without a redirect sends its count
 to fetch one cycle later on ``mz_loop_reg_count_t``, from the loop registers.
-The fetch microarchitecture note gives the rules.
+The rules are given in Fetch microarchitecture (Loop state after a redirect).
 
 Control registers
 -----------------
@@ -222,9 +222,10 @@ Retire record
 -------------
 
 The record of a bundle leaves one cycle after its commit decision, while a
-committed bundle sits in EX3, so that DMAC results are in it. A trapped bundle's
-record leaves in the same position with every write enable clear. The raw words
-come from the aligner (``mz_bundle_t.word``), and a bundle with a fetch cause
+committed bundle sits in EX3, and DMAC results are therefore in it. The record
+of a trapped bundle leaves in the same position with all write enables clear.
+The raw words come
+from the aligner (``mz_bundle_t.word``), and a bundle with a fetch cause
 reports zero words.
 
 Ports of mz_core
@@ -265,13 +266,13 @@ Known issues
 
 - A back edge that fetch did not predict, and a loop exit that it did, are
   repaired from EX2 at about five cycles. The cases in which fetch still lacks
-  a register count are listed in the known issues (Weaknesses).
+  a register count are listed in Known issues (Weaknesses).
 
 Verification
 ------------
 
-The core runs in lockstep with the reference model in every test of the
-suite (verification note). ``make test-core`` runs the short subset in
+The core runs in lockstep with the reference model in all tests of the suite
+(Verification). ``make test-core`` runs the short subset in
 dv/tests/core_smoke.txt, which the mutants of the core pipeline also use: the
 instruction class tests, dr6_store_load, dr7_ag_branch, straight, random seeds
 1 to 3, call_return and loop_cost.
@@ -284,5 +285,5 @@ given with the others in the README (Results).
 Synthesis
 ---------
 
-The figures of ``make synth UNIT=mz_core`` are in the implementation note
-(section Results).
+The figures of ``make synth UNIT=mz_core`` are given in Implementation
+(Results).
