@@ -7,7 +7,7 @@ slots 0 and 1, and it owns the bypass network, the pipeline registers around
 the units and branch resolution. The ALU and the complex shifter are
 combinational and finish in EX1. The 32x32 multiplier returns its result in
 EX2, and the dual multiply-accumulate returns its result in EX3. Each
-operation behaves as the instruction set specification defines it.
+operation behaves as Instruction set defines it.
 
 Each unit takes the configuration parameter ``Cfg`` so that mz_exu can
 instantiate them alike. None of the four has a configurable option.
@@ -48,7 +48,7 @@ mz_dmac    valid_i       in     an operation enters EX1
 
 The multi-cycle units have ``clk_i`` and ``rst_ni`` as well. Their valid bits
 and operation fields are reset, and their data registers load only when
-``advance_i`` and the stage's valid bit are both high. All registers hold while
+``advance_i`` and the valid bit of the stage are both high. All registers hold while
 ``advance_i`` is low, and the EX1 inputs may change freely during a stall. There
 is no flush input. A flushed operation is dropped by mz_exu, which stops looking
 at the result.
@@ -71,7 +71,7 @@ shifter. SAT uses the same masking with the mask ``~0 << u5``, and its
 saturated values are the mask itself and its complement. ABS saturates only
 for 0x8000_0000.
 
-Function codes outside ``mz_alu_fn_e`` give zero. The value never commits,
+Function codes outside ``mz_alu_fn_e`` give zero. The value does not commit,
 because the decoder marks them illegal.
 
 Complex shifter
@@ -93,9 +93,9 @@ The field mask is ``len`` ones, shifted up by ``pos`` for INS. EXTS takes its
 sign bit directly from ``lo[pos + len - 1]`` in parallel with the shifter. CLS
 is a five-level leading-zero count of ``lo[30:0]`` XOR the sign bit.
 
-A field with ``pos + len > 32`` makes the bundle illegal (instruction set
-specification, Illegal bundles), and mz_decode marks it so. The shifter cuts
-such a field at bit 31, but the value never commits.
+A field with ``pos + len > 32`` makes the bundle illegal (Instruction set,
+Illegal bundles), and mz_decode marks it so. The shifter cuts such a field at
+bit 31, but the value does not commit.
 
 32x32 multiplier
 ----------------
@@ -116,7 +116,7 @@ with it instead of examining the top bits of the sum.
 Dual multiply-accumulate
 ------------------------
 
-Each 32x16 product is split like the multiplier's, into a signed 16x16
+Each 32x16 product is split as in the multiplier, into a signed 16x16
 product of the high half and a 17x16 product of the unsigned low half. All
 four partial products fit in 32 bits and are registered at the end of EX1.
 
@@ -129,13 +129,12 @@ narrowed into a 34-bit addend, which is registered at the end of EX2:
   shift of 48 or more gives 0 or -1.
 - For the saturating forms the shifted value is clamped to 33 bits
   (-2\ :sup:`32` to 2\ :sup:`32` - 1). A value outside that range saturates
-  for every accumulator, and the clamped value gives the same saturated
-  result.
+  for any accumulator, and the clamped value gives the same saturated result.
 - DMAC takes bits 31:0 of the shifted value instead.
 
 EX3 holds only the accumulate add and the saturation select. The unit
 registers ``acc_i``, the EX2 accumulator after the late bypass of mz_exu, in
-every cycle, so both operands of the add come from flops:
+each cycle. Both operands of the add thus come from flops:
 
 - The addend is added to the sign-extended accumulator in 34 bits. DMUL adds
   zero instead of the accumulator.
@@ -146,19 +145,19 @@ Timing
 ------
 
 The synthesis figures of the four units, each from ``make synth UNIT=<unit>``,
-are in the implementation note (section Results).
+are given in Implementation (Results).
 
 Verification
 ------------
 
 The testbenches in ``dv/unit/exu`` compare each unit with a Python model
-written from the instruction set specification on exact integers. The model
-first checks itself against the values that the specification states (MULQ of
+written from Instruction set on exact integers. The model first checks itself
+against the values that Instruction set states (MULQ of
 0x8000_0000 squared, the full-scale DMAC sum 2\ :sup:`47` and others) and then
 writes directed vectors and at least 100,000 random vectors per unit on fixed
 seeds. The directed vectors cover:
 
-- SHB and SHBI for every amount from -32 to 31 on the extreme operands.
+- SHB and SHBI for each amount from -32 to 31 on the extreme operands.
 - SAT for each ``u5``, and each ALU function on a table of corner operands.
 - Each multiply function on the same table, including MULQ of 0x8000_0000
   squared.
@@ -169,9 +168,9 @@ seeds. The directed vectors cover:
   the field operations.
 
 The testbenches of mz_mul32 and mz_dmac hold ``advance_i`` low on a quarter of
-the cycles, insert bubbles and drive random values on every input that is not
-in use, so a register that loads while stalled corrupts a result. Each
-result is checked on every cycle that its operation spends in the output
+the cycles, insert bubbles and drive random values on all inputs that are not
+in use. A register that loads while stalled then corrupts a result. Each
+result is checked in each cycle that its operation spends in the output
 stage. A run fails on any mismatch, on a vector that was not checked and on
 any assertion.
 
