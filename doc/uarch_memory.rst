@@ -6,7 +6,7 @@ DTCM reads, D-cache lookups, core-local register accesses and store buffer
 entries. The TCM block (mz_tcm) holds the ITCM regions and the DTCM banks and
 serves the fetch port, the two core data ports and the 128-bit system port in
 each cycle. mz_sys_arb merges the host, DMA and debug requesters onto the system
-port. Their behaviour at the ports is given in the interface specification.
+port. Their behaviour at the ports is given in Interface specification.
 
 LSU pipeline
 ------------
@@ -22,13 +22,13 @@ EX1
   does not wait for the sum, because the DTCM window is tested on the two
   operands beside the add. The D-cache request and the DTCM load offset take the
   EX1 sum, or the EX2 address while EX2 is held. The load is also compared with
-  the store buffer and with the stores of the bundle in EX2. Every reason to
-  hold is known by the end of EX1 and goes into the ``ex2_hold_o`` flop.
+  the store buffer and with the stores of the bundle in EX2. All reasons to
+  hold are known by the end of EX1 and go into the ``ex2_hold_o`` flop.
 
 EX2
   The DTCM row arrives from the macro, forwarded bytes are merged over it, and the
   result is shifted and extended. The MPU checks the registered address against
-  a copy of the active set that mz_lsu registers in every cycle. ``res_o``
+  a copy of the active set that mz_lsu registers each cycle. ``res_o``
   carries cause, address and data when ``ex2_hold_o`` is low. The bundle
   commits at the end of EX2, and its stores then enter the store buffer.
 
@@ -37,9 +37,9 @@ bits 63:32 zero.
 
 We classify addresses with ``addr_target`` from mz_pkg. A DRAM load takes the
 same path as a DTCM load, with the D-cache in place of the DTCM bank, and its
-EX2 result is data, a miss or a failed fill. A miss marks the slot for replay,
-so the bundle is squashed at commit, and a failed fill gives LOAD_BUS. The
-D-cache note describes both. Causes are decided in this order:
+EX2 result is data, a miss or a failed fill. A miss marks the slot for replay
+and the bundle is squashed at commit. A failed fill gives LOAD_BUS. Both are
+described in D-cache (Replay, Errors). Causes are decided in this order:
 
 #. misaligned (LOAD/STORE_MISALIGNED)
 #. bad target, which is ITCM, unmapped space or a core-local register access
@@ -77,13 +77,13 @@ mz_agu holds BASE, LEN, STRIDE, INDEX and the AGBREV bits. INDEX has two copies.
 The speculative copy is read in EX1 and written when a bundle leaves EX1. The
 committed copy is written when the bundle commits. An EX2 flush copies the
 committed indexes, including those of a bundle that commits in the same cycle,
-into the speculative copy. An EX1 flush never reaches the LSU, so a mispredicted
-branch keeps the index updates of its own bundle.
+into the speculative copy. An EX1 flush does not reach the LSU, and a
+mispredicted branch therefore keeps the index updates of its bundle.
 
 The three candidates of a modulo update (``t``, ``t - L`` and ``t + L``) are
 summed in parallel and one of them is chosen after the compare of ``t`` with
-``L``. This keeps the update within one add, one compare and a mux, so an AG used
-in back-to-back bundles sees its new index in the next cycle. MTC writes at
+``L``. This keeps the update within one add, one compare and a mux, and an AG
+used in back-to-back bundles sees its new index in the next cycle. MTC writes at
 commit go to both copies. MFC reads the committed values.
 
 Store buffer
@@ -96,8 +96,9 @@ queue, and the position of an entry gives its age.
 - Up to two stores enter at commit, slot 1 before slot 2. Slot 2 therefore
   provides a byte that both write.
 - A bundle leaves EX1 only when its stores will find room. The check counts the
-  entries in use, the stores of the bundle in EX2 and its own stores, without
-  counting drains. It can hold one cycle more than needed but cannot overflow.
+  entries in use, the stores of the bundle in EX2 and the stores of the bundle
+  in EX1, without counting drains. It can hold one cycle more than needed but
+  cannot overflow.
 - Up to two entries drain per cycle to different DTCM banks. Entry 0 drains
   first. Entry 1 may drain with it or ahead of it only when both are DTCM stores
   in different banks, or when one of the two is a DRAM store and the other a
@@ -108,8 +109,8 @@ queue, and the position of an entry gives its age.
   pass an older DTCM store.
 - Drains are chosen from registered state only and do not wait for the EX1
   address add. Beside an EX1 bundle a drain uses a port that no load of the
-  bundle claims, and port 0 only when port 1 has no load either, so a drain that
-  meets a load on one bank is the one refused. Beside a held EX2 the load
+  bundle claims, and port 0 only when port 1 has no load either. A drain that
+  meets a load on one bank is thus the one refused. Beside a held EX2 the load
   addresses are registered, and a drain avoids their banks.
 
 DRAM stores may hold at most 6 entries, which keeps two for TCM and register
@@ -140,7 +141,7 @@ some bytes covered            EX2 is held until no buffer entry covers
 A load waiting on a partial overlap claims neither a port nor a bank, to let the
 stores it waits for drain. It reads the row in the first cycle in which no entry
 overlaps it. A drain that is a read-modify-write keeps its bank locked in the
-following cycle, so that read is refused and replayed until the write-back is
+following cycle, and that read is refused and replayed until the write-back is
 done.
 
 Bank conflicts and replay
@@ -167,11 +168,11 @@ Core-local registers
 A register load, and a register store as a probe for a reserved offset, use
 ``creg_req_o`` in a held EX2 cycle once the store buffer holds no TCM or
 register store. At that point all older TCM and register stores are done, while
-older DRAM stores may still wait for an MSHR, so a register access does not wait
-for DRAM. The probe is a read, which has no side effect on this bus. The first
-EX2 cycle of a bundle with a register access is always held. One access
-therefore costs at least one cycle, and two accesses in one bundle take one
-cycle each. Register writes are drained from the store buffer later.
+older DRAM stores may still wait for an MSHR. A register access therefore does
+not wait for DRAM. The probe is a read, which has no side effect on this bus.
+The first EX2 cycle of a bundle with a register access is always held. One
+access therefore costs at least one cycle, and two accesses in one bundle take
+one cycle each. Register writes are drained from the store buffer later.
 
 Hold causes
 -----------
@@ -183,7 +184,7 @@ each held EX2 cycle, for any of:
   claim), or a D-cache lookup refused on a column
 - a load partly covered by older stores
 - a core-local register access that is not done yet
-- too few free store buffer entries for the bundle's stores
+- too few free store buffer entries for the stores of the bundle
 
 TCM organization
 ----------------
@@ -216,17 +217,18 @@ Per bank and cycle, the first of these takes the bank:
 The macros have no write mask. A write whose mask covers a whole 32-bit half
 writes that half at once. A half with a partial mask is read in the grant cycle
 and written back, merged, in the next cycle, and the whole bank is locked for
-that cycle. Nothing can reach the bank between the read and the write-back, so
-every read-modify-write is atomic and a host byte and a core byte of one word
-both survive. The system port takes no new request in the write-back cycle of
-its read-modify-write, which limits the trace to one system write per cycle.
+that cycle. Nothing can reach the bank between the read and the write-back.
+Each read-modify-write is therefore atomic, and a host byte and a core byte of
+one word both survive. The system port takes no new request in the write-back
+cycle of its read-modify-write, which limits the trace to one system write per
+cycle.
 
 These are the rules that the store path model checks (Model checking of the
 memory protocols, store path rules 11 and 12). The RTL locks the whole bank
 where the model locks one row, and a register store may drain in the
 write-back cycle of an older DTCM read-modify-write. Both take effect at the
-same clock edge and the bank is locked in that cycle, so no reader can see the
-register write before the store.
+same clock edge and the bank is locked in that cycle. No reader can therefore
+see the register write before the store.
 
 Starvation bound
 ~~~~~~~~~~~~~~~~
@@ -257,7 +259,7 @@ ITCM regions
 Each region is LOADING, SEALED or LIVE and resets to LOADING. ``region_set_i``
 writes a state, which takes effect in the next cycle. Only a fetch from a LIVE
 region reads its RAM. Any other fetch is answered in the next cycle with
-``live`` low and data zero, so it does not compete with the system port.
+``live`` low and data zero, and it does not compete with the system port.
 System writes reach only LOADING regions, and fetch and system writes therefore
 do not meet on a RAM. A system read of a LIVE region loses to a fetch of the
 same region until it has waited 4 cycles. It then wins, and that fetch gets no
@@ -284,9 +286,9 @@ anything else                           DECERR  DECERR
 
 Region 4 is a fifth region of mz_itcm whose RAM lies in the converted I-cache
 ways. Its requests leave mz_tcm on ``region4_req_o`` with the row at byte offset
-bits 14:4, and the data comes back on ``region4_rdata_i`` one cycle later, so
-the region states, the read-modify-write and the arbitration with fetch are the
-same as for regions 0 to 3. A fetch past the converted size returns ``live``
+bits 14:4, and the data comes back on ``region4_rdata_i`` one cycle later. The
+region states, the read-modify-write and the arbitration with fetch are thus
+the same as for regions 0 to 3. A fetch past the converted size returns ``live``
 low. Errors are granted at once and touch no RAM. Because the host decodes its
 registers itself, the register space reaches the system port only by mistake and
 gets DECERR.
@@ -306,7 +308,7 @@ Resets
 
 mz_tcm and mz_sys_arb are in the system reset domain. The reset clears the
 region states to LOADING, the wait count, the claims and all pending
-write-backs, and it keeps all grants low, so no transfer is taken while it is
+write-backs, and it keeps all grants low. No transfer is taken while it is
 asserted. The grants are held by a flop in mz_tcm and one in mz_dtcm that the
 reset clears and the first clock after it sets, because the reset net must reach
 only reset pins. A request in the first cycle after the reset is therefore
@@ -316,31 +318,31 @@ contents are not reset. A read-modify-write whose write-back falls into a system
 reset is lost, together with the requester that issued it.
 
 mz_lsu is in the core domain. The core-reset sequence lets the store buffer drain
-before it asserts the reset, so no committed store is lost. The reset clears the
+before it asserts the reset, and no committed store is lost. The reset clears the
 AG registers, the store buffer count and the EX2 state.
 
 Verification
 ------------
 
-The unit testbenches are ``make test-mem``. Each runs three fixed seeds with a
+``make test-mem`` runs the unit testbenches. Each runs three fixed seeds with a
 cycle watchdog, from random initial flop and RAM values, and the target exits
 non-zero when any run mismatches.
 
-tb_tcm checks both TCMs against a golden byte model in which every access
+tb_tcm checks both TCMs against a golden byte model in which each access
 takes effect at its grant. It covers:
 
 - random traffic on the fetch port, both core ports and the system port
-- every store size at every offset with neighbours read back, from the core
+- each store size at each offset with neighbours read back, from the core
   ports (DTCM) and the system port (DTCM and ITCM)
-- a host byte and a core byte of one word at every offset in time from -6 to
+- a host byte and a core byte of one word at each offset in time from -6 to
   +6 cycles, with core loads keeping the system port waiting, and with the
   host starved
 - region state rules
 - region 4 at each converted size, with a RAM standing in for the I-cache ways
   and random traffic and fetch in it
-- fetch and DTCM starvation with the wait bound and the claim checked every
+- fetch and DTCM starvation with the wait bound and the claim checked each
   cycle
-- a cause for every refusal (a refusal in the first cycle after a reset is
+- a cause for each refusal (a refusal in the first cycle after a reset is
   caused by the port opening)
 - system resets in mid-traffic with no grant or response during reset
 
@@ -349,13 +351,14 @@ hold, commits, traps and squashes bundles, and a bundle-level golden model of
 loads, stores, AG updates and MFC. It covers:
 
 - a store then a load to the same, an overlapping and an adjacent address in
-  consecutive bundles at every size and offset
+  consecutive bundles at each size and offset
 - AG modes including values outside the software rule
 - misaligned, unmapped, privilege and reserved register causes
-- a D-cache stand-in whose fills all fail, so DRAM loads trap with LOAD_BUS,
-  and which takes DRAM stores at random and checks them in commit order
-- bursts of DRAM stores that fill the 6 DRAM entries, so bundles are squashed
-  while TCM stores among them commit
+- a D-cache stand-in whose fills all fail, which makes DRAM loads trap with
+  LOAD_BUS, and which takes DRAM stores at random and checks them in commit
+  order
+- bursts of DRAM stores that fill the 6 DRAM entries and squash bundles while
+  TCM stores among them commit
 - system traffic on the same banks
 - a core reset after a drain with bundles in the first cycle after it
 - final DTCM and register contents compared after the buffer drains
