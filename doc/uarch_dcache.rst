@@ -98,11 +98,8 @@ error state.
 Stores
 ------
 
-Committed DRAM stores enter the store buffer like DTCM stores. At most 6 of
-the 8 entries hold DRAM stores, which keeps two for TCM and register stores
-(Design review, DR-5). A DRAM store that finds none of the 6 entries free
-squashes its bundle like a load miss, and issue waits until a DRAM entry
-leaves the buffer.
+Committed DRAM stores enter the store buffer like DTCM stores, within the
+limit on DRAM entries given in Memory microarchitecture (Store buffer).
 
 DRAM entries drain through a store port of the D-cache, one per cycle, and
 only from the oldest two entries. A DRAM store therefore cannot pass an older
