@@ -38,7 +38,7 @@ irq_i is registered once at the input. The doorbells come straight from the
 A2D_PENDING flops, which are already registered. An edge source has a flop of
 its last input value and a sticky pending flop. Entry clears the pending bit of
 the source taken, and W1C clears any of them. A set wins over a clear in the
-same cycle, so an event is never lost.
+same cycle, and no event is lost.
 
 A source requests when it is pending and enabled.
 
@@ -55,8 +55,8 @@ Source  Driver                           Input
 28-31   none, tied low                   IRQ_SET0 only
 ======  ===============================  ==================================
 
-The edge inputs of sources 16 to 31 are also copied into trace_o.irq, so the
-lockstep model can follow every edge source from the trace.
+The edge inputs of sources 16 to 31 are also copied into trace_o.irq of mz_dsp.
+The lockstep model follows the edge sources from the trace.
 
 Choice
 ------
@@ -72,14 +72,15 @@ priorities the lowest source number wins. The choice is registered twice:
 The stages do not look at the running level. The best request has the lowest
 priority of all. When it cannot be taken, no other request can.
 
-A candidate is two cycles old, so the take check is made against the current
-state:
+A candidate is two cycles old, and the take check is therefore made against
+the current state:
 
-- the candidate's one-hot source ANDed with the pending and enable bits of
-  this cycle is not zero, so a source cleared or disabled in the meantime is
-  never taken.
-- the candidate's priority is lower than the running level of this cycle.
-- a write to any IRQ_PRIO register clears both stages, because a candidate
+- The one-hot source of the candidate ANDed with the pending and enable bits
+  of this cycle is not zero. A source cleared or disabled in the meantime is
+  not taken.
+- The priority of the candidate is lower than the running level of this
+  cycle.
+- A write to any IRQ_PRIO register clears both stages, because a candidate
   carries the priority it was chosen with.
 
 irq_pending_o is the result of that check. The commit stage adds STATUS.IE, the
@@ -100,7 +101,7 @@ level. The saved PC and STATUS of the running level go to the core with the
 candidate, and RETI reads them in EX2 without a lookup in the core.
 
 A level cannot be entered twice, because entry needs a priority strictly below
-the running level, and an assertion checks that the entry's bit is clear.
+the running level. An assertion checks that the bit of the entry is clear.
 
 Entry in the pipeline
 ---------------------
@@ -117,9 +118,9 @@ for a bundle in EX2 and it does not wait for the LSU hold.
 - STATUS.USER is cleared, committed_pc_o and the fetch redirect go to
   ``VBASE + 16 * source``, and the retire record of the entry leaves in the
   next cycle like any other.
-- Stores already in the store buffer drain as usual. Entry never waits for the
-  buffer, so eight stores ahead of the handler cost its first store bundle an
-  EX2 hold only.
+- Stores already in the store buffer drain as usual. Entry does not wait for
+  the buffer, and eight stores ahead of the handler cost its first store
+  bundle only an EX2 hold.
 
 RETI commits as a transfer to the saved PC and restores STATUS, and the ack
 pops the level at the same edge.
@@ -129,9 +130,9 @@ store buffer is not empty. A W1C store of the handler leaves the buffer and
 clears its pending bit at one edge, and RETI issues in the next cycle at the
 earliest. The level is therefore popped at least three cycles after the clear,
 and because the candidate check reads the pending bits of this cycle, the
-cleared source is not taken again.
-The wait is at DE and not in EX2, to avoid a commit-stage hold that the issue
-stage would not see. An entry still flushes DE while RETI waits.
+cleared source is not taken again. The wait is at DE and not in EX2, to avoid a
+commit-stage hold that the issue stage would not see. An entry still flushes
+DE while RETI waits.
 
 RETI with no running level traps ILLEGAL in mz_commit, as a slot 2 cause next
 to PRIVILEGE, and pops nothing.
@@ -174,22 +175,22 @@ Verification
 ------------
 
 ``make test-irq`` runs tb_mz_irq on seeds 1 to 3 for 200,000 cycles each. The
-testbench drives every source group at random, makes random register reads and
+testbench drives all source groups at random, makes random register reads and
 writes (reserved offsets included), and plays the core by taking candidates
 and returning at random. Its model keeps the pending, enable, priority and
 stack state from the rules above and checks in each cycle:
 
-- irq_pending_o and the source equal the model's best request of two cycles
-  earlier, checked against this cycle's pending, enable and level, with no
-  candidate after a priority write
-- every candidate is pending, enabled and above the running level
-- ILEVEL, the saved PC and STATUS of the running level, and every register
+- irq_pending_o and the source equal the best request of the model two cycles
+  earlier, checked against the pending, enable and level of this cycle, with
+  no candidate after a priority write
+- each candidate is pending, enabled and above the running level
+- ILEVEL, the saved PC and STATUS of the running level, and each register
   read and its error flag
 
-A ladder phase raises eight sources of falling priority one by one, so all
+A ladder phase raises eight sources of falling priority one by one, and all
 levels nest. The run fails when a seed makes fewer than 1,000 entries, 100
-preemptions or 1,000 reads, never reaches all eight levels, or never sets and
-clears an edge source in one cycle.
+preemptions or 1,000 reads, does not reach all eight levels, or does not set
+and clear an edge source in one cycle.
 
 =====  ========  ============  ========  ===========  =======
 Seed   Entries   Preemptions   Returns   Max depth    Errors
@@ -206,8 +207,8 @@ level with an empty stack.
 
 At the top level, the interrupt tests of the lockstep suite (``irq_wfi`` to
 ``irq_pending_poll`` in dv/tests/suite.txt) run programs with handlers and
-take interrupts from every source group. The checker follows each entry with
-the model's own copy of mz_irq (verification note, Interrupts).
+take interrupts from all source groups. The checker follows each entry with
+the copy of mz_irq in the model (Verification, Interrupts).
 
 Synthesis
 ---------
@@ -230,6 +231,6 @@ worst hold                    31 ps slack
 Known issues
 ------------
 
-- RETI waits for every store in the buffer, not only for stores to the
-  core-local block, so a handler that ends with DRAM stores returns later than
-  it needs to.
+- RETI waits for all stores in the buffer, not only for stores to the
+  core-local block. A handler that ends with DRAM stores therefore returns
+  later than it needs to.
