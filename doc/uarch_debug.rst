@@ -2,10 +2,10 @@ Debug unit microarchitecture
 ============================
 
 mz_debug connects the debugger to the DSP. It is placed behind the 4 KB APB
-port in the debug reset domain and provides run control (halt, resume and single step
-by bundle), four instruction breakpoints, two data watchpoints, access to the
-core registers while the core is halted, access to the TCMs through the system
-port (requester SysSrcDebug), and nine performance counters.
+port in the debug reset domain and provides run control (halt, resume and
+single step by bundle), four instruction breakpoints, two data watchpoints,
+access to the core registers while the core is halted, access to the TCMs
+through the system port (requester SysSrcDebug), and nine performance counters.
 
 Run control lives in two places. mz_debug keeps what the debugger asked for,
 and mz_commit turns it into commit-stage events, in the same way as an
@@ -24,7 +24,7 @@ host sees.
 - RESUME drops the halt request. The core redirects fetch to DPC and issues
   again. Where HALT and RESUME are written together, HALT wins.
 - STEP, while halted, lets exactly one bundle issue from DPC. The core halts
-  again after that bundle commits or traps, so a step retires one bundle or
+  again after that bundle commits or traps. A step thus retires one bundle, or
   takes its trap and then stops at the trap vector.
 - No interrupt is taken while the core is halted or while a step runs. A
   pending interrupt is taken after RESUME, at the first bundle boundary.
@@ -45,7 +45,7 @@ Event              Condition                            Core state after it
 =================  ===================================  ==================================
 halt request       HALT written                         halted after the bundle in EX2
 step done          the stepped bundle left EX2          halted after it
-breakpoint b       EN set and the EX2 bundle's PC       halted before the bundle, which
+breakpoint b       EN set and the PC of the EX2 bundle  halted before the bundle, which
                    equals BP_ADDR[b]                    writes nothing and is not retired
 watchpoint w       a load (R) or store (W) of the       halted after the bundle, which
                    bundle, in slot 1 or 2, with         commits
@@ -56,9 +56,10 @@ BKPT               BKPT_EN set                          the bundle commits with 
 =================  ===================================  ==================================
 
 The first bundle after RESUME or STEP is not stopped by a breakpoint on its
-PC, so a debugger can leave a breakpoint without clearing it. A watchpoint
+PC, and a debugger can leave a breakpoint without clearing it. A watchpoint
 compares the data address of the access, and a bundle that traps sets off no
-watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as before.
+watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as Instruction set
+defines it.
 
 Where several events meet on one bundle, a breakpoint wins, because the bundle
 does not run. The others all halt after the bundle, and DSTATUS.CAUSE reports
@@ -67,7 +68,7 @@ the first of step, watchpoint, BKPT and halt request.
 APB registers
 -------------
 
-Every register is 32 bits. A write with PSTRB other than 0xF, and any access
+All registers are 32 bits. A write with PSTRB other than 0xF, and any access
 to a reserved offset, gets PSLVERR and changes nothing. Bits not named read as
 zero.
 
@@ -118,7 +119,7 @@ register) and a write of ILEVEL get PSLVERR.
 MEM_DATA holds PREADY low until the system port answers. An address outside
 the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is
 not LOADING), get PSLVERR and set DSTATUS.MEM_ERR, which a write of 1 to bit 2
-of DSTATUS clears. MEM_ADDR increments after every access, failed or not.
+of DSTATUS clears. MEM_ADDR increments after each access, failed or not.
 
 Monitor interrupt
 -----------------
@@ -133,8 +134,8 @@ RESUME like any other pending source.
 
 A watchpoint with WP_CTRL.IRQ set does not halt the core. When a bundle that
 hits it commits, mz_commit sends ``wp_irq`` in mz_dbg_rsp_t for that cycle,
-and the same flop raises source 24 in the next cycle. The bundle and every
-later one run on, and the handler starts a few bundles after the access. Hits
+and the same flop raises source 24 in the next cycle. The bundle and the later
+ones run on, and the handler starts a few bundles after the access. Hits
 in back-to-back bundles keep the flop high and give a single edge, and the
 monitor must treat one entry as one or more events. A hit on a watchpoint
 without IRQ in the same bundle still halts the core.
@@ -157,16 +158,16 @@ c      Counts one per cycle of
 =====  =========================================================================
 
 A fetch that finds its line in a line buffer, whether a prefetch filled it or
-is still filling it, is no miss, so a line of straight code is counted once,
+is still filling it, is no miss. A line of straight code is thus counted once,
 in counter 5 or in counter 8. A prefetch that is withdrawn before its read
 goes out counts nowhere, and the demand miss that takes its buffer counts in
-counter 5. The D-cache has no prefetch, and every read it makes on the cache
-master is a demand fill.
+counter 5. The D-cache has no prefetch, and all reads it makes on the cache
+master are demand fills.
 
 Counters run while PERF_CTRL.EN is set. A counter that wraps from 0xFFFF_FFFF
 to zero sets its PERF_OVF bit, and ``perf_irq_o`` is high while
 ``PERF_OVF & PERF_IRQ_EN`` is not zero. That output drives interrupt source
-25, which becomes pending on each rising edge (interface specification,
+25, which becomes pending on each rising edge (Interface specification,
 Interrupt registers).
 
 Debug reset
@@ -181,12 +182,13 @@ reset. While the request is low mz_debug:
    zero,
 4. asserts its internal reset from a flop in the next cycle.
 
-The internal reset is released by the same flop when the request rises, so the
-first APB transfer after the reset is accepted normally. A transfer still open
-when the reset asserts is never completed before it, and the requester sees it
+The internal reset is released by the same flop when the request rises, and
+the first APB transfer after the reset is accepted normally. A transfer still
+open when the reset asserts is not completed before it. The requester sees it
 answered after the reset as a new transfer, with the registers at their reset
-values. The reset clears the halt request, the breakpoints and the watchpoints,
-so a core halted by the debugger resumes at DPC when the debug reset asserts.
+values. The reset clears the halt request, the breakpoints and the
+watchpoints. A core halted by the debugger therefore resumes at DPC when the
+debug reset asserts.
 
 Lockstep model
 --------------
@@ -198,7 +200,7 @@ see:
 - ``retire.dbg_halt`` is set on the record of the bundle after which the core
   halted. A BKPT bundle that committed has it set, which tells the model that
   BKPT was a debug entry and not a trap.
-- ``trace.dbg`` reports every debugger write to DPC or a core register with the
+- ``trace.dbg`` reports each debugger write to DPC or a core register with the
   value kept, while the core is still halted.
 
 Ports of mz_debug
