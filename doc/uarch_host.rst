@@ -72,14 +72,14 @@ Write side
 ----------
 
 AW and W are taken into two-entry queues. Their ready outputs are flops that
-reset to 0 and are set when the queue will have room in the next cycle, so no
-transfer is taken while rst_ni is low and one offered in the first cycle after
+reset to 0 and are set when the queue will have room in the next cycle. No
+transfer is taken while rst_ni is low, and one offered in the first cycle after
 release is taken at the first edge after the readies rise. W may run ahead of
 AW.
 
 The beat walker takes the head burst and the head W beat and makes one beat per
-cycle. Only the page offset of the address moves, because a burst never
-crosses 4 KB, and the WRAP container mask is built from the length without an
+cycle. Only the page offset of the address moves, because an AXI burst cannot
+cross 4 KB, and the WRAP container mask is built from the length without an
 adder. The target and region are decoded from the beat address and registered
 with the beat.
 
@@ -96,7 +96,7 @@ in burst order. Local results are complete on entry, and system-port writes
 complete when their response returns. The ring head drains one entry per cycle
 and folds the responses of the burst, DECERR over SLVERR over OKAY. The last
 entry of a burst loads the B register. The system-port response code is folded
-in as well, which lets mz_tcm add its own errors.
+in as well, which lets mz_tcm add errors of its own.
 
 The low half of an aligned 64-bit pair of an INCR or WRAP burst waits in a hold
 register for the next beat, which is always the upper half of the same row.
@@ -123,18 +123,18 @@ System port
 The two sides share a two-entry request queue with a registered ready. When
 both have a request in the same cycle they alternate. Each queued request
 pushes a tag (read or write, ring index) into an eight-entry tag queue, popped
-by each response, so at most eight requests are in flight and every response
+by each response. At most eight requests are thus in flight, and a response
 finds its ring entry without a search. sys_req_o is driven from the queue
 head and holds until gnt.
 
-With the system port granting every cycle, reads and writes run at one beat
+With the system port granting in each cycle, reads and writes run at one beat
 per cycle each when one of them goes to the registers. TCM reads and writes
 together share the one request per cycle of the system port.
 
 Registers
 ---------
 
-The registers are those of the interface specification (Host registers),
+The registers are given in Interface specification (Host registers),
 including the read-only and W1S behaviour, the bits that BOOT_PC, OVL_CH and
 CMD keep, and a doorbell set and cleared in one cycle. A 64-bit beat writes the
 register of each lane that has strobes. The core-side bus is combinational and
@@ -147,8 +147,8 @@ The host port also settles these points:
   "--" returns err.
 - Register beats at 0x2000 to 0x2FFF are passed to the MPU on mpu_req_o
   instead of the host registers, with the same lanes, strobes and error
-  rules. The interrupt, cache control and DMA blocks are core-local only, so
-  every other offset from 0x1000 up is SLVERR.
+  rules. The interrupt, cache control and DMA blocks are core-local only, and
+  all other offsets from 0x1000 up are SLVERR.
 - A write lane with no strobes is not checked. A register beat with no strobes
   is OKAY, while an ITCM beat with no strobes to a SEALED region is still SLVERR.
 
@@ -168,7 +168,7 @@ CORE_CTRL.RUN reads 1 in Running and RESET reads 1 in Quiesce and Reset. RUN
 outside Held is ignored. When RUN and RESET are written together, RESET wins.
 CORE_STATUS.RUNNING and WFI are signals of the core, and RESETTING is
 Quiesce or Reset. HALTED comes from the core (core_halted_i) and means a
-debugger halt only, so a core held in Held reads 0 in every CORE_STATUS bit.
+debugger halt only. A core in Held therefore reads 0 in all CORE_STATUS bits.
 The core reset is held for four cycles rather than one, which costs nothing and
 leaves margin for the reset tree of the core domain.
 
@@ -189,7 +189,7 @@ that ends gives one edge, and a refused write gives none.
 State           Action
 ==============  ============================================================
 Idle            wait for a CMD write
-Check           check the arguments and end, or go on with the command's steps
+Check           check the arguments and end, or go on with the steps of the command
 Seal            region_set_o to SEALED
 SealWait        wait until mz_tcm shows SEALED
 Flush           flush_region_o
@@ -201,7 +201,7 @@ LoadSet         OVL_LOAD, region_set_o to LOADING
 LoadWait        wait until mz_tcm shows LOADING
 LoadFlush       flush_region_o
 LoadStart       overlay start to the DMA, end with OK or BUSY
-XferWait        OVL_COMMIT, wait while the region's transfer is open
+XferWait        OVL_COMMIT, wait while the transfer of the region is open
 Abort           DMA_ABORT, abort request to the DMA
 AbortWait       wait until the channel is idle, then end with OK
 RepartRelease   REPART, release_ways_o, wait for release_done_i
@@ -213,28 +213,27 @@ MpuWait         MPU_COMMIT, mpu_switch_req_o, end with OK at mpu_switch_done_i
 OVL_COMMIT goes from Check to Seal for a LOADING region and to Flush for a
 SEALED one. A host write that passed its check before the seal can still be on
 its way to mz_tcm. mz_tcm checks the region state again at its grant and
-answers SLVERR, which the write side folds into B, so nothing lands in a SEALED
-region and the commit does not wait for host writes. A LIVE region ends with
+answers SLVERR, which the write side folds into B. Nothing lands in a SEALED
+region, and the commit does not wait for host writes. A LIVE region ends with
 REGION_STATE, and a region whose transfer is still open goes to XferWait.
 OVL_LOAD goes on to LoadSet, DMA_ABORT to Abort and MPU_COMMIT to MpuWait
 once their checks pass. REPART goes on to RepartRelease when its checks pass
 and the count changes, and a REPART to the current count ends in Check with
-OK. release_ways_o stays set through RepartSet, so no fill is aimed at a
+OK. release_ways_o stays set through RepartSet, and no fill is aimed at a
 changing way before the new count is in force.
 
-mpu_switch_req_o is held low while quiesce_o is high, and a done pulse is
-ignored then. An MPU_COMMIT that meets the core-reset sequence therefore makes
-its switch after the core reset, which has returned the MPU to set 0.
+While quiesce_o is high, mpu_switch_req_o is held low and a done pulse is
+ignored (MPU microarchitecture, Set switch).
 
 A separate tracker follows the overlay transfer after OVL_LOAD has ended. It
-holds the open transfer's region and channel (``ovl_open_q``, ``ovl_region_q``,
-``ovl_channel_q``) and the result of the last transfer per region. When the
-channel ends with DONE the tracker asks mz_tcm to seal the region, in a cycle
-in which no command state drives ``region_set_o``, and closes the transfer
-once the region reads SEALED. ERROR or ABORTED close it at once and record
-TRANSFER or ABORTED for the next OVL_COMMIT. A CMD write of DMA_ABORT in
-XferWait is not refused. The sequencer sends the abort for the channel in
-ARG0 in the next cycle and stays in XferWait.
+holds the region and channel of the open transfer (``ovl_open_q``,
+``ovl_region_q``, ``ovl_channel_q``) and the result of the last transfer per
+region. When the channel ends with DONE the tracker asks mz_tcm to seal the
+region, in a cycle in which no command state drives ``region_set_o``, and
+closes the transfer once the region reads SEALED. ERROR or ABORTED close it at
+once and record TRANSFER or ABORTED for the next OVL_COMMIT. A CMD write of
+DMA_ABORT in XferWait is not refused. The sequencer sends the abort for the
+channel in ARG0 in the next cycle and stays in XferWait.
 
 - A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
 - REGION_IN_USE is checked only while the core is Running or in Quiesce,
@@ -254,11 +253,11 @@ Verification
 
 The unit testbench drives random bursts of all types, sizes and lengths with
 random strobes, random valid gaps and long ready-low stretches on B and R,
-against a reference model of the interface specification. A behavioural model
-of mz_tcm grants at a random rate and answers in order after a random latency.
-Reads and writes run in parallel, and a burst waits only while it overlaps an
-open burst of the other kind. The TCM contents are compared byte for byte
-after each phase. The directed parts cover:
+against a reference model written from Interface specification. A behavioural
+model of mz_tcm grants at a random rate and answers in order after a random
+latency. Reads and writes run in parallel, and a burst waits only while it
+overlaps an open burst of the other kind. The TCM contents are compared byte
+for byte after each phase. The directed parts cover:
 
 - boot through region 0, OVL_COMMIT and RUN
 - the error codes BAD_COMMAND, BAD_ARG, REGION_STATE, REGION_IN_USE and
@@ -277,7 +276,7 @@ handshake. Besides the per-ID checks, the testbench counts the handshakes on
 each channel. RVALID with no beat owed, or BVALID with no AW and last W
 unanswered, fails in the cycle it is seen, and the counts must balance at the
 end. One directed phase sends single-beat register and DTCM reads and writes
-back to back with BREADY and RREADY low in the cycle after every handshake, so
+back to back with BREADY and RREADY low in the cycle after each handshake, and
 new AR and AW requests arrive while a response waits. CORE_STATUS is also
 checked for 0 after power-on, after the system reset and after the core-reset
 sequence.
@@ -301,7 +300,7 @@ transfers offered at reset release        accepted at the first edge after the
 ========================================  ===========================================
 
 The system-port model answers SLVERR for the DTCM rows at 0x0010_0F00 to
-0x0010_0F3F, so the folding of port errors into R and B is checked on both
+0x0010_0F3F, and the folding of port errors into R and B is checked on both
 sides.
 
 The unit testbench does not cover the following:
