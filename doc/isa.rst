@@ -23,7 +23,7 @@ r0 to r31     data registers, 32 bits, none hardwired
 i0 to i3      immediate registers, 32 bits, bits 11:0 always zero
 AG0 to AG7    address generators, each BASE, LEN, STRIDE and INDEX
 CR            control registers, listed under `Control registers`_
-memory        the address map in the interface specification
+memory        the address map of Interface specification (Address map)
 ============  ==========================================================
 
 An aligned pair (r0:r1, r2:r3 and so on) is one 64-bit operand. The even register
@@ -89,7 +89,8 @@ loads and stores (base and AG forms)           no      yes     yes
 BR, J, CALL, LOOP, SYS                         no      no      yes
 =============================================  ======  ======  ======
 
-So a bundle holds at most two memory operations and one control transfer.
+A bundle therefore holds at most two memory operations and one control
+transfer.
 
 Illegal bundles
 ~~~~~~~~~~~~~~~
@@ -153,7 +154,7 @@ fz     K
 =====  ==============================================
 
 With ``LIH ik, hi20`` and one fused consumer, any 32-bit constant costs two
-operations, and one LIH serves every later consumer that shares the upper 20
+operations, and one LIH serves all later consumers that share the upper 20
 bits. A fused consumer reads ik as it was before its bundle.
 
 Major opcodes
@@ -372,8 +373,8 @@ is STRIDE and L is LEN, and the first mode that applies is used.
   when INDEX did and ``|s| <= L``. Software keeps to that rule, and outside it
   the formula still defines the result.
 
-The update is part of the bundle and commits with it, so a trapped access leaves
-INDEX unchanged.
+The update is part of the bundle and commits with it. A trapped access
+therefore leaves INDEX unchanged.
 
 Alignment and targets
 ~~~~~~~~~~~~~~~~~~~~~
@@ -381,8 +382,8 @@ Alignment and targets
 An access of size n must have an address that is a multiple of n, or it traps
 with LOAD_MISALIGNED or STORE_MISALIGNED. Data accesses reach the DTCM, the
 core-local registers and DRAM. Core-local registers need supervisor mode and
-32-bit accesses. Any other target traps. The address map is in the interface
-specification.
+32-bit accesses. Any other target traps. The address map is given in Interface
+specification (Address map).
 
 ====================================  ==============================
 Access                                Cause
@@ -399,9 +400,9 @@ Misalignment is checked first, then the target, then privilege, then the MPU.
 The MPU checks fetches and data accesses to all targets with the privilege
 of the bundle (STATUS.USER), and where no region contains the address it
 allows supervisor accesses and refuses user ones. Its regions are described
-in the MPU note. For core-local registers the size is part of the target check,
-and a reserved offset is checked after privilege, so user code cannot probe
-which offsets exist.
+in MPU microarchitecture (Regions). For core-local registers the size is part
+of the target check, and a reserved offset is checked after privilege. User
+code therefore cannot probe which offsets exist.
 
 Immediate registers
 -------------------
@@ -413,7 +414,8 @@ Control transfer
 ----------------
 
 All control transfers sit in slot 2 and take effect when their bundle commits.
-PC-relative targets are relative to the address of the bundle's first word.
+PC-relative targets are relative to the address of the first word of the
+bundle.
 There are no delay slots.
 
 ==========  =============================================================
@@ -457,8 +459,8 @@ BKPT_EN set, the bundle commits with BKPT as a NOP and the core halts after it.
 
 MTC to a read-only register, and MTC or MFC naming a reserved cr, make the
 bundle illegal. A bundle holding MTC commits, and the bundles after it are
-fetched again, so the new value is seen by all later bundles. MFC reads the
-value after all older bundles have committed.
+fetched again. All later bundles thus see the new value. MFC reads the value
+after all older bundles have committed.
 
 Zero-overhead loops
 ~~~~~~~~~~~~~~~~~~~
@@ -474,11 +476,11 @@ Bits    Field   Meaning
 12:0    len     body length in words, 1 to 8191
 ======  ======  ==============================================================
 
-The body starts at the LOOP bundle's fall-through address F. LOOP sets
+The body starts at the fall-through address F of the LOOP bundle. LOOP sets
 ``LSn = F``, ``LEn = F + 4 * len`` and ``LCn = count``. With a count of zero the
 body is skipped and ``PC = LEn``.
 
-After every bundle that commits without a taken control transfer, the loop
+After each bundle that commits without a taken control transfer, the loop
 registers are checked with the fall-through address F of that bundle, using the
 values from before the bundle:
 
@@ -487,10 +489,11 @@ values from before the bundle:
 2. Otherwise, where ``LC1 != 0`` and ``F == LE1``, LC1 decreases by one. Where it
    is still not zero, ``PC = LS1``.
 
-A bundle that writes loop n's registers (LOOPn, or MTC to LSn, LEn or LCn) takes
-no back edge of loop n. A taken branch, jump, call or return in the last bundle
-of a body leaves the count unchanged. A body must lie wholly inside the loop,
-and ``LEn`` is then the fall-through address of the body's last bundle.
+A bundle that writes the registers of loop n (LOOPn, or MTC to LSn, LEn or LCn)
+takes no back edge of loop n. A taken branch, jump, call or return in the last
+bundle of a body leaves the count unchanged. A body must lie wholly inside the
+loop, and ``LEn`` is then the fall-through address of the last bundle of the
+body.
 
 Traps
 -----
@@ -498,13 +501,13 @@ Traps
 A trap is taken at the commit point of the bundle that causes it, and the
 bundle writes nothing (`Execution order inside a bundle`_). The core then sets:
 
-- ``EPC =`` the bundle's address, except for TRAP, where EPC is its fall-through
-  address
+- ``EPC =`` the address of the bundle, except for TRAP, where EPC is its
+  fall-through address
 - ``CAUSE`` as below, ``FADDR`` as below
 - ``TSTATUS = STATUS``, then ``STATUS.USER = 0`` and ``STATUS.IE = 0``
 - ``PC = VBASE + 0x400``
 
-No other operation of a bundle holding TRAP takes effect, so TRAP is normally
+No other operation of a bundle holding TRAP takes effect, and TRAP is normally
 written alone. A trap inside a trap handler overwrites EPC, TSTATUS, CAUSE and
 FADDR.
 
@@ -543,7 +546,7 @@ Code  Name              Event                                      FADDR
 15    BREAKPOINT        BKPT with no debugger halt                bundle PC
 ====  ================  ========================================  ============
 
-Fetch causes come first, because the bundle's bits cannot be trusted. They
+Fetch causes come first, because the bits of the bundle cannot be trusted. They
 report the first word of the bundle, in address order, that faults, and words
 after the E word are not part of the bundle. For one word the order is
 FETCH_UNMAPPED, FETCH_MPU, FETCH_REGION, FETCH_BUS. The length of such a bundle
@@ -555,13 +558,14 @@ Interrupts
 
 Sixty-four sources reach the core through mz_irq. Each source has an enable
 and a priority from 0 to 7, where 0 is the most urgent. The sources, their
-pending rules and the registers are in the interface specification.
+pending rules and the registers are given in Interface specification
+(Interrupt registers).
 
 The running level is the priority of the handler that runs, or 8 when no
 handler runs. ILEVEL reads it. A source can be taken when it is pending and
 enabled, its priority is lower than the running level, STATUS.IE is set, the
 core runs and no core-reset sequence is under way. A request whose priority is
-equal to or greater than the running level waits, so a handler is preempted
+equal to or greater than the running level waits. A handler is thus preempted
 only by a more urgent one.
 
 An interrupt is taken between two bundles, not inside one. All older bundles
@@ -574,7 +578,7 @@ the following:
   mz_irq. The interrupted PC is the address of the next bundle to run, after
   loop back edges.
 - sets ``STATUS.USER = 0`` and leaves STATUS.IE alone
-- sets the running level to the source's priority
+- sets the running level to the priority of the source
 - clears the pending bit of an edge source (16 to 31)
 - sets ``PC = VBASE + 16 * source``
 
@@ -585,18 +589,18 @@ set, a more urgent source can preempt a handler before its first bundle, with no
 software prologue.
 
 The level stack has one entry per priority, and a preempting request is always
-more urgent than the running one, so at most eight levels are running. RETI pops
-the top level. It sets PC and STATUS to the values pushed at its entry and the
-running level to the next less urgent running level, or 8. Because RETI is a
-transfer, its bundle takes no loop back edge.
+more urgent than the running one. At most eight levels are therefore running.
+RETI pops the top level. It sets PC and STATUS to the values pushed at its
+entry and the running level to the next less urgent running level, or 8.
+Because RETI is a transfer, its bundle takes no loop back edge.
 
 RETI with no handler running traps with cause ILLEGAL and slot 2. It ranks as
 an operation cause of slot 2, after PRIVILEGE. A fault of slot 1 wins over it,
 and the slot tells it apart from an illegal encoding (slot 0).
 
-RETI issues only when every store of an older bundle has left the store
-buffer. A store of an earlier bundle to a core-local register has then taken
-effect, and a handler that clears its own pending source and returns in the
+RETI issues only when all stores of older bundles have left the store buffer.
+A store of an earlier bundle to a core-local register has then taken effect,
+and a handler that clears the pending bit of its source and returns in the
 next bundle is not entered again for the same event.
 
 STATUS.IE masks interrupt entry only. It does not stop a source from becoming
@@ -636,7 +640,7 @@ cr     Name      RW   Contents
 35+4g  AGg.IDX   RW   index in bytes
 =====  ========  ===  ==============================================================
 
-Writes to bits shown as zero are dropped, so CAUSE keeps bits 12:8 and 6:0.
+Writes to bits shown as zero are dropped. CAUSE thus keeps bits 12:8 and 6:0.
 AGBREV is not a register of an address generator for the bundle rules. Numbers
 14 to 31 are reserved. Reset values are given under `Architectural state`_.
 
@@ -652,5 +656,5 @@ separated by ``|``, for example::
        dmac  r8, r4, r6, 15 | dmac r9, r4, r7, 15 | ld r4, ag0
        bne   r2, r3, loop
 
-Slot placement, fillers and the immediate forms are given in the assembler note
-(Assembler and reference model, Source lines and Operands).
+Slot placement, fillers and the immediate forms are given in Assembler and
+reference model (Source lines, Operands).
