@@ -2,8 +2,8 @@ Interface specification
 =======================
 
 mz_dsp is the top level. It has one clock, clk_i, at 360 MHz, and all ports are
-synchronous to it. The operations of the core are given in the instruction set
-specification and the host commands in the mailbox protocol.
+synchronous to it. The operations of the core are given in Instruction set and
+the host commands in Mailbox protocol.
 
 Ports
 -----
@@ -34,8 +34,8 @@ trace_o carries one retire record per committed or trapped bundle, each
 system-port write into the DTCM and each system-port write into the ITCM. All
 pass through one register, so a record appears in the cycle after its bundle
 commits, a DTCM write in the cycle after it reaches the bank and an ITCM write
-in the cycle after its grant. It is there for the testbench and for a later
-trace encoder.
+in the cycle after its grant. It feeds the testbench and can also feed a trace
+encoder.
 
 The ITCM write record (mz_itcm_write_t) gives the source (SysSrcHost,
 SysSrcDma or SysSrcDebug), the 16-byte aligned address, the data and the byte
@@ -48,9 +48,9 @@ Retire record
 The record (mz_retire_t) is valid for one cycle per bundle that commits or
 traps, and for every interrupt entry.
 
-- pc, len and next_pc give the bundle's address, its length in words and the
-  address of the next bundle to run, after loop back edges. word holds the
-  bundle's raw words.
+- pc, len and next_pc give the address of the bundle, its length in words and
+  the address of the next bundle to run, after loop back edges. word holds the
+  raw words of the bundle.
 - A trapped bundle has all write enables clear, trap set, cause and faddr as the
   trap sets them, and next_pc equal to ``VBASE + 0x400``.
 - slot[s] gives the data register write of slot s. A 32-bit write has rd_pair
@@ -84,24 +84,23 @@ cycle, and irq is given in every cycle.
   after dropped bits, for each write that reached a region register of the
   inactive set, whether or not the value changed. Later slots win where two
   name one register. sw_valid and sw_set give a set switch, which follows the
-  writes of its cycle. A switch taken after a bundle appears with that
-  bundle's record.
+  writes of its cycle. A switch taken after a bundle appears with the record
+  of that bundle.
 - dbg (mz_dbg_trace_t) gives a debugger write of DPC or a core register as
   kind (0 data register, 1 immediate register, 2 control register, 3 PC),
   index and the value kept, so a control register write shows only the bits
   that an MTC keeps. It appears two cycles after the core took the write,
   while the core is halted.
 - irq (mz_irq_trace_t) gives the edge inputs of sources 16 to 31 in its field
-  ``inputs`` (bit n is source 16 + n) in every cycle, including cycles with no
-  record.
-  Bit n shows the value that mz_irq sampled at the end of the cycle whose
-  retire record it comes with. Where bit n reads 1 and read 0 in the cycle
-  before, source 16 + n becomes pending after the retire record of the cycle,
-  and an entry of the source can be taken from the next record on. A load of
-  IRQ_PENDING0 reads the register before its bundle commits, so a load in any
-  of the next three records may read the bit either way. mz_irq starts from
-  zero after a core reset, and the first cycle after the reset compares against
-  0.
+  ``inputs`` (bit n is source 16 + n) in each cycle, including cycles with no
+  record. Bit n shows the value that mz_irq sampled at the end of the cycle
+  whose retire record it comes with. Where bit n reads 1 and read 0 in the
+  cycle before, source 16 + n becomes pending after the retire record of the
+  cycle, and an entry of the source can be taken from the next record on. A
+  load of IRQ_PENDING0 reads the register before its bundle commits, and a
+  load in any of the next three records may read the bit either way. mz_irq
+  starts from zero after a core reset, and the first cycle after the reset
+  compares against 0.
 
 Address map
 -----------
@@ -166,7 +165,7 @@ Cache master
 ------------
 
 ``cache_req_o`` carries I-cache fills on IDs 0 to 7 and D-cache traffic on IDs
-8 to 15 (cache microarchitecture, Shared AXI master). The D-cache reads lines on
+8 to 15 (Cache microarchitecture, Shared AXI master). The D-cache reads lines on
 ARID 8 to 11 (one per MSHR) and writes back on AWID 12 and 13 (one per
 write-back buffer entry), with one transaction per ID at a time. Each burst is
 4 beats of 16 bytes within one line. D-cache fills are WRAP bursts from the beat
@@ -256,7 +255,7 @@ A write to CMD while BUSY is clear starts a command, sets BUSY and clears DONE,
 REFUSED and ERR. The command ends by clearing BUSY and setting DONE, with ERR zero
 for success or an error code. A write to CMD while BUSY is set is refused. It
 sets REFUSED and leaves the running command, ERR and DONE alone. The codes and
-commands are in the mailbox protocol.
+commands are given in Mailbox protocol.
 
 ID and CONFIG
 ~~~~~~~~~~~~~
@@ -383,7 +382,8 @@ Offset                      Name         Host   Core   Contents
 
 All other offsets of the block are reserved. A write to a register of the
 active set is dropped and answered like a write to a read-only register. The
-region rules and the set switch are in the MPU note.
+region rules and the set switch are given in MPU microarchitecture (Regions,
+Set switch).
 
 Cache control registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -402,7 +402,7 @@ Offset  Name          Core   Contents
 0x300C  IC_INV_CTRL   RW     write bit 0 START, read bit 0 BUSY
 ======  ============  =====  ==================================================
 
-START invalidates every I-cache line that holds a byte from IC_INV_ADDR up to
+START invalidates all I-cache lines that hold a byte from IC_INV_ADDR up to
 ``IC_INV_ADDR + IC_INV_LEN - 1`` (up to 0xFFFF_FFFF where the sum passes it),
 and drops fetch queue, BTB and loop buffer words in that range. A length of 0
 covers nothing. BUSY reads 1 from the START write until the invalidate is
@@ -439,12 +439,12 @@ none when DC_END is below DC_START. A write to DC_CMD while BUSY is set is
 dropped. BUSY reads 1 from the cycle after the DC_CMD write reaches the block
 until all lines of the range are dropped or written back and each write-back
 that the walk started has its B response. Software polls DC_STATUS for
-completion. A clean followed by an I-cache invalidate of the same range
-is therefore safe once BUSY reads 0.
+completion. A clean followed by an I-cache invalidate of the same range is
+therefore safe once BUSY reads 0.
 
 The architectural effect of a walk is on DRAM and on later loads only:
 
-- CLEAN makes DRAM hold every store to the range that drained before the walk.
+- CLEAN makes DRAM hold all stores to the range that drained before the walk.
 - INVALIDATE drops the lines. A later load of the range reads DRAM, and a
   store still held only in a dropped line is lost.
 - CLEAN_INVALIDATE does both, so no store is lost and later loads read DRAM.
@@ -545,8 +545,8 @@ Debug port
 ----------
 
 The APB port is 4 KB wide (PADDR 11:0) and reaches mz_debug only. The
-registers, their error responses and the run-control rules are given in the
-debug unit microarchitecture (APB registers, Run control).
+registers, their error responses and the run-control rules are given in Debug
+unit microarchitecture (APB registers, Run control).
 
 Reset domains
 -------------
@@ -565,7 +565,7 @@ debug                 dbg_presetn_i low               mz_debug registers and req
 Each reset is asserted and released synchronously to clk_i inside the block.
 rst_ni and dbg_presetn_i may change at any time, and each is first passed
 through mz_reset_sync. The debug reset is applied in steps so that the rest of
-the block does not see a partly reset request (debug unit microarchitecture,
+the block does not see a partly reset request (Debug unit microarchitecture,
 Debug reset).
 
 No port accepts a transfer while the logic behind it is in reset. During the
@@ -580,15 +580,15 @@ Where requests meet
 Case                                          Outcome
 ============================================  ===================================================
 two loads of one bundle on one DTCM bank      slot 1 is served, slot 2 a cycle later
-two stores of one bundle on one byte          slot 2's byte is written
+two stores of one bundle on one byte          the byte of slot 2 is written
 core port and system port on one DTCM bank    the core is served, unless the system request has
                                               waited 4 cycles, which then wins and the core
                                               access is replayed
 host and core writes to one DTCM word         each write is atomic, and bytes written by only
-                                              one of them keep its value. Where both write one
+                                              one of them keep that value. Where both write one
                                               byte, the order is free
 host, DMA and debug on the system port        round robin
-a host read behind the host's own requests    the host keeps one in-order queue of two system-port
+a host read behind other host requests        the host keeps one in-order queue of two system-port
                                               requests, filled alternately from the read and write
                                               sides. A read can wait behind both queued requests,
                                               and each of the three can wait 4 cycles at a DTCM
@@ -627,10 +627,10 @@ read request                                  the demand request follows it
 I-cache range invalidate and a fill of a      the fill is poisoned, its words are never
 covered line                                  installed, fetch misses again
 core START and an OVL_COMMIT invalidate       the OVL_COMMIT range is walked first, BUSY stays
-                                              set until the core's range is done
+                                              set until the core range is done
 REPART and a fill into a way that changes     the fill is installed first, then the way is
                                               invalidated and handed over
-a fetch invalidate (I-cache range or          fetch drops every word it holds and starts again
+a fetch invalidate (I-cache range or          fetch drops all words it holds and starts again
 OVL_COMMIT) against fetch                     at the next bundle decode has not taken, clears
                                               both loop buffers and drops the BTB entries of
                                               branches in the range one cycle later. The
@@ -657,7 +657,7 @@ one without                                   is pending when it resumes
 an interrupt and a debugger halt or           the interrupt is taken first, and no interrupt is
 breakpoint at one bundle boundary             taken while the core is halted or stepping
 MPU_COMMIT against a bundle in EX2            the bundle is checked against the old set, the
-                                              switch follows it and every younger bundle is
+                                              switch follows it and all younger bundles are
                                               fetched again
 core or host write to the active MPU set      dropped
 core and host writes to one MPU register in   the host write is kept
