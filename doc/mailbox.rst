@@ -3,7 +3,7 @@ Mailbox protocol
 
 The AP and the DSP talk through doorbells and message words, and the AP changes
 code, cache ways and protection through the command interface. Both sit in the
-host register block described in the interface specification.
+host register block (Interface specification, Host registers).
 
 Doorbells
 ---------
@@ -14,8 +14,8 @@ interrupt source n of the core, and the handler reads A2D_MSG[n] and clears the
 doorbell by writing 1 to its bit of A2D_PENDING. The other direction works the
 same way through D2A_MSG, D2A_SET and D2A_PENDING, and ap_irq_o is high while an
 enabled DSP-to-AP doorbell is pending. A doorbell that is set again before it was
-cleared stays set once, so the message word is the receiver's to read before it
-clears the bit.
+cleared stays set once. The message word therefore belongs to the receiver until
+it clears the bit.
 
 Commands
 --------
@@ -28,7 +28,7 @@ example ``mz_mbox OVL_LOAD region=2 src=0x80400000 len=0x8000``.
 Command     CMD   ARG0                ARG1                ARG2        Done when
 ==========  ====  ==================  ==================  ==========  =====================================
 OVL_LOAD    1     region              src (byte address)  len         the DMA channel has started
-OVL_COMMIT  2     region              --                  --          every covered I-cache line is gone,
+OVL_COMMIT  2     region              --                  --          all covered I-cache lines are gone,
                                                                       no bundle fetched from one can
                                                                       retire, and the region is LIVE
 REPART      3     itcm_ways (0 to 3)  --                  --          the new split is in force
@@ -48,8 +48,8 @@ ERR   Name              Meaning
 3     REGION_STATE      the region is in the wrong state for the command
 4     BUSY              a resource the command needs is taken
 5     REGION_IN_USE     the committed PC lies in the region
-6     TRANSFER          the region's transfer ended with an error
-7     ABORTED           the region's transfer was aborted
+6     TRANSFER          the transfer of the region ended with an error
+7     ABORTED           the transfer of the region was aborted
 8     NOT_BUILT         reserved, no command of this release returns it
 ====  ================  ==========================================================
 
@@ -69,11 +69,11 @@ channel OVL_CH is busy, or any overlay transfer is open     BUSY
 
 The command then records ``src`` and ``len`` for the region (``ovl_src`` and
 ``ovl_len`` in mz_host_seq, both 0 after the system reset) and clears the
-region's failure record. It sets the region LOADING and drops the fetch queue,
-F2 and loop buffer entries that came from it, so no bundle of the old image
-runs afterwards. It then starts channel OVL_CH on one row of ``len`` bytes from
-``src`` to the region's base and ends with OK once the channel has taken the
-start. Where a core START took the channel first, the command ends with BUSY
+failure record of the region. It sets the region LOADING and drops the fetch
+queue, F2 and loop buffer entries that came from it, and no bundle of the old
+image runs afterwards. It then starts channel OVL_CH on one row of ``len``
+bytes from ``src`` to the base of the region and ends with OK once the channel
+has taken the start. Where a core START took the channel first, the command ends with BUSY
 and the region stays LOADING. A ``len`` of 0 moves nothing and seals the region
 at once.
 
@@ -82,8 +82,8 @@ the transfer has written exactly ``len`` bytes without error, which is the
 channel ending with DONE. A channel that ends with ERROR or ABORTED leaves the
 region LOADING and records TRANSFER or ABORTED for the region. The next
 OVL_COMMIT of the region fails with that code and clears the record. Bytes that
-landed before the error or abort stay in the region, and the DMA
-microarchitecture (Abort) says which they are. The AP reads how the transfer
+landed before the error or abort stay in the region, and DMA microarchitecture
+(Abort) says which they are. The AP reads how the transfer
 ended in DMA_STATUS[OVL_CH] and the length of the landed prefix in
 DMA_BYTES[OVL_CH], both in the host register block.
 
@@ -95,21 +95,21 @@ The steps are:
 1. Wait while a transfer into the region is open. A DMA_ABORT written in this
    wait is taken. It aborts the channel in ARG0, leaves REFUSED clear and CMD at
    OVL_COMMIT, and the commit goes on waiting. Where that channel carried the
-   region's transfer, the transfer ends ABORTED and the commit fails with
+   transfer of the region, the transfer ends ABORTED and the commit fails with
    ABORTED. A channel number above 7 is ignored.
-2. Fail with TRANSFER or ABORTED where the region's last transfer failed, leaving
-   it LOADING.
+2. Fail with TRANSFER or ABORTED where the last transfer of the region failed,
+   leaving it LOADING.
 3. A LOADING region with no transfer open is closed, which makes it SEALED. A
    LIVE region fails with REGION_STATE.
 4. Drop the fetch queue, BTB and loop buffer entries that came from the
-   region, and invalidate each I-cache line of the DRAM range that the
-   region's last accepted OVL_LOAD read (``src`` to ``src + len - 1``, as
-   recorded under `OVL_LOAD`_), with the fetch words from that range. The
-   region's ITCM range needs no walk, because the I-cache holds only DRAM
+   region, and invalidate each I-cache line of the DRAM range that the last
+   accepted OVL_LOAD of the region read (``src`` to ``src + len - 1``, as
+   recorded under `OVL_LOAD`_), with the fetch words from that range. The ITCM
+   range of the region needs no walk, because the I-cache holds only DRAM
    lines.
 5. Once the walk is done, redirect fetch from the commit stage at the next
    bundle boundary, as MPU_COMMIT does. Bundles that decode took from the old
-   lines before the walk ended are dropped there and fetched again, so none of
+   lines before the walk ended are dropped there and fetched again, and none of
    them retires after the command ends. The bundle at the boundary itself
    retires first. A core that is not running has no such bundle, and this step
    ends at once. Without a walk (``len`` of 0) the step is left out.
@@ -122,7 +122,7 @@ REPART
 ~~~~~~
 
 REPART sets how many I-cache ways serve as region 4. Ways 3, 2 and 1 are
-converted in that order, 8 KB each, so region 4 spans ``itcm_ways * 8 KB`` from
+converted in that order, 8 KB each, and region 4 spans ``itcm_ways * 8 KB`` from
 0x0002_0000. The checks come in this order:
 
 ==========================================  ==============
@@ -172,7 +172,7 @@ channel and ends with OK when the channel is idle, at once for an idle channel.
 The channel fetches no more descriptors and issues no new burst, drops the R
 data that still arrives, sends in full only the write bursts whose AW has gone
 out, and waits for its B and system-port responses. The other channels go on.
-The channel's BYTES register gives the length of the prefix of its current
-descriptor that landed. The AP reads it at DMA_BYTES[ch] once the command has
-ended, and the channel's STATUS at DMA_STATUS[ch]. An abort of the channel
+The BYTES register of the channel gives the length of the prefix of its
+current descriptor that landed. The AP reads it at DMA_BYTES[ch] once the
+command has ended, and the STATUS of the channel at DMA_STATUS[ch]. An abort of the channel
 carrying an overlay transfer ends that transfer ABORTED.
