@@ -99,12 +99,12 @@ Syntax                              Mnemonics and notes
 
 For ``ld`` and ``sd`` the register is a pair. Branch and jump targets are encoded
 relative to the first word of the bundle, and ``loop0`` and ``loop1`` encode the
-body length from the bundle's fall-through address to ``end``.
+body length from the fall-through address of the bundle to ``end``.
 
 Checks
 ~~~~~~
 
-Every error names the source line. The assembler rejects an operand out of range,
+Each error names the source line. The assembler rejects an operand out of range,
 an odd pair register, an operation with no slot left for it, ``pos + len`` above
 32, a loop with an empty body and a target out of branch range. Within a bundle it
 rejects two writes of one data register (a pair counts as both registers and a
@@ -120,7 +120,7 @@ Directive              Effect
 =====================  =============================================================
 ``.org ADDR``          sets the address of the current section
 ``.section NAME``      switches to ``itcm`` (from 0x0), ``dtcm`` (from 0x0010_0000) or
-                       ``dram`` (from 0x8000_0000), each with its own address
+                       ``dram`` (from 0x8000_0000), each with a separate address
 ``.word``, ``.half``,  one or more values, which must be aligned to their size
 ``.byte``
 ``.space N``           skips N bytes
@@ -132,7 +132,7 @@ Directive              Effect
 ``.bundle``            a raw bundle, only with ``--raw``
 =====================  =============================================================
 
-A byte written twice is an error. Every ITCM region that the image writes is made
+A byte written twice is an error. Each ITCM region that the image writes is made
 LIVE unless ``.region`` says otherwise.
 
 Raw bundles
@@ -192,8 +192,8 @@ Python tests::
 
 A test ends with ``trap 31``. The runner stops there, or at the bundle limit
 (1,000,000 by default), or on any trap with ``--stop-on-trap``. It prints
-``stop`` with the reason, the bundle count, PC, every data, immediate and
-control register, and one ``mem ADDR WORD`` line per word of each
+``stop`` with the reason, the bundle count, PC, all data, immediate and
+control registers, and one ``mem ADDR WORD`` line per word of each
 ``--dump-dtcm`` range. ADDR is a full address, and any memory can be dumped.
 
 ==============  ================================================
@@ -241,10 +241,11 @@ memories, region states and mailbox), ``mzm_set_itcm_ways``,
 resets only the core. Memory contents and region states survive it.
 
 The model holds DRAM as a sparse array and treats the core-local register block
-as the mailbox view of the interface specification. Core writes to registers
-that are read-only for the core are dropped. Offsets that the core view marks
-``--``, and the blocks at 0x1000 and above, are reserved for core data accesses.
-The model has no MPU and no bus errors, so it never raises the MPU or BUS causes.
+as the core view of the host registers (Interface specification, Host
+registers). Core writes to registers that are read-only for the core are
+dropped. Offsets that the core view marks ``--``, and the blocks at 0x1000 and
+above, are reserved for core data accesses. The model has no MPU and no bus
+errors, and it does not raise the MPU or BUS causes.
 
 The Python tests are run with::
 
