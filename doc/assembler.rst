@@ -241,11 +241,11 @@ memories, region states and mailbox), ``mzm_set_itcm_ways``,
 resets only the core. Memory contents and region states survive it.
 
 The model holds DRAM as a sparse array and treats the core-local register block
-as the core view of the host registers (Interface specification, Host
-registers). Core writes to registers that are read-only for the core are
-dropped. Offsets that the core view marks ``--``, and the blocks at 0x1000 and
-above, are reserved for core data accesses. The model has no MPU and no bus
-errors, and it does not raise the MPU or BUS causes.
+as the mailbox view given in Interface specification (Host registers). Core
+writes to registers that are read-only for the core are dropped. Offsets that
+the core view marks ``--``, and the blocks at 0x1000 and above, are reserved
+for core data accesses. The model has no MPU and no bus errors, and it does not
+raise the MPU or BUS causes.
 
 The Python tests are run with::
 
