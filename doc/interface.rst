@@ -615,7 +615,7 @@ a DRAM load miss and the fill of its line     the load joins the MSHR, the bundl
                                               runs again after the install
 a DRAM store and the fill of its line         the store bytes go into the MSHR and win over the
                                               fill data
-a fill and a write-back of one line           the read is issued after the write's B response
+a fill and a write-back of one line           the read is issued after the B response of the write
 a walk and an MSHR filling a line of the      the walk starts after the install
 range
 a DRAM miss in the range of a running walk    the MSHR is allocated after the walk ends

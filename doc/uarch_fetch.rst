@@ -38,7 +38,7 @@ flush_region_idx_i  in     region of the flush
 inval_i             in     range invalidate (mz_fetch_inval_t)
 loop_count_i        in     register count of a committed LOOP
                            (mz_loop_reg_count_t)
-bundle_o            out    bundle to decode, with fetch's loop counts before it
+bundle_o            out    bundle to decode, with the fetch loop counts before it
 bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
 mpu_region_i        in     active MPU set (mz_mpu_set_t) for the execute check
 user_i              in     privilege of the execute check (STATUS.USER)
@@ -391,8 +391,8 @@ commit (RedirCommit)      the committed loop registers after the redirecting
 EX1 mispredict            the counts carried with the branch bundle, start and
 (RedirBranch)             end unchanged (``counts`` set)
 boot, or no loop state    every count unknown
-region restart,           the counts of the aligner copy after this cycle's
-invalidate                bundle
+region restart,           the counts of the aligner copy after the bundle of
+invalidate                this cycle
 ========================  ====================================================
 
 A committed count converts as ``valid = LC != 0`` and ``known = LC < 1024``. A
