@@ -509,8 +509,8 @@ Assertions
 ==========================  =====================================================
 Property                    Rule
 ==========================  =====================================================
-no_overflow                 the queue count never passes eight
-no_underflow                the aligner never takes more words than are queued
+no_overflow                 the queue count stays at or below eight
+no_underflow                the aligner takes no more words than are queued
 issue_has_space             F1 requests only while the twelve words have room
 arrival_lands               a block arriving in F2 always enters the queue or the
                             block register
@@ -540,19 +540,19 @@ resolved_step               repair
 redirect_copies             a redirect copies the resolved stack
 pushed_on_top               a kept push is read back as the top in the next
                             cycle
-kept_move_has_no_restore    F1 never keeps its move in a cycle that restores
+kept_move_has_no_restore    F1 does not keep its move in a cycle that restores
                             the checkpoint
 hit_is_taken,               a loop hit is a taken back edge and lies before any
 hit_before_btb              BTB hit
-known_count_above_zero      a known count of the aligner copy is never zero
+known_count_above_zero      a known count of the aligner copy is not zero
                             while its loop runs
-inner_count_above_zero,     a known count of a running loop is never zero
+inner_count_above_zero,     a known count of a running loop is not zero
 outer_count_above_zero
 self_mark_ends_bundle,      a self mark lies on a pushed word with E
 self_mark_after_setup
-reoffer_not_pending         a register count offered again never meets
+reoffer_not_pending         a register count offered again does not meet
                             one still pending for the same loop
-advance_misses_setup        F1 never advances with a buffer that a landing
+advance_misses_setup        F1 does not advance with a buffer that a landing
                             set-up starts again
 body_size_kept              the kept body size of a loop agrees with its start
                             and last word
