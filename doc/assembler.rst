@@ -241,11 +241,13 @@ memories, region states and mailbox), ``mzm_set_itcm_ways``,
 resets only the core. Memory contents and region states survive it.
 
 The model holds DRAM as a sparse array and treats the core-local register block
-as the mailbox view given in Interface specification (Host registers). Core
-writes to registers that are read-only for the core are dropped. Offsets that
-the core view marks ``--``, and the blocks at 0x1000 and above, are reserved
-for core data accesses. The model has no MPU and no bus errors, and it does not
-raise the MPU or BUS causes.
+as the mailbox view given in Interface specification (Host registers), with the
+interrupt, MPU, cache and DMA blocks of Interface specification (Core-local
+blocks). Core writes to registers that are read-only for the core are dropped,
+and offsets that the core view marks ``--`` are reserved for core data
+accesses. The model checks every fetch and data access against the active MPU
+set and raises the MPU causes. It raises FETCH_BUS or LOAD_BUS only where the
+testbench arms a bus error with ``mzm_bus_error`` for the next step.
 
 The Python tests are run with::
 

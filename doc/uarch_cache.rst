@@ -166,7 +166,7 @@ first when both wait.
 #. The walker visits one set per cycle, from the set of the first line, for
    as many sets as the range has lines and at most 128. In each set it clears
    the valid lines of the cache ways whose line address lies in the range.
-#. Two cycles after the last clear the walker drives the fetch invalidate
+#. Three cycles after the last clear the walker drives the fetch invalidate
    (``mz_fetch_inval_t``) with the range, and fetch drops queue, BTB and loop
    buffer words from it.
 #. mz_icache_regs then raises ``refetch_req_o`` to the commit stage. mz_commit
@@ -232,7 +232,8 @@ Shared AXI master
 -----------------
 
 mz_axi_arb has two client ports with the types of the master, port 0 for the
-I-cache and port 1 for the D-cache, and drives ``cache_req_o``.
+I-cache and port 1 for the D-cache. Its master port ``mst_req_o`` drives
+``cache_req_o`` of mz_dsp.
 
 ==============  ========  ====================================================
 Client          IDs       Use

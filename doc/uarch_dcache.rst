@@ -64,7 +64,7 @@ error      the MSHR of the line holds a failed fill, the load traps with
 =========  ==================================================================
 
 The LSU sets ``load_use_i`` in EX2 for a load whose data it needs and which
-the MPU allows. A lookup without it reads the arrays and may update LRU on a
+the MPU allows. A lookup without it reads the arrays and updates LRU on a
 hit, but it allocates and joins no MSHR and starts no fill or victim
 write-back (MPU microarchitecture, Data accesses on the bus).
 
@@ -335,7 +335,7 @@ at seed 1 on an AR of a refused line.
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
 back with two loads per bundle. Lines are thus evicted dirty and filled again.
 Each load is compared with the reference model. The test does not use the
-D-cache registers, which the model does not implement.
+D-cache registers.
 
 Timing
 ------

@@ -317,5 +317,5 @@ then resets the core and runs it again while the AP sends ``OVL_LOAD region=2
 src=0x80400000 len=0x8000`` and ``OVL_COMMIT region=2``. It prints both cycle
 counts and fails when the second run is more than 5 % slower, when the
 checksums of the two runs differ, or when the overlay channel does not start
-and end inside the second run. It needs the DMA registers of the reference
-model, which this tree does not have yet (Known issues).
+and end inside the second run. The reference model holds the DMA registers
+that the test programs.
