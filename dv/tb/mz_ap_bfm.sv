@@ -1,4 +1,4 @@
-// AP side of the 64-bit AXI4 slave: bursts of any type with random gaps and checked responses.
+// AP master on the 64-bit AXI4 slave port, with bursts of any type, random gaps and checked responses.
 module mz_ap_bfm
   import mz_pkg::*;
   import mz_tb_pkg::*;

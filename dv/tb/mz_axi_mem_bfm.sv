@@ -1,4 +1,4 @@
-// DRAM behind a 128-bit AXI4 master: random latency, reordering across IDs, error injection.
+// DRAM behind a 128-bit AXI4 master, with random latency, reordering across IDs and error injection.
 module mz_axi_mem_bfm
   import mz_pkg::*;
   import mz_tb_pkg::*;
@@ -52,7 +52,7 @@ module mz_axi_mem_bfm
                             resp: resp, delay: delay, remaining: count});
   endfunction
 
-  // Response for one 16-byte block, with the rule's count taken once per transaction by the caller
+  // First live rule over one 16-byte block. The caller takes its count once per transaction.
   function automatic int rule_for(int unsigned block, bit write);
     foreach (error_rules[i]) begin
       if (error_rules[i].remaining == 0) continue;

@@ -38,7 +38,7 @@ package mz_dma_model_pkg;
     bit wait_frame;
     bit read;                         // DRAM to TCM
     bit bad;                          // DESCRIPTOR error before any burst
-    int dram_fail_row;                // first row whose DRAM side is below DRAM, -1 for none
+    int dram_fail_row;                // first row whose DRAM side leaves DRAM, -1 for none
     int tcm_fail_row;                 // first row with a TCM byte the system port refuses, -1 for none
   } descriptor_t;
 
@@ -209,7 +209,7 @@ package mz_dma_model_pkg;
     if (finish_descriptor(n)) load(n, current[n].next);
   endfunction
 
-  // Next burst of the transfer: at most 8 beats, ending at the row end and at 4 KB of DRAM.
+  // Next burst of the transfer, at most 8 beats and never past the row end or a 4 KB boundary of DRAM.
   function automatic bit next_burst(int unsigned n, output burst_t b);
     descriptor_t d = current[n];
     longint dram;

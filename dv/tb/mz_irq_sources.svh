@@ -1,4 +1,4 @@
-// Edge interrupt sources of mz_tb: counts from trace_o.irq and checks against their causes.
+// Edge interrupt counts of mz_tb from trace_o.irq, checked against their causes.
 
   // EDGE COUNTS
   logic [15:0] edge_inputs = '0;
@@ -51,7 +51,7 @@
     return rows_fail(read_transfer, source, target, size, stride);
   endfunction
 
-  // A row whose DRAM side falls below DRAM or whose TCM side gets no OKAY from the system port
+  // A row whose DRAM side leaves DRAM or whose TCM side gets no OKAY from the system port
   // ends the descriptor with DESCRIPTOR or TCM. Region states are taken at the START.
   function automatic bit rows_fail(bit read_transfer, word_t source, word_t target, word_t size, word_t stride);
     longint dram_base = longint'(read_transfer ? source : target);

@@ -547,7 +547,7 @@ module mz_lockstep
     if ((data || r.cause[4:0] == CauseFetchMpu) && refused_line(r.faddr)) cover_hit("mpu_fault_refused_line");
   endfunction
 
-  // End of program: TRAP with code 31
+  // End of program at TRAP 31
   function automatic bit is_end(mz_retire_t r);
     return r.trap && r.cause[4:0] == CauseTrap && r.cause[12:8] == 5'd31;
   endfunction

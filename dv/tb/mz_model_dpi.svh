@@ -27,6 +27,7 @@ import "DPI-C" function int unsigned mzm_loose_bits(input int r);
 import "DPI-C" function void mzm_set_reg(input int r, input int unsigned value);
 import "DPI-C" function void mzm_bus_error(input int kind, input int unsigned addr);
 import "DPI-C" function void mzm_sync_word(input int unsigned addr);
+
 // INTERRUPT CONTROLLER
 import "DPI-C" function void mzm_set_irq_lines(input int unsigned lines);
 import "DPI-C" function void mzm_set_irq_recent(input int unsigned lines);

@@ -1,4 +1,4 @@
-// Top-level testbench: mz_dsp with its bus models, run from an AP command script.
+// Top-level testbench of mz_dsp and its bus models, run from an AP command script.
 
 module mz_tb
   import mz_pkg::*;
@@ -412,7 +412,6 @@ module mz_tb
   endfunction
 
   // Response of one beat by the address map and the region states, for memory targets
-
   function automatic mz_axi_resp_e map_resp(int unsigned addr, bit write);
     if (addr < ItcmBytes)
       return write && region_state[addr[16:15]] != RegionLoading ? AxiRespSlverr : AxiRespOkay;
@@ -927,7 +926,6 @@ module mz_tb
   // BACKGROUND TRAFFIC
   // A writer checks its own window by read-back while a reader checks a second
   // window, so reads and writes are in flight together.
-
   task automatic traffic_writer();
     while (traffic_on && rst_n) begin
       mz_axi_burst_e burst = mz_axi_burst_e'($urandom_range(2));

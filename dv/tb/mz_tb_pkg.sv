@@ -78,7 +78,7 @@ package mz_tb_pkg;
     foreach (domains[i]) cover_count[{"reset_", domains[i], "_then_access"}] = 0;
   endfunction
 
-  // One failure line per problem, in the short-case form
+  // One FAIL line per problem, with test, seed and cycle first
   function automatic void fail(string what);
     $display("FAIL test=%s seed=%0d cycle=%0d %s", test_name, seed, cycle, what);
     errors++;
