@@ -132,8 +132,8 @@ static struct {
   record_t rec;
 } m;
 
-/* MPU ACCESS TYPES, the permission bit of each */
-enum { MPU_READ = 0, MPU_WRITE = 1, MPU_EXEC = 2 };
+/* MPU ACCESS TYPES */
+enum { MPU_READ = 0, MPU_WRITE = 1, MPU_EXEC = 2 };  /* permission bit of each */
 
 /* ARITHMETIC HELPERS */
 static int64_t asr64(int64_t x, unsigned n) {
@@ -256,8 +256,8 @@ static struct {
   uint32_t dc_start, dc_end;
 } mr;
 
-/* A bus error the testbench saw injected for the next bundle only: kind 0 for a fetch
-   block of 16 bytes, kind 1 for a load line of 64 bytes. */
+/* A bus error the testbench saw injected, for the next bundle only. Kind 0 covers a
+   fetch block of 16 bytes and kind 1 a load line of 64 bytes. */
 static struct {
   int armed;
   int kind;
@@ -322,6 +322,7 @@ static void mem_creg_write(uint32_t off, uint32_t v) {
     default: break;
   }
 }
+
 /* UNIT REGISTER BLOCKS */
 static int irqc_reg_exists(uint32_t off);
 static uint32_t irqc_reg_read(uint32_t off);
@@ -340,7 +341,7 @@ static void dbg_note_access(uint32_t addr, int store);
 static void dbg_clear(void);
 
 /* IDENTITY */
-/* The modelled build: the specification's memory sizes, cache shapes and channel count */
+/* Memory sizes, cache shapes and channel count of MzDefaultCfg */
 #define ID_PART 0x4D5Au
 #define ID_MAJOR 1u
 #define ID_MINOR 0u
@@ -1166,6 +1167,7 @@ int mzm_step(void) {
       return MZM_STEP_TRAP;
     }
   }
+
   /* loop state before the bundle */
   uint32_t ls[2] = {m.cr[MZM_CR_LS0], m.cr[MZM_CR_LS1]};
   uint32_t le[2] = {m.cr[MZM_CR_LE0], m.cr[MZM_CR_LE1]};
@@ -1432,6 +1434,7 @@ void mzm_bus_error(int kind, unsigned int addr) {
 void mzm_sync_word(unsigned int addr) {
   if (sync_count < SYNC_WORDS) sync_words[sync_count++] = addr & ~3u;
 }
+
 /* INTERRUPT CONTROLLER */
 #define IRQ_REG_PENDING0 0x000u
 #define IRQ_REG_PENDING1 0x004u
@@ -1766,7 +1769,7 @@ void mzm_dbg_set_watch(int w, unsigned int addr, unsigned int mask, unsigned int
   dbg.wp_ctrl[w] = ctrl & 7u;
 }
 
-/* a bundle that traps sets off no watchpoint */
+/* a bundle that traps reports no debug event */
 int mzm_dbg_events(void) {
   int trapped = m.rec.trap != 0;
   return (dbg.bkpt_hit && !trapped ? 1 : 0) | (dbg.watch_hit && !trapped ? 2 : 0) | (dbg.watch_irq && !trapped ? 4 : 0);

@@ -128,6 +128,7 @@ unsigned int mzm_loose_bits(int r);            /* bits of register r that the la
 void mzm_set_reg(int r, unsigned int value);   /* takes such a value from the design */
 void mzm_bus_error(int kind, unsigned int addr); /* next step fails fetch (0) or a DRAM load (1) there, -1 disarms */
 void mzm_sync_word(unsigned int addr);          /* loads of this word take the design's value */
+
 /* INTERRUPT CONTROLLER */
 void mzm_set_irq_lines(unsigned int lines);  /* irq_i, sources 32 to 63 */
 void mzm_set_irq_recent(unsigned int lines); /* lines that fell within the sampling delay */
