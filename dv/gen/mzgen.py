@@ -817,7 +817,7 @@ class MpuMixedProgram(MixedProgram):
         self.refused_targets = {f"refused_code{n}": REFUSED_PAGE + LINE * line + 4 * rng.randrange(12)
                                 for n, line in enumerate(lines)}
 
-    # Set 1
+    # SET 1
     def draw_regions(self):
         rng = self.rng
         while True:
@@ -894,7 +894,7 @@ class MpuMixedProgram(MixedProgram):
         lines.append("        movi r29, 1")
         lines.append("        mtc status, r29")
 
-    # Probes
+    # PROBES
     def block(self):
         self.blocks_done += 1
         if self.blocks_done in self.ring_points:
@@ -1226,7 +1226,7 @@ def mpu_program(rng):
     return lines
 
 
-# DIRECTED: STORE THEN LOAD IN CONSECUTIVE BUNDLES
+# DIRECTED STORE AND LOAD PAIRS
 def store_load(rng):
     """Every store size against every load size at the same, overlapping and adjacent addresses."""
     lines = []
@@ -1254,7 +1254,7 @@ def store_load(rng):
                     if gap:
                         lines.append("        nop")
                     lines.append(f"        . | {load} r{destination}, [r{BASE}+{address}]")
-                # Both in one bundle: the load sees memory before the store
+                # Both in one bundle, where the load sees memory before the store
                 lines.append(f"        . | {store} r{source}, [r{BASE}+{block}] | {load} r{destination}, [r{BASE}+{address}]")
                 # A store in the bundle before a store and load pair
                 lines.append(f"        . | {store} r{(source + 2) % 12}, [r{BASE}+{block}]")
@@ -1264,7 +1264,7 @@ def store_load(rng):
     return lines
 
 
-# DIRECTED: STORE SIZES AT EVERY BYTE OFFSET
+# DIRECTED STORE OFFSETS
 def store_offsets(rng):
     """Every store size at every aligned offset of a 16-byte row, with the whole row read back."""
     lines = []
@@ -1286,7 +1286,7 @@ def store_offsets(rng):
     return lines
 
 
-# DIRECTED: AG POST-MODIFY WITH MISPREDICTED BRANCHES
+# DIRECTED AG UPDATES BESIDE BRANCHES
 def ag_branch(rng):
     """Bundles that update an AG and branch, taken and not taken in turn, then the AG is read back."""
     lines = []
