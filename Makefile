@@ -1,5 +1,3 @@
-# manzanita-dsp build, lint and test entry points.
-
 BUILD    ?= build
 TEST     ?=
 SEED     ?=
