@@ -33,7 +33,7 @@ UNITS = {
     "debug": (["rtl/debug/*.sv"], "test-debug"),
 }
 
-# Operators in order of preference: the first that applies to a line is used
+# Operators in order of preference. The first that applies to a line is used.
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),

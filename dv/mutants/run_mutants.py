@@ -61,7 +61,7 @@ def lint_ok(copy, log):
 
 
 def find_line(lines, row):
-    """Index of the row's line: at its number, or else the one line with its text."""
+    """Index of the row's line, at its number or else as the one line with its text."""
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].partition("//")[0].strip() == row["old"]:
         return index
@@ -147,8 +147,8 @@ def main():
     work = (ROOT / args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
-    # Baseline: each test must pass on the unmutated tree first. Each test has
-    # a build folder of its own, so the baselines run side by side.
+    # Every test must pass on the unmutated tree first. Each test has a build
+    # folder of its own, so the baselines run side by side.
     base = work / "baseline"
     make_copy(base)
     tests = sorted({row["test"] for row in rows if row["id"] not in equivalent})
