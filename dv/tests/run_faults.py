@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each deliberate testbench fault of faults.csv to a copy of the RTL and run its test."""
+"""Apply each deliberate fault of faults.csv to a copy of the RTL and run the test that must catch it."""
 
 import argparse
 import concurrent.futures
