@@ -1,5 +1,3 @@
-# Memory units: TCM and LSU testbenches, lint and latch check.
-
 BUILD  ?= build
 
 MEM_BUILD := $(BUILD)/mem

@@ -1,5 +1,3 @@
-# D-cache unit testbench and lint.
-
 DCACHE_BUILD := $(BUILD)/dcache
 DCACHE_SEEDS ?= 1 2 3
 DCACHE_RTL   := rtl/mz_pkg.sv rtl/common/mz_ram_sp.sv rtl/cache/mz_dcache_wb.sv \

@@ -628,7 +628,7 @@ module tb_dcache;
     if (status[0]) fail("walk never ends");
   endtask
 
-  // A walk is started as the register drain would: after every older store
+  // A walk is started as the register drain would, after every older store
   task automatic start_walk(addr_t first, addr_t last, int op);
     word_t unused;
     drain_sb();
@@ -638,7 +638,7 @@ module tb_dcache;
     walks++;
   endtask
 
-  // Bus error interrupt: the recorded line must be one that fails
+  // On a bus error interrupt the recorded line must be one that fails
   task automatic service_irq();
     word_t value;
     if (!irq) return;
@@ -650,7 +650,7 @@ module tb_dcache;
     irqs++;
   endtask
 
-  // DIRECTED: another master changes DRAM behind lines that were cleaned and
+  // Another master changes DRAM behind lines that were cleaned and
   // invalidated, and loads must see the new data.
   task automatic invalidate_case();
     word_t unused;
@@ -696,8 +696,7 @@ module tb_dcache;
     for (int n = 0; n < 300; n++) run_loads(1 + ($urandom % 2), 1'b0);
   endtask
 
-  // Random traffic
-  // DIRECTED: a walk that ends with one write-back still waiting for its B
+  // A walk that ends with one write-back still waiting for its B
   // response keeps BUSY set until that response arrives, and no longer.
   task automatic single_write_back_case();
     addr_t line;
@@ -712,6 +711,7 @@ module tb_dcache;
     if (writes.size() != 0) fail("BUSY fell before the write-back of a one-line walk had its B response");
   endtask
 
+  // Random traffic
   task automatic traffic(int unsigned bundles);
     for (int unsigned n = 0; n < bundles; n++) begin
       int unsigned pick;
@@ -776,7 +776,7 @@ module tb_dcache;
     single_write_back_case();
     traffic(3000);
 
-    // Core reset: the clean must leave DRAM equal to the program's stores.
+    // The core-reset clean must leave DRAM equal to the program's stores.
     // The last register access is dropped first, because a DC_CMD write still
     // held on the bus would start a walk once the reset ends.
     drain_sb();

@@ -1,5 +1,3 @@
-# Debug unit: APB registers, TCM access, counters and the debug reset sequence.
-
 DEBUG_BUILD := $(BUILD)/debug
 DEBUG_SEEDS ?= 1 2 3
 DEBUG_RTL   := rtl/mz_pkg.sv rtl/debug/mz_debug.sv

@@ -414,7 +414,7 @@ module tb_debug;
     check_reg(12'h014, 0, 0, 1);
     write_reg(12'h010, 32'h30);
     check_reg(12'h014, 0, 0, 1);
-    // Step: the core leaves the halt for one pulse and halts again
+    // A step leaves the halt for one pulse and halts again
     write_reg(12'h000, 32'h4);
     repeat (10) @(posedge clk);
     check_reg(12'h004, 32'h1, 32'h1);

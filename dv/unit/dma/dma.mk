@@ -1,5 +1,3 @@
-# DMA unit testbench and lint.
-
 BUILD ?= build
 
 DMA_BUILD := $(BUILD)/dma

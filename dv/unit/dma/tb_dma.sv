@@ -14,7 +14,7 @@ module tb_dma
   localparam int unsigned DescBase = 32'h0011_e000;
   localparam int unsigned DramWindow = 32'h0010_0000;
   localparam int unsigned TcmWindow = 32'h3000;
-  localparam int unsigned SealedBase = 32'h0001_8000;  // region 3 answers SLVERR
+  localparam int unsigned SealedBase = 32'h0001_8000;  // region 3 answers writes with SLVERR
 
   // CLOCK AND DUT
   logic clk = 1'b0;

@@ -165,7 +165,7 @@ def xshift(op, lo, hi, amount, pos, length, old):
                 break
             count += 1
         return count
-    # A field past bit 31 is cut at bit 31; its missing upper bits read as zero.
+    # A field past bit 31 is cut at bit 31, and its missing upper bits read as zero.
     field_mask = (1 << length) - 1
     field = (ra >> pos) & field_mask
     if op == XSH_OP["EXTU"]:
@@ -179,7 +179,8 @@ def xshift(op, lo, hi, amount, pos, length, old):
 
 
 # SELF-CHECK
-# Values stated in the specification text, checked before any vector is written.
+# Results the instruction set defines for corner operands, checked before any
+# vector is written.
 
 def self_check():
     checks = [

@@ -10,7 +10,7 @@
 #include <string>
 #include <vector>
 
-// One line of a vector file: the fields in hexadecimal, expected result last
+// One line of a vector file, with the fields in hexadecimal and the expected result last
 struct ExuVector {
   std::vector<uint64_t> field;
   int line;

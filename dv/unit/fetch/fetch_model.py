@@ -455,7 +455,7 @@ def build_loops(image, rng):
 
 
 def run_trace(image, prog, entry, bundles, rng, trip_counts, stop=None):
-    """Predictor-free execution of the program: one line per bundle on the true path."""
+    """Predictor-free execution of the program, one line per bundle on the true path."""
     trace = []
     pc = entry
     stack = []

@@ -281,7 +281,7 @@ module tb_fetch;
     return data;
   endfunction
 
-  // Without BTB training a prediction must be a loop back edge: the word
+  // Without BTB training a prediction must be a loop back edge, so the word
   // before the target is a LOOP set-up whose body ends at the bundle's
   // fall-through, as the instruction set defines LSn and LEn.
   function automatic bit loop_explains(input mz_bundle_t taken_bundle);
@@ -728,8 +728,7 @@ module tb_fetch;
           returns_wrong_shallow++;
         if (step.ret && !return_held[take_index]) returns_overwritten++;
 
-        // Loop cost: cycles from a predicted back edge to its target, minus one
-        // Cost of a predicted taken transfer: cycles to its target, minus one
+        // Cost of a predicted taken transfer, in cycles to its target less one
         if (branch_pending) begin
           int unsigned cost;
           logic [2:0] size;

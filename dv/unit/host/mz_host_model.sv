@@ -12,7 +12,7 @@ package mz_host_model_pkg;
   localparam int unsigned RegBytes = 32'h0001_0000;
 
   // RESPONSES
-  // ID and CONFIG of the default build, from the interface specification
+  // ID and CONFIG of the default build
   localparam bit [31:0] IdValue = 32'h4D5A_0100;
   localparam bit [31:0] ConfigValue = 32'h0008_4477;
 
@@ -361,7 +361,8 @@ package mz_host_model_pkg;
       endcase
     endfunction
 
-    // A write to CMD: start or refuse. Returns the expected error code.
+    // A write to CMD starts a command or is refused. Returns the expected
+    // error code, or -1 for a refused write.
     function int command_write(bit [31:0] code);
       int result;
       if (busy) begin

@@ -212,10 +212,8 @@ module tb_mz_host;
     end
   end
 
-
-
-  // I-cache stand-in: a way release and a range invalidate end after a few
-  // cycles.
+  // I-CACHE STAND-IN
+  // A way release and a range invalidate end after a few cycles.
   logic [1:0] itcm_ways;
   mz_cache_range_t icache_inval;
   logic inval_done = 1'b0;
@@ -243,6 +241,7 @@ module tb_mz_host;
       dma_bytes[c]  <= model.dma_bytes[c];
     end
   end
+
   mz_axi64_ax_t aw_queue[$];
   mz_axi64_w_t w_queue[$];
   mz_axi64_ax_t ar_queue[$];
@@ -367,7 +366,7 @@ module tb_mz_host;
     return item;
   endfunction
 
-  // Random address pools: which one, and its byte range
+  // Random address pool and its byte range
   function automatic void pick_pool(bit is_write, output int unsigned lo, output int unsigned hi);
     int pick = $urandom_range(99);
     int unsigned offset;
@@ -720,6 +719,7 @@ module tb_mz_host;
   byte unsigned tcm_itcm[Region4Limit];
   byte unsigned tcm_dtcm[mz_host_model_pkg::DtcmBytes];
   int tcm_region[NumRegions];
+
   // Rows the system-port model answers with SLVERR, to check that the host
   // passes such errors on
   localparam int unsigned PoisonLo = 32'h0010_0f00;

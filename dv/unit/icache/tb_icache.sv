@@ -758,7 +758,7 @@ module tb_icache;
     core_invalidate(32'h8000_0000, 32'h8000_0000);
     wait_cycles(3000);
 
-    // Way locking: only way 0 takes new lines, then none
+    // Way locking, with only way 0 taking new lines and then none
     creg_write(RegIcLock, 32'he);
     wait_cycles(3000);
     creg_write(RegIcLock, 32'hf);
@@ -804,7 +804,7 @@ module tb_icache;
     end
     repart(0);
 
-    // Quiesce: the cache must become idle and start nothing new
+    // Under quiesce the cache must become idle and start nothing new
     @(negedge clk);
     quiesce = 1'b1;
     dc_enable = 0;

@@ -220,7 +220,6 @@ module tb_mz_irq;
       m_active[level] = 1'b0;
     end
 
-
     if (creg_req.valid && creg_req.we && known) begin
       case (offset)
         'h000: clear |= creg_req.wdata[EdgeFirst+:NumEdge];

@@ -29,6 +29,7 @@ module tb_lsu;
     mpu_open = '0;
     mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
   end
+
   logic                               hold;
   mz_mem_res_t      [NumMemSlots-1:0] res;
   logic                               commit;
@@ -522,8 +523,8 @@ module tb_lsu;
     push_mfc(CrAgFirst + 6'(4 * g + $urandom_range(0, 3)));
   endfunction
 
-  // DR-6: a store, then a load to the same, an overlapping or an adjacent
-  // address in the next bundle, every size and offset.
+  // Review case DR-6, a store and then a load to the same, an overlapping or
+  // an adjacent address in the next bundle, at every size and offset.
   function automatic void push_store_then_load();
     for (int store_log = 0; store_log < 4; store_log++) begin
       for (int load_log = 0; load_log < 4; load_log++) begin
@@ -711,7 +712,7 @@ module tb_lsu;
       ex2_requeue = 1'b1;
       return;
     end
-    // Commit: stores slot 1 then slot 2, then index updates and MTC
+    // Commit the stores of slot 1 then slot 2, then the index updates and the MTC
     for (int s = 0; s < NumMemSlots; s++) begin
       if (ex2.op[s].valid && ex2.op[s].store) model_store(ex2.op[s], r[s].addr);
     end
@@ -889,7 +890,7 @@ module tb_lsu;
     while (sys_queue.size() != 0) @(negedge clk);
   endtask
 
-  // Core reset as the reset sequence does it: the buffer drains first, then
+  // Core reset as the reset sequence does it. The buffer drains first, then
   // the LSU alone is reset while system traffic goes on, and bundles follow
   // in the first cycle after it.
   int core_resets = 0;
@@ -976,7 +977,7 @@ module tb_lsu;
     for (int g = 0; g < NumAgs; g++) push_ag_setup(g);
     run_queue();
 
-    // Store then load, DR-6
+    // Store then load, review case DR-6
     flush_rate  = 0;
     bubble_rate = 0;
     push_store_then_load();

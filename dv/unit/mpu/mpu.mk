@@ -1,5 +1,3 @@
-# MPU unit: registers, set switch and region checks against the bench model.
-
 MPU_BUILD := $(BUILD)/mpu
 MPU_SEEDS ?= 1 2 3 4
 MPU_RTL   := rtl/mz_pkg.sv rtl/mpu/mz_mpu_check.sv rtl/mpu/mz_mpu.sv

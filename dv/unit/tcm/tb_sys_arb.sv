@@ -34,14 +34,14 @@ module tb_sys_arb;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
-  // Requesters: each request carries its port and sequence number in wdata
+  // Each request carries its port and sequence number in wdata
   int     sent          [NumPorts];
   int     granted       [NumPorts];
   int     answered      [NumPorts];
   int     waiting       [NumPorts];
   int     max_wait = 0;
 
-  // Slave: grants at random, answers in order after 1 to 4 cycles, and
+  // The slave grants at random, answers in order after 1 to 4 cycles, and
   // returns the request's wdata as read data.
   block_t slave_data    [       $];
   int     slave_due     [       $];

@@ -613,7 +613,7 @@ module tb_tcm;
     end
   endtask
 
-  // DR-9: every store size at every offset, neighbours read back
+  // Review case DR-9, every store size at every offset with the neighbours read back
   task automatic sizes_and_offsets();
     for (int size_log = 0; size_log < 4; size_log++) begin
       for (int lane = 0; lane < 8; lane += (1 << size_log)) begin
@@ -645,7 +645,7 @@ module tb_tcm;
     end
   endtask
 
-  // Review case 3: host byte 0 and core byte 1 of one word, at every offset
+  // Review case R-3, host byte 0 and core byte 1 of one word at every offset
   // in time from -6 to +6 cycles, and with the core keeping the bank busy
   // until the host starves.
   task automatic rmw_atomicity();
