@@ -178,8 +178,16 @@ if { $setup_slack eq "" } {
 set hold_slack   [sta::worst_slack_cmd min]
 set failing_hold [sta::endpoint_violation_count min]
 set latches      [llength [all_registers -level_sensitive]]
-set flops        [llength [all_registers -edge_triggered]]
 set macros       [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]
+
+# OpenSTA lists the SRAM macros as edge-triggered registers, so they are left
+# out of the flop count.
+set flops 0
+foreach register [all_registers -edge_triggered -cells] {
+  if { ![string match fakeram* [get_property $register ref_name]] } {
+    incr flops
+  }
+}
 
 puts "SUMMARY $top"
 puts "  worst setup slack (WC)    [ps $setup_slack] ps"
