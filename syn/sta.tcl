@@ -223,19 +223,27 @@ foreach group {reg2reg in2reg reg2out in2out} {
 
 # TOP ENDPOINTS
 # Path ends live only until the next search, so each one is printed to a
-# string at once.
+# string at once. An endpoint reached from both an input and a register has a
+# worst path in two groups, and only the worse one is kept.
 puts "ENDPOINTS $top"
 set ranked {}
 foreach group $data_groups {
   foreach end [find_timing_paths -path_delay max -path_group $group \
                  -group_path_count 20 -endpoint_path_count 1] {
-    lappend ranked [list [$end slack] [format "  slack %8s ps  depth %3d  %s -> %s" \
-      [ps [$end slack]] [logic_depth [$end path]] [path_start [$end path]] \
-      [get_full_name [$end pin]]]]
+    lappend ranked [list [$end slack] [get_full_name [$end pin]] \
+      [format "  slack %8s ps  depth %3d  %s -> %s" [ps [$end slack]] \
+        [logic_depth [$end path]] [path_start [$end path]] [get_full_name [$end pin]]]]
   }
 }
-foreach item [lrange [lsort -real -index 0 $ranked] 0 19] {
-  puts [lindex $item 1]
+set listed {}
+foreach item [lsort -real -index 0 $ranked] {
+  if { [llength $listed] == 20 } {
+    break
+  }
+  if { [lsearch -exact $listed [lindex $item 1]] < 0 } {
+    lappend listed [lindex $item 1]
+    puts [lindex $item 2]
+  }
 }
 
 # WORST PATHS
