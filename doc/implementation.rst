@@ -14,9 +14,9 @@ flow and then OpenSTA (``syn/sta.tcl``) on the synthesized netlist at the
 slow corner. The report gives the worst setup slack, the total negative
 slack, the number of failing setup endpoints, the worst path of each path
 group with its logic depth, the twenty worst endpoints, the full reports of
-the worst paths, and the cell count and area. The target fails when
-synthesis or timing analysis fails or gives no result. Negative slack is a
-result and does not fail the target.
+the worst paths, the cell count and area, and the flops of each unit. The
+target fails when synthesis or timing analysis fails or gives no result.
+Negative slack is a result and does not fail the target.
 
 To synthesize one unit instead of the top, name its module:
 
@@ -415,6 +415,40 @@ latches                none
 The loop state path that set the first run's slack no longer limits the top.
 The report does not split the flops by unit, and the five nets above 200 loads
 are the reset nets and the internal debug reset, as before.
+
+Since these runs, ``make synth`` also prints the flops of each unit after the
+cell figures, from ``syn/flops_per_unit.py`` on the flat netlist. A cell counts
+as a flop or a latch when its Liberty cell has an ``ff`` or ``latch`` group,
+and as a macro when it has a ``memory`` group. A register belongs to the
+deepest instance in its name, matched against the instances of the RTL file
+list, and a register with no instance prefix belongs to the top. There is a
+row for every instance down to two levels below the top (``--depth``), and the
+last level includes everything under it. The table is printed for every run,
+so a unit without sub-instances gets a single row. The script fails when:
+
+- a netlist or Liberty file is missing, or a cell is in no Liberty file
+- a register has a private Yosys name (``_<n>_``), which keeps no hierarchy,
+  or a line with a sequential cell is not an instance header
+- the ``src`` attribute of a register names the file of another module
+- no flop is found, or the rows do not add up to the sequential instances
+
+``syn/synth.sh`` also fails when the totals differ from the flop, latch and
+macro counts of the timing script. OpenSTA lists the SRAM macros among the
+edge-triggered registers, and the timing script now leaves them out of its
+flop count. For a unit with macros, the flop figures of earlier runs in this
+note include the macros (``make synth UNIT=mz_tcm`` counted 1,110 before the
+change and gives 1,062 flops and 48 macros now), and the figures of the two
+top runs above include their 76 macros.
+The script has not yet run on a netlist of the top. ``make synth
+UNIT=mz_irq`` gives this table:
+
+==========  ==========  =====
+Unit        Module      Flops
+==========  ==========  =====
+mz_irq      mz_irq      588
+u_arb       mz_irq_arb  131
+total                   719
+==========  ==========  =====
 
 A hierarchical run of the same RTL finished in 52 minutes (``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
