@@ -42,6 +42,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# CLOCK TREE
+# Once the tree is built, syn/io_reference.tcl refers the port delays to the
+# clock pin of a unit register and runs the repair that the flow would run.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MZ_ROOT)/syn/io_reference.tcl
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO ?= 1
