@@ -713,7 +713,54 @@ recovery or removal slack at either corner).
 
 The flow places all input and output pins on the die edge with the port
 delays of the constraint file, so a unit is timed in layout against the same
-budgets as in ``make synth``. The die is sized for 40% utilization, with 2 um
+budgets as in ``make synth``.
+
+Port clock
+~~~~~~~~~~
+
+The port delays are budgets against the clock at a flop of the neighbouring
+unit, which the top clocks from the same balanced tree. Before the clock tree
+is built, both ends of a port path see the ideal clock. Once it is built, the
+clock reaches the flops of a unit after its insertion delay, while the port
+delays still count from the ideal clock at ``clk_i``. A minimum input delay of
+50 ps then meets a capture clock that arrives 150 to 300 ps late, so every
+input that a register takes without logic fails hold. A reg-to-out path
+loses the insertion delay, which a neighbouring flop on the same tree would
+give back.
+
+The first run of mz_lsu stopped in the hold repair after clock tree synthesis
+for that reason. It found 3,780 failing hold endpoints (worst -274.4 ps),
+nearly all of them bits of ``region_q``, the registered copy of the active MPU
+set, which mz_lsu takes straight from its ports. The repair reached the
+buffer limit of the resizer after 8,299 hold buffers, with the worst endpoint
+still at -99.5 ps. The mz_tcm hold failure (below) has the same form.
+
+The flow's own repair after the tree is therefore switched off
+(``SKIP_CTS_REPAIR_TIMING = 1``), and ``syn/io_reference.tcl`` runs as its
+``POST_CTS_TCL`` hook. It sets the same port delays again with
+``-reference_pin`` on the clock pin of the unit register whose insertion delay
+is the median at WC, and then runs the repair and legalization that the flow
+would have run. The budgets (834 ps maximum, 50 ps minimum) are unchanged, and
+the steps after the tree (global routing repair, final report and
+``syn/signoff.tcl``) read the referred constraints. A port path then sees the
+skew of the tree rather than its insertion delay, as it will in the top.
+We built the tree again on the placed mz_mpu of the run below and applied the
+hook (sinks from 234.2 to 250.3 ps at WC). Before the hook the worst hold
+slack was -183.8 ps at WC and -105.2 ps at BC. After it the repair found no
+setup or hold violation and inserted no buffer, and the worst hold slack was
+43.3 ps at WC and 45.2 ps at BC. The flow's own repair had needed 739 hold
+buffers on the same placement.
+
+The reference makes in-to-reg setup harder by the insertion delay and
+reg-to-out setup easier by the same amount. The units laid out before the
+change (mz_irq, mz_axi_arb, mz_debug and mz_host, and the mz_mpu run of
+commit 1311bee) were timed against the ideal clock at their ports and have not
+been timed again with the reference.
+
+Die and placement
+~~~~~~~~~~~~~~~~~
+
+The die is sized for 40% utilization, with 2 um
 macro halos and a placement density of 0.60. Three units are set apart in
 ``syn/config.mk``:
 
