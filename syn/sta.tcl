@@ -260,3 +260,38 @@ if { $latches > 0 } {
     puts "  [get_full_name $latch]"
   }
 }
+
+# NAMED PATHS
+# MZ_TO names cells by pattern (the store buffer of the LSU, say) and MZ_THROUGH
+# names nets, and the worst setup path to those cells through those nets is
+# reported. A pattern that matches nothing is an error.
+if { [info exists ::env(MZ_TO)] || [info exists ::env(MZ_THROUGH)] } {
+  set selection {}
+  if { [info exists ::env(MZ_TO)] } {
+    set cells [get_cells -quiet $::env(MZ_TO)]
+    if { [llength $cells] == 0 } {
+      puts "Error: no cell matches MZ_TO $::env(MZ_TO)"
+      exit 1
+    }
+    lappend selection -to $cells
+  }
+  if { [info exists ::env(MZ_THROUGH)] } {
+    set nets [get_nets -quiet $::env(MZ_THROUGH)]
+    if { [llength $nets] == 0 } {
+      puts "Error: no net matches MZ_THROUGH $::env(MZ_THROUGH)"
+      exit 1
+    }
+    lappend selection -through $nets
+  }
+  puts "NAMED $top"
+  set ends [find_timing_paths -path_delay max {*}$selection -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    puts "Error: no constrained path for the named selection"
+    exit 1
+  }
+  set end [lindex $ends 0]
+  puts [format "  slack %8s ps  arrival %8s ps  depth %3d  %s -> %s" [ps [$end slack]] \
+    [ps [$end data_arrival_time]] [logic_depth [$end path]] [path_start [$end path]] \
+    [get_full_name [$end pin]]]
+  report_checks -path_delay max {*}$selection -fields {fanout cap slew} -digits 1
+}
