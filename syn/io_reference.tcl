@@ -4,10 +4,15 @@
 # tree of the unit is built, they are referred to the clock pin of the unit
 # register with the median insertion delay, so that a port path sees the skew
 # of the tree rather than its whole insertion delay.
-set sdc_text [read [open $::env(SDC_FILE)]]
+# The flow clears SDC_FILE before this step, so the budgets are read from the
+# constraint file beside this script.
+set sdc_path [file join [file dirname [file normalize [info script]]] constraint.sdc]
+set sdc_file [open $sdc_path]
+set sdc_text [read $sdc_file]
+close $sdc_file
 foreach name {clk_period io_max_pct io_min_delay} {
   if { ![regexp "\nset $name +(\[0-9.\]+)" $sdc_text -> value] } {
-    error "io_reference: no value of $name in $::env(SDC_FILE)"
+    error "io_reference: no value of $name in $sdc_path"
   }
   set budget($name) $value
 }
