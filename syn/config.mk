@@ -71,8 +71,13 @@ endif
 ifeq ($(PNR_SIZE),reduced)
   ifeq ($(DESIGN_NAME),mz_fetch)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(8,16384)
+  # At 8 KB mz_dcache is still 66,402 cells, so its MSHRs and write-back buffer
+  # are cut out and laid out on their own at full size (UNIT=mz_dcache_mshr and
+  # UNIT=mz_dcache_wb). Their pins become ports with the usual budgets.
   else ifeq ($(DESIGN_NAME),mz_dcache)
-    export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(64,8192)
+    export VERILOG_TOP_PARAMS     = Cfg mz_pkg::mz_layout_cfg(64,8192)
+    export MZ_CUT_INSTANCES       = u_mshr u_wb
+    export SYNTH_CANONICALIZE_TCL = $(MZ_ROOT)/syn/cut.tcl
   else ifeq ($(DESIGN_NAME),mz_dma)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::MzDmaLayoutCfg BufSlots 2
   endif
