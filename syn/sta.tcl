@@ -230,6 +230,55 @@ foreach item [lrange [lsort -real -index 0 $ranked] 0 19] {
   puts [lindex $item 1]
 }
 
+# PORT BUSES
+# MZ_PORTS names port patterns (for example u_mshr_* of a cut unit). The worst
+# path from each input bus and to each output bus gives the budgets at a cut.
+# A pattern without wildcards, such as set_valid_i[4], gets a row of its own.
+if { [info exists ::env(MZ_PORTS)] && $::env(MZ_PORTS) ne "" } {
+  puts "PORTS $top"
+  array set bus_bits {}
+  foreach pattern $::env(MZ_PORTS) {
+    set matched [get_ports -quiet $pattern]
+    if { [llength $matched] == 0 } {
+      puts "Error: no port matches $pattern"
+      exit 1
+    }
+    foreach port $matched {
+      set name [get_full_name $port]
+      if { [lsearch -exact $clock_sources $name] >= 0 } {
+        continue
+      }
+      if { [string match {*[*?]*} $pattern] } {
+        set name [regsub {\[[0-9]+\]$} $name ""]
+      }
+      lappend bus_bits($name) $port
+    }
+  }
+  foreach bus [lsort [array names bus_bits]] {
+    set bits $bus_bits($bus)
+    set direction [get_property [lindex $bits 0] direction]
+    if { $direction eq "input" } {
+      set ends [find_timing_paths -path_delay max -from $bits -group_path_count 1]
+    } else {
+      set ends [find_timing_paths -path_delay max -to $bits -group_path_count 1]
+    }
+    set worst ""
+    foreach end $ends {
+      if { $worst eq "" || [$end slack] < [lindex $worst 0] } {
+        set worst [list [$end slack] [$end data_arrival_time] [path_start [$end path]] \
+          [get_full_name [$end pin]]]
+      }
+    }
+    if { $worst eq "" } {
+      puts [format "  %-6s %-28s no timed path" $direction $bus]
+      continue
+    }
+    lassign $worst slack arrival start finish
+    puts [format "  %-6s %-28s slack %8s ps  arrival %8s ps  %s -> %s" $direction $bus \
+      [ps $slack] [ps $arrival] $start $finish]
+  }
+}
+
 # WORST PATHS
 puts "PATHS $top"
 foreach group $groups {
