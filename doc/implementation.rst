@@ -840,15 +840,25 @@ variable to check the size). ``syn/config.mk`` then passes
 parameter, which is the default struct with those two fields replaced. A
 reduced run stands for the full unit only on the paths that the smaller field
 leaves unchanged, so each choice below names the paths that keep their full
-length. The size figures come from ``make synth UNIT=<unit> PNR_SIZE=reduced``
-on commit 0501e17.
+length.
 
-==========  =================  =======  =====  ==========  ======================
-Unit        Reduced to         Cells    Flops  Slack (ps)  Full size
-==========  =================  =======  =====  ==========  ======================
-mz_fetch    8 BTB entries      47,295   3,154  506.8       86,558 cells, 64 entries
-mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
-==========  =================  =======  =====  ==========  ======================
+A unit that is still too large can also be cut at sub-module instances, which
+``MZ_CUT_INSTANCES`` in ``syn/config.mk`` names. ``syn/cut.tcl`` then removes
+them during synthesis and makes their pins ports of the unit, with the usual
+port delays, and the removed sub-modules are laid out alone.
+
+The size figures come from ``make synth UNIT=<unit> PNR_SIZE=reduced``, or
+``make synth UNIT=<unit>`` for a sub-module laid out alone, on commit 0501e17
+for mz_fetch and on commit 689f874 for the D-cache.
+
+==============  ==========================  ======  =====  ==========  ========================
+Unit            Reduced to                  Cells   Flops  Slack (ps)  Full size
+==============  ==========================  ======  =====  ==========  ========================
+mz_fetch        8 BTB entries               47,295  3,154  506.8       86,558 cells, 64 entries
+mz_dcache       8 KB, without u_mshr, u_wb  31,593  3,284  173.5       51,380 cells, 16 KB
+mz_dcache_mshr  not reduced, alone          29,655  2,480  -10.5       the same
+mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
+==============  ==========================  ======  =====  ==========  ========================
 
 * **mz_fetch.** The BTB holds 4,064 of the 6,678 flops of the unit. With 8
   entries (four sets of two ways) every path outside mz_btb keeps its full
@@ -859,13 +869,93 @@ mz_dcache   8 KB (64 sets)     66,402   6,847  171.0       93,246 cells, 16 KB
   as well (28,548 cells at synthesis), where those paths keep their length up
   to the port budgets. The reduced unit still has 47,295 cells, so it must run
   alone on four cores.
-* **mz_dcache.** 8 KB is the smallest size the RAM wrapper maps, one macro of
-  256 rows per way and column. It halves the tag array, which holds 4,864 bits
-  in flops at full size for the reason given in the D-cache note
-  (Organization), and shortens the tag select of every lookup and of the store
-  grant by one level. The MSHRs, the write-back buffer and the AXI side keep
-  their full size. At 66,402 cells the reduced unit is still too large for one
-  run, so the D-cache has no layout yet.
+* **mz_dcache.** No struct field brings the D-cache into one run. 8 KB is the
+  smallest size the RAM wrapper maps (one macro of 256 rows per way and
+  column). It halves the tag array, which holds 4,864 bits in flops at full
+  size for the reason given in the D-cache note (Organization), but the whole
+  unit still had 66,402 cells at 8 KB on commit 0501e17. A hierarchical
+  synthesis at 8 KB (``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10 make
+  synth UNIT=mz_dcache PNR_SIZE=reduced MZ_CUT_INSTANCES=``, 68,732 cells)
+  gives the cells of each module in its ``synth_stat.txt``:
+
+  ================  ======  =====
+  Module            Cells   Flops
+  ================  ======  =====
+  mz_dcache itself  33,612  3,124
+  mz_dcache_mshr    28,070  2,480
+  mz_dcache_wb      5,934   1,089
+  mz_dcache_regs    1,108   152
+  ================  ======  =====
+
+  The RTL is written for two ways. Two MSHRs in place of four would need a new
+  configuration in mz_pkg and, by our estimate, remove about half of the MSHR
+  cells, which leaves about 54,000. With ``PNR_SIZE=reduced`` we therefore
+  cut the unit at u_mshr and u_wb, and the D-cache is laid out in three runs:
+
+  - ``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, the 8 KB unit without its
+    MSHRs and write-back buffer, with mz_dcache_regs and the eight RAM macros
+  - ``make pnr UNIT=mz_dcache_mshr``, the MSHRs at full size
+  - ``make pnr UNIT=mz_dcache_wb``, the write-back buffer at full size
+
+  Scaled from the 60,000-cell figure above, each of the two large runs needs
+  about 9 GB. The cut unit has 2,415 port bits, more than mz_host, so it may
+  need the lower utilization and density that mz_host took.
+
+  Every path inside one run keeps its full length. In the cut unit these are
+  the EX1 load grant, the tag compare of both EX2 lookups and of the store
+  port, the store grant of a hit (``store_req_i`` to ``store_gnt_o``, its worst
+  path), the data array muxes, the read-modify-write, the tag, valid, dirty
+  and LRU updates, the walk and the registers. At 8 KB the set select is one
+  level shorter, the walk counters are one bit narrower, and each RAM column
+  is one macro in place of two, which drops the 2:1 mux on its read data. The
+  cut unit at 16 KB (``make synth UNIT=mz_dcache PNR_SIZE=reduced
+  "VERILOG_TOP_PARAMS=Cfg mz_pkg::MzDefaultCfg"``) has 94.0 ps on the same
+  path, against 173.5 ps at 8 KB. In mz_dcache_mshr
+  they are the allocation with its join compares and victim choice, the line
+  buffers and their forwarding, the AR and R channels and the replay wait. In
+  mz_dcache_wb they are the capture, the AW and W sender and the B response.
+
+  The store grant of a load miss runs from ``lookup_i`` through the allocation
+  to ``store_gnt_o`` of mz_dcache_mshr. In the unit ``lookup_i`` is
+  ``load_use_i`` behind one AND gate, so the MSHR run times nearly all of it.
+  The only failing endpoint of that run at synthesis is ``store_gnt_o``, at
+  -10.5 ps from ``lookup_addr_i`` and -6.9 ps from ``walk_last_i``. Both come
+  from the port delay, because in the unit these inputs are driven straight
+  by flops (the EX2 address and the walk range of mz_dcache_regs).
+
+  A path that crosses the cut is timed in two pieces, each against the 834 ps
+  port delay at the cut, so neither run signs it off. ``make synth`` with
+  ``MZ_PORTS=<patterns>`` adds the worst path from or to each matching port
+  bus to its report. The arrivals at the pins of u_mshr in the cut unit
+  (``MZ_PORTS="u_mshr_* u_wb_*"`` at both sizes) are:
+
+  ===================  =========  ==========  =================================
+  Pin of u_mshr        8 KB (ps)  16 KB (ps)  Driven from
+  ===================  =========  ==========  =================================
+  ``lookup_hit_i``     804.8      986.1       tag compare of the EX2 lookups
+  ``lookup_i``         857.4      857.4       ``load_use_i``
+  ``store_hit_i``      1,576.7    1,623.4     tag compare of ``store_req_i``
+  ``set_valid_i``      1,416.2    1,443.4     set select of ``store_req_i``
+  ``install_start_i``  1,604.6    1,692.4     ``ready_set_o`` at its port delay
+  ===================  =========  ==========  =================================
+
+  In ``make synth UNIT=mz_dcache_mshr "MZ_PORTS=* set_valid_i[4]
+  set_valid_i[5]"`` the worst paths from ``store_hit_i`` and from the store's
+  bits of ``set_valid_i`` end at flops with 1,507.5 ps or more of slack, so
+  the late arrivals above still leave at least 700 ps. ``ready_set_o`` leaves
+  the MSHRs at 547.7 ps, so the paths that the cut unit times from it (into
+  the install start, the load grant and the write-back allocation) start
+  286 ps later there than in the unit.
+
+  At full size ``lookup_hit_i`` arrives 152 ps after the port delay of the
+  MSHR run, which gives its path to ``store_gnt_o`` 193.5 ps, and the grant mux
+  of the cut unit adds 24 ps. The path from the EX2 tag compare through the
+  allocation to ``store_gnt_o`` then keeps about 18 ps before wires, and it is
+  the path to check once the three layouts exist.
+
+  The cut netlist has the pins of u_mshr and u_wb as ports, so it cannot
+  stand in for the unit in ``make gls UNIT=mz_dcache``. None of the three runs
+  has been made.
 * **mz_exu and mz_issue.** The struct has no field that shrinks them. Their
   worst paths cross sub-module boundaries. In mz_exu they run from
   ``ex_op_i`` through the EX1 result logic of mz_alu and the bypass of

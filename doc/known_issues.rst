@@ -39,9 +39,11 @@ Missed targets
   first pass of detailed routing with 6,894 violations. mz_dcache, mz_fetch,
   mz_dma, mz_exu and mz_issue are past the 40,000 cells that one layout run on
   this machine holds and have no run yet, at reduced size or whole, and
-  mz_lsu and mz_icache have not been laid out. The reduced mz_dcache (8 KB)
-  still has 66,402 cells, so it does not fit one run either. The D-cache keeps
-  4,864 tag bits in flops (D-cache note, Organization).
+  mz_lsu and mz_icache have not been laid out. The D-cache is to be laid out
+  as the 8 KB unit without its MSHRs and write-back buffer (31,593 cells) and
+  those two sub-modules alone, and the paths that cross the cut, such as the
+  tag compare into the MSHR allocation, are signed off by none of the three
+  runs (Implementation, Reduced runs).
 
 Weaknesses
 ----------

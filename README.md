@@ -108,12 +108,13 @@ rule of the testbench fires (27 of its 28 rules do, see doc/known_issues.rst).
 prints its sign-off row, and `make pnr-table PNR_UNITS="..."` prints the rows
 of the units laid out so far. Units past 40,000 cells are laid out at a
 reduced size from the configuration struct (`PNR_SIZE=reduced`, for mz_fetch,
-mz_dcache and mz_dma) or whole and alone (mz_exu and mz_issue), and none of
-them has been laid out yet (doc/implementation.rst, Layout). `make gls
-UNIT=<module>` runs a lockstep test with the routed netlist of a unit in place
-of its RTL, and `make gls` without UNIT checks the netlist of `make synth` from
-unknown values in Icarus and runs a lockstep test on it. That whole-top form
-has not been run yet.
+mz_dcache and mz_dma) or whole and alone (mz_exu and mz_issue). The reduced
+mz_dcache also leaves out its MSHRs and write-back buffer, which are laid out
+alone. None of these units has been laid out yet (doc/implementation.rst,
+Layout). `make gls UNIT=<module>` runs a lockstep test with the routed
+netlist of a unit in place of its RTL, and `make gls` without UNIT checks the
+netlist of `make synth` from unknown values in Icarus and runs a lockstep test
+on it. That whole-top form has not been run yet.
 
 ## Results
 
