@@ -873,10 +873,12 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   smallest size the RAM wrapper maps (one macro of 256 rows per way and
   column). It halves the tag array, which holds 4,864 bits in flops at full
   size for the reason given in the D-cache note (Organization), but the whole
-  unit still had 66,402 cells at 8 KB on commit 0501e17. A hierarchical
-  synthesis at 8 KB (``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10 make
-  synth UNIT=mz_dcache PNR_SIZE=reduced MZ_CUT_INSTANCES=``, 68,732 cells)
-  gives the cells of each module in its ``synth_stat.txt``:
+  unit still has 68,294 cells, 6,847 flops and 44.0 ps of slack at 8 KB
+  (``make synth UNIT=mz_dcache PNR_SIZE=reduced MZ_CUT_INSTANCES=``, where the
+  empty list turns the cut off). A hierarchical synthesis at 8 KB
+  (``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10 make synth UNIT=mz_dcache
+  PNR_SIZE=reduced MZ_CUT_INSTANCES=``, 68,732 cells) gives the cells of each
+  module in its ``synth_stat.txt``:
 
   ================  ======  =====
   Module            Cells   Flops
@@ -910,7 +912,10 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   is one macro in place of two, which drops the 2:1 mux on its read data. The
   cut unit at 16 KB (``make synth UNIT=mz_dcache PNR_SIZE=reduced
   "VERILOG_TOP_PARAMS=Cfg mz_pkg::MzDefaultCfg"``) has 94.0 ps on the same
-  path, against 173.5 ps at 8 KB. In mz_dcache_mshr
+  path, against 173.5 ps at 8 KB. The whole unit at 8 KB has only 44.0 ps
+  from ``store_req_i[79]`` to ``store_gnt_o``. We have not traced which part
+  of the path takes the 130 ps difference, so the cut unit may be optimistic
+  on it by that much. In mz_dcache_mshr
   they are the allocation with its join compares and victim choice, the line
   buffers and their forwarding, the AR and R channels and the replay wait. In
   mz_dcache_wb they are the capture, the AW and W sender and the B response.

@@ -71,7 +71,7 @@ endif
 ifeq ($(PNR_SIZE),reduced)
   ifeq ($(DESIGN_NAME),mz_fetch)
     export VERILOG_TOP_PARAMS = Cfg mz_pkg::mz_layout_cfg(8,16384)
-  # At 8 KB mz_dcache is still 66,402 cells, so its MSHRs and write-back buffer
+  # At 8 KB mz_dcache is still 68,294 cells, so its MSHRs and write-back buffer
   # are cut out and laid out on their own at full size (UNIT=mz_dcache_mshr and
   # UNIT=mz_dcache_wb). Their pins become ports with the usual budgets.
   else ifeq ($(DESIGN_NAME),mz_dcache)
