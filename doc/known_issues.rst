@@ -39,9 +39,11 @@ Missed targets
   6,894 violations. mz_dcache, mz_fetch, mz_dma, mz_exu and mz_issue are past
   the 40,000 cells that one layout run on this machine holds and have no run
   yet, at reduced size or whole. mz_lsu and mz_icache have not been laid out.
-  The reduced mz_dcache (8 KB) still has 66,402 cells in ``make synth
-  UNIT=mz_dcache PNR_SIZE=reduced``, which is too many for one run as well.
-  The D-cache keeps 4,864 tag bits in flops (D-cache note, Organization).
+  The D-cache is to be laid out as the 8 KB unit without its MSHRs and
+  write-back buffer (31,593 cells) and those two sub-modules alone, and the
+  paths that cross the cut, such as the tag compare into the MSHR allocation,
+  are signed off by none of the three runs (implementation note, Reduced
+  runs).
 
 Weaknesses of verification
 --------------------------
