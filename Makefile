@@ -101,8 +101,8 @@ formal-sim:
 # SYNTHESIS AND LAYOUT (outside CI)
 # make pnr lays out one unit, named by UNIT, and make pnr-table gives the row of
 # every unit laid out so far in the same build folder.
-PNR_UNITS ?= mz_fetch mz_issue mz_exu mz_lsu mz_tcm mz_icache mz_dcache mz_axi_arb mz_mpu mz_irq \
-	mz_dma mz_host mz_debug
+PNR_UNITS ?= mz_fetch mz_issue mz_exu mz_lsu mz_tcm mz_icache mz_dcache mz_dcache_mshr mz_dcache_wb mz_axi_arb \
+	mz_mpu mz_irq mz_dma mz_host mz_debug
 
 synth:
 	mkdir -p $(BUILD)/synth
