@@ -753,9 +753,10 @@ buffers on the same placement.
 
 The reference makes in-to-reg setup harder by the insertion delay and
 reg-to-out setup easier by the same amount. The units laid out before the
-change (mz_irq, mz_axi_arb, mz_debug and mz_host, and the mz_mpu run of
-commit 1311bee) were timed against the ideal clock at their ports and have not
-been timed again with the reference.
+change (mz_irq, mz_axi_arb, mz_debug and mz_host) were timed against the
+ideal clock at their ports and have not been timed again with the reference.
+A run of mz_mpu on commit 1311bee, which had reached detailed routing, was
+stopped when the reference came in.
 
 Die and placement
 ~~~~~~~~~~~~~~~~~
@@ -918,10 +919,57 @@ pass of detailed routing took 26 minutes and left 6,894 violations, and we
 stopped the run there, because the passes still to come could not end in the
 time left.
 
-mz_icache has not been laid out. At 32,507 cells it must run alone, and so
-must mz_lsu (37,958 cells in the last mz_lsu run under Results). mz_icache,
-mz_lsu, mz_fetch and mz_dcache were being changed while these runs were made,
-so their layouts must name the commit they ran on.
+The second run (commit d3e30d1, 30% and a placement density of 0.50, a die of
+95 um, with the port clock reference) needed no repair after the clock tree.
+Global routing had no overflow and used 17.6% of the tracks, and after it the
+unit met with 240.3 ps of setup slack at WC, 54.1 ps of hold slack at BC and
+47.5 ps of removal slack, with estimated parasitics. The first pass of
+detailed routing left 6,378 violations. We stopped the run in the second pass,
+because it shared the machine with the detailed routing of mz_lsu and the
+flat synthesis of the top, and the three left less than 500 MB of the 24 GB
+free. Both runs of mz_mpu thus stopped in
+detailed routing for the machine and not for the design, and the miss is
+listed in the known issues. A third run needs the machine to itself.
+
+mz_icache has not been laid out. At 32,507 cells it must run alone.
+
+A run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on one
+core) was stopped in detailed routing to free memory for mz_lsu, and the
+write-back buffer has no layout yet.
+
+mz_lsu
+~~~~~~
+
+Two runs of ``make pnr UNIT=mz_lsu`` at 40% (a die of 113 um) did not finish:
+
+* The first (commit 8e01a0d) stopped in the hold repair after clock tree
+  synthesis, at the resizer's buffer limit, for the reason given under Port
+  clock above.
+* The second (commit d3e30d1, with the port clock reference) needed no repair
+  after the clock tree (sinks from 286.6 to 324.9 ps at WC). Global routing
+  had no overflow and used 22.4% of the tracks. Its repair took the worst
+  setup slack at WC from -70.7 ps to 0.9 ps (``op_i[275]`` to ``ex2_q[294]``),
+  with 22.1 ps of hold slack and 40.9 ps of removal slack, with estimated
+  parasitics. Detailed routing ran on four threads in about 12 GB:
+
+  =====  ==========  =======
+  Pass   Violations  Minutes
+  =====  ==========  =======
+  1      13,877      26
+  2      2,508       33
+  3      2,044       25
+  =====  ==========  =======
+
+  The passes no longer converged, and we stopped the run in the fourth pass.
+  Most of the violations were shorts and spacing faults on M2 and M4.
+
+The setup margin after global routing is the mz_lsu path of the known
+issues. The AG number ``op_i[s].ag`` fans out through a tree of buffers (one
+of them drives 46 loads) before the address add and the request logic. With
+the port clock reference the input arrives at 1,103 ps, 834 ps after the
+clock reaches the reference pin. A further run needs the lower
+utilization of mz_host and the RTL change of that path. The miss is listed
+in the known issues.
 
 Reduced runs
 ~~~~~~~~~~~~

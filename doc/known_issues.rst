@@ -34,16 +34,31 @@ Missed targets
   one. The port delays of the unit assume an ideal clock at ``clk_i``, and the
   spread of the macros adds wire to the paths that reach them.
 - Layout of the other units. mz_irq, mz_axi_arb, mz_debug and mz_host meet the
-  sign-off figures with ``make pnr``. The one run of ``make pnr UNIT=mz_mpu``
-  (commit b12923b) was stopped after the first pass of detailed routing with
-  6,894 violations. mz_dcache, mz_fetch, mz_dma, mz_exu and mz_issue are past
-  the 40,000 cells that one layout run on this machine holds and have no run
-  yet, at reduced size or whole. mz_lsu and mz_icache have not been laid out.
-  The D-cache is to be laid out as the 8 KB unit without its MSHRs and
-  write-back buffer (31,593 cells) and those two sub-modules alone, and the
-  paths that cross the cut, such as the tag compare into the MSHR allocation,
-  are signed off by none of the three runs (implementation note, Reduced
-  runs).
+  sign-off figures with ``make pnr``, timed against the ideal clock at their
+  ports, and have not been timed again with the port clock reference
+  (implementation note, Port clock).
+- Layout of mz_mpu. Both runs of ``make pnr UNIT=mz_mpu`` stopped in detailed
+  routing for the machine and not for the design, the first for time and the
+  second for memory beside two other runs. Best figures (commit d3e30d1,
+  after global routing, with estimated parasitics): 240.3 ps of setup slack
+  at WC, 54.1 ps of hold slack at BC and 47.5 ps of removal slack, against
+  0 ps, and 6,378 router violations after the first detailed routing pass,
+  against none.
+- Layout of mz_lsu. Both runs of ``make pnr UNIT=mz_lsu`` at 40% did not
+  finish. The first stopped in the hold repair after the clock tree, before
+  the port clock reference. Best figures of the second (commit d3e30d1, after
+  global routing): 0.9 ps of setup slack at WC from ``op_i[275]`` to
+  ``ex2_q[294]``, against 0 ps, and 2,044 router violations after three
+  detailed routing passes, against none, when it was stopped. It needs a
+  lower utilization and a shorter path from the AG number.
+- mz_dcache, mz_fetch, mz_dma, mz_exu and mz_issue are past the 40,000 cells
+  that one layout run on this machine holds and have no run yet, at reduced
+  size or whole, and mz_icache has not been laid out. The D-cache is to be
+  laid out as the 8 KB unit without its MSHRs and write-back buffer (31,593
+  cells) and those two sub-modules alone, and the paths that cross the cut,
+  such as the tag compare into the MSHR allocation, are signed off by none of
+  the three runs (implementation note, Reduced runs). A run of mz_dcache_wb
+  was stopped in detailed routing to free memory.
 
 Weaknesses of verification
 --------------------------
