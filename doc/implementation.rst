@@ -919,8 +919,10 @@ pass of detailed routing took 26 minutes and left 6,894 violations, and we
 stopped the run there, because the passes still to come could not end in the
 time left.
 
-The second run (commit d3e30d1, 30% and a placement density of 0.50, a die of
-95 um, with the port clock reference) needed no repair after the clock tree.
+A run with 30% utilization and a placement density of 0.50 on commit 1311bee
+was stopped in detailed routing when the port clock reference came in, and
+was made again on commit d3e30d1 (a die of 95 um). That second run needed no
+repair after the clock tree.
 Global routing had no overflow and used 17.6% of the tracks, and after it the
 unit met with 240.3 ps of setup slack at WC, 54.1 ps of hold slack at BC and
 47.5 ps of removal slack, with estimated parasitics. The first pass of
