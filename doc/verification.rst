@@ -2417,14 +2417,20 @@ were also going. It passed with 175 lockstep runs, 154 of 154 cover points, 49
 mutants killed and 6 proved equivalent, and it was not repeated on an idle
 machine:
 
-=====================  ==============================
-Step                   8 cores, 9adcc02, under load,
-                       with ccache
-=====================  ==============================
-lint                   8 s
-``make test``          431 s
-``make elab``          31 s
-``make formal``        559 s
-``make mutants-ci``    937 s
-all steps              32 min 46 s
-=====================  ==============================
+=====================  ==============================  ==============================
+Step                   8 cores, 9adcc02, under load,   3 cores (taskset), 78d8ad2,
+                       with ccache                     under load, cold ccache
+=====================  ==============================  ==============================
+lint                   8 s                             10 s
+``make test``          431 s                           692 s
+``make elab``          31 s                            32 s
+``make formal``        559 s                           626 s
+``make mutants-ci``    937 s                           1,979 s
+all steps              32 min 46 s                     55 min 39 s
+=====================  ==============================  ==============================
+
+The sixth run (last column) was pinned to three cores on a new machine whose
+compiler cache started empty, while a layout run, the timing analysis of the
+flat top and a gate-level run used the other five. It passed with 175
+lockstep runs, 99.6% of lines, 99.1% of branches, 154 of 154 cover points, 49
+mutants killed and 6 proved equivalent.
