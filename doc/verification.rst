@@ -2430,7 +2430,7 @@ all steps              32 min 46 s                     55 min 39 s
 =====================  ==============================  ==============================
 
 The sixth run (last column) was pinned to three cores on a new machine whose
-compiler cache started empty, while a layout run, the timing analysis of the
-flat top and a gate-level run used the other five. It passed with 175
+compiler cache started empty, while two layout runs, the synthesis and timing
+analysis of the flat top and a gate-level run used the other five. It passed with 175
 lockstep runs, 99.6% of lines, 99.1% of branches, 154 of 154 cover points, 49
 mutants killed and 6 proved equivalent.
