@@ -1150,5 +1150,8 @@ write data into the old word and cannot be used.
 keeps the unit's ports but not its parameters, so the testbench is built with
 ``-Wno-PINNOTFOUND``.
 
-The whole-top checks of ``make gls`` have not been run on the netlist of the
-flat ``make synth`` of commit f6f6a43.
+On the netlist of the flat ``make synth`` of commit 8e01a0d (below), the Icarus
+check of ``make gls`` passed: every control bit of the outputs was known for
+the 400 cycles after the reset sequence. Icarus compiled the 68 MB netlist
+with the cell and macro models in about a minute, and the 400 cycles took
+about ten minutes.
