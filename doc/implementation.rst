@@ -454,8 +454,7 @@ flop count. For a unit with macros, the flop figures of earlier runs in this
 note include the macros (``make synth UNIT=mz_tcm`` counted 1,110 before the
 change and gives 1,062 flops and 48 macros now), and the figures of the two
 top runs above include their 76 macros.
-The script has not yet run on a netlist of the top. ``make synth
-UNIT=mz_irq`` gives this table:
+``make synth UNIT=mz_irq`` gives this table:
 
 ==========  ==========  =====
 Unit        Module      Flops
@@ -465,7 +464,69 @@ u_arb       mz_irq_arb  131
 total                   719
 ==========  ==========  =====
 
-A hierarchical run of the same RTL finished in 52 minutes (``make synth`` with
+A third flat ``make synth`` of the top ran on commit 8e01a0d, with the MPU bus
+rule (R-15, R-16), the D-cache store grant change and the DMA channel count
+from the struct. Since then the RTL has changed in comments and blank lines
+only. Synthesis took 2 hours 45 minutes on one core and the timing script 54
+minutes, beside layout runs, and no path fails:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  479,970 with 76 macros, 174,435.4 um2
+flops                  45,257 (the timing script of that commit printed
+                       45,333, with the macros)
+worst setup slack      351.2 ps at WC, no failing endpoint, from
+                       ``dma_rsp_i`` through the beat count of a DMA
+                       channel into its ``bytes_o`` register (33 cells)
+worst hold slack       31.1 ps, no failing endpoint
+other groups           register to register 559.8 ps (the F2 loop buffer
+                       flag of mz_fetch_f2 into ``short_o`` of
+                       mz_loop_predict, 45 cells), register to out
+                       1,455.2 ps, in to out 594.7 ps
+latches                none
+=====================  ==================================================
+
+The twenty worst endpoints are all ``bytes_o`` bits of the DMA channels, from
+351.2 to 458.6 ps. The path that the MPU bus rule added, from the EX2 address
+through the MPU compares, ``dc_load_use_o``, the MSHR allocation and
+``store_gnt_o`` into the store buffer, runs from register to register, so it
+meets by at least 559.8 ps in the top. The sum of 2,761 ps that the unit
+netlists gave for it (known issues) came from the port budgets of the two
+units.
+
+``syn/flops_per_unit.py`` on the same netlist gives the flops of each unit:
+
+===================  ==========================  ======
+Instance             Module                      Flops
+===================  ==========================  ======
+u_core.u_fetch       mz_fetch                    6,678
+u_core.u_issue       mz_issue                    3,572
+u_core.u_exu         mz_exu                      1,718
+u_core.u_lsu         mz_lsu                      3,649
+u_dcache             mz_dcache                   9,475
+u_icache             mz_icache                   2,303
+u_dma                mz_dma                      7,747
+u_host               mz_host                     3,585
+u_mpu                mz_mpu                      2,079
+u_tcm                mz_tcm                      1,060
+u_debug              mz_debug                    837
+u_irq                mz_irq                      715
+u_cache_arb          mz_axi_arb                  305
+u_sys_arb            mz_sys_arb                  20
+two reset            mz_reset_sync               4
+synchronizers
+top                  mz_dsp (``trace_o``         1,510
+                     register)
+total                                            45,257
+===================  ==========================  ======
+
+Of the D-cache flops, 2,480 sit in the MSHRs, 1,089 in the write-back buffer
+and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
+354.
+
+A hierarchical run of the RTL of the second flat run (commit f6f6a43) finished
+in 52 minutes (``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
 which the ORFS synthesis script reads). It keeps each module above about
 2,000 gate equivalents as a separate module and maps each alone, so no logic is
@@ -776,23 +837,26 @@ mz_mpu   30% utilization, density 0.50       6,894 violations after the first de
 
 No layout, netlist or log is committed.
 
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-Unit        Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
-                                        (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-mz_irq      6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8      9db0dc4
-mz_axi_arb  4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4      9db0dc4
-mz_debug    7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0      e5ebef5
-mz_host     30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
-==========  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+Unit          Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
+                                          (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
+============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+mz_irq        6,066   0       739.6       46.0  all 6,171    0    456.8     0.0       0.8       805.6     20.6      1,653.5   17.8      9db0dc4
+mz_axi_arb    4,547   0       527.2       46.0  all 5,204    0    172.3     0.0       5.0       683.8     20.7      1,744.5   21.4      9db0dc4
+mz_debug      7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0      e5ebef5
+mz_host       30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
+mz_dcache_wb  6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
+============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
-Since then only comments and blank lines have changed in the RTL of mz_host,
-and nothing in the other three. The runs took 60 to 80 minutes, and mz_host
-112 minutes, on a machine that other jobs kept busy. The internal reset of
+Since then the RTL of these units has changed in comments and blank lines
+only. The first four rows were timed against the ideal clock at the ports,
+and the mz_dcache_wb row with the port clock reference (Port clock, above).
+The runs took 60 to 80 minutes, mz_host 112 minutes and mz_dcache_wb 30
+minutes on two cores, on a machine that other jobs kept busy. The internal reset of
 mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
@@ -935,9 +999,11 @@ listed in the known issues. A third run needs the machine to itself.
 
 mz_icache has not been laid out. At 32,507 cells it must run alone.
 
-A run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on one
-core) was stopped in detailed routing to free memory for mz_lsu, and the
-write-back buffer has no layout yet.
+A first run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on
+one core) was stopped in detailed routing to free memory for mz_lsu. The
+second (commit 6542f0f) meets all sign-off figures (table above) and
+converged in its fourth detailed routing pass (947, 43, 19 and 0 violations
+after the four passes).
 
 mz_lsu
 ~~~~~~

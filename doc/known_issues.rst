@@ -57,8 +57,8 @@ Missed targets
   laid out as the 8 KB unit without its MSHRs and write-back buffer (31,593
   cells) and those two sub-modules alone, and the paths that cross the cut,
   such as the tag compare into the MSHR allocation, are signed off by none of
-  the three runs (implementation note, Reduced runs). A run of mz_dcache_wb
-  was stopped in detailed routing to free memory.
+  the three runs (implementation note, Reduced runs). Of the three,
+  mz_dcache_wb meets the sign-off figures, and the other two have not run.
 
 Weaknesses of verification
 --------------------------
@@ -286,31 +286,33 @@ Weaknesses of the design
   register bits per slot in mz_agu, and ABC, which maps without the port
   delays, buffers it as a chain of up to eleven buffers with the request paths
   at the far end. At the top the AG number comes straight from the EX1
-  operation register, while the path goes on into mz_tcm and mz_dcache. The
-  top has not been measured since the change.
+  operation register, while the path goes on into mz_tcm and mz_dcache, and
+  the flat top (commit 8e01a0d) meets every register-to-register path by
+  559.8 ps. In layout, with the port clock reference, the path kept 0.9 ps
+  after global routing (Layout of mz_lsu, above).
 - The LSU MPU check reads the EX2 address and a copy of the active set that
   mz_lsu registers in each cycle. Its result joins the cause of the slot in
   ``res_o``, which the commit point reads in the same cycle, so the compares
-  now lie in front of the commit decision at the top. The top has not been
-  synthesized with this change. The copy is correct only because a set switch
+  now lie in front of the commit decision at the top, where the flat run of
+  commit 8e01a0d meets with them. The copy is correct only because a set switch
   flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.
 - The same compares now also gate ``dc_load_use_o``, which reaches the MSHR
   allocation of mz_dcache and, through it, ``store_gnt_o`` and the store
   buffer in mz_lsu. Summed from the netlists of ``make synth UNIT=mz_lsu`` and
-  ``make synth UNIT=mz_dcache``, that top path takes about 2,761 ps against
-  2,757 ps (implementation note, Results). It has not been timed at the top.
+  ``make synth UNIT=mz_dcache`` at their port budgets, that path takes about
+  2,761 ps against 2,757 ps. In the flat top (commit 8e01a0d) it is a
+  register-to-register path and meets by at least 559.8 ps before layout. It
+  crosses the cut of the D-cache layout, so no unit layout times it whole.
 - mz_exu meets 2.78 ns alone by 271.1 ps (``make synth UNIT=mz_exu``), short of
   the 278 ps margin, on the path from ``ex_op_i`` through the EX1 result logic
   and the operand bypass into the EX1 operand registers. Before the DMAC change
   the same path gave 224.9 ps. It has not been worked on.
-- The whole top meets 2.78 ns before layout by 314.6 ps (flat ``make synth``
-  on commit f6f6a43). The MPU bus rule (design review, R-15 and R-16), the
-  D-cache store grant change and the DMA channel count from the struct came
-  later and were checked with ``make synth UNIT=<unit>`` only (mz_fetch
-  413.6 ps, mz_lsu 191.8 ps, mz_icache 618.9 ps, mz_dcache 121.2 ps). A flat
-  top run takes over three hours on this machine.
+- The whole top meets 2.78 ns before layout by 351.2 ps (flat ``make synth``
+  on commit 8e01a0d, whose RTL differs from the current one in comments
+  only). The whole top has not been laid out, and a flat run takes over three
+  hours on this machine.
 - A hierarchical flow must flatten mz_fetch, whose worst path crosses several
   of its modules. Kept apart, they failed by 776.5 ps in a hierarchical run of
   ``make synth`` on the top (``SYNTH_HIERARCHICAL=1``), and by 179.8 ps in a
