@@ -863,13 +863,14 @@ removal after clock tree synthesis.
 Each routed netlist also ran one lockstep test in place of its RTL inside the
 RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, see Gate level):
 
-==========  =================  ======
-Unit        Test               Result
-==========  =================  ======
-mz_irq      ``irq_latency``    pass
-mz_axi_arb  ``dram_data``      pass
-mz_debug    ``debug_session``  pass
-==========  =================  ======
+============  =================  ======
+Unit          Test               Result
+============  =================  ======
+mz_irq        ``irq_latency``    pass
+mz_axi_arb    ``dram_data``      pass
+mz_debug      ``debug_session``  pass
+mz_dcache_wb  ``dram_smoke``     pass
+============  =================  ======
 
 The routed netlist of mz_host (commit b12923b) also passed ``host_bursts`` in
 place of its RTL inside the RTL top (``make gls UNIT=mz_host
