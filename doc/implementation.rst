@@ -1221,4 +1221,8 @@ On the netlist of the flat ``make synth`` of commit 8e01a0d (below), the Icarus
 check of ``make gls`` passed: every control bit of the outputs was known for
 the 400 cycles after the reset sequence. Icarus compiled the 68 MB netlist
 with the cell and macro models in about a minute, and the 400 cycles took
-about ten minutes.
+about ten minutes. The lockstep half (``fir64`` with the netlist in place of
+mz_dsp in the Verilator testbench) had not finished when the session's
+runs ended. Verilator itself ran for more than 40 minutes on the netlist
+before the C++ compilation, so the whole-top lockstep run needs a session of
+its own, or the units' routed netlists inside the RTL top take its place.
