@@ -1222,7 +1222,8 @@ check of ``make gls`` passed: every control bit of the outputs was known for
 the 400 cycles after the reset sequence. Icarus compiled the 68 MB netlist
 with the cell and macro models in about a minute, and the 400 cycles took
 about ten minutes. The lockstep half (``fir64`` with the netlist in place of
-mz_dsp in the Verilator testbench) had not finished when the session's
-runs ended. Verilator itself ran for more than 40 minutes on the netlist
-before the C++ compilation, so the whole-top lockstep run needs a session of
-its own, or the units' routed netlists inside the RTL top take its place.
+mz_dsp in the Verilator testbench) had not finished its build after 45
+minutes, nearly all of it in Verilator's own front end before any C++ was
+compiled, and we stopped it. A whole-top lockstep run needs a machine to
+itself for longer than that, or the routed netlists of the units inside the
+RTL top take its place.
