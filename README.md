@@ -126,8 +126,8 @@ synth` from unknown values in Icarus and runs a lockstep test on it.
 Units past 40,000 cells are to be laid out either at a reduced size from the
 configuration struct (`PNR_SIZE=reduced`, for mz_fetch, mz_dcache and mz_dma)
 or whole and alone (mz_exu and mz_issue). The reduced mz_dcache also leaves
-out its MSHRs and write-back buffer, which are laid out alone. None of them
-has been laid out yet (doc/implementation.rst, Layout).
+out its MSHRs and write-back buffer, which are laid out alone. Of these runs
+only the write-back buffer has been made (doc/implementation.rst, Layout).
 
 ## Results
 
