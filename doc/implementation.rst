@@ -805,7 +805,8 @@ would have run. The budgets (834 ps maximum, 50 ps minimum) are unchanged, and
 the steps after the tree (global routing repair, final report and
 ``syn/signoff.tcl``) read the referred constraints. A port path then sees the
 skew of the tree rather than its insertion delay, as it will in the top.
-We built the tree again on the placed mz_mpu of the run below and applied the
+We built the tree again on the placed mz_mpu of the run on commit 1311bee
+(mz_mpu, below) and applied the
 hook (sinks from 234.2 to 250.3 ps at WC). Before the hook the worst hold
 slack was -183.8 ps at WC and -105.2 ps at BC. After it the repair found no
 setup or hold violation and inserted no buffer, and the worst hold slack was
