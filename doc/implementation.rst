@@ -1222,9 +1222,9 @@ On the netlist of the flat ``make synth`` of commit 8e01a0d (below), the Icarus
 check of ``make gls`` passed: every control bit of the outputs was known for
 the 400 cycles after the reset sequence. Icarus compiled the 68 MB netlist
 with the cell and macro models in about a minute, and the 400 cycles took
-about ten minutes. The lockstep half (``fir64`` with the netlist in place of
-mz_dsp in the Verilator testbench) had not finished its build after 45
-minutes, nearly all of it in Verilator's own front end before any C++ was
-compiled, and we stopped it. A whole-top lockstep run needs a machine to
+about three minutes. The lockstep half (``fir64`` with the netlist in place
+of mz_dsp in the Verilator testbench) had not finished its build after 52
+minutes, all of it in Verilator's own front end before any C++ of the
+netlist was compiled, and we stopped it. A whole-top lockstep run needs a machine to
 itself for longer than that, or the routed netlists of the units inside the
 RTL top take its place.
