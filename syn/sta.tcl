@@ -135,6 +135,12 @@ proc logic_depth { path } {
   return [llength $cells]
 }
 
+proc path_summary { end } {
+  return [format "slack %8s ps  arrival %8s ps  depth %3d  %s -> %s" [ps [$end slack]] \
+    [ps [$end data_arrival_time]] [logic_depth [$end path]] [path_start [$end path]] \
+    [get_full_name [$end pin]]]
+}
+
 # DATA PATH SLACK
 # Worst slack per endpoint over every group.
 set data_groups {}
@@ -215,10 +221,7 @@ foreach group {reg2reg in2reg reg2out in2out} {
     puts [format "  %-8s none" $group]
     continue
   }
-  set end [lindex $ends 0]
-  puts [format "  %-8s slack %8s ps  arrival %8s ps  depth %3d  %s -> %s" \
-    $group [ps [$end slack]] [ps [$end data_arrival_time]] [logic_depth [$end path]] \
-    [path_start [$end path]] [get_full_name [$end pin]]]
+  puts [format "  %-8s %s" $group [path_summary [lindex $ends 0]]]
 }
 
 # TOP ENDPOINTS
@@ -338,9 +341,6 @@ if { [info exists ::env(MZ_TO)] || [info exists ::env(MZ_THROUGH)] } {
     puts "Error: no constrained path for the named selection"
     exit 1
   }
-  set end [lindex $ends 0]
-  puts [format "  slack %8s ps  arrival %8s ps  depth %3d  %s -> %s" [ps [$end slack]] \
-    [ps [$end data_arrival_time]] [logic_depth [$end path]] [path_start [$end path]] \
-    [get_full_name [$end pin]]]
+  puts "  [path_summary [lindex $ends 0]]"
   report_checks -path_delay max {*}$selection -fields {fanout cap slew} -digits 1
 }
