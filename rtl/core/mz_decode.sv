@@ -10,7 +10,7 @@ module mz_decode
     parameter int unsigned Slot = 0
 ) (
     // verilator lint_off UNUSEDSIGNAL
-    // P and E were used up by the aligner.
+    // P and E are consumed by the aligner.
     input  word_t                              word_i,
     // verilator lint_on UNUSEDSIGNAL
     input  addr_t                              pc_i,

@@ -1,4 +1,4 @@
-// Instruction fetch: block requests, branch prediction and the F1 stage.
+// Instruction fetch with block requests, branch prediction and the F1 stage.
 module mz_fetch #(
     parameter mz_pkg::mz_cfg_t Cfg = mz_pkg::MzDefaultCfg,
     parameter type fetch_req_t = mz_pkg::mz_fetch_req_t,

@@ -29,7 +29,6 @@ module mz_fetch_queue #(
   entry_t [Depth-1:0] entry_q;
 
   // POINTERS
-  // POINTERS
   // The pushed count settles late in F2, so the sum for each count is formed
   // first and the count picks one of them.
   logic [PtrWidth-1:0] tail_d;

@@ -91,9 +91,9 @@ module mz_lsu
 
   // AG SELECT COPY
   // EX1 selects the AG registers and the add operands with copies of the AG
-  // number and use_ag, loaded from decode at the edge that loads EX1. Read
-  // from op_i, their fanout of over 129 loads per slot lay on the late paths
-  // from op_i to the DTCM and D-cache requests.
+  // number and use_ag, loaded from decode at the edge that loads EX1. This
+  // keeps their fanout of over 129 loads per slot off the late paths from
+  // op_i to the DTCM and D-cache requests.
   logic [NumMemSlots-1:0] use_ag_q;
   ag_t  [NumMemSlots-1:0] ag_q;
 
@@ -424,7 +424,7 @@ module mz_lsu
       end
       hold_d = (|need_read_d) || (|drain_wait_d) || (|creg_wait_d) || !room_ex1;
     end else begin
-      // Held EX2: collect data, wait for drains, replay reads, probe registers
+      // Held EX2 bundle
       for (int s = 0; s < NumMemSlots; s++) begin
         if (read_q[s]) begin
           data_d[s] = port_data[s];

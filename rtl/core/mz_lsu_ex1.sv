@@ -43,9 +43,9 @@ module mz_lsu_ex1
   endfunction
 
   // ADDRESS AND CLASSIFICATION
-  // Order of causes: misaligned, then target (a register access that is not
-  // 32-bit counts as a bad target), then privilege. The MPU check follows in
-  // EX2 on the registered address.
+  // A misaligned access ranks above a bad target, which ranks above a
+  // privilege fault. A register access that is not 32-bit counts as a bad
+  // target. The MPU check follows in EX2 on the registered address.
   slot_t [NumMemSlots-1:0] ex1;
   logic  [NumMemSlots-1:0] ex1_in_dtcm;
   logic  [NumMemSlots-1:0] ex1_dtcm_load;

@@ -1,4 +1,4 @@
-// Port choice of the load/store unit: loads, store-buffer drains and register accesses.
+// Port choice of the load/store unit among loads, store-buffer drains and register accesses.
 module mz_lsu_port
   import mz_pkg::*;
   import mz_lsu_pkg::*;
