@@ -25,7 +25,7 @@ module mz_sys_arb
 
   typedef logic [PortWidth-1:0] port_t;
 
-  // The configuration carries no arbiter option yet
+  // The configuration has no arbiter option
   mz_cfg_t unused_cfg;
   assign unused_cfg = Cfg;
 
