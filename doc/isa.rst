@@ -407,16 +407,15 @@ code therefore cannot probe which offsets exist.
 Immediate registers
 -------------------
 
-LIH (major 24): bits 24:22 zero, bits 21:20 the register k and bits 19:0 imm20.
-It sets ``ik = imm20 << 12``. LIH runs in any slot.
+LIH (major 24) has bits 24:22 zero, the register k in bits 21:20 and imm20 in
+bits 19:0. It sets ``ik = imm20 << 12`` and runs in any slot.
 
 Control transfer
 ----------------
 
 All control transfers sit in slot 2 and take effect when their bundle commits.
 PC-relative targets are relative to the address of the first word of the
-bundle.
-There are no delay slots.
+bundle. There are no delay slots.
 
 ==========  =============================================================
 Operation   Encoding and effect
@@ -575,8 +574,8 @@ trap of the interrupted bundle, which then traps when it runs again. Entry does
 the following:
 
 - pushes the level, the interrupted PC and STATUS onto the level stack of
-  mz_irq. The interrupted PC is the address of the next bundle to run, after
-  loop back edges.
+  mz_irq, where the interrupted PC is the address of the next bundle to run,
+  after loop back edges
 - sets ``STATUS.USER = 0`` and leaves STATUS.IE alone
 - sets the running level to the priority of the source
 - clears the pending bit of an edge source (16 to 31)

@@ -73,8 +73,8 @@ failure record of the region. It sets the region LOADING and drops the fetch
 queue, F2 and loop buffer entries that came from it, and no bundle of the old
 image runs afterwards. It then starts channel OVL_CH on one row of ``len``
 bytes from ``src`` to the base of the region and ends with OK once the channel
-has taken the start. Where a core START took the channel first, the command ends with BUSY
-and the region stays LOADING. A ``len`` of 0 moves nothing and seals the region
+has taken the start. Where a core START took the channel first, the command
+ends with BUSY and the region stays LOADING. A ``len`` of 0 moves nothing and seals the region
 at once.
 
 The transfer stays open until the channel ends. The region becomes SEALED when
@@ -83,9 +83,9 @@ channel ending with DONE. A channel that ends with ERROR or ABORTED leaves the
 region LOADING and records TRANSFER or ABORTED for the region. The next
 OVL_COMMIT of the region fails with that code and clears the record. Bytes that
 landed before the error or abort stay in the region, and DMA microarchitecture
-(Abort) says which they are. The AP reads how the transfer
-ended in DMA_STATUS[OVL_CH] and the length of the landed prefix in
-DMA_BYTES[OVL_CH], both in the host register block.
+(Abort) says which they are. The AP reads how the transfer ended in
+DMA_STATUS[OVL_CH] and the length of the landed prefix in DMA_BYTES[OVL_CH],
+both in the host register block.
 
 OVL_COMMIT
 ~~~~~~~~~~
@@ -174,5 +174,5 @@ data that still arrives, sends in full only the write bursts whose AW has gone
 out, and waits for its B and system-port responses. The other channels go on.
 The BYTES register of the channel gives the length of the prefix of its
 current descriptor that landed. The AP reads it at DMA_BYTES[ch] once the
-command has ended, and the STATUS of the channel at DMA_STATUS[ch]. An abort of the channel
-carrying an overlay transfer ends that transfer ABORTED.
+command has ended, and the STATUS of the channel at DMA_STATUS[ch]. An abort
+of the channel carrying an overlay transfer ends that transfer ABORTED.

@@ -48,13 +48,14 @@ D-cache data   2 ways x 4 columns of 512 x 32          fakeram7_256x32     16
 The macros have no write mask. A write narrower than a macro row is therefore
 merged or becomes an atomic read-modify-write. The I-cache tags sit in one
 fakeram7_256x32 per way (Cache microarchitecture). The D-cache tags, the BTB
-and the register file are flops. Each RAM is placed behind mz_ram_sp, whose simulation model
-returns unknown read data in any cycle that does not follow a read.
+and the register file are flops. Each RAM is placed behind mz_ram_sp, whose
+simulation model returns unknown read data in any cycle that does not follow a
+read.
 
 Unit notes
 ----------
 
-Each unit has a note of its own:
+We keep one note per unit:
 
 - Fetch microarchitecture
 - Core pipeline
