@@ -364,11 +364,11 @@ seeds 1 to 40 was made before the MPU phase was added, and it passed with 2
 to 11 prefetches withdrawn and 12 to 58 error answers per seed. It has not
 been repeated since.
 
-We checked that the testbench fails with each of these faults put into the
-RTL by hand: no valid bits cleared by the walk, a failed block answered again,
-no poisoning at the walk start, a failed line installed, no hold of an
-I-cache read behind a write, and the AR hold of mz_icache_fill never set
-(mutation row M36, which ``ar_stable`` reports on seeds 1 to 3). With the
+We checked that the testbench fails with each of these faults in the RTL:
+no valid bits cleared by the walk, a failed block answered again, no
+poisoning at the walk start, a failed line installed, no hold of an I-cache
+read behind a write, and the AR hold of mz_icache_fill never set (mutation
+row M36, which ``ar_stable`` reports on seeds 1 to 3). With the
 MPU term taken out of the demand allocation (mutation row M55), seeds 1 to 3
 fail with 33, 79 and 45 demand reads of refused blocks. With the MPU term
 taken out of the prefetch allocation, they fail with 1, 2 and 4 prefetches of
@@ -391,9 +391,10 @@ Test                   Result
                        again to its end
 =====================  ======================================================
 
-``test-host`` checks REPART against its model: BAD_ARG, REGION_IN_USE with
-the committed PC in region 4, a REPART to the current count, and conversions
-from 0 to 2, 3, 1, 0 and 2 ways with ITCM_WAYS and REGION_STATE read back.
+``test-host`` checks REPART against its model with BAD_ARG, with
+REGION_IN_USE for a committed PC in region 4, with a REPART to the current
+count, and with conversions from 0 to 2, 3, 1, 0 and 2 ways, reading back
+ITCM_WAYS and REGION_STATE.
 
 Timing
 ------

@@ -10,8 +10,8 @@ path. The unit is split into these modules:
 
 - mz_fetch holds F1, the next-address mux and the flush control
 - mz_fetch_f2 holds F2, the block register and queue acceptance
-- mz_fetch_al holds the AL stage: the queue, the aligner, the aligner loop
-  copy and the bundle PC
+- mz_fetch_al holds the AL stage with the queue, the aligner, the aligner
+  loop copy and the bundle PC
 - mz_fetch_queue and mz_fetch_align are the queue and the aligner
 - mz_btb and mz_return_stack predict branches
 - mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
@@ -245,15 +245,14 @@ offset wins, because that branch is met first. A loop buffer group that
 reaches into the next block is also looked up there by a second read, which
 counts only when the first block has no hit. The block after the last set is
 read in set 0 and compared with the next tag. A hit that goes out with a
-request makes the target the next F1 address, below redirect,
-restart and replay in the next-address mux. F2 then writes the block only up
+request makes the target the next F1 address, below redirect, restart and
+replay in the next-address mux. F2 then writes the block only up
 to the branch word and marks that word with the target and the call and
 return bits.
 
 Training uses ``bp_update_i`` in EX1. The entry is found by the last word of
 the bundle. A taken transfer that matches counts up and refreshes the target,
-and
-one that misses takes an empty way, or else the way whose turn it is (one bit
+and one that misses takes an empty way, or else the way whose turn it is (one bit
 per set), with the counter at 2. A not-taken transfer that matches counts
 down. An update in the cycle of a region flush is dropped.
 
@@ -338,8 +337,8 @@ confirms the back edge or repairs it (Core pipeline, Commit).
 
 Loop set-up is predecoded. A word with E and major opcode 29 is taken as a
 LOOP, because LOOP sits in slot 2 and therefore ends its bundle. It writes the
-copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the count from
-the immediate. A register count is unknown to fetch. A word that only looks
+copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the
+count from the immediate. A register count is unknown to fetch. A word that only looks
 like a LOOP costs a wrong prediction and nothing else. Words that come from
 memory are predecoded in F2, and words that F1 reads from a loop buffer are
 predecoded in F1, because they are already in flops.
@@ -581,8 +580,8 @@ chosen per seed. They drive random redirects to any word, random drops of
 ``rsp.valid`` on both ports, random ``bundle_ready_i``, random region flushes,
 invalidates of a range around the stream and one reset in mid-traffic followed
 by a redirect in the first cycle after it. Because nothing trains the BTB
-here, bundles must come without a prediction, except at a loop back edge. Each LOOP
-word served is recorded, and a predicted bundle must have one at
+here, bundles must come without a prediction, except at a loop back edge. Each
+LOOP word served is recorded, and a predicted bundle must have one at
 ``pred_target - 4`` whose body ends at the fall-through of the bundle. A
 watchdog stops a run when no bundle is taken for 200 cycles.
 

@@ -255,10 +255,10 @@ in the same cycle. Their path into the MSHR allocation through
 ``dc_load_use_o`` adds nothing, because the allocation already waits for the
 EX2 tag compare.
 
-With the compares on the EX1 address sum, each address bit drove 32 loads, and
-the buffer chains of that net delayed the DTCM request in the same cycle. The
-LSU therefore reads a registered copy of the active set, and no path runs from
-``region_o`` through the compares to the commit point. The fetch check starts
+The compares are kept off the EX1 address sum, because there each address bit
+would drive 32 loads, and the buffer chains of that net would delay the DTCM
+request in the same cycle. The LSU reads a registered copy of the active set,
+and no path runs from ``region_o`` through the compares to the commit point. The fetch check starts
 at a flop. Neither check adds a cycle. Loads keep their latency of two, and
 fetch keeps one bundle per cycle.
 
