@@ -254,11 +254,11 @@ Left out
 Specification rules
 -------------------
 
-The models needed the rules below. Most of them are now stated for the design
-in the interface specification, the mailbox protocol, the note Rules beyond
-the architecture or a unit note, as the table after the two lists gives,
-though not always in the same detail. The lists keep the form in which the
-models use them.
+The models rely on the rules below. Most of them are also stated for the
+design in the interface specification, the mailbox protocol, the note Rules
+beyond the architecture or a unit note, as the table after the two lists
+shows, though not always in the same detail. The lists keep the form in which
+the models use them.
 
 Store path
 ~~~~~~~~~~
