@@ -13,10 +13,7 @@ No feature of the requirements is known to be missing.
 Failing tests
 -------------
 
-- ``reset_core_events`` at seed 111 fails with ``field=RESET_EVENT
-  expected=dcache_fill open at the RESET write's response seen=ended``. The
-  test asks more of the bus timing than the specification does (Weaknesses of
-  verification, below).
+No test of the suite is known to fail.
 
 Missed targets
 --------------
@@ -119,14 +116,6 @@ Weaknesses of verification
   bound alone. The program ends only while the handler of source 16 takes
   less time than a frame of channel 0, and a seed where it does not runs into
   the time limit of the runner.
-- ``reset_core_events`` demands that the bus transaction a core reset is
-  timed on is still open when the RESET write is answered, and a short burst
-  can end first. At the seeds 101 to 130 this failed the ``ap_read`` case at 7
-  seeds, while the suite seeds 1 to 3 pass. After the D-cache store grant
-  change the same seeds give other timings, and seed 111, which is in the
-  suite and in ``dv/tests/known_fail.txt``, fails the ``dcache_fill`` case in
-  the same way (cycle 12,358). This is a fault of the test, not of the
-  design.
 - In the suite the random interrupt programs nest 6 levels deep at most.
   Depths 7 and 8 are reached only in ``irq_nest8``, a fixed chain of software
   sources, and in ``test-irq``.
@@ -157,8 +146,11 @@ Weaknesses of verification
   a fill or burst open that was accepted before the command, not that the
   command was waiting for it.
 - A core reset is started by an AP write, so it is timed on an event only to
-  within the few cycles between the write and its response. The first access
-  of the core after its reset waits for the RUN of the AP.
+  within the cycles between the write and its response. A short transaction
+  can end first, and the reset then meets nothing. Such a run passes without
+  the cover point of its event, so each ``reset_core_at_<event>`` point rests
+  on the suite seeds where the reset did meet it. The first access of the core
+  after its reset waits for the RUN of the AP.
 - A command open across a core reset demands no edge of source 27 when it
   ends, because the edge may have met the reset.
 - In ``loop_cost`` only one pair of levels nests (source 32 preempting the

@@ -1373,15 +1373,23 @@ random delay of up to 20 cycles, and xfer_wait the same way at the start of a
 read of the overlay channel, with up to 60 cycles. The other events are waited
 for as levels. DMA_ABORT is written just after a read of the overlay channel
 starts. The system and debug resets fall in the cycle in which the event is
-open. A core reset is the write of CORE_CTRL.RESET by the AP, sent with no
-gaps, and the event must still be open when the response of that write
-arrives, or the run fails. Each reset that met its event counts the cover point
-``reset_<domain>_at_<event>``. The AP keeps its writes in order, so the RESET
-write cannot meet an AP write burst, and the core domain has no ``ap_write``
-point. The memory models answer with 20 to 80 cycles of latency (60 to 100 for
-the core resets), and 100 to 200 for the abort case and 150 to 200 for REPART,
-so the transactions outlast the CMD and RESET writes. For the AP read burst
-RREADY is held at 10%.
+open, and each counts the cover point ``reset_<domain>_at_<event>``.
+
+A core reset is the write of CORE_CTRL.RESET by the AP, sent with no gaps. The
+write can wait behind a background AP write, and the sequence starts only when
+the register takes it, so a short transaction of the event can end first. The
+interface specification promises nothing about the timing of such a
+transaction. For a bus event the testbench therefore marks the transactions of
+the event that are open when the reset is timed, and follows each by its AXI ID
+(each ID ends in order). A reset whose marked transactions are still open at
+the write's response met the event and counts ``reset_core_at_<event>``. A
+command event counts the point when it is still open at the response. A reset
+that met nothing is logged and the run goes on. The AP keeps its writes in
+order, so the RESET write cannot meet an AP write burst, and the core domain has
+no ``ap_write`` point. The memory models answer with 20 to 80 cycles of latency
+(60 to 100 for the core resets), and 100 to 200 for the abort case and 150 to
+200 for REPART, so the transactions mostly outlast the CMD and RESET writes. For
+the AP read burst RREADY is held at 10%.
 
 SealWait, LiveWait, LoadWait and the MPU switch of MPU_COMMIT wait for no bus
 activity and last a few cycles. The ``command`` event reaches them by its
@@ -1406,11 +1414,15 @@ interface specification and from the model:
   buffers and the channel 1 copy are compared with the model.
 - Core reset: the sequence waits for all transactions on the cache master, so
   none may be open when CORE_STATUS first reads held. This is checked after
-  each core reset of each test. The host, the DMA and the commands go on. A
-  command open at the reset ends with its own result (OK, and ABORTED for the
-  later commit of the aborted region), the overlay must match its DRAM source,
-  ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset, and
-  RUN starts the program again in lockstep.
+  each core reset of each test, and a timed reset also names a marked fill
+  that is still open then. The host, the DMA and the commands go on. A marked
+  DMA or AP burst must end within 2,000 cycles of the RESET write's response,
+  and its data is checked as for any other burst (the AP reader against the
+  shadow, the DMA copies and DRAM against the model at the end). A command
+  open at the reset ends with its own result (OK, and ABORTED for the later
+  commit of the aborted region), the overlay must match its DRAM source,
+  ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset,
+  and RUN starts the program again in lockstep.
 - Debug reset: PREADY stays low while the reset is asserted, the APB read is
   answered once it ends, the AP read is answered meanwhile, and the breakpoint
   and the counter enable read their reset values. The program stays in

@@ -20,6 +20,46 @@
     event_starts[name] = event_starts.exists(name) ? event_starts[name] + 1 : 1;
   endfunction
 
+  // TRANSACTIONS PER ID
+  // Each ID ends its transactions in order, so the ones open at a mark have all ended
+  // once every ID has as many ends as it had starts at the mark.
+  typedef longint unsigned id_counts_t[int unsigned];
+
+  id_counts_t bus_starts[string];
+  id_counts_t bus_ends[string];
+  id_counts_t reset_marked;  // open when the core reset was timed
+
+  function automatic longint unsigned starts_of_id(string name, int unsigned id);
+    return bus_starts.exists(name) && bus_starts[name].exists(id) ? bus_starts[name][id] : 0;
+  endfunction
+
+  function automatic longint unsigned ends_of_id(string name, int unsigned id);
+    return bus_ends.exists(name) && bus_ends[name].exists(id) ? bus_ends[name][id] : 0;
+  endfunction
+
+  function automatic void bus_start(string name, int unsigned id);
+    bus_starts[name][id] = starts_of_id(name, id) + 1;
+  endfunction
+
+  function automatic void bus_end(string name, int unsigned id);
+    if (ends_of_id(name, id) < starts_of_id(name, id)) bus_ends[name][id] = ends_of_id(name, id) + 1;
+  endfunction
+
+  function automatic void reset_mark(string name);
+    id_counts_t starts;
+    reset_marked.delete();
+    if (!bus_starts.exists(name)) return;
+    starts = bus_starts[name];
+    foreach (starts[id]) if (ends_of_id(name, id) < starts[id]) reset_marked[id] = starts[id];
+  endfunction
+
+  function automatic int unsigned marked_open(string name);
+    int unsigned open = 0;
+    foreach (reset_marked[id])
+      if (ends_of_id(name, id) < reset_marked[id]) open += int'(reset_marked[id] - ends_of_id(name, id));
+    return open;
+  endfunction
+
   // Reads and writes of a channel share one list and a response drops its oldest entry,
   // so the front is never older than the oldest burst still open.
   function automatic void dma_started_done(int unsigned channel);
@@ -36,6 +76,8 @@
     host_read_beats.delete();
     foreach (icache_started[i]) icache_started[i].delete();
     foreach (dma_started[i]) dma_started[i].delete();
+    bus_starts.delete();
+    bus_ends.delete();
   endfunction
 
   // A transaction accepted before the command was written, which the command may wait for
@@ -56,9 +98,11 @@
           icache_reads_open++;
           icache_started[cache_req.ar.id].push_back(cycle);
           event_start("icache_fill");
+          bus_start("icache_fill", cache_req.ar.id);
         end else begin
           dcache_reads_open++;
           event_start("dcache_fill");
+          bus_start("dcache_fill", cache_req.ar.id);
         end
       end
       if (cache_rsp.r_valid && cache_req.r_ready && cache_rsp.r.last) begin
@@ -67,6 +111,7 @@
           if (icache_started[cache_rsp.r.id].size() != 0) void'(icache_started[cache_rsp.r.id].pop_front());
         end
         else if (cache_rsp.r.id >= 8 && dcache_reads_open != 0) dcache_reads_open--;
+        bus_end(cache_rsp.r.id < 8 ? "icache_fill" : "dcache_fill", cache_rsp.r.id);
       end
       if (cache_req.aw_valid && cache_rsp.aw_ready) cache_writes_open++;
       if (cache_rsp.b_valid && cache_req.b_ready && cache_writes_open != 0) cache_writes_open--;
@@ -76,36 +121,48 @@
         dma_reads_open[dma_req.ar.id]++;
         dma_started[dma_req.ar.id].push_back(cycle);
         event_start("dma_read");
+        bus_start("dma_read", dma_req.ar.id);
         if (dma_req.ar.id == OvlChannel) event_start("ovl_read");
       end
       if (dma_rsp.r_valid && dma_req.r_ready && dma_rsp.r.last && dma_rsp.r.id < 8 &&
           dma_reads_open[dma_rsp.r.id] != 0) begin
         dma_reads_open[dma_rsp.r.id]--;
         dma_started_done(dma_rsp.r.id);
+        bus_end("dma_read", dma_rsp.r.id);
       end
       if (dma_req.aw_valid && dma_rsp.aw_ready && dma_req.aw.id < 8) begin
         dma_writes_open[dma_req.aw.id]++;
         dma_started[dma_req.aw.id].push_back(cycle);
         event_start("dma_write");
+        bus_start("dma_write", dma_req.aw.id);
       end
       if (dma_rsp.b_valid && dma_req.b_ready && dma_rsp.b.id < 8 && dma_writes_open[dma_rsp.b.id] != 0) begin
         dma_writes_open[dma_rsp.b.id]--;
         dma_started_done(dma_rsp.b.id);
+        bus_end("dma_write", dma_rsp.b.id);
       end
 
-      // Host slave, bursts with a beat taken and the last still to come
+      // Host slave, bursts with a beat taken and the last still to come. W beats carry no ID.
       if (host_req.w_valid && host_rsp.w_ready) begin
-        if (host_req.w.last) host_write_beats = 0;
-        else begin
-          if (host_write_beats == 0) event_start("ap_write");
+        if (host_req.w.last) begin
+          if (host_write_beats != 0) bus_end("ap_write", 0);
+          host_write_beats = 0;
+        end else begin
+          if (host_write_beats == 0) begin
+            event_start("ap_write");
+            bus_start("ap_write", 0);
+          end
           host_write_beats++;
         end
       end
       if (host_rsp.r_valid && host_req.r_ready) begin
-        if (host_rsp.r.last) host_read_beats.delete(host_rsp.r.id);
-        else if (!host_read_beats.exists(host_rsp.r.id)) begin
+        if (host_rsp.r.last) begin
+          if (host_read_beats.exists(host_rsp.r.id)) bus_end("ap_read", host_rsp.r.id);
+          host_read_beats.delete(host_rsp.r.id);
+        end else if (!host_read_beats.exists(host_rsp.r.id)) begin
           host_read_beats[host_rsp.r.id] = 1;
           event_start("ap_read");
+          bus_start("ap_read", host_rsp.r.id);
         end else host_read_beats[host_rsp.r.id]++;
       end
     end
@@ -207,13 +264,35 @@
                      icache_reads_open, dcache_reads_open, cache_writes_open));
   endfunction
 
-  // The RESET write is answered once the register holds it, so the event must still be open then.
+  // The RESET write can wait behind AP traffic, so a short transaction may end before the
+  // sequence starts. Only a reset whose marked transactions are still open counts as met.
   function automatic void core_reset_met(string name);
+    bit open;
     if (name == "") return;
-    if (!event_open(name))
-      fail($sformatf("field=RESET_EVENT expected=%s open at the RESET write's response seen=ended", name));
-    else cover_hit($sformatf("reset_core_at_%s", name));
+    open = bus_event(name) ? marked_open(name) != 0 : event_open(name);
+    if (open) cover_hit($sformatf("reset_core_at_%s", name));
+    else $display("RESET core at %s ended before the RESET write's response cycle=%0d", name, cycle);
   endfunction
+
+  // The sequence waits for the cache master, so a marked fill must end before the core is held
+  function automatic void core_fills_ended(string name);
+    if (!(name inside {"icache_fill", "dcache_fill"}) || marked_open(name) == 0) return;
+    fail($sformatf("field=RESET_EVENT expected=%s ended when the core is held seen=%0d open", name,
+                   marked_open(name)));
+  endfunction
+
+  // DMA and host are outside the core domain, so a marked burst must still end, with the
+  // results its own checks expect.
+  localparam int unsigned BurstEndLimit = 2000;
+
+  task automatic core_bursts_ended(string name, longint unsigned answered);
+    if (!(name inside {"dma_read", "dma_write", "ap_read", "ap_write"})) return;
+    while (marked_open(name) != 0 && cycle < answered + BurstEndLimit && rst_n && errors == 0)
+      @(posedge clk);
+    if (marked_open(name) != 0 && rst_n && errors == 0)
+      fail($sformatf("field=RESET_EVENT expected=%s ended within %0d cycles of the RESET write's response seen=%0d open",
+                     name, BurstEndLimit, marked_open(name)));
+  endtask
 
   // RESET TIMED ON AN EVENT
   task automatic reset_at(string domain, string name);
@@ -261,6 +340,7 @@
       end
       default: begin
         u_ap.gap_percent = 0;
+        reset_mark(name);
         core_reset(name);
         u_ap.gap_percent = gap;
         accesses_after_reset("core");

@@ -854,6 +854,7 @@ module mz_tb
   // the reset, so the model takes it after its own core reset.
   task automatic core_reset(string timed_on = "");
     longint unsigned status;
+    longint unsigned answered;
     int unsigned polls = 0;
     bit mpu = options.exists("mpu_set");
     int unsigned mpu_arguments[3] = '{int'(option("mpu_set", 0)), 0, 0};
@@ -862,6 +863,7 @@ module mz_tb
     edge_before_core_reset();
     if (mpu) for (int i = 0; i < 3; i++) host_write(CregBase + 32'(RegArg0) + 4 * i, mpu_arguments[i], 4, AxiRespOkay);
     host_write(CregBase + 32'(RegCoreCtrl), 2, 4, AxiRespOkay);
+    answered = cycle;
     core_reset_met(timed_on);
     if (mpu) begin
       u_lockstep.mpu_switch_defer = 1;
@@ -883,7 +885,11 @@ module mz_tb
     if (mpu) u_lockstep.mpu_switch_release();
     if (status[1] || status[0])
       fail($sformatf("field=CORE_STATUS expected=held seen=%08h after %0d polls", status, polls));
-    else core_held_check();
+    else begin
+      core_fills_ended(timed_on);
+      core_held_check();
+    end
+    core_bursts_ended(timed_on, answered);
     if (mpu) mailbox_finish("MPU_COMMIT", 4, mpu_arguments, 0);
   endtask
 
