@@ -1442,6 +1442,48 @@ expected=none when the core is held seen=2 I-cache reads``, at its first reset.
 ``reset_core``, whose reset comes after a random wait with the program in the
 ITCM, passed.
 
+The checks of the marked transactions were run once against two deliberate
+faults at seed 1, each in a scratch copy that was not committed. In the first,
+``core_reset`` of the testbench took the core as held at the RESET write's
+response and never polled CORE_STATUS. In the second, the script delayed the
+next DMA read by 5,000 cycles (``axi_error dma`` with ``resp=OKAY``,
+``delay=5000`` and ``count=1``) before ``reset_at core dma_read``. Both runs
+failed on the new check first:
+
+====================  =========================================================
+Fault                 First failure
+====================  =========================================================
+no CORE_STATUS poll   cycle 11,321, ``field=RESET_EVENT expected=icache_fill
+                      ended when the core is held seen=2 open``
+DMA read held back    cycle 14,257, ``field=RESET_EVENT expected=dma_read ended
+                      within 2000 cycles of the RESET write's response seen=1
+                      open``
+====================  =========================================================
+
+``reset_core_events`` then ran once at seeds 101 to 130 and at its suite seeds
+1, 2, 3 and 111, with ``dv/run_tests.py --suite`` on a list of those seeds and
+``--jobs 2``, on the testbench of commit 0ff56c1. All 33 seeds passed (111 ran
+twice, with the same result). At seeds 1 to 3 every core reset met its
+event, so each ``reset_core_at_<event>`` point is hit in the suite. At seven
+seeds one reset met nothing, because its transaction had ended before the RESET
+write was answered:
+
+=============================  ==============================
+Seeds                          Event that ended first
+=============================  ==============================
+101, 102, 108, 112, 118, 126   ``ap_read``
+111                            ``dcache_fill`` (cycle 12,358)
+=============================  ==============================
+
+On the same build ``reset_system_events`` and ``reset_debug_events`` passed at
+seeds 1 to 3, and so did the other tests that use a core reset or a bus event
+wait, at their suite seeds (``reset_*``, ``dcache_reset``, ``dcache_errors``,
+``irq_core_reset``, ``mpu_core_reset``, ``dram_data``, ``random_dram``,
+``random_mixed``, ``random_mpu``, ``random_edges``, ``region4``,
+``icache_repart``, ``host_cmd_errors``, ``overlay_playback``, the DRAM kernels
+and the DRAM and order self-tests, 61 runs). ``make test`` and the coverage
+report were not run on this build.
+
 Register store order
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1943,8 +1985,8 @@ reset_core_events      101 to 130   23 passed, 111, 113, 115, 121, 123, 126
   seven seeds the RESET write was answered 5 to 63 cycles after the event was
   taken, and the burst had ended by then. The traffic reader sends bursts of 1
   to 8 beats, and a short one can end first even with RREADY high in only 10%
-  of the cycles. This race of the test is not fixed, and the suite seeds 1 to
-  3 pass.
+  of the cycles. The test has since stopped demanding this, and its later
+  runs at these seeds are given under Resets timed on events.
 
 On the testbench with both changes every test of the suite passed at the seeds
 it lists (179 runs, two at a time, through ``run_one`` as above). The cover
