@@ -1373,15 +1373,23 @@ random delay of up to 20 cycles, and xfer_wait the same way at the start of a
 read of the overlay channel, with up to 60 cycles. The other events are waited
 for as levels. DMA_ABORT is written just after a read of the overlay channel
 starts. The system and debug resets fall in the cycle in which the event is
-open. A core reset is the write of CORE_CTRL.RESET by the AP, sent with no
-gaps, and the event must still be open when the response of that write
-arrives, or the run fails. Each reset that met its event counts the cover point
-``reset_<domain>_at_<event>``. The AP keeps its writes in order, so the RESET
-write cannot meet an AP write burst, and the core domain has no ``ap_write``
-point. The memory models answer with 20 to 80 cycles of latency (60 to 100 for
-the core resets), and 100 to 200 for the abort case and 150 to 200 for REPART,
-so the transactions outlast the CMD and RESET writes. For the AP read burst
-RREADY is held at 10%.
+open, and each counts the cover point ``reset_<domain>_at_<event>``.
+
+A core reset is the write of CORE_CTRL.RESET by the AP, sent with no gaps. The
+write can wait behind a background AP write, and the sequence starts only when
+the register takes it, so a short transaction of the event can end first. The
+interface specification promises nothing about the timing of such a
+transaction. For a bus event the testbench therefore marks the transactions of
+the event that are open when the reset is timed, and follows each by its AXI ID
+(each ID ends in order). A reset whose marked transactions are still open at
+the write's response met the event and counts ``reset_core_at_<event>``. A
+command event counts the point when it is still open at the response. A reset
+that met nothing is logged and the run goes on. The AP keeps its writes in
+order, so the RESET write cannot meet an AP write burst, and the core domain has
+no ``ap_write`` point. The memory models answer with 20 to 80 cycles of latency
+(60 to 100 for the core resets), and 100 to 200 for the abort case and 150 to
+200 for REPART, so the transactions mostly outlast the CMD and RESET writes. For
+the AP read burst RREADY is held at 10%.
 
 SealWait, LiveWait, LoadWait and the MPU switch of MPU_COMMIT wait for no bus
 activity and last a few cycles. The ``command`` event reaches them by its
@@ -1406,11 +1414,15 @@ interface specification and from the model:
   buffers and the channel 1 copy are compared with the model.
 - Core reset: the sequence waits for all transactions on the cache master, so
   none may be open when CORE_STATUS first reads held. This is checked after
-  each core reset of each test. The host, the DMA and the commands go on. A
-  command open at the reset ends with its own result (OK, and ABORTED for the
-  later commit of the aborted region), the overlay must match its DRAM source,
-  ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset, and
-  RUN starts the program again in lockstep.
+  each core reset of each test, and a timed reset also names a marked fill
+  that is still open then. The host, the DMA and the commands go on. A marked
+  DMA or AP burst must end within 2,000 cycles of the RESET write's response,
+  and its data is checked as for any other burst (the AP reader against the
+  shadow, the DMA copies and DRAM against the model at the end). A command
+  open at the reset ends with its own result (OK, and ABORTED for the later
+  commit of the aborted region), the overlay must match its DRAM source,
+  ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset,
+  and RUN starts the program again in lockstep.
 - Debug reset: PREADY stays low while the reset is asserted, the APB read is
   answered once it ends, the AP read is answered meanwhile, and the breakpoint
   and the counter enable read their reset values. The program stays in
@@ -1429,6 +1441,48 @@ catch it. ``reset_core_events`` failed at seeds 1 and 2 with ``field=OPEN
 expected=none when the core is held seen=2 I-cache reads``, at its first reset.
 ``reset_core``, whose reset comes after a random wait with the program in the
 ITCM, passed.
+
+The checks of the marked transactions were run once against two deliberate
+faults at seed 1, each in a scratch copy that was not committed. In the first,
+``core_reset`` of the testbench took the core as held at the RESET write's
+response and never polled CORE_STATUS. In the second, the script delayed the
+next DMA read by 5,000 cycles (``axi_error dma`` with ``resp=OKAY``,
+``delay=5000`` and ``count=1``) before ``reset_at core dma_read``. Both runs
+failed on the new check first:
+
+====================  =========================================================
+Fault                 First failure
+====================  =========================================================
+no CORE_STATUS poll   cycle 11,321, ``field=RESET_EVENT expected=icache_fill
+                      ended when the core is held seen=2 open``
+DMA read held back    cycle 14,257, ``field=RESET_EVENT expected=dma_read ended
+                      within 2000 cycles of the RESET write's response seen=1
+                      open``
+====================  =========================================================
+
+``reset_core_events`` then ran once at seeds 101 to 130 and at its suite seeds
+1, 2, 3 and 111, with ``dv/run_tests.py --suite`` on a list of those seeds and
+``--jobs 2``, on the testbench of commit 0ff56c1. All 33 seeds passed (111 ran
+twice, with the same result). At seeds 1 to 3 every core reset met its
+event, so each ``reset_core_at_<event>`` point is hit in the suite. At seven
+seeds one reset met nothing, because its transaction had ended before the RESET
+write was answered:
+
+=============================  ==============================
+Seeds                          Event that ended first
+=============================  ==============================
+101, 102, 108, 112, 118, 126   ``ap_read``
+111                            ``dcache_fill`` (cycle 12,358)
+=============================  ==============================
+
+On the same build ``reset_system_events`` and ``reset_debug_events`` passed at
+seeds 1 to 3, and so did the other tests that use a core reset or a bus event
+wait, at their suite seeds (``reset_*``, ``dcache_reset``, ``dcache_errors``,
+``irq_core_reset``, ``mpu_core_reset``, ``dram_data``, ``random_dram``,
+``random_mixed``, ``random_mpu``, ``random_edges``, ``region4``,
+``icache_repart``, ``host_cmd_errors``, ``overlay_playback``, the DRAM kernels
+and the DRAM and order self-tests, 61 runs). ``make test`` and the coverage
+report were not run on this build.
 
 Register store order
 ~~~~~~~~~~~~~~~~~~~~
@@ -1931,8 +1985,8 @@ reset_core_events      101 to 130   23 passed, 111, 113, 115, 121, 123, 126
   seven seeds the RESET write was answered 5 to 63 cycles after the event was
   taken, and the burst had ended by then. The traffic reader sends bursts of 1
   to 8 beats, and a short one can end first even with RREADY high in only 10%
-  of the cycles. This race of the test is not fixed, and the suite seeds 1 to
-  3 pass.
+  of the cycles. The test has since stopped demanding this, and its later
+  runs at these seeds are given under Resets timed on events.
 
 On the testbench with both changes every test of the suite passed at the seeds
 it lists (179 runs, two at a time, through ``run_one`` as above). The cover
