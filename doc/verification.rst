@@ -1847,14 +1847,14 @@ irq_reti                              ILLEGAL and PRIVILEGE in slot   as the ins
                                       2, LOAD_UNMAPPED in slot 1, 5   specifies
                                       entries, 28 entered once while
                                       29 returned
-random_edges, seeds 1 to 8, 105      in lockstep, source 16 rose     in lockstep, both sources
-and 112                               9, 64, 45, 5, 1, 98, 29, 110,   rise, no more entries than
-                                      41 and 83 times and was         rises
-                                      entered 8, 64, 45, 5, 0, 98,
-                                      28, 110, 41 and 83 times,
-                                      source 27 rose 12 times in each
-                                      and was entered 2, 7, 7, 3, 2,
-                                      2, 2, 9, 2 and 6 times
+random_edges, seeds 1 to 8, 105 and   in lockstep, source 16 rose 9,  in lockstep, both sources
+112                                   64, 45, 5, 1, 98, 29, 110, 41   rise, no more entries than
+                                      and 83 times and was entered    rises
+                                      8, 64, 45, 5, 0, 98, 28, 110,
+                                      41 and 83 times, source 27
+                                      rose 12 times in each and was
+                                      entered 2, 7, 7, 3, 2, 2, 2,
+                                      9, 2 and 6 times
 reset_edges_core, seeds 1, 3 and 4    in lockstep, DRAM and DTCM      in lockstep
                                       equal after both core resets
 random_mpu, seeds 1 to 6              in lockstep, 46, 40, 46, 33,    in lockstep, an MPU fault
