@@ -413,8 +413,8 @@ worst setup slack         618.9 ps, ``itcm_ways_i`` to ``fetch_rsp_o`` through
 worst reg2reg slack       1,546.5 ps, tag RAM of way 3 to the pseudo-LRU bits
 ``fetch_refused_i``       1,110.5 ps, to the pseudo-LRU bits through the demand
                           allocation
-prefetch MPU check        1,148.2 ps into ``pf_cmp_allow_q`` from an input
-                          port, 1,830.1 ps from ``pf_line_q``
+prefetch MPU check        1,148.2 ps into ``prefetch_compare_allow_q`` from an
+                          input port, 1,830.1 ps from ``prefetch_line_q``
 ========================  ======================================================
 
 The last two rows come from ``report_checks`` of OpenSTA on the same netlist,

@@ -51,7 +51,7 @@ module mz_icache
   localparam int unsigned RamDepth = NumSets * BeatsPerLine;
   localparam int unsigned WayIdxWidth = $clog2(NumWays);
   localparam int unsigned NumBuffers = 2;
-  localparam int unsigned BufIdxWidth = 1;
+  localparam int unsigned BufferIdxWidth = 1;
   localparam int unsigned PlruWidth = NumWays - 1;
   localparam int unsigned TagRamDepth = 2 * NumSets;
   localparam int unsigned TagRamWidth = 32;
@@ -72,11 +72,11 @@ module mz_icache
     way_t way;
   } victim_t;
 
-  function automatic logic [BufIdxWidth-1:0] first_index(logic [NumBuffers-1:0] mask);
-    logic [BufIdxWidth-1:0] result;
+  function automatic logic [BufferIdxWidth-1:0] first_index(logic [NumBuffers-1:0] mask);
+    logic [BufferIdxWidth-1:0] result;
     result = '0;
     for (int unsigned index = NumBuffers; index > 0; index--) begin
-      if (mask[index-1]) result = BufIdxWidth'(index - 1);
+      if (mask[index-1]) result = BufferIdxWidth'(index - 1);
     end
     return result;
   endfunction
@@ -111,23 +111,23 @@ module mz_icache
   plru_t [NumSets-1:0] plru_q;
 
   // LINE BUFFER STATE
-  logic [NumBuffers-1:0] buf_valid;
-  line_t [NumBuffers-1:0] buf_line;
-  way_t [NumBuffers-1:0] buf_way;
-  logic [NumBuffers-1:0] buf_install;  // a victim way will receive the line
-  logic [NumBuffers-1:0] buf_prefetch;
-  logic [NumBuffers-1:0] buf_answers;  // fetch may be answered from it
-  beat_mask_t [NumBuffers-1:0] buf_arrived;
-  beat_mask_t [NumBuffers-1:0] buf_err;
-  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buf_data;
-  logic [NumBuffers-1:0] buf_done;
-  logic [NumBuffers-1:0] buf_complete;
-  logic [NumBuffers-1:0] buf_withdraw;
-  set_t [NumBuffers-1:0] buf_set;
+  logic [NumBuffers-1:0] buffer_valid;
+  line_t [NumBuffers-1:0] buffer_line;
+  way_t [NumBuffers-1:0] buffer_way;
+  logic [NumBuffers-1:0] buffer_install;  // a victim way will receive the line
+  logic [NumBuffers-1:0] buffer_prefetch;
+  logic [NumBuffers-1:0] buffer_answers;  // fetch may be answered from it
+  beat_mask_t [NumBuffers-1:0] buffer_arrived;
+  beat_mask_t [NumBuffers-1:0] buffer_err;
+  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buffer_data;
+  logic [NumBuffers-1:0] buffer_done;
+  logic [NumBuffers-1:0] buffer_complete;
+  logic [NumBuffers-1:0] buffer_withdraw;
+  set_t [NumBuffers-1:0] buffer_set;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_set[index] = buf_line[index][SetWidth-1:0];
+      buffer_set[index] = buffer_line[index][SetWidth-1:0];
     end
   end
 
@@ -166,25 +166,25 @@ module mz_icache
   assign req_set  = req_line[SetWidth-1:0];
   assign req_beat = fetch_req_i.addr[OffsetWidth-1:BlockOffsetWidth];
 
-  logic [ NumBuffers-1:0] buf_line_hit;
-  logic [ NumBuffers-1:0] buf_hit;
-  logic                   any_line_hit;
-  logic                   buf_answer;
-  logic [BufIdxWidth-1:0] buf_answer_idx;
-  logic                   lookup_wanted;
-  logic                   lookup_go;
+  logic [    NumBuffers-1:0] buffer_line_hit;
+  logic [    NumBuffers-1:0] buffer_hit;
+  logic                      any_line_hit;
+  logic                      buffer_answer;
+  logic [BufferIdxWidth-1:0] buffer_answer_idx;
+  logic                      lookup_wanted;
+  logic                      lookup_go;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_line_hit[index] = fetch_req_i.valid && buf_valid[index] && buf_answers[index] &&
-          buf_line[index] == req_line;
-      buf_hit[index] = buf_line_hit[index] && buf_arrived[index][req_beat];
+      buffer_line_hit[index] = fetch_req_i.valid && buffer_valid[index] && buffer_answers[index] &&
+          buffer_line[index] == req_line;
+      buffer_hit[index] = buffer_line_hit[index] && buffer_arrived[index][req_beat];
     end
   end
 
-  assign any_line_hit = |buf_line_hit;
-  assign buf_answer = |buf_hit;
-  assign buf_answer_idx = BufIdxWidth'(buf_hit[1]);
+  assign any_line_hit = |buffer_line_hit;
+  assign buffer_answer = |buffer_hit;
+  assign buffer_answer_idx = BufferIdxWidth'(buffer_hit[1]);
   assign lookup_wanted = fetch_req_i.valid && !any_line_hit;
 
   // INSTALL
@@ -195,26 +195,26 @@ module mz_icache
   beat_t [NumBuffers-1:0] install_beat;
   logic                   install_urgent;
 
-  assign install_urgent = &buf_valid;
+  assign install_urgent = &buffer_valid;
 
-  way_mask_t                                   write_go;
-  logic      [   NumWays-1:0][BufIdxWidth-1:0] writer;
-  logic      [NumBuffers-1:0]                  buf_write;
+  way_mask_t                                      write_go;
+  logic      [   NumWays-1:0][BufferIdxWidth-1:0] writer;
+  logic      [NumBuffers-1:0]                     buffer_write;
 
   always_comb begin
-    buf_write = '0;
+    buffer_write = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
       logic found;
       found = 1'b0;
       writer[way] = '0;
       for (int unsigned index = NumBuffers; index > 0; index--) begin
-        if (install_pending[index-1] && buf_way[index-1] == way_t'(way)) begin
+        if (install_pending[index-1] && buffer_way[index-1] == way_t'(way)) begin
           found = 1'b1;
-          writer[way] = BufIdxWidth'(index - 1);
+          writer[way] = BufferIdxWidth'(index - 1);
         end
       end
       write_go[way] = found && !converted[way] && (!lookup_wanted || install_urgent);
-      if (write_go[way]) buf_write[writer[way]] = 1'b1;
+      if (write_go[way]) buffer_write[writer[way]] = 1'b1;
     end
   end
 
@@ -228,15 +228,15 @@ module mz_icache
   tag_t                                alloc_tag_q;
   logic                                walk_read;
   set_t                                walk_read_set;
-  logic                                pf_read_go;
-  set_t                                pf_set;
+  logic                                prefetch_read_go;
+  set_t                                prefetch_set;
   logic                                tag_read;
   set_t                                tag_set;
   logic [NumWays-1:0][TagRamWidth-1:0] tag_rdata;
 
   assign lookup_go = lookup_wanted && !walk_read && !alloc_wr_q && write_go == '0;
-  assign tag_read  = walk_read || lookup_go || pf_read_go;
-  assign tag_set   = walk_read ? walk_read_set : (lookup_go ? req_set : pf_set);
+  assign tag_read  = walk_read || lookup_go || prefetch_read_go;
+  assign tag_set   = walk_read ? walk_read_set : (lookup_go ? req_set : prefetch_set);
 
   for (genvar way = 0; way < NumWays; way++) begin : g_tag
     logic tag_we;
@@ -262,27 +262,27 @@ module mz_icache
   row_t      [NumWays-1:0] ram_addr;
   block_t    [NumWays-1:0] ram_wdata;
   block_t    [NumWays-1:0] ram_rdata;
-  way_t                    r4_way;
-  row_t                    r4_row;
+  way_t                    region4_way;
+  row_t                    region4_row;
 
-  assign r4_way = way_t'(NumWays - 1) - way_t'(r4_req_i.offset[14:13]);
-  assign r4_row = r4_req_i.offset[12:4];
+  assign region4_way = way_t'(NumWays - 1) - way_t'(r4_req_i.offset[14:13]);
+  assign region4_row = r4_req_i.offset[12:4];
 
   always_comb begin
     for (int unsigned way = 0; way < NumWays; way++) begin
-      logic [BufIdxWidth-1:0] source;
+      logic [BufferIdxWidth-1:0] source;
       source = writer[way];
       if (converted[way]) begin
-        ram_req[way] = r4_req_i.valid && r4_way == way_t'(way);
+        ram_req[way] = r4_req_i.valid && region4_way == way_t'(way);
         ram_we[way] = r4_req_i.we;
-        ram_addr[way] = r4_row;
+        ram_addr[way] = region4_row;
         ram_wdata[way] = r4_req_i.wdata;
       end else begin
         ram_req[way] = lookup_go || write_go[way];
         ram_we[way] = write_go[way];
-        ram_addr[way] = write_go[way] ? {buf_set[source], install_beat[source]} :
+        ram_addr[way] = write_go[way] ? {buffer_set[source], install_beat[source]} :
             {req_set, req_beat};
-        ram_wdata[way] = buf_data[source][install_beat[source]];
+        ram_wdata[way] = buffer_data[source][install_beat[source]];
       end
     end
   end
@@ -302,103 +302,106 @@ module mz_icache
   end
 
   // REGION 4 READ DATA
-  way_t r4_way_q;
+  way_t region4_way_q;
 
   always_ff @(posedge clk_i or negedge sys_rst_ni) begin
     if (!sys_rst_ni) begin
-      r4_way_q <= '0;
+      region4_way_q <= '0;
     end else if (r4_req_i.valid) begin
-      r4_way_q <= r4_way;
+      region4_way_q <= region4_way;
     end
   end
 
-  assign r4_rdata_o = ram_rdata[r4_way_q];
+  assign r4_rdata_o = ram_rdata[region4_way_q];
 
   // TAG COMPARE
-  logic      lk_valid_q;
-  line_t     lk_line_q;
-  beat_t     lk_beat_q;
-  set_t      lk_set;
-  tag_t      lk_tag;
+  logic      lookup_valid_q;
+  line_t     lookup_line_q;
+  beat_t     lookup_beat_q;
+  set_t      lookup_set;
+  tag_t      lookup_tag;
   way_mask_t way_hit;
   way_t      hit_way;
-  logic      lk_in_buffer;
+  logic      lookup_in_buffer;
   logic      miss;
 
-  assign lk_set = lk_line_q[SetWidth-1:0];
-  assign lk_tag = lk_line_q[LineWidth-1:SetWidth];
+  assign lookup_set = lookup_line_q[SetWidth-1:0];
+  assign lookup_tag = lookup_line_q[LineWidth-1:SetWidth];
 
   always_comb begin
     hit_way = '0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      way_hit[way] = lk_valid_q && valid_q[lk_set][way] && cache_way[way] &&
-          tag_rdata[way][TagWidth-1:0] == lk_tag;
+      way_hit[way] = lookup_valid_q && valid_q[lookup_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == lookup_tag;
       if (way_hit[way]) hit_way = way_t'(way);
     end
-    lk_in_buffer = 1'b0;
+    lookup_in_buffer = 1'b0;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid[index] && buf_answers[index] && buf_line[index] == lk_line_q) begin
-        lk_in_buffer = 1'b1;
+      if (buffer_valid[index] && buffer_answers[index] && buffer_line[index] == lookup_line_q) begin
+        lookup_in_buffer = 1'b1;
       end
     end
   end
 
-  assign miss = lk_valid_q && way_hit == '0 && !lk_in_buffer;
+  assign miss = lookup_valid_q && way_hit == '0 && !lookup_in_buffer;
 
   // RESPONSE
-  logic                    rsp_buf_q;
-  logic  [BufIdxWidth-1:0] rsp_buf_idx_q;
-  beat_t                   rsp_beat_q;
+  logic                       rsp_from_buffer_q;
+  logic  [BufferIdxWidth-1:0] rsp_buffer_idx_q;
+  beat_t                      rsp_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_valid_q <= 1'b0;
-      lk_line_q <= '0;
-      lk_beat_q <= '0;
-      rsp_buf_q <= 1'b0;
-      rsp_buf_idx_q <= '0;
+      lookup_valid_q <= 1'b0;
+      lookup_line_q <= '0;
+      lookup_beat_q <= '0;
+      rsp_from_buffer_q <= 1'b0;
+      rsp_buffer_idx_q <= '0;
       rsp_beat_q <= '0;
     end else begin
-      lk_valid_q <= lookup_go;
-      lk_line_q <= req_line;
-      lk_beat_q <= req_beat;
-      rsp_buf_q <= buf_answer;
-      rsp_buf_idx_q <= buf_answer_idx;
+      lookup_valid_q <= lookup_go;
+      lookup_line_q <= req_line;
+      lookup_beat_q <= req_beat;
+      rsp_from_buffer_q <= buffer_answer;
+      rsp_buffer_idx_q <= buffer_answer_idx;
       rsp_beat_q <= req_beat;
     end
   end
 
   always_comb begin
     fetch_rsp_o = '0;
-    fetch_rsp_o.valid = rsp_buf_q || way_hit != '0;
+    fetch_rsp_o.valid = rsp_from_buffer_q || way_hit != '0;
     fetch_rsp_o.live = 1'b1;
-    fetch_rsp_o.data = rsp_buf_q ? buf_data[rsp_buf_idx_q][rsp_beat_q] : ram_rdata[hit_way];
-    fetch_rsp_o.bus_err = {BlockBytes / 4{rsp_buf_q && buf_err[rsp_buf_idx_q][rsp_beat_q]}};
+    fetch_rsp_o.data = rsp_from_buffer_q ? buffer_data[rsp_buffer_idx_q][rsp_beat_q] :
+        ram_rdata[hit_way];
+    fetch_rsp_o.bus_err = {
+      BlockBytes / 4{rsp_from_buffer_q && buffer_err[rsp_buffer_idx_q][rsp_beat_q]}
+    };
   end
 
   // An error block stops its buffer answering, so the fetch after the trap
   // handler reads DRAM again instead of finding the same error.
   logic error_answered;
 
-  assign error_answered = buf_answer && buf_err[buf_answer_idx][req_beat];
+  assign error_answered = buffer_answer && buffer_err[buffer_answer_idx][req_beat];
 
   // DEMAND ALLOCATION
   // A buffer that answers the request of this cycle is not taken, because
   // its data and error bits are read in the next cycle. Fetch checks the
   // request against the MPU in the request cycle and registers the result,
   // so a refused miss is known here and starts no fill.
-  logic    [ NumBuffers-1:0] buf_free;
-  logic    [ NumBuffers-1:0] buf_reclaim;
-  logic                      demand_blocked;
-  logic                      demand_alloc;
-  logic    [BufIdxWidth-1:0] demand_idx;
-  victim_t                   demand_victim;
+  logic    [    NumBuffers-1:0] buffer_free;
+  logic    [    NumBuffers-1:0] buffer_reclaim;
+  logic                         demand_blocked;
+  logic                         demand_alloc;
+  logic    [BufferIdxWidth-1:0] demand_idx;
+  victim_t                      demand_victim;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_free[index] = !buf_valid[index];
-      buf_reclaim[index] = buf_valid[index] && buf_done[index] && !buf_install[index] &&
-          !buf_line_hit[index];
+      buffer_free[index] = !buffer_valid[index];
+      buffer_reclaim[index] = buffer_valid[index] && buffer_done[index] && !buffer_install[index] &&
+          !buffer_line_hit[index];
     end
   end
 
@@ -406,9 +409,9 @@ module mz_icache
 
   always_comb begin
     demand_alloc = miss && !demand_blocked && !fetch_refused_i;
-    if (buf_free != '0) demand_idx = first_index(buf_free);
-    else if (buf_reclaim != '0) demand_idx = first_index(buf_reclaim);
-    else if (buf_withdraw != '0) demand_idx = first_index(buf_withdraw);
+    if (buffer_free != '0) demand_idx = first_index(buffer_free);
+    else if (buffer_reclaim != '0) demand_idx = first_index(buffer_reclaim);
+    else if (buffer_withdraw != '0) demand_idx = first_index(buffer_withdraw);
     else begin
       demand_idx   = '0;
       demand_alloc = 1'b0;
@@ -419,10 +422,10 @@ module mz_icache
       .NumWays(NumWays)
   ) u_demand_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          lk_set, buf_valid, buf_install, buf_set, buf_way
+          lookup_set, buffer_valid, buffer_install, buffer_set, buffer_way
       )),
-      .valid_i(valid_q[lk_set]),
-      .plru_i(plru_q[lk_set]),
+      .valid_i(valid_q[lookup_set]),
+      .plru_i(plru_q[lookup_set]),
       .found_o(demand_victim.found),
       .way_o(demand_victim.way)
   );
@@ -432,63 +435,65 @@ module mz_icache
   // tags are compared in the cycle after that read. The line is checked
   // against the MPU in the read cycle, and it is prefetched only when the
   // active set allows the fetch of every granule in it.
-  logic                      trigger_valid;
-  line_t                     trigger_line;
-  logic                      pf_pending_q;
-  logic                      pf_cmp_q;
-  line_t                     pf_line_q;
-  line_t                     pf_cmp_line_q;
-  set_t                      pf_cmp_set;
-  tag_t                      pf_cmp_tag;
-  logic                      pf_in_cache;
-  logic                      pf_in_buffer;
-  logic                      pf_alloc;
-  logic    [BufIdxWidth-1:0] pf_idx;
-  victim_t                   pf_victim;
-  logic                      buf_first_hit;
-  logic    [ LineGrains-1:0] pf_grain_allow;
-  logic                      pf_cmp_allow_q;
+  logic                         trigger_valid;
+  line_t                        trigger_line;
+  logic                         prefetch_pending_q;
+  logic                         prefetch_compare_q;
+  line_t                        prefetch_line_q;
+  line_t                        prefetch_compare_line_q;
+  set_t                         prefetch_compare_set;
+  tag_t                         prefetch_compare_tag;
+  logic                         prefetch_in_cache;
+  logic                         prefetch_in_buffer;
+  logic                         prefetch_alloc;
+  logic    [BufferIdxWidth-1:0] prefetch_idx;
+  victim_t                      prefetch_victim;
+  logic                         buffer_first_hit;
+  logic    [    LineGrains-1:0] prefetch_grain_allow;
+  logic                         prefetch_compare_allow_q;
 
-  assign buf_first_hit = buf_answer && buf_prefetch[buf_answer_idx] && !error_answered;
+  assign buffer_first_hit = buffer_answer && buffer_prefetch[buffer_answer_idx] && !error_answered;
 
   always_comb begin
     trigger_valid = 1'b0;
     trigger_line  = '0;
     if (demand_alloc) begin
-      trigger_valid = lk_line_q != '1;
-      trigger_line  = lk_line_q + 1'b1;
-    end else if (buf_first_hit) begin
-      trigger_valid = buf_line[buf_answer_idx] != '1;
-      trigger_line  = buf_line[buf_answer_idx] + 1'b1;
+      trigger_valid = lookup_line_q != '1;
+      trigger_line  = lookup_line_q + 1'b1;
+    end else if (buffer_first_hit) begin
+      trigger_valid = buffer_line[buffer_answer_idx] != '1;
+      trigger_line  = buffer_line[buffer_answer_idx] + 1'b1;
     end
   end
 
-  assign pf_set = pf_line_q[SetWidth-1:0];
-  assign pf_cmp_set = pf_cmp_line_q[SetWidth-1:0];
-  assign pf_cmp_tag = pf_cmp_line_q[LineWidth-1:SetWidth];
-  assign pf_read_go = pf_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
+  assign prefetch_set = prefetch_line_q[SetWidth-1:0];
+  assign prefetch_compare_set = prefetch_compare_line_q[SetWidth-1:0];
+  assign prefetch_compare_tag = prefetch_compare_line_q[LineWidth-1:SetWidth];
+  assign prefetch_read_go = prefetch_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
 
-  for (genvar grain = 0; grain < LineGrains; grain++) begin : g_pf_check
+  for (genvar grain = 0; grain < LineGrains; grain++) begin : g_prefetch_check
     mz_mpu_check u_check (
         .region_i(mpu_region_i),
-        .addr_i  ({pf_line_q, OffsetWidth'(grain << MpuGrainBits)}),
+        .addr_i  ({prefetch_line_q, OffsetWidth'(grain << MpuGrainBits)}),
         .user_i  (mpu_user_i),
         .access_i(MpuExec),
-        .allow_o (pf_grain_allow[grain])
+        .allow_o (prefetch_grain_allow[grain])
     );
   end
 
   always_comb begin
-    pf_in_cache  = 1'b0;
-    pf_in_buffer = 1'b0;
+    prefetch_in_cache  = 1'b0;
+    prefetch_in_buffer = 1'b0;
     for (int unsigned way = 0; way < NumWays; way++) begin
-      if (valid_q[pf_cmp_set][way] && cache_way[way] &&
-          tag_rdata[way][TagWidth-1:0] == pf_cmp_tag) begin
-        pf_in_cache = 1'b1;
+      if (valid_q[prefetch_compare_set][way] && cache_way[way] &&
+          tag_rdata[way][TagWidth-1:0] == prefetch_compare_tag) begin
+        prefetch_in_cache = 1'b1;
       end
     end
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid[index] && buf_line[index] == pf_cmp_line_q) pf_in_buffer = 1'b1;
+      if (buffer_valid[index] && buffer_line[index] == prefetch_compare_line_q) begin
+        prefetch_in_buffer = 1'b1;
+      end
     end
   end
 
@@ -496,36 +501,37 @@ module mz_icache
       .NumWays(NumWays)
   ) u_prefetch_victim (
       .candidate_i(cache_way & ~lock & ~reserved_ways(
-          pf_cmp_set, buf_valid, buf_install, buf_set, buf_way
+          prefetch_compare_set, buffer_valid, buffer_install, buffer_set, buffer_way
       )),
-      .valid_i(valid_q[pf_cmp_set]),
-      .plru_i(plru_q[pf_cmp_set]),
-      .found_o(pf_victim.found),
-      .way_o(pf_victim.way)
+      .valid_i(valid_q[prefetch_compare_set]),
+      .plru_i(plru_q[prefetch_compare_set]),
+      .found_o(prefetch_victim.found),
+      .way_o(prefetch_victim.way)
   );
 
-  assign pf_idx = first_index(buf_free);
-  assign pf_alloc = pf_cmp_q && pf_cmp_allow_q && !pf_in_cache && !pf_in_buffer &&
-      pf_victim.found && buf_free != '0 && !demand_alloc && !quiesce_i && !walk_busy;
+  assign prefetch_idx = first_index(buffer_free);
+  assign prefetch_alloc = prefetch_compare_q && prefetch_compare_allow_q && !prefetch_in_cache &&
+      !prefetch_in_buffer && prefetch_victim.found && buffer_free != '0 && !demand_alloc &&
+      !quiesce_i && !walk_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_pending_q <= 1'b0;
-      pf_cmp_q <= 1'b0;
-      pf_line_q <= '0;
-      pf_cmp_line_q <= '0;
-      pf_cmp_allow_q <= 1'b0;
+      prefetch_pending_q <= 1'b0;
+      prefetch_compare_q <= 1'b0;
+      prefetch_line_q <= '0;
+      prefetch_compare_line_q <= '0;
+      prefetch_compare_allow_q <= 1'b0;
     end else begin
-      pf_cmp_q <= pf_read_go;
-      if (pf_read_go) begin
-        pf_cmp_line_q  <= pf_line_q;
-        pf_cmp_allow_q <= &pf_grain_allow;
+      prefetch_compare_q <= prefetch_read_go;
+      if (prefetch_read_go) begin
+        prefetch_compare_line_q  <= prefetch_line_q;
+        prefetch_compare_allow_q <= &prefetch_grain_allow;
       end
       if (trigger_valid) begin
-        pf_pending_q <= 1'b1;
-        pf_line_q <= trigger_line;
-      end else if (pf_read_go) begin
-        pf_pending_q <= 1'b0;
+        prefetch_pending_q <= 1'b1;
+        prefetch_line_q <= trigger_line;
+      end else if (prefetch_read_go) begin
+        prefetch_pending_q <= 1'b0;
       end
     end
   end
@@ -585,32 +591,32 @@ module mz_icache
       .rst_ni          (rst_ni),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i),
-      .alloc_i         (demand_alloc || pf_alloc),
-      .alloc_idx_i     (demand_alloc ? demand_idx : pf_idx),
-      .alloc_line_i    (demand_alloc ? lk_line_q : pf_cmp_line_q),
-      .alloc_way_i     (demand_alloc ? demand_victim.way : pf_victim.way),
+      .alloc_i         (demand_alloc || prefetch_alloc),
+      .alloc_idx_i     (demand_alloc ? demand_idx : prefetch_idx),
+      .alloc_line_i    (demand_alloc ? lookup_line_q : prefetch_compare_line_q),
+      .alloc_way_i     (demand_alloc ? demand_victim.way : prefetch_victim.way),
       .alloc_install_i (demand_alloc ? demand_victim.found : 1'b1),
       .alloc_prefetch_i(!demand_alloc),
-      .alloc_start_i   (demand_alloc ? lk_beat_q : '0),
-      .answer_i        (buf_answer),
-      .answer_idx_i    (buf_answer_idx),
+      .alloc_start_i   (demand_alloc ? lookup_beat_q : '0),
+      .answer_i        (buffer_answer),
+      .answer_idx_i    (buffer_answer_idx),
       .answer_error_i  (error_answered),
-      .write_i         (buf_write),
+      .write_i         (buffer_write),
       .poison_i        (walk_poison),
       .poison_base_i   (walk_base),
       .poison_limit_i  (walk_limit),
-      .valid_o         (buf_valid),
-      .line_o          (buf_line),
-      .way_o           (buf_way),
-      .install_o       (buf_install),
-      .prefetch_o      (buf_prefetch),
-      .answers_o       (buf_answers),
-      .arrived_o       (buf_arrived),
-      .err_o           (buf_err),
-      .data_o          (buf_data),
-      .done_o          (buf_done),
-      .complete_o      (buf_complete),
-      .withdraw_o      (buf_withdraw),
+      .valid_o         (buffer_valid),
+      .line_o          (buffer_line),
+      .way_o           (buffer_way),
+      .install_o       (buffer_install),
+      .prefetch_o      (buffer_prefetch),
+      .answers_o       (buffer_answers),
+      .arrived_o       (buffer_arrived),
+      .err_o           (buffer_err),
+      .data_o          (buffer_data),
+      .done_o          (buffer_done),
+      .complete_o      (buffer_complete),
+      .withdraw_o      (buffer_withdraw),
       .write_pending_o (install_pending),
       .write_beat_o    (install_beat)
   );
@@ -623,10 +629,10 @@ module mz_icache
   victim_t alloc_victim;
   tag_t    alloc_tag;
 
-  assign alloc_any = demand_alloc || pf_alloc;
-  assign alloc_set = demand_alloc ? lk_set : pf_cmp_set;
-  assign alloc_victim = demand_alloc ? demand_victim : pf_victim;
-  assign alloc_tag = demand_alloc ? lk_tag : pf_cmp_tag;
+  assign alloc_any = demand_alloc || prefetch_alloc;
+  assign alloc_set = demand_alloc ? lookup_set : prefetch_compare_set;
+  assign alloc_victim = demand_alloc ? demand_victim : prefetch_victim;
+  assign alloc_tag = demand_alloc ? lookup_tag : prefetch_compare_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -651,8 +657,8 @@ module mz_icache
         logic clear_bit;
         set_bit = 1'b0;
         for (int unsigned index = 0; index < NumBuffers; index++) begin
-          if (buf_complete[index] && buf_set[index] == set_t'(set) &&
-              buf_way[index] == way_t'(way)) begin
+          if (buffer_complete[index] && buffer_set[index] == set_t'(set) &&
+              buffer_way[index] == way_t'(way)) begin
             set_bit = 1'b1;
           end
         end
@@ -672,7 +678,7 @@ module mz_icache
     end else begin
       valid_q <= valid_next;
       if (way_hit != '0) begin
-        plru_q[lk_set] <= plru_touch(plru_q[lk_set], hit_way);
+        plru_q[lookup_set] <= plru_touch(plru_q[lookup_set], hit_way);
       end
       if (alloc_any && alloc_victim.found) begin
         plru_q[alloc_set] <= plru_touch(plru_q[alloc_set], alloc_victim.way);
@@ -687,7 +693,7 @@ module mz_icache
   always_comb begin
     release_busy = 1'b0;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid[index] && buf_install[index] && release_ways_i[buf_way[index]]) begin
+      if (buffer_valid[index] && buffer_install[index] && release_ways_i[buffer_way[index]]) begin
         release_busy = 1'b1;
       end
     end
@@ -707,7 +713,7 @@ module mz_icache
   always_comb begin
     idle_o = 1'b1;
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      if (buf_valid[index] && !buf_done[index]) idle_o = 1'b0;
+      if (buffer_valid[index] && !buffer_done[index]) idle_o = 1'b0;
     end
   end
 
@@ -722,21 +728,22 @@ module mz_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_hit));
 
   hit_not_in_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !lk_in_buffer);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit != '0 |-> !lookup_in_buffer);
 
   answer_has_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_buf_q |-> buf_arrived[rsp_buf_idx_q][rsp_beat_q]);
+      rsp_from_buffer_q |-> buffer_arrived[rsp_buffer_idx_q][rsp_beat_q]);
 
   victim_stays_cache :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid[0] && buf_install[0] |-> !converted[buf_way[0]]);
+      buffer_valid[0] && buffer_install[0] |-> !converted[buffer_way[0]]);
 
   installs_only_cache_ways :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_go & converted) == '0);
 
   region4_not_in_cache :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r4_req_i.valid |-> converted[r4_way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r4_req_i.valid |-> converted[region4_way]);
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module mz_icache_fill
     parameter type axi_req_t = mz_axi128_req_t,
     parameter type axi_rsp_t = mz_axi128_rsp_t,
     localparam int unsigned NumBuffers = 2,
-    localparam int unsigned BufIdxWidth = 1,
+    localparam int unsigned BufferIdxWidth = 1,
     localparam int unsigned BeatsPerLine = LineBytes / BlockBytes,
     localparam int unsigned BeatWidth = $clog2(BeatsPerLine),
     localparam int unsigned LineWidth = AddrWidth - $clog2(LineBytes),
@@ -22,14 +22,14 @@ module mz_icache_fill
     output axi_req_t axi_req_o,
     input axi_rsp_t axi_rsp_i,
     input logic alloc_i,
-    input logic [BufIdxWidth-1:0] alloc_idx_i,
+    input logic [BufferIdxWidth-1:0] alloc_idx_i,
     input logic [LineWidth-1:0] alloc_line_i,
     input logic [WayIdxWidth-1:0] alloc_way_i,
     input logic alloc_install_i,  // a victim way was found
     input logic alloc_prefetch_i,
     input logic [BeatWidth-1:0] alloc_start_i,
     input logic answer_i,
-    input logic [BufIdxWidth-1:0] answer_idx_i,
+    input logic [BufferIdxWidth-1:0] answer_idx_i,
     input logic answer_error_i,
     input logic [NumBuffers-1:0] write_i,
     input logic poison_i,
@@ -61,35 +61,35 @@ module mz_icache_fill
   typedef logic [WayIdxWidth-1:0] way_t;
   typedef logic [BeatsPerLine-1:0] beat_mask_t;
 
-  function automatic logic [BufIdxWidth-1:0] first_index(logic [NumBuffers-1:0] mask);
-    logic [BufIdxWidth-1:0] result;
+  function automatic logic [BufferIdxWidth-1:0] first_index(logic [NumBuffers-1:0] mask);
+    logic [BufferIdxWidth-1:0] result;
     result = '0;
     for (int unsigned index = NumBuffers; index > 0; index--) begin
-      if (mask[index-1]) result = BufIdxWidth'(index - 1);
+      if (mask[index-1]) result = BufferIdxWidth'(index - 1);
     end
     return result;
   endfunction
 
   // STATE
-  logic [NumBuffers-1:0] buf_valid_q;
-  line_t [NumBuffers-1:0] buf_line_q;
-  way_t [NumBuffers-1:0] buf_way_q;
-  logic [NumBuffers-1:0] buf_alloc_q;  // a victim way will receive the line
-  logic [NumBuffers-1:0] buf_prefetch_q;
-  logic [NumBuffers-1:0] buf_ar_q;  // read request not accepted yet
-  logic [NumBuffers-1:0] buf_answer_q;  // fetch may be answered from it
-  beat_t [NumBuffers-1:0] buf_start_q;
-  logic [NumBuffers-1:0][CountWidth-1:0] buf_count_q;
-  beat_mask_t [NumBuffers-1:0] buf_arrived_q;
-  beat_mask_t [NumBuffers-1:0] buf_err_q;
-  beat_mask_t [NumBuffers-1:0] buf_written_q;
-  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buf_data_q;
+  logic [NumBuffers-1:0] buffer_valid_q;
+  line_t [NumBuffers-1:0] buffer_line_q;
+  way_t [NumBuffers-1:0] buffer_way_q;
+  logic [NumBuffers-1:0] buffer_alloc_q;  // a victim way will receive the line
+  logic [NumBuffers-1:0] buffer_prefetch_q;
+  logic [NumBuffers-1:0] buffer_ar_q;  // read request not accepted yet
+  logic [NumBuffers-1:0] buffer_answer_q;  // fetch may be answered from it
+  beat_t [NumBuffers-1:0] buffer_start_q;
+  logic [NumBuffers-1:0][CountWidth-1:0] buffer_count_q;
+  beat_mask_t [NumBuffers-1:0] buffer_arrived_q;
+  beat_mask_t [NumBuffers-1:0] buffer_err_q;
+  beat_mask_t [NumBuffers-1:0] buffer_written_q;
+  block_t [NumBuffers-1:0][BeatsPerLine-1:0] buffer_data_q;
 
-  logic [NumBuffers-1:0] buf_done;
+  logic [NumBuffers-1:0] buffer_done;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_done[index] = buf_count_q[index] == CountWidth'(BeatsPerLine);
+      buffer_done[index] = buffer_count_q[index] == CountWidth'(BeatsPerLine);
     end
   end
 
@@ -97,8 +97,8 @@ module mz_icache_fill
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       beat_mask_t open_beats;
-      open_beats = buf_arrived_q[index] & ~buf_written_q[index];
-      write_pending_o[index] = buf_valid_q[index] && buf_alloc_q[index] && open_beats != '0;
+      open_beats = buffer_arrived_q[index] & ~buffer_written_q[index];
+      write_pending_o[index] = buffer_valid_q[index] && buffer_alloc_q[index] && open_beats != '0;
       write_beat_o[index] = '0;
       for (int unsigned beat = BeatsPerLine; beat > 0; beat--) begin
         if (open_beats[beat-1]) write_beat_o[index] = beat_t'(beat - 1);
@@ -109,20 +109,20 @@ module mz_icache_fill
   // AXI READ ADDRESS
   // A presented request holds until its handshake, even a prefetch with a
   // demand miss waiting behind it, because the arbiter's client port is AXI.
-  logic [ NumBuffers-1:0] ar_wait;
-  logic                   ar_valid;
-  logic [BufIdxWidth-1:0] ar_idx;
-  logic                   ar_fire;
-  logic                   ar_held_q;
-  logic [BufIdxWidth-1:0] ar_held_idx_q;
-  logic [ NumBuffers-1:0] demand_wait;
-  logic [ NumBuffers-1:0] prefetch_wait;
+  logic [    NumBuffers-1:0] ar_wait;
+  logic                      ar_valid;
+  logic [BufferIdxWidth-1:0] ar_idx;
+  logic                      ar_fire;
+  logic                      ar_held_q;
+  logic [BufferIdxWidth-1:0] ar_held_idx_q;
+  logic [    NumBuffers-1:0] demand_wait;
+  logic [    NumBuffers-1:0] prefetch_wait;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      ar_wait[index] = buf_valid_q[index] && buf_ar_q[index];
-      demand_wait[index] = ar_wait[index] && !buf_prefetch_q[index];
-      prefetch_wait[index] = ar_wait[index] && buf_prefetch_q[index];
+      ar_wait[index] = buffer_valid_q[index] && buffer_ar_q[index];
+      demand_wait[index] = ar_wait[index] && !buffer_prefetch_q[index];
+      prefetch_wait[index] = ar_wait[index] && buffer_prefetch_q[index];
     end
     ar_valid = ar_wait != '0;
     if (ar_held_q) begin
@@ -150,8 +150,8 @@ module mz_icache_fill
     axi_req_o = '0;
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar.id = AxiMstIdWidth'(ar_idx);
-    axi_req_o.ar.id[PrefetchIdBit] = buf_prefetch_q[ar_idx];
-    axi_req_o.ar.addr = {buf_line_q[ar_idx], buf_start_q[ar_idx], BlockOffsetWidth'(0)};
+    axi_req_o.ar.id[PrefetchIdBit] = buffer_prefetch_q[ar_idx];
+    axi_req_o.ar.addr = {buffer_line_q[ar_idx], buffer_start_q[ar_idx], BlockOffsetWidth'(0)};
     axi_req_o.ar.len = 8'(BeatsPerLine - 1);
     axi_req_o.ar.size = 3'(BlockOffsetWidth);
     axi_req_o.ar.burst = AxiBurstWrap;
@@ -164,95 +164,96 @@ module mz_icache_fill
   // A prefetch whose request is on the port cannot be withdrawn
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      withdraw_o[index] = prefetch_wait[index] && ar_idx != BufIdxWidth'(index);
+      withdraw_o[index] = prefetch_wait[index] && ar_idx != BufferIdxWidth'(index);
     end
   end
 
   // AXI READ DATA
-  logic                    r_fire;
-  logic  [BufIdxWidth-1:0] r_idx;
-  beat_t                   r_beat;
-  logic                    r_err;
+  logic                       r_fire;
+  logic  [BufferIdxWidth-1:0] r_idx;
+  beat_t                      r_beat;
+  logic                       r_err;
 
   assign r_fire = axi_rsp_i.r_valid;
-  assign r_idx  = axi_rsp_i.r.id[BufIdxWidth-1:0];
-  assign r_beat = buf_start_q[r_idx] + beat_t'(buf_count_q[r_idx]);
+  assign r_idx  = axi_rsp_i.r.id[BufferIdxWidth-1:0];
+  assign r_beat = buffer_start_q[r_idx] + beat_t'(buffer_count_q[r_idx]);
   assign r_err  = axi_rsp_i.r.resp != AxiRespOkay;
 
   // LINE BUFFERS
-  logic [NumBuffers-1:0] buf_complete;
-  logic [NumBuffers-1:0] buf_release;
-  logic [NumBuffers-1:0] buf_poison;
+  logic [NumBuffers-1:0] buffer_complete;
+  logic [NumBuffers-1:0] buffer_release;
+  logic [NumBuffers-1:0] buffer_poison;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
-      buf_complete[index] = buf_valid_q[index] && buf_alloc_q[index] && buf_written_q[index] == '1;
-      buf_release[index] = buf_complete[index] ||
-          (buf_valid_q[index] && buf_done[index] && !buf_answer_q[index]);
-      buf_poison[index] = poison_i && buf_valid_q[index] &&
-          buf_line_q[index] >= poison_base_i && buf_line_q[index] <= poison_limit_i;
+      buffer_complete[index] = buffer_valid_q[index] && buffer_alloc_q[index] &&
+          buffer_written_q[index] == '1;
+      buffer_release[index] = buffer_complete[index] ||
+          (buffer_valid_q[index] && buffer_done[index] && !buffer_answer_q[index]);
+      buffer_poison[index] = poison_i && buffer_valid_q[index] &&
+          buffer_line_q[index] >= poison_base_i && buffer_line_q[index] <= poison_limit_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_valid_q <= '0;
-      buf_line_q <= '0;
-      buf_way_q <= '0;
-      buf_alloc_q <= '0;
-      buf_prefetch_q <= '0;
-      buf_ar_q <= '0;
-      buf_answer_q <= '0;
-      buf_start_q <= '0;
-      buf_count_q <= '0;
-      buf_arrived_q <= '0;
-      buf_err_q <= '0;
-      buf_written_q <= '0;
+      buffer_valid_q <= '0;
+      buffer_line_q <= '0;
+      buffer_way_q <= '0;
+      buffer_alloc_q <= '0;
+      buffer_prefetch_q <= '0;
+      buffer_ar_q <= '0;
+      buffer_answer_q <= '0;
+      buffer_start_q <= '0;
+      buffer_count_q <= '0;
+      buffer_arrived_q <= '0;
+      buffer_err_q <= '0;
+      buffer_written_q <= '0;
     end else begin
       for (int unsigned index = 0; index < NumBuffers; index++) begin
-        logic [BufIdxWidth-1:0] this_idx;
-        this_idx = BufIdxWidth'(index);
+        logic [BufferIdxWidth-1:0] this_idx;
+        this_idx = BufferIdxWidth'(index);
 
-        if (buf_release[index]) begin
-          buf_valid_q[index] <= 1'b0;
+        if (buffer_release[index]) begin
+          buffer_valid_q[index] <= 1'b0;
         end
         if (ar_fire && ar_idx == this_idx) begin
-          buf_ar_q[index] <= 1'b0;
+          buffer_ar_q[index] <= 1'b0;
         end
         if (write_i[index]) begin
-          buf_written_q[index][write_beat_o[index]] <= 1'b1;
+          buffer_written_q[index][write_beat_o[index]] <= 1'b1;
         end
         if (r_fire && r_idx == this_idx) begin
-          buf_count_q[index] <= buf_count_q[index] + 1'b1;
-          buf_arrived_q[index][r_beat] <= 1'b1;
-          buf_err_q[index][r_beat] <= r_err;
+          buffer_count_q[index] <= buffer_count_q[index] + 1'b1;
+          buffer_arrived_q[index][r_beat] <= 1'b1;
+          buffer_err_q[index][r_beat] <= r_err;
           if (r_err) begin
-            buf_alloc_q[index] <= 1'b0;
-            if (buf_prefetch_q[index]) buf_answer_q[index] <= 1'b0;
+            buffer_alloc_q[index] <= 1'b0;
+            if (buffer_prefetch_q[index]) buffer_answer_q[index] <= 1'b0;
           end
         end
         if (answer_i && answer_idx_i == this_idx) begin
-          buf_prefetch_q[index] <= 1'b0;
-          if (answer_error_i) buf_answer_q[index] <= 1'b0;
+          buffer_prefetch_q[index] <= 1'b0;
+          if (answer_error_i) buffer_answer_q[index] <= 1'b0;
         end
-        if (buf_poison[index]) begin
-          buf_alloc_q[index]  <= 1'b0;
-          buf_answer_q[index] <= 1'b0;
+        if (buffer_poison[index]) begin
+          buffer_alloc_q[index]  <= 1'b0;
+          buffer_answer_q[index] <= 1'b0;
         end
 
         if (alloc_i && alloc_idx_i == this_idx) begin
-          buf_valid_q[index] <= 1'b1;
-          buf_line_q[index] <= alloc_line_i;
-          buf_way_q[index] <= alloc_way_i;
-          buf_alloc_q[index] <= alloc_install_i;
-          buf_prefetch_q[index] <= alloc_prefetch_i;
-          buf_ar_q[index] <= 1'b1;
-          buf_answer_q[index] <= 1'b1;
-          buf_start_q[index] <= alloc_start_i;
-          buf_count_q[index] <= '0;
-          buf_arrived_q[index] <= '0;
-          buf_err_q[index] <= '0;
-          buf_written_q[index] <= '0;
+          buffer_valid_q[index] <= 1'b1;
+          buffer_line_q[index] <= alloc_line_i;
+          buffer_way_q[index] <= alloc_way_i;
+          buffer_alloc_q[index] <= alloc_install_i;
+          buffer_prefetch_q[index] <= alloc_prefetch_i;
+          buffer_ar_q[index] <= 1'b1;
+          buffer_answer_q[index] <= 1'b1;
+          buffer_start_q[index] <= alloc_start_i;
+          buffer_count_q[index] <= '0;
+          buffer_arrived_q[index] <= '0;
+          buffer_err_q[index] <= '0;
+          buffer_written_q[index] <= '0;
         end
       end
     end
@@ -261,22 +262,22 @@ module mz_icache_fill
   // Data is qualified by the arrived bits, so it needs no reset
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      buf_data_q[r_idx][r_beat] <= axi_rsp_i.r.data;
+      buffer_data_q[r_idx][r_beat] <= axi_rsp_i.r.data;
     end
   end
 
   // OUTPUTS
-  assign valid_o = buf_valid_q;
-  assign line_o = buf_line_q;
-  assign way_o = buf_way_q;
-  assign install_o = buf_alloc_q;
-  assign prefetch_o = buf_prefetch_q;
-  assign answers_o = buf_answer_q;
-  assign arrived_o = buf_arrived_q;
-  assign err_o = buf_err_q;
-  assign data_o = buf_data_q;
-  assign done_o = buf_done;
-  assign complete_o = buf_complete;
+  assign valid_o = buffer_valid_q;
+  assign line_o = buffer_line_q;
+  assign way_o = buffer_way_q;
+  assign install_o = buffer_alloc_q;
+  assign prefetch_o = buffer_prefetch_q;
+  assign answers_o = buffer_answer_q;
+  assign arrived_o = buffer_arrived_q;
+  assign err_o = buffer_err_q;
+  assign data_o = buffer_data_q;
+  assign done_o = buffer_done;
+  assign complete_o = buffer_complete;
 
   // The I-cache never writes, so the write-channel responses go unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -301,25 +302,26 @@ module mz_icache_fill
 
   r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.r_valid |-> buf_valid_q[r_idx] && !buf_ar_q[r_idx] && !buf_done[r_idx]);
+      axi_rsp_i.r_valid |-> buffer_valid_q[r_idx] && !buffer_ar_q[r_idx] && !buffer_done[r_idx]);
 
   r_last_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.r_valid |-> axi_rsp_i.r.last == (buf_count_q[r_idx] == CountWidth'(BeatsPerLine - 1)));
+      axi_rsp_i.r_valid |->
+      axi_rsp_i.r.last == (buffer_count_q[r_idx] == CountWidth'(BeatsPerLine - 1)));
 
   no_b_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !axi_rsp_i.b_valid);
 
   one_buffer_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid_q[0] && buf_valid_q[1] && buf_answer_q[0] && buf_answer_q[1] |->
-      buf_line_q[0] != buf_line_q[1]);
+      buffer_valid_q[0] && buffer_valid_q[1] && buffer_answer_q[0] && buffer_answer_q[1] |->
+      buffer_line_q[0] != buffer_line_q[1]);
 
   no_shared_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_valid_q[0] && buf_valid_q[1] && buf_alloc_q[0] && buf_alloc_q[1] &&
-      buf_line_q[0][SetWidth-1:0] == buf_line_q[1][SetWidth-1:0] |->
-      buf_way_q[0] != buf_way_q[1]);
+      buffer_valid_q[0] && buffer_valid_q[1] && buffer_alloc_q[0] && buffer_alloc_q[1] &&
+      buffer_line_q[0][SetWidth-1:0] == buffer_line_q[1][SetWidth-1:0] |->
+      buffer_way_q[0] != buffer_way_q[1]);
 `endif
 
 endmodule

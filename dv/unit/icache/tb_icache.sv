@@ -505,7 +505,8 @@ module tb_icache;
         fail($sformatf("prefetch of line %h, which holds a refused granule", addr & ~32'h3f));
     end
     if (rst_n && mpu_checking && dut.miss && fetch_refused) refused_misses++;
-    if (rst_n && mpu_checking && dut.pf_cmp_q && !dut.pf_cmp_allow_q) refused_prefetches++;
+    if (rst_n && mpu_checking && dut.prefetch_compare_q && !dut.prefetch_compare_allow_q)
+      refused_prefetches++;
   end
 
   // Fetch stops and the cache drains before the set or the mode changes, so
@@ -861,9 +862,9 @@ module tb_icache;
   always @(posedge clk) begin
     cycle++;
     if (rst_n && dut.way_hit != '0) ram_answers++;
-    if (rst_n && dut.pf_alloc) prefetches++;
-    if (rst_n && dut.demand_alloc && dut.buf_valid[dut.demand_idx] &&
-        dut.buf_prefetch[dut.demand_idx] && dut.u_fill.buf_ar_q[dut.demand_idx])
+    if (rst_n && dut.prefetch_alloc) prefetches++;
+    if (rst_n && dut.demand_alloc && dut.buffer_valid[dut.demand_idx] &&
+        dut.buffer_prefetch[dut.demand_idx] && dut.u_fill.buffer_ar_q[dut.demand_idx])
       withdrawals++;
   end
 
