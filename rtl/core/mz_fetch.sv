@@ -63,7 +63,7 @@ module mz_fetch #(
   logic [CreditWidth-1:0] credit_words;
   logic f1_issue;
   logic f1_advance;
-  logic f1_nopred_q;
+  logic f1_no_prediction_q;
   logic f1_pred;
 
   // PREDICTION STATE
@@ -226,7 +226,7 @@ module mz_fetch #(
       .rst_ni              (rst_ni),
       .lookup_word_addr_i  (f1_addr_q[AddrWidth-1:2]),
       .lookup_span_i       (f1_span),
-      .enable_i            (!f1_nopred_q),
+      .enable_i            (!f1_no_prediction_q),
       .btb_hit_i           (btb_hit),
       .btb_offset_i        (btb_index),
       .advance_i           (f1_advance),
@@ -316,7 +316,7 @@ module mz_fetch #(
   // are block words, and a buffer group can reach into the next block, so the
   // mark index is taken modulo four.
   assign f1_advance = f1_issue && !flush && !f2_cancel && !f2_retry;
-  assign f1_pred = (btb_hit || loop_hit) && !f1_nopred_q;
+  assign f1_pred = (btb_hit || loop_hit) && !f1_no_prediction_q;
   assign f1_pred_target = loop_hit ? loop_target : btb_return ? stack_top : btb_target;
   assign f1_pred_offset = loop_hit ? loop_offset + f1_addr_q[3:2] : btb_offset;
   assign f1_pred_call = btb_call && btb_hit && !loop_hit;
@@ -385,19 +385,19 @@ module mz_fetch #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_active_q <= 1'b0;
-      f1_addr_q   <= '0;
-      f1_nopred_q <= 1'b0;
+      f1_addr_q <= '0;
+      f1_no_prediction_q <= 1'b0;
     end else begin
       f1_active_q <= f1_active_q || redirect_i.valid;
       f1_addr_q   <= f1_addr_d;
       if (flush) begin
-        f1_nopred_q <= 1'b0;
+        f1_no_prediction_q <= 1'b0;
       end else if (f2_unpredict) begin
-        f1_nopred_q <= 1'b1;
+        f1_no_prediction_q <= 1'b1;
       end else if (f2_retry && f2_self_mark) begin
-        f1_nopred_q <= 1'b0;
+        f1_no_prediction_q <= 1'b0;
       end else if (f1_advance) begin
-        f1_nopred_q <= 1'b0;
+        f1_no_prediction_q <= 1'b0;
       end
     end
   end
