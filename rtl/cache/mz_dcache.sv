@@ -99,24 +99,24 @@ module mz_dcache
 
   // ARRAY ENGINE STATE
   typedef enum logic [1:0] {
-    EngIdle,
-    EngRead,
-    EngWrite
+    EngineIdle,
+    EngineRead,
+    EngineWrite
   } engine_e;
 
-  engine_e                       eng_q;
-  logic        [   RowWidth-1:0] eng_row_q;
-  logic                          eng_way_q;
-  set_t                          eng_set_q;
-  logic        [  MshrWidth-1:0] eng_mshr_q;
-  logic                          eng_fill_q;  // rows are written after the victim is read
-  logic        [    WbWidth-1:0] eng_wb_q;
-  logic                          eng_start;
-  logic                          inst_start;  // a filled line starts its install
-  logic        [  MshrWidth-1:0] inst_idx;
-  set_t                          inst_set;
-  logic                          eng_last;
-  logic        [   RowWidth-1:0] eng_row_now;
+  engine_e                       engine_q;
+  logic        [   RowWidth-1:0] engine_row_q;
+  logic                          engine_way_q;
+  set_t                          engine_set_q;
+  logic        [  MshrWidth-1:0] engine_mshr_q;
+  logic                          engine_fill_q;  // rows are written after the victim is read
+  logic        [    WbWidth-1:0] engine_wb_q;
+  logic                          engine_start;
+  logic                          install_start;  // a filled line starts its install
+  logic        [  MshrWidth-1:0] install_idx;
+  set_t                          install_set;
+  logic                          engine_last;
+  logic        [   RowWidth-1:0] engine_row_now;
 
   // Read-modify-write of a partial store column
   logic                          rmw_q;
@@ -132,63 +132,68 @@ module mz_dcache
   columns_t    [NumMemSlots-1:0] load_cols;
   ram_addr_t   [NumMemSlots-1:0] load_addr;
   logic        [NumMemSlots-1:0] load_gnt;
-  logic                          eng_use;
+  logic                          engine_busy;
 
-  assign eng_use = eng_q != EngIdle || eng_start;
+  assign engine_busy = engine_q != EngineIdle || engine_start;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_cols
     assign load_cols[s] = row_columns(load_req_i[s].addr[3], load_req_i[s].be);
     assign load_addr[s] = load_req_i[s].addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
   end
 
-  assign load_gnt[0] = load_req_i[0].valid && !eng_use && !(rmw_q && (rmw_cols_q & load_cols[0]) != '0);
-  assign load_gnt[1] = load_req_i[1].valid && !eng_use && !(rmw_q && (rmw_cols_q & load_cols[1]) != '0) &&
+  assign load_gnt[0] = load_req_i[0].valid && !engine_busy &&
+      !(rmw_q && (rmw_cols_q & load_cols[0]) != '0);
+  assign load_gnt[1] = load_req_i[1].valid && !engine_busy &&
+      !(rmw_q && (rmw_cols_q & load_cols[1]) != '0) &&
       !(load_gnt[0] && (load_cols[0] & load_cols[1]) != '0 && load_addr[0] != load_addr[1]);
 
   // STORE LOOKUP
-  line_t                     st_line;
-  set_t                      st_set;
-  columns_t                  st_cols;
-  ram_addr_t                 st_addr;
-  logic        [NumWays-1:0] st_way_hit;
-  logic                      st_hit;
-  logic                      st_way;
-  logic                      st_full;
-  logic                      st_free;  // all but the hit
-  logic                      st_hit_ok;
-  logic        [NumWays-1:0] st_way_ok;
-  block_t                    st_block;
-  block_mask_t               st_block_mask;
+  line_t                     store_line;
+  set_t                      store_set;
+  columns_t                  store_cols;
+  ram_addr_t                 store_addr;
+  logic        [NumWays-1:0] store_way_hit;
+  logic                      store_hit;
+  logic                      store_way;
+  logic                      store_full;
+  logic                      store_free;  // all but the hit
+  logic                      store_hit_ok;
+  logic        [NumWays-1:0] store_way_ok;
+  block_t                    store_block;
+  block_mask_t               store_block_mask;
 
-  assign st_line = store_req_i.addr[AddrWidth-1:LineOffsetWidth];
-  assign st_set = set_t'(st_line);
-  assign st_cols = row_columns(store_req_i.addr[3], store_req_i.be);
-  assign st_addr = store_req_i.addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
-  assign st_block = store_req_i.addr[3] ? {store_req_i.wdata, 64'd0} : {64'd0, store_req_i.wdata};
-  assign st_block_mask = store_req_i.addr[3] ? {store_req_i.be, 8'd0} : {8'd0, store_req_i.be};
+  assign store_line = store_req_i.addr[AddrWidth-1:LineOffsetWidth];
+  assign store_set = set_t'(store_line);
+  assign store_cols = row_columns(store_req_i.addr[3], store_req_i.be);
+  assign store_addr = store_req_i.addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
+  assign store_block = store_req_i.addr[3] ? {store_req_i.wdata, 64'd0} :
+      {64'd0, store_req_i.wdata};
+  assign store_block_mask = store_req_i.addr[3] ? {store_req_i.be, 8'd0} : {8'd0, store_req_i.be};
 
-  for (genvar w = 0; w < NumWays; w++) begin : g_st_hit
-    assign st_way_hit[w] = valid_q[st_set][w] && tag_q[st_set][w] == tag_t'((st_line) >> SetWidth);
+  for (genvar w = 0; w < NumWays; w++) begin : g_store_hit
+    assign store_way_hit[w] = valid_q[store_set][w] &&
+        tag_q[store_set][w] == tag_t'((store_line) >> SetWidth);
   end
 
-  assign st_hit = |st_way_hit;
-  assign st_way = st_way_hit[1];
+  assign store_hit = |store_way_hit;
+  assign store_way = store_way_hit[1];
 
   always_comb begin
-    st_full = 1'b1;
+    store_full = 1'b1;
     for (int c = 0; c < NumColumns; c++) begin
-      if (st_cols[c] && st_block_mask[c*ColumnBytes+:ColumnBytes] != '1) begin
-        st_full = 1'b0;
+      if (store_cols[c] && store_block_mask[c*ColumnBytes+:ColumnBytes] != '1) begin
+        store_full = 1'b0;
       end
     end
   end
 
   // A store may not dirty a line in the cycle the walk decides on its set
-  assign st_free = store_req_i.valid && !eng_use && !rmw_q && !(walk_run && st_set == walk_set) &&
-      !(load_gnt[0] && (load_cols[0] & st_cols) != '0) &&
-      !(load_gnt[1] && (load_cols[1] & st_cols) != '0);
-  assign st_hit_ok = st_hit && st_free;
-  assign st_way_ok = st_free ? st_way_hit : '0;
+  assign store_free = store_req_i.valid && !engine_busy && !rmw_q &&
+      !(walk_run && store_set == walk_set) &&
+      !(load_gnt[0] && (load_cols[0] & store_cols) != '0) &&
+      !(load_gnt[1] && (load_cols[1] & store_cols) != '0);
+  assign store_hit_ok = store_hit && store_free;
+  assign store_way_ok = store_free ? store_way_hit : '0;
 
   // EX2 LOOKUP
   logic   [NumMemSlots-1:0]                 lk_valid_q;
@@ -257,22 +262,22 @@ module mz_dcache
   logic                                mshr_busy;
   logic                                fill_err;
   line_t                               fill_err_line;
-  logic                                inst_pick;
-  logic                                inst_way;
+  logic                                install_pick;
+  logic                                install_way;
   logic                                install_done;
   line_t                               install_line;
   logic                                install_has_store;
-  logic   [MshrWidth-1:0]              eng_read_idx;
-  block_t                              eng_wdata;
+  logic   [MshrWidth-1:0]              engine_read_idx;
+  block_t                              engine_wdata;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_set_ways
     assign set_valid[s] = valid_q[set_t'(lk_line[s])];
     assign set_lru[s]   = lru_q[set_t'(lk_line[s])];
   end
 
-  assign set_valid[NumMemSlots] = valid_q[st_set];
-  assign set_lru[NumMemSlots] = lru_q[st_set];
-  assign install_done = eng_q == EngWrite && eng_last;
+  assign set_valid[NumMemSlots] = valid_q[store_set];
+  assign set_lru[NumMemSlots] = lru_q[store_set];
+  assign install_done = engine_q == EngineWrite && engine_last;
 
   mz_dcache_mshr #(
       .Cfg(Cfg)
@@ -286,11 +291,11 @@ module mz_dcache
       .lookup_fwd_o       (lk_fwd),
       .lookup_row_o       (lk_fwd_row),
       .store_i            (store_req_i.valid),
-      .store_hit_i        (st_hit),
-      .store_line_i       (st_line),
-      .store_row_i        (st_addr[RowWidth-1:0]),
-      .store_data_i       (st_block),
-      .store_mask_i       (st_block_mask),
+      .store_hit_i        (store_hit),
+      .store_line_i       (store_line),
+      .store_row_i        (store_addr[RowWidth-1:0]),
+      .store_data_i       (store_block),
+      .store_mask_i       (store_block_mask),
       .store_gnt_o        (store_merged),
       .set_valid_i        (set_valid),
       .set_lru_i          (set_lru),
@@ -299,18 +304,18 @@ module mz_dcache
       .walk_first_i       (walk_first),
       .walk_last_i        (walk_last),
       .walk_clear_o       (walk_mshr_clear),
-      .ready_o            (inst_pick),
-      .ready_idx_o        (inst_idx),
-      .ready_set_o        (inst_set),
-      .ready_way_o        (inst_way),
-      .install_start_i    (inst_start),
+      .ready_o            (install_pick),
+      .ready_idx_o        (install_idx),
+      .ready_set_o        (install_set),
+      .ready_way_o        (install_way),
+      .install_start_i    (install_start),
       .install_done_i     (install_done),
-      .install_idx_i      (eng_mshr_q),
+      .install_idx_i      (engine_mshr_q),
       .install_line_o     (install_line),
       .install_has_store_o(install_has_store),
-      .read_idx_i         (eng_read_idx),
-      .read_row_i         (eng_row_now),
-      .read_data_o        (eng_wdata),
+      .read_idx_i         (engine_read_idx),
+      .read_row_i         (engine_row_now),
+      .read_data_o        (engine_wdata),
       .lines_o            (mshr_lines),
       .line_busy_i        (wb_line_busy),
       .flush_i            (flush_i),
@@ -330,7 +335,7 @@ module mz_dcache
   // The tag hit selects the grant last. The array enables and the tag
   // updates take the hit of each way, so the grant does not wait behind their
   // buffer tree.
-  assign store_gnt_o = st_hit ? st_free : store_merged;
+  assign store_gnt_o = store_hit ? store_free : store_merged;
 
   // ENGINE START
   // A line whose beats are all in is installed before the walk may write
@@ -338,15 +343,16 @@ module mz_dcache
   // read-modify-write, which holds its column.
   logic               wb_free;
   logic [WbWidth-1:0] wb_free_idx;
-  logic               inst_dirty;
+  logic               install_dirty;
   logic [NumWays-1:0] walk_hit;
   logic [NumWays-1:0] walk_dirty;
   logic               walk_evict;
   logic               walk_evict_way;
   logic               walk_start;
 
-  assign inst_dirty = valid_q[inst_set][inst_way] && dirty_q[inst_set][inst_way];
-  assign inst_start = eng_q == EngIdle && !rmw_q && inst_pick && (!inst_dirty || wb_free);
+  assign install_dirty = valid_q[install_set][install_way] && dirty_q[install_set][install_way];
+  assign install_start = engine_q == EngineIdle && !rmw_q && install_pick &&
+      (!install_dirty || wb_free);
 
   for (genvar w = 0; w < NumWays; w++) begin : g_walk_hit
     assign walk_hit[w] = walk_run && valid_q[walk_set][w] && in_walk(
@@ -357,14 +363,14 @@ module mz_dcache
 
   assign walk_evict = |walk_dirty;
   assign walk_evict_way = !walk_dirty[0];
-  assign walk_start = eng_q == EngIdle && !rmw_q && !inst_pick && walk_evict && wb_free;
-  assign eng_start = inst_start || walk_start;
+  assign walk_start = engine_q == EngineIdle && !rmw_q && !install_pick && walk_evict && wb_free;
+  assign engine_start = install_start || walk_start;
   assign walk_advance = walk_run && !walk_evict;
 
   // ENGINE
-  logic  [ NumWays-1:0] eng_read_now;
-  logic  [ NumWays-1:0] eng_write_now;
-  logic                 eng_way_now;
+  logic  [ NumWays-1:0] engine_read_now;
+  logic  [ NumWays-1:0] engine_write_now;
+  logic                 engine_way_now;
   logic                 wb_alloc;
   line_t                wb_alloc_line;
   logic                 cap_q;
@@ -372,67 +378,67 @@ module mz_dcache
   logic  [RowWidth-1:0] cap_row_q;
   logic                 cap_way_q;
 
-  assign wb_alloc = (inst_start && inst_dirty) || walk_start;
-  assign wb_alloc_line = inst_start ? {tag_q[inst_set][inst_way], inst_set} :
+  assign wb_alloc = (install_start && install_dirty) || walk_start;
+  assign wb_alloc_line = install_start ? {tag_q[install_set][install_way], install_set} :
       {tag_q[walk_set][walk_evict_way], walk_set};
-  assign eng_last = eng_row_q == RowWidth'(RowsPerLine - 1);
+  assign engine_last = engine_row_q == RowWidth'(RowsPerLine - 1);
 
-  logic eng_reading;
+  logic engine_reading;
 
-  assign eng_reading = |eng_read_now;
-  assign eng_row_now = eng_q == EngIdle ? '0 : eng_row_q;
+  assign engine_reading = |engine_read_now;
+  assign engine_row_now = engine_q == EngineIdle ? '0 : engine_row_q;
 
   // The start cycle already moves row 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eng_q <= EngIdle;
-      eng_row_q <= '0;
-      eng_way_q <= 1'b0;
-      eng_set_q <= '0;
-      eng_mshr_q <= '0;
-      eng_fill_q <= 1'b0;
-      eng_wb_q <= '0;
+      engine_q <= EngineIdle;
+      engine_row_q <= '0;
+      engine_way_q <= 1'b0;
+      engine_set_q <= '0;
+      engine_mshr_q <= '0;
+      engine_fill_q <= 1'b0;
+      engine_wb_q <= '0;
       cap_q <= 1'b0;
       cap_wb_q <= '0;
       cap_row_q <= '0;
       cap_way_q <= 1'b0;
     end else begin
-      cap_q <= eng_reading;
-      cap_wb_q <= eng_q == EngIdle ? wb_free_idx : eng_wb_q;
-      cap_row_q <= eng_row_now;
-      cap_way_q <= eng_way_now;
-      unique case (eng_q)
-        EngIdle: begin
-          eng_row_q <= RowWidth'(1);
-          if (inst_start) begin
-            eng_q <= inst_dirty ? EngRead : EngWrite;
-            eng_way_q <= inst_way;
-            eng_set_q <= inst_set;
-            eng_mshr_q <= inst_idx;
-            eng_fill_q <= 1'b1;
-            eng_wb_q <= wb_free_idx;
+      cap_q <= engine_reading;
+      cap_wb_q <= engine_q == EngineIdle ? wb_free_idx : engine_wb_q;
+      cap_row_q <= engine_row_now;
+      cap_way_q <= engine_way_now;
+      unique case (engine_q)
+        EngineIdle: begin
+          engine_row_q <= RowWidth'(1);
+          if (install_start) begin
+            engine_q <= install_dirty ? EngineRead : EngineWrite;
+            engine_way_q <= install_way;
+            engine_set_q <= install_set;
+            engine_mshr_q <= install_idx;
+            engine_fill_q <= 1'b1;
+            engine_wb_q <= wb_free_idx;
           end else if (walk_start) begin
-            eng_q <= EngRead;
-            eng_way_q <= walk_evict_way;
-            eng_set_q <= walk_set;
-            eng_fill_q <= 1'b0;
-            eng_wb_q <= wb_free_idx;
+            engine_q <= EngineRead;
+            engine_way_q <= walk_evict_way;
+            engine_set_q <= walk_set;
+            engine_fill_q <= 1'b0;
+            engine_wb_q <= wb_free_idx;
           end
         end
-        EngRead: begin
-          eng_row_q <= eng_row_q + 1'b1;
-          if (eng_last) begin
-            eng_q <= eng_fill_q ? EngWrite : EngIdle;
-            eng_row_q <= '0;
+        EngineRead: begin
+          engine_row_q <= engine_row_q + 1'b1;
+          if (engine_last) begin
+            engine_q <= engine_fill_q ? EngineWrite : EngineIdle;
+            engine_row_q <= '0;
           end
         end
-        EngWrite: begin
-          eng_row_q <= eng_row_q + 1'b1;
-          if (eng_last) begin
-            eng_q <= EngIdle;
+        EngineWrite: begin
+          engine_row_q <= engine_row_q + 1'b1;
+          if (engine_last) begin
+            engine_q <= EngineIdle;
           end
         end
-        default: eng_q <= EngIdle;
+        default: engine_q <= EngineIdle;
       endcase
     end
   end
@@ -442,11 +448,11 @@ module mz_dcache
   logic      [NumWays-1:0][NumColumns-1:0] ram_we;
   ram_addr_t [NumWays-1:0][NumColumns-1:0] ram_addr;
   word_t     [NumWays-1:0][NumColumns-1:0] ram_wdata;
-  logic                                    st_rmw;
+  logic                                    store_rmw;
   block_t                                  rmw_merged;
-  ram_addr_t                               eng_addr;
+  ram_addr_t                               engine_addr;
 
-  assign st_rmw = st_hit_ok && !st_full;
+  assign store_rmw = store_hit_ok && !store_full;
 
   always_comb begin
     for (int b = 0; b < BlockBytes; b++) begin
@@ -456,17 +462,19 @@ module mz_dcache
   end
 
   // The engine's first cycle comes straight from the start decision
-  assign eng_way_now = eng_q == EngIdle ? (inst_start ? inst_way : walk_evict_way) : eng_way_q;
-  assign eng_addr = eng_q == EngIdle ? {(inst_start ? inst_set : walk_set), RowWidth'(0)} :
-      {eng_set_q, eng_row_q};
-  assign eng_read_idx = eng_q == EngIdle ? inst_idx : eng_mshr_q;
+  assign engine_way_now = engine_q == EngineIdle ? (install_start ? install_way : walk_evict_way) :
+      engine_way_q;
+  assign engine_addr = engine_q == EngineIdle ?
+      {(install_start ? install_set : walk_set), RowWidth'(0)} : {engine_set_q, engine_row_q};
+  assign engine_read_idx = engine_q == EngineIdle ? install_idx : engine_mshr_q;
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      eng_read_now[w] = eng_way_now == w[0] &&
-          ((eng_q == EngIdle && (walk_start || (inst_start && inst_dirty))) || eng_q == EngRead);
-      eng_write_now[w] = eng_way_now == w[0] &&
-          ((eng_q == EngIdle && inst_start && !inst_dirty) || eng_q == EngWrite);
+      engine_read_now[w] = engine_way_now == w[0] &&
+          ((engine_q == EngineIdle && (walk_start || (install_start && install_dirty))) ||
+           engine_q == EngineRead);
+      engine_write_now[w] = engine_way_now == w[0] &&
+          ((engine_q == EngineIdle && install_start && !install_dirty) || engine_q == EngineWrite);
     end
   end
 
@@ -477,13 +485,13 @@ module mz_dcache
         ram_we[w][c] = 1'b0;
         // The store is placed last, since its grant keeps the loads off its
         // columns, so only its enables wait for the tag hit.
-        ram_addr[w][c] = st_addr;
-        ram_wdata[w][c] = st_block[c*XlenWidth+:XlenWidth];
-        if (eng_read_now[w] || eng_write_now[w]) begin
+        ram_addr[w][c] = store_addr;
+        ram_wdata[w][c] = store_block[c*XlenWidth+:XlenWidth];
+        if (engine_read_now[w] || engine_write_now[w]) begin
           ram_req[w][c] = 1'b1;
-          ram_we[w][c] = eng_write_now[w];
-          ram_addr[w][c] = eng_addr;
-          ram_wdata[w][c] = eng_wdata[c*XlenWidth+:XlenWidth];
+          ram_we[w][c] = engine_write_now[w];
+          ram_addr[w][c] = engine_addr;
+          ram_wdata[w][c] = engine_wdata[c*XlenWidth+:XlenWidth];
         end else if (rmw_q && rmw_way_q == w[0] && rmw_cols_q[c]) begin
           ram_req[w][c] = 1'b1;
           ram_we[w][c] = 1'b1;
@@ -495,9 +503,9 @@ module mz_dcache
         end else if (load_gnt[1] && load_cols[1][c]) begin
           ram_req[w][c]  = 1'b1;
           ram_addr[w][c] = load_addr[1];
-        end else if (st_way_ok[w] && st_cols[c]) begin
+        end else if (store_way_ok[w] && store_cols[c]) begin
           ram_req[w][c] = 1'b1;
-          ram_we[w][c]  = st_full;
+          ram_we[w][c]  = store_full;
         end
       end
     end
@@ -527,7 +535,7 @@ module mz_dcache
     if (!rst_ni) begin
       rmw_q <= 1'b0;
     end else begin
-      rmw_q <= st_rmw;
+      rmw_q <= store_rmw;
     end
   end
 
@@ -535,11 +543,11 @@ module mz_dcache
   // enables. Only a granted store is ever written back from them.
   always_ff @(posedge clk_i) begin
     if (!rmw_q) begin
-      rmw_way_q  <= st_way;
-      rmw_addr_q <= st_addr;
-      rmw_cols_q <= st_cols;
-      rmw_data_q <= st_block;
-      rmw_mask_q <= st_block_mask;
+      rmw_way_q  <= store_way;
+      rmw_addr_q <= store_addr;
+      rmw_cols_q <= store_cols;
+      rmw_data_q <= store_block;
+      rmw_mask_q <= store_block_mask;
     end
   end
 
@@ -607,9 +615,9 @@ module mz_dcache
         end
       end
       for (int w = 0; w < NumWays; w++) begin
-        if (st_way_ok[w]) begin
-          dirty_q[st_set][w] <= 1'b1;
-          lru_q[st_set] <= !w[0];
+        if (store_way_ok[w]) begin
+          dirty_q[store_set][w] <= 1'b1;
+          lru_q[store_set] <= !w[0];
         end
       end
 
@@ -629,21 +637,21 @@ module mz_dcache
         end
       end
 
-      if (inst_start) begin
-        valid_q[inst_set][inst_way] <= 1'b0;
-        dirty_q[inst_set][inst_way] <= 1'b0;
+      if (install_start) begin
+        valid_q[install_set][install_way] <= 1'b0;
+        dirty_q[install_set][install_way] <= 1'b0;
       end
       if (install_done) begin
-        valid_q[eng_set_q][eng_way_q] <= 1'b1;
-        dirty_q[eng_set_q][eng_way_q] <= install_has_store;
-        lru_q[eng_set_q] <= !eng_way_q;
+        valid_q[engine_set_q][engine_way_q] <= 1'b1;
+        dirty_q[engine_set_q][engine_way_q] <= install_has_store;
+        lru_q[engine_set_q] <= !engine_way_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (install_done) begin
-      tag_q[eng_set_q][eng_way_q] <= tag_t'(install_line >> SetWidth);
+      tag_q[engine_set_q][engine_way_q] <= tag_t'(install_line >> SetWidth);
     end
   end
 
@@ -679,22 +687,22 @@ module mz_dcache
 
   // IDLE
   always_comb begin
-    idle_o = clean_done && wb_empty && !mshr_busy && !axi_req_o.ar_valid && eng_q == EngIdle &&
-        !rmw_q;
+    idle_o = clean_done && wb_empty && !mshr_busy && !axi_req_o.ar_valid &&
+        engine_q == EngineIdle && !rmw_q;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   load_and_store_never_share_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_gnt_o && st_hit |-> !(load_gnt[0] && (load_cols[0] & st_cols) != '0));
+      store_gnt_o && store_hit |-> !(load_gnt[0] && (load_cols[0] & store_cols) != '0));
 
   hit_in_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(lk_valid_q[0] && (&lk_way_hit[0])) && !(lk_valid_q[1] && (&lk_way_hit[1])));
 
   install_without_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_use |-> load_gnt == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_busy |-> load_gnt == '0);
 `endif
 
 endmodule
