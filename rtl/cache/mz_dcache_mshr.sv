@@ -700,6 +700,15 @@ module mz_dcache_mshr
         got_idx[s] != got_idx[StorePort] && set_t'(want_line[s]) != store_set);
   end
 
+  // A store miss refused beside the EX2 lookups while it could take a new
+  // MSHR is taken in the next cycle in which it can, as long as it is offered
+  store_taken_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want[StorePort] && !store_hit_i && store_new_ok && !store_got ##1
+      (want[StorePort] && !store_hit_i && !store_got && store_line == $past(store_line)) [*0:$] ##1
+      want[StorePort] && !store_hit_i && store_new_ok && store_line == $past(store_line) |->
+      store_got);
+
   ar_held_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
