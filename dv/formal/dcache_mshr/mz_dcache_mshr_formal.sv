@@ -1,4 +1,4 @@
-// Checks line ownership, fill beat delivery and the install wait of mz_dcache_mshr.
+// Checks line ownership, fill beat delivery, the install wait and store progress of mz_dcache_mshr.
 module mz_dcache_mshr_formal
   import mz_pkg::*;
 #(
@@ -8,6 +8,8 @@ module mz_dcache_mshr_formal
     parameter int unsigned FreeBound = 48,
     parameter bit StoresOnly = 1'b0,  // store misses only, no errors, walks or stalls
     parameter bit FixedWatch = 1'b0,  // watch byte 5 of row 2 of one line only
+    parameter bit LoadsEveryCycle = 1'b0,  // both slots miss whenever the engine lets loads in
+    parameter bit HeldStores = 1'b1,  // a refused store is mostly offered again
     parameter int unsigned StimulusWidth = 384
 ) (
     input  logic                     clk_i,
@@ -135,20 +137,33 @@ module mz_dcache_mshr_formal
   // free, as they come from the tag array and the write-back buffer.
   logic                                         engine_used_q;
 
+  // The store buffer offers a refused store again unchanged. The solver can
+  // pick that stimulus itself, so the proofs leave the hold out and only
+  // random simulation needs it.
+  logic                                         store_hold;
+  logic                                         store_waits_q;
+  line_t                                        store_line_q;
+  row_t                                         store_row_q;
+  block_t                                       store_data_q;
+  block_mask_t                                  store_mask_q;
+
+  assign store_hold = HeldStores && store_waits_q && stimulus_i[MiscBit+11+:2] != '0;
+
   always_comb begin
     for (int s = 0; s < NumMemSlots; s++) begin
       logic [LoadBits-1:0] bits;
       bits = stimulus_i[LoadBit+s*LoadBits+:LoadBits];
-      lookup[s] = bits[0] && !engine_used_q && !StoresOnly;
-      lookup_hit[s] = bits[1];
+      lookup[s] = (bits[0] || LoadsEveryCycle) && !engine_used_q && !StoresOnly;
+      lookup_hit[s] = bits[1] && !LoadsEveryCycle;
       lookup_addr[s] = {line_of(bits[2+:LineBits]), bits[2+LineBits+:RowWidth], ByteWidth'(0)};
     end
 
-    store = stimulus_i[StoreBit];
-    store_line = line_of(stimulus_i[StoreBit+1+:LineBits]);
-    store_row = stimulus_i[StoreBit+1+LineBits+:RowWidth];
-    store_mask = stimulus_i[StoreMaskBit+:BlockBytes];
-    store_data = block_of(stimulus_i[StoreDataBit+:BlockBytes*ByteBits]);
+    store = stimulus_i[StoreBit] || store_hold;
+    store_line = store_hold ? store_line_q : line_of(stimulus_i[StoreBit+1+:LineBits]);
+    store_row = store_hold ? store_row_q : stimulus_i[StoreBit+1+LineBits+:RowWidth];
+    store_mask = store_hold ? store_mask_q : stimulus_i[StoreMaskBit+:BlockBytes];
+    store_data = store_hold ? store_data_q :
+        block_of(stimulus_i[StoreDataBit+:BlockBytes*ByteBits]);
 
     for (int r = 0; r < NumAllocs; r++) begin
       set_valid[r] = stimulus_i[SetBit+r*(NumWays+1)+:NumWays];
@@ -165,6 +180,22 @@ module mz_dcache_mshr_formal
     replay     = stimulus_i[MiscBit+5];
     commit     = stimulus_i[MiscBit+6];
     ar_ready   = stimulus_i[MiscBit+7] || StoresOnly;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_waits_q <= 1'b0;
+      store_line_q  <= '0;
+      store_row_q   <= '0;
+      store_data_q  <= '0;
+      store_mask_q  <= '0;
+    end else begin
+      store_waits_q <= store && !store_gnt;
+      store_line_q  <= store_line;
+      store_row_q   <= store_row;
+      store_data_q  <= store_data;
+      store_mask_q  <= store_mask;
+    end
   end
 
   // INSTALL ENGINE
@@ -325,6 +356,8 @@ module mz_dcache_mshr_formal
   logic  [NumMshrs-1:0] active;
   logic  [NumMshrs-1:0] done_fill;
   logic  [NumMshrs-1:0] waiting;
+  logic  [NumMshrs-1:0] filling;
+  logic  [NumMshrs-1:0] held_way;
   line_t [NumMshrs-1:0] held_line;
   logic                 owners_distinct;
 
@@ -336,6 +369,8 @@ module mz_dcache_mshr_formal
     assign active[m] = state inside {StateIssue, StateFill, StateReady, StateInstall};
     assign done_fill[m] = state inside {StateReady, StateInstall};
     assign waiting[m] = state == StateReady;
+    assign filling[m] = state inside {StateIssue, StateFill};
+    assign held_way[m] = u_mshr.mshr_q[m].way;
     assign held_line[m] = u_mshr.mshr_q[m].line;
   end
 
@@ -525,7 +560,67 @@ module mz_dcache_mshr_formal
     end
   end
 
-  assign checked_o = watch_q && holder_valid && (beat_in_q || stored_q);
+  // STORE PROGRESS
+  // A store has room when an MSHR still filling its line can take it, or
+  // when no MSHR holds its line, one is free, its set has a way that no
+  // active MSHR claims and no walk covers it. A store refused with room must
+  // be taken in the next cycle in which it has room, while it is offered.
+  logic  store_room;
+  logic  refused_q;  // the store on the port was refused with room
+  line_t refused_line_q;
+  logic  store_due;
+  logic  progress_ok;
+  logic  ahead_ok;
+
+  always_comb begin
+    logic [NumWays-1:0] claimed;
+    logic               line_held;
+    logic               line_filling;
+    logic               any_free;
+    logic               walked;
+    claimed = '0;
+    line_held = 1'b0;
+    line_filling = 1'b0;
+    any_free = 1'b0;
+    for (int m = 0; m < NumMshrs; m++) begin
+      if (held[m] && held_line[m] == store_line) begin
+        line_held = 1'b1;
+        line_filling = filling[m];
+      end
+      if (active[m] && held_line[m][SetWidth-1:0] == store_line[SetWidth-1:0]) begin
+        claimed[held_way[m]] = 1'b1;
+      end
+      if (!held[m]) begin
+        any_free = 1'b1;
+      end
+    end
+    walked = walk_busy && (walk_all || (store_line >= walk_first && store_line <= walk_last));
+    store_room = store && (line_filling || (!line_held && any_free && !(&claimed) && !walked));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q      <= 1'b0;
+      refused_line_q <= '0;
+    end else if (!store || store_gnt) begin
+      refused_q <= 1'b0;
+    end else if (store_room) begin
+      refused_q      <= 1'b1;
+      refused_line_q <= store_line;
+    end else if (store_line != refused_line_q) begin
+      refused_q <= 1'b0;
+    end
+  end
+
+  assign store_due = refused_q && store_line == refused_line_q && store_room;
+  assign progress_ok = !store_due || store_gnt;
+
+  // The block keeps a refused store ahead of the loads for as long as it is
+  // counted refused here. Proved beside the bound, this step lets abc pdr
+  // close the bound in less than half the time.
+  assign ahead_ok = !refused_q || u_mshr.store_first_q;
+
+  assign checked_o = (watch_q && holder_valid && (beat_in_q || stored_q)) || store_due;
 
   // PROPERTIES
 `ifdef FORMAL
@@ -547,6 +642,8 @@ module mz_dcache_mshr_formal
       beat_forwarded : assert (&forward_ok);
       free_bound : assert (wait_ok);
       install_turn : assert (!(|passed_again));
+      store_progress : assert (progress_ok);
+      store_ahead : assert (ahead_ok);
     end
   end
 `else
@@ -567,6 +664,12 @@ module mz_dcache_mshr_formal
 
   install_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|passed_again));
+
+  store_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) progress_ok);
+
+  store_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead_ok);
 `endif
 
 endmodule
