@@ -711,6 +711,226 @@ module tb_dcache;
     if (writes.size() != 0) fail("BUSY fell before the write-back of a one-line walk had its B response");
   endtask
 
+  // STORE PRESSURE
+  // Stores miss in many sets while both slots look up the sets of the
+  // stores that are about to drain, in nearly every cycle. The lookups go to
+  // one line per set and mostly hit, because misses keep the install engine
+  // busy, and a store is then taken at the end of an install, when no load
+  // is in EX2. A bundle with a miss is abandoned, as an interrupt would
+  // abandon it, and the next bundle is already in EX1.
+  localparam int unsigned PressureCycles = 4000;
+  localparam int unsigned NumPressureSets = 32;
+  localparam int unsigned NumPressureTags = 4;  // from tag 8, past the pool and refused lines
+  localparam int unsigned StorePercent = 5;
+  localparam int unsigned LoadPercent = 90;
+  localparam int unsigned StoreBound = 0;  // cycles with room a refused store may be passed over
+
+  int unsigned store_new_mshrs = 0;
+  int unsigned store_refusals = 0;
+  int unsigned store_taken = 0;
+  int unsigned store_wait_max = 0;
+  int unsigned pressure_lookups = 0;
+  int unsigned pressure_misses = 0;
+  bit          pressure_on = 1'b0;
+  bit          store_refused = 1'b0;
+  int unsigned refused_at = 0;
+  int unsigned refused_passed = 0;
+  addr_t       upcoming[$];  // rows of the stores about to drain
+
+  function automatic addr_t pressure_line(int unsigned set, int unsigned tag);
+    return DramBase + 32'((8 + tag) * 8192 + set * 64);
+  endfunction
+
+  function automatic addr_t pressure_load_line(int slot);
+    addr_t row;
+    if (upcoming.size() == 0) return pressure_line($urandom % NumPressureSets, 0);
+    row = upcoming[slot < upcoming.size() ? slot : upcoming.size() - 1];
+    return pressure_line(row[12:6], 0);
+  endfunction
+
+  function automatic bit store_hits(addr_t addr);
+    for (int w = 0; w < Cfg.dcache_ways; w++) begin
+      if (dut.valid_q[addr[12:6]][w] && dut.tag_q[addr[12:6]][w] == addr[31:13]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit mshr_holds(addr_t addr);
+    for (int m = 0; m < Cfg.dcache_mshrs; m++) begin
+      if (dut.u_mshr.mshr_q[m].state != 0 && {dut.u_mshr.mshr_q[m].line, 6'd0} == line_of(addr))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Room for a store miss, read from the MSHR states: an MSHR still filling
+  // its line, or else no MSHR holding it, one free and a way of its set that
+  // no active MSHR claims, with no walk running
+  function automatic bit store_has_room(addr_t addr);
+    bit line_held;
+    bit line_filling;
+    bit any_free;
+    bit [1:0] claimed;
+    line_held = 1'b0;
+    line_filling = 1'b0;
+    any_free = 1'b0;
+    claimed = '0;
+    for (int m = 0; m < Cfg.dcache_mshrs; m++) begin
+      int unsigned state;
+      addr_t held;
+      state = int'(dut.u_mshr.mshr_q[m].state);
+      held  = {dut.u_mshr.mshr_q[m].line, 6'd0};
+      if (state == 0) any_free = 1'b1;
+      if (state != 0 && held == line_of(addr)) begin
+        line_held = 1'b1;
+        line_filling = state inside {1, 2};
+      end
+      if (state inside {[1 : 4]} && held[12:6] == addr[12:6]) begin
+        claimed[dut.u_mshr.mshr_q[m].way] = 1'b1;
+      end
+    end
+    return line_filling || (!line_held && any_free && claimed != '1 && !dut.walk_busy);
+  endfunction
+
+  // Refusals of the store at the head of the buffer and its grant
+  always @(posedge clk) begin
+    if (rst_n && pressure_on && store_req.valid && store_gnt && !store_hits(store_req.addr) &&
+        !mshr_holds(store_req.addr)) begin
+      store_new_mshrs++;
+    end
+    if (rst_n && store_req.valid && store_gnt && store_refused) begin
+      store_taken++;
+      if (cycle - refused_at > store_wait_max) store_wait_max = cycle - refused_at;
+      store_refused = 1'b0;
+    end else if (rst_n && pressure_on && store_req.valid && !store_gnt &&
+                 !store_hits(store_req.addr) && store_has_room(store_req.addr)) begin
+      if (!store_refused) begin
+        store_refusals++;
+        store_refused  = 1'b1;
+        refused_at     = cycle;
+        refused_passed = 0;
+      end else begin
+        refused_passed++;
+        if (refused_passed > StoreBound) begin
+          fail($sformatf("store to %08x refused at cycle %0d passed over with room %0d times",
+                         store_req.addr, refused_at, refused_passed));
+        end
+      end
+    end
+  end
+
+  typedef struct {
+    bit         valid;
+    addr_t      addr;
+    int         size_log;
+    logic [7:0] expected[8];
+    bit   [7:0] buffered;
+  } pressure_load_t;
+
+  task automatic store_pressure_case();
+    pressure_load_t ex1[NumMemSlots];
+    pressure_load_t ex2[NumMemSlots];
+    int unsigned    waited;
+
+    wait_walk();
+    drain_sb();
+    for (int s = 0; s < NumMemSlots; s++) ex1[s].valid = 1'b0;
+    pressure_on = 1'b1;
+    waited = 0;
+
+    // The stream runs its cycles and then until no refused store waits
+    for (int unsigned n = 0; n < PressureCycles || (store_refused && waited < IdleLimit); n++) begin
+      bit    miss;
+      bit    any;
+      bit    store_now;
+      int    store_size;
+      addr_t store_addr;
+      if (n >= PressureCycles) waited++;
+      @(negedge clk);
+      flush <= 1'b0;
+      replay <= 1'b0;
+      commit <= 1'b0;
+      creg_req <= '0;
+      load_use <= '1;
+      ex2 = ex1;
+
+      // The store of this bundle is chosen first, so that the loads can aim at its set
+      store_now = n < PressureCycles && sb.size() < SbDepth && chance(StorePercent);
+      store_size = $urandom % 4;
+      store_addr = pressure_line($urandom % NumPressureSets, $urandom % NumPressureTags) |
+          (32'($urandom % 64) & ~32'((1 << store_size) - 1));
+      upcoming.delete();
+      foreach (sb[i]) upcoming.push_back(sb[i].addr);
+      if (store_now) upcoming.push_back(store_addr);
+
+      for (int s = 0; s < NumMemSlots; s++) begin
+        ex1[s].valid = chance(LoadPercent);
+        ex1[s].size_log = $urandom % 4;
+        ex1[s].addr = pressure_load_line(s) |
+            (32'($urandom % 64) & ~32'((1 << ex1[s].size_log) - 1));
+        load_req[s].valid <= ex1[s].valid;
+        load_req[s].addr <= {ex1[s].addr[31:3], 3'd0};
+        load_req[s].be <= 8'(((1 << (1 << ex1[s].size_log)) - 1) << ex1[s].addr[2:0]);
+      end
+      #1;
+
+      // EX1 grants, with the bytes the model expects at this point
+      for (int s = 0; s < NumMemSlots; s++) begin
+        ex1[s].valid = ex1[s].valid && load_rsp[s].gnt;
+        for (int b = 0; b < 8; b++) begin
+          ex1[s].buffered[b] = 1'b0;
+          ex1[s].expected[b] = '0;
+          if (ex1[s].valid && b < (1 << ex1[s].size_log)) begin
+            ex1[s].buffered[b] = sb_covers(ex1[s].addr + 32'(b));
+            ex1[s].expected[b] = arch_byte(ex1[s].addr + 32'(b));
+          end
+        end
+      end
+
+      // EX2 results of the previous bundle
+      miss = 1'b0;
+      any  = 1'b0;
+      for (int s = 0; s < NumMemSlots; s++) begin
+        if (ex2[s].valid) begin
+          any = 1'b1;
+          pressure_lookups++;
+          if (!load_rsp[s].rvalid) fail("granted load without rvalid");
+          if (load_rsp[s].err) fail($sformatf("LOAD_BUS on good line %08x", ex2[s].addr));
+          if (!load_rsp[s].hit) begin
+            miss = 1'b1;
+            pressure_misses++;
+          end
+        end
+      end
+      if (any && miss) begin
+        flush <= 1'b1;
+      end else if (any) begin
+        for (int s = 0; s < NumMemSlots; s++) begin
+          if (ex2[s].valid) begin
+            for (int b = 0; b < (1 << ex2[s].size_log); b++) begin
+              logic [7:0] value;
+              value = load_rsp[s].rdata[(ex2[s].addr[2:0]+b)*8+:8];
+              if (!ex2[s].buffered[b] && value !== ex2[s].expected[b]) begin
+                fail($sformatf("load of %08x read %02x, expected %02x", ex2[s].addr + 32'(b),
+                               value, ex2[s].expected[b]));
+              end
+            end
+            loads_done++;
+          end
+        end
+        commit <= 1'b1;
+      end
+
+      // The store commits after the loads of its bundle took their bytes
+      if (store_now) commit_store(store_addr, store_size);
+    end
+    idle_cycle();
+    pressure_on = 1'b0;
+    if (store_refused) fail($sformatf("store refused at cycle %0d never granted", refused_at));
+    if (store_refusals == 0) fail("no store was refused beside an EX2 lookup");
+    drain_sb();
+  endtask
+
   // Random traffic
   task automatic traffic(int unsigned bundles);
     for (int unsigned n = 0; n < bundles; n++) begin
@@ -775,6 +995,7 @@ module tb_dcache;
     invalidate_case();
     single_write_back_case();
     traffic(3000);
+    store_pressure_case();
 
     // The core-reset clean must leave DRAM equal to the program's stores.
     // The last register access is dropped first, because a DC_CMD write still
@@ -823,6 +1044,10 @@ module tb_dcache;
     if (status != 0) fail("DC_STATUS not zero after reset");
     for (int n = 0; n < 200; n++) run_loads(1 + ($urandom % 2), 1'b0);
 
+    $display(
+        "tb_dcache: seed %0d store pressure: %0d lookups (%0d missed), %0d stores took a new MSHR, %0d refused beside an EX2 lookup, %0d granted after a refusal, longest wait %0d cycles, bound %0d cycles with room",
+        seed, pressure_lookups, pressure_misses, store_new_mshrs, store_refusals, store_taken, store_wait_max,
+        StoreBound);
     $display(
         "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d refused (%0d beside an allowed miss), %0d abandoned, %0d walks, %0d loads from a line buffer, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
         seed, label, loads_done, loads_hit_first, replays, load_traps, refused_loads, refused_beside_miss,
