@@ -149,6 +149,12 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        master's firewall or device sees it,                                                           and every prefetch on an allowed line),
        and the next-line prefetch can read a                                                          mutation row M55
        refused line.
+R-17   A DRAM store miss that needs a new      hang        None needed. A store refused so goes       dcache_mshr harness, task progress
+       MSHR is refused while an EX2 load of                ahead of the loads from the next cycle     (``store_progress``, a full proof with both
+       its set may allocate. If it were                    and keeps that place until it is taken,    slots missing in every cycle the install
+       refused again whenever loads of its                 so it takes the first MSHR that is free    engine allows), ``formal-sim``, the assertion
+       set arrive, it would stall the store                for it (D-cache note, Stores).             ``store_taken_when_free`` of mz_dcache_mshr,
+       buffer and the core behind it.                                                                 test-dcache (store pressure phase)
 =====  ======================================  ==========  =========================================  =============================================
 
 The review also found that the queue rule sustains 3-word bundles only

@@ -259,10 +259,13 @@ Weaknesses of verification
   and the 55 mutation rows of ``make mutants-ci``, and the formal harnesses run
   one after another. The deliberate-fault targets ``make test-faults`` and
   ``make axi-selftest`` are not part of CI.
-- No harness or test checks that a DRAM store refused beside an EX2 load is
-  taken later, and ``make test-dcache`` makes that refusal rare. The MSHR
-  harness proves line ownership and the line buffer with the refusal and
-  the store ahead of the loads in place.
+- The store progress proof of the MSHR harness (task ``progress``) ties the
+  tag hit of the store low, so a store whose line is installed while it waits
+  is outside it. In the store pressure phase of ``make test-dcache`` the loads
+  mostly hit, because misses keep the install engine busy, and a store is then
+  taken at the end of an install with no load in EX2. A refused store there
+  seldom waits past the next cycle (at most 5 cycles in the three seeds), so
+  the longer wait for a freed MSHR is covered by the proof alone.
 - The formal harnesses of ``make formal`` cover eight blocks. In the MSHR
   harness the line buffer check is proved for one watched position (byte 5 of
   row 2 of one line, with all beat orders), because the free choice of
@@ -293,7 +296,13 @@ Weaknesses of the design
   of the loads, and in that cycle a load miss of its set, or one that finds
   only its MSHR free, waits for a free MSHR even when the store hits.
   ``fir64_dram`` takes 19,424 and 19,296 cycles at seeds 1 and 2 with this
-  rule, the figures of the verification note.
+  rule, the figures of the verification note. A store refused so is taken in
+  the first later cycle in which it has an MSHR (Design review, R-17).
+- A DRAM store that hits is refused in every cycle in which a granted EX1 load
+  uses one of its columns, and it has no place ahead of the loads. A loop that
+  loads from those columns in every cycle therefore keeps the store, and the
+  DRAM stores behind it, in the buffer until the loop ends. We found this by
+  reading ``st_free`` in mz_dcache, and no test or proof has run it.
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
 - After a DMA abort, a write burst already on the bus that then fails leaves a

@@ -137,9 +137,12 @@ which an EX2 lookup whose data is used (``load_use_i``) may allocate:
   enough.
 
 A store that was refused for this reason goes ahead of the loads from the
-next cycle until it is taken. The loads then see its MSHR and its set as
-taken, whether the store hits or not, because its tag hit comes too late for
-them. A load miss to the line of that store joins its MSHR, and a load miss
+next cycle until it is taken. It keeps that place while it waits and is
+taken in the first later cycle in which it has room. A store has room when an
+MSHR still filling its line can take it, or when an MSHR is free and a way of
+its set is claimed by no MSHR, outside a walk range. The loads see the MSHR
+and the set of a store ahead of them as taken, whether the store hits or not,
+because its tag hit comes too late for them. A load miss to the line of that store joins its MSHR, and a load miss
 that finds no MSHR left waits as described in Replay. A store that hits,
 or that joins an MSHR already holding its line, is never refused for this
 reason.
@@ -297,8 +300,9 @@ Verification
 ``make test-dcache`` runs ``tb_dcache`` at seeds 1 to 3 and fails unless each
 run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail all
 fills of one line and all write-backs of another. The testbench keeps its
-models apart from the design and looks inside it only to check that all MSHRs
-are free at the end.
+models apart from the design. It looks inside it to check that all MSHRs are
+free at the end, and in the store pressure phase it reads the tags and the
+MSHR states to tell when a store miss has room.
 
 =================  ===========================================================
 Part               Content
@@ -329,6 +333,13 @@ directed           CLEAN_INVALIDATE of all pool lines, then DRAM compared
                    with no write left outstanding once BUSY falls. Lines are
                    brought in clean, changed in DRAM behind the cache,
                    invalidated and then loaded again.
+store pressure     4,000 cycles in which stores of 5% of the bundles miss in
+                   32 sets while both slots look up the sets of the next
+                   stores to drain in 90% of the cycles. Bundles with a miss
+                   are abandoned and the rest are checked against the byte
+                   model. A store refused with room must be granted in the
+                   next cycle in which it has room, no refused store may be
+                   left waiting, and at least one refusal must occur.
 end                The core-reset clean must report idle, DRAM must equal
                    the stores of the program, and after a reset loads read
                    them.
@@ -337,21 +348,40 @@ end                The core-reset clean must report idle, DRAM must equal
 ====  ============================================================  ======
 Seed  Traffic of one run                                            Result
 ====  ============================================================  ======
-1     4,898 loads, 1,612 replays, 541 answered from a line buffer,  pass
-      183 refused (13 beside an allowed miss), 104 walks, 2,564
-      fills, 1,512 write-backs
-2     4,407 loads, 159 LOAD_BUS traps, 153 bus error interrupts,    pass
-      226 refused, 277 failed fills, 53 failed write-backs
-3     4,540 loads, 132 LOAD_BUS traps, 157 bus error interrupts,    pass
-      230 refused, 285 failed fills, 58 failed write-backs
+1     9,455 loads, 1,585 replays, 561 answered from a line buffer,  pass
+      227 refused (21 beside an allowed miss), 126 walks, 2,649
+      fills, 1,604 write-backs
+2     8,815 loads, 183 LOAD_BUS traps, 148 bus error interrupts,    pass
+      217 refused, 280 failed fills, 57 failed write-backs
+3     8,659 loads, 143 LOAD_BUS traps, 150 bus error interrupts,    pass
+      199 refused, 288 failed fills, 58 failed write-backs
 ====  ============================================================  ======
+
+The loads include those of the store pressure phase, which gave these
+figures:
+
+====  ===============  =================  =================  ============
+Seed  EX2 lookups      Stores that took   Refused with room  Longest wait
+      (missed)         a new MSHR         and granted later  (cycles)
+====  ===============  =================  =================  ============
+1     4,824 (112)      101                63                 1
+2     4,566 (108)      118                85                 1
+3     4,711 (380)      117                78                 5
+====  ===============  =================  =================  ============
+
+No refused store was passed over in a cycle with room. With the loads aimed
+at lines that miss in most cycles, as first tried, only 7 to 19 stores a seed
+were refused, because the installs of those misses kept the loads out of EX2
+when an MSHR was freed.
 
 Four faults were put into the design by hand to see the testbench fail. A
 read-modify-write that rewrites its whole column fails on the write-back
 history, a fill that does not wait for the write-back of its line fails on the
 AXI order check, and a line buffer that answers one beat early fails on load
 data, each at all three seeds. A copy whose MSHRs ignore ``load_use_i`` fails
-at seed 1 on an AR of a refused line.
+at seed 1 on an AR of a refused line. A copy whose refused store never goes
+ahead of the loads fails at all three seeds in the store pressure phase, on
+the bound and on the assertion ``store_taken_when_free`` of mz_dcache_mshr.
 
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
 back with two loads per bundle. Lines are thus evicted dirty and filled again.

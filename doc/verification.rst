@@ -1603,6 +1603,8 @@ the debug reset during a debugger write into   ``debug_reset_halted``, ``reset_m
 the DTCM (R-6)                                 ``reset_debug_events``, test-debug
 a loop buffer cleared by a range invalidate    ``loop_overlay``, ``mpu_faults``,
 and by an MPU set switch (R-2)                 ``loop_restore``
+a DRAM store refused beside EX2 loads of its   test-dcache (store pressure phase),
+set, taken once it has room (R-17)             dcache_mshr harness task progress
 =============================================  ============================================
 
 Corner cases
@@ -2472,10 +2474,14 @@ Two harnesses read internal state by hierarchical name:
   the shadow. ``shadow_state`` compares the source, pending, enable, priority
   and active flops of the controller and the saved PC and STATUS of the watched
   level with the shadow, and is proved like the other properties.
-- The MSHR harness reads the state and line of each MSHR, as the assertions
-  of the block do, because ownership and the ready state do not reach the
-  ports. Yosys reads no enum member through a hierarchical name, so the
-  harness names the state codes in the order of the state type of the block.
+- The MSHR harness reads the state, line and way of each MSHR, as the
+  assertions of the block do, because ownership, the ready state and the
+  room of a store do not reach the ports. ``store_ahead`` also reads
+  ``store_first_q``. Run alone with ``sby`` on the loaded build host,
+  ``abc pdr`` closed ``store_progress`` in 337 s and the two properties
+  together in 139 s. Yosys reads no enum member through a hierarchical
+  name, so the harness names the state codes in the order of the state type
+  of the block.
 
 The properties are these.
 
@@ -2594,6 +2600,16 @@ The properties are these.
        cycles. The worst fair wait is 43 cycles: a dirty install under way,
        three dirty installs ahead of it and its own, each delayed once by a
        read-modify-write.
+   * - dcache_mshr
+     - ``store_progress``
+     - a store miss that was refused while it had room (D-cache note,
+       Stores) is granted in the next cycle in which it has room again, for
+       as long as its line stays on the port. The harness works the room out
+       from the states, lines and ways of the MSHRs and the walk range.
+   * - dcache_mshr
+     - ``store_ahead``
+     - while a store counts as refused with room, the block holds it ahead
+       of the loads (``store_first_q``)
    * - lsu_drain
      - ``writes_exact``
      - every store write taken by a DTCM port, the D-cache store port or the
@@ -2640,8 +2656,12 @@ elab``.
   ``dv/formal/mz_formal_tb.sv`` and runs it for 40,000 cycles with a reset
   every 10,000 cycles (seed 1, ``SEED`` is not read). Each harness gets
   separate random bits. The run fails when an assertion fires and when a harness
-  flagged no checked event, for example a popped watched word or a routed
-  watched response.
+  flagged no checked event, for example a popped watched word, a routed
+  watched response or a cycle in which a refused store has room again. The
+  MSHR harness offers a refused store again in three cycles of four, as the
+  store buffer does, so that ``store_progress`` is reached in random traffic.
+  The proofs leave this hold out, because the solver can choose the same
+  stimulus.
 
 Proof results
 ~~~~~~~~~~~~~
@@ -2649,8 +2669,8 @@ Proof results
 We measured these with ``make formal`` on the 8-core build host while other
 jobs ran. All properties of the tasks below are full proofs (PASS in prove
 mode) at the sizes given, except in the bounded ``stores`` task of the MSHR
-harness. SymbiYosys runs the two tasks of one harness side by side, so a
-harness uses at most two cores.
+harness. SymbiYosys runs the tasks of one harness side by side, so the MSHR
+harness uses three cores and the others at most two.
 
 .. list-table::
    :header-rows: 1
@@ -2721,6 +2741,12 @@ harness uses at most two cores.
      - 90 s
      - loads, fill errors, walks, stalls and dirty victims, and traces longer
        than 64 steps
+   * - dcache_mshr progress
+     - proof of ``store_progress`` and ``store_ahead``
+     - as mshrs4, with a lookup on both slots in every cycle in which the
+       install engine lets loads in, each of them a miss
+     - 205 s
+     - store hits (the tag hit of the store is tied low), lookups that hit
    * - lsu_drain entries8
      - proof
      - 8 entries and 64-bit data as built, two rows per DTCM bank and in each
@@ -2745,7 +2771,10 @@ after small changes to the interrupt and drain stimulus    about 10        8 min
 The two dcache_mshr rows were measured
 again after review case R-14 was fixed, with ``formal-prove`` of that harness
 alone (``python3 dv/formal/run_formal.py prove --harness dcache_mshr``) at a
-load of about 9.
+load of about 9. The progress row comes from the same command on three
+cores at a load of about 10, where the harness took 206 s. Its first two tasks
+alone took 152 s on the same day, so the progress task adds about a minute to
+``make formal`` and 212 s of CPU time.
 
 At the design sizes of the arbiter (a W queue of 4 and 4 tracked writes)
 neither a proof nor a useful bound finished. ``abc pdr`` was stopped after
@@ -2850,6 +2879,24 @@ the properties named:
   ``entry1_passes`` at depth 3.
 - lsu_drain, a DTCM drain sends the data of entry 0 on either port:
   ``writes_exact`` at depth 3.
+
+Two faults of the store grant were put into scratch copies of
+mz_dcache_mshr. Each fails the task progress, and the concurrent forms of the
+property fire in Verilator:
+
+- A refused store never goes ahead of the loads (``store_first_q`` left out
+  of the grant). ``store_progress`` fails at depth 4. test-dcache fails at
+  seeds 1, 2 and 3 on its bound check and on ``store_taken_when_free``, at
+  cycles 45,539, 46,394 and 54,875.
+- A refused store loses its place in a cycle in which it has no room
+  (``store_first_q`` loaded without its own value). ``store_ahead`` fails at
+  depth 4. Before ``store_ahead`` was added, ``store_progress`` failed at
+  depth 5, where a walk over the line of the store starts after the refusal
+  and ends. In ``formal-sim`` ``store_ahead`` fires at cycle 332, and
+  ``store_progress`` and ``store_taken_when_free`` both fire at cycle 1,430
+  once the run is let go on past errors. test-dcache passes all three seeds
+  with this fault, because no walk runs in its store pressure phase and an
+  MSHR is freed there at the end of an install, when no load is in EX2.
 
 CI run time
 -----------
