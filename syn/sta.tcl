@@ -180,20 +180,74 @@ if { $setup_slack eq "" } {
   exit 1
 }
 
+# FLOPS PER UNIT
+# The netlist is flat, so a register is placed in a unit by its name. Module
+# instances are named u_*, and a generate scope (g_channel[0], say) stays in
+# the unit name without counting as a level. Registers deeper than two
+# instances count in the second, and those outside every instance in the top.
+proc count_register { register kind } {
+  global top unit_count
+  set name [get_full_name $register]
+  if { [regexp {^(_[0-9]+_|\$)} $name] } {
+    error "register $name has a generated name that keeps no unit"
+  }
+  set units [list $top]
+  set scope {}
+  foreach part [lrange [split $name .] 0 end-1] {
+    lappend scope $part
+    if { [string match u_* $part] && [llength $units] < 3 } {
+      lappend units [join $scope .]
+    }
+  }
+  foreach unit $units {
+    if { ![info exists unit_count($unit,flops)] } {
+      foreach column {flops subtree latches macros} {
+        set unit_count($unit,$column) 0
+      }
+    }
+    if { $kind eq "flops" } {
+      incr unit_count($unit,subtree)
+    }
+  }
+  incr unit_count([lindex $units end],$kind)
+}
+
+# OpenSTA lists the SRAM macros as edge-triggered registers, so they get a
+# column of their own and stay out of the flop count.
+array set unit_count {}
+foreach register [all_registers -edge_triggered -cells] {
+  if { [string match fakeram* [get_property $register ref_name]] } {
+    count_register $register macros
+  } else {
+    count_register $register flops
+  }
+}
+foreach register [all_registers -level_sensitive -cells] {
+  count_register $register latches
+}
+
+set register_count [llength [all_registers -cells]]
+if { $register_count == 0 } {
+  error "no register in $top"
+}
+set units [lmap key [array names unit_count *,flops] {string range $key 0 end-6}]
+set units [linsert [lsort -dictionary [lsearch -all -inline -not -exact $units $top]] 0 $top]
+set flops   0
+set latches 0
+set macros  0
+foreach unit $units {
+  incr flops   $unit_count($unit,flops)
+  incr latches $unit_count($unit,latches)
+  incr macros  $unit_count($unit,macros)
+}
+if { $flops + $latches + $macros != $register_count } {
+  error "the units hold [expr {$flops + $latches + $macros}] flops, latches and macros,\
+    but $top has $register_count registers"
+}
+
 # SUMMARY
 set hold_slack   [sta::worst_slack_cmd min]
 set failing_hold [sta::endpoint_violation_count min]
-set latches      [llength [all_registers -level_sensitive]]
-set macros       [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]
-
-# OpenSTA lists the SRAM macros as edge-triggered registers, so they are left
-# out of the flop count.
-set flops 0
-foreach register [all_registers -edge_triggered -cells] {
-  if { ![string match fakeram* [get_property $register ref_name]] } {
-    incr flops
-  }
-}
 
 puts "SUMMARY $top"
 puts "  worst setup slack (WC)    [ps $setup_slack] ps"
@@ -208,6 +262,16 @@ puts "  unbuffered nets           [llength $unbuffered] (over $fanout_limit load
 foreach item $unbuffered {
   puts [format "    %-50s %6d loads" [lindex $item 0] [lindex $item 1]]
 }
+
+# FLOPS TABLE
+puts "FLOPS $top"
+set width [expr {max(4, [tcl::mathfunc::max {*}[lmap unit $units {string length $unit}]]) + 2}]
+puts [format "  %-${width}s %8s %8s %8s %8s" unit flops subtree latches macros]
+foreach unit $units {
+  puts [format "  %-${width}s %8d %8d %8d %8d" $unit $unit_count($unit,flops) \
+    $unit_count($unit,subtree) $unit_count($unit,latches) $unit_count($unit,macros)]
+}
+puts [format "  %-${width}s %8d %8s %8d %8d" total $flops "" $latches $macros]
 
 # WORST PATH PER GROUP
 puts "GROUPS $top"

@@ -12,7 +12,7 @@ mkdir -p "$1"
 build=$(cd "$1" && pwd)
 export TMPDIR=/tmp
 
-for tool in yosys openroad sta make python3; do
+for tool in yosys openroad sta make; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -56,7 +56,12 @@ if grep -q -E '^(Error|\[ERROR)' "$build/$unit.sta.log"; then
   echo "synth: STA of $unit reported errors" >&2
   exit 1
 fi
-grep -q '^SUMMARY' "$build/$unit.sta.log" || { echo "synth: STA of $unit gave no summary" >&2; exit 1; }
+for section in SUMMARY FLOPS; do
+  grep -q "^$section $unit\$" "$build/$unit.sta.log" || {
+    echo "synth: STA of $unit gave no $section section" >&2
+    exit 1
+  }
+done
 
 # REPORT
 stat=$reports/synth_stat.txt
@@ -68,20 +73,4 @@ echo "synth: $unit on ASAP7, WC corner, netlist $netlist"
 echo "  cells $cells, area $area um2"
 echo "  latch inference messages: $(cat "$logs"/1_*.log | grep -c -i 'latch inferred' || true)"
 
-# FLOPS PER UNIT
-# The totals must match the register counts of the timing script, which reads
-# the same netlist through OpenSTA.
-python3 "$root/syn/flops_per_unit.py" --top "$unit" "$netlist" $libs > "$build/$unit.flops.log" || {
-  echo "synth: flop count per unit of $unit failed" >&2
-  exit 1
-}
-totals=$(awk '$1 == "total" { gsub(",", ""); print $2, $3, $4 }' "$build/$unit.flops.log")
-sta_totals=$(awk '/^SUMMARY/ { on = 1 } /^GROUPS/ { on = 0 }
-  on && $1 == "flops" { f = $2 } on && $1 == "latches" { l = $2 } on && $1 == "macros" { m = $2 }
-  END { print f, l, m }' "$build/$unit.sta.log")
-if [ -z "$totals" ] || [ "$totals" != "$sta_totals" ]; then
-  echo "synth: flops, latches and macros per unit add up to ${totals:-nothing}, STA counts $sta_totals" >&2
-  exit 1
-fi
-cat "$build/$unit.flops.log"
 cat "$build/$unit.sta.log"
