@@ -1025,8 +1025,8 @@ buffers on the same placement.
 The reference makes in-to-reg setup harder by the insertion delay and
 reg-to-out setup easier by the same amount. The units laid out before the
 change (mz_irq, mz_axi_arb, mz_debug and mz_host) were timed against the
-ideal clock at their ports. mz_irq and mz_axi_arb have since been laid out
-again with the reference, and mz_debug and mz_host have not.
+ideal clock at their ports. mz_irq, mz_axi_arb and mz_debug have since been
+laid out again with the reference, and mz_host has not.
 A run of mz_mpu on commit 1311bee, which had reached detailed routing, was
 stopped when the reference came in.
 
@@ -1054,7 +1054,7 @@ Unit          Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC T
 ============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 mz_irq        5,567   0       703.1       43.7  all 5,672    0    453.6     0.0       33.4      801.1     36.8      1,486.3   43.4      40e6ffb
 mz_axi_arb    4,282   0       507.7       44.3  all 4,939    0    175.7     0.0       44.8      684.1     38.5      1,613.0   44.8      40e6ffb
-mz_debug      7,778   0       915.9       45.4  all 8,001    0    320.9     0.0       14.3      723.8     14.7      1,931.1   19.0      e5ebef5
+mz_debug      7,544   0       898.9       44.6  all 7,767    0    322.6     0.0       24.5      727.2     35.8      1,918.4   24.5      8594ca6
 mz_host       30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
 mz_dcache_wb  6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
 mz_fetch      47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
@@ -1064,17 +1064,23 @@ Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
-Since then the RTL of mz_debug, mz_host and mz_dcache_wb has changed in
-comments and blank lines only. The mz_fetch row is the reduced unit with 8
+Since then the RTL of mz_host and mz_dcache_wb has changed in comments and
+blank lines only. The mz_fetch row is the reduced unit with 8
 BTB entries (``make pnr UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs), and
-its RTL has changed since (mz_fetch, below). mz_debug and mz_host were timed
-against the ideal clock at the ports, and the other rows with the port clock
-reference (Port clock, above). mz_irq and mz_axi_arb were laid out a second
-time for that. Their first runs (commit 9db0dc4, ideal port clock) met with
-456.8 and 172.3 ps of setup slack and 0.8 and 5.0 ps of hold slack at WC. The
-second runs took 32 and 29 minutes with three threads each, side by side,
-and converged in the fourth detailed routing pass (1,564, 181, 99 and 0
-violations for mz_irq, 1,344, 187, 90 and 0 for mz_axi_arb). The first runs
+its RTL has changed since (mz_fetch, below). mz_host was timed against the
+ideal clock at the ports, and the other rows with the port clock reference
+(Port clock, above). mz_irq, mz_axi_arb and mz_debug were laid out a second
+time for that. The first runs of mz_irq and mz_axi_arb (commit 9db0dc4, ideal
+port clock) met with 456.8 and 172.3 ps of setup slack and 0.8 and 5.0 ps of
+hold slack at WC. Their second runs took 32 and 29 minutes with three threads
+each, side by side, and converged in the fourth detailed routing pass (1,564,
+181, 99 and 0 violations for mz_irq, 1,344, 187, 90 and 0 for mz_axi_arb).
+The first run of mz_debug (commit e5ebef5, ideal port clock) had 7,778 cells
+and met with 320.9 ps of setup slack, 14.3 ps of hold slack at WC and 19.0 ps
+of removal slack. Its second run took 60 minutes on two cores beside other
+jobs, with the port delays referred to a sink at 149.0 ps (sinks from 144.6
+to 154.1 ps at WC), and converged in the fourth detailed routing pass (2,119,
+169, 94 and 0 violations). The first runs
 took 60 to 80 minutes, mz_host 112 minutes and mz_dcache_wb 30 minutes on two
 cores, on a machine that other jobs kept busy. The internal reset of
 mz_debug, one flop that drives all registers of the unit, meets recovery and
@@ -1094,8 +1100,11 @@ mz_fetch      ``fir64``          pass
 ============  =================  ======
 
 The mz_irq and mz_axi_arb rows are the netlists of their second runs (commit
-40e6ffb), run in the RTL top of the same commit. The mz_fetch netlist is the
-reduced unit with 8 BTB entries, run in the RTL
+40e6ffb), run in the RTL top of the same commit. The mz_debug row is the
+netlist of its second run (commit 8594ca6) in the RTL top, which has not
+changed since. The same netlist also passes ``debug_halt``, and the netlist
+of its first run (commit e5ebef5) had passed ``debug_session`` as well. The
+mz_fetch netlist is the reduced unit with 8 BTB entries, run in the RTL
 top of the same commit (41b5404), whose own BTB has 64. The BTB only
 predicts, so the lockstep results do not depend on its size, and ``fir64``
 took the same 18,755 cycles as with the RTL.
