@@ -782,21 +782,21 @@ the flush decision to ``redirect_o``. The report shows that compare mapped as
 a chain of six OR gates with the late operands at its far end, because ABC
 maps without the port delays.
 
-We moved the loop work of mz_commit one cycle earlier. While a bundle is in
-EX1, mz_commit forms its loop-end step, its next PC without a transfer, the
-end address of a LOOP and the compare of both PCs with the fetch address,
-against the loop registers the bundle will meet in EX2, and registers them
-with the EX2 stage. The fetch form of each loop count and of the count after
-a step is kept in flops beside the count. In EX2 the branch outcome, the
-register count of a LOOP and the causes only select among these. Two
-assertions check the registered values against a direct computation in every
-simulation (``loop_plan_current``, ``fetch_count_current``). We then made the
-commit decision a flat test of all causes and applied the late set-up and
-step to the next loop registers last. Last, the flush was written without
-the fire term, because an interrupt entry and a breakpoint stop flush on
-their own, and an assertion (``flush_by_event``) checks it against the
-original form. Each row below is one run of ``make
-synth UNIT=mz_issue``:
+We moved the loop work of mz_commit, which is now held in mz_commit_loop, one
+cycle earlier. While a bundle is in EX1, mz_commit_loop forms its loop-end
+step, its next PC without a transfer, the end address of a LOOP and the
+compare of both PCs with the fetch address, against the loop registers the
+bundle will meet in EX2, and registers them with the EX2 stage. The fetch
+form of each loop count and of the count after a step is kept in flops beside
+the count. In EX2 the branch outcome, the register count of a LOOP and the
+causes only select among these. Two assertions check the registered values
+against a direct computation in every simulation (``loop_plan_current``,
+``fetch_count_current``). We then made the commit decision a flat test of all
+causes and applied the late set-up and step to the next loop registers last.
+Last, the flush was written without the fire term, because an interrupt entry
+and a breakpoint stop flush on their own, and an assertion
+(``flush_by_event``) checks it against the original form. Each row below is
+one run of ``make synth UNIT=mz_issue``:
 
 =======================  ======  ==========  =====  ==========  =======  ===================================
 Run                      Cells   Area (um2)  Flops  Slack (ps)  Failing  Worst path

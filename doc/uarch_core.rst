@@ -213,6 +213,21 @@ A LOOP with a register count that commits without a redirect sends its count
 to fetch one cycle later on ``mz_loop_reg_count_t``, from the loop registers.
 The rules are given in Fetch microarchitecture (Loop state after a redirect).
 
+The commit point is split into the modules below. mz_commit instantiates the
+other two and connects them by name.
+
+================  ==============================================================
+Module            Contents
+================  ==============================================================
+mz_commit         causes, commit decision, next PC, flush and redirect, interrupt
+                  entry, MPU switch and refetch, control registers other than
+                  the loop registers, MTC and MFC, WFI, committed PC, retire
+                  record
+mz_commit_loop    loop registers, the loop plan formed in EX1, the fetch form of
+                  the counts and the loop state sent to fetch
+mz_commit_debug   breakpoint and watchpoint compares, halt, resume and step
+================  ==============================================================
+
 Control registers
 -----------------
 

@@ -8,8 +8,10 @@ access to the core registers while the core is halted, access to the TCMs
 through the system port (requester SysSrcDebug), and nine performance counters.
 
 Run control lives in two places. mz_debug keeps what the debugger asked for,
-and mz_commit turns it into commit-stage events, in the same way as an
-interrupt or an MPU set switch. A halt is always taken at a bundle boundary.
+and the commit point turns it into commit-stage events, in the same way as an
+interrupt or an MPU set switch. The breakpoint and watchpoint compares and the
+halt and step state are held in mz_commit_debug, a module of mz_commit. A halt
+is always taken at a bundle boundary.
 
 Run control
 -----------

@@ -22,6 +22,8 @@ rtl/core/mz_fetch.sv
 rtl/core/mz_decode.sv
 rtl/core/mz_regfile.sv
 rtl/core/mz_scoreboard.sv
+rtl/core/mz_commit_loop.sv
+rtl/core/mz_commit_debug.sv
 rtl/core/mz_commit.sv
 rtl/core/mz_issue.sv
 rtl/core/mz_exu_operand.sv

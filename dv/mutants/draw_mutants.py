@@ -17,7 +17,7 @@ UNITS = {
     "fetch": (["rtl/core/mz_fetch*.sv", "rtl/core/mz_btb.sv",
                "rtl/core/mz_return_stack.sv"], "test-fetch"),
     "issue": (["rtl/core/mz_issue.sv", "rtl/core/mz_decode.sv",
-               "rtl/core/mz_regfile.sv", "rtl/core/mz_commit.sv",
+               "rtl/core/mz_regfile.sv", "rtl/core/mz_commit*.sv",
                "rtl/core/mz_scoreboard.sv", "rtl/core/mz_exu.sv",
                "rtl/core/mz_exu_operand.sv"], "test-core"),
     "exu": (["rtl/core/exu/*.sv"], "test-exu"),

@@ -14,16 +14,11 @@ module mz_commit
     // EX2 bundle
     input logic                                   ex2_valid_i,
     input logic                                   hold_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The tag is not needed here.
     input mz_issue_info_t                         ex2_info_i,
-    // verilator lint_on UNUSEDSIGNAL
     input addr_t                                  ex1_fallthrough_i,
     input logic                                   ex1_pred_taken_i,
     input addr_t                                  ex1_pred_target_i,
-    // verilator lint_off UNUSEDSIGNAL
     input mz_slot_op_t                            ex1_ctrl_i,         // slot 2
-    // verilator lint_on UNUSEDSIGNAL
     input logic           [   NumSlots-1:0][31:0] ex2_word_i,
     input mz_cause_e                              ex2_fetch_cause_i,
     input addr_t                                  ex2_fetch_faddr_i,
@@ -98,20 +93,22 @@ module mz_commit
   word_t cause_q;
   addr_t faddr_q;
   addr_t vbase_q;
-  addr_t [NumLoops-1:0] loop_start_q;
-  addr_t [NumLoops-1:0] loop_end_q;
-  word_t [NumLoops-1:0] loop_count_q;
 
   // DEBUG STATE
-  logic dbg_halted_q;
-  logic dbg_step_q;
-  logic dbg_skip_bp_q;  // the first bundle after a resume passes its breakpoint
+  logic dbg_halted;
+  logic dbg_step;
   logic dbg_stop_before;
+  logic dbg_stop_after;
+  logic dbg_stop_idle;
+  logic dbg_take;
+  logic dbg_resume;
+  logic dbg_wp_hit;
+  logic dbg_wp_irq;  // a hit that interrupts and does not halt
+  logic dbg_bkpt;
+  mz_dbg_cause_e dbg_cause;
 
   // SLOT 2 OPERATION
-  // verilator lint_off UNUSEDSIGNAL
-  mz_slot_op_t ctrl;  // only the control fields of slot 2 matter here
-  // verilator lint_on UNUSEDSIGNAL
+  mz_slot_op_t ctrl;
   logic fire;
   logic is_mtc;
   logic is_rte;
@@ -126,8 +123,8 @@ module mz_commit
   logic reti_pop;
   addr_t irq_vector;
 
-  assign take = irq_pending_i && status_q[StatusIeBit] && !irq_block_i && !dbg_halted_q &&
-      !dbg_step_q;
+  assign take = irq_pending_i && status_q[StatusIeBit] && !irq_block_i && !dbg_halted &&
+      !dbg_step;
   assign reti_pop = is_reti && (irq_req_i.ilevel != LevelNone);
   assign irq_vector = vbase_q + (addr_t'(irq_req_i.source) << $clog2(IrqVectorStride));
 
@@ -211,83 +208,21 @@ module mz_commit
     cause_word.tcode = (code == CauseTrap) ? ctrl.trap_code : 5'd0;
   end
 
-  // LOOP PLAN
-  // The loop-end check, the loop PCs and their compares with the address fetch
-  // went on to are formed while the bundle is in EX1, against the loop
-  // registers it will meet in EX2. The branch outcome and the register count
-  // of a LOOP arrive late from mz_exu, so in EX2 they only select.
-  typedef struct packed {
-    logic [NumLoops-1:0] step;           // without a branch or a LOOP skip
-    addr_t               loop_pc;        // next PC without a transfer
-    addr_t               skip_pc;        // LEn of a LOOP in the bundle
-    logic                loop_redirect;  // fetch did not go to loop_pc
-    logic                skip_redirect;  // fetch did not go to skip_pc
-  } loop_plan_t;
-
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic loop_plan_t plan_loops(
-      input mz_slot_op_t op, input addr_t fallthrough, input logic pred_taken,
-      input addr_t pred_target, input addr_t [NumLoops-1:0] start,
-      input addr_t [NumLoops-1:0] end_addr, input word_t [NumLoops-1:0] count);
-    // verilator lint_on UNUSEDSIGNAL
-    loop_plan_t plan;
-    logic [NumLoops-1:0] back_edge;
-    logic sys_transfer;
-    logic mtc;
-    logic writes_loop;
-    logic edge_taken;
-    addr_t fetched;
-
-    sys_transfer = op.sys && ((op.sys_fn == SysRte) || (op.sys_fn == SysReti));
-    mtc = op.sys && (op.sys_fn == SysMtc);
-
-    // Loop 1 is checked only when loop 0 took no back edge
-    edge_taken = 1'b0;
-    for (int n = 0; n < NumLoops; n++) begin
-      writes_loop = (op.loop && (op.loop_n == n[0]))
-          || (mtc && ((op.cr == CrLs0 + CrIdxWidth'(3 * n))
-                   || (op.cr == CrLe0 + CrIdxWidth'(3 * n))
-                   || (op.cr == CrLc0 + CrIdxWidth'(3 * n))));
-      plan.step[n] = !sys_transfer && !edge_taken && !writes_loop && (count[n] != '0)
-          && (fallthrough == end_addr[n]);
-      back_edge[n] = plan.step[n] && (count[n] != 32'd1);
-      edge_taken = edge_taken || back_edge[n];
-    end
-
-    if (back_edge[0]) plan.loop_pc = start[0];
-    else if (back_edge[1]) plan.loop_pc = start[1];
-    else plan.loop_pc = fallthrough;
-    plan.skip_pc = fallthrough + {17'b0, op.loop_len, 2'b00};
-
-    // A predicted bundle without a taken transfer was left to EX2 by the same
-    // rule as in EX1, and fetch went on from the predicted target.
-    if (pred_taken && ((op.branch == BrNone) || (op.target != pred_target))) begin
-      fetched = pred_target;
-    end else begin
-      fetched = fallthrough;
-    end
-    plan.loop_redirect = (plan.loop_pc != fetched);
-    plan.skip_redirect = (plan.skip_pc != fetched);
-    return plan;
-  endfunction
-
-  loop_plan_t plan_q;
-
-  // LOOP SET-UP
+  // LOOP STATE
+  // The loop plan is formed while the bundle is in EX1, so the late branch
+  // outcome and LOOP count only select here.
   addr_t fallthrough;
-  word_t loop_op_count;
   logic loop_skip;
+  addr_t plan_loop_pc;
+  addr_t plan_skip_pc;
+  logic plan_loop_redirect;
+  logic plan_skip_redirect;
+  addr_t [NumLoops-1:0] loop_start;
+  addr_t [NumLoops-1:0] loop_end;
+  word_t [NumLoops-1:0] loop_count;
+  mz_retire_loop_t [NumLoops-1:0] loop_retire;
 
   assign fallthrough = ex2_info_i.fallthrough;
-  assign loop_op_count = ctrl.loop_imm ? {22'b0, ctrl.loop_count} : ex2_ctrl_data_i;
-  assign loop_skip = ctrl.loop && (loop_op_count == '0);
-
-  // LOOP BACK EDGES
-  logic late_transfer;
-  logic [NumLoops-1:0] loop_step;
-
-  assign late_transfer = ex2_taken_i || loop_skip;
-  assign loop_step = late_transfer ? '0 : plan_q.step;
 
   // NEXT PC
   addr_t trap_vector;
@@ -303,13 +238,13 @@ module mz_commit
     else if (ex2_taken_i) next_pc = ex2_target_i;
     else if (is_rte) next_pc = epc_q;
     else if (reti_pop) next_pc = irq_req_i.ret_pc;
-    else if (loop_skip) next_pc = plan_q.skip_pc;
-    else next_pc = plan_q.loop_pc;
+    else if (loop_skip) next_pc = plan_skip_pc;
+    else next_pc = plan_loop_pc;
   end
 
   // A taken transfer went where fetch went, as EX1 confirmed or redirected.
   // Traps, RTE and the refetches redirect anyway.
-  assign fetch_differs = !ex2_taken_i && (loop_skip ? plan_q.skip_redirect : plan_q.loop_redirect);
+  assign fetch_differs = !ex2_taken_i && (loop_skip ? plan_skip_redirect : plan_loop_redirect);
 
   // MPU SET SWITCH
   // The switch follows the bundle leaving EX2 in this cycle, or is taken at
@@ -340,81 +275,36 @@ module mz_commit
   assign refetch_done_o = refetch_done_q;
 
   // DEBUG HALT
-  // A breakpoint stops the EX2 bundle before it runs. Every other event
-  // stops after the bundle leaving EX2, or at once when EX2 is empty.
-  logic dbg_bp_hit;
-  logic dbg_wp_hit;
-  logic dbg_wp_irq;  // a hit that interrupts and does not halt
-  logic dbg_bkpt;
-  logic dbg_stop_after;
-  logic dbg_stop_idle;
-  logic dbg_take;
-  logic dbg_resume;
-  mz_dbg_cause_e dbg_cause;
+  mz_commit_debug #(
+      .Cfg(Cfg)
+  ) u_debug (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ex2_valid_i  (ex2_valid_i),
+      .hold_i       (hold_i),
+      .ex2_pc_i     (ex2_info_i.pc),
+      .ex2_op_i     (ex2_op_i),
+      .mem_res_i    (mem_res_i),
+      .dbg_i        (dbg_i),
+      .running_i    (running_i),
+      .take_i       (take),
+      .fire_i       (fire),
+      .replay_i     (replay),
+      .commit_i     (commit_o),
+      .halted_o     (dbg_halted),
+      .step_o       (dbg_step),
+      .stop_before_o(dbg_stop_before),
+      .stop_after_o (dbg_stop_after),
+      .stop_idle_o  (dbg_stop_idle),
+      .take_o       (dbg_take),
+      .resume_o     (dbg_resume),
+      .cause_o      (dbg_cause),
+      .wp_hit_o     (dbg_wp_hit),
+      .wp_irq_o     (dbg_wp_irq),
+      .bkpt_o       (dbg_bkpt)
+  );
 
-  always_comb begin
-    dbg_bp_hit = 1'b0;
-    for (int b = 0; b < NumBreakpoints; b++) begin
-      if (dbg_i.bp[b].enable && (dbg_i.bp[b].addr == ex2_info_i.pc[AddrWidth-1:2])) begin
-        dbg_bp_hit = 1'b1;
-      end
-    end
-    dbg_wp_hit = 1'b0;
-    dbg_wp_irq = 1'b0;
-    for (int m = 0; m < NumMemSlots; m++) begin
-      for (int w = 0; w < NumWatchpoints; w++) begin
-        if (ex2_op_i[m+1].mem && (((mem_res_i[m].addr ^ dbg_i.wp[w].addr) & dbg_i.wp[w].mask) == '0)
-            && (ex2_op_i[m+1].store ? dbg_i.wp[w].write : dbg_i.wp[w].read)) begin
-          if (dbg_i.wp[w].irq) dbg_wp_irq = 1'b1;
-          else dbg_wp_hit = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign dbg_bkpt = ctrl.sys && (ctrl.sys_fn == SysBkpt) && dbg_i.bkpt_en;
-
-  // An interrupt entry wins over a halt at the same boundary, and a step
-  // waits for its bundle to run again after a D-cache replay.
-  assign dbg_stop_before = ex2_valid_i && !hold_i && running_i && !dbg_halted_q && !dbg_skip_bp_q
-      && dbg_bp_hit && !take;
-  assign dbg_stop_after = fire && ((dbg_step_q && !replay) || dbg_i.halt ||
-      (commit_o && (dbg_wp_hit || dbg_bkpt)));
-  assign dbg_stop_idle = dbg_i.halt && running_i && !dbg_halted_q && !dbg_step_q && !ex2_valid_i
-      && !hold_i && !take;
-  assign dbg_take = dbg_stop_before || dbg_stop_after || dbg_stop_idle;
-  assign dbg_resume = dbg_halted_q && !hold_i && (!dbg_i.halt || dbg_i.step);
-
-  always_comb begin
-    if (dbg_stop_before) dbg_cause = DbgCauseBreakpoint;
-    else if (dbg_step_q) dbg_cause = DbgCauseStep;
-    else if (commit_o && dbg_wp_hit) dbg_cause = DbgCauseWatchpoint;
-    else if (commit_o && dbg_bkpt) dbg_cause = DbgCauseBkpt;
-    else dbg_cause = DbgCauseHalt;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dbg_halted_q  <= 1'b0;
-      dbg_step_q    <= 1'b0;
-      dbg_skip_bp_q <= 1'b0;
-    end else begin
-      if (dbg_take) begin
-        dbg_halted_q <= 1'b1;
-        dbg_step_q   <= 1'b0;
-      end else if (dbg_resume) begin
-        dbg_halted_q <= 1'b0;
-        dbg_step_q   <= dbg_i.step;
-      end
-      if (dbg_resume) begin
-        dbg_skip_bp_q <= 1'b1;
-      end else if (fire) begin
-        dbg_skip_bp_q <= 1'b0;
-      end
-    end
-  end
-
-  assign dbg_step_o = dbg_step_q;
+  assign dbg_step_o = dbg_step;
 
   // A squashed bundle leaves no trace and runs again from its PC. A
   // redirect that no leaving bundle asks for starts at the committed PC.
@@ -427,7 +317,7 @@ module mz_commit
 
   assign leaving = ex2_valid_i && !hold_i;
   assign flush_o = take || dbg_stop_before || dbg_stop_idle || dbg_resume
-      || (leaving && (stopped || is_rte || refetch || fetch_differs || (dbg_step_q && !replay)
+      || (leaving && (stopped || is_rte || refetch || fetch_differs || (dbg_step && !replay)
       || dbg_i.halt || (!stopped && (dbg_wp_hit || dbg_bkpt))))
       || (!hold_i && (mpu_switch_req_i || (refetch_req_i && !refetch_done_q && running_i)));
 
@@ -446,7 +336,7 @@ module mz_commit
   logic [CrIdxWidth-1:0] cr_sel;
   word_t cr_src;
 
-  assign dbg_cr = dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegCr);
+  assign dbg_cr = dbg_halted && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegCr);
   assign dbg_cr_legal = (dbg_i.reg_idx <= CrIlevel) || (dbg_i.reg_idx >= CrAgFirst);
   assign dbg_cr_we = dbg_cr && dbg_i.reg_we && dbg_cr_legal && (dbg_i.reg_idx != CrIlevel);
   assign cr_sel = dbg_cr ? dbg_i.reg_idx : ctrl.cr;
@@ -513,153 +403,39 @@ module mz_commit
   end
 
   // LOOP REGISTERS
-  logic  [NumLoops-1:0] loop_we;
-  addr_t [NumLoops-1:0] loop_start_d;
-  addr_t [NumLoops-1:0] loop_end_d;
-  word_t [NumLoops-1:0] loop_count_d;
-
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      loop_we[n] = 1'b0;
-      loop_start_d[n] = loop_start_q[n];
-      loop_end_d[n] = loop_end_q[n];
-      loop_count_d[n] = loop_count_q[n];
-      if (ctrl.loop && (ctrl.loop_n == n[0])) begin
-        loop_we[n] = 1'b1;
-        loop_start_d[n] = fallthrough;
-        loop_end_d[n] = plan_q.skip_pc;
-        loop_count_d[n] = loop_op_count;
-      end else if (loop_step[n]) begin
-        loop_we[n] = 1'b1;
-        loop_count_d[n] = loop_count_q[n] - 32'd1;
-      end
-    end
-  end
-
-  // Next loop registers
-  addr_t [NumLoops-1:0] loop_start_next;
-  addr_t [NumLoops-1:0] loop_end_next;
-  word_t [NumLoops-1:0] loop_count_next;
-
-  // The set-up and the step depend on late operands, so they are applied last.
-  // A step drops a control register write to its loop.
-  logic  [NumLoops-1:0] set_up;
-  logic  [NumLoops-1:0] stepped;
-
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      set_up[n] = commit_o && ctrl.loop && (ctrl.loop_n == n[0]);
-      stepped[n] = commit_o && loop_step[n];
-      loop_start_next[n] = loop_start_q[n];
-      loop_end_next[n] = loop_end_q[n];
-      loop_count_next[n] = loop_count_q[n];
-      if (own_we && !stepped[n]) begin
-        if (cr_sel == CrLs0 + CrIdxWidth'(3 * n)) loop_start_next[n] = mtc_data;
-        if (cr_sel == CrLe0 + CrIdxWidth'(3 * n)) loop_end_next[n] = mtc_data;
-        if (cr_sel == CrLc0 + CrIdxWidth'(3 * n)) loop_count_next[n] = mtc_data;
-      end
-      if (stepped[n]) begin
-        loop_count_next[n] = loop_count_q[n] - 32'd1;
-      end
-      if (set_up[n]) begin
-        loop_start_next[n] = fallthrough;
-        loop_end_next[n]   = plan_q.skip_pc;
-        loop_count_next[n] = loop_op_count;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loop_start_q <= '0;
-      loop_end_q   <= '0;
-      loop_count_q <= '0;
-    end else begin
-      loop_start_q <= loop_start_next;
-      loop_end_q   <= loop_end_next;
-      loop_count_q <= loop_count_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_q <= '0;
-    end else if (!hold_i) begin
-      plan_q <= plan_loops(
-          ex1_ctrl_i,
-          ex1_fallthrough_i,
-          ex1_pred_taken_i,
-          ex1_pred_target_i,
-          loop_start_next,
-          loop_end_next,
-          loop_count_next
-      );
-    end
-  end
-
-  // FETCH LOOP STATE
-  // A commit redirect carries the loop registers after its bundle. The fetch
-  // form of the count and of the count after a step is kept beside each
-  // count, so the late commit decision only selects.
-  mz_loop_count_t [NumLoops-1:0] count_fetch_q;
-  mz_loop_count_t [NumLoops-1:0] step_fetch_q;
-  mz_loop_count_t op_fetch;
-  mz_loop_count_t mtc_fetch;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int n = 0; n < NumLoops; n++) begin
-        count_fetch_q[n] <= fetch_loop_count('0);
-        step_fetch_q[n]  <= fetch_loop_count('1);
-      end
-    end else begin
-      for (int n = 0; n < NumLoops; n++) begin
-        count_fetch_q[n] <= fetch_loop_count(loop_count_next[n]);
-        step_fetch_q[n]  <= fetch_loop_count(loop_count_next[n] - 32'd1);
-      end
-    end
-  end
-
-  assign op_fetch  = fetch_loop_count(loop_op_count);
-  assign mtc_fetch = fetch_loop_count(cr_src);
-
-  always_comb begin
-    fetch_loop_o = '0;
-    fetch_loop_o.counts = 1'b1;
-    fetch_loop_o.regs = 1'b1;
-    for (int n = 0; n < NumLoops; n++) begin
-      if (set_up[n]) begin
-        fetch_loop_o.count[n] = op_fetch;
-      end else if (stepped[n]) begin
-        fetch_loop_o.count[n] = step_fetch_q[n];
-      end else if (own_we && (cr_sel == CrLc0 + CrIdxWidth'(3 * n))) begin
-        fetch_loop_o.count[n] = mtc_fetch;
-      end else begin
-        fetch_loop_o.count[n] = count_fetch_q[n];
-      end
-      fetch_loop_o.start[n] = loop_start_next[n];
-      fetch_loop_o.end_addr[n] = loop_end_next[n];
-    end
-  end
-
-  // The register count of a LOOP that commits without a redirect follows one
-  // cycle later, from the registers.
-  logic reg_count_q;
-  logic reg_count_n_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_count_q   <= 1'b0;
-      reg_count_n_q <= 1'b0;
-    end else begin
-      reg_count_q   <= commit_o && !flush_o && ctrl.loop && !ctrl.loop_imm;
-      reg_count_n_q <= ctrl.loop_n;
-    end
-  end
-
-  assign loop_count_o.valid = reg_count_q;
-  assign loop_count_o.loop_n = reg_count_n_q;
-  assign loop_count_o.count = loop_count_q[reg_count_n_q];
+  mz_commit_loop #(
+      .Cfg(Cfg)
+  ) u_loop (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .hold_i           (hold_i),
+      .ex1_fallthrough_i(ex1_fallthrough_i),
+      .ex1_pred_taken_i (ex1_pred_taken_i),
+      .ex1_pred_target_i(ex1_pred_target_i),
+      .ex1_ctrl_i       (ex1_ctrl_i),
+      .ex2_valid_i      (ex2_valid_i),
+      .ex2_info_i       (ex2_info_i),
+      .ex2_ctrl_i       (ctrl),
+      .ex2_ctrl_data_i  (ex2_ctrl_data_i),
+      .ex2_taken_i      (ex2_taken_i),
+      .commit_i         (commit_o),
+      .flush_i          (flush_o),
+      .cr_we_i          (own_we),
+      .cr_sel_i         (cr_sel),
+      .cr_data_i        (mtc_data),
+      .cr_src_i         (cr_src),
+      .skip_o           (loop_skip),
+      .loop_pc_o        (plan_loop_pc),
+      .skip_pc_o        (plan_skip_pc),
+      .loop_redirect_o  (plan_loop_redirect),
+      .skip_redirect_o  (plan_skip_redirect),
+      .start_o          (loop_start),
+      .end_addr_o       (loop_end),
+      .count_o          (loop_count),
+      .retire_o         (loop_retire),
+      .fetch_loop_o     (fetch_loop_o),
+      .reg_count_o      (loop_count_o)
+  );
 
   // MFC READ
   // MFC needs no drain, because the older bundles have committed when it reads in EX2.
@@ -673,12 +449,12 @@ module mz_commit
       CrFaddr: mfc_data_o = faddr_q;
       CrTstatus: mfc_data_o = {30'b0, tstatus_q};
       CrVbase: mfc_data_o = vbase_q;
-      CrLs0: mfc_data_o = loop_start_q[0];
-      CrLe0: mfc_data_o = loop_end_q[0];
-      CrLc0: mfc_data_o = loop_count_q[0];
-      CrLs1: mfc_data_o = loop_start_q[1];
-      CrLe1: mfc_data_o = loop_end_q[1];
-      CrLc1: mfc_data_o = loop_count_q[1];
+      CrLs0: mfc_data_o = loop_start[0];
+      CrLe0: mfc_data_o = loop_end[0];
+      CrLc0: mfc_data_o = loop_count[0];
+      CrLs1: mfc_data_o = loop_start[1];
+      CrLe1: mfc_data_o = loop_end[1];
+      CrLc1: mfc_data_o = loop_count[1];
       CrIlevel: mfc_data_o = word_t'(irq_req_i.ilevel);
       default: mfc_data_o = lsu_cr_rdata_i;
     endcase
@@ -707,7 +483,7 @@ module mz_commit
   // A debugger write of DPC lands here, and resume and step start from it.
   logic dbg_pc_we;
 
-  assign dbg_pc_we = dbg_halted_q && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);
+  assign dbg_pc_we = dbg_halted && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -739,12 +515,12 @@ module mz_commit
   always_comb begin
     dbg_o = '0;
     dbg_o.running = running_i;
-    dbg_o.halted = dbg_halted_q;
+    dbg_o.halted = dbg_halted;
     dbg_o.event_valid = dbg_take;
     dbg_o.event_cause = dbg_cause;
     dbg_o.pc = committed_pc_q;
     dbg_o.wp_irq = commit_o && dbg_wp_irq;
-    if (dbg_halted_q && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegPc)) begin
+    if (dbg_halted && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegPc)) begin
       dbg_o.reg_ready = 1'b1;
       dbg_o.reg_rdata = committed_pc_q;
     end else if (dbg_cr) begin
@@ -793,14 +569,7 @@ module mz_commit
     retire_d.cr_we   = commit_o && is_mtc;
     retire_d.cr_idx  = retire_d.cr_we ? ctrl.cr : '0;
     retire_d.cr_data = retire_d.cr_we ? mtc_data : '0;
-    for (int n = 0; n < NumLoops; n++) begin
-      retire_d.loop[n].we = commit_o && loop_we[n];
-      if (retire_d.loop[n].we) begin
-        retire_d.loop[n].start = loop_start_d[n];
-        retire_d.loop[n].end_addr = loop_end_d[n];
-        retire_d.loop[n].count = loop_count_d[n];
-      end
-    end
+    retire_d.loop = loop_retire;
     retire_d.dbg_halt = dbg_stop_after;
     if (take) begin
       retire_d = '0;
@@ -867,29 +636,6 @@ module mz_commit
       && ((ctrl.branch == BrNone) || (ctrl.target != ex2_info_i.pred_target));
   assign fetched_pc = ex2_taken_i ? ex2_target_i : loop_guess ? ex2_info_i.pred_target : fallthrough;
 
-  // The plan of the EX2 bundle must match the loop registers it meets
-  loop_plan_t plan_now;
-  logic [NumLoops-1:0] count_current;
-
-  assign plan_now = plan_loops(
-      ctrl,
-      fallthrough,
-      ex2_info_i.pred_taken,
-      ex2_info_i.pred_target,
-      loop_start_q,
-      loop_end_q,
-      loop_count_q
-  );
-
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      count_current[n] = fetch_loop_o.count[n] == fetch_loop_count(loop_count_next[n]);
-    end
-  end
-
-  loop_plan_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex2_valid_i |-> plan_q == plan_now);
-
   flush_by_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_o == (take || (fire && (stopped || is_rte || refetch || fetch_differs))
@@ -906,14 +652,8 @@ module mz_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire && !trap && ex2_taken_i |-> next_pc == fetched_pc);
 
-  fetch_count_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &count_current);
-
   pc_word_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> next_pc[1:0] == 2'b00);
-
-  step_blocks_halt_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_step_q |-> !dbg_halted_q);
 
   refetch_only_on_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_done_o |-> $past(refetch_req_i));
