@@ -109,7 +109,7 @@ Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
 mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3
 mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7
 mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5
-mz_issue         51,553   6,221.2     5,037   225.9       0        1,227.4
+mz_issue         52,035   6,253.6     5,037   332.8       0        1,367.5
 mz_exu           55,562   6,493.9     1,762   274.0       0        1,032.0
 mz_alu           2,835    300.2       0       2,004.9     0        none
 mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8
@@ -122,7 +122,7 @@ mz_core          159,228  19,529.6    13,259  191.1       0        836.6
 mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
-The mz_issue row was measured after the commit path change below (Commit path
+The mz_issue row was measured after the split of mz_commit below (Commit path
 of mz_issue), and the other rows predate it.
 
 The table predates the MPU. The EX1 address now also drives the 32 compares
@@ -822,6 +822,41 @@ the unit is still short of that margin (Known issues). The second change lost
 9.9 ps against the first, which is within what ABC moves for a change of
 structure.
 
+We then split mz_commit into mz_commit, mz_commit_loop and mz_commit_debug
+(Core pipeline, Commit). The logic did not change, and an eqy run on
+mz_commit with both sides flattened proved all 1,572 partitions equal. The
+mapping did change. A run of the design before the split with one register
+renamed gave exactly the figures of the last row, so the runs repeat and the
+difference comes from the netlist that ABC is given. We also tried three
+restructures on top of the split, in which the loop state for fetch was
+selected by the commit decision last, from its values with and without a
+commit. In the last of them each field had a select of its own, formed from
+the commit decision and an early term of the EX2 bundle. All three mapped
+worse, because ABC drove the larger load of the commit decision through a
+chain of five to seven buffers:
+
+=======================  ======  ==========  =====  ==========  =======  ===================================
+Run                      Cells   Area (um2)  Flops  Slack (ps)  Failing  Worst path
+=======================  ======  ==========  =====  ==========  =======  ===================================
+split of mz_commit       52,035  6,253.6     5,037  332.8       0        ``dbg_i.reg_valid`` to
+                                                                         ``dbg_o.reg_rdata[31]``, 18 cells
+start and end last       53,437  6,370.4     5,037  236.3       0        breakpoint address in ``dbg_i`` to
+                                                                         ``redirect_o.loop.count[0]``, 19
+                                                                         cells
+counts last as well      53,115  6,376.0     5,037  259.5       0        ``mem_res_i`` (slot 2 cause) to
+                                                                         ``redirect_o.loop.count[1]``, 17
+                                                                         cells
+a select per field       53,689  6,407.1     5,037  155.9       0        ``irq_pending_i`` to
+                                                                         ``redirect_o.loop.end_addr[1]``, 21
+                                                                         cells
+=======================  ======  ==========  =====  ==========  =======  ===================================
+
+The first row is the design (commit 9be6ddc), and we kept neither
+restructure. The path from the slot 1 cause through the set-up select to
+``redirect_o.loop.start[0]`` has 334.2 ps there, against 225.9 ps before the
+split, so the unit now meets the 278 ps margin. That path has the same logic
+as before, and the margin rests on the mapping (Known issues).
+
 Critical paths
 --------------
 
@@ -838,10 +873,10 @@ mz_btb           807 ps   18     ``lookup_word_addr_i`` to ``target_o``, set
                                  index, tag compare of both ways and way
                                  select
 mz_return_stack  363 ps   7      stack pointer to ``top_o``
-mz_issue         886 ps   19     ``mem_res_i`` (slot 1 cause) to
-                                 ``redirect_o.loop.start[0]``, through the
-                                 commit decision and the set-up select of
-                                 the next loop start
+mz_issue         779 ps   18     ``dbg_i.reg_valid`` to
+                                 ``dbg_o.reg_rdata``, the debugger read
+                                 through the control register select and
+                                 the MFC multiplexer
 mz_exu           838 ps   19     ``ex1_info_i.pc`` to
                                  ``bp_update_o.last_word``, the add of the
                                  bundle length to the PC
@@ -1551,7 +1586,7 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
   budgets and time none of them at full length. Both units are therefore to
   be laid out whole, each alone on four cores while the flat synthesis of the
-  top is not running (55,985 and 51,553 cells, about 17 GB and 15 GB, two
+  top is not running (55,985 and 52,035 cells, about 17 GB and 15 GB, two
   hours or more each). Every path then keeps its full length.
 * **mz_dma.** Its channel count is the struct field ``dma_channels``
   (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not

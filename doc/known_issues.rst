@@ -373,13 +373,16 @@ Weaknesses of the design
   ``last_word_is_sum`` check this in simulation, and a change of either field
   in mz_issue must revisit them. With the copies mz_exu meets 2.78 ns alone by
   471.4 ps (``make synth UNIT=mz_exu``), up from 271.1 ps.
-- mz_issue meets 2.78 ns alone by 225.9 ps (``make synth UNIT=mz_issue``),
-  short of the 278 ps margin. The paths below it run from the slot causes in
-  ``mem_res_i`` through the commit decision and the buffered set-up select of
-  the next loop start to ``redirect_o.loop.start[0]``. The loop work of
-  mz_commit is already formed a cycle early (implementation note, Commit path
-  of mz_issue). The unit is to be laid out whole with the same port budgets,
-  so the margin must be found at the unit level.
+- mz_issue meets 2.78 ns alone by 332.8 ps (``make synth UNIT=mz_issue``),
+  above the 278 ps margin, since mz_commit was split into three modules.
+  Before the split it met by 225.9 ps. The logic did not change, and the paths
+  from the slot causes in ``mem_res_i`` through the commit decision and the
+  set-up select of the next loop start to ``redirect_o.loop.start[0]`` have
+  334.2 ps only because ABC maps the split netlist differently. Three
+  restructures of that select mapped to between 155.9 ps and 259.5 ps
+  (implementation note, Commit path of mz_issue), so a later change to the
+  unit can take it below 278 ps again. The unit is to be laid out whole with
+  the same port budgets, and the margin must be confirmed there.
 - The whole top meets 2.78 ns before layout by 351.2 ps (flat ``make synth``
   on commit 8e01a0d). The RTL has changed since in the EX1 select copies of
   mz_exu and mz_lsu, the loop decision of mz_commit and the D-cache store
