@@ -15,7 +15,8 @@ path. The unit is split into these modules:
 - mz_fetch_queue and mz_fetch_align are the queue and the aligner
 - mz_btb and mz_return_stack predict branches
 - mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
-  and the loop buffers
+  and the loop buffers, and mz_loop_predecode within mz_loop_predict holds the
+  F2 predecode of loop set-ups
 
 mz_fetch_pkg holds the types that the stages share.
 
@@ -342,7 +343,10 @@ copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the cou
 the immediate. A register count is unknown to fetch. A word that only looks
 like a LOOP costs a wrong prediction and nothing else. Words that come from
 memory are predecoded in F2, and words that F1 reads from a loop buffer are
-predecoded in F1, because they are already in flops.
+predecoded in F1, because they are already in flops. mz_loop_predecode holds
+the F2 predecode, the stale check and the self mark described below. It has no
+flops, and the loop state, the F1 lookup, the F1 predecode and the state update
+stay in mz_loop_predict.
 
 F1 looks up the loops with the same rule as the instruction set check:
 

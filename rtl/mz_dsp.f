@@ -11,6 +11,7 @@ rtl/core/mz_fetch_pkg.sv
 rtl/mpu/mz_mpu_check.sv
 rtl/core/mz_btb.sv
 rtl/core/mz_return_stack.sv
+rtl/core/mz_loop_predecode.sv
 rtl/core/mz_loop_predict.sv
 rtl/core/mz_loop_buffer.sv
 rtl/core/mz_fetch_queue.sv

@@ -75,7 +75,6 @@ module mz_loop_predict #(
     input mz_pkg::mz_loop_reg_count_t reg_count_i
 );
 
-  localparam int unsigned BitE = 30;
   localparam int unsigned BufferWords = 8;
 
   import mz_fetch_pkg::count_left;
@@ -190,240 +189,56 @@ module mz_loop_predict #(
   end
 
   // F2 PREDECODE
-  // A LOOP word sits in slot 2. It is the last word of its bundle, and the
-  // body starts at the next word. A word that only looks like one costs a
-  // wrong prediction, which EX2 repairs.
-  logic [BlockWords-1:0] is_setup;  // before land_i
-  logic [NumLoops-1:0][BlockWords-1:0] setup_of;
-  logic [NumLoops-1:0][BlockWords-1:0] chosen;  // the last set-up of the loop
   logic [NumLoops-1:0] found;  // before land_i
-  logic [NumLoops-1:0][1:0] found_index;
   logic [NumLoops-1:0][12:0] found_length;
-  logic [NumLoops-1:0][10:0] found_count_field;
   logic [NumLoops-1:0] new_valid;
   logic [NumLoops-1:0] new_known;
   count_t [NumLoops-1:0] new_count;
   count_t [NumLoops-1:0] new_count_less;
   word_addr_t [NumLoops-1:0] new_start;
   word_addr_t [NumLoops-1:0] new_last;
-  logic [BlockWords-1:0][2:0] word_edge;
-  logic [NumLoops-1:0][2:0] found_edge;
-  logic [BlockWords-1:0] word_self;  // set-up whose first back edge is marked here
-  logic [NumLoops-1:0] found_self;
-  logic [NumLoops-1:0] stale_self;
-  logic [NumLoops-1:0][2:0] edge_index;  // only read where it lies in the block
-  word_addr_t [NumLoops-1:0] stale_distance;
-  logic [NumLoops-1:0] stale_base;
-  logic [NumLoops-1:0] setup_up_to;  // a set-up at or before the stale word
-  logic [NumLoops-1:0] setup_after;
-  logic [NumLoops-1:0] chosen_up_to;  // the chosen set-up lies at or before it
-  logic [NumLoops-1:0] self_up_to;
-  logic [NumLoops-1:0] stale_candidate;
-  logic [NumLoops-1:0] self_candidate;  // before land_i
-  word_addr_t [NumLoops-1:0] self_start;
-  logic self_loop;
-  logic [NumLoops-1:0] write_setup;
-  word_addr_t [BlockWords-1:0] land_start;  // as if word k set a loop up
-  word_addr_t [BlockWords-1:0] land_last;
-  count_t [BlockWords-1:0] land_count_less;  // immediate count after a first edge
-  word_addr_t [BlockWords-1:0] land_base;  // the word itself
-  word_addr_t [BlockWords-1:0] land_base_high;
-  logic [BlockWords-1:0][13:0] land_low;
-
-  // ARITHMETIC ON THE RESPONSE
-  // ABC maps without the port delays and builds a plain add from the
-  // response as a ripple chain, so the adds that take response bits are
-  // written as a prefix adder and a zero test.
-  function automatic logic [13:0] add_length(input logic [12:0] base, input logic [12:0] length);
-    logic [12:0] carry;
-    logic [12:0] propagate;
-    logic [13:0] sum;
-
-    carry = base & length;
-    propagate = base ^ length;
-    for (int level = 0; level < 4; level++) begin
-      for (int i = 12; i >= (1 << level); i--) begin
-        carry[i] = carry[i] || (propagate[i] && carry[i-(1<<level)]);
-        propagate[i] = propagate[i] && propagate[i-(1<<level)];
-      end
-    end
-    sum[0] = base[0] ^ length[0];
-    for (int i = 1; i < 13; i++) begin
-      sum[i] = base[i] ^ length[i] ^ carry[i-1];
-    end
-    sum[13] = carry[12];
-    return sum;
-  endfunction
-
-  function automatic count_t decrement(input count_t value);
-    count_t result;
-    logic   zero_below;
-
-    for (int i = 0; i < LoopCountWidth; i++) begin
-      zero_below = 1'b1;
-      for (int j = 0; j < i; j++) begin
-        zero_below = zero_below && !value[j];
-      end
-      result[i] = value[i] ^ zero_below;
-    end
-    return result;
-  endfunction
-
-  // A back edge at block word e is possible when the word has E, lies in
-  // the block and is not behind the F1 mark.
-  function automatic logic mark_allows(input logic [2:0] index);
-    return !marked_i || (index < {1'b0, mark_index_i})
-        || (mark_loop_i && (index == {1'b0, mark_index_i}));
-  endfunction
-
-  // The words are decoded before a faulting word is replaced by a NOP with E,
-  // which is no set-up. Only the E bits follow the replacement.
-  logic [BlockWords-1:0] word_end;
-  logic [BlockWords-1:0] edge_ok;
-
-  always_comb begin
-    for (int e = 0; e < BlockWords; e++) begin
-      word_end[e] = data_i[e][BitE] || fault_i[e];
-      edge_ok[e]  = (PushWidth'(e) < count_i) && mark_allows(3'(e)) && word_end[e];
-    end
-  end
-
-  // The self mark is decided for every word in parallel, and only then is
-  // the set-up word chosen. A first back edge in this block lies at most
-  // three words after its set-up, so the low two length bits pick the word
-  // where the others are zero. Every gate with land_i is left to the end
-  // because the E check of the F2 mark settles late.
-  always_comb begin
-    for (int k = 0; k < BlockWords; k++) begin
-      word_edge[k] = 3'(k) + {1'b0, data_i[k][1:0]};
-      word_self[k] = 1'b0;
-      for (int e = k; e < BlockWords; e++) begin
-        if (data_i[k][1:0] == 2'(e - k)) begin
-          word_self[k] = edge_ok[e];
-        end
-      end
-      word_self[k] = word_self[k] && (data_i[k][12:2] == '0)
-          && (!data_i[k][23] || (data_i[k][22:14] != '0));
-      is_setup[k] = (PushWidth'(k) < count_i) && !fault_i[k] && is_loop_setup(data_i[k]);
-      land_start[k] = block_word_addr_i + word_addr_t'(k) + word_addr_t'(1);
-      land_base[k] = block_word_addr_i + word_addr_t'(k);
-      land_base_high[k] = {land_base[k][WordAddrWidth-1:13], 13'd0};
-      land_low[k] = add_length(land_base[k][12:0], data_i[k][12:0]);
-      land_last[k] = land_low[k][13] ? land_base_high[k] + word_addr_t'(1 << 13) : land_base_high[k];
-      land_last[k][12:0] = land_low[k][12:0];
-      land_count_less[k] = decrement(data_i[k][22:13]);
-    end
-  end
-
-  // The last set-up of each loop in the block wins
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      for (int k = 0; k < BlockWords; k++) begin
-        setup_of[n][k] = is_setup[k] && (data_i[k][24] == n[0]);
-      end
-      for (int k = 0; k < BlockWords; k++) begin
-        chosen[n][k] = setup_of[n][k];
-        for (int j = k + 1; j < BlockWords; j++) begin
-          if (setup_of[n][j]) begin
-            chosen[n][k] = 1'b0;
-          end
-        end
-      end
-      found[n] = |setup_of[n];
-      found_index[n] = '0;
-      found_edge[n] = '0;
-      found_self[n] = 1'b0;
-      found_length[n] = '0;
-      found_count_field[n] = '0;
-      new_start[n] = '0;
-      new_last[n] = '0;
-      for (int k = 0; k < BlockWords; k++) begin
-        found_index[n] |= 2'(k) & {2{chosen[n][k]}};
-        found_edge[n] |= word_edge[k] & {3{chosen[n][k]}};
-        found_self[n] |= word_self[k] && chosen[n][k];
-        found_length[n] |= data_i[k][12:0] & {13{chosen[n][k]}};
-        found_count_field[n] |= data_i[k][23:13] & {11{chosen[n][k]}};
-        new_start[n] |= land_start[k] & {WordAddrWidth{chosen[n][k]}};
-        new_last[n] |= land_last[k] & {WordAddrWidth{chosen[n][k]}};
-      end
-
-      new_known[n] = found_count_field[n][10];
-      new_count[n] = new_known[n] ? found_count_field[n][9:0] : '0;
-      new_valid[n] = !(new_known[n] && (new_count[n] == '0));
-      new_count_less[n] = '1;
-      if (new_known[n]) begin
-        new_count_less[n] = '0;
-        for (int k = 0; k < BlockWords; k++) begin
-          new_count_less[n] |= land_count_less[k] & {LoopCountWidth{chosen[n][k]}};
-        end
-      end
-    end
-  end
-
-  // STALE CHECK
-  // A block that F1 looked up while a set-up of loop n landed is checked
-  // here against the new state to save F1 a second fetch of it. A set-up of
-  // the same loop in this block ahead of the back edge replaces the check.
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      stale_distance[n] = loop_last[n] - block_word_addr_i;
-      stale_base[n] = stale_i[n] && loop_valid[n]
-          && (!loop_known[n] || (loop_count[n] != count_t'(1)))
-          && (stale_distance[n] < word_addr_t'(BlockWords));
-      setup_up_to[n] = 1'b0;
-      setup_after[n] = 1'b0;
-      chosen_up_to[n] = 1'b0;
-      self_up_to[n] = 1'b0;
-      stale_self[n] = 1'b0;
-      for (int k = 0; k < BlockWords; k++) begin
-        if (2'(k) <= stale_distance[n][1:0]) begin
-          setup_up_to[n]  = setup_up_to[n] || setup_of[n][k];
-          chosen_up_to[n] = chosen_up_to[n] || chosen[n][k];
-          self_up_to[n]   = self_up_to[n] || (chosen[n][k] && word_self[k]);
-        end else begin
-          setup_after[n] = setup_after[n] || setup_of[n][k];
-        end
-        if (stale_distance[n][1:0] == 2'(k)) begin
-          stale_self[n] = edge_ok[k];
-        end
-      end
-      stale_candidate[n] = stale_base[n] && (applied_i[n] || !setup_up_to[n] || setup_after[n]);
-
-      edge_index[n] = stale_candidate[n] ? {1'b0, stale_distance[n][1:0]} : found_edge[n];
-      self_start[n] = stale_candidate[n] ? loop_start[n] : new_start[n];
-
-      // The same choice as stale_candidate, written out so that the self mark
-      // does not wait for the compare of the stale word with the set-up.
-      if (!stale_base[n]) begin
-        self_candidate[n] = !applied_i[n] && found_self[n];
-      end else if (applied_i[n]) begin
-        self_candidate[n] = stale_self[n];
-      end else begin
-        self_candidate[n] = self_up_to[n] || (!chosen_up_to[n] && stale_self[n]);
-      end
-    end
-  end
-
-  assign self_loop = !self_candidate[0] || (self_candidate[1] && (edge_index[1] < edge_index[0]));
-  assign self_mark_o = land_i && (|self_candidate);
-  assign self_index_o = edge_index[self_loop][1:0];
-  assign self_target_o = self_start[self_loop];
-  assign self_loop_o = self_loop;
-
-  // A set-up behind the self mark is not pushed and is not taken either.
-  // One that F1 already took still starts its buffer again here.
   logic [NumLoops-1:0] buffer_setup;
-  logic [NumLoops-1:0][NumLoops-1:0] before_edge;  // set-up of n before the edge of m
+  logic [NumLoops-1:0] write_setup;
+  logic [NumLoops-1:0] stale_candidate;
+  logic self_loop;
 
-  always_comb begin
-    for (int n = 0; n < NumLoops; n++) begin
-      for (int m = 0; m < NumLoops; m++) begin
-        before_edge[n][m] = {1'b0, found_index[n]} < edge_index[m];
-      end
-      buffer_setup[n] = land_i && found[n] && (!(|self_candidate) || before_edge[n][self_loop]);
-      write_setup[n]  = buffer_setup[n] && !applied_i[n];
-    end
-  end
+  mz_loop_predecode #(
+      .Cfg(Cfg)
+  ) u_predecode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .loop_valid_i     (loop_valid),
+      .loop_known_i     (loop_known),
+      .loop_count_i     (loop_count),
+      .loop_start_i     (loop_start),
+      .loop_last_i      (loop_last),
+      .land_i           (land_i),
+      .block_word_addr_i(block_word_addr_i),
+      .word_i           (word_i),
+      .data_i           (data_i),
+      .fault_i          (fault_i),
+      .count_i          (count_i),
+      .marked_i         (marked_i),
+      .mark_index_i     (mark_index_i),
+      .mark_loop_i      (mark_loop_i),
+      .stale_i          (stale_i),
+      .applied_i        (applied_i),
+      .found_o          (found),
+      .found_length_o   (found_length),
+      .new_valid_o      (new_valid),
+      .new_known_o      (new_known),
+      .new_count_o      (new_count),
+      .new_count_less_o (new_count_less),
+      .new_start_o      (new_start),
+      .new_last_o       (new_last),
+      .buffer_setup_o   (buffer_setup),
+      .write_setup_o    (write_setup),
+      .stale_candidate_o(stale_candidate),
+      .self_mark_o      (self_mark_o),
+      .self_index_o     (self_index_o),
+      .self_target_o    (self_target_o),
+      .self_loop_o      (self_loop)
+  );
 
   // F1 PREDECODE
   // A set-up among the words that F1 reads from a buffer takes effect at the
@@ -483,6 +298,7 @@ module mz_loop_predict #(
   // again in F2, unless it reads the buffer that the set-up starts again.
   assign retry_o = self_mark_o || (land_i && (|(found & buffer_busy_i)));
   assign stale_o = write_setup | early_take;
+  assign self_loop_o = self_loop;
   assign setup_write_o = buffer_setup;
   assign valid_o = loop_valid;
   assign start_o = loop_start;
@@ -787,10 +603,6 @@ module mz_loop_predict #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loop_valid[1] && loop_known[1] |-> loop_count[1] != '0);
 
-  self_mark_ends_bundle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      self_mark_o |-> word_i[self_index_o][BitE]);
-
   advance_misses_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i |-> !(|(buffer_setup & buffer_busy_i)));
@@ -807,10 +619,6 @@ module mz_loop_predict #(
                   loop_last[0] - loop_start[0] < word_addr_t'(BufferWords)}
       && (!loop_short[0] || loop_length[0] == 3'(loop_last[0] - loop_start[0]))
       && (!loop_short[1] || loop_length[1] == 3'(loop_last[1] - loop_start[1])));
-
-  self_mark_after_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      self_mark_o |-> PushWidth'(self_index_o) < count_i);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ RTL = $(REPO)/rtl/mz_pkg.sv \
       $(REPO)/rtl/core/mz_fetch_pkg.sv \
       $(REPO)/rtl/core/mz_btb.sv \
       $(REPO)/rtl/core/mz_return_stack.sv \
+      $(REPO)/rtl/core/mz_loop_predecode.sv \
       $(REPO)/rtl/core/mz_loop_predict.sv \
       $(REPO)/rtl/core/mz_loop_buffer.sv \
       $(REPO)/rtl/core/mz_fetch_queue.sv \
