@@ -690,10 +690,10 @@ the next-state mux into the start of loop 1. We took the set-up and the late
 F2 checks out of that mux without moving a fetch cycle:
 
 - A set-up found in F2 or in the F1 predecode is written into a landed
-  register of its loop (``landed_q`` and the values). In the next cycle every
-  reader of the loop state sees the landed values through a 2:1 mux, and the
-  state flops take them at the end of that cycle. The state flops of that loop
-  are don't care for the one cycle.
+  register of its loop (``landed_q`` and ``landed_state_q``). In the next
+  cycle every reader of the loop state sees the landed values through a 2:1
+  mux, and the state flops take them at the end of that cycle. The state flops
+  of that loop are don't care for the one cycle.
 - The count, known and valid bits are formed with and without a self mark,
   and the self mark selects between them last. F1 never advances under a self
   mark.

@@ -85,14 +85,28 @@ module mz_loop_predict #(
   typedef logic [LoopCountWidth-1:0] count_t;
 
   // LOOP STATE
+  typedef struct packed {
+    logic valid;  // back edges still to come
+    logic known;  // count came from an immediate
+    count_t count;
+    word_addr_t start;
+    word_addr_t last;  // last body word, LEn - 4
+    logic short_body;  // at most eight body words
+    logic [2:0] length;  // body words minus one
+  } loop_state_t;
+
+  localparam loop_state_t ResetState = '{
+      valid: 1'b0,
+      known: 1'b0,
+      count: '0,
+      start: '0,
+      last: '0,
+      short_body: 1'b1,
+      length: '0
+  };
+
   logic [NumLoops-1:0] defined_q;  // start and last word were set up once
-  logic [NumLoops-1:0] valid_q;  // back edges still to come
-  logic [NumLoops-1:0] known_q;  // count came from an immediate
-  count_t [NumLoops-1:0] count_q;
-  word_addr_t [NumLoops-1:0] start_q;
-  word_addr_t [NumLoops-1:0] last_q;  // last body word, LEn - 4
-  logic [NumLoops-1:0] short_q;
-  logic [NumLoops-1:0][2:0] length_q;
+  loop_state_t [NumLoops-1:0] state_q;
 
   // LANDED SET-UP
   // A set-up is written into its own register and read through a bypass in
@@ -100,15 +114,10 @@ module mz_loop_predict #(
   // next-state mux of the loop state. The state flops of that loop are then
   // don't care for one cycle.
   logic [NumLoops-1:0] landed_q;
-  logic [NumLoops-1:0] landed_valid_q;
-  logic [NumLoops-1:0] landed_known_q;
-  count_t [NumLoops-1:0] landed_count_q;
-  word_addr_t [NumLoops-1:0] landed_start_q;
-  word_addr_t [NumLoops-1:0] landed_last_q;
-  logic [NumLoops-1:0] landed_short_q;
-  logic [NumLoops-1:0][2:0] landed_length_q;
+  loop_state_t [NumLoops-1:0] landed_state_q;
 
   // CURRENT STATE
+  loop_state_t [NumLoops-1:0] state;
   logic [NumLoops-1:0] loop_defined;
   logic [NumLoops-1:0] loop_valid;
   logic [NumLoops-1:0] loop_known;
@@ -120,14 +129,15 @@ module mz_loop_predict #(
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
+      state[n] = landed_q[n] ? landed_state_q[n] : state_q[n];
       loop_defined[n] = landed_q[n] || defined_q[n];
-      loop_valid[n]   = landed_q[n] ? landed_valid_q[n] : valid_q[n];
-      loop_known[n]   = landed_q[n] ? landed_known_q[n] : known_q[n];
-      loop_count[n]   = landed_q[n] ? landed_count_q[n] : count_q[n];
-      loop_start[n]   = landed_q[n] ? landed_start_q[n] : start_q[n];
-      loop_last[n]    = landed_q[n] ? landed_last_q[n] : last_q[n];
-      loop_short[n]   = landed_q[n] ? landed_short_q[n] : short_q[n];
-      loop_length[n]  = landed_q[n] ? landed_length_q[n] : length_q[n];
+      loop_valid[n] = state[n].valid;
+      loop_known[n] = state[n].known;
+      loop_count[n] = state[n].count;
+      loop_start[n] = state[n].start;
+      loop_last[n] = state[n].last;
+      loop_short[n] = state[n].short_body;
+      loop_length[n] = state[n].length;
     end
   end
 
@@ -399,13 +409,7 @@ module mz_loop_predict #(
   // end of a loop then means the loop was left, and one to its start that it
   // is running.
   logic [NumLoops-1:0] defined_d;
-  logic [NumLoops-1:0] valid_d;
-  logic [NumLoops-1:0] known_d;
-  count_t [NumLoops-1:0] count_d;
-  word_addr_t [NumLoops-1:0] start_d;
-  word_addr_t [NumLoops-1:0] last_d;
-  logic [NumLoops-1:0] short_d;
-  logic [NumLoops-1:0][2:0] length_d;
+  loop_state_t [NumLoops-1:0] state_d;
   logic [NumLoops-1:0] undo_edge;  // undo without the set-up check
   logic [NumLoops-1:0] stale_step;
   logic [NumLoops-1:0] hit_step;
@@ -461,45 +465,41 @@ module mz_loop_predict #(
   // its state flops take whatever the other branches give.
   always_comb begin
     defined_d = loop_defined;
-    valid_d   = loop_valid;
-    known_d   = loop_known;
-    count_d   = loop_count;
-    start_d   = loop_start;
-    last_d    = loop_last;
-    short_d   = loop_short;
-    length_d  = loop_length;
+    state_d = state;
     if (flush_i && restore_i.counts) begin
       for (int n = 0; n < NumLoops; n++) begin
-        valid_d[n] = restore_i.count[n].valid;
-        known_d[n] = restore_i.count[n].known;
-        count_d[n] = restore_i.count[n].count;
+        state_d[n].valid = restore_i.count[n].valid;
+        state_d[n].known = restore_i.count[n].known;
+        state_d[n].count = restore_i.count[n].count;
         if (restore_i.regs) begin
           defined_d[n] = 1'b1;
-          start_d[n]   = restore_i.start[n][mz_pkg::AddrWidth-1:2];
-          last_d[n]    = restore_i.end_addr[n][mz_pkg::AddrWidth-1:2] - word_addr_t'(1);
-          short_d[n]   = restore_body[n] < word_addr_t'(BufferWords);
-          length_d[n]  = restore_body[n][2:0];
+          state_d[n].start = restore_i.start[n][mz_pkg::AddrWidth-1:2];
+          state_d[n].last = restore_i.end_addr[n][mz_pkg::AddrWidth-1:2] - word_addr_t'(1);
+          state_d[n].short_body = restore_body[n] < word_addr_t'(BufferWords);
+          state_d[n].length = restore_body[n][2:0];
         end
       end
     end else if (flush_i) begin
-      known_d = '0;
       for (int n = 0; n < NumLoops; n++) begin
+        state_d[n].known = 1'b0;
         if (commit_redirect_i && (redirect_word_addr_i == loop_last[n] + word_addr_t'(1))) begin
-          valid_d[n] = 1'b0;
+          state_d[n].valid = 1'b0;
         end else if (commit_redirect_i && loop_defined[n]
                      && (redirect_word_addr_i == loop_start[n])) begin
-          valid_d[n] = 1'b1;
+          state_d[n].valid = 1'b1;
         end
       end
     end else if (cancel_i) begin
       // The known bit is restored with the count, because a register count
       // taken since the checkpoint was set against the edges of that time.
       for (int n = 0; n < NumLoops; n++) begin
-        {valid_d[n], known_d[n], count_d[n]} = checkpoint_i[n*(LoopCountWidth+2)+:LoopCountWidth+2];
+        {state_d[n].valid, state_d[n].known, state_d[n].count} =
+            checkpoint_i[n*(LoopCountWidth+2)+:LoopCountWidth+2];
       end
     end else begin
       for (int n = 0; n < NumLoops; n++) begin
-        {valid_d[n], known_d[n], count_d[n]} = self_mark_o ? marked[n] : unmarked[n];
+        {state_d[n].valid, state_d[n].known, state_d[n].count} =
+            self_mark_o ? marked[n] : unmarked[n];
       end
     end
   end
@@ -509,11 +509,29 @@ module mz_loop_predict #(
   // also stops F1, so the source is chosen without the self mark.
   logic [NumLoops-1:0] landed_d;
   logic [NumLoops-1:0] from_f2;
+  loop_state_t [NumLoops-1:0] f2_setup;
+  loop_state_t [NumLoops-1:0] early_setup;
 
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
       landed_d[n] = sets_up[n];
       from_f2[n]  = land_i && found[n] && !applied_i[n];
+
+      f2_setup[n].valid = new_valid[n];
+      f2_setup[n].known = new_known[n];
+      f2_setup[n].count = (self_mark_o && (self_loop == n[0])) ? new_count_less[n] : new_count[n];
+      f2_setup[n].start = new_start[n];
+      f2_setup[n].last = new_last[n];
+      f2_setup[n].short_body = short_length(found_length[n]);
+      f2_setup[n].length = 3'(found_length[n] - 13'd1);
+
+      early_setup[n].valid = !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
+      early_setup[n].known = early_setup_word[n][23];
+      early_setup[n].count = early_setup_word[n][23] ? early_setup_word[n][22:13] : '0;
+      early_setup[n].start = early_start[early_index[n]];
+      early_setup[n].last = early_last[n][early_index[n]];
+      early_setup[n].short_body = short_length(early_setup_word[n][12:0]);
+      early_setup[n].length = 3'(early_setup_word[n][12:0] - 13'd1);
     end
   end
 
@@ -532,25 +550,13 @@ module mz_loop_predict #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       defined_q <= '0;
-      valid_q   <= '0;
-      known_q   <= '0;
-      count_q   <= '0;
-      start_q   <= '0;
-      last_q    <= '0;
-      short_q   <= '1;
-      length_q  <= '0;
+      state_q   <= {NumLoops{ResetState}};
       landed_q  <= '0;
       pending_q <= '0;
       applied_q <= '0;
     end else begin
       defined_q <= defined_d;
-      valid_q   <= valid_d;
-      known_q   <= known_d;
-      count_q   <= count_d;
-      start_q   <= start_d;
-      last_q    <= last_d;
-      short_q   <= short_d;
-      length_q  <= length_d;
+      state_q   <= state_d;
       landed_q  <= landed_d;
       pending_q <= (offered & ~apply & ~drop) | reoffer;
       applied_q <= apply;
@@ -559,24 +565,7 @@ module mz_loop_predict #(
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < NumLoops; n++) begin
-      if (from_f2[n]) begin
-        landed_valid_q[n] <= new_valid[n];
-        landed_known_q[n] <= new_known[n];
-        landed_count_q[n]  <= (self_mark_o && (self_loop == n[0])) ? new_count_less[n]
-                                                                   : new_count[n];
-        landed_start_q[n] <= new_start[n];
-        landed_last_q[n] <= new_last[n];
-        landed_short_q[n] <= short_length(found_length[n]);
-        landed_length_q[n] <= 3'(found_length[n] - 13'd1);
-      end else begin
-        landed_valid_q[n]  <= !(early_setup_word[n][23] && (early_setup_word[n][22:13] == '0));
-        landed_known_q[n]  <= early_setup_word[n][23];
-        landed_count_q[n]  <= early_setup_word[n][23] ? early_setup_word[n][22:13] : '0;
-        landed_start_q[n]  <= early_start[early_index[n]];
-        landed_last_q[n]   <= early_last[n][early_index[n]];
-        landed_short_q[n]  <= short_length(early_setup_word[n][12:0]);
-        landed_length_q[n] <= 3'(early_setup_word[n][12:0] - 13'd1);
-      end
+      landed_state_q[n] <= from_f2[n] ? f2_setup[n] : early_setup[n];
       if (reg_count_i.valid && (reg_count_i.loop_n == n[0])) begin
         pending_count_q[n] <= reg_count_i.count;
       end else if (applied_q[n]) begin
