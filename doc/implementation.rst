@@ -749,6 +749,32 @@ call_return, straight, fir64, irq_latency, overlay_playback, random (seeds 1
 and 2) and random_mixed (seeds 1 and 2) gave the same figures as on commit
 41b5404. The reduced layout has not been run on this RTL.
 
+Later the F2 predecode, the stale check and the self mark moved out of
+mz_loop_predict into mz_loop_predecode, and the loop state, its landed
+register and its next state became one packed struct per loop. A Yosys
+equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` at
+depth 2) proved each step at every port and flop of mz_loop_predict. The rows
+below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and the first
+repeats the figures of the last row above:
+
+====================  ======  ==========  =====  ==========  ==========  ==========  ================================
+Run                   Cells   Area (um2)  Flops  Slack (ps)  Loop state  reg2reg     Worst path
+                                                             (ps)        (ps)
+====================  ======  ==========  =====  ==========  ==========  ==========  ================================
+before (8594ca6)      46,765  5,497.8     3,308  511.4       604.2       928.6       ``itcm_rsp_i`` to the queue
+                                                                                     count, 32 cells
+split (9baf944)       46,604  5,498.1     3,308  539.6       539.6       836.7       ``redirect_i`` to the short bit
+                                                                                     of loop 1, 30 cells
+struct (717b00a)      46,624  5,549.9     3,308  571.7       571.7       884.8       ``loop_count_i`` to the count
+                                                                                     of loop 1, 30 cells
+====================  ======  ==========  =====  ==========  ==========  ==========  ================================
+
+The logic is the same in all three runs, so the differences come from how ABC
+mapped it. The worst endpoint moved to a different path in each run, the worst
+slack rose by 28.2 ps and then 32.1 ps, and the paths into the loop state lost
+64.6 ps and then regained 32.1 ps. These moves are of the size of the Verible
+row above.
+
 A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
 two variables above) shows the same path shortened across the kept modules.
 The run after the change used the RTL of the fourth row above, which had the

@@ -1,4 +1,4 @@
-// F2 predecode of loop set-ups, the stale check and the self mark.
+// F2 predecode of loop set-ups, which also forms the stale check and the self mark.
 module mz_loop_predecode #(
     // verilator lint_off UNUSEDPARAM
     // Every unit takes the configuration, although this one has no option.
@@ -10,7 +10,7 @@ module mz_loop_predecode #(
     localparam int unsigned NumLoops = 2,
     localparam int unsigned LoopCountWidth = 10
 ) (
-    // The clock and reset are read by the assertions only
+    // Only the assertions read the clock and the reset.
     input logic clk_i,
     input logic rst_ni,
 
