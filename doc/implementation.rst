@@ -775,6 +775,11 @@ slack rose by 28.2 ps and then 32.1 ps, and the paths into the loop state lost
 64.6 ps and then regained 32.1 ps. These moves are of the size of the Verible
 row above.
 
+The full unit shows the same. ``make synth UNIT=mz_fetch`` gave 83,384 cells,
+9,891.9 um2, 6,840 flops and 567.5 ps on commit 8594ca6, and 83,594 cells,
+9,912.7 um2, 6,840 flops and 620.2 ps with the struct. In both runs the worst
+path runs from ``loop_count_i`` to the count of a loop (30 cells).
+
 A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
 two variables above) shows the same path shortened across the kept modules.
 The run after the change used the RTL of the fourth row above, which had the
