@@ -43,6 +43,8 @@ module mz_dtcm
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned SpareWidth = MacroWidth - XlenWidth;
   localparam int unsigned PairLsb = BankLsb + 1;
+  localparam int unsigned BlockLsb = $clog2(BlockBytes);
+  localparam int unsigned TraceOffsetWidth = $bits(sys_write_o.offset);
 
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [RowWidth-1:0] row_t;
@@ -331,6 +333,9 @@ module mz_dtcm
   // A direct write is traced in its grant cycle. A read-modify-write is
   // traced in its write-back cycle, when the locked banks take the data.
   mz_dtcm_write_t trace_q;
+  logic [TraceOffsetWidth-1:0] trace_offset;
+
+  assign trace_offset = TraceOffsetWidth'({sys_offset_i[OffsetWidth-1:BlockLsb], BlockLsb'(0)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,7 +343,7 @@ module mz_dtcm
     end else begin
       trace_q.valid <= sys_gnt_o && sys_we_i && sys_rmw;
       if (sys_gnt_o && sys_we_i && sys_rmw) begin
-        trace_q.offset <= 17'({sys_offset_i[OffsetWidth-1:$clog2(BlockBytes)], 4'b0000});
+        trace_q.offset <= trace_offset;
         trace_q.data <= sys_wdata_i;
         trace_q.be <= sys_be_i;
       end
@@ -349,11 +354,9 @@ module mz_dtcm
     sys_write_o = trace_q;
     if (sys_gnt_o && sys_we_i && !sys_rmw) begin
       sys_write_o.valid = 1'b1;
-      sys_write_o.offset = 17'({sys_offset_i[OffsetWidth-1:$clog2(BlockBytes)], 4'b0000});
+      sys_write_o.offset = trace_offset;
       sys_write_o.data = sys_wdata_i;
       sys_write_o.be = sys_be_i;
-    end else if (!trace_q.valid) begin
-      sys_write_o.valid = 1'b0;
     end
   end
 
