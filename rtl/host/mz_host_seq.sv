@@ -164,7 +164,7 @@ module mz_host_seq #(
 
   cmd_state_e cmd_state_q;
   cmd_state_e cmd_state_next;
-  logic [ErrWidth-1:0] cmd_q;
+  logic [$bits(mz_cmd_e)-1:0] cmd_q;  // raw code, which may name no command
   logic busy_q;
   logic done_q;
   logic ended_q;  // first cycle of DONE
