@@ -296,8 +296,7 @@ module mz_dma
   // OUTPUTS
   always_comb begin
     state_o = '0;
-    state_o.ovl_taken = cmd_i.ovl_start && (32'(cmd_i.ovl_channel) < Channels) &&
-        !busy[cmd_i.ovl_channel[ChannelWidth-1:0]];
+    state_o.ovl_taken = |ovl_start;
     state_o.busy = DmaChannels'(busy);
     state_o.done = DmaChannels'(done);
     state_o.error = DmaChannels'(failed);
