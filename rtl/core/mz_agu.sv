@@ -40,7 +40,7 @@ module mz_agu
   word_t [NumAgs-1:0] stride_q;
   word_t [NumAgs-1:0] index_q;  // committed
   word_t [NumAgs-1:0] spec_index_q;  // advanced in EX1
-  logic  [NumAgs-1:0] brev_q;
+  logic  [NumAgs-1:0] bit_reverse_q;
 
   function automatic word_t reverse(input word_t value);
     word_t reversed;
@@ -53,7 +53,7 @@ module mz_agu
   // The three sums are formed side by side so the choice between them is
   // the only step after the first add.
   function automatic word_t next_index(input word_t index, input word_t stride, input word_t len,
-                                       input logic brev, input mz_size_e size);
+                                       input logic bit_reverse, input mz_size_e size);
     word_t mask;
     word_t sum;
     word_t minus_len;
@@ -63,7 +63,7 @@ module mz_agu
     sum = index + stride;
     minus_len = index + stride - len;
     plus_len = index + stride + len;
-    if (brev) begin
+    if (bit_reverse) begin
       result = reverse(reverse(index & mask) + reverse(stride & mask)) & mask;
     end else if (len == '0) begin
       result = sum;
@@ -85,7 +85,7 @@ module mz_agu
         spec_index_q[ex1_ag_i[s]],
         stride_q[ex1_ag_i[s]],
         len_q[ex1_ag_i[s]],
-        brev_q[ex1_ag_i[s]],
+        bit_reverse_q[ex1_ag_i[s]],
         ex1_size_i[s]
     );
   end
@@ -120,7 +120,7 @@ module mz_agu
       len_q <= '0;
       stride_q <= '0;
       index_q <= '0;
-      brev_q <= '0;
+      bit_reverse_q <= '0;
     end else begin
       index_q <= index_next;
       if (cr_ag_write) begin
@@ -132,7 +132,7 @@ module mz_agu
         endcase
       end
       if (cr_we_i && cr_idx_i == CrAgBrev) begin
-        brev_q <= cr_wdata_i[NumAgs-1:0];
+        bit_reverse_q <= cr_wdata_i[NumAgs-1:0];
       end
     end
   end
@@ -163,7 +163,7 @@ module mz_agu
   always_comb begin
     cr_rdata_o = '0;
     if (cr_rd_idx_i == CrAgBrev) begin
-      cr_rdata_o = word_t'(brev_q);
+      cr_rdata_o = word_t'(bit_reverse_q);
     end else if (cr_rd_idx_i >= CrAgFirst) begin
       unique case (mz_ag_field_e'(cr_rd_idx_i[1:0]))
         AgBase:   cr_rdata_o = base_q[cr_rd_idx_i[2+:AgWidth]];

@@ -111,7 +111,7 @@ module mz_core
   // ISSUE
   mz_slot_op_t [NumSlots-1:0] de_op;
   dword_t [NumSlots-1:0][NumPorts-1:0] rf_data;
-  mz_byp_sel_t [NumSlots-1:0][NumPorts-1:0][1:0] byp_sel;
+  mz_bypass_select_t [NumSlots-1:0][NumPorts-1:0][1:0] bypass_select;
   mz_acc_late_t [NumMulSlots-1:0] acc_late;
   logic hold;
   logic [NumStages-1:0] ex_valid;
@@ -164,7 +164,7 @@ module mz_core
       .committed_pc_o  (committed_pc_o),
       .de_op_o         (de_op),
       .rf_data_o       (rf_data),
-      .byp_sel_o       (byp_sel),
+      .bypass_select_o (bypass_select),
       .acc_late_o      (acc_late),
       .hold_i          (hold),
       .ex_valid_o      (ex_valid),
@@ -213,7 +213,7 @@ module mz_core
       .hold_i          (hold),
       .de_op_i         (de_op),
       .rf_data_i       (rf_data),
-      .byp_sel_i       (byp_sel),
+      .bypass_select_i (bypass_select),
       .acc_late_i      (acc_late),
       .ex_valid_i      (ex_valid),
       .ex_op_i         (ex_op),

@@ -10,10 +10,10 @@ module mz_exu
     input logic hold_i,
 
     // DE operands
-    input mz_slot_op_t  [   NumSlots-1:0]                    de_op_i,
-    input dword_t       [   NumSlots-1:0][NumPorts-1:0]      rf_data_i,
-    input mz_byp_sel_t  [   NumSlots-1:0][NumPorts-1:0][1:0] byp_sel_i,
-    input mz_acc_late_t [NumMulSlots-1:0]                    acc_late_i,
+    input mz_slot_op_t       [   NumSlots-1:0]                    de_op_i,
+    input dword_t            [   NumSlots-1:0][NumPorts-1:0]      rf_data_i,
+    input mz_bypass_select_t [   NumSlots-1:0][NumPorts-1:0][1:0] bypass_select_i,
+    input mz_acc_late_t      [NumMulSlots-1:0]                    acc_late_i,
 
     // Stage control from issue
     input logic           [NumStages-1:0]               ex_valid_i,
@@ -73,7 +73,7 @@ module mz_exu
       mz_exu_operand #(
           .Cfg(Cfg)
       ) u_operand (
-          .sel_i        (byp_sel_i[s][p]),
+          .sel_i        (bypass_select_i[s][p]),
           .rf_data_i    (rf_data_i[s][p]),
           .writer_data_i(writer_data),
           .data_o       (bypassed)

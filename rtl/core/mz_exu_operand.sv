@@ -8,10 +8,10 @@ module mz_exu_operand
     parameter mz_cfg_t Cfg = MzDefaultCfg
     // verilator lint_on UNUSEDPARAM
 ) (
-    input  mz_byp_sel_t [           1:0] sel_i,
-    input  dword_t                       rf_data_i,
-    input  dword_t      [NumWriters-1:0] writer_data_i,
-    output dword_t                       data_o
+    input  mz_bypass_select_t [           1:0] sel_i,
+    input  dword_t                             rf_data_i,
+    input  dword_t            [NumWriters-1:0] writer_data_i,
+    output dword_t                             data_o
 );
 
   word_t [1:0] rf_half;

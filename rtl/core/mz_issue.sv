@@ -30,10 +30,10 @@ module mz_issue
     output mz_irq_ack_t irq_ack_o,
 
     // Execute unit, DE side
-    output mz_slot_op_t  [   NumSlots-1:0]                    de_op_o,
-    output dword_t       [   NumSlots-1:0][NumPorts-1:0]      rf_data_o,
-    output mz_byp_sel_t  [   NumSlots-1:0][NumPorts-1:0][1:0] byp_sel_o,
-    output mz_acc_late_t [NumMulSlots-1:0]                    acc_late_o,
+    output mz_slot_op_t       [   NumSlots-1:0]                    de_op_o,
+    output dword_t            [   NumSlots-1:0][NumPorts-1:0]      rf_data_o,
+    output mz_bypass_select_t [   NumSlots-1:0][NumPorts-1:0][1:0] bypass_select_o,
+    output mz_acc_late_t      [NumMulSlots-1:0]                    acc_late_o,
 
     // Execute unit, stage control
     input  logic                                         hold_i,
@@ -149,20 +149,20 @@ module mz_issue
   localparam word_t ImmRegMask = 32'hFFFF_F000;
   word_t [NumImmRegs-1:0] irf_q;
   logic dbg_imm_we;
-  word_t [NumImmRegs-1:0] irf_fwd;
+  word_t [NumImmRegs-1:0] irf_forwarded;
 
   // Fused operands read the youngest older write, which is still in EX1 or EX2
   always_comb begin
     for (int k = 0; k < NumImmRegs; k++) begin
-      irf_fwd[k] = irf_q[k];
+      irf_forwarded[k] = irf_q[k];
       for (int s = 0; s < NumSlots; s++) begin
         if (ex_valid_q[Ex2] && ex_op_q[Ex2][s].imm_we && (ex_op_q[Ex2][s].imm_idx == k[1:0])) begin
-          irf_fwd[k] = ex2_imm_data_i[s];
+          irf_forwarded[k] = ex2_imm_data_i[s];
         end
       end
       for (int s = 0; s < NumSlots; s++) begin
         if (ex_valid_q[Ex1] && ex_op_q[Ex1][s].imm_we && (ex_op_q[Ex1][s].imm_idx == k[1:0])) begin
-          irf_fwd[k] = ex1_imm_data_i[s];
+          irf_forwarded[k] = ex1_imm_data_i[s];
         end
       end
     end
@@ -197,7 +197,7 @@ module mz_issue
         .word_i       (de_bundle_q.slot[s]),
         .pc_i         (de_bundle_q.pc),
         .fallthrough_i(de_fallthrough),
-        .irf_i        (irf_fwd),
+        .irf_i        (irf_forwarded),
         .op_o         (slot_op[s]),
         .illegal_o    (slot_illegal[s])
     );
@@ -374,7 +374,7 @@ module mz_issue
       .writer_rd_i    (writer_rd),
       .writer_result_i(writer_result),
       .late_tag_i     (ex_tag_q[Ex2:Ex1]),
-      .sel_o          (byp_sel_o),
+      .sel_o          (bypass_select_o),
       .acc_late_o     (acc_late_o),
       .stall_o        (stall)
   );

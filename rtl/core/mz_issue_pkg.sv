@@ -105,7 +105,7 @@ package mz_issue_pkg;
     logic [NumWriters-1:0] writer;  // one-hot, index stage * NumSlots + slot
     logic                  rf;
     logic                  upper;   // take bits 63:32 of the writer result
-  } mz_byp_sel_t;
+  } mz_bypass_select_t;
 
   // DMAC accumulator that an older DMAC still in flight will provide
   typedef struct packed {

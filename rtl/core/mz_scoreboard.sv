@@ -8,18 +8,18 @@ module mz_scoreboard
     parameter mz_cfg_t Cfg = MzDefaultCfg
     // verilator lint_on UNUSEDPARAM
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              de_valid_i,
-    input  mz_slot_op_t  [   NumSlots-1:0]                    de_op_i,
-    input  logic         [ NumWriters-1:0]                    writer_valid_i,
-    input  logic         [ NumWriters-1:0]                    writer_pair_i,
-    input  reg_idx_t     [ NumWriters-1:0]                    writer_rd_i,
-    input  mz_result_e   [ NumWriters-1:0]                    writer_result_i,
-    input  tag_t         [            1:0]                    late_tag_i,       // EX1 and EX2
-    output mz_byp_sel_t  [   NumSlots-1:0][NumPorts-1:0][1:0] sel_o,
-    output mz_acc_late_t [NumMulSlots-1:0]                    acc_late_o,
-    output logic                                              stall_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   de_valid_i,
+    input  mz_slot_op_t       [   NumSlots-1:0]                    de_op_i,
+    input  logic              [ NumWriters-1:0]                    writer_valid_i,
+    input  logic              [ NumWriters-1:0]                    writer_pair_i,
+    input  reg_idx_t          [ NumWriters-1:0]                    writer_rd_i,
+    input  mz_result_e        [ NumWriters-1:0]                    writer_result_i,
+    input  tag_t              [            1:0]                    late_tag_i,       // EX1 and EX2
+    output mz_bypass_select_t [   NumSlots-1:0][NumPorts-1:0][1:0] sel_o,
+    output mz_acc_late_t      [NumMulSlots-1:0]                    acc_late_o,
+    output logic                                                   stall_o
 );
 
   localparam int unsigned NumHalves = 2;
