@@ -34,7 +34,7 @@ module mz_irq
   localparam int unsigned NumEdge = 16;
   localparam int unsigned NumLevelSources = 32;
   localparam int unsigned EdgeFirst = NumDoorbells;
-  localparam int unsigned PrioWords = NumSources / 8;
+  localparam int unsigned PriorityWords = NumSources / 8;
   localparam logic [IrqLevelWidth:0] LevelNone = (IrqLevelWidth + 1)'(NumLevels);
 
   typedef logic [IrqLevelWidth-1:0] level_t;
@@ -74,16 +74,16 @@ module mz_irq
   logic [11:0] offset;
   logic known;
   logic write;
-  logic is_prio;
-  logic [$clog2(PrioWords)-1:0] prio_word;
+  logic is_priority;
+  logic [$clog2(PriorityWords)-1:0] priority_word;
   logic [NumSources-1:0] enable_q;
-  level_t [NumSources-1:0] prio_q;
+  level_t [NumSources-1:0] priority_q;
   logic [NumLevels-1:0] active_q;
 
   assign offset = {creg_req_i.offset[11:2], 2'b00};
-  assign is_prio = (offset >= IrqRegPrio) && (offset < IrqRegPrio + 12'(4 * PrioWords));
-  assign prio_word = offset[2+:$clog2(PrioWords)];
-  assign known = is_prio || (offset inside {IrqRegPending0, IrqRegPending1, IrqRegSet0,
+  assign is_priority = (offset >= IrqRegPrio) && (offset < IrqRegPrio + 12'(4 * PriorityWords));
+  assign priority_word = offset[2+:$clog2(PriorityWords)];
+  assign known = is_priority || (offset inside {IrqRegPending0, IrqRegPending1, IrqRegSet0,
                                             IrqRegEnable0, IrqRegEnable1, IrqRegActive});
   assign write = creg_req_i.valid && creg_req_i.we && known;
 
@@ -93,8 +93,8 @@ module mz_irq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= '0;
-      prio_q   <= '0;
+      enable_q   <= '0;
+      priority_q <= '0;
     end else if (write) begin
       if (offset == IrqRegEnable0) begin
         enable_q[31:0] <= creg_req_i.wdata;
@@ -102,28 +102,28 @@ module mz_irq
       if (offset == IrqRegEnable1) begin
         enable_q[63:32] <= creg_req_i.wdata;
       end
-      if (is_prio) begin
+      if (is_priority) begin
         for (int k = 0; k < 8; k++) begin
-          prio_q[8*prio_word+k] <= creg_req_i.wdata[4*k+:IrqLevelWidth];
+          priority_q[8*priority_word+k] <= creg_req_i.wdata[4*k+:IrqLevelWidth];
         end
       end
     end
   end
 
-  word_t prio_read;
+  word_t priority_read;
 
   always_comb begin
-    prio_read = '0;
+    priority_read = '0;
     for (int k = 0; k < 8; k++) begin
-      prio_read[4*k+:IrqLevelWidth] = prio_q[8*prio_word+k];
+      priority_read[4*k+:IrqLevelWidth] = priority_q[8*priority_word+k];
     end
   end
 
   always_comb begin
     creg_rsp_o = '0;
     creg_rsp_o.err = creg_req_i.valid && !known;
-    if (is_prio) begin
-      creg_rsp_o.rdata = prio_read;
+    if (is_priority) begin
+      creg_rsp_o.rdata = priority_read;
     end else begin
       unique case (offset)
         IrqRegPending0: creg_rsp_o.rdata = pending[31:0];
@@ -137,10 +137,10 @@ module mz_irq
   end
 
   // CANDIDATE
-  logic cand_valid;
-  logic [IrqSourceWidth-1:0] cand_source;
-  level_t cand_level;
-  logic [NumSources-1:0] cand_onehot;
+  logic candidate_valid;
+  logic [IrqSourceWidth-1:0] candidate_source;
+  level_t candidate_level;
+  logic [NumSources-1:0] candidate_onehot;
 
   mz_irq_arb #(
       .Cfg(Cfg)
@@ -148,24 +148,24 @@ module mz_irq
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(pending & enable_q),
-      .level_i  (prio_q),
-      .kill_i   (write && is_prio),
-      .valid_o  (cand_valid),
-      .source_o (cand_source),
-      .level_o  (cand_level),
-      .onehot_o (cand_onehot)
+      .level_i  (priority_q),
+      .kill_i   (write && is_priority),
+      .valid_o  (candidate_valid),
+      .source_o (candidate_source),
+      .level_o  (candidate_level),
+      .onehot_o (candidate_onehot)
   );
 
   // CANDIDATE CHECK
   // The candidate is two cycles old, so it is checked against this cycle's
   // pending and enable bits and the running level before it may be taken.
   logic [IrqLevelWidth:0] ilevel_q;
-  logic cand_live;
+  logic candidate_live;
 
-  assign cand_live = |(cand_onehot & pending & enable_q);
-  assign irq_pending_o = cand_valid && cand_live && ({1'b0, cand_level} < ilevel_q);
+  assign candidate_live = |(candidate_onehot & pending & enable_q);
+  assign irq_pending_o = candidate_valid && candidate_live && ({1'b0, candidate_level} < ilevel_q);
 
-  assign entry_clear = irq_ack_i.enter ? cand_onehot[EdgeFirst+:NumEdge] : '0;
+  assign entry_clear = irq_ack_i.enter ? candidate_onehot[EdgeFirst+:NumEdge] : '0;
 
   // LEVEL STACK
   addr_t [NumLevels-1:0] saved_pc_q;
@@ -179,7 +179,7 @@ module mz_irq
   always_comb begin
     active_d = active_q;
     if (irq_ack_i.enter) begin
-      active_d[cand_level] = 1'b1;
+      active_d[candidate_level] = 1'b1;
     end else if (irq_ack_i.reti && ilevel_q != LevelNone) begin
       active_d[running] = 1'b0;
     end
@@ -205,14 +205,14 @@ module mz_irq
       active_q <= active_d;
       ilevel_q <= ilevel_d;
       if (irq_ack_i.enter) begin
-        saved_pc_q[cand_level] <= {irq_ack_i.pc[31:2], 2'b00};
-        saved_status_q[cand_level] <= irq_ack_i.status;
+        saved_pc_q[candidate_level] <= {irq_ack_i.pc[31:2], 2'b00};
+        saved_status_q[candidate_level] <= irq_ack_i.status;
       end
     end
   end
 
   always_comb begin
-    irq_req_o.source = cand_source;
+    irq_req_o.source = candidate_source;
     irq_req_o.ilevel = ilevel_q;
     irq_req_o.ret_pc = saved_pc_q[running];
     irq_req_o.ret_status = saved_status_q[running];
@@ -225,7 +225,7 @@ module mz_irq
 
   enter_level_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      irq_ack_i.enter |-> !active_q[cand_level]);
+      irq_ack_i.enter |-> !active_q[candidate_level]);
 
   enter_or_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_i.enter && irq_ack_i.reti));

@@ -14,7 +14,7 @@ module mz_irq_formal
   localparam int unsigned NumLevels = 1 << IrqLevelWidth;
   localparam int unsigned NumEdge = 16;
   localparam int unsigned EdgeFirst = 16;
-  localparam int unsigned PrioWords = NumSources / 8;
+  localparam int unsigned PriorityWords = NumSources / 8;
   localparam logic [IrqLevelWidth:0] LevelNone = (IrqLevelWidth + 1)'(NumLevels);
 
   typedef logic [IrqLevelWidth-1:0] level_t;
@@ -107,7 +107,7 @@ module mz_irq_formal
   level_t                   expected_level;
 
   logic                     write;
-  logic                     prio_write;
+  logic                     priority_write;
   logic    [   NumEdge-1:0] edge_in;
   logic    [   NumEdge-1:0] edge_set;
   logic    [   NumEdge-1:0] edge_clear;
@@ -115,15 +115,15 @@ module mz_irq_formal
   logic    [   NumEdge-1:0] edge_in_q;
   logic    [   NumEdge-1:0] edge_pending_q;
   logic    [NumSources-1:0] enable_q;
-  level_t  [NumSources-1:0] prio_q;
+  level_t  [NumSources-1:0] priority_q;
   logic    [NumSources-1:0] pending;
   logic    [NumSources-1:0] request;
 
-  assign write      = creg_req.valid && creg_req.we && !(reg_pick inside {4'd6, 4'd7});
-  assign prio_write = write && reg_pick[3];
-  assign edge_in    = {internal_irq, dma_irq};
-  assign pending    = {irq_q, edge_pending_q, a2d_pending};
-  assign request    = pending & enable_q;
+  assign write          = creg_req.valid && creg_req.we && !(reg_pick inside {4'd6, 4'd7});
+  assign priority_write = write && reg_pick[3];
+  assign edge_in        = {internal_irq, dma_irq};
+  assign pending        = {irq_q, edge_pending_q, a2d_pending};
+  assign request        = pending & enable_q;
 
   always_comb begin
     edge_set   = edge_in & ~edge_in_q;
@@ -145,7 +145,7 @@ module mz_irq_formal
       edge_in_q      <= '0;
       edge_pending_q <= '0;
       enable_q       <= '0;
-      prio_q         <= '0;
+      priority_q     <= '0;
     end else begin
       irq_q          <= irq;
       edge_in_q      <= edge_in;
@@ -156,9 +156,9 @@ module mz_irq_formal
       if (write && reg_pick == 4'd4) begin
         enable_q[63:32] <= creg_req.wdata;
       end
-      if (prio_write) begin
+      if (priority_write) begin
         for (int k = 0; k < 8; k++) begin
-          prio_q[8*reg_pick[2:0]+k] <= creg_req.wdata[4*k+:IrqLevelWidth];
+          priority_q[8*reg_pick[2:0]+k] <= creg_req.wdata[4*k+:IrqLevelWidth];
         end
       end
     end
@@ -177,10 +177,10 @@ module mz_irq_formal
     best_source = '0;
     best_level  = '0;
     for (int i = NumSources - 1; i >= 0; i--) begin
-      if (request[i] && (!best_valid || prio_q[i] <= best_level)) begin
+      if (request[i] && (!best_valid || priority_q[i] <= best_level)) begin
         best_valid  = 1'b1;
         best_source = source_t'(i);
-        best_level  = prio_q[i];
+        best_level  = priority_q[i];
       end
     end
   end
@@ -194,10 +194,10 @@ module mz_irq_formal
       expected_source <= '0;
       expected_level  <= '0;
     end else begin
-      first_valid_q   <= best_valid && !prio_write;
+      first_valid_q   <= best_valid && !priority_write;
       first_source_q  <= best_source;
       first_level_q   <= best_level;
-      expected_valid  <= first_valid_q && !prio_write;
+      expected_valid  <= first_valid_q && !priority_write;
       expected_source <= first_source_q;
       expected_level  <= first_level_q;
     end
@@ -273,7 +273,7 @@ module mz_irq_formal
 
   assign registers_match = u_irq.irq_q == irq_q && u_irq.edge_in_q == edge_in_q &&
       u_irq.edge_pending_q == edge_pending_q && u_irq.enable_q == enable_q &&
-      u_irq.prio_q == prio_q && u_irq.active_q == active_q;
+      u_irq.priority_q == priority_q && u_irq.active_q == active_q;
   assign saved_matches = !watched_q || (active_q[watched_level_q] &&
       u_irq.saved_pc_q[watched_level_q] == watched_pc_q &&
       u_irq.saved_status_q[watched_level_q] == watched_status_q);

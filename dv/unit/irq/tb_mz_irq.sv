@@ -43,15 +43,15 @@ module tb_mz_irq;
   logic [NumEdge-1:0] m_edge_in_q;
   logic [NumEdge-1:0] m_edge_pending;
   logic [NumSources-1:0] m_enable;
-  int m_prio[NumSources];
+  int m_priority[NumSources];
   logic [NumLevels-1:0] m_active;
   logic [31:0] m_saved_pc[NumLevels];
   logic [1:0] m_saved_status[NumLevels];
 
   // Best request and priority-write flag of the last two cycles
-  int best_hist[2];
-  int best_prio_hist[2];
-  bit kill_hist[2];
+  int best_history[2];
+  int best_priority_history[2];
+  bit kill_history[2];
 
   function automatic logic [NumSources-1:0] m_pending();
     return {m_irq_q, m_edge_pending, a2d};
@@ -71,7 +71,7 @@ module tb_mz_irq;
     request = m_pending() & m_enable;
     best = -1;
     for (int s = 0; s < NumSources; s++) begin
-      if (request[s] && (best < 0 || m_prio[s] < m_prio[best])) best = s;
+      if (request[s] && (best < 0 || m_priority[s] < m_priority[best])) best = s;
     end
     return best;
   endfunction
@@ -83,7 +83,7 @@ module tb_mz_irq;
     err = 1'b0;
     value = '0;
     if (offset >= 'h020 && offset < 'h040) begin
-      for (int k = 0; k < 8; k++) value[4*k+:4] = 4'(m_prio[8*((offset-'h020)/4)+k]);
+      for (int k = 0; k < 8; k++) value[4*k+:4] = 4'(m_priority[8*((offset-'h020)/4)+k]);
     end else begin
       case (offset)
         'h000:   value = pending[31:0];
@@ -212,9 +212,9 @@ module tb_mz_irq;
     level = m_level();
     if (irq_ack.enter) begin
       int source = int'(irq_req.source);
-      m_active[m_prio[source]] = 1'b1;
-      m_saved_pc[m_prio[source]] = {irq_ack.pc[31:2], 2'b00};
-      m_saved_status[m_prio[source]] = irq_ack.status;
+      m_active[m_priority[source]] = 1'b1;
+      m_saved_pc[m_priority[source]] = {irq_ack.pc[31:2], 2'b00};
+      m_saved_status[m_priority[source]] = irq_ack.status;
       if (source >= EdgeFirst && source < EdgeFirst + NumEdge) clear[source-EdgeFirst] = 1'b1;
     end else if (irq_ack.reti) begin
       m_active[level] = 1'b0;
@@ -229,7 +229,7 @@ module tb_mz_irq;
         default: begin
           if (offset >= 'h020 && offset < 'h040) begin
             for (int k = 0; k < 8; k++)
-            m_prio[8*((offset-'h020)/4)+k] = int'(creg_req.wdata[4*k+:3]);
+            m_priority[8*((offset-'h020)/4)+k] = int'(creg_req.wdata[4*k+:3]);
           end
         end
       endcase
@@ -266,9 +266,10 @@ module tb_mz_irq;
     end
 
     // The candidate is the best request of two cycles ago, checked against this cycle
-    expected_source = best_hist[1];
-    expected_pending = !kill_hist[0] && !kill_hist[1] && expected_source >= 0
-        && pending[expected_source] && m_enable[expected_source] && best_prio_hist[1] < level;
+    expected_source = best_history[1];
+    expected_pending = !kill_history[0] && !kill_history[1] && expected_source >= 0
+        && pending[expected_source] && m_enable[expected_source]
+        && best_priority_history[1] < level;
     if (irq_pending !== expected_pending) begin
       fail($sformatf(
            "irq_pending seen=%0b expected=%0b source=%0d",
@@ -283,13 +284,13 @@ module tb_mz_irq;
     // Legality on its own terms
     if (irq_pending) begin
       int source = int'(irq_req.source);
-      if (!pending[source] || !m_enable[source] || m_prio[source] >= level) begin
+      if (!pending[source] || !m_enable[source] || m_priority[source] >= level) begin
         fail($sformatf("illegal candidate %0d", source));
       end
     end
 
     // Longest run of cycles with a takeable request and no candidate, for the summary
-    if (m_best() >= 0 && m_prio[m_best()] < level && !irq_pending) wait_cycles++;
+    if (m_best() >= 0 && m_priority[m_best()] < level && !irq_pending) wait_cycles++;
     else wait_cycles = 0;
     if (wait_cycles > worst_wait) worst_wait = wait_cycles;
 
@@ -338,14 +339,14 @@ module tb_mz_irq;
     m_edge_pending = '0;
     m_enable = '0;
     m_active = '0;
-    for (int s = 0; s < NumSources; s++) m_prio[s] = 0;
+    for (int s = 0; s < NumSources; s++) m_priority[s] = 0;
     for (int p = 0; p < NumLevels; p++) begin
       m_saved_pc[p] = '0;
       m_saved_status[p] = '0;
     end
-    best_hist = '{-1, -1};
-    best_prio_hist = '{0, 0};
-    kill_hist = '{0, 0};
+    best_history = '{-1, -1};
+    best_priority_history = '{0, 0};
+    kill_history = '{0, 0};
     ie_percent = 80;
     reti_percent = 12;
     sparse = 1'b0;
@@ -382,12 +383,12 @@ module tb_mz_irq;
       kill = creg_req.valid && creg_req.we && (int'(creg_req.offset[11:0]) >= 'h020)
           && (int'(creg_req.offset[11:0]) < 'h040);
       if (kill) n_kill_seen++;
-      best_hist[1] = best_hist[0];
-      best_prio_hist[1] = best_prio_hist[0];
-      kill_hist[1] = kill_hist[0];
-      best_hist[0] = best;
-      best_prio_hist[0] = best >= 0 ? m_prio[best] : 0;
-      kill_hist[0] = kill;
+      best_history[1] = best_history[0];
+      best_priority_history[1] = best_priority_history[0];
+      kill_history[1] = kill_history[0];
+      best_history[0] = best;
+      best_priority_history[0] = best >= 0 ? m_priority[best] : 0;
+      kill_history[0] = kill;
 
       if (depth() > max_depth) max_depth = depth();
       model_step();
@@ -396,7 +397,7 @@ module tb_mz_irq;
     $display("tb_mz_irq: seed=%0d cycles=%0d entries=%0d preemptions=%0d returns=%0d", seed,
              cycles, n_enter, n_preempt, n_reti);
     $display(
-        "tb_mz_irq: max_depth=%0d reads=%0d prio_writes=%0d set_clear_races=%0d worst_wait=%0d",
+        "tb_mz_irq: max_depth=%0d reads=%0d priority_writes=%0d set_clear_races=%0d worst_wait=%0d",
         max_depth, n_reads, n_kill_seen, n_clear_race, worst_wait);
     if (n_enter < 1000 || n_preempt < 100 || max_depth < NumLevels || n_clear_race < 1
         || n_reads < 1000) begin
