@@ -80,7 +80,7 @@ module mz_axi_arb
   logic                           ar_valid_q;
   mz_axi128_ax_t                  ar_q;
   logic                           ar_last_q;
-  logic                           pf_yielded_q;
+  logic                           prefetch_yielded_q;
   logic                           ar_load;
   logic          [NumClients-1:0] ar_request;
   logic                           ar_grant_valid;
@@ -103,7 +103,7 @@ module mz_axi_arb
     ar_request[IcacheClient] = client_req_i[IcacheClient].ar_valid && !icache_read_blocked;
     ar_grant_valid = ar_request != '0;
     if (ar_request == 2'b11) begin
-      if (client_req_i[IcacheClient].ar.id[PrefetchIdBit] && !pf_yielded_q) begin
+      if (client_req_i[IcacheClient].ar.id[PrefetchIdBit] && !prefetch_yielded_q) begin
         ar_grant = 1'(DcacheClient);
       end else begin
         ar_grant = !ar_last_q;
@@ -129,9 +129,9 @@ module mz_axi_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_yielded_q <= 1'b0;
+      prefetch_yielded_q <= 1'b0;
     end else if (ar_load && ar_grant_valid) begin
-      pf_yielded_q <= ar_grant == 1'(DcacheClient) && ar_request[IcacheClient] &&
+      prefetch_yielded_q <= ar_grant == 1'(DcacheClient) && ar_request[IcacheClient] &&
           client_req_i[IcacheClient].ar.id[PrefetchIdBit];
     end
   end
@@ -307,7 +307,7 @@ module mz_axi_arb
 
   prefetch_yields_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_load && ar_request == 2'b11 && pf_yielded_q |-> ar_grant == 1'(IcacheClient));
+      ar_load && ar_request == 2'b11 && prefetch_yielded_q |-> ar_grant == 1'(IcacheClient));
 
   demand_not_behind_prefetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
