@@ -22,5 +22,5 @@ select -assert-none @reset_readers @reset_gates %d @synchronizers %d
 
 # The internal debug reset drives every register of mz_debug, and its flop
 # count goes to the log for the layout
-select -set debug_reset w:u_debug.int_rst_nq %co1:+[ARST] t:$adff %i
+select -set debug_reset w:u_debug.internal_reset_nq %co1:+[ARST] t:$adff %i
 stat -width @debug_reset

@@ -69,7 +69,7 @@ module mz_debug
   // The internal reset also disables the assertions, which Verilator counts
   // as a synchronous use. No flop takes it as data.
   /* verilator lint_off SYNCASYNCNET */
-  logic int_rst_nq;
+  logic internal_reset_nq;
   /* verilator lint_on SYNCASYNCNET */
   logic mem_quiet;
   logic open_port;
@@ -88,10 +88,10 @@ module mz_debug
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_state_q <= RstHeld;
-      int_rst_nq  <= 1'b0;
+      internal_reset_nq <= 1'b0;
     end else begin
       rst_state_q <= rst_state_d;
-      int_rst_nq  <= rst_state_d != RstHeld;
+      internal_reset_nq <= rst_state_d != RstHeld;
     end
   end
 
@@ -284,8 +284,8 @@ module mz_debug
     return offset == target;
   endfunction
 
-  always_ff @(posedge clk_i or negedge int_rst_nq) begin
-    if (!int_rst_nq) begin
+  always_ff @(posedge clk_i or negedge internal_reset_nq) begin
+    if (!internal_reset_nq) begin
       halt_q <= 1'b0;
       bkpt_en_q <= 1'b0;
       step_q <= 1'b0;
@@ -332,8 +332,8 @@ module mz_debug
   end
 
   // CORE REQUEST
-  always_ff @(posedge clk_i or negedge int_rst_nq) begin
-    if (!int_rst_nq) begin
+  always_ff @(posedge clk_i or negedge internal_reset_nq) begin
+    if (!internal_reset_nq) begin
       core_state_q <= CoreIdle;
       core_req_we <= 1'b0;
       core_req_kind <= DbgRegData;
@@ -370,8 +370,8 @@ module mz_debug
 
   assign mem_lane = mem_addr_q[3:2];
 
-  always_ff @(posedge clk_i or negedge int_rst_nq) begin
-    if (!int_rst_nq) begin
+  always_ff @(posedge clk_i or negedge internal_reset_nq) begin
+    if (!internal_reset_nq) begin
       mem_state_q <= MemIdle;
       mem_addr_q  <= '0;
       mem_rdata_q <= '0;
@@ -440,8 +440,8 @@ module mz_debug
     end
   end
 
-  always_ff @(posedge clk_i or negedge int_rst_nq) begin
-    if (!int_rst_nq) begin
+  always_ff @(posedge clk_i or negedge internal_reset_nq) begin
+    if (!internal_reset_nq) begin
       perf_en_q <= 1'b0;
       perf_ovf_q <= '0;
       perf_q <= '0;
@@ -486,8 +486,8 @@ module mz_debug
 
   // TRACE
   // A debugger write reaches the model with the value the core keeps.
-  always_ff @(posedge clk_i or negedge int_rst_nq) begin
-    if (!int_rst_nq) begin
+  always_ff @(posedge clk_i or negedge internal_reset_nq) begin
+    if (!internal_reset_nq) begin
       trace_o <= '0;
     end else begin
       trace_o <= '0;
@@ -507,27 +507,29 @@ module mz_debug
   // ASSERTIONS
 `ifndef SYNTHESIS
   sys_request_held :
-  assert property (@(posedge clk_i) disable iff (!int_rst_nq)
+  assert property (@(posedge clk_i) disable iff (!internal_reset_nq)
       sys_req_o.valid && !sys_rsp_i.gnt |=> sys_req_o.valid && $stable(
       sys_req_o
   ));
 
   no_response_unasked :
-  assert property (@(posedge clk_i) disable iff (!int_rst_nq)
+  assert property (@(posedge clk_i) disable iff (!internal_reset_nq)
       sys_rsp_i.rvalid && sys_req_o.src == SysSrcDebug |-> mem_state_q inside {MemReq, MemWait});
 
   closed_during_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !open_port |-> !apb_rsp_o.pready);
 
   reset_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(int_rst_nq) |-> $past(mem_quiet));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $fell(internal_reset_nq) |-> $past(mem_quiet));
 
   step_only_halted :
-  assert property (@(posedge clk_i) disable iff (!int_rst_nq) core_o.step |-> core_i.halted);
+  assert property (@(posedge clk_i) disable iff (!internal_reset_nq) core_o.step |-> core_i.halted);
 
   // Watchpoint hits in back-to-back bundles may hold the output high
   monitor_irq_single :
-  assert property (@(posedge clk_i) disable iff (!int_rst_nq) irq_o && !core_i.wp_irq |=> !irq_o);
+  assert property (@(posedge clk_i) disable iff (!internal_reset_nq)
+      irq_o && !core_i.wp_irq |=> !irq_o);
 `endif
 
 endmodule

@@ -184,7 +184,7 @@ module tb_debug;
   bit [NumPerfCounters-1:0] ovf_model = 0;
 
   always @(posedge clk) begin
-    if (perf_en_model && rst_n && dut.int_rst_nq) begin
+    if (perf_en_model && rst_n && dut.internal_reset_nq) begin
       for (int c = 0; c < NumPerfCounters; c++) begin
         bit event_now;
         event_now = (c == 0) ? (core_running && !core_halted) : events[c];
@@ -263,9 +263,9 @@ module tb_debug;
       apb_req.paddr == 12'h000 && apb_req.pstrb == 4'hf && apb_req.pwdata[3];
 
   always @(posedge clk) begin
-    monitor_next <= dut.int_rst_nq && (dctrl_irq_write || core_rsp.wp_irq);
-    if (dut.int_rst_nq && dctrl_irq_write) monitor_writes++;
-    if (dut.int_rst_nq && core_rsp.wp_irq) monitor_watch++;
+    monitor_next <= dut.internal_reset_nq && (dctrl_irq_write || core_rsp.wp_irq);
+    if (dut.internal_reset_nq && dctrl_irq_write) monitor_writes++;
+    if (dut.internal_reset_nq && core_rsp.wp_irq) monitor_watch++;
   end
 
   always @(negedge clk) begin
@@ -542,7 +542,7 @@ module tb_debug;
         begin
           repeat (30) begin
             @(negedge clk);
-            if (!dut.int_rst_nq && sys_req.valid) request_after = 1;
+            if (!dut.internal_reset_nq && sys_req.valid) request_after = 1;
           end
         end
       join
@@ -553,7 +553,7 @@ module tb_debug;
       if (write_issued && sys_writes == writes_before)
         fail($sformatf("offset %0d: an issued TCM write was dropped by the reset", offset));
       if (write_issued) issued_phases++;
-      if (dut.int_rst_nq) fail($sformatf("offset %0d: internal reset not asserted", offset));
+      if (dut.internal_reset_nq) fail($sformatf("offset %0d: internal reset not asserted", offset));
       @(posedge clk);
       #1;
       apb_req   = '0;
