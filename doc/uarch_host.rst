@@ -201,7 +201,7 @@ LoadSet         OVL_LOAD, region_set_o to LOADING
 LoadWait        wait until mz_tcm shows LOADING
 LoadFlush       flush_region_o
 LoadStart       overlay start to the DMA, end with OK or BUSY
-XferWait        OVL_COMMIT, wait while the transfer of the region is open
+TransferWait    OVL_COMMIT, wait while the transfer of the region is open
 Abort           DMA_ABORT, abort request to the DMA
 AbortWait       wait until the channel is idle, then end with OK
 RepartRelease   REPART, release_ways_o, wait for release_done_i
@@ -215,7 +215,7 @@ SEALED one. A host write that passed its check before the seal can still be on
 its way to mz_tcm. mz_tcm checks the region state again at its grant and
 answers SLVERR, which the write side folds into B. Nothing lands in a SEALED
 region, and the commit does not wait for host writes. A LIVE region ends with
-REGION_STATE, and a region whose transfer is still open goes to XferWait.
+REGION_STATE, and a region whose transfer is still open goes to TransferWait.
 OVL_LOAD goes on to LoadSet, DMA_ABORT to Abort and MPU_COMMIT to MpuWait
 once their checks pass. REPART goes on to RepartRelease when its checks pass
 and the count changes, and a REPART to the current count ends in Check with
@@ -232,8 +232,8 @@ region. When the channel ends with DONE the tracker asks mz_tcm to seal the
 region, in a cycle in which no command state drives ``region_set_o``, and
 closes the transfer once the region reads SEALED. ERROR or ABORTED close it at
 once and record TRANSFER or ABORTED for the next OVL_COMMIT. A CMD write of
-DMA_ABORT in XferWait is not refused. The sequencer sends the abort for the
-channel in ARG0 in the next cycle and stays in XferWait.
+DMA_ABORT in TransferWait is not refused. The sequencer sends the abort for the
+channel in ARG0 in the next cycle and stays in TransferWait.
 
 - A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
 - REGION_IN_USE is checked only while the core is Running or in Quiesce,

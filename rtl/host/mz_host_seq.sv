@@ -153,7 +153,7 @@ module mz_host_seq #(
     CmdLoadWait,
     CmdLoadFlush,
     CmdLoadStart,
-    CmdXferWait,
+    CmdTransferWait,
     CmdAbort,
     CmdAbortWait,
     CmdRepartRelease,
@@ -236,7 +236,7 @@ module mz_host_seq #(
               finish_err = ErrBadArg;
             end else if (ovl_open_q && ovl_region_q == region_arg) begin
               finish = 1'b0;
-              cmd_state_next = CmdXferWait;
+              cmd_state_next = CmdTransferWait;
             end else if (ovl_result_q[region_arg] != ErrNone) begin
               finish_err = ovl_result_q[region_arg];
             end else if (region_arg_state == RegionLoading) begin
@@ -314,7 +314,7 @@ module mz_host_seq #(
 
       // OVL_COMMIT WAIT
       // The transfer closes only after a good one has sealed the region
-      CmdXferWait: begin
+      CmdTransferWait: begin
         if (!ovl_open_q) begin
           if (ovl_result_q[region_q] != ErrNone) begin
             finish = 1'b1;
@@ -357,7 +357,7 @@ module mz_host_seq #(
   end
 
   // A DMA_ABORT written while OVL_COMMIT waits for its transfer is taken
-  assign abort_in_wait = cmd_write_i && busy_q && (cmd_state_q == CmdXferWait) &&
+  assign abort_in_wait = cmd_write_i && busy_q && (cmd_state_q == CmdTransferWait) &&
       (cmd_code_i == CmdDmaAbort);
 
   assign result_clear = finish && (finish_err inside {ErrTransfer, ErrAborted});
