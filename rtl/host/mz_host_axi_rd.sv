@@ -61,14 +61,14 @@ module mz_host_axi_rd #(
   addr_t beat_addr;
   logic beat_last;
   logic beat_fire;
-  logic d_ready;
+  logic decode_ready;
   mz_target_e beat_target;
   // Reads never depend on the region state
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RegionIdxWidth-1:0] beat_region;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign beat_fire = ar_head_valid && d_ready;
+  assign beat_fire = ar_head_valid && decode_ready;
   assign ar_pop = beat_fire && beat_last;
 
   mz_host_beat u_beat (
@@ -91,13 +91,13 @@ module mz_host_axi_rd #(
   );
 
   // DECODE STAGE
-  logic d_valid_q;
-  logic [AddrWidth-1:3] d_addr_q;
-  logic [1:0] d_lanes_q;
-  logic [AxiSlvIdWidth-1:0] d_id_q;
-  logic d_last_q;
-  mz_target_e d_target_q;
-  logic d_fire;
+  logic decode_valid_q;
+  logic [AddrWidth-1:3] decode_addr_q;
+  logic [1:0] decode_lanes_q;
+  logic [AxiSlvIdWidth-1:0] decode_id_q;
+  logic decode_last_q;
+  mz_target_e decode_target_q;
+  logic decode_fire;
   logic [1:0] beat_lanes;
 
   // A beat covers its address up to the end of its size container, so an
@@ -106,19 +106,19 @@ module mz_host_axi_rd #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-    end else if (d_ready) begin
-      d_valid_q <= beat_fire;
+      decode_valid_q <= 1'b0;
+    end else if (decode_ready) begin
+      decode_valid_q <= beat_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
-      d_addr_q <= beat_addr[AddrWidth-1:3];
-      d_lanes_q <= beat_lanes;
-      d_id_q <= ar_head.id;
-      d_last_q <= beat_last;
-      d_target_q <= beat_target;
+      decode_addr_q <= beat_addr[AddrWidth-1:3];
+      decode_lanes_q <= beat_lanes;
+      decode_id_q <= ar_head.id;
+      decode_last_q <= beat_last;
+      decode_target_q <= beat_target;
     end
   end
 
@@ -129,23 +129,23 @@ module mz_host_axi_rd #(
 
   always_comb begin
     local_resp = AxiRespOkay;
-    unique case (d_target_q)
+    unique case (decode_target_q)
       TgtItcm, TgtDtcm: local_resp = AxiRespOkay;
       TgtCreg: if (reg_err_i) local_resp = AxiRespSlverr;
       default: local_resp = AxiRespDecerr;
     endcase
   end
 
-  assign needs_sys = d_target_q inside {TgtItcm, TgtDtcm};
-  assign d_fire = d_valid_q && ring_space && (!needs_sys || sys_grant_i);
-  assign d_ready = !d_valid_q || d_fire;
+  assign needs_sys = decode_target_q inside {TgtItcm, TgtDtcm};
+  assign decode_fire = decode_valid_q && ring_space && (!needs_sys || sys_grant_i);
+  assign decode_ready = !decode_valid_q || decode_fire;
 
-  assign reg_offset_o = d_addr_q[15:3];
-  assign reg_lanes_o = (d_target_q == TgtCreg) ? d_lanes_q : 2'b00;
+  assign reg_offset_o = decode_addr_q[15:3];
+  assign reg_lanes_o = (decode_target_q == TgtCreg) ? decode_lanes_q : 2'b00;
 
   // SYSTEM PORT REQUEST
-  assign sys_valid_o = d_valid_q && needs_sys && ring_space;
-  assign sys_addr_o = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
+  assign sys_valid_o = decode_valid_q && needs_sys && ring_space;
+  assign sys_addr_o = {decode_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
 
   // COMPLETION RING
   typedef struct packed {
@@ -169,11 +169,11 @@ module mz_host_axi_rd #(
   r_t r_q;
 
   always_comb begin
-    entry_push.last = d_last_q;
-    entry_push.upper = d_addr_q[3];
-    entry_push.id = d_id_q;
+    entry_push.last = decode_last_q;
+    entry_push.upper = decode_addr_q[3];
+    entry_push.id = decode_id_q;
     entry_push.resp = local_resp;
-    entry_push.data = (d_target_q == TgtCreg) ? reg_rdata_i : '0;
+    entry_push.data = (decode_target_q == TgtCreg) ? reg_rdata_i : '0;
   end
 
   always_comb begin
@@ -191,7 +191,7 @@ module mz_host_axi_rd #(
   ) u_ring (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .push_i        (d_fire),
+      .push_i        (decode_fire),
       .push_done_i   (!needs_sys),
       .push_payload_i(entry_push),
       .push_tag_o    (sys_tag_o),

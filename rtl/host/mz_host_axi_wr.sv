@@ -85,11 +85,11 @@ module mz_host_axi_wr #(
   addr_t beat_addr;
   logic beat_last;
   logic beat_fire;
-  logic d_ready;
+  logic decode_ready;
   mz_target_e beat_target;
   logic [RegionIdxWidth-1:0] beat_region;
 
-  assign beat_fire = aw_head_valid && w_head_valid && d_ready;
+  assign beat_fire = aw_head_valid && w_head_valid && decode_ready;
   assign w_pop = beat_fire;
   assign aw_pop = beat_fire && beat_last;
 
@@ -113,62 +113,62 @@ module mz_host_axi_wr #(
   );
 
   // DECODE STAGE
-  logic d_valid_q;
-  logic [AddrWidth-1:3] d_addr_q;
-  logic [2:0] d_size_q;
-  mz_axi_burst_e d_burst_q;
-  logic [AxiSlvIdWidth-1:0] d_id_q;
-  logic d_last_q;
-  dword_t d_data_q;
-  logic [7:0] d_strb_q;
-  mz_target_e d_target_q;
-  logic [RegionIdxWidth-1:0] d_region_q;
-  logic d_fire;
+  logic decode_valid_q;
+  logic [AddrWidth-1:3] decode_addr_q;
+  logic [2:0] decode_size_q;
+  mz_axi_burst_e decode_burst_q;
+  logic [AxiSlvIdWidth-1:0] decode_id_q;
+  logic decode_last_q;
+  dword_t decode_data_q;
+  logic [7:0] decode_strb_q;
+  mz_target_e decode_target_q;
+  logic [RegionIdxWidth-1:0] decode_region_q;
+  logic decode_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-    end else if (d_ready) begin
-      d_valid_q <= beat_fire;
+      decode_valid_q <= 1'b0;
+    end else if (decode_ready) begin
+      decode_valid_q <= beat_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
-      d_addr_q <= beat_addr[AddrWidth-1:3];
-      d_size_q <= aw_head.size;
-      d_burst_q <= aw_head.burst;
-      d_id_q <= aw_head.id;
-      d_last_q <= beat_last;
-      d_data_q <= w_head.data;
-      d_strb_q <= w_head.strb;
-      d_target_q <= beat_target;
-      d_region_q <= beat_region;
+      decode_addr_q <= beat_addr[AddrWidth-1:3];
+      decode_size_q <= aw_head.size;
+      decode_burst_q <= aw_head.burst;
+      decode_id_q <= aw_head.id;
+      decode_last_q <= beat_last;
+      decode_data_q <= w_head.data;
+      decode_strb_q <= w_head.strb;
+      decode_target_q <= beat_target;
+      decode_region_q <= beat_region;
     end
   end
 
   // BEAT CHECKS
-  mz_region_state_e d_region_state;
+  mz_region_state_e decode_region_state;
   mz_axi_resp_e local_resp;
   logic needs_sys;
   logic lower_half;
   logic sys_request;
   logic ring_space;
 
-  assign d_region_state = (d_region_q < RegionIdxWidth'(NumRegions)) ?
-      region_state_i[d_region_q] : RegionLoading;
+  assign decode_region_state = (decode_region_q < RegionIdxWidth'(NumRegions)) ?
+      region_state_i[decode_region_q] : RegionLoading;
 
   always_comb begin
     local_resp = AxiRespOkay;
-    unique case (d_target_q)
-      TgtItcm: if (d_region_state != RegionLoading) local_resp = AxiRespSlverr;
+    unique case (decode_target_q)
+      TgtItcm: if (decode_region_state != RegionLoading) local_resp = AxiRespSlverr;
       TgtDtcm: local_resp = AxiRespOkay;
       TgtCreg: if (reg_err_i) local_resp = AxiRespSlverr;
       default: local_resp = AxiRespDecerr;
     endcase
   end
 
-  assign needs_sys = (d_target_q inside {TgtItcm, TgtDtcm}) && (local_resp == AxiRespOkay);
+  assign needs_sys = (decode_target_q inside {TgtItcm, TgtDtcm}) && (local_resp == AxiRespOkay);
 
   // ITCM PAIR MERGE
   // The low half of an aligned 64-bit pair waits here for its upper beat,
@@ -178,47 +178,49 @@ module mz_host_axi_wr #(
   dword_t hold_data_q;
   logic [7:0] hold_strb_q;
 
-  assign lower_half = !hold_valid_q && needs_sys && (d_target_q == TgtItcm) &&
-      (d_size_q == 3'd3) && (d_burst_q != AxiBurstFixed) && !d_last_q && !d_addr_q[3];
+  assign lower_half = !hold_valid_q && needs_sys && (decode_target_q == TgtItcm) &&
+      (decode_size_q == 3'd3) && (decode_burst_q != AxiBurstFixed) && !decode_last_q &&
+      !decode_addr_q[3];
   assign sys_request = hold_valid_q || (needs_sys && !lower_half);
 
-  assign d_fire = d_valid_q && (lower_half || (ring_space && (!sys_request || sys_grant_i)));
-  assign d_ready = !d_valid_q || d_fire;
+  assign decode_fire = decode_valid_q &&
+      (lower_half || (ring_space && (!sys_request || sys_grant_i)));
+  assign decode_ready = !decode_valid_q || decode_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
-    end else if (d_fire) begin
+    end else if (decode_fire) begin
       hold_valid_q <= lower_half;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d_fire && lower_half) begin
-      hold_data_q <= d_data_q;
-      hold_strb_q <= d_strb_q;
+    if (decode_fire && lower_half) begin
+      hold_data_q <= decode_data_q;
+      hold_strb_q <= decode_strb_q;
     end
   end
 
   // SYSTEM PORT REQUEST
-  assign sys_valid_o = d_valid_q && sys_request && ring_space;
-  assign sys_addr_o  = {d_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
+  assign sys_valid_o = decode_valid_q && sys_request && ring_space;
+  assign sys_addr_o  = {decode_addr_q[AddrWidth-1:RowOffsetBits], RowOffsetBits'(0)};
 
   always_comb begin
     if (hold_valid_q) begin
-      sys_wdata_o = {d_data_q, hold_data_q};
-      sys_be_o = {d_strb_q, hold_strb_q};
+      sys_wdata_o = {decode_data_q, hold_data_q};
+      sys_be_o = {decode_strb_q, hold_strb_q};
     end else begin
-      sys_wdata_o = {d_data_q, d_data_q};
-      sys_be_o = d_addr_q[3] ? {d_strb_q, 8'h00} : {8'h00, d_strb_q};
+      sys_wdata_o = {decode_data_q, decode_data_q};
+      sys_be_o = decode_addr_q[3] ? {decode_strb_q, 8'h00} : {8'h00, decode_strb_q};
     end
   end
 
   // REGISTER WRITE
-  assign reg_offset_o = d_addr_q[15:3];
-  assign reg_wdata_o  = d_data_q;
-  assign reg_strb_o   = d_strb_q;
-  assign reg_valid_o  = d_fire && (d_target_q == TgtCreg) && !reg_err_i;
+  assign reg_offset_o = decode_addr_q[15:3];
+  assign reg_wdata_o  = decode_data_q;
+  assign reg_strb_o   = decode_strb_q;
+  assign reg_valid_o  = decode_fire && (decode_target_q == TgtCreg) && !reg_err_i;
 
   // COMPLETION RING
   // One entry per beat or merged pair, in burst order. Local results are done
@@ -239,13 +241,13 @@ module mz_host_axi_wr #(
   logic   head_last;
   logic   b_free;
 
-  assign ring_push = d_fire && !lower_half;
+  assign ring_push = decode_fire && !lower_half;
   assign head_last = entry_head.last;
   assign ring_pop  = head_done && (!head_last || b_free);
 
   always_comb begin
-    entry_push.last = d_last_q;
-    entry_push.id   = d_id_q;
+    entry_push.last = decode_last_q;
+    entry_push.id   = decode_id_q;
     entry_push.resp = sys_request ? AxiRespOkay : local_resp;
   end
 
@@ -336,12 +338,13 @@ module mz_host_axi_wr #(
   logic [AddrWidth-1:4] pair_row_q;
 
   always_ff @(posedge clk_i) begin
-    if (d_fire && lower_half) pair_row_q <= d_addr_q[AddrWidth-1:4];
+    if (decode_fire && lower_half) pair_row_q <= decode_addr_q[AddrWidth-1:4];
   end
 
   pair_upper_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      d_valid_q && hold_valid_q |-> d_addr_q[3] && d_addr_q[AddrWidth-1:4] == pair_row_q);
+      decode_valid_q && hold_valid_q |->
+      decode_addr_q[3] && decode_addr_q[AddrWidth-1:4] == pair_row_q);
 
   // One B per burst, never ahead of its AW and its last W
   int unsigned aw_open;
