@@ -1114,17 +1114,19 @@ mz_mpu   30% utilization, density 0.50         6,894 violations after the first 
 
 No layout, netlist or log is committed.
 
-============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-Unit          Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
-                                          (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
-============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-mz_irq        5,567   0       703.1       43.7  all 5,672    0    453.6     0.0       33.4      801.1     36.8      1,486.3   43.4      40e6ffb
-mz_axi_arb    4,282   0       507.7       44.3  all 4,939    0    175.7     0.0       44.8      684.1     38.5      1,613.0   44.8      40e6ffb
-mz_debug      7,544   0       898.9       44.6  all 7,767    0    322.6     0.0       24.5      727.2     35.8      1,918.4   24.5      8594ca6
-mz_host       30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
-mz_dcache_wb  6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
-mz_fetch      47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
-============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
+                                            (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+mz_irq          5,567   0       703.1       43.7  all 5,672    0    453.6     0.0       33.4      801.1     36.8      1,486.3   43.4      40e6ffb
+mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    175.7     0.0       44.8      684.1     38.5      1,613.0   44.8      40e6ffb
+mz_debug        7,544   0       898.9       44.6  all 7,767    0    322.6     0.0       24.5      727.2     35.8      1,918.4   24.5      8594ca6
+mz_host         30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
+mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
+mz_fetch        47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
+mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
+mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
@@ -1396,7 +1398,13 @@ free. Both runs of mz_mpu thus stopped in
 detailed routing for the machine and not for the design, and the miss is
 listed in the known issues. A third run needs the machine to itself.
 
-mz_icache has not been laid out. At 32,507 cells it must run alone.
+mz_icache was laid out whole on commit 8594ca6 at 40% with four threads, and
+meets every sign-off figure (Layout, above). Its twelve tag and data macros
+set a die of 207 um. The run took 65 minutes, and detailed routing peaked at
+19.5 GB, the most of any unit so far, so it must run alone. Routing converged
+in its seventh pass (13,688, 2,301, 1,732, 83, 11, 11 and 0 violations). The
+worst setup path at WC (165.2 ps) runs from ``release_ways_i[1]`` through the
+way release of the lookup into ``fetch_rsp_o[15]``.
 
 mz_fetch
 ~~~~~~~~
@@ -1620,8 +1628,16 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   commit c67abeb, so about 800 ps remain at 16 KB.
 
   The cut netlist has the pins of u_mshr and u_wb as ports, so it cannot
-  stand in for the unit in ``make gls UNIT=mz_dcache``. None of the three runs
-  has been made.
+  stand in for the unit in ``make gls UNIT=mz_dcache``. mz_dcache_wb and
+  mz_dcache_mshr have been laid out and meet every sign-off figure (Layout,
+  above), and the cut unit has not been laid out.
+
+  mz_dcache_mshr was laid out on commit 8594ca6 at 40% (a die of 96 um) with
+  four threads in 36 minutes, and detailed routing peaked at 9.2 GB. Routing
+  converged in its fifth pass (9,003, 1,359, 980, 10 and 0 violations). The
+  worst setup path at WC is the forwarding compare of the synthesis run, from
+  ``lookup_addr_i[37]`` to ``lookup_row_o[196]``, which placement and wires
+  took from 562.7 ps to 145.2 ps.
 * **mz_exu and mz_issue.** The struct has no field that shrinks them. Their
   worst paths cross sub-module boundaries. In mz_exu they run from the EX1
   select copies and the EX1 operand registers through mz_alu and the bypass

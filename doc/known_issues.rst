@@ -60,13 +60,13 @@ Missed targets
   out again.
 - mz_dcache, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
   layout run on this machine holds and have no run yet, at reduced size or
-  whole, and mz_icache and mz_btb (the BTB of mz_fetch at full size) have not
-  been laid out. The D-cache is to be laid out as the 8 KB unit without its
-  MSHRs and write-back buffer (31,352 cells) and those two sub-modules alone,
-  and the paths that cross the cut, such as the tag compare into the MSHR
-  allocation, are signed off by none of the three runs (implementation note,
-  Reduced runs). Of the three, mz_dcache_wb meets the sign-off figures, and
-  the other two have not run.
+  whole, and mz_btb (the BTB of mz_fetch at full size) has not been laid out.
+  The D-cache is to be laid out as the 8 KB unit without its MSHRs and
+  write-back buffer (31,352 cells) and those two sub-modules alone, and the
+  paths that cross the cut, such as the tag compare into the MSHR allocation,
+  are signed off by none of the three runs (implementation note, Reduced
+  runs). Of the three, mz_dcache_wb and mz_dcache_mshr meet the sign-off
+  figures, and the cut unit has not run. mz_icache meets them whole.
 - The reduced mz_fetch (8 BTB entries) meets the sign-off figures on commit
   41b5404, with 10.7 ps of setup slack at WC on the loop state path. Its RTL
   has changed since, and that layout has not been made again.
