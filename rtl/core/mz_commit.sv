@@ -254,9 +254,8 @@ module mz_commit
 
   // REFETCH REQUEST
   // A finished I-cache range invalidate asks for this redirect, because bundles
-  // that decode took before the walk may hold old words. Done stays high for one
-  // cycle and blocks a second redirect while the request falls. A core that is
-  // not running has nothing to drop and is done at once.
+  // decoded before the walk may hold old words. Done is high for one cycle to
+  // block a second redirect, and comes at once when the core is not running.
   logic boundary;
   logic inval_refetch;
   logic refetch_done_q;
@@ -306,8 +305,8 @@ module mz_commit
 
   assign dbg_step_o = dbg_step;
 
-  // A squashed bundle leaves no trace and runs again from its PC. A
-  // redirect that no leaving bundle asks for starts at the committed PC.
+  // COMMIT AND FLUSH
+  // A squashed bundle leaves no trace and runs again from its PC.
   assign commit_o   = fire && !stopped;
   assign replay_o   = fire && replay;
 
@@ -321,6 +320,7 @@ module mz_commit
       || dbg_i.halt || (!stopped && (dbg_wp_hit || dbg_bkpt))))
       || (!hold_i && (mpu_switch_req_i || (refetch_req_i && !refetch_done_q && running_i)));
 
+  // A redirect that no leaving bundle asks for starts at the committed PC.
   always_comb begin
     if (take) redirect_pc_o = irq_vector;
     else if (fire) redirect_pc_o = replay ? ex2_info_i.pc : next_pc;
@@ -589,7 +589,7 @@ module mz_commit
     end
   end
 
-  // Register results join the record one cycle after commit, when the bundle is in EX3
+  // EX3 register results
   always_comb begin
     retire_o = retire_q;
     for (int s = 0; s < NumSlots; s++) begin
@@ -628,7 +628,7 @@ module mz_commit
       retire_o.store[0].valid, retire_o.store[1].valid, retire_o.ag[0].we, retire_o.ag[1].we,
       retire_o.cr_we, retire_o.loop[0].we, retire_o.loop[1].we}));
 
-  // Fetch went on from the address that EX1 confirmed or redirected to
+  // Address fetch went on from
   logic  loop_guess;
   addr_t fetched_pc;
 

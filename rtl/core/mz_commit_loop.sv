@@ -58,10 +58,9 @@ module mz_commit_loop
   word_t [NumLoops-1:0] loop_count_q;
 
   // LOOP PLAN
-  // The loop-end check, the loop PCs and their compares with the address fetch
-  // went on to are formed while the bundle is in EX1, against the loop
-  // registers it will meet in EX2. The branch outcome and the register count
-  // of a LOOP arrive late from mz_exu, so in EX2 they only select.
+  // The loop-end check, the loop PCs and their fetch compares are formed in EX1
+  // against the loop registers the bundle will meet in EX2. The branch outcome
+  // and the register count of a LOOP come late from mz_exu and only select.
   typedef struct packed {
     logic [NumLoops-1:0] step;           // without a branch or a LOOP skip
     addr_t               loop_pc;        // next PC without a transfer
@@ -308,7 +307,7 @@ module mz_commit_loop
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The plan of the EX2 bundle must match the loop registers it meets
+  // EX1 plan against the EX2 registers
   loop_plan_t plan_now;
   logic [NumLoops-1:0] count_current;
 

@@ -251,12 +251,10 @@ module mz_loop_predict #(
   );
 
   // F1 PREDECODE
-  // A set-up among the words that F1 reads from a buffer takes effect at the
-  // end of this cycle, because those words are in flops, and the next group
-  // is looked up with it. Only the words up to a predicted back edge count.
-  // Loop n is looked for in the other buffer only, because a group cannot set
-  // up the loop whose buffer it is read from. The start and last word are
-  // formed for each word before the set-up word is chosen.
+  // A set-up among the buffer words that F1 reads takes effect at the end of
+  // this cycle, because those words are in flops. Loop n is looked for in the
+  // other buffer only, because a group cannot set up the loop whose buffer it
+  // is read from.
   logic [PushWidth-1:0] early_count;
   logic [NumLoops-1:0] early_found;
   logic [NumLoops-1:0][1:0] early_index;
@@ -343,12 +341,9 @@ module mz_loop_predict #(
 
   // REGISTER COUNT
   // A committed register count is set against the back edges predicted so
-  // far. Both results, with and without the edge of this cycle, come from
-  // registers and enter the next-state mux as data, and no subtraction
-  // follows the mux. A cycle that changes the count otherwise keeps the
-  // register count for later. A commit redirect and a new set-up of the loop
-  // both drop it, because the redirect already holds the count and the
-  // set-up starts another one.
+  // far. Both results, with and without this edge, come from registers to
+  // keep the subtraction ahead of the next-state mux. A count that is not
+  // taken waits until a commit redirect or a new set-up of the loop drops it.
   logic [NumLoops-1:0] pending_q;
   mz_pkg::word_t [NumLoops-1:0] pending_count_q;
   logic [NumLoops-1:0] applied_q;  // a register count was taken in the last cycle
@@ -374,11 +369,9 @@ module mz_loop_predict #(
   end
 
   // The register count of the last cycle is offered again when F2 restores a
-  // checkpoint, because the checkpoint was taken before that count. It stays
-  // out of the offer of this cycle, which is not taken while a checkpoint is
-  // restored, to keep the late F2 checks off the count path. The count is
-  // copied into the pending register whether or not it is offered again,
-  // because no other count is pending in the cycle after one is taken.
+  // checkpoint taken before it. The offer waits a cycle to keep the late F2
+  // checks off the count path, and the count is copied to the pending
+  // register either way because no other count can be pending then.
   always_comb begin
     for (int n = 0; n < NumLoops; n++) begin
       reoffer[n] = applied_q[n] && !flush_i && (cancel_i || undo[n]);
@@ -429,9 +422,8 @@ module mz_loop_predict #(
     end
   end
 
-  // Count, known and valid bits under a self mark and without one. Under a
-  // self mark F1 does not advance, so the late self mark selects between the
-  // two at the end.
+  // Count, known and valid bits with and without a self mark. F1 does not
+  // advance under a self mark, so the late mark selects at the end.
   typedef logic [LoopCountWidth+1:0] count_state_t;
   count_t [NumLoops-1:0] count_step;
   count_t [NumLoops-1:0] count_keep;
