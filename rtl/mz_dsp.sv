@@ -489,9 +489,8 @@ module mz_dsp
   );
 
   // TRACE
-  // The trace leaves through a register, so the logic behind it does not add
-  // to the output budget. All records take the same one-cycle delay, which
-  // keeps their order.
+  // The trace leaves through a register to keep it off the output budget, and
+  // every record takes the same one-cycle delay to keep their order.
   always_ff @(posedge clk_i or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
       trace_o <= '0;

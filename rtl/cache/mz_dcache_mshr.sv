@@ -208,10 +208,9 @@ module mz_dcache_mshr
 
   // STORE PORT
   // The store is decided on the registered MSHRs alone, because the EX2 tag
-  // compare reaches the load allocation too late for store_gnt_o. A store
-  // that needs a new MSHR is refused while an EX2 lookup of its set may
-  // allocate, or while the lookups may take every free MSHR. Once refused so,
-  // it goes ahead of the loads until it is taken.
+  // compare reaches the load allocation too late for store_gnt_o. A store that
+  // needs a new MSHR is refused while the EX2 lookups may allocate in its set
+  // or take every free MSHR, and then goes ahead of the loads until taken.
   logic                 store_joined;  // an active MSHR holds the line
   logic                 store_join_ok;
   logic [MshrWidth-1:0] store_join_idx;

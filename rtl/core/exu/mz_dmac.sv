@@ -104,10 +104,9 @@ module mz_dmac #(
       SumWidth'(x1_low_part_q);
 
   // EX2 SHIFT AND CLAMP
-  // The sum is shifted and narrowed in EX2 to leave EX3 only the add of acc_i,
-  // which comes late from the bypass, and the saturation. A shifted sum is
-  // clamped to 33 bits, because outside that range it saturates whatever the
-  // accumulator holds, and the final add is then only 34 bits wide.
+  // The sum is shifted and narrowed in EX2, so EX3 only adds the late acc_i and
+  // saturates. A shifted sum outside 33 bits saturates whatever the accumulator
+  // holds, so it is clamped there and the final add is 34 bits wide.
   logic signed [SumWidth-1:0] shifted;
   logic shifted_fits;
   logic [ClampWidth-1:0] clamped;
