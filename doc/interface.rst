@@ -27,7 +27,7 @@ apb_req_i        in     mz_apb_req_t        APB debug port, 4 KB
 apb_rsp_o        out    mz_apb_rsp_t
 irq_i[31:0]      in     logic               level interrupts, sources 32 to 63
 ap_irq_o         out    logic               DSP-to-AP doorbell interrupt, level
-trace_o          out    mz_trace_t          retire record and system-port DTCM writes
+trace_o          out    mz_trace_t          retire records and trace events
 ===============  =====  ==================  ===========================================
 
 trace_o carries one retire record per committed or trapped bundle, each
@@ -127,8 +127,8 @@ Host port
 The slave takes INCR, WRAP and FIXED bursts of 1 to 8 bytes per beat, with reads
 and writes in parallel. Each beat is decoded at its address and performed
 separately, and each read beat carries its response. A write burst gets one B
-response, DECERR if any beat was DECERR, otherwise SLVERR if any beat was
-SLVERR, otherwise OKAY. A beat that gets an error writes nothing. Exclusive
+response. It is DECERR if any beat was DECERR, else SLVERR if any beat was
+SLVERR, else OKAY. A beat that gets an error writes nothing. Exclusive
 accesses are performed as normal ones and answered OKAY, so an exclusive
 sequence always reports failure to the master.
 

@@ -126,11 +126,10 @@ commit-stage redirect       DE and EX1 are cleared, the LSU gets flush_i
 Each hold comes from a register. ex2_hold_o is a flop in the LSU, and the stall
 is computed from the DE and stage registers. The LSU also keeps a copy of the
 AG number and ``use_ag`` of both memory slots, which mz_core takes from the
-decoded operations of slots 1 and 2. It is loaded whenever ex2_hold_o is low,
-as the EX1 operation register is, so any other condition for loading EX1
-must reach the copy as well. bundle_ready_o to fetch does not
-include the flushes of the same cycle, because fetch drops everything it holds
-then anyway.
+decoded operations of slots 1 and 2. The copy is loaded whenever ex2_hold_o is
+low, as the EX1 operation register is, so any other condition for loading EX1
+must reach the copy as well. The ``bundle_ready_o`` output to fetch leaves out
+the flushes of the same cycle, because fetch drops everything it holds then.
 
 Branches
 --------
@@ -247,11 +246,10 @@ Retire record
 -------------
 
 The record of a bundle leaves one cycle after its commit decision, while a
-committed bundle sits in EX3, and DMAC results are therefore in it. The record
-of a trapped bundle leaves in the same position with all write enables clear.
-The raw words come
-from the aligner (``mz_bundle_t.word``), and a bundle with a fetch cause
-reports zero words.
+committed bundle sits in EX3, so DMAC results are in it. The record of a
+trapped bundle leaves in the same position with all write enables clear. The
+raw words come from the aligner (``mz_bundle_t.word``), and a bundle with a
+fetch cause reports zero words.
 
 Ports of mz_core
 ----------------

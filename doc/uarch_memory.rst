@@ -354,10 +354,10 @@ takes effect at its grant. It covers:
   caused by the port opening)
 - system resets in mid-traffic with no grant or response during reset
 
-tb_lsu runs mz_lsu with the real mz_tcm, a pipeline driver that honours the
-hold, commits, traps and squashes bundles and chooses each bundle a cycle
-ahead for the AG copy, and a bundle-level golden model of
-loads, stores, AG updates and MFC. It covers:
+tb_lsu runs mz_lsu with the real mz_tcm and a bundle-level golden model of
+loads, stores, AG updates and MFC. Its pipeline driver honours the hold,
+commits, traps and squashes bundles, and chooses each bundle a cycle ahead for
+the AG copy. It covers:
 
 - a store then a load to the same, an overlapping and an adjacent address in
   consecutive bundles at each size and offset
@@ -383,12 +383,12 @@ macros as black boxes from the platform liberty files, and fails on any latch.
 Timing
 ~~~~~~
 
-We synthesized the units with the project flow (ORFS Yosys, then OpenSTA at the
+The units are synthesized with the project flow (ORFS Yosys, then OpenSTA at the
 WC corner, no placement), with the 30 % port budgets of the project constraints.
-The pair row was run once on a wrapper, not kept in the repository, that
-registers the pipeline inputs and connects mz_lsu to mz_tcm. The path from the
-EX1 operands through the address add, the grant and the bank select into the
-macro inputs is then timed as a register path.
+The pair row comes from a single run on a wrapper that registers the pipeline
+inputs and connects mz_lsu to mz_tcm. That wrapper is not in the repository.
+With it, the path from the EX1 operands through the address add, the grant and
+the bank select into the macro inputs is timed as a register path.
 
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
@@ -402,12 +402,18 @@ mz_tcm (48 macros)   23,874      1862 ps                446 ps
 mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The mz_lsu row is ``make synth UNIT=mz_lsu`` with the D-cache port, the drain
-choice from registered state, the DTCM window tested on the add operands, the
-split into three modules, the MPU data checks in EX2 on a registered copy
-of the active set and the AG select copy. The other rows were measured before those changes. The
-worst mz_lsu path is a port-to-port path, where both ends take 30 % of the
-period.
+The mz_lsu row comes from ``make synth UNIT=mz_lsu`` with the changes below to
+mz_lsu, and the other two rows were measured before them:
+
+- the D-cache port
+- the drain choice from registered state
+- the DTCM window tested on the add operands
+- the split into three modules
+- the MPU data checks in EX2 on a registered copy of the active set
+- the AG select copy
+
+The worst mz_lsu path runs from port to port, and both of its ends take 30 % of
+the period.
 
 Limits
 ------
