@@ -30,12 +30,12 @@ ap_irq_o         out    logic               DSP-to-AP doorbell interrupt, level
 trace_o          out    mz_trace_t          retire records and trace events
 ===============  =====  ==================  ===========================================
 
-trace_o carries one retire record per committed or trapped bundle, each
-system-port write into the DTCM and each system-port write into the ITCM. All
-pass through one register, so a record appears in the cycle after its bundle
-commits, a DTCM write in the cycle after it reaches the bank and an ITCM write
-in the cycle after its grant. It feeds the testbench and can also feed a trace
-encoder.
+trace_o carries one retire record per committed or trapped bundle and per
+interrupt entry, each system-port write into the DTCM and each system-port
+write into the ITCM, and the trace events given below. All pass through one
+register, so a record appears in the cycle after its bundle commits, a DTCM
+write in the cycle after it reaches the bank and an ITCM write in the cycle
+after its grant. It feeds the testbench and can also feed a trace encoder.
 
 The ITCM write record (mz_itcm_write_t) gives the source (SysSrcHost,
 SysSrcDma or SysSrcDebug), the 16-byte aligned address, the data and the byte

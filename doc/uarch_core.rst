@@ -269,6 +269,7 @@ irq_req_i           in     candidate source, running level, saved PC and
                            STATUS of the running level
 irq_ack_o           out    entry taken, or RETI committed with a level
 retire_o            out    one mz_retire_t per committed or trapped bundle
+                           and per interrupt entry
 mpu_region_i        in     active MPU set, for the fetch and data checks
 mpu_switch_req_i    in     MPU_COMMIT waits for a bundle boundary
 mpu_switch_o        out    the commit stage switches the set in this cycle
