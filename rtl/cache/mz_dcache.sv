@@ -132,7 +132,10 @@ module mz_dcache
   columns_t    [NumMemSlots-1:0] load_cols;
   ram_addr_t   [NumMemSlots-1:0] load_addr;
   logic        [NumMemSlots-1:0] load_gnt;
+  logic        [NumMemSlots-1:0] load_behind;  // on the columns of a hit store ahead of it
   logic                          engine_busy;
+  logic                          store_ahead_q;
+  columns_t                      store_ahead_cols_q;
 
   assign engine_busy = engine_q != EngineIdle || engine_start;
 
@@ -141,9 +144,14 @@ module mz_dcache
     assign load_addr[s] = load_req_i[s].addr[LineOffsetWidth+SetWidth-1:$clog2(BlockBytes)];
   end
 
-  assign load_gnt[0] = load_req_i[0].valid && !engine_busy &&
+  // The registered columns keep the store address off the load grants
+  for (genvar s = 0; s < NumMemSlots; s++) begin : g_load_behind
+    assign load_behind[s] = store_ahead_q && (store_ahead_cols_q & load_cols[s]) != '0;
+  end
+
+  assign load_gnt[0] = load_req_i[0].valid && !engine_busy && !load_behind[0] &&
       !(rmw_q && (rmw_cols_q & load_cols[0]) != '0);
-  assign load_gnt[1] = load_req_i[1].valid && !engine_busy &&
+  assign load_gnt[1] = load_req_i[1].valid && !engine_busy && !load_behind[1] &&
       !(rmw_q && (rmw_cols_q & load_cols[1]) != '0) &&
       !(load_gnt[0] && (load_cols[0] & load_cols[1]) != '0 && load_addr[0] != load_addr[1]);
 
@@ -157,6 +165,8 @@ module mz_dcache
   logic                      store_way;
   logic                      store_full;
   logic                      store_free;  // all but the hit
+  logic                      store_room;  // no engine, read-modify-write or walk in the way
+  logic                      store_clash;  // a granted load on its columns
   logic                      store_hit_ok;
   logic        [NumWays-1:0] store_way_ok;
   block_t                    store_block;
@@ -188,12 +198,31 @@ module mz_dcache
   end
 
   // A store may not dirty a line in the cycle the walk decides on its set
-  assign store_free = store_req_i.valid && !engine_busy && !rmw_q &&
-      !(walk_run && store_set == walk_set) &&
-      !(load_gnt[0] && (load_cols[0] & store_cols) != '0) &&
-      !(load_gnt[1] && (load_cols[1] & store_cols) != '0);
+  assign store_room = !engine_busy && !rmw_q && !(walk_run && store_set == walk_set);
+  assign store_clash = (load_gnt[0] && (load_cols[0] & store_cols) != '0) ||
+      (load_gnt[1] && (load_cols[1] & store_cols) != '0);
+  assign store_free = store_req_i.valid && store_room && !store_clash;
   assign store_hit_ok = store_hit && store_free;
   assign store_way_ok = store_free ? store_way_hit : '0;
+
+  // A hit store refused for a load on its columns goes ahead of the loads on
+  // those columns from the next cycle until it is taken. Otherwise a loop
+  // reading them in every cycle would hold it, and the store buffer behind it,
+  // without bound.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ahead_q <= 1'b0;
+    end else begin
+      store_ahead_q <= store_req_i.valid && store_hit && !store_free &&
+          (store_ahead_q || store_clash);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!store_ahead_q) begin
+      store_ahead_cols_q <= store_cols;
+    end
+  end
 
   // EX2 LOOKUP
   logic   [NumMemSlots-1:0]                 lk_valid_q;
@@ -696,6 +725,14 @@ module mz_dcache
   load_and_store_never_share_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_gnt_o && store_hit |-> !(load_gnt[0] && (load_cols[0] & store_cols) != '0));
+
+  // A hit store refused for a load on its columns is taken in the next cycle
+  // with room, as long as it is offered and still hits
+  hit_store_taken_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_req_i.valid && store_hit && store_clash ##1
+      (store_req_i.valid && store_hit && !store_room && $stable(store_req_i)) [*0:$] ##1
+      store_req_i.valid && store_hit && store_room && $stable(store_req_i) |-> store_gnt_o);
 
   hit_in_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
