@@ -134,6 +134,7 @@ module mz_dcache
   logic        [NumMemSlots-1:0] load_gnt;
   logic        [NumMemSlots-1:0] load_behind;  // on the columns of a hit store ahead of it
   logic                          engine_busy;
+  logic                          store_clashed_q;  // the waiting hit store met a load once
   logic                          store_ahead_q;
   columns_t                      store_ahead_cols_q;
 
@@ -205,16 +206,20 @@ module mz_dcache
   assign store_hit_ok = store_hit && store_free;
   assign store_way_ok = store_free ? store_way_hit : '0;
 
-  // A hit store refused for a load on its columns goes ahead of the loads on
-  // those columns from the next cycle until it is taken. Otherwise a loop
-  // reading them in every cycle would hold it, and the store buffer behind it,
-  // without bound.
+  // A hit store refused a second time for a load on its columns goes ahead
+  // of the loads on those columns until it is taken, so a loop reading them in
+  // every cycle cannot hold it, and the store buffer behind it, without bound.
+  // The first refusal only arms the flag, because a store usually finds a
+  // free cycle next and the loads then lose nothing (fir64_dram).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      store_clashed_q <= 1'b0;
       store_ahead_q <= 1'b0;
     end else begin
+      store_clashed_q <= store_req_i.valid && store_hit && !store_free &&
+          (store_clashed_q || store_clash);
       store_ahead_q <= store_req_i.valid && store_hit && !store_free &&
-          (store_ahead_q || store_clash);
+          (store_ahead_q || (store_clashed_q && store_clash));
     end
   end
 
@@ -726,11 +731,13 @@ module mz_dcache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_gnt_o && store_hit |-> !(load_gnt[0] && (load_cols[0] & store_cols) != '0));
 
-  // A hit store refused for a load on its columns is taken in the next cycle
-  // with room, as long as it is offered and still hits
+  // A hit store refused for a load on its columns is taken by the second
+  // later cycle with room, as long as it is offered and still hits
   hit_store_taken_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       store_req_i.valid && store_hit && store_clash ##1
+      (store_req_i.valid && store_hit && !store_room && $stable(store_req_i)) [*0:$] ##1
+      (store_req_i.valid && store_hit && store_room && !store_gnt_o && $stable(store_req_i)) ##1
       (store_req_i.valid && store_hit && !store_room && $stable(store_req_i)) [*0:$] ##1
       store_req_i.valid && store_hit && store_room && $stable(store_req_i) |-> store_gnt_o);
 
