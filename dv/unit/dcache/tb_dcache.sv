@@ -931,6 +931,183 @@ module tb_dcache;
     drain_sb();
   endtask
 
+  // HIT STORE PRESSURE
+  // Stores hit a few resident lines while both slots load the row of the
+  // store at the head of the buffer in most cycles. A hit store refused for
+  // a granted load on its columns may be passed over in one later cycle with
+  // room (the install engine idle, no read-modify-write pending and no walk
+  // deciding its set), and must be taken in the next.
+  localparam int unsigned HitCycles = 3000;
+  localparam int unsigned NumHitLines = 4;
+  localparam int unsigned HitStorePercent = 30;
+  localparam int unsigned HitLoadPercent = 90;
+  localparam int unsigned HitRowPercent = 85;  // loads aimed at the head store's row
+  localparam int unsigned HitStoreBound = 1;  // cycles with room a refused hit store may be passed over
+
+  int unsigned hit_store_refusals = 0;
+  int unsigned hit_store_taken = 0;
+  int unsigned hit_store_ahead = 0;  // passed over once, then taken ahead of the loads
+  int unsigned hit_store_wait_max = 0;
+  int unsigned hit_store_lookups = 0;
+  bit          hit_phase_on = 1'b0;
+  bit          hit_store_refused = 1'b0;
+  int unsigned hit_refused_at = 0;
+  int unsigned hit_refused_passed = 0;
+
+  function automatic addr_t hit_line(int unsigned index);
+    return DramBase + 32'(12 * 8192 + (40 + index) * 64);
+  endfunction
+
+  function automatic logic [3:0] row_columns(addr_t addr, logic [7:0] be);
+    logic [1:0] pair;
+    pair = {be[7:4] != '0, be[3:0] != '0};
+    return addr[3] ? {pair, 2'b00} : {2'b00, pair};
+  endfunction
+
+  // A granted load on a column of the store at the port
+  function automatic bit store_meets_load();
+    for (int s = 0; s < NumMemSlots; s++) begin
+      if (load_req[s].valid && load_rsp[s].gnt &&
+          (row_columns(load_req[s].addr, load_req[s].be) &
+           row_columns(store_req.addr, store_req.be)) != '0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit hit_store_has_room(addr_t addr);
+    return dut.engine_q == 0 && !dut.engine_start && !dut.rmw_q &&
+        !(dut.walk_run && dut.walk_set == addr[12:6]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && store_req.valid && store_gnt && hit_store_refused) begin
+      hit_store_taken++;
+      if (cycle - hit_refused_at > hit_store_wait_max) hit_store_wait_max = cycle - hit_refused_at;
+      hit_store_refused = 1'b0;
+    end else if (rst_n && hit_phase_on && store_req.valid && !store_gnt &&
+                 store_hits(store_req.addr)) begin
+      if (!hit_store_refused && store_meets_load()) begin
+        hit_store_refusals++;
+        hit_store_refused  = 1'b1;
+        hit_refused_at     = cycle;
+        hit_refused_passed = 0;
+      end else if (hit_store_refused && hit_store_has_room(store_req.addr)) begin
+        hit_refused_passed++;
+        if (hit_refused_passed == 1) hit_store_ahead++;
+        if (hit_refused_passed > HitStoreBound) begin
+          fail($sformatf("hit store to %08x refused at cycle %0d passed over with room %0d times",
+                         store_req.addr, hit_refused_at, hit_refused_passed));
+        end
+      end
+    end else if (rst_n && hit_store_refused && !(store_req.valid && store_hits(store_req.addr))) begin
+      hit_store_refused = 1'b0;
+    end
+  end
+
+  task automatic hit_store_case();
+    pressure_load_t ex1[NumMemSlots];
+    pressure_load_t ex2[NumMemSlots];
+    int unsigned    waited;
+
+    wait_walk();
+    drain_sb();
+    for (int s = 0; s < NumMemSlots; s++) ex1[s].valid = 1'b0;
+    hit_phase_on = 1'b1;
+    waited = 0;
+
+    for (int unsigned n = 0; n < HitCycles || (sb.size() > 0 && waited < IdleLimit); n++) begin
+      bit    miss;
+      bit    any;
+      bit    store_now;
+      int    store_size;
+      addr_t store_addr;
+      if (n >= HitCycles) waited++;
+      @(negedge clk);
+      flush <= 1'b0;
+      replay <= 1'b0;
+      commit <= 1'b0;
+      creg_req <= '0;
+      load_use <= '1;
+      ex2 = ex1;
+
+      store_now = n < HitCycles && sb.size() < SbDepth && chance(HitStorePercent);
+      store_size = $urandom % 4;
+      store_addr = hit_line($urandom % NumHitLines) |
+          (32'($urandom % 64) & ~32'((1 << store_size) - 1));
+
+      // Loads of the head store's row read all of it, so they meet its columns
+      for (int s = 0; s < NumMemSlots; s++) begin
+        ex1[s].valid = chance(HitLoadPercent);
+        if (sb.size() > 0 && chance(HitRowPercent)) begin
+          ex1[s].size_log = 3;
+          ex1[s].addr = sb[0].addr;
+        end else begin
+          ex1[s].size_log = $urandom % 4;
+          ex1[s].addr = hit_line($urandom % NumHitLines) |
+              (32'($urandom % 64) & ~32'((1 << ex1[s].size_log) - 1));
+        end
+        load_req[s].valid <= ex1[s].valid;
+        load_req[s].addr <= {ex1[s].addr[31:3], 3'd0};
+        load_req[s].be <= 8'(((1 << (1 << ex1[s].size_log)) - 1) << ex1[s].addr[2:0]);
+      end
+      #1;
+
+      // EX1 grants, with the bytes the model expects at this point
+      for (int s = 0; s < NumMemSlots; s++) begin
+        ex1[s].valid = ex1[s].valid && load_rsp[s].gnt;
+        for (int b = 0; b < 8; b++) begin
+          ex1[s].buffered[b] = 1'b0;
+          ex1[s].expected[b] = '0;
+          if (ex1[s].valid && b < (1 << ex1[s].size_log)) begin
+            ex1[s].buffered[b] = sb_covers(ex1[s].addr + 32'(b));
+            ex1[s].expected[b] = arch_byte(ex1[s].addr + 32'(b));
+          end
+        end
+      end
+
+      // EX2 results, a bundle with a miss is abandoned
+      miss = 1'b0;
+      any  = 1'b0;
+      for (int s = 0; s < NumMemSlots; s++) begin
+        if (ex2[s].valid) begin
+          any = 1'b1;
+          hit_store_lookups++;
+          if (!load_rsp[s].rvalid) fail("granted load without rvalid");
+          if (load_rsp[s].err) fail($sformatf("LOAD_BUS on good line %08x", ex2[s].addr));
+          if (!load_rsp[s].hit) miss = 1'b1;
+        end
+      end
+      if (any && miss) begin
+        flush <= 1'b1;
+      end else if (any) begin
+        for (int s = 0; s < NumMemSlots; s++) begin
+          if (ex2[s].valid) begin
+            for (int b = 0; b < (1 << ex2[s].size_log); b++) begin
+              logic [7:0] value;
+              value = load_rsp[s].rdata[(ex2[s].addr[2:0]+b)*8+:8];
+              if (!ex2[s].buffered[b] && value !== ex2[s].expected[b]) begin
+                fail($sformatf("load of %08x read %02x, expected %02x", ex2[s].addr + 32'(b),
+                               value, ex2[s].expected[b]));
+              end
+            end
+            loads_done++;
+          end
+        end
+        commit <= 1'b1;
+      end
+
+      if (store_now) commit_store(store_addr, store_size);
+    end
+    idle_cycle();
+    hit_phase_on = 1'b0;
+    if (sb.size() > 0) fail("store buffer not drained after the hit store phase");
+    if (hit_store_refused) fail($sformatf("hit store refused at cycle %0d never granted", hit_refused_at));
+    if (hit_store_refusals == 0) fail("no hit store was refused for a load on its columns");
+    if (hit_store_ahead == 0) fail("no refused hit store was passed over with room and then taken");
+  endtask
+
   // Random traffic
   task automatic traffic(int unsigned bundles);
     for (int unsigned n = 0; n < bundles; n++) begin
@@ -996,6 +1173,7 @@ module tb_dcache;
     single_write_back_case();
     traffic(3000);
     store_pressure_case();
+    hit_store_case();
 
     // The core-reset clean must leave DRAM equal to the program's stores.
     // The last register access is dropped first, because a DC_CMD write still
@@ -1048,6 +1226,10 @@ module tb_dcache;
         "tb_dcache: seed %0d store pressure: %0d lookups (%0d missed), %0d stores took a new MSHR, %0d refused beside an EX2 lookup, %0d granted after a refusal, longest wait %0d cycles, bound %0d cycles with room",
         seed, pressure_lookups, pressure_misses, store_new_mshrs, store_refusals, store_taken, store_wait_max,
         StoreBound);
+    $display(
+        "tb_dcache: seed %0d hit store pressure: %0d lookups, %0d hit stores refused for a load on their columns, %0d granted after a refusal, %0d of them passed over once with room, longest wait %0d cycles, bound %0d cycles with room",
+        seed, hit_store_lookups, hit_store_refusals, hit_store_taken, hit_store_ahead, hit_store_wait_max,
+        HitStoreBound);
     $display(
         "tb_dcache: seed %0d %s: %0d loads (%0d hit at once), %0d replays, %0d LOAD_BUS, %0d refused (%0d beside an allowed miss), %0d abandoned, %0d walks, %0d loads from a line buffer, %0d bus error interrupts, %0d reads (%0d failed), %0d write-backs (%0d failed)",
         seed, label, loads_done, loads_hit_first, replays, load_traps, refused_loads, refused_beside_miss,
