@@ -155,6 +155,14 @@ R-17   A DRAM store miss that needs a new      hang        None needed. A store 
        refused again whenever loads of its                 so it takes the first MSHR that is free    engine allows), ``formal-sim``, the assertion
        set arrive, it would stall the store                for it (D-cache note, Stores).             ``store_taken_when_free`` of mz_dcache_mshr,
        buffer and the core behind it.                                                                 test-dcache (store pressure phase)
+R-18   A DRAM store that hits is refused in    hang        A hit store refused for a load on its      test-dcache (hit store phase, both slots
+       every cycle in which a granted EX1                  columns arms ``store_clashed_q``, and a    reading the head store's row in most cycles,
+       load uses one of its columns, and                   second such refusal sets                   no refused hit store passed over in a second
+       nothing puts it ahead of the loads. A               ``store_ahead_q`` with its columns. EX1    cycle with room), the assertion
+       loop reading those columns in every                 loads on those columns are then refused    ``hit_store_taken_when_free`` of mz_dcache
+       cycle holds the store and the store                 until it is taken, so it is taken by the
+       buffer behind it until the loop ends.               second cycle with room after its first
+                                                           refusal (D-cache note, Stores).
 =====  ======================================  ==========  =========================================  =============================================
 
 The review also found that the queue rule sustains 3-word bundles only

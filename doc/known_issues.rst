@@ -258,6 +258,10 @@ Weaknesses of verification
   taken at the end of an install with no load in EX2. A refused store there
   seldom waits past the next cycle (at most 5 cycles in the three seeds), so
   the longer wait for a freed MSHR is covered by the proof alone.
+- No formal harness covers mz_dcache, so the bound on a hit store refused for
+  a load on its columns (Design review, R-18) is checked only in simulation, by
+  the hit store phase of ``make test-dcache`` and the assertion
+  ``hit_store_taken_when_free``.
 - The formal harnesses of ``make formal`` cover eight blocks. In the MSHR
   harness the line buffer check is proved for one watched position (byte 5 of
   row 2 of one line, with all beat orders), because the free choice of
@@ -290,11 +294,6 @@ Weaknesses of the design
   ``fir64_dram`` takes 19,424 and 19,296 cycles at seeds 1 and 2 with this
   rule, the figures of the verification note. A store refused so is taken in
   the first later cycle in which it has an MSHR (Design review, R-17).
-- A DRAM store that hits is refused in every cycle in which a granted EX1 load
-  uses one of its columns, and it has no place ahead of the loads. A loop that
-  loads from those columns in every cycle therefore keeps the store, and the
-  DRAM stores behind it, in the buffer until the loop ends. We found this by
-  reading ``st_free`` in mz_dcache, and no test or proof has run it.
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
 - After a DMA abort, a write burst already on the bus that then fails leaves a

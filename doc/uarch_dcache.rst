@@ -113,6 +113,9 @@ hit, whole columns     written in the grant cycle, the line becomes dirty
 hit, partial column    read in the grant cycle and written back merged in
                        the next cycle, with the column locked (Design
                        review, DR-9)
+hit, a granted EX1     the entry waits, and after a second such refusal it
+load on its columns    goes ahead of the loads on those columns until it is
+                       taken
 miss, MSHR free or     store bytes merged into the MSHR line buffer, the
 the line in an MSHR    entry leaves the buffer
 miss, no MSHR, or the  the entry waits
@@ -125,6 +128,18 @@ load may take one
 
 Writes to the data array cover whole 32-bit columns. A narrower store
 therefore does not rewrite the other bytes of its column.
+
+A hit store refused for a load on its columns sets ``store_clashed_q``. If
+it is refused for that reason again while it waits, it sets
+``store_ahead_q`` and its columns are registered beside the flag. While
+``store_ahead_q`` is set, EX1 loads that use one of those columns are refused
+and retry. A refused hit store is therefore taken by the second cycle after
+its refusal in which the install engine is idle, no read-modify-write is
+pending and no walk decides its set (Design review, R-18). We wait for the
+second refusal because a store mostly finds a free column in the next cycle,
+and ``fir64_dram`` then loses no cycle. The flags only remove load grants and
+hold no store address bit, so the path from ``store_req_i`` to
+``store_gnt_o`` is unchanged.
 
 The store grant does not wait for the EX2 tag compare of the loads. The MSHRs
 decide it on their registered state, the store address, the walk range and
@@ -301,8 +316,8 @@ Verification
 run prints PASSED. Seed 1 runs without errors, and seeds 2 and 3 fail all
 fills of one line and all write-backs of another. The testbench keeps its
 models apart from the design. It looks inside it to check that all MSHRs are
-free at the end, and in the store pressure phase it reads the tags and the
-MSHR states to tell when a store miss has room.
+free at the end. In the store pressure phases it reads the tags, the MSHR
+states and the install engine to tell when a store has room.
 
 =================  ===========================================================
 Part               Content
@@ -340,6 +355,13 @@ store pressure     4,000 cycles in which stores of 5% of the bundles miss in
                    model. A store refused with room must be granted in the
                    next cycle in which it has room, no refused store may be
                    left waiting, and at least one refusal must occur.
+hit store          3,000 cycles in which 30% of the bundles store to 4
+                   resident lines. Each slot loads in 90% of the cycles, and
+                   85% of its loads read the whole row of the store at the
+                   head of the buffer. A hit store refused for a load on its
+                   columns may be passed over in one later cycle with room
+                   and must be taken in the next. At least one such refusal,
+                   and one store passed over once, must occur.
 end                The core-reset clean must report idle, DRAM must equal
                    the stores of the program, and after a reset loads read
                    them.
@@ -348,31 +370,45 @@ end                The core-reset clean must report idle, DRAM must equal
 ====  ============================================================  ======
 Seed  Traffic of one run                                            Result
 ====  ============================================================  ======
-1     9,455 loads, 1,585 replays, 561 answered from a line buffer,  pass
-      227 refused (21 beside an allowed miss), 126 walks, 2,649
-      fills, 1,604 write-backs
-2     8,815 loads, 183 LOAD_BUS traps, 148 bus error interrupts,    pass
-      217 refused, 280 failed fills, 57 failed write-backs
-3     8,659 loads, 143 LOAD_BUS traps, 150 bus error interrupts,    pass
-      199 refused, 288 failed fills, 58 failed write-backs
+1     12,808 loads, 1,593 replays, 568 answered from a line         pass
+      buffer, 227 refused (21 beside an allowed miss), 126 walks,
+      2,667 fills, 1,615 write-backs
+2     12,123 loads, 182 LOAD_BUS traps, 148 bus error interrupts,   pass
+      217 refused, 278 failed fills, 57 failed write-backs
+3     12,218 loads, 123 LOAD_BUS traps, 143 bus error interrupts,   pass
+      228 refused, 262 failed fills, 58 failed write-backs
 ====  ============================================================  ======
 
-The loads include those of the store pressure phase, which gave these
-figures:
+The loads include those of the two store pressure phases. The store miss
+phase gave these figures:
 
 ====  ===============  =================  =================  ============
 Seed  EX2 lookups      Stores that took   Refused with room  Longest wait
       (missed)         a new MSHR         and granted later  (cycles)
 ====  ===============  =================  =================  ============
-1     4,824 (112)      101                63                 1
-2     4,566 (108)      118                85                 1
-3     4,711 (380)      117                78                 5
+1     4,689 (115)      110                69                 1
+2     4,404 (110)      126                86                 1
+3     4,771 (342)      108                78                 1
 ====  ===============  =================  =================  ============
 
-No refused store was passed over in a cycle with room. With the loads aimed
-at lines that miss in most cycles, as first tried, only 7 to 19 stores a seed
-were refused, because the installs of those misses kept the loads out of EX2
-when an MSHR was freed.
+No refused store miss was passed over in a cycle with room. With the loads
+aimed at lines that miss in most cycles, as first tried, only 7 to 19 stores a
+seed were refused, because the installs of those misses kept the loads out of
+EX2 when an MSHR was freed.
+
+The hit store phase gave these figures:
+
+====  ===========  ======================  =================  ============
+Seed  EX2 lookups  Hit stores refused for  Passed over once,  Longest wait
+                   a load, granted later   then taken         (cycles)
+====  ===========  ======================  =================  ============
+1     3,524        812                     768                2
+2     3,482        808                     771                9
+3     3,476        826                     786                10
+====  ===========  ======================  =================  ============
+
+No hit store was passed over in a second cycle with room, so the longer waits
+are cycles in which the install engine ran.
 
 Four faults were put into the design by hand to see the testbench fail. A
 read-modify-write that rewrites its whole column fails on the write-back
@@ -382,6 +418,10 @@ data, each at all three seeds. A copy whose MSHRs ignore ``load_use_i`` fails
 at seed 1 on an AR of a refused line. A copy whose refused store never goes
 ahead of the loads fails at all three seeds in the store pressure phase, on
 the bound and on the assertion ``store_taken_when_free`` of mz_dcache_mshr.
+The hit store phase fails at all three seeds on the RTL without
+``store_ahead_q`` (longest waits of 106 to 157 cycles), and a copy whose loads
+ignore the flag fails at all three seeds on the assertion
+``hit_store_taken_when_free``.
 
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
 back with two loads per bundle. Lines are thus evicted dirty and filled again.

@@ -1659,6 +1659,9 @@ a loop buffer cleared by a range invalidate    ``loop_overlay``, ``mpu_faults``,
 and by an MPU set switch (R-2)                 ``loop_restore``
 a DRAM store refused beside EX2 loads of its   test-dcache (store pressure phase),
 set, taken once it has room (R-17)             dcache_mshr harness task progress
+a DRAM store that hits refused for EX1 loads   test-dcache (hit store phase), the
+on its columns, taken by the second cycle      assertion ``hit_store_taken_when_free``
+with room (R-18)
 =============================================  ============================================
 
 Corner cases
