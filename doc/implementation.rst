@@ -1132,8 +1132,11 @@ Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
-Since then the RTL of mz_host and mz_dcache_wb has changed in comments and
-blank lines only. The mz_fetch row is the reduced unit with 8
+Since then the RTL of mz_dcache_wb has changed in comments and blank lines
+only. mz_host, mz_debug, mz_icache and mz_dcache_mshr have had signals
+renamed (the width of the sequencer's command register, now taken from the
+command type, is 8 bits as before), and mz_dcache_mshr has gained an
+assertion, which synthesis leaves out. The mz_fetch row is the reduced unit with 8
 BTB entries (``make pnr UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs), and
 its RTL has changed since (mz_fetch, below). mz_host was timed against the
 ideal clock at the ports, and the other rows with the port clock reference
@@ -1157,15 +1160,17 @@ removal after clock tree synthesis.
 Each routed netlist also ran one lockstep test in place of its RTL inside the
 RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, see Gate level):
 
-============  =================  ======
-Unit          Test               Result
-============  =================  ======
-mz_irq        ``irq_latency``    pass
-mz_axi_arb    ``dram_data``      pass
-mz_debug      ``debug_session``  pass
-mz_dcache_wb  ``dram_smoke``     pass
-mz_fetch      ``fir64``          pass
-============  =================  ======
+==============  =================  ======
+Unit            Test               Result
+==============  =================  ======
+mz_irq          ``irq_latency``    pass
+mz_axi_arb      ``dram_data``      pass
+mz_debug        ``debug_session``  pass
+mz_dcache_wb    ``dram_smoke``     pass
+mz_fetch        ``fir64``          pass
+mz_icache       ``icache_split``   pass
+mz_dcache_mshr  ``dram_data``      pass
+==============  =================  ======
 
 The mz_irq and mz_axi_arb rows are the netlists of their second runs (commit
 40e6ffb), run in the RTL top of the same commit. The mz_debug row is the
@@ -1176,6 +1181,8 @@ mz_fetch netlist is the reduced unit with 8 BTB entries, run in the RTL
 top of the same commit (41b5404), whose own BTB has 64. The BTB only
 predicts, so the lockstep results do not depend on its size, and ``fir64``
 took the same 18,755 cycles as with the RTL.
+The mz_icache and mz_dcache_mshr netlists (commit 8594ca6) ran in the RTL
+top of the same commit.
 
 The routed netlist of mz_host (commit b12923b) also passed ``host_bursts`` in
 place of its RTL inside the RTL top (``make gls UNIT=mz_host
