@@ -134,7 +134,7 @@ narrowed into a 34-bit addend, which is registered at the end of EX2:
 
 EX3 holds only the accumulate add and the saturation select. The unit
 registers ``acc_i``, the EX2 accumulator after the late bypass of mz_exu, in
-each cycle. Both operands of the add thus come from flops:
+each cycle, so both operands of the add come from flops.
 
 - The addend is added to the sign-extended accumulator in 34 bits. DMUL adds
   zero instead of the accumulator.
@@ -155,7 +155,7 @@ written from Instruction set on exact integers. The model first checks itself
 against the values that Instruction set states (MULQ of
 0x8000_0000 squared, the full-scale DMAC sum 2\ :sup:`47` and others) and then
 writes directed vectors and at least 100,000 random vectors per unit on fixed
-seeds. The directed vectors cover:
+seeds. The directed vectors include:
 
 - SHB and SHBI for each amount from -32 to 31 on the extreme operands.
 - SAT for each ``u5``, and each ALU function on a table of corner operands.
