@@ -64,13 +64,14 @@ Choice
 The most urgent request has the lowest priority number, and between equal
 priorities the lowest source number wins. The choice is registered twice:
 
-- stage 1 splits the sources into eight groups of eight and registers, for each
-  group, whether it requests, the best priority and the index of the winner.
-- stage 2 picks the best of the eight group winners and registers the
-  candidate: valid, source, priority and a one-hot copy of the source.
+- Stage 1 splits the sources into eight groups of eight and registers, for
+  each group, whether it requests, the best priority and the index of the
+  winner.
+- Stage 2 picks the best of the eight group winners and registers the
+  candidate (valid, source, priority and a one-hot copy of the source).
 
 The stages do not look at the running level. The best request has the lowest
-priority of all. When it cannot be taken, no other request can.
+priority number of all, and when it cannot be taken, no other request can.
 
 A candidate is two cycles old, and the take check is therefore made against
 the current state:
@@ -200,10 +201,13 @@ Seed   Entries   Preemptions   Returns   Max depth    Errors
 3      10,445    2,838         10,437    8            0
 =====  ========  ============  ========  ===========  =======
 
-Four faults put into mz_irq and mz_irq_arb by hand were each caught within
-50,000 cycles of seed 1: the tie going to the higher source, a priority write
-that does not clear stage 2, a clear that wins over a set, and a wrong running
-level with an empty stack.
+Four hand-planted faults in mz_irq and mz_irq_arb were each caught within
+50,000 cycles of seed 1:
+
+- a tie that goes to the higher source
+- a priority write that does not clear stage 2
+- a clear that wins over a set
+- a wrong running level with an empty stack
 
 At the top level, the interrupt tests of the lockstep suite (``irq_wfi`` to
 ``irq_pending_poll`` in dv/tests/suite.txt) run programs with handlers and
