@@ -176,7 +176,7 @@ Debug reset
 -----------
 
 dbg_presetn_i passes mz_reset_sync, whose output is a request and not yet the
-reset. While the request is low mz_debug:
+reset. While the request is low, mz_debug:
 
 1. holds PREADY low and accepts no new APB transfer,
 2. lets an accepted system-port access finish, and waits for its response,
