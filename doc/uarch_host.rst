@@ -140,7 +140,7 @@ CMD keep, and a doorbell set and cleared in one cycle. A 64-bit beat writes the
 register of each lane that has strobes. The core-side bus is combinational and
 sees only the registers the core column allows.
 
-The host port also settles these points:
+The host port adds these rules:
 
 - D2A_SET is reserved for the host (SLVERR).
 - The core reads A2D_PENDING. A core access to an offset the core column marks
@@ -222,6 +222,13 @@ and the count changes, and a REPART to the current count ends in Check with
 OK. release_ways_o stays set through RepartSet, and no fill is aimed at a
 changing way before the new count is in force.
 
+The Check state applies these rules:
+
+- A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
+- REGION_IN_USE is checked only while the core is Running or in Quiesce,
+  because a held core has no committed PC.
+- OVL_LOAD accepts len 0.
+
 While quiesce_o is high, mpu_switch_req_o is held low and a done pulse is
 ignored (MPU microarchitecture, Set switch).
 
@@ -234,11 +241,6 @@ closes the transfer once the region reads SEALED. ERROR or ABORTED close it at
 once and record TRANSFER or ABORTED for the next OVL_COMMIT. A CMD write of
 DMA_ABORT in TransferWait is not refused. The sequencer sends the abort for the
 channel in ARG0 in the next cycle and stays in TransferWait.
-
-- A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
-- REGION_IN_USE is checked only while the core is Running or in Quiesce,
-  because a held core has no committed PC.
-- OVL_LOAD accepts len 0.
 
 Core reset
 ----------
@@ -257,7 +259,7 @@ against a reference model written from Interface specification. A behavioural
 model of mz_tcm grants at a random rate and answers in order after a random
 latency. Reads and writes run in parallel, and a burst waits only while it
 overlaps an open burst of the other kind. The TCM contents are compared byte
-for byte after each phase. The directed parts cover:
+for byte after each phase. The directed phases include:
 
 - boot through region 0, OVL_COMMIT and RUN
 - the error codes BAD_COMMAND, BAD_ARG, REGION_STATE, REGION_IN_USE and
