@@ -256,7 +256,7 @@ and all destination rows. Completed descriptors must have landed in full and
 later ones not at all. For the current descriptor of an aborted channel or one
 stopped by a read error, the landed rows must be a prefix whose length is
 BYTES, and an aborted channel may write at most two rows into its TCM window
-after the abort reaches it. The AXI checks cover the 4 KB boundary, the ID
+after the abort reaches it. The AXI checks test the 4 KB boundary, the ID
 range, INCR of 16-byte beats with full strobes, WLAST, at most four bursts
 outstanding, no W before its AW, and no pause in W once the AW of a burst is
 taken. The last check holds only if the burst was buffered in full.
@@ -275,7 +275,7 @@ bursts outstanding, largest                 4
 W pauses inside a burst                     0
 ==========================================  =======================================
 
-Faults put by hand into a scratch copy were caught as follows:
+Hand-planted faults in a scratch copy were caught as follows:
 
 - a burst cut that ignores the 4 KB boundary, by the assertion
   ``burst_inside_page``
