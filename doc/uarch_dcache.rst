@@ -126,8 +126,9 @@ MSHR while an EX2      ahead of the loads until it is taken
 load may take one
 =====================  =====================================================
 
-Writes to the data array cover whole 32-bit columns. A narrower store
-therefore does not rewrite the other bytes of its column.
+Writes to the data array cover whole 32-bit columns. A narrower store is
+therefore merged by the read-modify-write above and does not rewrite the other
+bytes of its column.
 
 A hit store refused for a load on its columns sets ``store_clashed_q``. If
 it is refused for that reason again while it waits, it sets
@@ -157,10 +158,10 @@ taken in the first later cycle in which it has room. A store has room when an
 MSHR still filling its line can take it, or when an MSHR is free and a way of
 its set is claimed by no MSHR, outside a walk range. The loads see the MSHR
 and the set of a store ahead of them as taken, whether the store hits or not,
-because its tag hit comes too late for them. A load miss to the line of that store joins its MSHR, and a load miss
-that finds no MSHR left waits as described in Replay. A store that hits,
-or that joins an MSHR already holding its line, is never refused for this
-reason.
+because its tag hit comes too late for them. A load miss to the line of that
+store joins its MSHR, and a load miss that finds no MSHR left waits as
+described in Replay. A store that hits, or that joins an MSHR already holding
+its line, is never refused for this reason.
 
 MSHRs
 -----
@@ -391,10 +392,10 @@ Seed  EX2 lookups      Stores that took   Refused with room  Longest wait
 3     4,771 (342)      108                78                 1
 ====  ===============  =================  =================  ============
 
-No refused store miss was passed over in a cycle with room. With the loads
-aimed at lines that miss in most cycles, as first tried, only 7 to 19 stores a
-seed were refused, because the installs of those misses kept the loads out of
-EX2 when an MSHR was freed.
+No refused store miss was passed over in a cycle with room. An earlier form
+of the phase aimed the loads at lines that miss in most cycles. It refused only
+7 to 19 stores a seed, because the installs of those misses kept the loads out
+of EX2 when an MSHR was freed.
 
 The hit store phase gave these figures:
 
@@ -410,18 +411,25 @@ Seed  EX2 lookups  Hit stores refused for  Passed over once,  Longest wait
 No hit store was passed over in a second cycle with room, so the longer waits
 are cycles in which the install engine ran.
 
-Four faults were put into the design by hand to see the testbench fail. A
-read-modify-write that rewrites its whole column fails on the write-back
-history, a fill that does not wait for the write-back of its line fails on the
-AXI order check, and a line buffer that answers one beat early fails on load
-data, each at all three seeds. A copy whose MSHRs ignore ``load_use_i`` fails
-at seed 1 on an AR of a refused line. A copy whose refused store never goes
-ahead of the loads fails at all three seeds in the store pressure phase, on
-the bound and on the assertion ``store_taken_when_free`` of mz_dcache_mshr.
-The hit store phase fails at all three seeds on the RTL without
-``store_ahead_q`` (longest waits of 106 to 157 cycles), and a copy whose loads
-ignore the flag fails at all three seeds on the assertion
-``hit_store_taken_when_free``.
+Hand-planted faults made the testbench fail as follows:
+
+======================================================  ==================================  ======
+Fault                                                   Failure                             Seeds
+======================================================  ==================================  ======
+read-modify-write that rewrites its whole column        write-back history                  1 to 3
+fill that does not wait for the write-back of its line  AXI order check                     1 to 3
+line buffer that answers one beat early                 load data                           1 to 3
+MSHRs that ignore ``load_use_i``                        AR of a refused line                1
+refused store that never goes ahead of the loads        store pressure phase, on the bound  1 to 3
+                                                        and on the assertion
+                                                        ``store_taken_when_free`` of
+                                                        mz_dcache_mshr
+loads that ignore ``store_ahead_q``                     assertion                           1 to 3
+                                                        ``hit_store_taken_when_free``
+======================================================  ==================================  ======
+
+The hit store phase also fails at all three seeds on the RTL without
+``store_ahead_q`` (longest waits of 106 to 157 cycles).
 
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
 back with two loads per bundle. Lines are thus evicted dirty and filled again.
@@ -466,7 +474,7 @@ registers are loaded in every cycle outside the write cycle, so the hit that
 selects the grant is not shared with their wide fanout. ABC is given the
 clock period without the port budgets and does not see this path as
 critical, so it buffers a shared hit freely. The figures of the reduced runs
-are given in the implementation note (Reduced runs).
+are given in Implementation (Reduced runs).
 
 Limits
 ------
