@@ -13,7 +13,7 @@ Findings
 --------
 
 =====  ======================================  ==========  =========================================  =============================================
-ID     Failing case                            Severity    Fix                                        Covered by
+ID     Failing case                            Severity    Fix                                        Checked by
 =====  ======================================  ==========  =========================================  =============================================
 DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when its transfer wrote     ``boot`` (host writes, OVL_COMMIT region=0,
        transfer that never comes. An overlay   corruption  exactly its length, or when OVL_COMMIT     run), test-host boot case, test-host
@@ -24,10 +24,10 @@ DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when i
                                                                                                       error half way, the commit fails with
                                                                                                       TRANSFER), ``dma_abort_commit`` (DMA_ABORT
                                                                                                       during a waiting commit)
-DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         data side: test-dcache (LOAD_BUS after the
+DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         Data side: test-dcache (LOAD_BUS after the
        replays and misses forever, and a                   replayed load traps. Fetched words from a  replay, at most 40 replays, the MSHR freed
        failing fetch beat is executed.                     failing fill trap precisely.               when the bundle is abandoned),
-                                                                                                      ``dcache_errors``; fetch side:
+                                                                                                      ``dcache_errors``. Fetch side:
                                                                                                       ``icache_errors`` (one FETCH_BUS, a clean
                                                                                                       replay, a failing prefetch dropped)
 DR-3   REPART removes region 4 under code      hang        REPART is refused while the committed PC   ``icache_repart`` (PC in region 4) and
@@ -37,7 +37,7 @@ DR-4   A core reset drops DRAM stores held in  data        The sequence blocks n
        the store buffer, and cuts a prefetch   corruption  the store buffer, cleans the D-cache,      with TCM stores, test-dcache for the clean
        started after the idle check.                       waits for AXI idle, then resets.           (DRAM equal to every store once the D-cache
                                                                                                       is idle), ``dcache_reset`` for DRAM traffic
-                                                                                                      at a core reset in lockstep, the cut
+                                                                                                      at a core reset in lockstep. The cut
                                                                                                       prefetch: ``reset_core_dram`` (straight DRAM
                                                                                                       code, so demand fills and next-line
                                                                                                       prefetches run when the reset comes) and
@@ -45,8 +45,8 @@ DR-4   A core reset drops DRAM stores held in  data        The sequence blocks n
                                                                                                       open I-cache fill), with no read open on the
                                                                                                       cache master once the core is held
 DR-5   Eight DRAM store misses fill the store  target      Missed store data moves into its MSHR,     test-mem (DRAM store bursts fill the 6 DRAM
-       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  entries while TCM stores among them commit);
-       first TCM store cannot commit.                      stores, register accesses wait only for    the interrupt: ``irq_latency`` (a handler
+       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  entries while TCM stores among them commit).
+       first TCM store cannot commit.                      stores, register accesses wait only for    The interrupt: ``irq_latency`` (a handler
                                                            older TCM and register stores.             whose first bundle stores to the DTCM,
                                                                                                       entered behind DRAM store misses in 7
                                                                                                       cycles)
@@ -71,7 +71,7 @@ DR-12  Two full-scale products sum to 2^47,    data        The sum is kept to 49
        which wraps a 48-bit sum.               corruption
 R-1    A D-cache clean walk passes a line      data        Walks wait for the covered MSHRs and hold  test-dcache (walks during traffic, lines
        still in an MSHR, so a core reset       corruption  new misses in the range.                   invalidated after DRAM changed behind them),
-       loses a committed store, and an                                                                ``dcache_walk``; the interrupt case:
+       loses a committed store, and an                                                                ``dcache_walk``. The interrupt case:
        invalidate lets an old fill install.                                                           ``dcache_r1`` (a squashed load's line
                                                                                                       rewritten by the AXI memory or the DMA,
                                                                                                       invalidated and read by the handler)
@@ -136,7 +136,7 @@ R-15   A load that the MPU refuses, to a       protection  The LSU sets ``dc_loa
        DRAM line that misses the D-cache,                  load that its EX2 check allows, so a       DRAM lines in both slots and beside an
        allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that
        on the cache AXI master before its                  and starts no fill or write-back. A        covers a refused line), ``random_mpu``
-       bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines)
+       bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines),
        installed.                                          buffer.                                    test-dcache (refused loads alone and beside
                                                                                                       allowed ones, no AR or AW to their lines),
                                                                                                       mutation row M56
@@ -149,11 +149,11 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        master's firewall or device sees it,                                                           and every prefetch on an allowed line),
        and the next-line prefetch can read a                                                          mutation row M55
        refused line.
-R-17   A DRAM store miss that needs a new      hang        None needed. A store refused so goes       dcache_mshr harness, task progress
-       MSHR is refused while an EX2 load of                ahead of the loads from the next cycle     (``store_progress``, a full proof with both
-       its set may allocate. If it were                    and keeps that place until it is taken,    slots missing in every cycle the install
-       refused again whenever loads of its                 so it takes the first MSHR that is free    engine allows), ``formal-sim``, the assertion
-       set arrive, it would stall the store                for it (D-cache note, Stores).             ``store_taken_when_free`` of mz_dcache_mshr,
+R-17   A DRAM store miss that needs a new      hang        None needed. A store refused this way      dcache_mshr harness, task progress
+       MSHR is refused while an EX2 load of                goes ahead of the loads from the next      (``store_progress``, a full proof with both
+       its set may allocate. If it were                    cycle and keeps that place until it is     slots missing in every cycle the install
+       refused again whenever loads of its                 taken, so it takes the first MSHR that is  engine allows), ``formal-sim``, the assertion
+       set arrive, it would stall the store                free for it (D-cache note, Stores).        ``store_taken_when_free`` of mz_dcache_mshr,
        buffer and the core behind it.                                                                 test-dcache (store pressure phase)
 R-18   A DRAM store that hits is refused in    hang        A hit store refused for a load on its      test-dcache (hit store phase, both slots
        every cycle in which a granted EX1                  columns arms ``store_clashed_q``, and a    reading the head store's row in most cycles,
@@ -168,5 +168,5 @@ R-18   A DRAM store that hits is refused in    hang        A hit store refused f
 The review also found that the queue rule sustains 3-word bundles only
 because it uses the drain of the aligner in the same cycle. This is the one
 same-cycle path in the pipeline. ``straight`` measures the rate (``make test
-TEST=straight``), and the path is described in the fetch microarchitecture
-note (Queue and block register).
+TEST=straight``), and the path is described in Fetch microarchitecture
+(Queue and block register).
