@@ -199,10 +199,10 @@ The model follows the retire records through halts, steps and resumes, because
 these change no architectural state. The trace carries what the model cannot
 see:
 
-- ``retire.dbg_halt`` is set on the record of the bundle after which the core
-  halted. A BKPT bundle that committed has it set, which tells the model that
-  BKPT was a debug entry and not a trap.
-- ``trace.dbg`` reports each debugger write to DPC or a core register with the
+- ``trace_o.retire.dbg_halt`` is set on the record of the bundle after which
+  the core halted. A BKPT bundle that committed has it set, which tells the
+  model that BKPT was a debug entry and not a trap.
+- ``trace_o.dbg`` reports each debugger write to DPC or a core register with the
   value kept, while the core is still halted.
 
 Ports of mz_debug
