@@ -184,7 +184,7 @@ stack state from the rules above and checks in each cycle:
 - irq_pending_o and the source equal the best request of the model two cycles
   earlier, checked against the pending, enable and level of this cycle, with
   no candidate after a priority write
-- each candidate is pending, enabled and above the running level
+- each candidate is pending, enabled and of a priority below the running level
 - ILEVEL, the saved PC and STATUS of the running level, and each register
   read and its error flag
 
