@@ -210,24 +210,29 @@ RepartSet       new way count, region_set_o to LOADING, end with OK
 MpuWait         MPU_COMMIT, mpu_switch_req_o, end with OK at mpu_switch_done_i
 ==============  ============================================================
 
-OVL_COMMIT goes from Check to Seal for a LOADING region and to Flush for a
-SEALED one. A host write that passed its check before the seal can still be on
-its way to mz_tcm. mz_tcm checks the region state again at its grant and
-answers SLVERR, which the write side folds into B. Nothing lands in a SEALED
-region, and the commit does not wait for host writes. A LIVE region ends with
-REGION_STATE, and a region whose transfer is still open goes to TransferWait.
-OVL_LOAD goes on to LoadSet, DMA_ABORT to Abort and MPU_COMMIT to MpuWait
-once their checks pass. REPART goes on to RepartRelease when its checks pass
-and the count changes, and a REPART to the current count ends in Check with
-OK. release_ways_o stays set through RepartSet, and no fill is aimed at a
-changing way before the new count is in force.
+Once its checks pass, each command leaves Check as follows:
+
+- OVL_COMMIT goes to Seal for a LOADING region, to Flush for a SEALED one and
+  to TransferWait for a region whose transfer is still open.
+- OVL_LOAD goes to LoadSet, DMA_ABORT to Abort and MPU_COMMIT to MpuWait.
+- REPART goes to RepartRelease when the count changes. A REPART to the
+  current count ends in Check with OK.
 
 The Check state applies these rules:
 
 - A region argument above 4, or 4 while ITCM_WAYS is 0, is BAD_ARG.
 - REGION_IN_USE is checked only while the core is Running or in Quiesce,
   because a held core has no committed PC.
+- OVL_COMMIT of a LIVE region ends with REGION_STATE.
 - OVL_LOAD accepts len 0.
+
+A host write that passed its check before the seal can still be on its way to
+mz_tcm. mz_tcm checks the region state again at its grant and answers SLVERR,
+which the write side folds into B. Nothing lands in a SEALED region, and the
+commit does not wait for host writes.
+
+release_ways_o stays set through RepartSet, and no fill is aimed at a changing
+way before the new count is in force.
 
 While quiesce_o is high, mpu_switch_req_o is held low and a done pulse is
 ignored (MPU microarchitecture, Set switch).
