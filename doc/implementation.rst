@@ -1595,6 +1595,16 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   cut run. The cut unit at 16 KB and the whole unit have not been
   synthesized again.
 
+  With the hit store rule (D-cache note, Stores, and design review R-18) the
+  cut unit at 8 KB gives 30,808 cells, 3,282 flops and 347.4 ps, and its
+  worst path is now ``store_req_i[78]`` to ``store_gnt_o`` (``make synth
+  UNIT=mz_dcache PNR_SIZE=reduced MZ_PORTS="store_req_i store_gnt_o"``). The
+  rule adds flops that only remove load grants, so nothing new lies between
+  ``store_req_i`` and ``store_gnt_o``, and the 40 ps between this figure and
+  the 387.3 ps above come from the mapping. A run of the same RTL without
+  the second refusal gave 222.9 ps on a path that the rule does not touch,
+  which shows the spread of these figures.
+
   Up to commit 689f874 the store grant of mz_dcache_mshr ran through the
   allocation of the EX2 loads, and ``store_gnt_o`` failed the MSHR run by
   10.5 ps from ``lookup_addr_i`` and by 6.9 ps from ``walk_last_i``. The grant
