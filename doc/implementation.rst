@@ -1601,9 +1601,9 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   UNIT=mz_dcache PNR_SIZE=reduced MZ_PORTS="store_req_i store_gnt_o"``). The
   rule adds flops that only remove load grants, so nothing new lies between
   ``store_req_i`` and ``store_gnt_o``, and the 40 ps between this figure and
-  the 387.3 ps above come from the mapping. A run of the same RTL without
-  the second refusal gave 222.9 ps on a path that the rule does not touch,
-  which shows the spread of these figures.
+  the 387.3 ps above come from the mapping. A first form of the rule, which
+  set the flag at the first refusal, gave 222.9 ps on a path that neither
+  form touches, which shows the spread of these figures.
 
   Up to commit 689f874 the store grant of mz_dcache_mshr ran through the
   allocation of the EX2 loads, and ``store_gnt_o`` failed the MSHR run by
