@@ -1,4 +1,4 @@
-// Core pipeline: fetch, issue, execute and load/store.
+// Three-issue VLIW core pipeline.
 module mz_core
   import mz_pkg::*;
   import mz_issue_pkg::*;
