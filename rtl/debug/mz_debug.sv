@@ -50,7 +50,7 @@ module mz_debug
   localparam int unsigned PerfIdxWidth = $clog2(NumPerfCounters);
   localparam logic [11:0] PerfBytes = 12'(4 * NumPerfCounters);
 
-  // The configuration carries no debug option yet
+  // The configuration has no debug option
   mz_cfg_t unused_cfg;
   assign unused_cfg = Cfg;
 

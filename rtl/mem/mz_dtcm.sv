@@ -1,4 +1,4 @@
-// Eight-bank DTCM with two core ports, one system port and locked read-modify-write.
+// Eight-bank DTCM with locked read-modify-write.
 module mz_dtcm
   import mz_pkg::*;
 #(
