@@ -1,4 +1,4 @@
-// DMA burst slots with their data buffer, AXI master and system-port requests.
+// DMA burst slots and their data buffer.
 module mz_dma_buf
   import mz_pkg::*;
 #(

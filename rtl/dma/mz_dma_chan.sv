@@ -1,4 +1,4 @@
-// One DMA channel: descriptor fetch, row and burst walk, status.
+// One DMA channel and its descriptor walk.
 module mz_dma_chan
   import mz_pkg::*;
 #(
