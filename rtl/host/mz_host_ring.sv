@@ -1,4 +1,4 @@
-// In-order completion ring of the host slave, one entry per beat.
+// In-order completion ring of the host slave.
 module mz_host_ring #(
     parameter type payload_t = logic,
     parameter int unsigned Depth = 8,
