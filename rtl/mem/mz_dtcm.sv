@@ -1,4 +1,4 @@
-// Eight-bank DTCM with locked read-modify-write.
+// Banked DTCM with locked read-modify-write.
 module mz_dtcm
   import mz_pkg::*;
 #(
