@@ -31,8 +31,8 @@ module mz_host_beat (
   assign beat_last_o = count_q == len_i;
 
   // NEXT ADDRESS
-  // Bursts never cross a 4 KB page, so only the page offset moves. A WRAP
-  // length is a power of two, so its container mask needs no adder.
+  // Only the page offset moves, because bursts never cross a 4 KB page. A
+  // WRAP length is a power of two, so its container mask needs no adder.
   assign size_mask = PageBits'((1 << size_i) - 1);
   assign wrap_mask = PageBits'({len_i[3:0], 7'h7f} >> (3'd7 - size_i));
   assign aligned = beat_addr_o[PageBits-1:0] & ~size_mask;

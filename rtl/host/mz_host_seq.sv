@@ -511,9 +511,9 @@ module mz_host_seq #(
   assign flush_region_idx_o = region_q;
 
   // REPART WAYS
-  // The ways stay released up to the switch, so no fill is aimed at them
-  // in between. The way map is in the system reset domain, so a core reset
-  // keeps it.
+  // The ways stay released up to the switch to keep fills away from them in
+  // between. The way map is in the system reset domain and survives a core
+  // reset.
   always_comb begin
     release_ways_o = '0;
     for (int unsigned way = 1; way < Cfg.icache_ways; way++) begin
