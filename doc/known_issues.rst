@@ -388,14 +388,12 @@ Weaknesses of the design
   mz_exu and mz_lsu, the loop decision of mz_commit and the D-cache store
   grant, and the flat run has not been made again. The whole top has not been
   laid out, and a flat run takes over three hours on this machine.
-- The reduced mz_fetch meets 2.78 ns before layout by 511.4 ps, and its paths
-  into the loop state by 604.2 ps (``make synth UNIT=mz_fetch
-  PNR_SIZE=reduced``, implementation note, Loop state path of mz_fetch). The
-  worst paths run from ``itcm_rsp_i`` through the F2 predecode and the self
-  mark into the queue count and tail, the present bits of the loop buffers,
-  the loop checkpoint in F2 and the loop counts. The reduced layout has not
-  been run on this RTL, and the full unit has not been synthesized again
-  after the change.
+- The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth
+  UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
+  synth UNIT=mz_fetch``), after the landed set-up register and the split of
+  the loop predecode (implementation note, Loop state path of mz_fetch). The
+  layout of the reduced unit (10.7 ps at WC, commit 41b5404) predates both
+  changes and has not been made again.
 - A hierarchical flow must flatten mz_fetch, whose worst path crosses several
   of its modules. Kept apart, they failed by 776.5 ps in a hierarchical run of
   ``make synth`` on the top (``SYNTH_HIERARCHICAL=1``), and by 179.8 ps in a
