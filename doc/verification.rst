@@ -504,15 +504,18 @@ of these rules fires. It copies the testbench into ``$BUILD/axi_selftest``, puts
 ``dv/axi_selftest/mz_axi_faults.svh`` between each master port of mz_dsp and its
 memory model in the copy of mz_tb, builds the copy once and runs one short test
 per fault, chosen with ``+axi_fault=<name>``. The design and the committed
-testbench are not changed. The faults below are deliberate test bugs. Most
-change what the master drives on its way to the model, and a few repeat a
-transaction that the master has just made or offer an extra one while the
-channel of the master is idle, so the handshake rules stay intact. The two
-response rules see a wrong ID on the checker input only, because a real wrong
-response would reach the design. A row passes only when the first failure of
-its run is the rule named, and each test also runs once without a fault and
-must pass. The target fails when a patch of the copy does not apply, the build
-fails, a control run fails or any rule does not fire.
+testbench are not changed.
+
+The faults below are deliberate test bugs. Most change what the master drives
+on its way to the model, and a few repeat a transaction that the master has
+just made or offer an extra one while the channel of the master is idle, so the
+handshake rules stay intact. The two response rules see a wrong ID on the
+checker input only, because a real wrong response would reach the design.
+
+A row passes only when the first failure of its run is the rule named, and each
+test also runs once without a fault and must pass. The target fails when a
+patch of the copy does not apply, the build fails, a control run fails or any
+rule does not fire.
 
 The fifth burst of ``bursts_outstanding`` is the next read that the DMA model
 expects of a running channel, offered early while the memory model holds four
@@ -684,11 +687,16 @@ builds the testbench once into ``$BUILD/tb``, assembles each program, runs the
 preparation of the test (data images, generated programs), runs the simulation,
 runs the NumPy check of the test and prints one line per test and seed. The last
 line is ``N passed, N failed``, and the exit code is non-zero when any test
-failed. A test listed in ``dv/tests/known_fail.txt`` still runs. Its failure is
+failed.
+
+A test listed in ``dv/tests/known_fail.txt`` still runs. Its failure is
 printed as a known issue and does not fail the suite, and the list is printed
-at the end of each run. ``--list`` prints the suite and the list, and
-``--model`` runs the programs on the standalone model only, which helps while
-writing a test. ``--filelist`` names another design file list.
+at the end of each run. The runner also takes these options:
+
+- ``--list`` prints the suite and the list.
+- ``--model`` runs the programs on the standalone model only, which helps while
+  a test is written.
+- ``--filelist`` names another design file list.
 
 A test is a folder under ``dv/tests/cases`` with a command script
 ``test.mbx``, its programs and an optional ``check.py`` holding
@@ -713,7 +721,7 @@ Command                                               Action
 ``write ADDR DATA [size=N] [resp=R]``                 one beat of N bytes (default 4), response checked
 ``read ADDR DATA|- [size=N] [resp=R] [mask=M]``       one beat, response and masked data checked
 ``burst ADDR type=T len=L size=S [wresp=R rresp=R]``  a write burst with random data and strobes, then the
-                                                      same read burst checked byte by byte; responses
+                                                      same read burst checked byte by byte. Responses
                                                       follow the address map unless named (``full=1``
                                                       keeps every strobe)
 ``bytes ADDR COUNT SPAN``                             COUNT one-byte writes to byte 0 of random words in
