@@ -1025,15 +1025,16 @@ mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        and slot 2 as supervisor, user loads, stores and
                        fetches, an AG access refused with its INDEX kept, a
                        fused constant from an earlier LIH and from one in
-                       the faulting bundle, and host writes to both sets. The
-                       trap log is checked against the rules by hand
+                       the faulting bundle, and host writes to both sets.
+                       ``check.py`` compares the trap log with the traps
+                       that the MPU rules give
 mpu_random             15 random regions of set 1 over a 2 KB window, some
                        empty or disabled, committed by the AP, then a load or
                        store at both ends of every granule as supervisor and
                        as user, each resumed after its trap
 mpu_nomatch            set 1 committed with every region disabled, so no region
-                       matches: supervisor loads and stores go on and the first
-                       user bundle traps FETCH_MPU
+                       matches. Supervisor loads and stores go on, and the
+                       first user bundle traps FETCH_MPU
 mpu_core_reset         MPU_COMMIT set=1 written 0 to 38 cycles after a RESET      R-12
                        write that cleans dirty lines, and 124 to 140 cycles
                        after one to a held core, which lands it in the
@@ -1046,16 +1047,17 @@ mpu_bus_load           user loads that set 1 refuses on 1 KB of DRAM that no
                        DRAM miss in slot 2 and behind one in slot 1, in both
                        slots, a refused store, and a refused load after the
                        allowed lines have filled. The 1 KB is declared
-                       refused, and the trap log is checked against the MPU
-                       rule by hand
+                       refused, and ``check.py`` compares the trap log with
+                       the traps that the MPU rule gives
 mpu_bus_fetch          user JR and CALLR into 1 KB of DRAM that set 1 does not
                        let user code execute and that the I-cache does not
                        hold, then a JR that EX1 takes in a bundle that traps
                        LOAD_MPU in slot 1, so its refused target is fetched on
                        a wrong path and trained into the BTB, and the same JR
                        to an allowed target, predicted into the refused line.
-                       The 1 KB is declared refused, and the trap log is
-                       checked against the MPU rule by hand
+                       The 1 KB is declared refused, and ``check.py``
+                       compares the trap log with the traps that the MPU rule
+                       gives
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
