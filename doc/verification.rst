@@ -1797,14 +1797,16 @@ repart_during_icache_fill             a REPART that changes the split, written w
 Results
 -------
 
-These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host with every unit in the top, before the loop checkpoint repair.
-The lockstep suite ended with 118 passed, 0 failed and one listed known issue
-(``random_mixed`` seed 2, the loop checkpoint), and every unit test passed.
-After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch unit test
-and the loop tests passed, and the known-failure list is empty.
-The interrupted nests of loop_cost and the loop_counts test were added later
-and run with ``make test TEST=loop_cost`` and ``make test TEST=loop_counts``.
+The table gives the numbers of ``make test`` on the 8-core build host with
+every unit in the top. They were measured before the loop checkpoint repair,
+when the lockstep suite ended with 118 passed, 0 failed and one listed known
+issue (``random_mixed`` seed 2, the loop checkpoint), and every unit test
+passed. After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch
+unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
+
+The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
+later and run with ``make test TEST=loop_cost`` and ``make test
+TEST=loop_counts``.
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
 the count arrived (Fetch microarchitecture, Register counts), and that fits in
@@ -1905,8 +1907,8 @@ first OVL_LOAD and OVL_COMMIT, which was not committed, failed at cycle 757
 with ``pc=8040001c field=WORD[0] expected=10500022 seen=10500011``, so the old
 bundle of the body retires when nothing drops it.
 
-Seeds 6 to 25 of ``random_mixed`` and ``reset_mixed_core`` also ran once, by
-hand. Before the loop checkpoint repair the loop predictor assertion stopped
+Seeds 6 to 25 of ``random_mixed`` and ``reset_mixed_core`` also ran once
+each. Before the loop checkpoint repair the loop predictor assertion stopped
 ``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
@@ -1930,10 +1932,10 @@ The rows of ``random_mpu``,
 over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
 tests, with ``--jobs 2``, and all runs of the tests as committed passed. The
 whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
-``random_mpu`` also ran once, by hand, and passed.
+``random_mpu`` also ran once each and passed.
 
-Seeds 4 to 9 of ``random_edges`` also ran once, by hand, when the test still
-asked for an entry of each source. All kept lockstep, but at seed 5 source 16
+Seeds 4 to 9 of ``random_edges`` also ran once each when the test still asked
+for an entry of each source. All kept lockstep, but at seed 5 source 16
 was not entered. Its one edge came while more urgent handlers of the storm
 ran, and at each later edge of source 27 a handler of level 0 to 5 was
 running, up to the end of the program. The priority rule gives such a source no
@@ -2008,14 +2010,16 @@ it lists (179 runs, two at a time, through ``run_one`` as above). The cover
 point counts and ``make coverage`` were not run on that build.
 
 The timed reset tests ran with ``dv/run_tests.py --jobs 2`` at seeds 1 to 8,
-and seeds 9 to 20 once by hand, and all runs passed with all events met. No
+and once each at seeds 9 to 20, and all runs passed with all events met. No
 design fault was found. In a first version of the scripts, abort_wait at
 seeds 4, 5, 7 and 8 and xfer_wait at core seed 7 found no open burst of the
 overlay channel when they needed one, and those runs failed on
 ``RESET_EVENT``. DMA_ABORT is now written just after an overlay read starts, and
-xfer_wait waits for one. Copies of the system and debug tests with 0 to 30
-cycles of memory latency and bus event delays of up to 6 cycles also passed at
-seeds 1 to 10. They ran once, by hand, and are not in the suite. With the
+xfer_wait waits for one.
+
+Copies of the system and debug tests with 0 to 30 cycles of memory latency and
+bus event delays of up to 6 cycles also passed at seeds 1 to 10. They ran once
+and are not in the suite. With the
 cache check at the core reset and the relaxed command edge in the testbench,
 the 51 runs of the existing tests that
 use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
@@ -2028,6 +2032,7 @@ With the write predictions on, ``dv/run_tests.py`` ran all tests of the
 suite at the seeds it lists (143 runs, in four batches), and all passed. The
 first batch of 73 ran before the run was made to stop at the first unmatched
 write, which changes nothing in a passing run.
+
 The first run found two faults of the tests, not of the design. The APB model
 held PENABLE after PREADY for the MEM_DATA write that ``reset debug_busy``
 leaves in flight, so the debug unit took a second write at MEM_ADDR + 4 in
