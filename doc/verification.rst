@@ -2019,10 +2019,10 @@ xfer_wait waits for one.
 
 Copies of the system and debug tests with 0 to 30 cycles of memory latency and
 bus event delays of up to 6 cycles also passed at seeds 1 to 10. They ran once
-and are not in the suite. With the
-cache check at the core reset and the relaxed command edge in the testbench,
-the 51 runs of the existing tests that
-use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
+and are not in the suite.
+
+With the cache check at the core reset and the relaxed command edge in the
+testbench, the 51 runs of the existing tests that use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
 ``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
 ``random_mixed``, ``random_edges``, ``region4``, ``icache_repart``,
 ``host_cmd_errors``, ``overlay_playback``, the DRAM kernels and the DRAM
