@@ -2022,11 +2022,12 @@ bus event delays of up to 6 cycles also passed at seeds 1 to 10. They ran once
 and are not in the suite.
 
 With the cache check at the core reset and the relaxed command edge in the
-testbench, the 51 runs of the existing tests that use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
-``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
-``random_mixed``, ``random_edges``, ``region4``, ``icache_repart``,
-``host_cmd_errors``, ``overlay_playback``, the DRAM kernels and the DRAM
-self-tests, at their suite seeds) passed as well.
+testbench, the 51 runs of the existing tests that use a reset (those of
+``reset_*``, ``dcache_reset``, ``dcache_errors``, ``debug_reset_halted``,
+``irq_core_reset``, ``dram_data``, ``random_dram``, ``random_mixed``,
+``random_edges``, ``region4``, ``icache_repart``, ``host_cmd_errors``,
+``overlay_playback``, the DRAM kernels and the DRAM self-tests, at their suite
+seeds) passed as well.
 
 With the write predictions on, ``dv/run_tests.py`` ran all tests of the
 suite at the seeds it lists (143 runs, in four batches), and all passed. The
@@ -2308,7 +2309,10 @@ Coverage results
 These are the figures of ``make test`` (its ``test-suite`` step, the same as
 ``make coverage``) in a clean-clone ``.ci/run`` of commit 40e6ffb, over the
 192 runs of the suite. All passed but ``reset_core_events`` at seed 111,
-which failed as listed in the known issues.
+which was then a listed known issue. That test no longer demands that the AP
+read burst outlast the RESET write, and it has since passed at seed 111 on the
+testbench of commit 0ff56c1 (Resets timed on events). ``make test`` and the
+coverage report were not run on that testbench.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
