@@ -2422,12 +2422,13 @@ first left six alive:
   mailbox protocol now orders it (the switch is made in the first cycle after
   the core reset), and ``mpu_core_reset``, the test of the row, kills it. The
   command ends without a switch and STATUS reads 0.
-- M40 lets a B response clear the walk mark of the other write-back entry
-  instead of its own. It was killed while the D-cache bench raced a directed
-  walk against one left by the traffic. With that race removed it survived,
-  because each directed walk ended with both entries marked or none. The
-  bench now walks a single dirty line, so the walk ends with one write-back
-  waiting for its B response, and under the mutant BUSY does not fall.
+
+M40 lets a B response clear the walk mark of the other write-back entry instead
+of its own. It was killed while the D-cache bench raced a directed walk against
+one left by the traffic. With that race removed it survived, because each
+directed walk ended with both entries marked or none. The bench now walks a
+single dirty line, so the walk ends with one write-back waiting for its B
+response, and under the mutant BUSY does not fall.
 
 Decisions
 ~~~~~~~~~
