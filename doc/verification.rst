@@ -2258,6 +2258,7 @@ unit tests, and ``make coverage`` runs the suite and the report alone. A run of
 one test (``make test TEST=NAME``) uses the testbench in ``$BUILD/tb``, built
 without coverage. ``dv/coverage/scope.vlt`` turns coverage off for the
 testbench files, so only the RTL is counted, and the C model has no points.
+
 Each run writes a separate ``coverage.dat``. The runner merges them with
 ``verilator_coverage`` into ``coverage.dat`` and an lcov file,
 ``coverage.info``, and ``dv/coverage/report.py`` gives the figures per unit
