@@ -504,15 +504,18 @@ of these rules fires. It copies the testbench into ``$BUILD/axi_selftest``, puts
 ``dv/axi_selftest/mz_axi_faults.svh`` between each master port of mz_dsp and its
 memory model in the copy of mz_tb, builds the copy once and runs one short test
 per fault, chosen with ``+axi_fault=<name>``. The design and the committed
-testbench are not changed. The faults below are deliberate test bugs. Most
-change what the master drives on its way to the model, and a few repeat a
-transaction that the master has just made or offer an extra one while the
-channel of the master is idle, so the handshake rules stay intact. The two
-response rules see a wrong ID on the checker input only, because a real wrong
-response would reach the design. A row passes only when the first failure of
-its run is the rule named, and each test also runs once without a fault and
-must pass. The target fails when a patch of the copy does not apply, the build
-fails, a control run fails or any rule does not fire.
+testbench are not changed.
+
+The faults below are deliberate test bugs. Most change what the master drives
+on its way to the model, and a few repeat a transaction that the master has
+just made or offer an extra one while the channel of the master is idle, so the
+handshake rules stay intact. The two response rules see a wrong ID on the
+checker input only, because a real wrong response would reach the design.
+
+A row passes only when the first failure of its run is the rule named, and each
+test also runs once without a fault and must pass. The target fails when a
+patch of the copy does not apply, the build fails, a control run fails or any
+rule does not fire.
 
 The fifth burst of ``bursts_outstanding`` is the next read that the DMA model
 expects of a running channel, offered early while the memory model holds four
@@ -684,11 +687,16 @@ builds the testbench once into ``$BUILD/tb``, assembles each program, runs the
 preparation of the test (data images, generated programs), runs the simulation,
 runs the NumPy check of the test and prints one line per test and seed. The last
 line is ``N passed, N failed``, and the exit code is non-zero when any test
-failed. A test listed in ``dv/tests/known_fail.txt`` still runs. Its failure is
+failed.
+
+A test listed in ``dv/tests/known_fail.txt`` still runs. Its failure is
 printed as a known issue and does not fail the suite, and the list is printed
-at the end of each run. ``--list`` prints the suite and the list, and
-``--model`` runs the programs on the standalone model only, which helps while
-writing a test. ``--filelist`` names another design file list.
+at the end of each run. The runner also takes these options:
+
+- ``--list`` prints the suite and the list.
+- ``--model`` runs the programs on the standalone model only, which helps while
+  a test is written.
+- ``--filelist`` names another design file list.
 
 A test is a folder under ``dv/tests/cases`` with a command script
 ``test.mbx``, its programs and an optional ``check.py`` holding
@@ -713,7 +721,7 @@ Command                                               Action
 ``write ADDR DATA [size=N] [resp=R]``                 one beat of N bytes (default 4), response checked
 ``read ADDR DATA|- [size=N] [resp=R] [mask=M]``       one beat, response and masked data checked
 ``burst ADDR type=T len=L size=S [wresp=R rresp=R]``  a write burst with random data and strobes, then the
-                                                      same read burst checked byte by byte; responses
+                                                      same read burst checked byte by byte. Responses
                                                       follow the address map unless named (``full=1``
                                                       keeps every strobe)
 ``bytes ADDR COUNT SPAN``                             COUNT one-byte writes to byte 0 of random words in
@@ -1017,15 +1025,16 @@ mpu_faults             set 1 written by the core, MPU_COMMIT while a loop
                        and slot 2 as supervisor, user loads, stores and
                        fetches, an AG access refused with its INDEX kept, a
                        fused constant from an earlier LIH and from one in
-                       the faulting bundle, and host writes to both sets. The
-                       trap log is checked against the rules by hand
+                       the faulting bundle, and host writes to both sets.
+                       ``check.py`` compares the trap log with the traps
+                       that the MPU rules give
 mpu_random             15 random regions of set 1 over a 2 KB window, some
                        empty or disabled, committed by the AP, then a load or
                        store at both ends of every granule as supervisor and
                        as user, each resumed after its trap
 mpu_nomatch            set 1 committed with every region disabled, so no region
-                       matches: supervisor loads and stores go on and the first
-                       user bundle traps FETCH_MPU
+                       matches. Supervisor loads and stores go on, and the
+                       first user bundle traps FETCH_MPU
 mpu_core_reset         MPU_COMMIT set=1 written 0 to 38 cycles after a RESET      R-12
                        write that cleans dirty lines, and 124 to 140 cycles
                        after one to a held core, which lands it in the
@@ -1038,16 +1047,17 @@ mpu_bus_load           user loads that set 1 refuses on 1 KB of DRAM that no
                        DRAM miss in slot 2 and behind one in slot 1, in both
                        slots, a refused store, and a refused load after the
                        allowed lines have filled. The 1 KB is declared
-                       refused, and the trap log is checked against the MPU
-                       rule by hand
+                       refused, and ``check.py`` compares the trap log with
+                       the traps that the MPU rule gives
 mpu_bus_fetch          user JR and CALLR into 1 KB of DRAM that set 1 does not
                        let user code execute and that the I-cache does not
                        hold, then a JR that EX1 takes in a bundle that traps
                        LOAD_MPU in slot 1, so its refused target is fetched on
                        a wrong path and trained into the BTB, and the same JR
                        to an allowed target, predicted into the refused line.
-                       The 1 KB is declared refused, and the trap log is
-                       checked against the MPU rule by hand
+                       The 1 KB is declared refused, and ``check.py``
+                       compares the trap log with the traps that the MPU rule
+                       gives
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
@@ -1787,14 +1797,16 @@ repart_during_icache_fill             a REPART that changes the split, written w
 Results
 -------
 
-These are the numbers of ``make test`` on the RTL as committed, on the 8-core
-build host with every unit in the top, before the loop checkpoint repair.
-The lockstep suite ended with 118 passed, 0 failed and one listed known issue
-(``random_mixed`` seed 2, the loop checkpoint), and every unit test passed.
-After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch unit test
-and the loop tests passed, and the known-failure list is empty.
-The interrupted nests of loop_cost and the loop_counts test were added later
-and run with ``make test TEST=loop_cost`` and ``make test TEST=loop_counts``.
+The table gives the numbers of ``make test`` on the 8-core build host with
+every unit in the top. They were measured before the loop checkpoint repair,
+when the lockstep suite ended with 118 passed, 0 failed and one listed known
+issue (``random_mixed`` seed 2, the loop checkpoint), and every unit test
+passed. After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch
+unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
+
+The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
+later and run with ``make test TEST=loop_cost`` and ``make test
+TEST=loop_counts``.
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
 the count arrived (Fetch microarchitecture, Register counts), and that fits in
@@ -1895,8 +1907,8 @@ first OVL_LOAD and OVL_COMMIT, which was not committed, failed at cycle 757
 with ``pc=8040001c field=WORD[0] expected=10500022 seen=10500011``, so the old
 bundle of the body retires when nothing drops it.
 
-Seeds 6 to 25 of ``random_mixed`` and ``reset_mixed_core`` also ran once, by
-hand. Before the loop checkpoint repair the loop predictor assertion stopped
+Seeds 6 to 25 of ``random_mixed`` and ``reset_mixed_core`` also ran once
+each. Before the loop checkpoint repair the loop predictor assertion stopped
 ``random_mixed`` at seeds 2, 11 and 19 and ``reset_mixed_core`` at seed 11,
 because a block that F2 dropped restored a loop's count without its known
 bit. After the repair seeds 2, 11 and 19 of ``random_mixed`` pass.
@@ -1920,10 +1932,10 @@ The rows of ``random_mpu``,
 over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
 tests, with ``--jobs 2``, and all runs of the tests as committed passed. The
 whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
-``random_mpu`` also ran once, by hand, and passed.
+``random_mpu`` also ran once each and passed.
 
-Seeds 4 to 9 of ``random_edges`` also ran once, by hand, when the test still
-asked for an entry of each source. All kept lockstep, but at seed 5 source 16
+Seeds 4 to 9 of ``random_edges`` also ran once each when the test still asked
+for an entry of each source. All kept lockstep, but at seed 5 source 16
 was not entered. Its one edge came while more urgent handlers of the storm
 ran, and at each later edge of source 27 a handler of level 0 to 5 was
 running, up to the end of the program. The priority rule gives such a source no
@@ -1998,26 +2010,30 @@ it lists (179 runs, two at a time, through ``run_one`` as above). The cover
 point counts and ``make coverage`` were not run on that build.
 
 The timed reset tests ran with ``dv/run_tests.py --jobs 2`` at seeds 1 to 8,
-and seeds 9 to 20 once by hand, and all runs passed with all events met. No
+and once each at seeds 9 to 20, and all runs passed with all events met. No
 design fault was found. In a first version of the scripts, abort_wait at
 seeds 4, 5, 7 and 8 and xfer_wait at core seed 7 found no open burst of the
 overlay channel when they needed one, and those runs failed on
 ``RESET_EVENT``. DMA_ABORT is now written just after an overlay read starts, and
-xfer_wait waits for one. Copies of the system and debug tests with 0 to 30
-cycles of memory latency and bus event delays of up to 6 cycles also passed at
-seeds 1 to 10. They ran once, by hand, and are not in the suite. With the
-cache check at the core reset and the relaxed command edge in the testbench,
-the 51 runs of the existing tests that
-use a reset (those of ``reset_*``, ``dcache_reset``, ``dcache_errors``,
-``debug_reset_halted``, ``irq_core_reset``, ``dram_data``, ``random_dram``,
-``random_mixed``, ``random_edges``, ``region4``, ``icache_repart``,
-``host_cmd_errors``, ``overlay_playback``, the DRAM kernels and the DRAM
-self-tests, at their suite seeds) passed as well.
+xfer_wait waits for one.
+
+Copies of the system and debug tests with 0 to 30 cycles of memory latency and
+bus event delays of up to 6 cycles also passed at seeds 1 to 10. They ran once
+and are not in the suite.
+
+With the cache check at the core reset and the relaxed command edge in the
+testbench, the 51 runs of the existing tests that use a reset (those of
+``reset_*``, ``dcache_reset``, ``dcache_errors``, ``debug_reset_halted``,
+``irq_core_reset``, ``dram_data``, ``random_dram``, ``random_mixed``,
+``random_edges``, ``region4``, ``icache_repart``, ``host_cmd_errors``,
+``overlay_playback``, the DRAM kernels and the DRAM self-tests, at their suite
+seeds) passed as well.
 
 With the write predictions on, ``dv/run_tests.py`` ran all tests of the
 suite at the seeds it lists (143 runs, in four batches), and all passed. The
 first batch of 73 ran before the run was made to stop at the first unmatched
 write, which changes nothing in a passing run.
+
 The first run found two faults of the tests, not of the design. The APB model
 held PENABLE after PREADY for the MEM_DATA write that ``reset debug_busy``
 leaves in flight, so the debug unit took a second write at MEM_ADDR + 4 in
@@ -2242,6 +2258,7 @@ unit tests, and ``make coverage`` runs the suite and the report alone. A run of
 one test (``make test TEST=NAME``) uses the testbench in ``$BUILD/tb``, built
 without coverage. ``dv/coverage/scope.vlt`` turns coverage off for the
 testbench files, so only the RTL is counted, and the C model has no points.
+
 Each run writes a separate ``coverage.dat``. The runner merges them with
 ``verilator_coverage`` into ``coverage.dat`` and an lcov file,
 ``coverage.info``, and ``dv/coverage/report.py`` gives the figures per unit
@@ -2293,7 +2310,10 @@ Coverage results
 These are the figures of ``make test`` (its ``test-suite`` step, the same as
 ``make coverage``) in a clean-clone ``.ci/run`` of commit 40e6ffb, over the
 192 runs of the suite. All passed but ``reset_core_events`` at seed 111,
-which failed as listed in the known issues.
+which was then a listed known issue. That test no longer demands that the AP
+read burst outlast the RESET write, and it has since passed at seed 111 on the
+testbench of commit 0ff56c1 (Resets timed on events). ``make test`` and the
+coverage report were not run on that testbench.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
@@ -2403,12 +2423,13 @@ first left six alive:
   mailbox protocol now orders it (the switch is made in the first cycle after
   the core reset), and ``mpu_core_reset``, the test of the row, kills it. The
   command ends without a switch and STATUS reads 0.
-- M40 lets a B response clear the walk mark of the other write-back entry
-  instead of its own. It was killed while the D-cache bench raced a directed
-  walk against one left by the traffic. With that race removed it survived,
-  because each directed walk ended with both entries marked or none. The
-  bench now walks a single dirty line, so the walk ends with one write-back
-  waiting for its B response, and under the mutant BUSY does not fall.
+
+M40 lets a B response clear the walk mark of the other write-back entry instead
+of its own. It was killed while the D-cache bench raced a directed walk against
+one left by the traffic. With that race removed it survived, because each
+directed walk ended with both entries marked or none. The bench now walks a
+single dirty line, so the walk ends with one write-back waiting for its B
+response, and under the mutant BUSY does not fall.
 
 Decisions
 ~~~~~~~~~
