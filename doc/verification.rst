@@ -2308,28 +2308,24 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These are the figures of ``make test`` (its ``test-suite`` step, the same as
-``make coverage``) in a clean-clone ``.ci/run`` of commit 40e6ffb, over the
-192 runs of the suite. All passed but ``reset_core_events`` at seed 111,
-which was then a listed known issue. That test no longer demands that the AP
-read burst outlast the RESET write, and it has since passed at seed 111 on the
-testbench of commit 0ff56c1 (Resets timed on events). ``make test`` and the
-coverage report were not run on that testbench.
+``make coverage``) in a clean-clone ``.ci/run`` of commit e1145b7, over the
+192 runs of the suite, all of which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
-cache      1,132 of 1,138, 99.5%   508 of 512, 99.2%
+cache      1,148 of 1,154, 99.5%   512 of 516, 99.2%
 common     24 of 24, 100%          15 of 15, 100%
-core       2,290 of 2,305, 99.3%   1,142 of 1,148, 99.5%
+core       2,276 of 2,291, 99.3%   1,124 of 1,130, 99.5%
 core/exu   141 of 141, 100%        55 of 55, 100%
 debug      219 of 219, 100%        83 of 84, 98.8%
 dma        496 of 497, 99.8%       221 of 223, 99.1%
 host       570 of 570, 100%        295 of 301, 98.0%
 irq        102 of 102, 100%        46 of 46, 100%
-mem        287 of 287, 100%        109 of 110, 99.1%
+mem        285 of 285, 100%        109 of 110, 99.1%
 mpu        97 of 97, 100%          38 of 38, 100%
 top        24 of 24, 100%          4 of 4, 100%
-total      5,382 of 5,404, 99.6%   2,516 of 2,536, 99.2%
+total      5,382 of 5,404, 99.6%   2,502 of 2,522, 99.2%
 =========  ======================  ======================
 
 All 162 cover points were hit. The 18 exclusions remove 122 points: the
