@@ -585,18 +585,48 @@ meets by at least 559.8 ps in the top. The sum of 2,761 ps that the unit
 netlists gave for it (known issues) came from the port budgets of the two
 units.
 
-The flops of each unit in that netlist came from ``syn/flops_per_unit.py``,
-which has since been removed, run on the netlist of commit 8e01a0d. The count
-in ``syn/sta.tcl`` has not been run on a flat netlist of the top.
+A fourth flat ``make synth`` of the top ran on commit 8594ca6, with the EX1
+select copies of mz_exu and mz_lsu, the loop plan of mz_commit formed in EX1,
+the D-cache store grant from registered MSHR state and the landed set-up
+register of mz_loop_predict. Since then mz_commit and mz_loop_predict have
+been split into sub-modules, each split proved equal on its unit, signals
+have been renamed, and the D-cache has gained the hit store rule (design
+review R-18), which adds two flags, a column register and one term of each
+load grant. Synthesis took 2 hours 23 minutes on one core and the timing
+script 24 minutes, beside layout runs, and no path fails:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  494,413 with 76 macros, 175,590.6 um2
+flops                  45,458
+worst setup slack      289.0 ps at WC, no failing endpoint, from
+                       ``dma_rsp_i[143]`` through the beat count of DMA
+                       channel 4 into its ``bytes_o`` register (36 cells)
+worst hold slack       31.1 ps, no failing endpoint
+other groups           register to register 683.0 ps (the decoded bundle
+                       register of mz_issue to the F1 address register of
+                       mz_fetch, 40 cells), register to out 1,479.6 ps, in
+                       to out 600.1 ps
+latches                none
+=====================  ==================================================
+
+The twenty worst endpoints are again ``bytes_o`` bits of the DMA channels,
+from 289.0 to 474.8 ps. The five nets above 200 loads are ``core_rst_n``,
+``sys_rst_n``, the internal debug reset and two nets that the netlist does
+not name (21,046 and 318 loads).
+
+The flops of each unit below came from ``syn/flops_per_unit.py``, which has
+since been removed, run on the netlist of commit 8594ca6.
 
 ===================  ==========================  ======
 Instance             Module                      Flops
 ===================  ==========================  ======
-u_core.u_fetch       mz_fetch                    6,678
-u_core.u_issue       mz_issue                    3,572
-u_core.u_exu         mz_exu                      1,718
-u_core.u_lsu         mz_lsu                      3,649
-u_dcache             mz_dcache                   9,475
+u_core.u_fetch       mz_fetch                    6,834
+u_core.u_issue       mz_issue                    3,605
+u_core.u_exu         mz_exu                      1,726
+u_core.u_lsu         mz_lsu                      3,651
+u_dcache             mz_dcache                   9,477
 u_icache             mz_icache                   2,303
 u_dma                mz_dma                      7,747
 u_host               mz_host                     3,585
@@ -610,10 +640,10 @@ two reset            mz_reset_sync               4
 synchronizers
 top                  mz_dsp (``trace_o``         1,510
                      register)
-total                                            45,257
+total                                            45,458
 ===================  ==========================  ======
 
-Of the D-cache flops, 2,480 sit in the MSHRs, 1,089 in the write-back buffer
+Of the D-cache flops, 2,482 sit in the MSHRs, 1,089 in the write-back buffer
 and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
 354.
 
@@ -1445,8 +1475,21 @@ placement and wires took about 440 ps from that path. Since the run, loop
 set-ups pass through a landed register in mz_loop_predict (Loop state path of
 mz_fetch), which gave the paths into the loop state 150.3 ps more at
 synthesis (``make synth UNIT=mz_fetch PNR_SIZE=reduced``). The reduced unit
-has not been laid out again on that RTL, and mz_btb has not been laid out
-alone.
+has not been laid out again on that RTL.
+
+mz_btb was laid out alone at full size (64 entries) on commit 8594ca6, at 40%
+on a die of 122 um, with four threads in 67 minutes and 14.4 GB at the peak
+of detailed routing. It routed every net (43,090) and converged in the
+seventh pass (14,626, 2,422, 1,928, 42, 3, 3 and 0 violations), and it meets
+hold at both corners (50.7 ps at WC, 47.4 ps at BC), recovery (1,651.0 ps)
+and removal (50.7 ps). It misses setup at WC by 38.0 ps (TNS -225.4 ps) on the
+path from ``lookup_word_addr_i[2]`` through the lookup to ``target_o[2]``,
+and meets at BC by 503.2 ps. The run has 43,148 cells after layout and
+45,938 after the synthesis step of the flow. The failing paths run from an input port to an output port, so
+they hold the lookup between the two 834 ps port budgets, 1,112 ps in all,
+while in mz_fetch the lookup starts at the F1 address register and ends in
+the next-address select. The reduced mz_fetch keeps the same lookup at
+8 entries and meets. The miss is listed in the known issues.
 
 A first run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on
 one core) was stopped in detailed routing to free memory for mz_lsu. The

@@ -58,9 +58,16 @@ Missed targets
   lower utilization. The AG number has since been taken off the ``op_i``
   paths in the RTL (Weaknesses of the design), and the unit has not been laid
   out again.
+- Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. Its
+  first run (commit 8594ca6) routed every net without a router violation and
+  met hold, recovery and removal, but missed setup at WC by 38.0 ps (TNS
+  -225.4 ps) from ``lookup_word_addr_i[2]`` to ``target_o[2]``, against 0 ps.
+  The failing paths run from an input to an output port, so the run gives
+  the lookup only the 1,112 ps between the two port budgets, which a BTB
+  inside mz_fetch does not have to meet (implementation note, mz_fetch).
 - mz_dcache, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
   layout run on this machine holds and have no run yet, at reduced size or
-  whole, and mz_btb (the BTB of mz_fetch at full size) has not been laid out.
+  whole.
   The D-cache is to be laid out as the 8 KB unit without its MSHRs and
   write-back buffer (31,352 cells) and those two sub-modules alone, and the
   paths that cross the cut, such as the tag compare into the MSHR allocation,
@@ -383,11 +390,11 @@ Weaknesses of the design
   (implementation note, Commit path of mz_issue), so a later change to the
   unit can take it below 278 ps again. The unit is to be laid out whole with
   the same port budgets, and the margin must be confirmed there.
-- The whole top meets 2.78 ns before layout by 351.2 ps (flat ``make synth``
-  on commit 8e01a0d). The RTL has changed since in the EX1 select copies of
-  mz_exu and mz_lsu, the loop decision of mz_commit and the D-cache store
-  grant, and the flat run has not been made again. The whole top has not been
-  laid out, and a flat run takes over three hours on this machine.
+- The whole top meets 2.78 ns before layout by 289.0 ps (flat ``make synth``
+  on commit 8594ca6). Since then mz_commit and mz_loop_predict have been split
+  without a change of logic, and the D-cache has gained the hit store rule,
+  and the flat run has not been made again. The whole top has not been laid
+  out, and a flat run takes about three hours on this machine.
 - The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth
   UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
   synth UNIT=mz_fetch``), after the landed set-up register and the split of
