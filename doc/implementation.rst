@@ -1056,7 +1056,7 @@ We found one failing path in the units and two thin margins in the top.
   meet recovery and removal within one cycle at each flop, like the trees of
   ``sys_rst_n`` and ``core_rst_n``. No layout has timed these trees yet.
 
-The top has 479,309 cells in the flat ``make synth`` of commit f6f6a43, so
+The top has 494,413 cells in the flat ``make synth`` of commit 8594ca6, so
 ``make pnr`` has to run unit by unit.
 
 Layout
