@@ -1121,8 +1121,8 @@ buffers on the same placement.
 The reference makes in-to-reg setup harder by the insertion delay and
 reg-to-out setup easier by the same amount. The units laid out before the
 change (mz_irq, mz_axi_arb, mz_debug and mz_host) were timed against the
-ideal clock at their ports. mz_irq, mz_axi_arb and mz_debug have since been
-laid out again with the reference, and mz_host has not.
+ideal clock at their ports. All four have since been laid out again with
+the reference.
 A run of mz_mpu on commit 1311bee, which had reached detailed routing, was
 stopped when the reference came in.
 
@@ -1151,11 +1151,12 @@ Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC
 mz_irq          5,567   0       703.1       43.7  all 5,672    0    453.6     0.0       33.4      801.1     36.8      1,486.3   43.4      40e6ffb
 mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    175.7     0.0       44.8      684.1     38.5      1,613.0   44.8      40e6ffb
 mz_debug        7,544   0       898.9       44.6  all 7,767    0    322.6     0.0       24.5      727.2     35.8      1,918.4   24.5      8594ca6
-mz_host         30,694  0       3,694.3     35.2  all 31,505   0    277.8     0.0       81.1      680.0     37.1      1,318.3   64.4      b12923b
+mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
 mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
 mz_fetch        47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
 mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
 mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
+mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1168,10 +1169,9 @@ renamed (the width of the sequencer's command register, now taken from the
 command type, is 8 bits as before), and mz_dcache_mshr has gained an
 assertion, which synthesis leaves out. The mz_fetch row is the reduced unit with 8
 BTB entries (``make pnr UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs), and
-its RTL has changed since (mz_fetch, below). mz_host was timed against the
-ideal clock at the ports, and the other rows with the port clock reference
-(Port clock, above). mz_irq, mz_axi_arb and mz_debug were laid out a second
-time for that. The first runs of mz_irq and mz_axi_arb (commit 9db0dc4, ideal
+its RTL has changed since (mz_fetch, below). Every row is timed with the port
+clock reference (Port clock, above). mz_irq, mz_axi_arb, mz_debug and mz_host
+were laid out a second time for that. The first runs of mz_irq and mz_axi_arb (commit 9db0dc4, ideal
 port clock) met with 456.8 and 172.3 ps of setup slack and 0.8 and 5.0 ps of
 hold slack at WC. Their second runs took 32 and 29 minutes with three threads
 each, side by side, and converged in the fourth detailed routing pass (1,564,
@@ -1181,9 +1181,14 @@ and met with 320.9 ps of setup slack, 14.3 ps of hold slack at WC and 19.0 ps
 of removal slack. Its second run took 60 minutes on two cores beside other
 jobs, with the port delays referred to a sink at 149.0 ps (sinks from 144.6
 to 154.1 ps at WC), and converged in the fourth detailed routing pass (2,119,
-169, 94 and 0 violations). The first runs
-took 60 to 80 minutes, mz_host 112 minutes and mz_dcache_wb 30 minutes on two
-cores, on a machine that other jobs kept busy. The internal reset of
+169, 94 and 0 violations). The first run of mz_host (commit b12923b, ideal
+port clock) had 30,694 cells and met with 277.8 ps of setup slack and 81.1 ps
+of hold slack at WC. Its second run took 29 minutes with four threads, beside
+the mz_mpu run, and converged in the fifth detailed routing pass (5,464, 477,
+207, 10 and 0 violations). The worst setup path at WC runs from
+``creg_req_i[35]`` to ``creg_rsp_o[24]``. The first runs took 60 to 80
+minutes, mz_host 112 minutes and mz_dcache_wb 30 minutes on two cores, on a
+machine that other jobs kept busy. The internal reset of
 mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
@@ -1432,8 +1437,12 @@ detailed routing left 6,378 violations. We stopped the run in the second pass,
 because it shared the machine with the detailed routing of mz_lsu and the
 flat synthesis of the top, and the three left less than 500 MB of the 24 GB
 free. Both runs of mz_mpu thus stopped in
-detailed routing for the machine and not for the design, and the miss is
-listed in the known issues. A third run needs the machine to itself.
+detailed routing for the machine and not for the design. A third run on
+commit 8594ca6, with the same settings and eight threads on a machine with
+room to spare, meets every sign-off figure (table above). It took 27
+minutes, and detailed routing peaked at 8.7 GB and converged in its seventh
+pass (6,378, 978, 687, 25, 4, 4 and 0 violations). The worst setup path at
+WC runs from ``creg_req_i[41]`` to ``creg_rsp_o[27]`` (227.1 ps).
 
 mz_icache was laid out whole on commit 8594ca6 at 40% with four threads, and
 meets every sign-off figure (Layout, above). Its twelve tag and data macros

@@ -38,17 +38,6 @@ Missed targets
   and with the referred port delays, it has -68.1 ps of setup slack at WC on
   the combinational grant paths from ``sys_req_i`` to ``sys_rsp_o`` and
   -84.5 ps of hold slack at BC (implementation note, mz_tcm).
-- Layout of the other units. mz_host meets the sign-off figures with
-  ``make pnr``, timed against the ideal clock at its ports, and has not been
-  timed again with the port clock reference (implementation note, Port
-  clock). mz_irq, mz_axi_arb and mz_debug meet them with it.
-- Layout of mz_mpu. Both runs of ``make pnr UNIT=mz_mpu`` stopped in detailed
-  routing for the machine and not for the design, the first for time and the
-  second for memory beside two other runs. Best figures (commit d3e30d1,
-  after global routing, with estimated parasitics): 240.3 ps of setup slack
-  at WC, 54.1 ps of hold slack at BC and 47.5 ps of removal slack, against
-  0 ps, and 6,378 router violations after the first detailed routing pass,
-  against none.
 - Layout of mz_lsu. Both runs of ``make pnr UNIT=mz_lsu`` at 40% did not
   finish. The first stopped in the hold repair after the clock tree, before
   the port clock reference. Best figures of the second (commit d3e30d1, after
