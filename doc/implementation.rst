@@ -616,8 +616,10 @@ from 289.0 to 474.8 ps. The five nets above 200 loads are ``core_rst_n``,
 ``sys_rst_n``, the internal debug reset and two nets that the netlist does
 not name (21,046 and 318 loads).
 
-The flops of each unit below came from ``syn/flops_per_unit.py``, which has
-since been removed, run on the netlist of commit 8594ca6.
+The flops of each unit below came from the FLOPS table of ``syn/sta.tcl``,
+run on the same netlist. ``syn/flops_per_unit.py``, which the synthesis of
+that commit still ran and which has since been removed, gave the same
+figures.
 
 ===================  ==========================  ======
 Instance             Module                      Flops
