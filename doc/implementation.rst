@@ -1207,6 +1207,8 @@ mz_dcache_wb    ``dram_smoke``     pass
 mz_fetch        ``fir64``          pass
 mz_icache       ``icache_split``   pass
 mz_dcache_mshr  ``dram_data``      pass
+mz_mpu          ``mpu_faults``     pass
+mz_host         ``host_bursts``    pass
 ==============  =================  ======
 
 The mz_irq and mz_axi_arb rows are the netlists of their second runs (commit
@@ -1218,12 +1220,11 @@ mz_fetch netlist is the reduced unit with 8 BTB entries, run in the RTL
 top of the same commit (41b5404), whose own BTB has 64. The BTB only
 predicts, so the lockstep results do not depend on its size, and ``fir64``
 took the same 18,755 cycles as with the RTL.
-The mz_icache and mz_dcache_mshr netlists (commit 8594ca6) ran in the RTL
-top of the same commit.
+The mz_icache, mz_dcache_mshr, mz_mpu and mz_host netlists (commit 8594ca6)
+ran in the RTL top of the same commit.
 
-The routed netlist of mz_host (commit b12923b) also passed ``host_bursts`` in
-place of its RTL inside the RTL top (``make gls UNIT=mz_host
-GLS_TEST=host_bursts``), on the RTL of commit e0d46fe.
+The routed netlist of the first mz_host run (commit b12923b) had passed
+``host_bursts`` as well, on the RTL of commit e0d46fe.
 
 mz_tcm
 ~~~~~~

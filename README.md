@@ -155,7 +155,7 @@ unless the row names a commit.
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 289.0 ps, no failing endpoint, 494,413 cells, 45,458 flops, on commit 8594ca6; the RTL has changed since in the split of mz_commit and mz_loop_predict, proved equal, and the hit store rule of the D-cache (doc/implementation.rst, Results) | `make synth` |
 | layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met with the port clock reference by mz_irq, mz_axi_arb, mz_debug, mz_host, mz_mpu, mz_icache, mz_dcache_mshr, mz_dcache_wb (two of the three D-cache runs) and the reduced mz_fetch (8 BTB entries, 10.7 ps at WC, commit 41b5404, RTL changed since) (doc/implementation.rst, Layout); mz_btb alone missed setup at WC by 38.0 ps on an input-to-output path in its first run; mz_tcm missed after three runs (-1,600.4 ps at WC after clock tree synthesis, from `syn/cts_paths.tcl`); mz_lsu missed after two runs, both stopped in detailed routing (0.9 ps at WC after global routing, 2,044 router violations when stopped); all three are known issues; mz_issue, mz_exu, the reduced mz_dma and the D-cache cut unit not laid out yet | `make pnr UNIT=<unit>` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for 400 cycles after reset, netlist of commit 8e01a0d; the lockstep test on this netlist has not finished a run | `make gls` |
-| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session, mz_host with host_bursts, mz_dcache_wb with dram_smoke, mz_dcache_mshr with dram_data, mz_icache with icache_split, the reduced mz_fetch with fir64 | `make gls UNIT=<unit> GLS_TEST=<test>` |
+| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session, mz_host with host_bursts, mz_dcache_wb with dram_smoke, mz_dcache_mshr with dram_data, mz_icache with icache_split, mz_mpu with mpu_faults, the reduced mz_fetch with fir64 | `make gls UNIT=<unit> GLS_TEST=<test>` |
 | formal properties of the host FIFO, store buffer, LSU drain choice, cache and system port arbiters, interrupt arbiter and controller, and D-cache MSHRs | every property proved | 49 of 49 hold, two of them bounded at depth 64, some at reduced sizes (doc/verification.rst), and the same checks clean in Verilator at the design sizes | `make formal` |
 
 The lockstep suite, the unit tests, the mutation table and the formal proofs
