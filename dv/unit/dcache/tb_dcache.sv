@@ -827,6 +827,56 @@ module tb_dcache;
     bit   [7:0] buffered;
   } pressure_load_t;
 
+  // PIPELINED LOADS
+  // One bundle of loads per cycle. EX1 takes the bytes the model holds at the
+  // grant, EX2 checks them, and a bundle with a miss is flushed, not replayed.
+  function automatic void take_grants(inout pressure_load_t ex1[NumMemSlots]);
+    for (int s = 0; s < NumMemSlots; s++) begin
+      ex1[s].valid = ex1[s].valid && load_rsp[s].gnt;
+      for (int b = 0; b < 8; b++) begin
+        ex1[s].buffered[b] = 1'b0;
+        ex1[s].expected[b] = '0;
+        if (ex1[s].valid && b < (1 << ex1[s].size_log)) begin
+          ex1[s].buffered[b] = sb_covers(ex1[s].addr + 32'(b));
+          ex1[s].expected[b] = arch_byte(ex1[s].addr + 32'(b));
+        end
+      end
+    end
+  endfunction
+
+  task automatic finish_loads(input pressure_load_t ex2[NumMemSlots], output int unsigned lookups,
+                              output int unsigned misses);
+    lookups = 0;
+    misses = 0;
+    for (int s = 0; s < NumMemSlots; s++) begin
+      if (ex2[s].valid) begin
+        lookups++;
+        if (!load_rsp[s].rvalid) fail("granted load without rvalid");
+        if (load_rsp[s].err) fail($sformatf("LOAD_BUS on good line %08x", ex2[s].addr));
+        if (!load_rsp[s].hit) misses++;
+      end
+    end
+
+    if (lookups > 0 && misses > 0) begin
+      flush <= 1'b1;
+    end else if (lookups > 0) begin
+      for (int s = 0; s < NumMemSlots; s++) begin
+        if (ex2[s].valid) begin
+          for (int b = 0; b < (1 << ex2[s].size_log); b++) begin
+            logic [7:0] value;
+            value = load_rsp[s].rdata[(ex2[s].addr[2:0]+b)*8+:8];
+            if (!ex2[s].buffered[b] && value !== ex2[s].expected[b]) begin
+              fail($sformatf("load of %08x read %02x, expected %02x", ex2[s].addr + 32'(b),
+                             value, ex2[s].expected[b]));
+            end
+          end
+          loads_done++;
+        end
+      end
+      commit <= 1'b1;
+    end
+  endtask
+
   task automatic store_pressure_case();
     pressure_load_t ex1[NumMemSlots];
     pressure_load_t ex2[NumMemSlots];
@@ -840,11 +890,11 @@ module tb_dcache;
 
     // The stream runs its cycles and then until no refused store waits
     for (int unsigned n = 0; n < PressureCycles || (store_refused && waited < IdleLimit); n++) begin
-      bit    miss;
-      bit    any;
-      bit    store_now;
-      int    store_size;
-      addr_t store_addr;
+      int unsigned lookups;
+      int unsigned misses;
+      bit          store_now;
+      int          store_size;
+      addr_t       store_addr;
       if (n >= PressureCycles) waited++;
       @(negedge clk);
       flush <= 1'b0;
@@ -875,51 +925,12 @@ module tb_dcache;
       #1;
 
       // EX1 grants, with the bytes the model expects at this point
-      for (int s = 0; s < NumMemSlots; s++) begin
-        ex1[s].valid = ex1[s].valid && load_rsp[s].gnt;
-        for (int b = 0; b < 8; b++) begin
-          ex1[s].buffered[b] = 1'b0;
-          ex1[s].expected[b] = '0;
-          if (ex1[s].valid && b < (1 << ex1[s].size_log)) begin
-            ex1[s].buffered[b] = sb_covers(ex1[s].addr + 32'(b));
-            ex1[s].expected[b] = arch_byte(ex1[s].addr + 32'(b));
-          end
-        end
-      end
+      take_grants(ex1);
 
       // EX2 results of the previous bundle
-      miss = 1'b0;
-      any  = 1'b0;
-      for (int s = 0; s < NumMemSlots; s++) begin
-        if (ex2[s].valid) begin
-          any = 1'b1;
-          pressure_lookups++;
-          if (!load_rsp[s].rvalid) fail("granted load without rvalid");
-          if (load_rsp[s].err) fail($sformatf("LOAD_BUS on good line %08x", ex2[s].addr));
-          if (!load_rsp[s].hit) begin
-            miss = 1'b1;
-            pressure_misses++;
-          end
-        end
-      end
-      if (any && miss) begin
-        flush <= 1'b1;
-      end else if (any) begin
-        for (int s = 0; s < NumMemSlots; s++) begin
-          if (ex2[s].valid) begin
-            for (int b = 0; b < (1 << ex2[s].size_log); b++) begin
-              logic [7:0] value;
-              value = load_rsp[s].rdata[(ex2[s].addr[2:0]+b)*8+:8];
-              if (!ex2[s].buffered[b] && value !== ex2[s].expected[b]) begin
-                fail($sformatf("load of %08x read %02x, expected %02x", ex2[s].addr + 32'(b),
-                               value, ex2[s].expected[b]));
-              end
-            end
-            loads_done++;
-          end
-        end
-        commit <= 1'b1;
-      end
+      finish_loads(ex2, lookups, misses);
+      pressure_lookups += lookups;
+      pressure_misses += misses;
 
       // The store commits after the loads of its bundle took their bytes
       if (store_now) commit_store(store_addr, store_size);
@@ -1018,11 +1029,11 @@ module tb_dcache;
     waited = 0;
 
     for (int unsigned n = 0; n < HitCycles || (sb.size() > 0 && waited < IdleLimit); n++) begin
-      bit    miss;
-      bit    any;
-      bit    store_now;
-      int    store_size;
-      addr_t store_addr;
+      int unsigned lookups;
+      int unsigned misses;
+      bit          store_now;
+      int          store_size;
+      addr_t       store_addr;
       if (n >= HitCycles) waited++;
       @(negedge clk);
       flush <= 1'b0;
@@ -1055,48 +1066,11 @@ module tb_dcache;
       #1;
 
       // EX1 grants, with the bytes the model expects at this point
-      for (int s = 0; s < NumMemSlots; s++) begin
-        ex1[s].valid = ex1[s].valid && load_rsp[s].gnt;
-        for (int b = 0; b < 8; b++) begin
-          ex1[s].buffered[b] = 1'b0;
-          ex1[s].expected[b] = '0;
-          if (ex1[s].valid && b < (1 << ex1[s].size_log)) begin
-            ex1[s].buffered[b] = sb_covers(ex1[s].addr + 32'(b));
-            ex1[s].expected[b] = arch_byte(ex1[s].addr + 32'(b));
-          end
-        end
-      end
+      take_grants(ex1);
 
       // EX2 results, a bundle with a miss is abandoned
-      miss = 1'b0;
-      any  = 1'b0;
-      for (int s = 0; s < NumMemSlots; s++) begin
-        if (ex2[s].valid) begin
-          any = 1'b1;
-          hit_store_lookups++;
-          if (!load_rsp[s].rvalid) fail("granted load without rvalid");
-          if (load_rsp[s].err) fail($sformatf("LOAD_BUS on good line %08x", ex2[s].addr));
-          if (!load_rsp[s].hit) miss = 1'b1;
-        end
-      end
-      if (any && miss) begin
-        flush <= 1'b1;
-      end else if (any) begin
-        for (int s = 0; s < NumMemSlots; s++) begin
-          if (ex2[s].valid) begin
-            for (int b = 0; b < (1 << ex2[s].size_log); b++) begin
-              logic [7:0] value;
-              value = load_rsp[s].rdata[(ex2[s].addr[2:0]+b)*8+:8];
-              if (!ex2[s].buffered[b] && value !== ex2[s].expected[b]) begin
-                fail($sformatf("load of %08x read %02x, expected %02x", ex2[s].addr + 32'(b),
-                               value, ex2[s].expected[b]));
-              end
-            end
-            loads_done++;
-          end
-        end
-        commit <= 1'b1;
-      end
+      finish_loads(ex2, lookups, misses);
+      hit_store_lookups += lookups;
 
       if (store_now) commit_store(store_addr, store_size);
     end
