@@ -11,11 +11,15 @@ Flow
 
 ``make synth`` calls ``syn/synth.sh``, which runs the synthesis step of the
 flow and then OpenSTA (``syn/sta.tcl``) on the synthesized netlist at the
-slow corner. The report gives the worst setup slack, the total negative
-slack, the number of failing setup endpoints, the worst path of each path
-group with its logic depth, the twenty worst endpoints, the full reports of
-the worst paths, the cell count and area, and the flops of each unit. The
-target fails when synthesis or timing analysis fails or gives no result.
+slow corner. The report contains:
+
+- the worst setup slack, the total negative slack and the number of failing
+  setup endpoints
+- the worst path of each path group, with its logic depth
+- the twenty worst endpoints and the full reports of the worst paths
+- the cell count, the area and the flops of each unit
+
+The target fails when synthesis or timing analysis fails or gives no result.
 Negative slack is a result and does not fail the target.
 
 To synthesize one unit instead of the top, name its module:
@@ -32,12 +36,11 @@ Synthesis reads ``rtl/mz_dsp.f`` with the slang frontend and defines
 ``SYNTHESIS`` and ``MZ_ASAP7_MACROS``, so each ``mz_ram_sp`` maps onto the
 fakeram macros of the platform. The design is flattened.
 
-The generic ABC pass of Yosys is switched off (``-noabc``), because the flow
-maps the design against the liberty files with a second ABC run afterwards.
-In ``make synth UNIT=mz_dmac`` both passes together gave 18 ps more slack and
-2% less area for nearly five times the run time, and we keep the single pass.
-The adder map of the platform is left empty, which leaves the carry chains to
-ABC.
+Yosys runs without its generic ABC pass (``-noabc``), and the design is
+mapped once, by the ABC run of the flow against the liberty files. Both passes
+together gave 18 ps more slack and 2% less area in ``make synth
+UNIT=mz_dmac``, for nearly five times the run time. The adder map of the
+platform is empty, so ABC maps the carry chains.
 
 Libraries and corners
 ---------------------
@@ -77,9 +80,16 @@ output delay, minimum       50 ps
 Every input except the clock and every output carries both delays, relative
 to ``clk``. The minimum stands for the clock-to-output time of one flop
 outside the block. The port delays leave 1112 ps for a path that enters and
-leaves a unit without passing a flop. Most such paths see more than that in
+leaves a unit without passing a flop. Most such paths get more than that in
 the top, so a failing in-to-out path of a unit is checked again in the
 top-level run before it is called a finding.
+
+ABC maps without the port delays. It trades the speed of a path from or to a
+port for area as long as the path looks shorter than the flop-to-flop paths
+of the unit, and it often leaves a late input at the far end of a long chain.
+Slack on such paths therefore moves by tens of picoseconds for small changes
+of structure. We keep 278 ps of setup slack (10% of the period) in ``make
+synth`` as a margin for placement.
 
 A unit without a clock port (mz_alu, mz_xshift) is timed against a virtual
 clock of the same period with no port delays. Its slack is the period minus
@@ -97,11 +107,11 @@ Results
 -------
 
 Each row below is one run of ``make synth UNIT=<unit>``, and the last row is
-``make synth`` on the top. All rows come from the same RTL. Slack is the
-worst setup slack at the WC corner over the four path groups (reg2reg,
-in2reg, reg2out, in2out). Failing counts setup endpoints with negative
-slack, and the area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM
-and 16 for the DTCM). No run inferred a latch.
+``make synth`` on the top. Slack is the worst setup slack at the WC corner
+over the four path groups (reg2reg, in2reg, reg2out, in2out), and Failing
+counts the setup endpoints with negative slack. The area of mz_tcm and mz_dsp
+includes 48 macros (32 for the ITCM and 16 for the DTCM). No run inferred a
+latch.
 
 ===============  =======  ==========  ======  ==========  =======  ============
 Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
@@ -122,14 +132,17 @@ mz_core          159,228  19,529.6    13,259  191.1       0        836.6
 mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
 ===============  =======  ==========  ======  ==========  =======  ============
 
-The mz_issue row was measured after the split of mz_commit below (Commit path
-of mz_issue), and the other rows predate it.
+All rows except mz_issue come from the same RTL, which predates the MPU, the
+debug unit and the DMA. The mz_issue row was measured after the split of
+mz_commit (Commit path of mz_issue).
 
-The table predates the MPU. The EX1 address now also drives the 32 compares
-of the MPU check of each slot, which end at the EX2 register. Synthesis buffers
-each sum bit for that load with a chain of up to eight buffers, about 480 ps,
-and the DTCM request waited for the sum. We made two changes in mz_lsu, and
-each row below is one run of ``make synth UNIT=mz_lsu``:
+Address path of mz_lsu
+~~~~~~~~~~~~~~~~~~~~~~
+
+With the MPU, the EX1 address also drives the 32 region compares of each
+slot, which end at the EX2 register. Synthesis buffers each sum bit for that
+load with a chain of up to eight buffers (about 480 ps), and the DTCM request
+waited for the sum. We made two changes in mz_lsu:
 
 * The DTCM window is tested on the two add operands, one bit of the sum at a
   time from the carry that bit must receive. Only the carry out of the low 17
@@ -138,6 +151,8 @@ each row below is one run of ``make synth UNIT=mz_lsu``:
   selected BASE and INDEX instead of their sum.
 * The EX1 offset of a DTCM load is muxed into the request last, after the
   held and drain choices, which are ready early.
+
+Each row below is one run of ``make synth UNIT=mz_lsu``:
 
 ==========================  ======  ==========  ==========  =========  ========
 Run                         Cells   Area (um2)  Slack (ps)  TNS (ps)   Failing
@@ -157,9 +172,9 @@ loaded sum bit. The worst register-to-register slack is 1,301.1 ps.
 We then split mz_lsu into mz_lsu, mz_lsu_ex1 and mz_lsu_port, with all flops
 left in place. The flattened split maps differently and failed from
 ``op_i[1].ag`` to ``dc_load_req_o[1].valid``, which decoded the DRAM window
-from bit 31 of the loaded sum. mz_lsu_port now forms a separate address add,
-with the held EX2 address and zero muxed onto the operands, and takes the
-D-cache request and the DTCM load offset from it. Each row below is one run
+from bit 31 of the loaded sum. mz_lsu_port now has an address add of its own,
+with the held EX2 address and zero muxed onto the operands, and the D-cache
+request and the DTCM load offset are taken from it. Each row below is one run
 of ``make synth UNIT=mz_lsu``:
 
 =================================  ======  ==========  ==========  ========  =======
@@ -172,22 +187,25 @@ port add for both ports            37,494  4,571.5     26.7        0.0       0
 
 The last row is the design. Its worst path runs from ``op_i[1].ag`` to bit 12
 of ``dtcm_req_o[1].offset`` through a chain of seven buffers on a net of about
-90 loads, most of them MPU compare cells. ABC has therefore merged that bit of
-the port add with the EX1 sum. The worst register-to-register slack is
-1,333.0 ps. The rows differ by about 60 ps for small changes of structure, so
-the margin is not robust.
+90 loads, most of them MPU compare cells, so ABC has merged that bit of the
+port add with the EX1 sum. The worst register-to-register slack is
+1,333.0 ps. The rows differ by about 60 ps for small changes of structure,
+and the margin is not robust.
 
-We then took the MPU compares off the EX1 sum. They now read the EX2 address
-register, and the fault is still decided in EX2, in the slot's cause of
-``res_o``. With the set read straight from ``mpu_region_i``, the worst path
-ran from that input through the compares to ``res_o``, so mz_lsu also
-registers the active set in each cycle (944 flops). The set only switches
-with a commit that flushes EX1, so the copy is current whenever EX2 holds a
-bundle, and an assertion checks this. The bank check of the drain choice now
-reads the EX2 addresses, which it uses only while EX2 is held, because a
-structural path from the EX1 sum through it to every DTCM request field set
-the slack of that run. Each row below is one run of ``make synth
-UNIT=mz_lsu``:
+We then took the MPU compares off the EX1 sum:
+
+* The compares read the EX2 address register. The fault is still decided in
+  EX2, in the cause of the slot in ``res_o``.
+* With the region set read straight from ``mpu_region_i``, the worst path
+  ran from that input through the compares to ``res_o``. mz_lsu therefore
+  registers the active set in each cycle (944 flops). The set only switches
+  with a commit that flushes EX1, so the copy is current whenever EX2 holds a
+  bundle, and an assertion checks this.
+* The bank check of the drain choice reads the EX2 addresses, which it uses
+  only while EX2 is held. A structural path from the EX1 sum through that
+  check to every DTCM request field had set the slack of the run before.
+
+Each row below is one run of ``make synth UNIT=mz_lsu``:
 
 ===================================  ======  ==========  =====  ==========  ========  =======
 Run                                  Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
@@ -217,23 +235,23 @@ window decoded from the sum          ``op_i[1].ag`` to ``dtcm_req_o[1].valid``
 the same, EX2 shift rewritten        ``op_i[0].ag`` to ``dtcm_req_o[0].valid``
 ===================================  =================================================
 
-The fifth row is the design. The sixth and eighth rows are the fifth and
-seventh with one logically equal change in the EX2 result path (the load data
-shift written with a concatenation in place of a product), made in a scratch
-copy to see how far the mapping moves. The AG address rows keep the port add
-for ``base + K`` and add ``AG.BASE + AG.INDEX`` of each AG in mz_agu, so that
-EX1 only picks the address. The design keeps neither and takes the port
-address from the EX1 sum. The window row decodes the DTCM window from the sum
-instead of the add operands.
+The fifth row is the design. The sixth and eighth rows repeat the fifth and
+seventh with one logically equivalent change in the EX2 result path (the load
+data shift written with a concatenation in place of a product), made in a
+scratch copy to see how far the mapping moves. The AG address rows keep the
+port add for ``base + K`` and add ``AG.BASE + AG.INDEX`` of each AG in
+mz_agu, so that EX1 only picks the address. The design has neither and takes
+the port address from the EX1 sum. The window row decodes the DTCM window
+from the sum instead of the add operands.
 
 The MPU change gained about 100 ps on the DTCM and D-cache request paths (127
-ps and 123 ps in the second run). No variant reached the margin of 278 ps, and
-a change away from the path moves the design by 102 ps. Each remaining path
-below 278 ps starts at the AG number ``op_i[s].ag``. In mz_agu that number
-selects BASE, INDEX, STRIDE, LEN and the AGBREV bit, 129 bits per slot, and
-ABC, which maps without port delays, buffers it as a chain of ten or eleven
-buffers (about 450 ps) in the worst runs, with the request paths at its far
-end. The worst register-to-register slack of the design is 1,188.6 ps.
+ps and 123 ps in the second run). No variant reached the margin, and a change
+away from the path moved the design by 102 ps. Each remaining path below
+278 ps starts at the AG number ``op_i[s].ag``. In mz_agu that number selects
+BASE, INDEX, STRIDE, LEN and the AGBREV bit (129 bits per slot). In the worst
+runs ABC buffers it as a chain of ten or eleven buffers (about 450 ps), with
+the request paths at its far end. The worst register-to-register slack of the
+design is 1,188.6 ps.
 
 A load that the MPU refuses must not allocate an MSHR, so ``dc_load_use_o``
 now also takes the slot's EX2 MPU result (MPU microarchitecture, Data accesses
@@ -253,37 +271,37 @@ at 377.3 ps, from flops and one gate, and now arrives at 1,285.1 ps, after the
 region compares. It still meets its port budget by 660.9 ps. The worst
 register-to-register slack is 1,259.9 ps.
 
-The top path is longer than either unit shows. In ``make synth
+The path in the top is longer than either unit shows. In ``make synth
 UNIT=mz_dcache`` (92,410 cells, 9,491 flops, -87.4 ps from ``store_req_i`` to
 ``store_gnt_o``) the logic from ``load_use_i`` takes 1,186 ps to the MSHR line
 buffers and 1,040 ps to ``store_gnt_o``, because the store port is offered an
 MSHR after both loads. In mz_lsu the logic from ``dc_store_gnt_i`` into the
 store buffer takes 634 ps. From the EX2 address register the sum is about
 2,471 ps to the line buffers and 2,960 ps through the store grant into the
-store buffer, against 2,757 ps before setup. These sums have no wires, and
-each unit maps the region compares as ripple chains of about 1 ns because ABC
-sees no budget on them there, so they are estimates.
+store buffer, against 2,757 ps before setup. These sums contain no wire
+delay. Each unit also maps the region compares as ripple chains of about
+1 ns, because ABC sees no budget on them there, so the sums are estimates.
 
 We then shortened the store grant of mz_dcache (D-cache, Timing). With that
 change ``make synth UNIT=mz_dcache`` gives 92,563 cells, 9,491 flops and
 121.2 ps of setup slack, and the logic from ``load_use_i`` takes 1,046 ps to
 the MSHR state and 841 ps to ``store_gnt_o``. The sums become about 2,331 ps
 and 2,761 ps, so the path through the store grant is still about 4 ps short
-before any wire. Should the top miss on it, the lookup can allocate as
-before, and the D-cache can drop an MSHR that only refused loads allocated in
-the next cycle, before it can issue its AR.
+before any wire. If the top misses on it, the lookup can allocate as before,
+and the D-cache can drop an MSHR that was allocated by refused loads only, in
+the next cycle and before it issues its AR.
 
-To take the AG number off the ``op_i`` paths, mz_lsu now keeps its own copy
-of the AG number of each slot and selects the AG registers with it. mz_core
-feeds the copy from the decoded operations of slots 1 and 2 (``de_op``), and
-it is loaded whenever ``ex2_hold_o`` is low, which is exactly when mz_issue
-loads its EX1 operation register. No cycle moved. With the AG number alone
+To take the AG number off the ``op_i`` paths, mz_lsu now holds a copy of the
+AG number of each slot and selects the AG registers with it. mz_core feeds
+the copy from the decoded operations of slots 1 and 2 (``de_op``). It is
+loaded whenever ``ex2_hold_o`` is low, which is when mz_issue loads its EX1
+operation register, so no pipeline cycle changes. With the AG number alone
 the worst path started at ``use_ag``, which chooses the add operands, behind
-a chain of five buffers. We then tried forming ``AG.BASE + AG.INDEX`` and
-``base + K`` in two adds, with ``use_ag`` choosing the sum, and the chain
-grew to ten buffers. That variant is not kept. In the design ``use_ag`` is
-copied like the AG number, and ``op_i`` no longer drives either select.
-Each row below is one run of ``make synth UNIT=mz_lsu``:
+a chain of five buffers. Forming ``AG.BASE + AG.INDEX`` and ``base + K`` in
+two adds, with ``use_ag`` choosing the sum, grew the chain to ten buffers, and
+we dropped that variant. In the design ``use_ag`` is copied like the AG
+number, and ``op_i`` drives neither select. Each row below is one run of
+``make synth UNIT=mz_lsu``:
 
 =============================  ======  ==========  =====  ==========  ========  =======
 Run                            Cells   Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
