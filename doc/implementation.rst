@@ -331,19 +331,21 @@ address and the DTCM request valid. The worst register-to-register slack is
 ``spec_index_q``. The assertion ``ag_copy_current`` checks in simulation
 that both copies match ``op_i`` for every valid memory operation.
 
+Accumulate path of mz_dmac
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 mz_dmac met by 156.1 ps on its in-to-out path from ``acc_i`` through the
-34-bit accumulate add and the saturation to ``result_o``. ABC maps without the
-port delays, so it trades the speed of an in-to-out cone for area as long as
-the cone stays shorter than the unit's longest paths, which run from flop to
-flop. An explicit prefix adder for the EX3 add made no difference, and
-shifting and clamping the sum in EX2 alone made the EX3 add a 32-cell chain.
-In mz_exu the accumulator is the EX3 register ``ex3_acc_q``, and the late
-bypass ends at that register in EX2, so ``acc_i`` did not arrive late in the
-design. That register now sits in mz_dmac, which loads ``acc_i`` in each
-cycle as mz_exu did, and the shift and clamp run in EX2 into a 34-bit addend
-register in place of the 49-bit sum. EX3 keeps only the add and the
-saturation, and the result latency stays three cycles. Each row below is one
-run of ``make synth UNIT=mz_dmac``:
+34-bit accumulate add and the saturation to ``result_o``. In mz_exu, ``acc_i``
+came from the EX3 register ``ex3_acc_q``, where the late bypass ends in EX2,
+so it did not arrive late in the design. An explicit prefix adder for the EX3
+add made no difference, and shifting and clamping the sum in EX2 alone made
+the EX3 add a 32-cell chain.
+
+We moved the accumulator register into mz_dmac, which loads ``acc_i`` in each
+cycle as mz_exu did. The shift and clamp run in EX2 into a 34-bit addend
+register in place of the 49-bit sum, and EX3 keeps only the add and the
+saturation. The result latency stays three cycles. Each row below is one run
+of ``make synth UNIT=mz_dmac``:
 
 ===================================  =====  ==========  =====  ==========  ========  =======
 Run                                  Cells  Area (um2)  Flops  Slack (ps)  TNS (ps)  Failing
@@ -377,18 +379,17 @@ starts in the slot 0 DMAC in both runs (at ``ex3_sh_q`` before and at
 it runs from ``ex_op_i`` through the EX1 result logic and the operand bypass
 into an EX1 operand register (``branch_b`` before, 36 cells, and
 ``ex1_operand_q`` after, 35 cells). The change did not touch that logic, so
-its 46 ps gain is the spread of the mapping, and it stays below the margin of
-278 ps.
+its 46 ps gain is the spread of the mapping, and it stays below the margin.
 
-We then took the EX1 selects off the operation port. mz_exu keeps its own
-copies of the EX1 fields that select data (the ALU function, a one-hot result
-select, the shifter fields and ``dmac_three``) and loads them from
-``de_op_i`` with the enable and reset of ``ex_op_q`` in mz_issue. The ALU
-result path then starts at a flop and has the whole period. The last word for
-``bp_update_o`` adds the bundle length to PC bits 3:2 only, and its upper
-bits are those of the PC or, on a carry, of ``ex1_info_i.fallthrough``, which
-is already the PC plus the length. Each row below is one run of
-``make synth UNIT=mz_exu``, and the first repeats the last row above:
+We then took the EX1 selects off the operation port. mz_exu holds copies of
+the EX1 fields that select data (the ALU function, a one-hot result select,
+the shifter fields and ``dmac_three``) and loads them from ``de_op_i`` with
+the enable and reset of ``ex_op_q`` in mz_issue. The ALU result path then
+starts at a flop and has the whole period. The last word for ``bp_update_o``
+adds the bundle length to PC bits 3:2 only. Its upper bits are those of the
+PC or, on a carry, of ``ex1_info_i.fallthrough``, which is already the PC
+plus the length. Each row below is one run of ``make synth UNIT=mz_exu``, and
+the first repeats the last row above:
 
 =========================  ======  ==========  =====  ==========  =============================
 Run                        Cells   Area (um2)  Flops  Slack (ps)  Worst path
@@ -404,8 +405,8 @@ and ``dmac_three``         55,985  6,558.3     1,786  471.4       ``acc_q`` of t
 =========================  ======  ==========  =====  ==========  =============================
 
 No run has a failing endpoint. The last-word path was the worst in2out path
-of the first run with 289.1 ps and is not the worst of the last one. In the
-last run the worst path of each group keeps:
+of the first run with 289.1 ps and is not the worst of the last one. The
+worst path of each group in the last run is:
 
 =======  ==========  =====================================================
 Group    Slack (ps)  Path
@@ -422,22 +423,20 @@ in2out   578.3       ``ex_op_i`` to ``ex1_redirect_o``, 13 cells
 The DMAC was not changed, so the drop of its register-to-output slack from
 679.4 ps to 471.4 ps is again the spread of the mapping.
 
+Other units
+~~~~~~~~~~~
+
 ``make synth UNIT=mz_debug`` gives 5,916 cells, 764.0 um2, 801 flops and
 618.6 ps of setup slack, from PADDR to PRDATA, with 2,123.3 ps of
 register-to-register slack. Its internal reset flop drives 798 flop resets.
 
-The mz_dsp row above is from before the MPU, the debug unit and the DMA. A
-first ``make synth`` of the top with those units was stopped after 48 minutes
-in the ABC mapping step on a shared machine and gave no figures. The mz_lsu
-figures in this section come from ``make synth UNIT=mz_lsu`` alone, and the
-later top runs are given further on in this section.
-
-The fetch row predates the loop buffers. With the loop buffers, loop restore
-and invalidate, ``make synth UNIT=mz_fetch`` gave -55.8 ps of setup slack and
-409 failing endpoints (7,124 ps in total). The failing paths ran from
-``itcm_rsp_i`` through the predecode of a loop set-up and its self mark in F2
-into the queue entries, the return stack and the loop counts. We shortened
-them in two ways, neither of which adds a cycle to any fetch path:
+The fetch row of the Results table predates the loop buffers. With the loop
+buffers, loop restore and invalidate, ``make synth UNIT=mz_fetch`` gave
+-55.8 ps of setup slack and 409 failing endpoints (7,124 ps in total). The
+failing paths ran from ``itcm_rsp_i`` through the predecode of a loop set-up
+and its self mark in F2 into the queue entries, the return stack and the loop
+counts. We shortened them in two ways, neither of which adds a cycle to any
+fetch path:
 
 - The F2 checks reach the return stack only through a few registers. F1
   moves the speculative pointer before the checks are known, the next cycle
@@ -449,18 +448,18 @@ them in two ways, neither of which adds a cycle to any fetch path:
 
 With both changes, ``make synth UNIT=mz_fetch`` gave 85,847 cells,
 10,058.6 um2, 6,610 flops and 36.6 ps of setup slack with no failing
-endpoint. After the loop checkpoint gained its known bit, the queue, aligner
-and bundle PC moved into mz_fetch_al and a register count is offered again
-after a dropped block, it gave 86,558 cells, 10,118.9 um2, 6,678 flops and
-98.6 ps of setup slack. The worst path runs from register to register inside
-mz_loop_predict, from the last-word register of loop 0 to that of loop 1 (57
-cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and ends at the
-same register.
+endpoint. A later run gave 86,558 cells, 10,118.9 um2, 6,678 flops and
+98.6 ps of setup slack. By then the loop checkpoint had gained its known bit,
+the queue, aligner and bundle PC had moved into mz_fetch_al, and a register
+count was offered again after a dropped block. The worst path of that run
+stays inside mz_loop_predict, from the last-word register of loop 0 to that
+of loop 1 (57 cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and
+ends at the same register.
 
-The DMA came after these runs and is not in the mz_dsp row. ``make synth
-UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops, of which 4,096
-hold the burst buffer, with 747.2 ps of setup slack on the in-to-out path from
-``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from register to register.
+``make synth UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops,
+of which 4,096 hold the burst buffer, with 747.2 ps of setup slack on the
+in-to-out path from ``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from
+register to register.
 The DMA note (Channel count) gives a later run of the same target with
 69,471 cells, 7,767 flops and 717.5 ps.
 
@@ -482,16 +481,20 @@ mz_irq        2,081       register to register
 With the MPU terms, ``make synth UNIT=mz_icache`` gives 618.9 ps (Cache
 microarchitecture, Timing).
 
-An earlier ``make synth`` on the top ran on the design with the trace
-register and the loop back-edge work, before the caches, DMA, interrupt
-controller, MPU and debug unit. It gave 226,006 cells, 125,144.8 um2 and
-205.4 ps of worst setup slack at the WC corner, on a path inside
-mz_loop_predict.
+Top-level runs
+~~~~~~~~~~~~~~
 
-With all units in, a flat ``make synth`` of the top finished. It ran on the
-RTL as it was before the splits of mz_fetch, mz_lsu and mz_icache, the I-cache
-AR hold and arbiter repairs and the interrupt source and RETI changes, which
-came in while it ran. ABC took 2 hours 10 minutes of the 2 hours 24 minutes of
+A ``make synth`` of the top on the design with the trace register and the
+loop back-edge work, before the caches, DMA, interrupt controller, MPU and
+debug unit, gave 226,006 cells, 125,144.8 um2 and 205.4 ps of worst setup
+slack at the WC corner, on a path inside mz_loop_predict. A first run with
+the MPU, the debug unit and the DMA was stopped after 48 minutes in the ABC
+mapping step on a shared machine and gave no figures.
+
+With all units in, a flat ``make synth`` of the top then finished. It ran on
+the RTL before the splits of mz_fetch, mz_lsu and mz_icache, the I-cache AR hold
+and arbiter repairs and the interrupt source and RETI changes, which came in
+while it ran. ABC took 2 hours 10 minutes of the 2 hours 24 minutes of
 synthesis on this machine while other jobs ran, and the timing script took
 about 70 minutes more.
 
@@ -509,11 +512,11 @@ other groups           in to register 418.5 ps, register to out 1,362.7 ps,
 latches                none
 =====================  ==================================================
 
-A second flat ``make synth`` of the top ran on commit f6f6a43, with the loop
-state, LSU, DMAC and D-cache MSHR changes of this note in and before the MPU
-bus rule (design review, R-15 and R-16), the D-cache store grant change and
-the DMA channel count from the struct. It took 3 hours 27 minutes on one core
-beside other work, and no path fails.
+A second flat ``make synth`` of the top ran on commit f6f6a43. It contains
+the loop state, LSU, DMAC and D-cache MSHR changes of this note and predates
+the MPU bus rule (design review, R-15 and R-16), the D-cache store grant
+change and the DMA channel count from the struct. It took 3 hours 27 minutes
+on one core beside other work:
 
 =====================  ==================================================
 Item                   Result
@@ -534,16 +537,21 @@ The loop state path that set the slack of the first run no longer limits the
 top. The report does not split the flops by unit, and the five nets above 200
 loads are the reset nets and the internal debug reset, as before.
 
-Since these runs, ``make synth`` also prints the flops of each unit, in the
-``FLOPS`` section of the timing report. ``syn/sta.tcl`` counts them in OpenSTA
-on the flat netlist. ``all_registers`` gives the edge-triggered registers and
-the latches, and the SRAM macros, which OpenSTA lists among the
-edge-triggered registers, get a column of their own. A register belongs to
-the instance path in its name. Module instances are named ``u_*``, and a
-generate scope (``g_channel[0]``) stays in the path without counting as a
-level. There is a row for every instance down to two levels below the top,
-the last level includes everything under it, and a register outside every
-instance belongs to the top. A unit without sub-instances gets a single row.
+Since the second run, ``make synth`` also prints the flops of each unit in
+the ``FLOPS`` section of the timing report. ``syn/sta.tcl`` counts them in
+OpenSTA on the flat netlist:
+
+- ``all_registers`` gives the edge-triggered registers and the latches. The
+  SRAM macros, which OpenSTA lists among the edge-triggered registers, get a
+  column of their own.
+- A register belongs to the instance path in its name. Module instances are
+  named ``u_*``, and a generate scope (``g_channel[0]``) stays in the path
+  without counting as a level.
+- There is a row for every instance down to two levels below the top, and
+  the last level includes everything under it. A register outside every
+  instance belongs to the top, and a unit without sub-instances gets a single
+  row.
+
 The timing script stops with an error, which fails ``make synth``, when:
 
 - no register is found
@@ -551,10 +559,10 @@ The timing script stops with an error, which fails ``make synth``, when:
   hierarchy
 - the rows do not add up to the register count of ``all_registers``
 
-For a unit with macros, the flop figures of earlier runs in this note include
-the macros (``make synth UNIT=mz_tcm`` counted 1,110 before they were left out
-and gives 1,062 flops and 48 macros now), and the figures of the two top runs
-above include their 76 macros.
+The flop figures of earlier runs in this note include the macros of a unit.
+``make synth UNIT=mz_tcm`` counted 1,110 before they were left out and gives
+1,062 flops and 48 macros now, and the figures of the two top runs above
+include their 76 macros.
 
 The count replaced ``syn/flops_per_unit.py``, a script that read the netlist
 and the Liberty files itself. Both gave the same rows on the netlists of
@@ -576,7 +584,7 @@ rule (R-15, R-16), the D-cache store grant change and the DMA channel count
 from the struct. Since then the RTL has changed in comments and blank lines
 only, apart from the EX1 select copies and the last-word logic of mz_exu
 (Results). Synthesis took 2 hours 45 minutes on one core and the timing
-script 54 minutes, beside layout runs, and no path fails:
+script 54 minutes, beside layout runs:
 
 =====================  ==================================================
 Item                   Result
@@ -600,18 +608,14 @@ The twenty worst endpoints are all ``bytes_o`` bits of the DMA channels, from
 through the MPU compares, ``dc_load_use_o``, the MSHR allocation and
 ``store_gnt_o`` into the store buffer, runs from register to register, so it
 meets by at least 559.8 ps in the top. The sum of 2,761 ps that the unit
-netlists gave for it (known issues) came from the port budgets of the two
+netlists gave for it (Known issues) came from the port budgets of the two
 units.
 
 A fourth flat ``make synth`` of the top ran on commit 8594ca6, with the EX1
 select copies of mz_exu and mz_lsu, the loop plan of mz_commit formed in EX1,
 the D-cache store grant from registered MSHR state and the landed set-up
-register of mz_loop_predict. Since then mz_commit and mz_loop_predict have
-been split into sub-modules, each split proved equal on its unit, signals
-have been renamed, and the D-cache has gained the hit store rule (design
-review R-18), which adds two flags, a column register and one term of each
-load grant. Synthesis took 2 hours 23 minutes on one core and the timing
-script 24 minutes, beside layout runs, and no path fails:
+register of mz_loop_predict. Synthesis took 2 hours 23 minutes on one core
+and the timing script 24 minutes, beside layout runs:
 
 =====================  ==================================================
 Item                   Result
@@ -633,6 +637,12 @@ The twenty worst endpoints are again ``bytes_o`` bits of the DMA channels,
 from 289.0 to 474.8 ps. The five nets above 200 loads are ``core_rst_n``,
 ``sys_rst_n``, the internal debug reset and two nets that the netlist does
 not name (21,046 and 318 loads).
+
+Since this run, mz_commit and mz_loop_predict have been split into
+sub-modules, each split proved equal on its unit, and signals have been
+renamed. The D-cache has also gained the hit store rule (design review,
+R-18), which adds two flags, a column register and one term of each load
+grant.
 
 The flops of each unit below came from the FLOPS table of ``syn/sta.tcl``,
 run on the same netlist. ``syn/flops_per_unit.py``, which the synthesis of
@@ -667,17 +677,17 @@ Of the D-cache flops, 2,482 sit in the MSHRs, 1,089 in the write-back buffer
 and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
 354.
 
-A hierarchical run of the RTL of the second flat run (commit f6f6a43) finished
-in 52 minutes (``make synth`` with
+A hierarchical run on the RTL of the second flat run (commit f6f6a43)
+finished in 52 minutes. It is ``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
-which the ORFS synthesis script reads). It keeps each module above about
-2,000 gate equivalents as a separate module and maps each alone, so no logic is
-optimized across those boundaries. It gave 529,899 cells and -776.5 ps with
-2,008 failing endpoints. Its worst path stays inside mz_fetch. It leaves
-mz_loop_predict for the loop buffer compare in mz_loop_buffer, the fetch
-address select and the BTB lookup in mz_btb, and comes back to the loop
-registers across four kept modules. The flat run maps that logic as one and
-meets, and a hierarchical flow for layout must flatten mz_fetch.
+which the ORFS synthesis script reads. Each module above about 2,000 gate
+equivalents is kept and mapped alone, so no logic is optimized across those
+boundaries. The run gave 529,899 cells and -776.5 ps with 2,008 failing
+endpoints. Its worst path stays inside mz_fetch. It leaves mz_loop_predict
+for the loop buffer compare in mz_loop_buffer, the fetch address select and
+the BTB lookup in mz_btb, and comes back to the loop registers across four
+kept modules. The flat run maps that logic as one and meets, so a
+hierarchical flow for layout must flatten mz_fetch.
 
 Loop state path of mz_fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
