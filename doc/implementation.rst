@@ -697,9 +697,9 @@ from the last-word register of loop 0 to that of loop 1. It chose the loop
 buffer in F1 through 30-bit subtractions of the loop start and last word and
 their compares, fanned that choice out to the word mux of the buffers,
 predecoded the chosen words for a LOOP and added the F1 address, the word
-index and the body length into the new last word. Placement took 736 ps from
-the worst fetch path in an earlier layout, so we shortened the path in the
-RTL without adding a cycle to any fetch path:
+index and the body length into the new last word. Placement had lengthened
+the worst fetch path of an earlier layout considerably (Findings), so we
+shortened the path in the RTL without adding a cycle to any fetch path:
 
 - Each loop copy keeps a flag for a body of at most eight words and the body
   length beside its start and last word. A set-up word gives the length
@@ -737,18 +737,20 @@ I-cache MPU output           83,638  9,873.4     6,686  413.6       0.0       0 
                                                                                        count, 35 cells
 ===========================  ======  ==========  =====  ==========  ========  =======  ===============================
 
-The last row was the design until the landed register below. It adds the
-F2 MPU fault as an output for the I-cache and lets F2 take a refused I-cache block without an answer. Its worst
-path starts at the ``live`` bit of the ITCM response, and the paths that start
-at the F2 MPU flop meet by 1,210.5 ps. The Verible row differs from the one
-before it only in layout and in two rewrites of the same logic, and its worst
-register-to-register path runs from the F2 address to the last word of loop 0
-and meets by 864.5 ps (36 cells). Before the change the worst path from
-``itcm_rsp_i`` met by 166.6 ps and ended at the last word of loop 0. The third
-row lost 89.5 ps against the second for a change that only removes a
-decrement, and the Verible row lost 36.8 ps for none, which shows how far ABC
-moves these paths for a small change of structure. We have not found which
-part of the last change cost its 70.6 ps.
+The last row was the design until the landed register below. It adds the F2
+MPU fault as an output for the I-cache and lets F2 take a refused I-cache
+block without an answer. Its worst path starts at the ``live`` bit of the
+ITCM response, and the paths that start at the F2 MPU flop meet by
+1,210.5 ps. We have not found which part of that change cost its 70.6 ps.
+
+The Verible row differs from the one before it only in source formatting and
+in two rewrites of the same logic. Its worst register-to-register path runs
+from the F2 address to the last word of loop 0 and meets by 864.5 ps (36
+cells). Before the change the worst path from ``itcm_rsp_i`` met by 166.6 ps
+and ended at the last word of loop 0. The third row lost 89.5 ps against the
+second for a change that only removes a decrement, and the Verible row lost
+36.8 ps for none, which shows how far ABC moves these paths for a small
+change of structure.
 
 A reduced run of the unit on commit 41b5404 still ended its worst path in the
 loop state, from ``itcm_rsp_i`` through the F2 predecode, the self mark and
@@ -767,8 +769,8 @@ F2 checks out of that mux without moving a fetch cycle:
   predecode at its end, and the self mark of a stale block is formed without
   the compare of the stale word with the chosen set-up.
 - The last word and the count after a first back edge take response bits, so
-  they are written as a prefix adder and a zero test. ABC maps without the
-  port delays and mapped the plain add as a ripple chain over 30 bits.
+  they are written as a prefix adder and a zero test. ABC mapped the plain
+  add as a ripple chain over 30 bits.
 - The F2 read of a loop buffer takes its address from the F2 register, which
   holds the loop start plus the slot (assertion ``buffer_read_at_f2``). The
   fill stage and the block register load on every F2 block, and only their
@@ -803,17 +805,20 @@ count, the present bits and the loop count share their first 16 cells from
 the response (766 ps) and then spend 520 to 640 ps in their own logic and
 buffers. The second row gained 57 ps overall for a change that shortened the
 loop state paths by more, and the third moved the worst endpoint by 0.6 ps,
-because ABC does not see the port delay and maps these paths for area
-wherever they look short. The runs therefore still lack the wide margin we
-aimed for. A further step must take the self mark itself off the response
-path, and we have not tried one.
+because ABC maps these paths for area wherever they look short. The runs
+therefore still lack the wide margin we aimed for. A further step must take
+the self mark itself off the response path, and we have not tried one.
 
 ``make test-fetch`` printed the same result lines before and after the
-change, cycle counts and loop figures included, and the lockstep runs of
-loop_restore, loop_cost, loop_counts, branch_cost, branch_cost_dram,
-call_return, straight, fir64, irq_latency, overlay_playback, random (seeds 1
-and 2) and random_mixed (seeds 1 and 2) gave the same figures as on commit
-41b5404. The reduced layout has not been run on this RTL.
+change, cycle counts and loop figures included. The lockstep runs below gave
+the same figures as on commit 41b5404:
+
+- loop_restore, loop_cost and loop_counts
+- branch_cost, branch_cost_dram, call_return and straight
+- fir64, irq_latency and overlay_playback
+- random and random_mixed, seeds 1 and 2 of each
+
+The reduced layout has not been run on this RTL.
 
 Later the F2 predecode, the stale check and the self mark moved out of
 mz_loop_predict into mz_loop_predecode, and the loop state, its landed
@@ -836,10 +841,10 @@ struct (717b00a)      46,624  5,549.9     3,308  571.7       571.7       884.8  
 ====================  ======  ==========  =====  ==========  ==========  ==========  ================================
 
 The logic is the same in all three runs, so the differences come from how ABC
-mapped it. The worst endpoint moved to a different path in each run, the worst
-slack rose by 28.2 ps and then 32.1 ps, and the paths into the loop state lost
-64.6 ps and then regained 32.1 ps. These moves are of the size of the Verible
-row above.
+mapped it. The worst endpoint moved to a different path in each run. The
+worst slack rose by 28.2 ps and then 32.1 ps, and the paths into the loop
+state lost 64.6 ps and then regained 32.1 ps, moves of the size of the
+Verible row above.
 
 The full unit shows the same. ``make synth UNIT=mz_fetch`` gave 83,384 cells,
 9,891.9 um2, 6,840 flops and 567.5 ps on commit 8594ca6, and 83,594 cells,
@@ -847,9 +852,10 @@ The full unit shows the same. ``make synth UNIT=mz_fetch`` gave 83,384 cells,
 path runs from ``loop_count_i`` to the count of a loop (30 cells).
 
 A hierarchical run of mz_fetch alone (``make synth UNIT=mz_fetch`` with the
-two variables above) shows the same path shortened across the kept modules.
-The run after the change used the RTL of the fourth row above, which had the
-same logic as the design before the I-cache MPU output:
+two variables of the hierarchical top run) shows the same path shortened
+across the kept modules. The run after the change used the RTL of the fourth
+row of the first table of this section, which had the same logic as the
+design before the I-cache MPU output:
 
 ======  ==========  ============  =======  ===========================================
 RTL     Slack (ps)  TNS (ps)      Failing  Worst path
@@ -876,24 +882,27 @@ RTL before this change (commit 41b5404) met by 54.4 ps only. Its worst paths
 ran from the slot causes in ``mem_res_i`` and from ``ex2_ctrl_data_i`` into
 the compare of the next PC with the address fetch went on to, and on through
 the flush decision to ``redirect_o``. The report shows that compare mapped as
-a chain of six OR gates with the late operands at its far end, because ABC
-maps without the port delays.
+a chain of six OR gates with the late operands at its far end.
 
-We moved the loop work of mz_commit, which is now held in mz_commit_loop, one
-cycle earlier. While a bundle is in EX1, mz_commit_loop forms its loop-end
-step, its next PC without a transfer, the end address of a LOOP and the
-compare of both PCs with the fetch address, against the loop registers the
-bundle will meet in EX2, and registers them with the EX2 stage. The fetch
-form of each loop count and of the count after a step is kept in flops beside
-the count. In EX2 the branch outcome, the register count of a LOOP and the
-causes only select among these. Two assertions check the registered values
-against a direct computation in every simulation (``loop_plan_current``,
-``fetch_count_current``). We then made the commit decision a flat test of all
-causes and applied the late set-up and step to the next loop registers last.
-Last, the flush was written without the fire term, because an interrupt entry
-and a breakpoint stop flush on their own, and an assertion
-(``flush_by_event``) checks it against the original form. Each row below is
-one run of ``make synth UNIT=mz_issue``:
+We changed the commit in three steps:
+
+- The loop work of mz_commit, now held in mz_commit_loop, moved one cycle
+  earlier. While a bundle is in EX1, mz_commit_loop forms its loop-end step,
+  its next PC without a transfer, the end address of a LOOP and the compare
+  of both PCs with the fetch address, against the loop registers the bundle
+  will meet in EX2. These are registered with the EX2 stage, and the fetch
+  form of each loop count and of the count after a step is kept in flops
+  beside the count. In EX2 the branch outcome, the register count of a LOOP
+  and the causes only select among them. Two assertions check the registered
+  values against a direct computation in every simulation
+  (``loop_plan_current``, ``fetch_count_current``).
+- The commit decision became a flat test of all causes, and the late set-up
+  and step are applied to the next loop registers last.
+- The flush is written without the fire term, because an interrupt entry and
+  a breakpoint stop flush on their own. An assertion (``flush_by_event``)
+  checks it against the original form.
+
+Each row below is one run of ``make synth UNIT=mz_issue``:
 
 =======================  ======  ==========  =====  ==========  =======  ===================================
 Run                      Cells   Area (um2)  Flops  Slack (ps)  Failing  Worst path
@@ -915,7 +924,7 @@ The last row is the design (commit 8e8c17c). Its worst path runs from the
 slot 1 cause through the commit decision and the set-up select of the next
 loop start, which is buffered as a tree of three levels, into the redirect
 field. Eight endpoints of ``redirect_o.loop.start[0]`` are below 278 ps, and
-the unit is still short of that margin (Known issues). The second change lost
+the unit is still short of the margin (Known issues). The second change lost
 9.9 ps against the first, which is within what ABC moves for a change of
 structure.
 
@@ -923,10 +932,11 @@ We then split mz_commit into mz_commit, mz_commit_loop and mz_commit_debug
 (Core pipeline, Commit). The logic did not change, and an eqy run on
 mz_commit with both sides flattened proved all 1,572 partitions equal. The
 mapping did change. A run of the design before the split with one register
-renamed gave exactly the figures of the last row, so the runs repeat and the
-difference comes from the netlist that ABC is given. We also tried three
-restructures on top of the split, in which the loop state for fetch was
-selected by the commit decision last, from its values with and without a
+renamed gave the figures of the last row exactly, so the runs repeat and the
+difference comes from the netlist that ABC is given.
+
+On top of the split we tried three restructures in which the commit decision
+selected the loop state for fetch last, from its values with and without a
 commit. In the last of them each field had a select of its own, formed from
 the commit decision and an early term of the EX2 bundle. All three mapped
 worse, because ABC drove the larger load of the commit decision through a
@@ -948,11 +958,11 @@ a select per field       53,689  6,407.1     5,037  155.9       0        ``irq_p
                                                                          cells
 =======================  ======  ==========  =====  ==========  =======  ===================================
 
-The first row is the design (commit 9be6ddc), and we kept neither
-restructure. The path from the slot 1 cause through the set-up select to
+The first row is the design (commit 9be6ddc), and we kept none of the
+restructures. The path from the slot 1 cause through the set-up select to
 ``redirect_o.loop.start[0]`` has 334.2 ps there, against 225.9 ps before the
-split, so the unit now meets the 278 ps margin. That path has the same logic
-as before, and the margin rests on the mapping (Known issues).
+split, so the unit now meets the margin. That path has the same logic as
+before, and the margin rests on the mapping (Known issues).
 
 Critical paths
 --------------
@@ -999,39 +1009,35 @@ of mz_exu into the first partial-product register of the slot 0 DMAC, at
 1739 ps and 34 cells.
 
 The mz_dmac and mz_lsu rows predate the changes of the EX2 MPU check and the
-DMAC EX2 shift given under Results. The acc_i path of mz_dmac now starts at
-a flop inside the unit.
+DMAC EX2 shift given under Results. The ``acc_i`` path of mz_dmac now starts
+at a flop inside the unit.
 
 Findings
 --------
 
 We found one failing path in the units and two thin margins in the top.
 
-* **mz_lsu, EX1 load address to the DTCM request.** The path runs from
+* **mz_lsu, EX1 load address to the DTCM request.** The path ran from
   ``op_i[0].ag`` to ``dtcm_req_o[0].valid`` in 1145 ps and 26 cells. It
   selects the address generator in mz_agu (``ag_addr``), muxes the address
   (``g_ex1[0].addr``), decodes the target and cause (``ex1_dtcm_load``),
   forms ``load_req`` and ``port_claimed``, checks the banks of the two
   store-buffer heads against both load addresses (``bank_free``,
   ``drain_req``, ``drain_port_of_head``) and ends in the request mux. The
-  slot 1 copy of the path (``op_i[1].ag`` to ``dtcm_req_o[1].valid``) has
+  slot 1 copy of the path (``op_i[1].ag`` to ``dtcm_req_o[1].valid``) had
   63.5 ps of slack. At the top the path goes on through the bank grant of
-  mz_dtcm to the macro pins and meets with 851.9 ps of slack (1878 ps from
-  the EX1 operation register to ``we_in`` of a DTCM macro), so the failure
-  comes from the port budget of the unit. It still sets the EX1 budget,
-  because the drain choice waits for the EX1 load address. Deciding it from
-  the registered store-buffer heads and the EX1 bank bits alone would shorten
-  the path by the address add.
+  mz_dtcm to the macro pins and met with 851.9 ps of slack (1878 ps from the
+  EX1 operation register to ``we_in`` of a DTCM macro), so the failure came
+  from the port budget of the unit. It still set the EX1 budget, because the
+  drain choice waited for the EX1 load address.
+
   The drain choice now uses registered state only, and the request valids
   decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
-  row above is ``make synth UNIT=mz_lsu`` after that change, with the
-  D-cache port in the unit, and its worst path (``op_i[0]`` to
+  row of the Results table is ``make synth UNIT=mz_lsu`` after that change,
+  with the D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  margin, and after the two changes above the unit met with 27.0 ps. After
-  the split and the port add it met with 26.7 ps, and with the MPU check in
-  EX2 with 149.2 ps. With the MPU result on the lookup it met with 191.8 ps,
-  still short of the 278 ps margin. With the copies of the AG number and
-  ``use_ag`` in mz_lsu it meets with 380.8 ps (Results).
+  margin, and the changes under Address path of mz_lsu brought the unit back
+  to 380.8 ps.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
@@ -1043,12 +1049,13 @@ We found one failing path in the units and two thin margins in the top.
   of mz_dtcm (``core_bank``, ``sys_blocked``, ``sys_gnt_o``) and the system
   write record ``sys_write_o`` into ``trace_o.sys_write`` (139.6 ps of
   slack, 38 cells). Both meet before placement, but placement took 736 ps
-  from the worst path of mz_fetch, so these are expected to fail in layout.
-  Registering the retire record at the mz_core boundary and ``sys_write_o``
-  in mz_dtcm would remove both. The trace port of mz_dsp now leaves through a
-  register, which ends both paths at a flop. The table above was measured
-  before that change and before the loop back-edge work in fetch and commit.
-  The later runs of ``make synth`` on the top (Results) include both.
+  from the worst path of mz_fetch in an earlier layout, so we expected them
+  to fail in layout.
+
+  The trace port of mz_dsp now leaves through a register, which ends both
+  paths at a flop. The table above was measured before that change and
+  before the loop back-edge work in fetch and commit, and the later runs of
+  ``make synth`` on the top (Top-level runs) include both.
 * **Reset used as data.** Every net of the top with more than 200 loads is a
   reset net (``sys_rst_n``, ``core_rst_n`` and two internal copies, the
   largest with 8646 loads). The synchronized system reset ``sys_rst_n`` (1673
@@ -1056,28 +1063,28 @@ We found one failing path in the units and two thin margins in the top.
   the system write path of mz_dtcm into ``trace_o`` and the write-back row
   register ``wb_row_q`` of mz_dtcm. Timed in ``make synth`` with the nets as
   synthesized, these paths have -7988 ps of slack. They meet with the
-  buffer-tree model above, and the first top-level layout must confirm it.
+  buffer-tree model of the Constraints section, which the first top-level
+  layout must confirm.
 
   We then took the reset nets off all data paths. mz_dtcm granted core
   accesses only while its reset input was high, and mz_tcm stalled its system
   port on the same input. Both now open their ports from one flop in mz_tcm
   that the reset clears and the first clock after it sets, so the grant paths
-  start at a flop.
-  After the system reset the ports open one cycle later, which no requester
-  sees, because the core is held until RUN and a host, DMA or debug request
-  takes more than one cycle to reach mz_tcm. Because the internal debug reset
-  flop of mz_debug held its value through a mux, its net fed data logic as
-  well.
-  It is now loaded from the next state of the reset sequence.
+  start at a flop. After the system reset the ports open one cycle later.
+  No requester sees this, because the core is held until RUN and a host, DMA
+  or debug request takes more than one cycle to reach mz_tcm. The internal
+  debug reset flop of mz_debug held its value through a mux, so its net fed
+  data logic as well. It is now loaded from the next state of the reset
+  sequence.
 
   ``make elab`` now checks the rule on the flattened top. Every net on the
   reset pin of a flop may reach only reset pins, the flops of mz_reset_sync and
   a gate whose output is again such a net (the core reset, which ANDs the
   system reset with the flop of the sequencer, and the input of the debug
-  synchronizer). The check passes on the current RTL. It failed, as it must,
-  on three scratch copies, each with one deliberate test bug that was not
-  committed: the old grant line of mz_dtcm, the old stall line of mz_tcm and
-  the old debug reset flop of mz_debug.
+  synchronizer). The check passes on the current RTL. It failed on each of
+  three scratch copies that put back one old line and were not committed:
+  the grant line of mz_dtcm, the stall line of mz_tcm and the debug reset
+  flop of mz_debug.
 
   The debug reset is still one flop that drives all registers of mz_debug,
   945 flop bits in 58 registers with the ninth counter (``make elab`` prints
