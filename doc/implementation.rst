@@ -190,7 +190,7 @@ of ``dtcm_req_o[1].offset`` through a chain of seven buffers on a net of about
 90 loads, most of them MPU compare cells, so ABC has merged that bit of the
 port add with the EX1 sum. The worst register-to-register slack is
 1,333.0 ps. The rows differ by about 60 ps for small changes of structure,
-and the margin is not robust.
+so this slack is not robust.
 
 We then took the MPU compares off the EX1 sum:
 
@@ -203,7 +203,8 @@ We then took the MPU compares off the EX1 sum:
   bundle, and an assertion checks this.
 * The bank check of the drain choice reads the EX2 addresses, which it uses
   only while EX2 is held. A structural path from the EX1 sum through that
-  check to every DTCM request field had set the slack of the run before.
+  check to every DTCM request field had set the slack of a run without this
+  change.
 
 Each row below is one run of ``make synth UNIT=mz_lsu``:
 
@@ -376,7 +377,7 @@ after   55,858  6,496.3     1,718  271.1       0.0       0        679.4
 The last column is the worst register-to-output path of the unit, which
 starts in the slot 0 DMAC in both runs (at ``ex3_sh_q`` before and at
 ``acc_q`` after). The worst path of mz_exu is not in the DMAC. In both runs
-it runs from ``ex_op_i`` through the EX1 result logic and the operand bypass
+it goes from ``ex_op_i`` through the EX1 result logic and the operand bypass
 into an EX1 operand register (``branch_b`` before, 36 cells, and
 ``ex1_operand_q`` after, 35 cells). The change did not touch that logic, so
 its 46 ps gain is the spread of the mapping, and it stays below the margin.
@@ -453,8 +454,7 @@ endpoint. A later run gave 86,558 cells, 10,118.9 um2, 6,678 flops and
 the queue, aligner and bundle PC had moved into mz_fetch_al, and a register
 count was offered again after a dropped block. The worst path of that run
 stays inside mz_loop_predict, from the last-word register of loop 0 to that
-of loop 1 (57 cells). The worst path from ``itcm_rsp_i`` meets by 166.6 ps and
-ends at the same register.
+of loop 1 (57 cells).
 
 ``make synth UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops,
 of which 4,096 hold the burst buffer, with 747.2 ps of setup slack on the
@@ -638,14 +638,8 @@ from 289.0 to 474.8 ps. The five nets above 200 loads are ``core_rst_n``,
 ``sys_rst_n``, the internal debug reset and two nets that the netlist does
 not name (21,046 and 318 loads).
 
-Since this run, mz_commit and mz_loop_predict have been split into
-sub-modules, each split proved equal on its unit, and signals have been
-renamed. The D-cache has also gained the hit store rule (design review,
-R-18), which adds two flags, a column register and one term of each load
-grant.
-
 The flops of each unit below came from the FLOPS table of ``syn/sta.tcl``,
-run on the same netlist. ``syn/flops_per_unit.py``, which the synthesis of
+run on the netlist of this run. ``syn/flops_per_unit.py``, which the synthesis of
 that commit still ran and which has since been removed, gave the same
 figures.
 
@@ -676,6 +670,12 @@ total                                            45,458
 Of the D-cache flops, 2,482 sit in the MSHRs, 1,089 in the write-back buffer
 and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
 354.
+
+Since this run, mz_commit and mz_loop_predict have been split into
+sub-modules, each split proved equal on its unit, and signals have been
+renamed. The D-cache has also gained the hit store rule (design review,
+R-18), which adds two flags, a column register and one term of each load
+grant.
 
 A hierarchical run on the RTL of the second flat run (commit f6f6a43)
 finished in 52 minutes. It is ``make synth`` with
@@ -737,6 +737,9 @@ I-cache MPU output           83,638  9,873.4     6,686  413.6       0.0       0 
                                                                                        count, 35 cells
 ===========================  ======  ==========  =====  ==========  ========  =======  ===============================
 
+Before these changes the worst path from ``itcm_rsp_i`` met by 166.6 ps and
+ended at the last word of loop 0.
+
 The last row was the design until the landed register below. It adds the F2
 MPU fault as an output for the I-cache and lets F2 take a refused I-cache
 block without an answer. Its worst path starts at the ``live`` bit of the
@@ -746,8 +749,7 @@ ITCM response, and the paths that start at the F2 MPU flop meet by
 The Verible row differs from the one before it only in source formatting and
 in two rewrites of the same logic. Its worst register-to-register path runs
 from the F2 address to the last word of loop 0 and meets by 864.5 ps (36
-cells). Before the change the worst path from ``itcm_rsp_i`` met by 166.6 ps
-and ended at the last word of loop 0. The third row lost 89.5 ps against the
+cells). The third row lost 89.5 ps against the
 second for a change that only removes a decrement, and the Verible row lost
 36.8 ps for none, which shows how far ABC moves these paths for a small
 change of structure.
@@ -1036,8 +1038,8 @@ We found one failing path in the units and two thin margins in the top.
   row of the Results table is ``make synth UNIT=mz_lsu`` after that change,
   with the D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  margin, and the changes under Address path of mz_lsu brought the unit back
-  to 380.8 ps.
+  slack, and the changes under Address path of mz_lsu brought the unit to
+  380.8 ps.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
