@@ -1038,8 +1038,8 @@ We found one failing path in the units and two thin margins in the top.
   row of the Results table is ``make synth UNIT=mz_lsu`` after that change,
   with the D-cache port in the unit, and its worst path (``op_i[0]`` to
   ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  slack, and the changes under Address path of mz_lsu brought the unit to
-  380.8 ps.
+  slack, and the later changes in mz_lsu brought the unit to 380.8 ps
+  (Address path of mz_lsu).
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
