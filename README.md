@@ -1,97 +1,61 @@
 # manzanita-dsp
 
 manzanita-dsp is a three-issue VLIW audio DSP subsystem for an always-on audio
-island, written in SystemVerilog for 360 MHz on ASAP7. This repository holds the
-RTL, the reference model and testbench, the specification and the synthesis
-and layout set-up.
+island, written in SystemVerilog for 360 MHz (2.78 ns) on ASAP7. The core runs
+from its own TCMs, and caches serve code and data in DRAM. A host processor
+(the AP) loads and controls the block through a 64-bit AXI4 slave, and a DMA
+moves audio frames between DRAM and the DTCM.
 
 ```
-   irq_i[31:0]        APB debug                     64-bit AXI4 slave (AP)
-        |                 |                                   |
-   +--------+       +----------+                +-------------------------+
-   | mz_irq |       | mz_debug |                | mz_host                 |
-   +--------+       +----------+                | registers, mailbox,     |
-        |   halt, step, bp, wp |                | boot, command sequencer |
-  +-----v----------------------v-----------+    +-------------------------+
-  | mz_core                                |        | system port  | commands
-  |  mz_fetch -> mz_issue -> mz_exu x3     |        v              v
-  |     |          mz_mpu      mz_lsu      |   +-----------+   +--------+
-  +-----|-------------------------|--------+   | mz_tcm    |<--| mz_dma |--> 128-bit AXI4
-        | fetch                   | 2 ports    | ITCM 4+1  |   +--------+    master (DMA)
-        +--------> mz_tcm <-------+            | DTCM 8 bk |
-        |                         |            +-----------+
-   mz_icache                 mz_dcache
-        +------> mz_axi_arb <-----+
+  irq_i[31:0]      APB debug                     64-bit AXI4 slave (AP)
+       |               |                                  |
+  +--------+     +----------+    +--------+    +-------------------------+
+  | mz_irq |     | mz_debug |    | mz_mpu |    | mz_host                 |
+  +--------+     +----------+    +--------+    | registers, mailbox,     |
+       |  halt, step, bp, wp |        | sets   | boot, command sequencer |
+  +----v---------------------v--------v---+    +-------------------------+
+  | mz_core                               |         |             | commands
+  |  mz_fetch -> mz_issue -> mz_exu x3    |         |             v
+  |                          mz_lsu       |         |         +--------+
+  +----|---------------------|------------+         |         | mz_dma |--> 128-bit AXI4
+       | fetch               | 2 ports              |         +--------+    master (DMA)
+       |             +-------+--------+             |             |
+       |             |                |        +----v-------------v----+
+       |       +-----v-----+          |        | mz_sys_arb            |
+       +------>| mz_tcm    |<---------|--------| host, DMA and debug   |
+       |       | ITCM 4+1  |          |        +-----------------------+
+       |       | DTCM 8 bk |          |
+       |       +-----------+          |
+  mz_icache                      mz_dcache
+       +-------> mz_axi_arb <---------+
                      |
             128-bit AXI4 master (caches)
 ```
 
 ## Features
 
-The following is built and runs in the tests:
+Every feature below runs in the lockstep suite or in a unit test of
+`make test`. The tests named are described in doc/verification.rst and in the
+unit notes.
 
-- Bundles of one to three 32-bit operations with two compression bits per word,
-  fetched as 16-byte blocks into an 8-word queue and aligned at one bundle per
-  cycle, including bundles that cross blocks and lines.
-- A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested
-  zero-overhead loops whose back edges and exits are predicted in fetch. Short
-  bodies run from 8-word loop buffers, and the loop state is restored at each
-  redirect.
-- Three issue slots with ALUs in all of them. Slots 0 and 1 also hold a
-  two-stage 32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with
-  a 49-bit sum and a complex shifter.
-- 32 data registers with nine read and three write ports, four immediate
-  registers fused into their consumers, full bypass, and precise bundle-atomic
-  traps at the end of EX2.
-- Two loads or stores of up to 64 bits per cycle, eight address generators
-  (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding.
-  Two of its entries are kept for TCM and register stores.
-- 128 KB ITCM in four regions with LOADING, SEALED and LIVE states, and 128 KB
-  DTCM in eight banks with bank-conflict replay and a four-cycle starvation
-  bound for the system port.
-- A 32 KB four-way I-cache for code in DRAM with critical-block-first fills,
-  next-line prefetch, way locking and range invalidate. REPART converts up to
-  three of its ways into ITCM region 4.
-- A 16 KB two-way write-back D-cache for DRAM data with four MSHRs, hit under
-  miss, a two-line write-back buffer and range clean and invalidate. A load
-  miss squashes its bundle, which runs again once the beat it needs is in.
-  Both caches share one 128-bit AXI4 master.
-- An eight-channel DMA with linked 2D descriptors, ping-pong frames, four bursts
-  outstanding on a second 128-bit AXI4 master, and abort per channel.
-- An interrupt controller for 64 sources with eight nesting levels. PC and
-  STATUS are saved per level in hardware, and the vectored entry is taken
-  precisely at commit. RETI and WFI are supported.
-- An MPU with two sets of 16 regions, which checks fetch, next-line prefetch
-  and both data slots and switches sets at a bundle boundary. A refused fetch
-  or load starts no read on the cache master.
-- An APB debug unit with halt, resume, single step, four breakpoints, two
-  watchpoints, register and TCM access and nine performance counters. Demand
-  misses of each cache and I-cache prefetches are counted separately. Through
-  DCTRL.IRQ or a watchpoint the debugger can interrupt the core instead of
-  halting it.
-- A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16
-  doorbells in each direction, boot and core reset control, and the OVL_LOAD,
-  OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands. The AP can read the
-  STATUS and BYTES registers of each DMA channel. The ID and CONFIG registers
-  give the block, its release and its sizes to the AP and the core.
+| Unit | Feature | Tests |
+|---|---|---|
+| mz_fetch | Bundles of one to three 32-bit operations with two compression bits per word, fetched as 16-byte blocks into an 8-word queue and aligned at one bundle per cycle, also across blocks and lines | straight, straight_dram, icache_split, test-fetch |
+| mz_fetch | A two-way BTB with 2-bit counters, an 8-entry return stack, and two nested zero-overhead loops whose back edges and exits are predicted in fetch. Short bodies run from 8-word loop buffers, and every redirect restores the loop state of fetch | branch_cost, call_return, loop_cost, loop_counts, loop_restore, isa_loop |
+| mz_exu | Three issue slots with an ALU in each. Slots 0 and 1 also hold a two-stage 32x32 multiplier, a three-stage dual 32x16 multiply-accumulate with a 49-bit sum and a complex shifter | isa_alu, isa_mul, isa_dmac, isa_xsh, test-exu |
+| mz_issue | 32 data registers with nine read and three write ports, four immediate registers fused into their consumers, full bypass, and precise bundle-atomic traps at the end of EX2 | isa_alu, isa_sys, isa_traps, random |
+| mz_lsu | Two loads or stores of up to 64 bits per cycle, eight address generators (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding, in which DRAM stores may hold six entries | isa_ldst, dr6_store_load, dr7_ag_branch, test-mem |
+| mz_tcm | 128 KB ITCM in four regions with LOADING, SEALED and LIVE states, and 128 KB DTCM in eight banks with bank-conflict replay and a four-cycle starvation bound for the system port | boot, bank_conflict, dtcm_rmw, host_itcm_offsets, test-mem |
+| mz_icache | A 32 KB four-way I-cache with critical-block-first fills, next-line prefetch, way locking and range invalidate. REPART converts up to three of its ways into ITCM region 4 | straight_dram, icache_repart, icache_errors, ic_inv_stale, region4, test-icache |
+| mz_dcache | A 16 KB two-way write-back D-cache with four MSHRs, hit under miss, a two-line write-back buffer and range clean and invalidate. A load miss squashes its bundle, which runs again once the beat it needs is in. Both caches share one 128-bit AXI4 master | dram_smoke, dram_data, dcache_walk, dcache_r1, dcache_errors, test-dcache |
+| mz_dma | Eight channels with linked 2D descriptors, ping-pong frames, four bursts outstanding on a second 128-bit AXI4 master, and abort per channel | dma_pingpong, dma_abort_bank, dma_errors, dma_overlay, test-dma |
+| mz_irq | 64 sources and eight nesting levels. PC and STATUS are saved per level in hardware, the vectored entry is taken precisely at commit, and RETI and WFI are supported | irq_latency, irq_nest8, irq_wfi, irq_reti, irq_random, test-irq |
+| mz_mpu | Two sets of 16 regions, which check fetch, next-line prefetch and both data slots and switch at a bundle boundary. A refused fetch or load starts no read on the cache master | mpu_faults, mpu_random, mpu_bus_load, mpu_bus_fetch, random_mpu, test-mpu |
+| mz_debug | An APB port with halt, resume, single step, four breakpoints, two watchpoints, register and TCM access and nine performance counters, which count demand misses of each cache and I-cache prefetches apart. DCTRL.IRQ or a watchpoint can interrupt the core instead of halting it | debug_halt, debug_break, debug_session, debug_watch_read, debug_perf_miss, irq_sources, test-debug |
+| mz_host | A 64-bit AXI4 slave with INCR, WRAP and FIXED bursts, host registers, 16 doorbells in each direction, boot and core reset control, the OVL_LOAD, OVL_COMMIT, REPART, MPU_COMMIT and DMA_ABORT commands, and the STATUS and BYTES registers of each DMA channel. The ID and CONFIG registers give the block, its release and its sizes to the AP and the core | host_bursts, host_errors, host_cmd_errors, irq_mailbox, host_dma_view, host_id, test-host |
 
-The known issues, among them the paths that miss timing, are listed in
+The known issues, among them the layouts that miss timing, are listed in
 doc/known_issues.rst.
-
-## Documents
-
-- doc/isa.rst, the instruction set
-- doc/interface.rst, ports, address map, registers and resets
-- doc/mailbox.rst, the host commands
-- doc/microarchitecture.rst, with the unit notes in doc/uarch_*.rst
-- doc/future_units.rst, the rules the units were built to
-- doc/assembler.rst
-- doc/verification.rst, the test plan and results
-- doc/model_checking.rst, the Murphi models
-- doc/implementation.rst, synthesis, timing and layout
-- doc/design_review.rst
-- doc/known_issues.rst
-- include/mz_regs.h, the C register header
 
 ## Running
 
@@ -101,34 +65,26 @@ compiler. The test command is
     make test
 
 It runs the unit tests and then the whole lockstep suite once, on a testbench
-built with line coverage, and checks the coverage figures at the end. `make
-test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
+built with line coverage, and checks the coverage figures at the end.
+`make test TEST=fir64 SEED=3` runs one program in lockstep with the C model.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang |
 | `make elab` | checks the elaborated design in Yosys |
+| `make test-<unit>` | one unit testbench (fetch, exu, mem, icache, dcache, dma, irq, mpu, debug, host) |
 | `make coverage` | the lockstep suite and its coverage report alone |
 | `make formal` | the SymbiYosys proofs, then the same properties in Verilator |
+| `make mutants-ci` | the mutation rows of the units in dv/mutants/ci_units.txt |
+| `make mutants` | the whole mutation table |
 | `make model` | the Murphi models (needs rumur) |
-| `make mutants` | the mutation table |
 | `make test-faults` | deliberate faults that the lockstep write checks must catch |
 | `make axi-selftest` | deliberate faults on the two AXI masters of a scratch testbench, each of which must fire its AXI rule |
-| `make synth` | synthesis for ASAP7 and timing at the slow corner |
-| `make pnr UNIT=<module>` | layout of one unit with the OpenROAD flow on ASAP7, and its sign-off row |
+| `make synth [UNIT=<module>]` | synthesis for ASAP7 and timing at the slow corner, of the top or of one unit |
+| `make pnr UNIT=<module>` | layout of one unit with the OpenROAD flow on ASAP7 |
 | `make pnr-table PNR_UNITS="..."` | the sign-off rows of the units laid out so far |
+| `make gls` | the netlist of `make synth` from unknown values in Icarus, then a lockstep test on it |
 | `make gls UNIT=<module> GLS_TEST=<test>` | a lockstep test (fir64 by default) with the routed netlist of a unit in place of its RTL |
-
-`make axi-selftest` fires each of its 28 rules on its deliberate fault.
-Without UNIT, `make gls` checks the netlist of `make synth` from unknown values
-in Icarus and runs a lockstep test on it.
-
-Units past 40,000 cells are to be laid out either at a reduced size from the
-configuration struct (`PNR_SIZE=reduced`, for mz_fetch, mz_dcache and mz_dma)
-or whole and alone (mz_exu and mz_issue). The reduced mz_dcache also leaves
-out its MSHRs and write-back buffer, which are laid out alone. Of these runs
-the reduced mz_fetch, the MSHRs and the write-back buffer have been made
-(doc/implementation.rst, Layout).
 
 ## Results
 
@@ -151,13 +107,102 @@ unless the row names a commit.
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.73% | `make test TEST=overlay_playback` |
 | line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, 162 of 162 cover points, 192 lockstep runs, all passing, at commit e1145b7 | `make test` (or `make coverage`) |
-| worst setup slack at the slow corner, before layout, units alone | >= 0 at 2.78 ns | mz_issue 332.8 ps, mz_lsu 380.8 ps, mz_exu 471.4 ps, mz_dcache_mshr 562.7 ps, mz_fetch 620.2 ps, mz_dcache at 8 KB without its MSHRs and write-back buffer 347.4 ps (doc/implementation.rst, Reduced runs) | `make synth UNIT=<unit>` |
-| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 289.0 ps, no failing endpoint, 494,413 cells, 45,458 flops, on commit 8594ca6; the RTL has changed since in the split of mz_commit and mz_loop_predict, proved equal, and the hit store rule of the D-cache (doc/implementation.rst, Results) | `make synth` |
-| layout of a unit: nets routed, router violations, worst slack at WC and BC | every net, none, >= 0 at 2.78 ns | met with the port clock reference by mz_irq, mz_axi_arb, mz_debug, mz_host, mz_mpu, mz_icache, mz_dcache_mshr, mz_dcache_wb (two of the three D-cache runs) and the reduced mz_fetch (8 BTB entries, 10.7 ps at WC, commit 41b5404, RTL changed since) (doc/implementation.rst, Layout); mz_btb alone missed setup at WC by 38.0 ps on an input-to-output path in its first run; mz_tcm missed after three runs (-1,600.4 ps at WC after clock tree synthesis, from `syn/cts_paths.tcl`); mz_lsu missed after two runs, both stopped in detailed routing (0.9 ps at WC after global routing, 2,044 router violations when stopped); all three are known issues; mz_issue, mz_exu, the reduced mz_dma and the D-cache cut unit not laid out yet | `make pnr UNIT=<unit>` |
-| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for 400 cycles after reset, netlist of commit 8e01a0d; the lockstep test on this netlist has not finished a run | `make gls` |
-| routed unit netlist in the RTL top | one lockstep test passes | mz_irq with irq_latency, mz_axi_arb with dram_data, mz_debug with debug_session, mz_host with host_bursts, mz_dcache_wb with dram_smoke, mz_dcache_mshr with dram_data, mz_icache with icache_split, mz_mpu with mpu_faults, the reduced mz_fetch with fir64 | `make gls UNIT=<unit> GLS_TEST=<test>` |
-| formal properties of the host FIFO, store buffer, LSU drain choice, cache and system port arbiters, interrupt arbiter and controller, and D-cache MSHRs | every property proved | 49 of 49 hold, two of them bounded at depth 64, some at reduced sizes (doc/verification.rst), and the same checks clean in Verilator at the design sizes | `make formal` |
+| formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold, two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
+| deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
+| deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
+| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 289.0 ps, no failing endpoint, 494,413 cells, 45,458 flops, at commit 8594ca6 | `make synth` |
+| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit 8e01a0d | `make gls` |
 
-The lockstep suite, the unit tests, the mutation table and the formal proofs
-are described in doc/verification.rst, and the known issues in
-doc/known_issues.rst.
+Since the flat run of commit 8594ca6, mz_commit and mz_loop_predict have been
+split and proved equal, and the D-cache has gained the hit store rule. The
+lockstep half of `make gls` on the whole-top netlist was stopped before its
+build finished.
+
+### Units before layout
+
+Worst setup slack at the slow corner of each unit alone, against >= 0 at
+2.78 ns, with `make synth UNIT=<unit>` (doc/implementation.rst, Results and
+Reduced runs).
+
+| Unit | Slack (ps) |
+|---|---|
+| mz_issue | 332.8, commit 9be6ddc |
+| mz_lsu | 380.8 |
+| mz_exu | 471.4 |
+| mz_dcache_mshr | 562.7, commit c67abeb |
+| mz_fetch | 620.2, commit 717b00a |
+| mz_dcache at 8 KB without its MSHRs and write-back buffer (`PNR_SIZE=reduced`) | 347.4 |
+
+### Layout
+
+Each row comes from `make pnr UNIT=<unit>` followed by
+`make pnr-table PNR_UNITS=<unit>` on the commit in its last column, and
+copies the table of doc/implementation.rst, Layout. Every row is timed with
+the port clock reference and meets every sign-off figure (every net routed,
+no router violation, no negative setup, hold, recovery or removal slack at
+either corner). The mz_fetch row is the reduced unit with 8 BTB entries
+(`PNR_SIZE=reduced`), whose RTL has changed since (doc/implementation.rst,
+mz_fetch).
+
+| Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mz_irq | 5,567 | 0 | 703.1 | 43.7 | all 5,672 | 0 | 453.6 | 0.0 | 33.4 | 801.1 | 36.8 | 1,486.3 | 43.4 | 40e6ffb |
+| mz_axi_arb | 4,282 | 0 | 507.7 | 44.3 | all 4,939 | 0 | 175.7 | 0.0 | 44.8 | 684.1 | 38.5 | 1,613.0 | 44.8 | 40e6ffb |
+| mz_debug | 7,544 | 0 | 898.9 | 44.6 | all 7,767 | 0 | 322.6 | 0.0 | 24.5 | 727.2 | 35.8 | 1,918.4 | 24.5 | 8594ca6 |
+| mz_host | 26,453 | 0 | 3,385.0 | 32.2 | all 27,264 | 0 | 291.1 | 0.0 | 56.7 | 687.1 | 36.0 | 1,379.7 | 56.7 | 8594ca6 |
+| mz_dcache_wb | 6,121 | 0 | 876.9 | 42.4 | all 6,344 | 0 | 819.0 | 0.0 | 41.2 | 974.8 | 46.0 | 1,909.3 | 41.2 | 6542f0f |
+| mz_fetch | 47,597 | 0 | 5,585.9 | 40.8 | all 48,951 | 0 | 10.7 | 0.0 | 53.0 | 1,043.9 | 32.4 | 1,323.2 | 55.7 | 41b5404 |
+| mz_icache | 37,109 | 12 | 16,781.4 | 40.7 | all 39,415 | 0 | 165.2 | 0.0 | 32.2 | 611.1 | 31.0 | 1,314.0 | 32.2 | 8594ca6 |
+| mz_dcache_mshr | 26,724 | 0 | 3,386.6 | 40.3 | all 27,043 | 0 | 145.2 | 0.0 | 37.4 | 611.9 | 41.1 | 1,602.8 | 37.4 | 8594ca6 |
+| mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
+
+Each routed netlist also passes one lockstep test in place of its RTL inside
+the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
+layout row):
+
+| Unit | Test |
+|---|---|
+| mz_irq | irq_latency |
+| mz_axi_arb | dram_data |
+| mz_debug | debug_session |
+| mz_dcache_wb | dram_smoke |
+| mz_fetch | fir64 |
+| mz_icache | icache_split |
+| mz_dcache_mshr | dram_data |
+| mz_mpu | mpu_faults |
+| mz_host | host_bursts |
+
+Three layouts miss, and all three are known issues:
+
+- mz_btb alone at 64 entries (commit 8594ca6) routes every net without a
+  router violation but misses setup at WC by 38.0 ps on an input-to-output
+  path.
+- mz_tcm did not finish in three runs. The third, with its clock tree built
+  again by `syn/cts_paths.tcl` and timed with placement parasitics, had
+  -1,600.4 ps of setup slack at WC.
+- mz_lsu did not finish in two runs. The first stopped in the hold repair
+  after clock tree synthesis, and the second was stopped in detailed routing
+  with 0.9 ps at WC after global routing and 2,044 router violations after
+  its third pass.
+
+Units past 40,000 cells are laid out at a reduced size from the configuration
+struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
+Reduced runs). mz_issue, mz_exu, the reduced mz_dma and the 8 KB mz_dcache
+without its MSHRs and write-back buffer have not been laid out yet.
+
+## Documents
+
+| Document | Content |
+|---|---|
+| doc/isa.rst | instruction set |
+| doc/interface.rst | ports, address map, registers and resets |
+| doc/mailbox.rst | host commands |
+| doc/microarchitecture.rst | pipeline and memories, with the unit notes in doc/uarch_*.rst |
+| doc/future_units.rst | rules the units were built to |
+| doc/assembler.rst | assembler |
+| doc/verification.rst | test plan and results |
+| doc/model_checking.rst | Murphi models |
+| doc/implementation.rst | synthesis, timing and layout |
+| doc/design_review.rst | design review |
+| doc/known_issues.rst | known issues |
+| include/mz_regs.h | C register header |
