@@ -1064,24 +1064,27 @@ The top has 494,413 cells in the flat ``make synth`` of commit 8594ca6, so
 Layout
 ------
 
-``make pnr UNIT=<module>`` takes one unit through the whole OpenROAD flow
+``make pnr UNIT=<module>`` takes one unit through the OpenROAD flow
 (synthesis, floorplan, placement, clock tree, global and detailed routing and
-the final report) with the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as ``make synth``. Each step runs again from
-synthesis. After the flow's final report, which extracts the routed
-parasitics with OpenRCX, ``syn/signoff.tcl`` times the unit at both corners
-with recovery and removal checks switched on, because the flow leaves them
-off, and counts the routed nets and the cells. ``syn/pnr_table.py`` reads that
-report and the last violation count of the router into one row per unit, and
-it fails when a report, a line or a figure is missing or a line does not parse.
-``make pnr-table PNR_UNITS="..."`` prints the rows of the units laid out in
-the same build folder, and exits with 1 when one of them misses a sign-off
-figure (an unrouted net, a router violation, or negative setup, hold,
-recovery or removal slack at either corner).
+the final report) with the ``syn/config.mk`` and ``syn/constraint.sdc`` of
+``make synth``. Every run starts again from synthesis. The final report of the
+flow extracts the routed parasitics with OpenRCX. ``syn/signoff.tcl`` then
+times the unit at both corners with recovery and removal checks switched on,
+because the flow leaves them off, and counts the routed nets and the cells.
 
-The flow places all input and output pins on the die edge with the port
-delays of the constraint file, so a unit is timed in layout against the same
-budgets as in ``make synth``.
+``syn/pnr_table.py`` reads that report and the last violation count of the
+router into one row per unit. It fails when a report, a line or a figure is
+missing or a line does not parse. ``make pnr-table PNR_UNITS="..."`` prints
+the rows of the units laid out in the same build folder, and exits with 1
+when one of them misses a sign-off figure:
+
+- a net is left unrouted
+- the router leaves a violation
+- setup, hold, recovery or removal slack is negative at either corner
+
+The flow places every input and output pin on the die edge and applies the
+port delays of the constraint file, so a unit is timed in layout against the
+same budgets as in ``make synth``.
 
 Port clock
 ~~~~~~~~~~
@@ -1089,51 +1092,52 @@ Port clock
 The port delays are budgets against the clock at a flop of the neighbouring
 unit, which the top clocks from the same balanced tree. Before the clock tree
 is built, both ends of a port path see the ideal clock. Once it is built, the
-clock reaches the flops of a unit after its insertion delay, while the port
+clock reaches the flops of the unit after the insertion delay, while the port
 delays still count from the ideal clock at ``clk_i``. A minimum input delay of
-50 ps then meets a capture clock that arrives 150 to 300 ps late, so every
-input that a register takes without logic fails hold. A reg-to-out path
-loses the insertion delay, which a neighbouring flop on the same tree would
-give back.
+50 ps then meets a capture clock that arrives 150 to 300 ps late, and every
+input that a register takes without logic fails hold. A reg-to-out path loses
+the insertion delay, which a neighbouring flop on the same tree would give
+back.
 
-The first run of mz_lsu stopped in the hold repair after clock tree synthesis
-for that reason. It found 3,780 failing hold endpoints (worst -274.4 ps),
+This hold failure stopped the first run of mz_lsu (mz_lsu, below) in the
+repair after clock tree synthesis. The repair found 3,780 failing hold endpoints (worst -274.4 ps),
 nearly all of them bits of ``region_q``, the registered copy of the active MPU
-set, which mz_lsu takes straight from its ports. The repair reached the
-buffer limit of the resizer after 8,299 hold buffers, with the worst endpoint
-still at -99.5 ps. The mz_tcm hold failure (below) has the same form.
+set, which mz_lsu takes straight from its ports. It reached the buffer limit
+of the resizer after 8,299 hold buffers, with the worst endpoint still at
+-99.5 ps. The mz_tcm hold failure (mz_tcm, below) has the same form.
 
-The flow's own repair after the tree is therefore switched off
-(``SKIP_CTS_REPAIR_TIMING = 1``), and ``syn/io_reference.tcl`` runs as its
-``POST_CTS_TCL`` hook. It sets the same port delays again with
+We therefore switch off the repair of the flow after the tree
+(``SKIP_CTS_REPAIR_TIMING = 1``) and run ``syn/io_reference.tcl`` as its
+``POST_CTS_TCL`` hook. The hook sets the same port delays again with
 ``-reference_pin`` on the clock pin of the unit register whose insertion delay
 is the median at WC, and then runs the repair and legalization that the flow
 would have run. The budgets (834 ps maximum, 50 ps minimum) are unchanged, and
 the steps after the tree (global routing repair, final report and
 ``syn/signoff.tcl``) read the referred constraints. A port path then sees the
-skew of the tree rather than its insertion delay, as it will in the top.
-We built the tree again on the placed mz_mpu of the run on commit 1311bee
-(mz_mpu, below) and applied the
-hook (sinks from 234.2 to 250.3 ps at WC). Before the hook the worst hold
-slack was -183.8 ps at WC and -105.2 ps at BC. After it the repair found no
-setup or hold violation and inserted no buffer, and the worst hold slack was
-43.3 ps at WC and 45.2 ps at BC. The flow's own repair had needed 739 hold
-buffers on the same placement.
+skew of the tree rather than its insertion delay, as it will in the top. The
+reference makes in-to-reg setup harder by the insertion delay and reg-to-out
+setup easier by the same amount.
 
-The reference makes in-to-reg setup harder by the insertion delay and
-reg-to-out setup easier by the same amount. The units laid out before the
-change (mz_irq, mz_axi_arb, mz_debug and mz_host) were timed against the
-ideal clock at their ports. All four have since been laid out again with
-the reference.
-A run of mz_mpu on commit 1311bee, which had reached detailed routing, was
-stopped when the reference came in.
+To try the hook, we built the tree again on the placed mz_mpu of the ``make
+pnr UNIT=mz_mpu`` run on commit 1311bee (sinks from 234.2 to 250.3 ps at WC)
+and timed it before and after the hook:
+
+===================================  ================  ===================
+Figure                               Ideal port clock  Referred port clock
+===================================  ================  ===================
+Worst hold slack at WC (ps)          -183.8            43.3
+Worst hold slack at BC (ps)          -105.2            45.2
+Hold buffers inserted by the repair  739               0
+===================================  ================  ===================
+
+The 739 buffers are those of the repair of the flow on the same placement.
+With the referred delays the repair found no setup or hold violation.
 
 Die and placement
 ~~~~~~~~~~~~~~~~~
 
-The die is sized for 40% utilization, with 2 um
-macro halos and a placement density of 0.60. Three units are set apart in
-``syn/config.mk``:
+The die is sized for 40% utilization, with 2 um macro halos and a placement
+density of 0.60. Three units have their own settings in ``syn/config.mk``:
 
 =======  ====================================  ==========================================
 Unit     Setting                               Reason
@@ -1143,6 +1147,9 @@ mz_host  30% utilization, density 0.50         routing did not converge at 40%
 mz_mpu   30% utilization, density 0.50         6,894 violations after the first detailed
                                                routing pass at 40%
 =======  ====================================  ==========================================
+
+Sign-off figures
+~~~~~~~~~~~~~~~~
 
 No layout, netlist or log is committed.
 
@@ -1164,38 +1171,68 @@ mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.
 Cells counts the standard cells after layout without fill and tap cells, and
 Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
-by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column.
-Since then the RTL of mz_dcache_wb has changed in comments and blank lines
-only. mz_host, mz_debug, mz_icache and mz_dcache_mshr have had signals
-renamed (the width of the sequencer's command register, now taken from the
-command type, is 8 bits as before), and mz_dcache_mshr has gained an
-assertion, which synthesis leaves out. The mz_fetch row is the reduced unit with 8
-BTB entries (``make pnr UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs), and
-its RTL has changed since (mz_fetch, below). Every row is timed with the port
-clock reference (Port clock, above). mz_irq, mz_axi_arb, mz_debug and mz_host
-were laid out a second time for that. The first runs of mz_irq and mz_axi_arb (commit 9db0dc4, ideal
-port clock) met with 456.8 and 172.3 ps of setup slack and 0.8 and 5.0 ps of
-hold slack at WC. Their second runs took 32 and 29 minutes with three threads
-each, side by side, and converged in the fourth detailed routing pass (1,564,
-181, 99 and 0 violations for mz_irq, 1,344, 187, 90 and 0 for mz_axi_arb).
-The first run of mz_debug (commit e5ebef5, ideal port clock) had 7,778 cells
-and met with 320.9 ps of setup slack, 14.3 ps of hold slack at WC and 19.0 ps
-of removal slack. Its second run took 60 minutes on two cores beside other
-jobs, with the port delays referred to a sink at 149.0 ps (sinks from 144.6
-to 154.1 ps at WC), and converged in the fourth detailed routing pass (2,119,
-169, 94 and 0 violations). The first run of mz_host (commit b12923b, ideal
-port clock) had 30,694 cells and met with 277.8 ps of setup slack and 81.1 ps
-of hold slack at WC. Its second run took 29 minutes with four threads, beside
-the mz_mpu run, and converged in the fifth detailed routing pass (5,464, 477,
-207, 10 and 0 violations). The worst setup path at WC runs from
-``creg_req_i[35]`` to ``creg_rsp_o[24]``. The first runs took 60 to 80
-minutes, mz_host 112 minutes and mz_dcache_wb 30 minutes on two cores, on a
-machine that other jobs kept busy. The internal reset of
+by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
+every row is timed with the port clock reference (Port clock, above). The
+mz_fetch row is the reduced unit with 8 BTB entries (``make pnr UNIT=mz_fetch
+PNR_SIZE=reduced``, Reduced runs).
+
+Since those commits the RTL has changed as follows:
+
+- mz_dcache_wb in comments and blank lines only
+- mz_host, mz_debug, mz_icache and mz_dcache_mshr in signal names (the
+  command register of the sequencer now takes its width from the command type
+  and is 8 bits as before)
+- mz_dcache_mshr by an assertion, which synthesis leaves out
+- mz_fetch in the loop state (mz_fetch, below)
+
+The runs of the rows above, and the run of mz_btb alone (mz_fetch, below),
+took the times below. Peak is the memory of detailed routing where it was
+recorded, and the last column gives the violations left after each detailed
+routing pass.
+
+==============  =======  =========  =======  =========  ===========================================
+Unit            Commit   Run on     Minutes  Peak (GB)  Violations after each detailed routing pass
+==============  =======  =========  =======  =========  ===========================================
+mz_irq          40e6ffb  3 threads  32                  1,564, 181, 99, 0
+mz_axi_arb      40e6ffb  3 threads  29                  1,344, 187, 90, 0
+mz_debug        8594ca6  2 cores    60                  2,119, 169, 94, 0
+mz_host         8594ca6  4 threads  29                  5,464, 477, 207, 10, 0
+mz_dcache_wb    6542f0f  2 cores    30                  947, 43, 19, 0
+mz_fetch        41b5404  6 threads  208      15.6       15,095, 2,269, 1,853, 49, 4, 4, 0
+mz_icache       8594ca6  4 threads  65       19.5       13,688, 2,301, 1,732, 83, 11, 11, 0
+mz_dcache_mshr  8594ca6  4 threads  36       9.2        9,003, 1,359, 980, 10, 0
+mz_mpu          8594ca6  8 threads  27       8.7        6,378, 978, 687, 25, 4, 4, 0
+mz_btb          8594ca6  4 threads  67       14.4       14,626, 2,422, 1,928, 42, 3, 3, 0
+==============  =======  =========  =======  =========  ===========================================
+
+mz_irq and mz_axi_arb ran side by side, and mz_host beside the mz_mpu run.
+mz_debug, mz_dcache_wb and mz_fetch shared the machine with other builds and
+simulations, and mz_mpu ran on a machine with room to spare. mz_icache needs
+the most memory of any unit so far and must run alone.
+
+mz_irq, mz_axi_arb, mz_debug and mz_host were first laid out against the
+ideal clock at their ports and have since been laid out again with the
+reference. Those first runs met as below. mz_irq, mz_axi_arb and mz_debug
+took 60 to 80 minutes and mz_host 112 minutes, on two cores of a machine that
+other jobs kept busy.
+
+==========  =======  ======  ========  =======  =======
+Unit        Commit   Cells   WC setup  WC hold  Removal
+                             (ps)      (ps)     (ps)
+==========  =======  ======  ========  =======  =======
+mz_irq      9db0dc4          456.8     0.8
+mz_axi_arb  9db0dc4          172.3     5.0
+mz_debug    e5ebef5  7,778   320.9     14.3     19.0
+mz_host     b12923b  30,694  277.8     81.1
+==========  =======  ======  ========  =======  =======
+
+In the second run of mz_debug the port delays are referred to a sink at
+149.0 ps (sinks from 144.6 to 154.1 ps at WC). The internal reset of
 mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
 Each routed netlist also ran one lockstep test in place of its RTL inside the
-RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, see Gate level):
+RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level):
 
 ==============  =================  ======
 Unit            Test               Result
@@ -1211,46 +1248,60 @@ mz_mpu          ``mpu_faults``     pass
 mz_host         ``host_bursts``    pass
 ==============  =================  ======
 
-The mz_irq and mz_axi_arb rows are the netlists of their second runs (commit
-40e6ffb), run in the RTL top of the same commit. The mz_debug row is the
-netlist of its second run (commit 8594ca6) in the RTL top, which has not
-changed since. The same netlist also passes ``debug_halt``, and the netlist
-of its first run (commit e5ebef5) had passed ``debug_session`` as well. The
-mz_fetch netlist is the reduced unit with 8 BTB entries, run in the RTL
-top of the same commit (41b5404), whose own BTB has 64. The BTB only
-predicts, so the lockstep results do not depend on its size, and ``fir64``
-took the same 18,755 cycles as with the RTL.
-The mz_icache, mz_dcache_mshr, mz_mpu and mz_host netlists (commit 8594ca6)
-ran in the RTL top of the same commit.
+Every netlist ran in the RTL top of the commit of its row in the sign-off
+table, except that of mz_debug, which ran in an RTL top that had not changed
+since commit 8594ca6. The same mz_debug netlist also passes ``debug_halt``.
+Two netlists of the first runs passed as well:
 
-The routed netlist of the first mz_host run (commit b12923b) had passed
-``host_bursts`` as well, on the RTL of commit e0d46fe.
+- mz_debug (commit e5ebef5) with ``debug_session``
+- mz_host (commit b12923b) with ``host_bursts``, on the RTL of commit e0d46fe
+
+The mz_fetch netlist is the reduced unit with 8 BTB entries, in an RTL top
+whose own BTB has 64. The BTB only predicts, so the lockstep results do not
+depend on its size, and ``fir64`` took the same 18,755 cycles as with the
+RTL.
 
 mz_tcm
 ~~~~~~
 
 mz_tcm holds 16 fakeram7_2048x39 macros (DTCM) and 32 fakeram_256x128 macros
-(ITCM), 99,135 um2 in all, beside about 2,500 um2 of cells. Three runs of
-``make pnr UNIT=mz_tcm`` were made:
+(ITCM), 99,135 um2 in all, beside about 2,500 um2 of cells. None of the three
+runs of ``make pnr UNIT=mz_tcm`` finished:
 
-* The first run (commit d12e2c5, 2 um halos, 40%) stopped in detailed
-  placement, because 247 buffers that the resizer had added for slew at the
+===  =======  =====  ===========  ==================================================
+Run  Commit   Halo   Utilization  Stopped in
+===  =======  =====  ===========  ==================================================
+1    d12e2c5  2 um   40%          detailed placement
+2    f6f6a43  10 um  40%          macro placement (MPL-0040)
+3    d3a91fa  5 um   30%          the repair after clock tree synthesis
+===  =======  =====  ===========  ==================================================
+
+- In the first run, 247 buffers that the resizer had added for slew at the
   macro pins could not be placed legally. The tapcell step of the platform
   cuts the cell rows 2 um around each macro, so two neighbouring macros with
   2 um halos have no row between them. We take this to be the cause, but the
   logs of the run were not kept.
-* The second run (commit f6f6a43, 10 um halos, 40%) stopped in macro
-  placement (MPL-0040). The die was 508 um square, and the macros with their
+- In the second run the die was 508 um square, and the macros with their
   halos took 242,613 um2 of the 253,726 um2 core.
-* The third run (commit d3a91fa, 5 um halos, 30%) has a die of 586 um, in
-  which the macros with halos take 166,074 um2 of the 338,361 um2 core.
+- The third run has a die of 586 um, in which the macros with halos take
+  166,074 um2 of the 338,361 um2 core. It placed all cells, but after clock
+  tree synthesis the setup repair of the flow stopped at -1,106.7 ps (at
+  ``region4_req_o[0]``), and its hold repair, with 6,412 failing endpoints,
+  left the worst one at -806.1 ps for 700 iterations. We stopped the run
+  there.
 
-The third run placed all cells, but after clock tree synthesis the flow's
-setup repair stopped at -1,106.7 ps (at ``region4_req_o[0]``), and its hold
-repair, with 6,412 failing endpoints, left the worst one at -806.1 ps for
-700 iterations. We stopped the run there and built the clock tree again on
-the placed design with ``syn/cts_paths.tcl``, timed with placement
-parasitics before any repair:
+We then built the clock tree again on the placed design of the third run with
+``syn/cts_paths.tcl`` and timed it with placement parasitics before any
+repair. The script runs in the build folder of a placed unit through the
+``run`` target of the flow:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     WORK_HOME=$PWD/build/pnr DESIGN_NAME=mz_tcm \
+     RUN_SCRIPT=$PWD/syn/cts_paths.tcl run
+
+The rebuilt tree of the third run gives these figures:
 
 * The clock reaches the flops after 673 ps and the macros after up to
   1,368 ps. The ``clk_i`` pin sits on the die edge, about 400 ps of wire
@@ -1266,19 +1317,19 @@ parasitics before any repair:
   ``u_dtcm.wb_data_q[159]``. The data arrives after 236 ps and the clock
   after 887 ps.
 
-The logic of these paths met in ``make synth UNIT=mz_tcm`` by 445.7 ps, so
-the loss is clock latency and wire, a floorplan problem and not an RTL one.
-The port delays of the unit assume an ideal clock at ``clk_i``, which a block
-of 0.34 mm2 with its clock pin on the edge cannot give. The miss is listed in
-the known issues.
+The logic of these paths met in ``make synth UNIT=mz_tcm`` by 445.7 ps. The
+loss is clock latency and wire, which makes it a floorplan problem rather
+than an RTL one. The port delays of the unit assume an ideal clock at
+``clk_i``, which a block of 0.34 mm2 with its clock pin on the edge cannot
+give. The miss is listed in the known issues.
 
 Floorplan
 ^^^^^^^^^
 
-Since the third run, the macros of mz_tcm are no longer placed by the macro
-placer. ``syn/tcm_macros.tcl`` (``MACRO_PLACEMENT_TCL``) places them in fixed
-arrays, and the die is sized from those arrays with ``DIE_AREA`` and
-``CORE_AREA`` in place of a utilization:
+Since the third run, ``syn/tcm_macros.tcl`` (``MACRO_PLACEMENT_TCL``) places
+the macros of mz_tcm in fixed arrays in place of the macro placer, and the die
+is sized from those arrays with ``DIE_AREA`` and ``CORE_AREA`` in place of a
+utilization:
 
 * The ITCM fills the upper half of the core and the DTCM the lower half.
   A vertical spine of 20.6 um splits each half into two quadrants, and a band
@@ -1311,13 +1362,13 @@ Right   ``itcm_write_o``, the region state ports, ``itcm_ways_i``,
 Fourth run, placement and clock tree only
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-We ran the flow on this floorplan up to clock tree synthesis only (the
-flow's ``floorplan``, ``place`` and ``cts`` targets with ``DESIGN_NAME=mz_tcm``
-on two cores). No routing was run, so this is not a layout result and does
-not change the known issue. The routability mode of the global placer was
-switched off (``GPL_ROUTABILITY_DRIVEN=0`` on the command line) after ten
-of its passes had taken 30 minutes. Its estimate of the weighted routing
-congestion had come down from 1.077 to 1.038 in those passes.
+We ran the flow on this floorplan through clock tree synthesis (the
+``floorplan``, ``place`` and ``cts`` targets of the flow with
+``DESIGN_NAME=mz_tcm``, on two cores). Nothing was routed, so this is not a
+layout result and the known issue stands. Ten passes of the routability mode
+of the global placer took 30 minutes and brought its estimate of the weighted
+routing congestion down from 1.077 to 1.038 only, and we then switched that
+mode off (``GPL_ROUTABILITY_DRIVEN=0`` on the command line).
 
 The timing-driven placer put most of the logic in the two spines, the ITCM
 hub near the ``region4`` and fetch pins at the top and the DTCM logic near
@@ -1353,15 +1404,17 @@ Every register-to-register path meets setup. Against the ideal clock at
 ``clk_i`` the worst setup path at WC runs from ``select_q`` of ITCM region 0
 through the read mux of the region to ``sys_rsp_o[42]``, and the worst hold
 path at BC from ``fetch_req_i[32]`` to ``u_itcm.fetch_valid_q``. Both lose
-the whole insertion delay. With the referred port delays, the worst setup
-paths end at ``sys_rsp_o[131]`` (-68.1 ps), ``sys_write_o`` and
-``itcm_write_o``. These outputs carry the system grant, which mz_tcm forms
-combinationally from ``sys_req_i`` and the DTCM core requests, so the
-reference does not change them. Their ports sit on three different edges,
-and each path crosses to the logic in the middle and back. The worst hold
-paths at BC end at the address pins of DTCM bank 3.
+the whole insertion delay.
 
-The flow's own ``cts`` target ran ``syn/io_reference.tcl`` on its tree
+With the referred port delays, the worst setup paths end at
+``sys_rsp_o[131]`` (-68.1 ps), ``sys_write_o`` and ``itcm_write_o``. These
+outputs carry the system grant, which mz_tcm forms combinationally from
+``sys_req_i`` and the DTCM core requests, so the reference does not change
+them. Their ports sit on three different edges, and each path crosses to the
+logic in the middle and back. The worst hold paths at BC end at the address
+pins of DTCM bank 3.
+
+The ``cts`` target of the flow ran ``syn/io_reference.tcl`` on its own tree
 (reference 696.0 ps at WC, sinks 573.9 to 893.8 ps). Its setup repair started
 at -70.9 ps on 144 endpoints and stayed between -8.5 and -10.3 ps at
 ``sys_write_o[32]`` from its 140th pass to its 270th. We stopped it there,
@@ -1369,26 +1422,26 @@ before the hold repair, so the run left no ``4_cts.odb``. Placing the ports
 of these combinational paths closer together in ``syn/tcm_pins.tcl`` has not
 been tried yet.
 
-``syn/cts_paths.tcl`` runs in the build folder of a placed unit through the
-flow's ``run`` target:
-
-.. code-block:: sh
-
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
-     WORK_HOME=$PWD/build/pnr DESIGN_NAME=mz_tcm \
-     RUN_SCRIPT=$PWD/syn/cts_paths.tcl run
-
 mz_host
 ~~~~~~~
 
-mz_host has 1,680 port bits and 3,190 flops. The first run of ``make pnr
-UNIT=mz_host`` (commit d12e2c5) was stopped in detailed routing after an hour
-without converging, to free the machine for a CI run, and its logs were not
-kept. The second run (commit b12923b) gives it 30% utilization and a placement
-density of 0.50, a die of 107 um in place of about 92 um at 40%.
+mz_host has 1,680 port bits and 3,190 flops. It has had three runs of ``make
+pnr UNIT=mz_host``:
 
-Global routing had no overflow and used 14% of the tracks. Detailed routing
-took 81 minutes on two cores and converged in its seventh pass:
+- The run on commit d12e2c5, at 40%, was stopped in detailed routing after an
+  hour without converging, to free the machine for a CI run. Its logs were
+  not kept.
+- The run on commit b12923b, at 30% utilization and a placement density of
+  0.50, met every sign-off figure against the ideal port clock (Sign-off
+  figures, above). The lower utilization gives a die of 107 um in place of
+  about 92 um at 40%.
+- The run on commit 8594ca6, with the same settings and the port clock
+  reference, is the row of the table. Its worst setup path at WC runs from
+  ``creg_req_i[35]`` to ``creg_rsp_o[24]``.
+
+In the run on commit b12923b, global routing had no overflow and used 14% of
+the tracks. Detailed routing took 81 minutes on two cores and converged in its
+seventh pass:
 
 =====  ==========
 Pass   Violations
@@ -1403,10 +1456,9 @@ Pass   Violations
 =====  ==========
 
 Most violations of the first pass were end-of-line keep-out, spacing and
-shorts on M2 at the cell pins. The die grew from about 92 um at 40% to
-107 um, and the run meets all sign-off figures (table above). The first run
-was stopped after about an hour of routing, which this run needed as well,
-so we cannot tell whether the smaller die alone would have converged.
+shorts on M2 at the cell pins. The run on commit d12e2c5 was stopped after
+about an hour of routing, which this run needed as well, so we cannot tell
+whether the 92 um die would have converged.
 
 mz_mpu and mz_icache
 ~~~~~~~~~~~~~~~~~~~~
@@ -1420,94 +1472,72 @@ mz_mpu     20,822   2,481.9     2,079  675.3
 mz_icache  32,507   16,017.5    2,318  517.5
 =========  =======  ==========  =====  ==========
 
-The run of ``make pnr UNIT=mz_mpu`` (commit b12923b, 40%, a die of 83 um) went
-through clock tree synthesis and global routing, which had no overflow and
-used 21% of the tracks. After global routing the unit met with 228.5 ps of
-setup slack at WC (``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold
-slack and 29.0 ps of removal slack at BC, with estimated parasitics. The first
-pass of detailed routing took 26 minutes and left 6,894 violations, and we
-stopped the run there, because the passes still to come could not end in the
-time left.
+mz_mpu has had four runs of ``make pnr UNIT=mz_mpu``:
 
-A run with 30% utilization and a placement density of 0.50 on commit 1311bee
-was stopped in detailed routing when the port clock reference came in, and
-was made again on commit d3e30d1 (a die of 95 um). That second run needed no
-repair after the clock tree.
-Global routing had no overflow and used 17.6% of the tracks, and after it the
-unit met with 240.3 ps of setup slack at WC, 54.1 ps of hold slack at BC and
-47.5 ps of removal slack, with estimated parasitics. The first pass of
-detailed routing left 6,378 violations. We stopped the run in the second pass,
-because it shared the machine with the detailed routing of mz_lsu and the
-flat synthesis of the top, and the three left less than 500 MB of the 24 GB
-free. Both runs of mz_mpu thus stopped in
-detailed routing for the machine and not for the design. A third run on
-commit 8594ca6, with the same settings and eight threads on a machine with
-room to spare, meets every sign-off figure (table above). It took 27
-minutes, and detailed routing peaked at 8.7 GB and converged in its seventh
-pass (6,378, 978, 687, 25, 4, 4 and 0 violations). The worst setup path at
-WC runs from ``creg_req_i[41]`` to ``creg_rsp_o[27]`` (227.1 ps).
+- The run on commit b12923b, at 40% on a die of 83 um, went through clock
+  tree synthesis and global routing, which had no overflow and used 21% of
+  the tracks. After global routing the unit met with 228.5 ps of setup slack
+  at WC (``creg_req_i[41]`` to ``creg_rsp_o[26]``), 17.8 ps of hold slack and
+  29.0 ps of removal slack at BC, with estimated parasitics. The first pass
+  of detailed routing took 26 minutes and left 6,894 violations. We stopped
+  the run there, because the remaining passes could not end in the time
+  left.
+- The run on commit 1311bee, at 30% utilization and a placement density of
+  0.50, was stopped in detailed routing when the port clock reference came
+  in. Its placement served to try the reference (Port clock, above).
+- The run on commit d3e30d1, with the same settings and the reference, had a
+  die of 95 um and needed no repair after the clock tree. Global routing had
+  no overflow and used 17.6% of the tracks, and after it the unit met with
+  240.3 ps of setup slack at WC, 54.1 ps of hold slack at BC and 47.5 ps of
+  removal slack, with estimated parasitics. The first pass of detailed
+  routing left 6,378 violations. We stopped the run in the second pass,
+  because it shared the machine with the detailed routing of mz_lsu and the
+  flat synthesis of the top, and the three left less than 500 MB of the
+  24 GB free.
+- The run on commit 8594ca6, with the same settings, meets every sign-off
+  figure (Sign-off figures, above). Its worst setup path at WC runs from
+  ``creg_req_i[41]`` to ``creg_rsp_o[27]`` (227.1 ps).
 
-mz_icache was laid out whole on commit 8594ca6 at 40% with four threads, and
-meets every sign-off figure (Layout, above). Its twelve tag and data macros
-set a die of 207 um. The run took 65 minutes, and detailed routing peaked at
-19.5 GB, the most of any unit so far, so it must run alone. Routing converged
-in its seventh pass (13,688, 2,301, 1,732, 83, 11, 11 and 0 violations). The
-worst setup path at WC (165.2 ps) runs from ``release_ways_i[1]`` through the
-way release of the lookup into ``fetch_rsp_o[15]``.
+The runs on commits b12923b and d3e30d1 thus stopped in detailed routing for
+the machine and not for the design.
+
+mz_icache was laid out whole on commit 8594ca6 at 40% and meets every sign-off
+figure (Sign-off figures, above). Its twelve tag and data macros set a die of
+207 um. The worst setup path at WC (165.2 ps) runs from ``release_ways_i[1]``
+through the way release of the lookup into ``fetch_rsp_o[15]``.
 
 mz_fetch
 ~~~~~~~~
 
 The reduced unit (8 BTB entries) was laid out on commit 41b5404 at 40%, on a
 die of 121 um, with the port clock reference. It meets every sign-off figure
-(table above). The run took 208 minutes with six threads, on a machine that
-other builds and simulations kept busy, and detailed routing peaked at
-15.6 GB. After the clock tree (sinks from 299.0 to 330.7 ps at WC) the flow
-found no setup or hold violation. Global routing had no overflow and used
-20.3% of the tracks, and its repair took the worst setup slack at WC from
--24.3 ps to 3.9 ps with estimated parasitics. Detailed routing converged in
-its seventh pass:
+(Sign-off figures, above). After the clock tree (sinks from 299.0 to
+330.7 ps at WC) the flow found no setup or hold violation. Global routing had
+no overflow and used 20.3% of the tracks, and its repair took the worst setup
+slack at WC from -24.3 ps to 3.9 ps with estimated parasitics.
 
-=====  ==========
-Pass   Violations
-=====  ==========
-1      15,095
-2      2,269
-3      1,853
-4      49
-5      4
-6      4
-7      0
-=====  ==========
-
-After routing, the worst setup path at WC (10.7 ps) runs from ``itcm_rsp_i[67]``
-through the F2 predecode into ``u_loop_predict.start_o[29]``, the loop state
-path of the known issues. At synthesis the same unit met by 453.9 ps, so
-placement and wires took about 440 ps from that path. Since the run, loop
+After routing, the worst setup path at WC (10.7 ps) runs from
+``itcm_rsp_i[67]`` through the F2 predecode into
+``u_loop_predict.start_o[29]``. At synthesis the same unit met by 453.9 ps,
+so placement and wires took about 440 ps from that path. Since the run, loop
 set-ups pass through a landed register in mz_loop_predict (Loop state path of
 mz_fetch), which gave the paths into the loop state 150.3 ps more at
 synthesis (``make synth UNIT=mz_fetch PNR_SIZE=reduced``). The reduced unit
 has not been laid out again on that RTL.
 
-mz_btb was laid out alone at full size (64 entries) on commit 8594ca6, at 40%
-on a die of 122 um, with four threads in 67 minutes and 14.4 GB at the peak
-of detailed routing. It routed every net (43,090) and converged in the
-seventh pass (14,626, 2,422, 1,928, 42, 3, 3 and 0 violations), and it meets
-hold at both corners (50.7 ps at WC, 47.4 ps at BC), recovery (1,651.0 ps)
-and removal (50.7 ps). It misses setup at WC by 38.0 ps (TNS -225.4 ps) on the
-path from ``lookup_word_addr_i[2]`` through the lookup to ``target_o[2]``,
-and meets at BC by 503.2 ps. The run has 43,148 cells after layout and
-45,938 after the synthesis step of the flow. The failing paths run from an input port to an output port, so
-they hold the lookup between the two 834 ps port budgets, 1,112 ps in all,
-while in mz_fetch the lookup starts at the F1 address register and ends in
-the next-address select. The reduced mz_fetch keeps the same lookup at
-8 entries and meets. The miss is listed in the known issues.
+mz_btb was laid out alone at full size (64 entries) on commit 8594ca6
+(``make pnr UNIT=mz_btb``), at 40% on a die of 122 um. The run has 43,148
+cells after layout and 45,938 after the synthesis step of the flow, and it
+routed every net (43,090). It meets hold at both corners (50.7 ps at WC,
+47.4 ps at BC), recovery (1,651.0 ps) and removal (50.7 ps), and setup at BC
+by 503.2 ps. It misses setup at WC by 38.0 ps (TNS -225.4 ps) on the path
+from ``lookup_word_addr_i[2]`` through the lookup to ``target_o[2]``.
 
-A first run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on
-one core) was stopped in detailed routing to free memory for mz_lsu. The
-second (commit 6542f0f) meets all sign-off figures (table above) and
-converged in its fourth detailed routing pass (947, 43, 19 and 0 violations
-after the four passes).
+The failing paths run from an input port to an output port, so they hold the
+lookup between the two 834 ps port budgets, 1,112 ps in all. In mz_fetch the
+lookup starts at the F1 address register and ends in the next-address
+select, and the reduced mz_fetch, which keeps the same lookup at 8 entries,
+meets. The miss is listed in the known issues.
 
 mz_lsu
 ~~~~~~
@@ -1515,8 +1545,7 @@ mz_lsu
 Two runs of ``make pnr UNIT=mz_lsu`` at 40% (a die of 113 um) did not finish:
 
 * The first (commit 8e01a0d) stopped in the hold repair after clock tree
-  synthesis, at the resizer's buffer limit, for the reason given under Port
-  clock above.
+  synthesis, at the buffer limit of the resizer (Port clock, above).
 * The second (commit d3e30d1, with the port clock reference) needed no repair
   after the clock tree (sinks from 286.6 to 324.9 ps at WC). Global routing
   had no overflow and used 22.4% of the tracks. Its repair took the worst
@@ -1532,30 +1561,29 @@ Two runs of ``make pnr UNIT=mz_lsu`` at 40% (a die of 113 um) did not finish:
   3      2,044       25
   =====  ==========  =======
 
-  The passes no longer converged, and we stopped the run in the fourth pass.
-  Most of the violations were shorts and spacing faults on M2 and M4.
+  The passes had stopped converging, and we stopped the run in the fourth
+  pass. Most of the violations were shorts and spacing faults on M2 and M4.
 
-The setup margin after global routing is the mz_lsu path of the known
-issues. The AG number ``op_i[s].ag`` fans out through a tree of buffers (one
-of them drives 46 loads) before the address add and the request logic. With
-the port clock reference the input arrives at 1,103 ps, 834 ps after the
-clock reaches the reference pin. The AG number has since been taken off
-the ``op_i`` paths (Results), and the unit has not been laid out again. A
-further run needs the lower utilization of mz_host. The miss is listed in
-the known issues.
+The 0.9 ps after global routing is the path of the AG number. ``op_i[s].ag``
+fans out through a tree of buffers (one of them drives 46 loads) before the
+address add and the request logic. With the port clock reference the input
+arrives at 1,103 ps, 834 ps after the clock reaches the reference pin. The AG
+number has since been taken off the ``op_i`` paths (Results), and the unit
+has not been laid out again. A further run needs the lower utilization that
+mz_host took. The miss is listed in the known issues.
 
 Reduced runs
 ~~~~~~~~~~~~
 
 A unit past about 40,000 cells cannot be laid out on this machine beside
 other work, because a 60,000-cell run needs about 18 GB of the 24 GB. Such a
-unit is built smaller from the configuration struct with ``PNR_SIZE=reduced``
-(``make pnr UNIT=<unit> PNR_SIZE=reduced``, and ``make synth`` takes the same
-variable to check the size). ``syn/config.mk`` then passes
+unit is built smaller from the configuration struct with ``make pnr
+UNIT=<unit> PNR_SIZE=reduced``, and ``make synth`` takes the same variable to
+check the size. ``syn/config.mk`` then passes
 ``Cfg=mz_pkg::mz_layout_cfg(<btb_entries>, <dcache_bytes>)`` to the top
 parameter, which is the default struct with those two fields replaced. A
 reduced run stands for the full unit only on the paths that the smaller field
-leaves unchanged, so each choice below names the paths that keep their full
+leaves unchanged, so each unit below names the paths that keep their full
 length.
 
 A unit that is still too large can also be cut at sub-module instances, which
@@ -1578,79 +1606,113 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
 ==============  ==========================  ======  =====  ==========  ========================
 
 * **mz_fetch.** The BTB holds 4,064 of the 6,678 flops of the unit. With 8
-  entries (four sets of two ways) all paths outside mz_btb keep their full
-  length: the loop predictor with its back-edge path, the F2 predecode from
-  ``itcm_rsp_i``, the return stack, the loop buffers, the queue, the aligner
-  and the MPU check. The BTB lookup and training paths lose three levels of
-  set select and write decode, so mz_btb is to be laid out alone at full size
-  as well (28,548 cells at synthesis), where those paths keep their length up
-  to the port budgets. The reduced unit still has 47,295 cells, so it must run
-  alone. Its layout meets (mz_fetch, above).
-* **mz_dcache.** No struct field brings the D-cache into one run. 8 KB is the
-  smallest size the RAM wrapper maps (one macro of 256 rows per way and
-  column). It halves the tag array, which holds 4,864 bits in flops at full
-  size for the reason given in the D-cache note (Organization), but the whole
-  unit still has 68,294 cells, 6,847 flops and 44.0 ps of slack at 8 KB
-  (``make synth UNIT=mz_dcache PNR_SIZE=reduced MZ_CUT_INSTANCES=``, where the
-  empty list turns the cut off). A hierarchical synthesis at 8 KB
-  (``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10 make synth UNIT=mz_dcache
-  PNR_SIZE=reduced MZ_CUT_INSTANCES=``, 68,732 cells) gives the cells of each
-  module in its ``synth_stat.txt``:
+  entries (four sets of two ways) every path outside mz_btb keeps its full
+  length. These are the loop predictor with its back-edge path, the F2
+  predecode from ``itcm_rsp_i``, the return stack, the loop buffers, the
+  queue, the aligner and the MPU check. The BTB lookup and training paths lose
+  three levels of set select and write decode, so mz_btb is laid out alone at
+  full size as well (28,548 cells at synthesis), where those paths keep their
+  length up to the port budgets. The reduced unit must still run alone. Both
+  layouts are given under mz_fetch above.
+* **mz_dcache.** The D-cache is cut at u_mshr and u_wb and laid out in three
+  runs (D-cache cut, below).
+* **mz_exu and mz_issue.** The struct has no field that shrinks them, and
+  their worst paths cross sub-module boundaries. In mz_exu they run from the
+  EX1 select copies and the EX1 operand registers through mz_alu and the
+  bypass of mz_exu_operand back into the EX1 operand registers, and from the
+  EX1 operand register into the first partial-product register of a DMAC. In
+  mz_issue the worst path runs from ``mem_res_i`` through mz_commit to
+  ``redirect_o.loop``. Runs of mz_alu, mz_dmac, mz_exu_operand, mz_decode,
+  mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
+  budgets. Both units are therefore to be laid out whole, each alone on four
+  cores while the flat synthesis of the top is not running (55,985 and 52,035
+  cells, about 17 GB and 15 GB, two hours or more each).
+* **mz_dma.** Its channel count is the struct field ``dma_channels``
+  (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not
+  shrink with the channel count. In ``make synth UNIT=mz_dma`` 2 channels
+  still give 48,888 cells, and 2 channels with the buffer parameter
+  ``BufSlots`` at 2 give 28,759 cells (DMA note, Channel count).
+  ``PNR_SIZE=reduced`` takes the second form. It keeps the descriptor walk,
+  address and burst logic of one channel and the AXI side at full length,
+  and shortens the channel arbiters and the slot select of the buffer. No
+  layout of mz_dma has been run.
 
-  ================  ======  =====
-  Module            Cells   Flops
-  ================  ======  =====
-  mz_dcache itself  33,612  3,124
-  mz_dcache_mshr    28,070  2,480
-  mz_dcache_wb      5,934   1,089
-  mz_dcache_regs    1,108   152
-  ================  ======  =====
+D-cache cut
+^^^^^^^^^^^
 
-  The RTL is written for two ways. Two MSHRs in place of four would need a new
-  configuration in mz_pkg and, by our estimate, remove about half of the MSHR
-  cells, which leaves about 54,000. With ``PNR_SIZE=reduced`` we therefore
-  cut the unit at u_mshr and u_wb, and the D-cache is laid out in three runs:
+No struct field brings the D-cache into one run. 8 KB is the smallest size
+the RAM wrapper maps (one macro of 256 rows per way and column). It halves
+the tag array, which holds 4,864 bits in flops at full size for the reason
+given in the D-cache note (Organization). The whole unit at 8 KB still has
+68,294 cells, 6,847 flops and 44.0 ps of slack (``make synth UNIT=mz_dcache
+PNR_SIZE=reduced MZ_CUT_INSTANCES=``, where the empty list turns the cut off).
+A hierarchical synthesis at 8 KB (``SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=10 make synth UNIT=mz_dcache PNR_SIZE=reduced
+MZ_CUT_INSTANCES=``, 68,732 cells) gives the cells of each module in its
+``synth_stat.txt``:
 
-  - ``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, the 8 KB unit without its
-    MSHRs and write-back buffer, with mz_dcache_regs and the eight RAM macros
-  - ``make pnr UNIT=mz_dcache_mshr``, the MSHRs at full size
-  - ``make pnr UNIT=mz_dcache_wb``, the write-back buffer at full size
+================  ======  =====
+Module            Cells   Flops
+================  ======  =====
+mz_dcache itself  33,612  3,124
+mz_dcache_mshr    28,070  2,480
+mz_dcache_wb      5,934   1,089
+mz_dcache_regs    1,108   152
+================  ======  =====
 
-  Scaled from the 60,000-cell figure above, each of the two large runs needs
-  about 9 GB. The cut unit has 2,415 port bits, more than mz_host, so it may
-  need the lower utilization and density that mz_host took.
+The RTL is written for two ways. Two MSHRs in place of four would need a new
+configuration in mz_pkg and, by our estimate, remove about half of the MSHR
+cells, which leaves about 54,000. With ``PNR_SIZE=reduced`` we therefore cut
+the unit at u_mshr and u_wb, and the D-cache is laid out in three runs:
 
-  Every path inside one run keeps its full length. In the cut unit these are
-  the EX1 load grant, the tag compare of both EX2 lookups and of the store
-  port, the store grant of a hit (``store_req_i`` to ``store_gnt_o``), the
-  data array muxes, the read-modify-write, the tag, valid, dirty and LRU
-  updates, the walk and the registers. At 8 KB the set select is one
-  level shorter, the walk counters are one bit narrower, and each RAM column
-  is one macro in place of two, which drops the 2:1 mux on its read data. In
-  mz_dcache_mshr they are the allocation with its join compares and victim
-  choice, the store grant, the line buffers and their forwarding, the AR and
-  R channels and the replay wait. In mz_dcache_wb they are the capture, the
-  AW and W sender and the B response.
+- ``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, the 8 KB unit without its
+  MSHRs and write-back buffer, with mz_dcache_regs and the eight RAM macros
+- ``make pnr UNIT=mz_dcache_mshr``, the MSHRs at full size
+- ``make pnr UNIT=mz_dcache_wb``, the write-back buffer at full size
 
-  On commit 689f874 the store grant of a hit was the worst path of the cut
-  unit, with 173.5 ps at 8 KB and 94.0 ps at 16 KB (``make synth
-  UNIT=mz_dcache PNR_SIZE=reduced "VERILOG_TOP_PARAMS=Cfg
-  mz_pkg::MzDefaultCfg"``), and the whole unit at 8 KB had only 44.0 ps from
-  ``store_req_i[79]`` to ``store_gnt_o``. The tag hit of the store fed the
-  grant through the buffer tree of the array enables, and the grant of the
-  MSHRs ran through the allocation of the EX2 loads. Both have been changed
-  (D-cache note, Stores and Timing). On commit c67abeb the cut unit at 8 KB
-  has 387.3 ps from ``store_req_i[78]`` to ``store_gnt_o`` (the timing step
-  of the same run with ``MZ_PORTS="store_req_i store_gnt_o"``). Its worst
-  path now starts at ``u_mshr_ready_set_o[0]`` and ends at
-  ``load_rsp_o[135]`` (247.0 ps) or ``store_gnt_o`` (251.0 ps), through the
-  install start that refuses loads and stores. ``ready_set_o`` leaves the
-  MSHRs at 555.9 ps on commit c67abeb, so that path starts 278 ps later in
-  the cut unit than in the unit and is short of the 278 ps margin only in the
-  cut run. The cut unit at 16 KB and the whole unit have not been
-  synthesized again.
+Scaled from the 60,000-cell figure above, each of the two large runs needs
+about 9 GB. The cut unit has 2,415 port bits, more than mz_host, so it may
+need the lower utilization and density that mz_host took.
 
-  With the hit store rule (D-cache note, Stores, and design review R-18) the
+Every path inside one run keeps its full length:
+
+==============  ==============================================================
+Run             Paths at full length
+==============  ==============================================================
+cut unit        the EX1 load grant, the tag compare of both EX2 lookups and of
+                the store port, the store grant of a hit (``store_req_i`` to
+                ``store_gnt_o``), the data array muxes, the read-modify-write,
+                the tag, valid, dirty and LRU updates, the walk and the
+                registers
+mz_dcache_mshr  the allocation with its join compares and victim choice, the
+                store grant, the line buffers and their forwarding, the AR and
+                R channels and the replay wait
+mz_dcache_wb    the capture, the AW and W sender and the B response
+==============  ==============================================================
+
+At 8 KB the set select of the cut unit is one level shorter, the walk
+counters are one bit narrower, and each RAM column is one macro in place of
+two, which drops the 2:1 mux on its read data.
+
+The store grant of a hit has set the slack of the cut unit:
+
+- On commit 689f874 it was the worst path of the cut unit, with 173.5 ps at
+  8 KB and 94.0 ps at 16 KB (``make synth UNIT=mz_dcache PNR_SIZE=reduced
+  "VERILOG_TOP_PARAMS=Cfg mz_pkg::MzDefaultCfg"``), and the whole unit at 8 KB
+  had only 44.0 ps from ``store_req_i[79]`` to ``store_gnt_o``. The tag hit of
+  the store fed the grant through the buffer tree of the array enables, and
+  the grant of the MSHRs ran through the allocation of the EX2 loads. Both
+  have been changed (D-cache note, Stores and Timing).
+- On commit c67abeb the cut unit at 8 KB has 387.3 ps from ``store_req_i[78]``
+  to ``store_gnt_o`` (the timing step of the same run with
+  ``MZ_PORTS="store_req_i store_gnt_o"``). Its worst path now starts at
+  ``u_mshr_ready_set_o[0]`` and ends at ``load_rsp_o[135]`` (247.0 ps) or
+  ``store_gnt_o`` (251.0 ps), through the install start that refuses loads
+  and stores. ``ready_set_o`` leaves the MSHRs at 555.9 ps on commit c67abeb,
+  so that path starts 278 ps later in the cut unit than in the unit and is
+  short of the 278 ps margin only in the cut run. The cut unit at 16 KB and
+  the whole unit have not been synthesized again.
+- With the hit store rule (D-cache note, Stores, and design review R-18) the
   cut unit at 8 KB gives 30,808 cells, 3,282 flops and 347.4 ps, and its
   worst path is now ``store_req_i[78]`` to ``store_gnt_o`` (``make synth
   UNIT=mz_dcache PNR_SIZE=reduced MZ_PORTS="store_req_i store_gnt_o"``). The
@@ -1660,82 +1722,62 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   set the flag at the first refusal, gave 222.9 ps on a path that neither
   form touches, which shows the spread of these figures.
 
-  Up to commit 689f874 the store grant of mz_dcache_mshr ran through the
-  allocation of the EX2 loads, and ``store_gnt_o`` failed the MSHR run by
-  10.5 ps from ``lookup_addr_i`` and by 6.9 ps from ``walk_last_i``. The grant
-  is now decided on the registered MSHRs, the store port, the walk range and
-  the sets of the EX2 lookups, and ``lookup_hit_i`` no longer reaches it. On
-  commit c67abeb ``store_gnt_o`` has 636.3 ps in the MSHR run, from
-  ``store_line_i``. With the new grant and the old walk check, a run left the
-  range compares behind ``walk_clear_o`` at 269.9 ps, so that output is now
-  registered as well. The worst path of the run is now the forwarding compare
-  from ``lookup_addr_i`` to ``lookup_row_o`` (562.7 ps).
+In the MSHR run (``make synth UNIT=mz_dcache_mshr``) up to commit 689f874,
+the store grant ran through the allocation of the EX2 loads, and
+``store_gnt_o`` failed by 10.5 ps from ``lookup_addr_i`` and by 6.9 ps from
+``walk_last_i``. The grant is now decided on the registered MSHRs, the store
+port, the walk range and the sets of the EX2 lookups, and ``lookup_hit_i`` no
+longer reaches it. On commit c67abeb ``store_gnt_o`` has 636.3 ps in the MSHR
+run, from ``store_line_i``. With the new grant and the old walk check, a run
+left the range compares behind ``walk_clear_o`` at 269.9 ps, so that output
+is now registered as well. The worst path of the run is now the forwarding
+compare from ``lookup_addr_i`` to ``lookup_row_o`` (562.7 ps).
 
-  A path that crosses the cut is timed in two pieces, each against the 834 ps
-  port delay at the cut, so neither run signs it off. ``make synth`` with
-  ``MZ_PORTS=<patterns>`` adds the worst path from or to each matching port
-  bus to its report. The arrivals at the pins of u_mshr in the cut unit
-  (``MZ_PORTS="u_mshr_* u_wb_*"`` at both sizes, commit 689f874) are:
+A path that crosses the cut is timed in two pieces, each against the 834 ps
+port delay at the cut, so neither run signs it off. ``make synth`` with
+``MZ_PORTS=<patterns>`` adds the worst path from or to each matching port bus
+to its report. The arrivals at the pins of u_mshr in the cut unit
+(``MZ_PORTS="u_mshr_* u_wb_*"`` at both sizes, commit 689f874) are:
 
-  ===================  =========  ==========  =================================
-  Pin of u_mshr        8 KB (ps)  16 KB (ps)  Driven from
-  ===================  =========  ==========  =================================
-  ``lookup_hit_i``     804.8      986.1       tag compare of the EX2 lookups
-  ``lookup_i``         857.4      857.4       ``load_use_i``
-  ``store_hit_i``      1,576.7    1,623.4     tag compare of ``store_req_i``
-  ``set_valid_i``      1,416.2    1,443.4     set select of ``store_req_i``
-  ``install_start_i``  1,604.6    1,692.4     ``ready_set_o`` at its port delay
-  ===================  =========  ==========  =================================
+===================  =========  ==========  =================================
+Pin of u_mshr        8 KB (ps)  16 KB (ps)  Driven from
+===================  =========  ==========  =================================
+``lookup_hit_i``     804.8      986.1       tag compare of the EX2 lookups
+``lookup_i``         857.4      857.4       ``load_use_i``
+``store_hit_i``      1,576.7    1,623.4     tag compare of ``store_req_i``
+``set_valid_i``      1,416.2    1,443.4     set select of ``store_req_i``
+``install_start_i``  1,604.6    1,692.4     ``ready_set_o`` at its port delay
+===================  =========  ==========  =================================
 
-  In ``make synth UNIT=mz_dcache_mshr "MZ_PORTS=* set_valid_i[4]
-  set_valid_i[5]"`` the worst paths from ``store_hit_i`` and from the store's
-  bits of ``set_valid_i`` end at flops with 1,507.5 ps or more of slack, so
-  the late arrivals above still leave at least 700 ps. ``ready_set_o`` leaves
-  the MSHRs at 547.7 ps, so the paths that the cut unit times from it (into
-  the install start, the load grant and the write-back allocation) start
-  286 ps later there than in the unit.
+In ``make synth UNIT=mz_dcache_mshr "MZ_PORTS=* set_valid_i[4]
+set_valid_i[5]"`` the worst paths from ``store_hit_i`` and from the bits of
+``set_valid_i`` that belong to the store end at flops with 1,507.5 ps or more
+of slack, so the late arrivals above still leave at least 700 ps.
+``ready_set_o`` leaves the MSHRs at 547.7 ps, so the paths that the cut unit
+times from it (into the install start, the load grant and the write-back
+allocation) start 286 ps later there than in the unit.
 
-  At full size ``lookup_hit_i`` arrives 152 ps after the port delay of the
-  MSHR run. It now ends only at MSHR flops, with 955.2 ps in the MSHR run on
-  commit c67abeb, so about 800 ps remain at 16 KB.
+At full size ``lookup_hit_i`` arrives 152 ps after the port delay of the
+MSHR run. It now ends only at MSHR flops, with 955.2 ps in the MSHR run on
+commit c67abeb, so about 800 ps remain at 16 KB.
 
-  The cut netlist has the pins of u_mshr and u_wb as ports, so it cannot
-  stand in for the unit in ``make gls UNIT=mz_dcache``. mz_dcache_wb and
-  mz_dcache_mshr have been laid out and meet every sign-off figure (Layout,
-  above), and the cut unit has not been laid out.
+The cut netlist has the pins of u_mshr and u_wb as ports, so it cannot stand
+in for the unit in ``make gls UNIT=mz_dcache``. Of the three runs,
+mz_dcache_wb and mz_dcache_mshr have been laid out and meet every sign-off
+figure (Sign-off figures, above), and the cut unit has not been laid out:
 
-  mz_dcache_mshr was laid out on commit 8594ca6 at 40% (a die of 96 um) with
-  four threads in 36 minutes, and detailed routing peaked at 9.2 GB. Routing
-  converged in its fifth pass (9,003, 1,359, 980, 10 and 0 violations). The
+- mz_dcache_mshr was laid out on commit 8594ca6 at 40% (a die of 96 um). Its
   worst setup path at WC is the forwarding compare of the synthesis run, from
   ``lookup_addr_i[37]`` to ``lookup_row_o[196]``, which placement and wires
   took from 562.7 ps to 145.2 ps.
-* **mz_exu and mz_issue.** The struct has no field that shrinks them. Their
-  worst paths cross sub-module boundaries. In mz_exu they run from the EX1
-  select copies and the EX1 operand registers through mz_alu and the bypass
-  of mz_exu_operand back into the EX1 operand registers, and from the EX1
-  operand register into the first partial-product register of a DMAC. In
-  mz_issue the worst path runs from ``mem_res_i`` through mz_commit to
-  ``redirect_o.loop``. Runs of mz_alu, mz_dmac, mz_exu_operand, mz_decode,
-  mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
-  budgets and time none of them at full length. Both units are therefore to
-  be laid out whole, each alone on four cores while the flat synthesis of the
-  top is not running (55,985 and 52,035 cells, about 17 GB and 15 GB, two
-  hours or more each). Every path then keeps its full length.
-* **mz_dma.** Its channel count is the struct field ``dma_channels``
-  (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not
-  shrink with the channel count. In ``make synth UNIT=mz_dma`` 2 channels
-  still give 48,888 cells, and 2 channels with the buffer parameter
-  ``BufSlots`` at 2 give 28,759 cells (DMA note, Channel count).
-  ``PNR_SIZE=reduced`` takes the second form. It keeps one channel's
-  descriptor walk, address and burst logic and the AXI side at full length,
-  and shortens the channel arbiters and the slot select of the buffer.
-  No layout of mz_dma has been run.
+- A first run of ``make pnr UNIT=mz_dcache_wb``, on one core, was stopped in
+  detailed routing to free memory for mz_lsu. The second (commit 6542f0f) is
+  the row of the table.
 
 Gate level
 ----------
 
-``make gls`` runs two checks on the netlist of ``make synth`` with the cell
+``make gls`` runs two checks on the netlist of ``make synth``, with the cell
 models of the platform (``platforms/asap7/verilog/stdcell``) and the models of
 the three SRAM macros in ``dv/gls``. The macro models of the platform OR the
 write data into the old word and cannot be used.
@@ -1750,17 +1792,16 @@ write data into the old word and cannot be used.
   in place of mz_dsp in the Verilator testbench.
 
 ``make gls UNIT=<unit>`` runs the lockstep test with the routed netlist of
-``make pnr UNIT=<unit>`` in place of that unit inside the RTL top. The netlist
-keeps the unit's ports but not its parameters, so the testbench is built with
-``-Wno-PINNOTFOUND``.
+``make pnr UNIT=<unit>`` in place of that unit inside the RTL top (results
+under Layout, Sign-off figures). The netlist keeps the ports of the unit but
+not its parameters, so the testbench is built with ``-Wno-PINNOTFOUND``.
 
-On the netlist of the flat ``make synth`` of commit 8e01a0d (below), the Icarus
-check of ``make gls`` passed: every control bit of the outputs was known for
-the 400 cycles after the reset sequence. Icarus compiled the 68 MB netlist
-with the cell and macro models in about a minute, and the 400 cycles took
-about three minutes. The lockstep half (``fir64`` with the netlist in place
-of mz_dsp in the Verilator testbench) had not finished its build after 52
-minutes, all of it in Verilator's own front end before any C++ of the
-netlist was compiled, and we stopped it. A whole-top lockstep run needs a machine to
-itself for longer than that, or the routed netlists of the units inside the
-RTL top take its place.
+On the netlist of the flat ``make synth`` of commit 8e01a0d (Results), the
+Icarus check of ``make gls`` passed, and every control bit of the outputs was
+known for the 400 cycles after the reset sequence. Icarus compiled the 68 MB
+netlist with the cell and macro models in about a minute, and the 400 cycles
+took about three minutes. The lockstep half (``fir64``) had not finished its
+Verilator build after 52 minutes, all of it in the front end of Verilator
+before any C++ of the netlist was compiled, and we stopped it. A whole-top
+lockstep run needs a machine to itself for longer than that. Until one is
+made, the routed netlists of the units inside the RTL top take its place.
