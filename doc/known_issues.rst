@@ -18,54 +18,49 @@ No test of the suite is known to fail.
 Missed targets
 --------------
 
-- Layout of mz_tcm. Three runs of ``make pnr UNIT=mz_tcm`` did not finish
-  (implementation note, Layout). The third (commit d3a91fa) was stopped in
-  the hold repair after clock tree synthesis, which it could not close. The
-  tree was then built again with ``syn/cts_paths.tcl`` and timed with
-  placement parasitics. Its best figures are -1,600.4 ps of setup slack at WC
-  from an ITCM macro (``u_itcm.g_region[2].g_ram.u_ram.g_macro[2]``,
-  ``rd_out[40]``) to ``region4_req_o[40]``, -543.7 ps at WC from register to
-  register (the read data of the same macro back to its ``wd_in[111]``), and
-  -661.8 ps of hold slack at BC from ``dtcm_req_i[39]`` to
-  ``u_dtcm.wb_data_q[159]``. The setup repair of the flow reached -1,106.7 ps
-  at ``region4_req_o[0]``. The clock reaches the flops after 673 ps and the
-  macros after up to 1,368 ps on a 586 um die, and the macro outputs cross the
-  die to the logic in the middle. This is a floorplan problem and not an RTL
-  one. The port delays of the unit assume an ideal clock at ``clk_i``, and the
-  spread of the macros adds wire to the paths that reach them.
-  A fixed floorplan (``syn/tcm_macros.tcl``, a die of 426 x 388 um) has since
-  been taken through clock tree synthesis only, not routed. Before repair
-  and with the referred port delays, it has -68.1 ps of setup slack at WC on
-  the combinational grant paths from ``sys_req_i`` to ``sys_rsp_o`` and
-  -84.5 ps of hold slack at BC (implementation note, mz_tcm).
-- Layout of mz_lsu. Both runs of ``make pnr UNIT=mz_lsu`` at 40% did not
-  finish. The first stopped in the hold repair after the clock tree, before
-  the port clock reference. Best figures of the second (commit d3e30d1, after
-  global routing): 0.9 ps of setup slack at WC from ``op_i[275]`` to
+The layout target of a unit is every net routed, no router violation and no
+negative slack at either corner at 2.78 ns (``make pnr UNIT=<unit>``,
+implementation note, Layout).
+
+- Layout of mz_tcm. None of the three runs of ``make pnr UNIT=mz_tcm``
+  finished (implementation note, mz_tcm). The best figures come from the
+  third run (commit d3a91fa), whose clock tree was built again with
+  ``syn/cts_paths.tcl`` and timed with placement parasitics. They are
+  -1,600.4 ps of setup slack at WC from the read data of an ITCM macro to
+  ``region4_req_o[40]``, -543.7 ps at WC from register to register and
+  -661.8 ps of hold slack at BC, against 0 ps. The setup repair of the flow
+  had reached -1,106.7 ps at ``region4_req_o[0]`` when the run was stopped.
+  The loss is clock latency and wire on a die of 586 um, not the logic. A
+  fixed floorplan of 426 x 388 um (``syn/tcm_macros.tcl``), taken through
+  clock tree synthesis only and not routed, has -68.1 ps of setup slack at WC
+  on the combinational grant paths from ``sys_req_i`` to ``sys_rsp_o`` and
+  -84.5 ps of hold slack at BC, before repair and with referred port delays.
+- Layout of mz_lsu. Neither run of ``make pnr UNIT=mz_lsu`` at 40% finished
+  (implementation note, mz_lsu). The best figures come from the second run
+  (commit d3e30d1), which was stopped in detailed routing. They are 0.9 ps of
+  setup slack at WC after global routing, from ``op_i[275]`` to
   ``ex2_q[294]``, against 0 ps, and 2,044 router violations after three
-  detailed routing passes, against none, when it was stopped. It needs a
-  lower utilization. The AG number has since been taken off the ``op_i``
-  paths in the RTL (Weaknesses of the design), and the unit has not been laid
-  out again.
-- Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. Its
-  first run (commit 8594ca6) routed every net without a router violation and
-  met hold, recovery and removal, but missed setup at WC by 38.0 ps (TNS
-  -225.4 ps) from ``lookup_word_addr_i[2]`` to ``target_o[2]``, against 0 ps.
-  The failing paths run from an input to an output port, so the run gives
-  the lookup only the 1,112 ps between the two port budgets, which a BTB
-  inside mz_fetch does not have to meet (implementation note, mz_fetch).
-- mz_dcache, mz_dma, mz_exu and mz_issue are past the 40,000 cells that one
-  layout run on this machine holds and have no run yet, at reduced size or
-  whole.
-  The D-cache is to be laid out as the 8 KB unit without its MSHRs and
-  write-back buffer (31,352 cells) and those two sub-modules alone, and the
-  paths that cross the cut, such as the tag compare into the MSHR allocation,
-  are signed off by none of the three runs (implementation note, Reduced
-  runs). Of the three, mz_dcache_wb and mz_dcache_mshr meet the sign-off
-  figures, and the cut unit has not run. mz_icache meets them whole.
-- The reduced mz_fetch (8 BTB entries) meets the sign-off figures on commit
-  41b5404, with 10.7 ps of setup slack at WC on the loop state path. Its RTL
-  has changed since, and that layout has not been made again.
+  detailed routing passes, against none. The unit needs a lower utilization,
+  and it has not been laid out since the AG number was taken off the ``op_i``
+  paths (Weaknesses of the design).
+- Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. The run
+  on commit 8594ca6 routed every net without a router violation and met hold,
+  recovery and removal, but missed setup at WC by 38.0 ps (TNS -225.4 ps)
+  from ``lookup_word_addr_i[2]`` to ``target_o[2]``, against 0 ps. The failing
+  paths run from an input to an output port and give the lookup only the
+  1,112 ps between the two port budgets, which the BTB inside mz_fetch does
+  not have to meet (implementation note, mz_fetch).
+- Layout of mz_dcache, mz_dma, mz_exu and mz_issue. These units are past the
+  40,000 cells that one layout run on this machine holds, and none has a
+  layout run yet, at reduced size or whole, so none meets the target. Of the
+  three runs planned for the D-cache (implementation note, Reduced runs),
+  mz_dcache_wb and mz_dcache_mshr meet it, and the 8 KB unit without its
+  MSHRs and write-back buffer (31,352 cells) has not run. Paths that cross
+  the cut, such as the tag compare into the MSHR allocation, are signed off
+  by none of the three runs.
+- Layout of the reduced mz_fetch (8 BTB entries). It met the target on commit
+  41b5404 with 10.7 ps of setup slack at WC on the loop state path. Its RTL
+  has changed since, and it has not been laid out again.
 
 Weaknesses of verification
 --------------------------
@@ -253,17 +248,17 @@ Weaknesses of verification
   mostly hit, because misses keep the install engine busy, and a store is then
   taken at the end of an install with no load in EX2. A refused store there
   seldom waits past the next cycle (at most 5 cycles in the three seeds), so
-  the longer wait for a freed MSHR is covered by the proof alone.
-- No formal harness covers mz_dcache, so the bound on a hit store refused for
-  a load on its columns (Design review, R-18) is checked only in simulation, by
+  only the proof checks the longer wait for a freed MSHR.
+- mz_dcache has no formal harness, so the bound on a hit store refused for a
+  load on its columns (Design review, R-18) is checked only in simulation, by
   the hit store phase of ``make test-dcache`` and the assertion
   ``hit_store_taken_when_free``.
-- The formal harnesses of ``make formal`` cover eight blocks. In the MSHR
-  harness the line buffer check is proved for one watched position (byte 5 of
-  row 2 of one line, with all beat orders), because the free choice of
-  position did not finish. The MSHR wait has no proof, only a bounded check of
-  64 steps under store traffic, and the MSHR in the error state, which waits
-  for the pipeline, has no bound. The drain harness leaves out loads,
+- ``make formal`` has harnesses for eight blocks. In the MSHR harness the
+  line buffer check is proved for one watched position (byte 5 of row 2 of
+  one line, with all beat orders), because the free choice of position did
+  not finish. The wait of an MSHR for its install has no proof, only a
+  bounded check of 64 steps under store traffic, and the MSHR in the error
+  state, which waits for the pipeline, has no bound. The drain harness leaves out loads,
   forwarding and the limit of six DRAM entries.
 - The interrupt harness lets the commit stage take any entry that
   ``irq_pending_o`` offers, so STATUS.IE, the run state and the core-reset
@@ -327,17 +322,18 @@ Weaknesses of the design
 - A fetch invalidate restarts fetch whenever it is valid, without comparing the
   range with the words held, at about three cycles each.
 - The internal debug reset leaves one flop and reaches 945 flop bits in
-  mz_debug (``make elab``). Its buffer tree, like those of the system and core
-  resets, is left for the first layout to time.
-- mz_lsu meets 2.78 ns alone by 380.8 ps (``make synth UNIT=mz_lsu``). That
-  is 102.8 ps above the 278 ps margin kept for placement, about as much as a
-  logically equal edit has moved the figure in earlier runs. mz_lsu now
-  selects the AG registers with its own copies of the AG number and
-  ``use_ag``, loaded from decode, and the worst path runs from bit 0 of
-  ``op_i[1].offset`` through the address add to bit 31 of
-  ``dc_load_req_o[1].addr``. That add cannot leave the path without moving
-  the load request out of EX1. The copies hold only while mz_issue loads its
-  EX1 operation register exactly when ``ex2_hold_o`` is low, which the
+  mz_debug (``make elab``). The layout of mz_debug meets recovery and removal
+  on its tree (implementation note, Layout). The trees of the system and core
+  resets across the top will be timed only in a layout of the top.
+- mz_lsu meets 2.78 ns alone by 380.8 ps (``make synth UNIT=mz_lsu``), which
+  is 102.8 ps above the 278 ps margin kept for placement. A logically equal
+  edit has moved the figure about as much in earlier runs (implementation
+  note, Results). The worst path runs from bit 0 of ``op_i[1].offset``
+  through the address add to bit 31 of ``dc_load_req_o[1].addr``, and that
+  add cannot leave the path unless the load request moves out of EX1.
+- mz_lsu selects the AG registers with its own copies of the AG number and
+  ``use_ag``, loaded from decode. The copies hold only while mz_issue loads
+  its EX1 operation register exactly when ``ex2_hold_o`` is low, which the
   assertion ``ag_copy_current`` checks in simulation. A change of the EX1
   load condition in mz_issue must change the copies with it.
 - The LSU MPU check reads the EX2 address and a copy of the active set that
@@ -370,26 +366,22 @@ Weaknesses of the design
   in mz_issue must revisit them. With the copies mz_exu meets 2.78 ns alone by
   471.4 ps (``make synth UNIT=mz_exu``), up from 271.1 ps.
 - mz_issue meets 2.78 ns alone by 332.8 ps (``make synth UNIT=mz_issue``),
-  above the 278 ps margin, since mz_commit was split into three modules.
-  Before the split it met by 225.9 ps. The logic did not change, and the paths
-  from the slot causes in ``mem_res_i`` through the commit decision and the
-  set-up select of the next loop start to ``redirect_o.loop.start[0]`` have
-  334.2 ps only because ABC maps the split netlist differently. Three
-  restructures of that select mapped to between 155.9 ps and 259.5 ps
-  (implementation note, Commit path of mz_issue), so a later change to the
-  unit can take it below 278 ps again. The unit is to be laid out whole with
-  the same port budgets, and the margin must be confirmed there.
+  above the 278 ps margin, only because ABC maps the netlist differently
+  since mz_commit was split into three modules. Before the split it met by
+  225.9 ps with the same logic (implementation note, Commit path of
+  mz_issue). A later change to the unit can take the path from ``mem_res_i``
+  to ``redirect_o.loop.start[0]`` below 278 ps again, so the margin must be
+  confirmed when the unit is laid out whole.
 - The whole top meets 2.78 ns before layout by 289.0 ps (flat ``make synth``
   on commit 8594ca6). Since then mz_commit and mz_loop_predict have been split
-  without a change of logic, and the D-cache has gained the hit store rule,
-  and the flat run has not been made again. The whole top has not been laid
-  out, and a flat run takes about three hours on this machine.
+  without a change of logic and the D-cache has gained the hit store rule,
+  but the flat run has not been made again. A flat run takes about three
+  hours on this machine. The whole top has not been laid out.
 - The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth
   UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
   synth UNIT=mz_fetch``), after the landed set-up register and the split of
   the loop predecode (implementation note, Loop state path of mz_fetch). The
-  layout of the reduced unit (10.7 ps at WC, commit 41b5404) predates both
-  changes and has not been made again.
+  layout of the reduced unit predates both changes (Missed targets).
 - A hierarchical flow must flatten mz_fetch, whose worst path crosses several
   of its modules. Kept apart, they failed by 776.5 ps in a hierarchical run of
   ``make synth`` on the top (``SYNTH_HIERARCHICAL=1``), and by 179.8 ps in a
