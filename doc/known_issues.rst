@@ -65,10 +65,10 @@ implementation note, Layout).
 Weaknesses of verification
 --------------------------
 
-- The interrupt checker accepts an entry that was legal before core stores into
-  the interrupt block drained, until a core-local load, a RETI or for 32
-  cycles, and an entry of a line that fell in the last three cycles. A wrong
-  entry inside those windows is not caught.
+- The interrupt checker accepts an entry that was legal before core stores
+  into the interrupt block drained, until a core-local load, a RETI or 32
+  cycles have passed. It also accepts an entry of a line that fell in the
+  last three cycles. A wrong entry inside those windows is not caught.
 - AP writes to host registers reach the model when the slave accepts the beat,
   while the design performs them a cycle or two later. A core read of an A2D
   register is therefore compared only where the protocol orders it after the
@@ -82,22 +82,26 @@ Weaknesses of verification
   or between the CORE_CTRL.RESET write and the core reset in the model, is left
   undecided. Its entry is accepted and its absence is not caught, and a load of
   IRQ_PENDING0 in that state may read its bit either way.
-- The checks of where an edge comes from are partly coarse. The DMA channel
-  view reads SIZE, CTRL and NEXT of a descriptor from the model when the one
-  before it ends, so software must not change those fields of a linked
-  descriptor while the chain runs (SRC and DST may change). It counts dropped
-  beats after an abort, which can only let a later edge pass. A START is
-  ignored while the view follows a chain that has seen no abort and no error
-  response, as the hardware ignores it while BUSY. After an abort or an error
-  the next START restarts the walk, even where it comes before BUSY has
-  cleared. System-port errors of the TCM side and DRAM rows below
-  0x8000_0000 are predicted from the address map and the region states at
-  START, so a region that changes state during a transfer is not followed.
-  The check runs one way only, because the testbench does not know when
-  software cleared FRAME. A missing channel edge is caught only by the
-  ``expect_edges`` counts of the directed tests. An overflow edge needs only
-  PERF_IRQ_EN not zero, and the D-cache error edges are bounded by the errors
-  on the cache master, not matched to them.
+- The checks of where an edge comes from are partly coarse:
+
+  - The DMA channel view reads SIZE, CTRL and NEXT of a descriptor from the
+    model when the one before it ends, so software must not change those
+    fields of a linked descriptor while the chain runs (SRC and DST may
+    change).
+  - The view counts dropped beats after an abort, which can only let a later
+    edge pass.
+  - A START is ignored while the view follows a chain that has seen no abort
+    and no error response, as the hardware ignores it while BUSY. After an
+    abort or an error the next START restarts the walk, even where it comes
+    before BUSY has cleared.
+  - System-port errors of the TCM side and DRAM rows below 0x8000_0000 are
+    predicted from the address map and the region states at START, so a
+    region that changes state during a transfer is not followed.
+  - The channel edge check runs one way only, because the testbench does not
+    know when software cleared FRAME. A missing channel edge is caught only
+    by the ``expect_edges`` counts of the directed tests.
+  - An overflow edge needs only PERF_IRQ_EN not zero, and the D-cache error
+    edges are bounded by the errors on the cache master, not matched to them.
 - The random programs enable source 16 (channel 0 frames) and 27 (command
   ended) in ``random_edges`` and ``reset_edges_core`` only. Sources 17 to 26
   are entered in directed tests only. A source of low priority can starve
@@ -118,14 +122,17 @@ Weaknesses of verification
   each has its resume point set just before it. Ordinary window accesses,
   handlers and the user mode are not refused, and ``random_mixed`` still
   switches to a set that refuses nothing the program reaches.
-- Performance counter 4 is only bounded in ``debug_perf_events``, because the
-  specification leaves open how long DE stays empty after RUN, a redirect or a
-  miss. Its lower bound counts only the start and one straight section of ALU
-  bundles. Counters 1, 5, 6 and 8 are compared exactly there, but only over a
-  window whose edges find the cache master idle. Counters 2 and 3 are compared
-  in ``debug_stalls`` on one straight ITCM program without stores. A wait that
-  meets another hold, a register access or a full store buffer is not counted
-  there.
+- The performance counters are checked in part only:
+
+  - Counter 4 is only bounded in ``debug_perf_events``, because the
+    specification leaves open how long DE stays empty after RUN, a redirect
+    or a miss. Its lower bound counts only the start and one straight section
+    of ALU bundles.
+  - Counters 1, 5, 6 and 8 are compared exactly in the same test, but only
+    over a window whose edges find the cache master idle.
+  - Counters 2 and 3 are compared in ``debug_stalls`` on one straight ITCM
+    program without stores. A wait that meets another hold, a register access
+    or a full store buffer is not counted there.
 - ``debug_perf_miss`` bounds the I-cache demand and prefetch counts by the
   lines of code, because which code lines a prefetch reaches in time depends
   on the DRAM latency. ``debug_perf_events`` compares the same counters with
@@ -283,8 +290,9 @@ Weaknesses of the design
   of the loads, and in that cycle a load miss of its set, or one that finds
   only its MSHR free, waits for a free MSHR even when the store hits.
   ``fir64_dram`` takes 19,424 and 19,296 cycles at seeds 1 and 2 with this
-  rule, the figures of the verification note. A store refused so is taken in
-  the first later cycle in which it has an MSHR (Design review, R-17).
+  rule, the figures of the verification note. A store refused in this way is
+  taken in the first later cycle in which it has an MSHR (Design review,
+  R-17).
 - A DTCM store queued behind two DRAM stores that wait for an MSHR cannot drain
   before them, and a load partly covered by a buffered DRAM store waits for it.
 - After a DMA abort, a write burst already on the bus that then fails leaves a
