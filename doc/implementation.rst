@@ -1367,7 +1367,7 @@ We ran the flow on this floorplan through clock tree synthesis (the
 ``DESIGN_NAME=mz_tcm``, on two cores). Nothing was routed, so this is not a
 layout result and the known issue stands. Ten passes of the routability mode
 of the global placer took 30 minutes and brought its estimate of the weighted
-routing congestion down from 1.077 to 1.038 only, and we then switched that
+routing congestion down from 1.077 to 1.038, and we then switched that
 mode off (``GPL_ROUTABILITY_DRIVEN=0`` on the command line).
 
 The timing-driven placer put most of the logic in the two spines, the ITCM
