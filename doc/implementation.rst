@@ -457,9 +457,11 @@ stays inside mz_loop_predict, from the last-word register of loop 0 to that
 of loop 1 (57 cells).
 
 ``make synth UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops,
-of which 4,096 hold the burst buffer, with 747.2 ps of setup slack on the
-in-to-out path from ``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from
-register to register.
+with 747.2 ps of setup slack on the in-to-out path from ``creg_req_i`` to
+``creg_rsp_o`` and 1,555.2 ps from register to register. The burst buffer
+mz_dma_buf has 4,929 of the flops (table below). 4,096 of them are its data
+array ``data_q`` (4 slots of 8 beats of 128 bits), and the rest are its slot
+table, tags and AXI state.
 The DMA note (Channel count) gives a later run of the same target with
 69,471 cells, 7,767 flops and 717.5 ps.
 
@@ -559,10 +561,12 @@ The timing script stops with an error, which fails ``make synth``, when:
   hierarchy
 - the rows do not add up to the register count of ``all_registers``
 
-The flop figures of earlier runs in this note include the macros of a unit.
-``make synth UNIT=mz_tcm`` counted 1,110 before they were left out and gives
-1,062 flops and 48 macros now, and the figures of the two top runs above
-include their 76 macros.
+The flop figures of earlier runs in this note include the macros of a unit,
+and the figures of the two top runs above include their 76 macros. The
+mz_tcm row of the Results table (1,106, commit 3f82b6a) is 1,058 flops and
+48 macros. When the count changed (commit a93d7a1), ``make synth
+UNIT=mz_tcm`` counted 1,110 with the macros and 1,062 flops and 48 macros
+without them.
 
 The count replaced ``syn/flops_per_unit.py``, a script that read the netlist
 and the Liberty files itself. Both gave the same rows on the netlists of
@@ -581,10 +585,8 @@ mz_dma                             mz_dma       6      7,767
 
 A third flat ``make synth`` of the top ran on commit 8e01a0d, with the MPU bus
 rule (R-15, R-16), the D-cache store grant change and the DMA channel count
-from the struct. Since then the RTL has changed in comments and blank lines
-only, apart from the EX1 select copies and the last-word logic of mz_exu
-(Results). Synthesis took 2 hours 45 minutes on one core and the timing
-script 54 minutes, beside layout runs:
+from the struct. Synthesis took 2 hours 45 minutes on one core and the
+timing script 54 minutes, beside layout runs:
 
 =====================  ==================================================
 Item                   Result
@@ -660,20 +662,21 @@ u_debug              mz_debug                    837
 u_irq                mz_irq                      715
 u_cache_arb          mz_axi_arb                  305
 u_sys_arb            mz_sys_arb                  20
-two reset            mz_reset_sync               4
-synchronizers
+u_sys_reset_sync     mz_reset_sync               2
+u_dbg_reset_sync     mz_reset_sync               2
 top                  mz_dsp (``trace_o``         1,510
                      register)
 total                                            45,458
 ===================  ==========================  ======
 
 Of the D-cache flops, 2,482 sit in the MSHRs, 1,089 in the write-back buffer
-and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
-354.
+and 154 in its registers. Of the DMA flops, mz_dma_buf has 4,909 and each
+channel 354.
 
 Since this run, mz_commit and mz_loop_predict have been split into
-sub-modules, each split proved equal on its unit, and signals have been
-renamed. The D-cache has also gained the hit store rule (design review,
+sub-modules, and signals have been renamed. The splits were proved equal to
+the modules before them (Commit path of mz_issue and Loop state path of
+mz_fetch). The D-cache has also gained the hit store rule (design review,
 R-18), which adds two flags, a column register and one term of each load
 grant.
 
@@ -823,10 +826,16 @@ the same figures as on commit 41b5404:
 The reduced layout has not been run on this RTL.
 
 Later the F2 predecode, the stale check and the self mark moved out of
-mz_loop_predict into mz_loop_predecode, and the loop state, its landed
-register and its next state became one packed struct per loop. A Yosys
-equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` at
-depth 2) proved each step at every port and flop of mz_loop_predict. The rows
+mz_loop_predict into mz_loop_predecode (commit 9baf944), and the loop state,
+its landed register and its next state became one packed struct per loop
+(commit 717b00a). Each step was checked with a Yosys script of
+``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2``, written
+like ``dv/mutants/equiv_mutant.py`` but not kept in the repository, with
+mz_loop_predict of the commit before as gold and the flattened new version as
+gate. It proved all 1,916 matched signals of the split and all 3,441 of the
+struct, every output and flop among them. For the struct the script added a
+wire to the gate for each old flop name, matched to its field of ``state_q``
+or ``landed_state_q``. The rows
 below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and the first
 repeats the figures of the last row above:
 
@@ -879,12 +888,13 @@ does not. A hierarchical flow must therefore still flatten mz_fetch.
 Commit path of mz_issue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gave 254.8 ps for mz_issue, but ``make synth UNIT=mz_issue`` on the
-RTL before this change (commit 41b5404) met by 54.4 ps only. Its worst paths
-ran from the slot causes in ``mem_res_i`` and from ``ex2_ctrl_data_i`` into
-the compare of the next PC with the address fetch went on to, and on through
-the flush decision to ``redirect_o``. The report shows that compare mapped as
-a chain of six OR gates with the late operands at its far end.
+The first run of ``make synth UNIT=mz_issue`` (commit 3f82b6a) met by
+254.8 ps, but on commit 41b5404, before this change, the unit met by 54.4 ps
+only. Its worst paths ran from the slot causes in ``mem_res_i`` and from
+``ex2_ctrl_data_i`` into the compare of the next PC with the address fetch
+went on to, and on through the flush decision to ``redirect_o``. The report
+shows that compare mapped as a chain of six OR gates with the late operands
+at its far end.
 
 We changed the commit in three steps:
 
@@ -931,9 +941,11 @@ the unit is still short of the margin (Known issues). The second change lost
 structure.
 
 We then split mz_commit into mz_commit, mz_commit_loop and mz_commit_debug
-(Core pipeline, Commit). The logic did not change, and an eqy run on
-mz_commit with both sides flattened proved all 1,572 partitions equal. The
-mapping did change. A run of the design before the split with one register
+(Core pipeline, Commit) in commit 9be6ddc. The logic did not change. An eqy
+run with mz_commit as the top, the mz_commit.sv before the split as gold and
+the three new files as gate, both flattened, with the sat strategy at depth 5,
+proved all 1,572 partitions equal. Its configuration is not in the
+repository. The mapping did change. A run of the design before the split with one register
 renamed gave the figures of the last row exactly, so the runs repeat and the
 difference comes from the netlist that ABC is given.
 
@@ -1050,9 +1062,12 @@ We found one failing path in the units and two thin margins in the top.
   ``ag``), passes the LSU address and port choice above, the core bank grant
   of mz_dtcm (``core_bank``, ``sys_blocked``, ``sys_gnt_o``) and the system
   write record ``sys_write_o`` into ``trace_o.sys_write`` (139.6 ps of
-  slack, 38 cells). Both meet before placement, but placement took 736 ps
-  from the worst path of mz_fetch in an earlier layout, so we expected them
-  to fail in layout.
+  slack, 38 cells). Both meet before placement. We expected them to fail in
+  layout, because placement had cost mz_fetch 736 ps. The OpenROAD flow
+  with the configuration of this note, run on mz_fetch of commit 3f82b6a
+  through detailed placement only (there was no ``make pnr`` yet), left
+  229.1 ps of setup slack on the BTB training path, against 965.6 ps in
+  ``make synth UNIT=mz_fetch``.
 
   The trace port of mz_dsp now leaves through a register, which ends both
   paths at a flop. The table above was measured before that change and
