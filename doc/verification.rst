@@ -2740,11 +2740,21 @@ elab``.
 Proof results
 ~~~~~~~~~~~~~
 
-We measured these with ``make formal`` on the 8-core build host while other
-jobs ran. All properties of the tasks below are full proofs (PASS in prove
-mode) at the sizes given, except in the bounded ``stores`` task of the MSHR
-harness. SymbiYosys runs the tasks of one harness side by side, so the MSHR
-harness uses three cores and the others at most two.
+``formal-prove`` prints one line for each property of each task and ends with
+a count of those lines (``formal: 49 of 49 properties hold``). The eight
+harnesses have 39 properties in twelve tasks. host_fifo and sys_arb check
+their five properties in each of their two tasks, and the three tasks of
+dcache_mshr share its eight properties, so a full run counts 49. In the
+clean-clone CI run of commit e1145b7, ``make formal`` gave 49 of 49, two of
+them bounded (``install_turn`` and ``free_bound`` in the ``stores`` task),
+and ``formal-sim`` ran the eight harnesses clean. ``dv/formal`` has not
+changed since that commit.
+
+We measured the times below with ``make formal`` on the 8-core build host
+while other jobs ran. All properties of the tasks below are full proofs (PASS
+in prove mode) at the sizes given, except in the bounded ``stores`` task of
+the MSHR harness. SymbiYosys runs the tasks of one harness side by side, so
+the MSHR harness uses three cores and the others at most two.
 
 .. list-table::
    :header-rows: 1
