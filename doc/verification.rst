@@ -1806,7 +1806,10 @@ unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
 
 The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
 later and run with ``make test TEST=loop_cost`` and ``make test
-TEST=loop_counts``.
+TEST=loop_counts``. The two ``loop_cost`` rows and the ``overlay_playback``
+row were measured again on commit a38e610, with ``make test TEST=loop_cost``
+and ``make test TEST=overlay_playback`` at the seeds of the suite.
+
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
 the count arrived (Fetch microarchitecture, Register counts), and that fits in
@@ -1828,7 +1831,7 @@ branch_cost_dram, after two passes    0.50 extra cycles per taken     at most 1
 call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
-                                      edge, 0 at 144 loop exits
+                                      edge, 0 at 164 loop exits
 loop_cost interrupted nests, seeds    0 extra cycles at 1,785 exits   no bubble at loop end
 1 and 2                               after 2,360 entries, every
                                       place and pass covered
@@ -1838,7 +1841,7 @@ loop_counts, seeds 1 and 2            0 extra cycles at every exit    no bubble 
                                       fetch left unknown and after
                                       an MTC in the last bundle
 imdct and imdct_dram kernels          2,177 cycles                    none
-overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
+overlay_playback, seeds 1 and 2       0.73% and 0.92% slowdown        at most 5%
 irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
 replay, stores, 28 preemption pairs,
 WFI, every host command, its DMA
