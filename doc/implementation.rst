@@ -106,35 +106,39 @@ are ideal until clock tree synthesis.
 Results
 -------
 
-Each row below is one run of ``make synth UNIT=<unit>``, and the last row is
-``make synth`` on the top. Slack is the worst setup slack at the WC corner
-over the four path groups (reg2reg, in2reg, reg2out, in2out), and Failing
-counts the setup endpoints with negative slack. The area of mz_tcm and mz_dsp
-includes 48 macros (32 for the ITCM and 16 for the DTCM). No run inferred a
-latch.
+Each row below is one run of ``make synth UNIT=<unit>`` on the commit in its
+last column, and the last row is ``make synth`` on the top. Slack is the worst
+setup slack at the WC corner over the four path groups (reg2reg, in2reg,
+reg2out, in2out), and Failing counts the setup endpoints with negative slack.
+The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
+the DTCM). No run inferred a latch.
 
-===============  =======  ==========  ======  ==========  =======  ============
-Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
-===============  =======  ==========  ======  ==========  =======  ============
-mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3
-mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7
-mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5
-mz_issue         52,035   6,253.6     5,037   332.8       0        1,367.5
-mz_exu           55,562   6,493.9     1,762   274.0       0        1,032.0
-mz_alu           2,835    300.2       0       2,004.9     0        none
-mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8
-mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8
-mz_xshift        1,695    168.6       0       2,184.4     0        none
-mz_lsu           32,803   3,996.4     2,704   109.2       0        1,337.7
-mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6
-mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5
-mz_core          159,228  19,529.6    13,259  191.1       0        836.6
-mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
-===============  =======  ==========  ======  ==========  =======  ============
+===============  =======  ==========  ======  ==========  =======  ============  =======
+Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)  Commit
+===============  =======  ==========  ======  ==========  =======  ============  =======
+mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3       3f82b6a
+mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7       3f82b6a
+mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5       3f82b6a
+mz_issue         52,035   6,253.6     5,037   332.8       0        1,367.5       9be6ddc
+mz_exu           55,985   6,558.3     1,786   471.4       0        1,040.2       a38e610
+mz_alu           2,835    300.2       0       2,004.9     0        none          3f82b6a
+mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8       3f82b6a
+mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8       3f82b6a
+mz_xshift        1,695    168.6       0       2,184.4     0        none          3f82b6a
+mz_lsu           38,860   4,893.4     3,657   380.8       0        1,192.2       a38e610
+mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6       3f82b6a
+mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5       3f82b6a
+mz_core          159,228  19,529.6    13,259  191.1       0        836.6         3f82b6a
+mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4         3f82b6a
+===============  =======  ==========  ======  ==========  =======  ============  =======
 
-All rows except mz_issue come from the same RTL, which predates the MPU, the
-debug unit and the DMA. The mz_issue row was measured after the split of
-mz_commit (Commit path of mz_issue).
+The RTL of commit 3f82b6a predates the MPU, the debug unit and the DMA, and
+the flop counts of that commit include the macros (Top-level runs). The
+mz_issue row was measured after the split of mz_commit (Commit path of
+mz_issue). The mz_exu and mz_lsu rows were run again on commit a38e610 and
+gave exactly the figures of the last runs under Accumulate path of mz_dmac
+(commit 25d727f) and Address path of mz_lsu (commit 93c3310). Their first
+runs, on commit 3f82b6a, gave 274.0 ps for mz_exu and -32.8 ps for mz_lsu.
 
 Address path of mz_lsu
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -325,11 +329,12 @@ AG number and use_ag copies    ``op_i[1].offset`` bit 0 to ``dc_load_req_o[1].ad
                                bit 31
 =============================  ==================================================
 
-The last row is the design. Its worst path is the ``base + K`` add itself,
-and the next paths run from the other offset and base bits to the D-cache
-address and the DTCM request valid. The worst register-to-register slack is
-1,192.2 ps, from ``ag_q`` through the index update into
-``spec_index_q``. The assertion ``ag_copy_current`` checks in simulation
+The last row is the design of commit 93c3310, and ``make synth
+UNIT=mz_lsu`` on commit a38e610 gave the same figures. Its worst path is the
+``base + K`` add itself, and the next paths run from the other offset and
+base bits to the D-cache address and the DTCM request valid. The worst
+register-to-register slack is 1,192.2 ps, from ``ag_q`` through the index
+update into ``spec_index_q``. The assertion ``ag_copy_current`` checks in simulation
 that both copies match ``op_i`` for every valid memory operation.
 
 Accumulate path of mz_dmac
@@ -405,9 +410,9 @@ and ``dmac_three``         55,985  6,558.3     1,786  471.4       ``acc_q`` of t
                                                                   cells
 =========================  ======  ==========  =====  ==========  =============================
 
-No run has a failing endpoint. The last-word path was the worst in2out path
-of the first run with 289.1 ps and is not the worst of the last one. The
-worst path of each group in the last run is:
+The last row is commit 25d727f. No run has a failing endpoint. The last-word
+path was the worst in2out path of the first run with 289.1 ps and is not the
+worst of the last one. The worst path of each group in the last run is:
 
 =======  ==========  =====================================================
 Group    Slack (ps)  Path
@@ -422,7 +427,9 @@ in2out   578.3       ``ex_op_i`` to ``ex1_redirect_o``, 13 cells
 =======  ==========  =====================================================
 
 The DMAC was not changed, so the drop of its register-to-output slack from
-679.4 ps to 471.4 ps is again the spread of the mapping.
+679.4 ps to 471.4 ps is again the spread of the mapping. ``make synth
+UNIT=mz_exu`` on commit a38e610 gave the cells, area, flops and group slacks
+of the last run exactly.
 
 Other units
 ~~~~~~~~~~~
@@ -1022,14 +1029,19 @@ The longest register-to-register path of a unit is the EX1 operand register
 of mz_exu into the first partial-product register of the slot 0 DMAC, at
 1739 ps and 34 cells.
 
-The mz_dmac and mz_lsu rows predate the changes of the EX2 MPU check and the
-DMAC EX2 shift given under Results. The ``acc_i`` path of mz_dmac now starts
-at a flop inside the unit.
+The rows come from the runs of commit 3f82b6a, the first runs of the
+Results table, except mz_issue, which is the run of commit 9be6ddc. The
+mz_lsu row is therefore the first run of that unit, which missed by 32.8 ps,
+because the path spent 1,145 ps inside the unit and the port delays leave
+1,112 ps (Findings). The later mz_lsu runs are given under Address path of
+mz_lsu. The ``acc_i`` path of mz_dmac now starts at a flop inside the unit
+(Accumulate path of mz_dmac).
 
 Findings
 --------
 
-We found one failing path in the units and two thin margins in the top.
+In the runs of commit 3f82b6a we found one failing path in the units and two
+thin margins in the top.
 
 * **mz_lsu, EX1 load address to the DTCM request.** The path ran from
   ``op_i[0].ag`` to ``dtcm_req_o[0].valid`` in 1145 ps and 26 cells. It
@@ -1046,12 +1058,12 @@ We found one failing path in the units and two thin margins in the top.
   drain choice waited for the EX1 load address.
 
   The drain choice now uses registered state only, and the request valids
-  decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
-  row of the Results table is ``make synth UNIT=mz_lsu`` after that change,
-  with the D-cache port in the unit, and its worst path (``op_i[0]`` to
-  ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  slack, and the later changes in mz_lsu brought the unit to 380.8 ps
-  (Address path of mz_lsu).
+  decode the DTCM and DRAM windows straight from the address sum. ``make
+  synth UNIT=mz_lsu`` after that change (commit 5b4f71a), with the D-cache
+  port in the unit, gave 32,803 cells and 2,704 flops, and its worst path
+  (``op_i[0]`` to ``dtcm_req_o[0].valid``) met with 109.2 ps. The MPU check
+  later took that slack, and the later changes in mz_lsu brought the unit to
+  380.8 ps (Address path of mz_lsu), which a run on commit a38e610 repeats.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.

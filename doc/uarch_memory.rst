@@ -402,8 +402,9 @@ mz_tcm (48 macros)   23,874      1862 ps                446 ps
 mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The mz_lsu row comes from ``make synth UNIT=mz_lsu`` with the changes below to
-mz_lsu, and the other two rows were measured before them:
+The mz_lsu row comes from ``make synth UNIT=mz_lsu`` on commit a38e610. The
+other two rows were measured on commit 8a0af1f, before these changes to
+mz_lsu:
 
 - the D-cache port
 - the drain choice from registered state
