@@ -334,8 +334,8 @@ UNIT=mz_lsu`` on commit a38e610 gave the same figures. Its worst path is the
 ``base + K`` add itself, and the next paths run from the other offset and
 base bits to the D-cache address and the DTCM request valid. The worst
 register-to-register slack is 1,192.2 ps, from ``ag_q`` through the index
-update into ``spec_index_q``. The assertion ``ag_copy_current`` checks in simulation
-that both copies match ``op_i`` for every valid memory operation.
+update into ``spec_index_q``. The assertion ``ag_copy_current`` checks in
+simulation that both copies match ``op_i`` for every valid memory operation.
 
 Accumulate path of mz_dmac
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -842,9 +842,10 @@ mz_loop_predict of the commit before as gold and the flattened new version as
 gate. It proved all 1,916 matched signals of the split and all 3,441 of the
 struct, every output and flop among them. For the struct the script added a
 wire to the gate for each old flop name, matched to its field of ``state_q``
-or ``landed_state_q``. The rows
-below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and the first
-repeats the figures of the last row above:
+or ``landed_state_q``.
+
+The rows below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and
+the first repeats the figures of the last row above:
 
 ====================  ======  ==========  =====  ==========  ==========  ==========  ================================
 Run                   Cells   Area (um2)  Flops  Slack (ps)  Loop state  reg2reg     Worst path
@@ -952,9 +953,9 @@ We then split mz_commit into mz_commit, mz_commit_loop and mz_commit_debug
 run with mz_commit as the top, the mz_commit.sv before the split as gold and
 the three new files as gate, both flattened, with the sat strategy at depth 5,
 proved all 1,572 partitions equal. Its configuration is not in the
-repository. The mapping did change. A run of the design before the split with one register
-renamed gave the figures of the last row exactly, so the runs repeat and the
-difference comes from the netlist that ABC is given.
+repository. The mapping did change. A run of the design before the split
+with one register renamed gave the figures of the last row exactly, so the
+runs repeat and the difference comes from the netlist that ABC is given.
 
 On top of the split we tried three restructures in which the commit decision
 selected the loop state for fetch last, from its values with and without a
