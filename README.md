@@ -94,7 +94,7 @@ unless the row names a commit.
 | Figure | Target | Measured | Command |
 |---|---|---|---|
 | 64-tap FIR, 1,024 samples, DTCM buffers | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
-| 64-tap FIR, DRAM buffers, second pass | none | 3.37 MACs/cycle, 19,424 cycles | `make test TEST=fir64_dram` |
+| 64-tap FIR, DRAM buffers, second pass | none | 3.37 and 3.40 MACs/cycle, 19,424 and 19,296 cycles at seeds 1 and 2 | `make test TEST=fir64_dram` |
 | straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
 | straight-line compressed code from DRAM, warm I-cache | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight_dram` |
 | correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
@@ -107,16 +107,17 @@ unless the row names a commit.
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.73% at seed 1, 0.92% at seed 2 | `make test TEST=overlay_playback` |
 | line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, 162 of 162 cover points, 192 lockstep runs, all passing, at commit e1145b7 | `make test` (or `make coverage`) |
-| formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold, two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes | `make formal` |
+| formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit e1145b7 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 289.0 ps, no failing endpoint, 494,413 cells, 45,458 flops, at commit 8594ca6 | `make synth` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit 8e01a0d | `make gls` |
 
 Since the flat run of commit 8594ca6, mz_commit and mz_loop_predict have been
-split and proved equal, and the D-cache has gained the hit store rule. The
-lockstep half of `make gls` on the whole-top netlist was stopped before its
-build finished.
+split and proved equal by equivalence checks outside the make targets
+(doc/implementation.rst, Top-level runs), and the D-cache has gained the hit
+store rule. The lockstep half of `make gls` on the whole-top netlist was
+stopped before its build finished.
 
 ### Units before layout
 
