@@ -111,7 +111,9 @@ last column, and the last row is ``make synth`` on the top. Slack is the worst
 setup slack at the WC corner over the four path groups (reg2reg, in2reg,
 reg2out, in2out), and Failing counts the setup endpoints with negative slack.
 The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
-the DTCM). No run inferred a latch.
+the DTCM). The mz_dcache row is the cut unit at 8 KB without its MSHRs and
+write-back buffer (``PNR_SIZE=reduced``, Reduced runs), and its area includes
+8 macros. No run inferred a latch.
 
 ===============  =======  ==========  ======  ==========  =======  ============  =======
 Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)  Commit
@@ -126,6 +128,7 @@ mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8      
 mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8       3f82b6a
 mz_xshift        1,695    168.6       0       2,184.4     0        none          3f82b6a
 mz_lsu           38,860   4,893.4     3,657   380.8       0        1,192.2       a38e610
+mz_dcache        30,808   6,720.3     3,282   347.4       0        1,453.7       a38e610
 mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6       3f82b6a
 mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5       3f82b6a
 mz_core          159,228  19,529.6    13,259  191.1       0        836.6         3f82b6a
@@ -139,6 +142,9 @@ mz_issue). The mz_exu and mz_lsu rows were run again on commit a38e610 and
 gave exactly the figures of the last runs under Accumulate path of mz_dmac
 (commit 25d727f) and Address path of mz_lsu (commit 93c3310). Their first
 runs, on commit 3f82b6a, gave 274.0 ps for mz_exu and -32.8 ps for mz_lsu.
+The reduced mz_dcache run repeats the figures that Reduced runs gives for the
+hit store rule, and its worst path runs from ``store_req_i`` to
+``store_gnt_o``.
 
 Address path of mz_lsu
 ~~~~~~~~~~~~~~~~~~~~~~

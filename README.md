@@ -132,7 +132,7 @@ Reduced runs).
 | mz_exu | 471.4, commit a38e610 |
 | mz_dcache_mshr | 562.7, commit c67abeb |
 | mz_fetch | 620.2, commit 717b00a |
-| mz_dcache at 8 KB without its MSHRs and write-back buffer (`PNR_SIZE=reduced`) | 347.4 |
+| mz_dcache at 8 KB without its MSHRs and write-back buffer (`PNR_SIZE=reduced`) | 347.4, commit a38e610 |
 
 ### Layout
 
