@@ -1806,9 +1806,10 @@ unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
 
 The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
 later and run with ``make test TEST=loop_cost`` and ``make test
-TEST=loop_counts``. The two ``loop_cost`` rows and the ``overlay_playback``
-row were measured again on commit a38e610, with ``make test TEST=loop_cost``
-and ``make test TEST=overlay_playback`` at the seeds of the suite.
+TEST=loop_counts``. The two ``loop_cost`` rows and the ``fir64_dram`` and
+``overlay_playback`` rows were measured again on commit a38e610 with ``make
+test TEST=<test>`` at the seeds of the suite, and ``fir64_dram`` repeated its
+figures.
 
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
