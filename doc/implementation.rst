@@ -106,35 +106,45 @@ are ideal until clock tree synthesis.
 Results
 -------
 
-Each row below is one run of ``make synth UNIT=<unit>``, and the last row is
-``make synth`` on the top. Slack is the worst setup slack at the WC corner
-over the four path groups (reg2reg, in2reg, reg2out, in2out), and Failing
-counts the setup endpoints with negative slack. The area of mz_tcm and mz_dsp
-includes 48 macros (32 for the ITCM and 16 for the DTCM). No run inferred a
-latch.
+Each row below is one run of ``make synth UNIT=<unit>`` on the commit in its
+last column, and the last row is ``make synth`` on the top. Slack is the worst
+setup slack at the WC corner over the four path groups (reg2reg, in2reg,
+reg2out, in2out), and Failing counts the setup endpoints with negative slack.
+The area of mz_tcm and mz_dsp includes 48 macros (32 for the ITCM and 16 for
+the DTCM). The mz_dcache row is the cut unit at 8 KB without its MSHRs and
+write-back buffer (``PNR_SIZE=reduced``, Reduced runs), and its area includes
+8 macros. No run inferred a latch.
 
-===============  =======  ==========  ======  ==========  =======  ============
-Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)
-===============  =======  ==========  ======  ==========  =======  ============
-mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3
-mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7
-mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5
-mz_issue         52,035   6,253.6     5,037   332.8       0        1,367.5
-mz_exu           55,562   6,493.9     1,762   274.0       0        1,032.0
-mz_alu           2,835    300.2       0       2,004.9     0        none
-mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8
-mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8
-mz_xshift        1,695    168.6       0       2,184.4     0        none
-mz_lsu           32,803   3,996.4     2,704   109.2       0        1,337.7
-mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6
-mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5
-mz_core          159,228  19,529.6    13,259  191.1       0        836.6
-mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4
-===============  =======  ==========  ======  ==========  =======  ============
+===============  =======  ==========  ======  ==========  =======  ============  =======
+Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)  Commit
+===============  =======  ==========  ======  ==========  =======  ============  =======
+mz_fetch         40,455   5,105.6     5,456   965.6       0        1,699.3       3f82b6a
+mz_btb           28,548   3,658.5     4,064   304.7       0        1,881.7       3f82b6a
+mz_return_stack  2,205    350.9       489     1,582.7     0        2,376.5       3f82b6a
+mz_issue         52,035   6,253.6     5,037   332.8       0        1,367.5       9be6ddc
+mz_exu           55,985   6,558.3     1,786   471.4       0        1,040.2       a38e610
+mz_alu           2,835    300.2       0       2,004.9     0        none          3f82b6a
+mz_dmac          9,072    1,069.1     194     156.1       0        1,470.8       3f82b6a
+mz_mul32         8,541    1,001.1     134     738.2       0        2,482.8       3f82b6a
+mz_xshift        1,695    168.6       0       2,184.4     0        none          3f82b6a
+mz_lsu           38,860   4,893.4     3,657   380.8       0        1,192.2       a38e610
+mz_dcache        30,808   6,720.3     3,282   347.4       0        1,453.7       a38e610
+mz_tcm           23,874   100,046.5   1,106   445.7       0        1,861.6       3f82b6a
+mz_host          19,558   2,635.7     3,190   656.4       0        2,090.5       3f82b6a
+mz_core          159,228  19,529.6    13,259  191.1       0        836.6         3f82b6a
+mz_dsp           201,362  122,116.3   17,554  130.4       0        772.4         3f82b6a
+===============  =======  ==========  ======  ==========  =======  ============  =======
 
-All rows except mz_issue come from the same RTL, which predates the MPU, the
-debug unit and the DMA. The mz_issue row was measured after the split of
-mz_commit (Commit path of mz_issue).
+The RTL of commit 3f82b6a predates the MPU, the debug unit and the DMA, and
+the flop counts of that commit include the macros (Top-level runs). The
+mz_issue row was measured after the split of mz_commit (Commit path of
+mz_issue). The mz_exu and mz_lsu rows were run again on commit a38e610 and
+gave exactly the figures of the last runs under Accumulate path of mz_dmac
+(commit 25d727f) and Address path of mz_lsu (commit 93c3310). Their first
+runs, on commit 3f82b6a, gave 274.0 ps for mz_exu and -32.8 ps for mz_lsu.
+The reduced mz_dcache run repeats the figures that Reduced runs gives for the
+hit store rule, and its worst path runs from ``store_req_i`` to
+``store_gnt_o``.
 
 Address path of mz_lsu
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -325,12 +335,13 @@ AG number and use_ag copies    ``op_i[1].offset`` bit 0 to ``dc_load_req_o[1].ad
                                bit 31
 =============================  ==================================================
 
-The last row is the design. Its worst path is the ``base + K`` add itself,
-and the next paths run from the other offset and base bits to the D-cache
-address and the DTCM request valid. The worst register-to-register slack is
-1,192.2 ps, from ``ag_q`` through the index update into
-``spec_index_q``. The assertion ``ag_copy_current`` checks in simulation
-that both copies match ``op_i`` for every valid memory operation.
+The last row is the design of commit 93c3310, and ``make synth
+UNIT=mz_lsu`` on commit a38e610 gave the same figures. Its worst path is the
+``base + K`` add itself, and the next paths run from the other offset and
+base bits to the D-cache address and the DTCM request valid. The worst
+register-to-register slack is 1,192.2 ps, from ``ag_q`` through the index
+update into ``spec_index_q``. The assertion ``ag_copy_current`` checks in
+simulation that both copies match ``op_i`` for every valid memory operation.
 
 Accumulate path of mz_dmac
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,9 +416,9 @@ and ``dmac_three``         55,985  6,558.3     1,786  471.4       ``acc_q`` of t
                                                                   cells
 =========================  ======  ==========  =====  ==========  =============================
 
-No run has a failing endpoint. The last-word path was the worst in2out path
-of the first run with 289.1 ps and is not the worst of the last one. The
-worst path of each group in the last run is:
+The last row is commit 25d727f. No run has a failing endpoint. The last-word
+path was the worst in2out path of the first run with 289.1 ps and is not the
+worst of the last one. The worst path of each group in the last run is:
 
 =======  ==========  =====================================================
 Group    Slack (ps)  Path
@@ -422,7 +433,9 @@ in2out   578.3       ``ex_op_i`` to ``ex1_redirect_o``, 13 cells
 =======  ==========  =====================================================
 
 The DMAC was not changed, so the drop of its register-to-output slack from
-679.4 ps to 471.4 ps is again the spread of the mapping.
+679.4 ps to 471.4 ps is again the spread of the mapping. ``make synth
+UNIT=mz_exu`` on commit a38e610 gave the cells, area, flops and group slacks
+of the last run exactly.
 
 Other units
 ~~~~~~~~~~~
@@ -457,9 +470,11 @@ stays inside mz_loop_predict, from the last-word register of loop 0 to that
 of loop 1 (57 cells).
 
 ``make synth UNIT=mz_dma`` gave 68,111 cells, 8,415.4 um2 and 7,767 flops,
-of which 4,096 hold the burst buffer, with 747.2 ps of setup slack on the
-in-to-out path from ``creg_req_i`` to ``creg_rsp_o`` and 1,555.2 ps from
-register to register.
+with 747.2 ps of setup slack on the in-to-out path from ``creg_req_i`` to
+``creg_rsp_o`` and 1,555.2 ps from register to register. The burst buffer
+mz_dma_buf has 4,929 of the flops (table below). 4,096 of them are its data
+array ``data_q`` (4 slots of 8 beats of 128 bits), and the rest are its slot
+table, tags and AXI state.
 The DMA note (Channel count) gives a later run of the same target with
 69,471 cells, 7,767 flops and 717.5 ps.
 
@@ -559,10 +574,12 @@ The timing script stops with an error, which fails ``make synth``, when:
   hierarchy
 - the rows do not add up to the register count of ``all_registers``
 
-The flop figures of earlier runs in this note include the macros of a unit.
-``make synth UNIT=mz_tcm`` counted 1,110 before they were left out and gives
-1,062 flops and 48 macros now, and the figures of the two top runs above
-include their 76 macros.
+The flop figures of earlier runs in this note include the macros of a unit,
+and the figures of the two top runs above include their 76 macros. The
+mz_tcm row of the Results table (1,106, commit 3f82b6a) is 1,058 flops and
+48 macros. When the count changed (commit a93d7a1), ``make synth
+UNIT=mz_tcm`` counted 1,110 with the macros and 1,062 flops and 48 macros
+without them.
 
 The count replaced ``syn/flops_per_unit.py``, a script that read the netlist
 and the Liberty files itself. Both gave the same rows on the netlists of
@@ -581,10 +598,8 @@ mz_dma                             mz_dma       6      7,767
 
 A third flat ``make synth`` of the top ran on commit 8e01a0d, with the MPU bus
 rule (R-15, R-16), the D-cache store grant change and the DMA channel count
-from the struct. Since then the RTL has changed in comments and blank lines
-only, apart from the EX1 select copies and the last-word logic of mz_exu
-(Results). Synthesis took 2 hours 45 minutes on one core and the timing
-script 54 minutes, beside layout runs:
+from the struct. Synthesis took 2 hours 45 minutes on one core and the
+timing script 54 minutes, beside layout runs:
 
 =====================  ==================================================
 Item                   Result
@@ -660,20 +675,21 @@ u_debug              mz_debug                    837
 u_irq                mz_irq                      715
 u_cache_arb          mz_axi_arb                  305
 u_sys_arb            mz_sys_arb                  20
-two reset            mz_reset_sync               4
-synchronizers
+u_sys_reset_sync     mz_reset_sync               2
+u_dbg_reset_sync     mz_reset_sync               2
 top                  mz_dsp (``trace_o``         1,510
                      register)
 total                                            45,458
 ===================  ==========================  ======
 
 Of the D-cache flops, 2,482 sit in the MSHRs, 1,089 in the write-back buffer
-and 154 in its registers. The DMA burst buffer holds 4,909 and each channel
-354.
+and 154 in its registers. Of the DMA flops, mz_dma_buf has 4,909 and each
+channel 354.
 
 Since this run, mz_commit and mz_loop_predict have been split into
-sub-modules, each split proved equal on its unit, and signals have been
-renamed. The D-cache has also gained the hit store rule (design review,
+sub-modules, and signals have been renamed. The splits were proved equal to
+the modules before them (Commit path of mz_issue and Loop state path of
+mz_fetch). The D-cache has also gained the hit store rule (design review,
 R-18), which adds two flags, a column register and one term of each load
 grant.
 
@@ -823,12 +839,19 @@ the same figures as on commit 41b5404:
 The reduced layout has not been run on this RTL.
 
 Later the F2 predecode, the stale check and the self mark moved out of
-mz_loop_predict into mz_loop_predecode, and the loop state, its landed
-register and its next state became one packed struct per loop. A Yosys
-equivalence check (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` at
-depth 2) proved each step at every port and flop of mz_loop_predict. The rows
-below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and the first
-repeats the figures of the last row above:
+mz_loop_predict into mz_loop_predecode (commit 9baf944), and the loop state,
+its landed register and its next state became one packed struct per loop
+(commit 717b00a). Each step was checked with a Yosys script of
+``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2``, written
+like ``dv/mutants/equiv_mutant.py`` but not kept in the repository, with
+mz_loop_predict of the commit before as gold and the flattened new version as
+gate. It proved all 1,916 matched signals of the split and all 3,441 of the
+struct, every output and flop among them. For the struct the script added a
+wire to the gate for each old flop name, matched to its field of ``state_q``
+or ``landed_state_q``.
+
+The rows below are runs of ``make synth UNIT=mz_fetch PNR_SIZE=reduced``, and
+the first repeats the figures of the last row above:
 
 ====================  ======  ==========  =====  ==========  ==========  ==========  ================================
 Run                   Cells   Area (um2)  Flops  Slack (ps)  Loop state  reg2reg     Worst path
@@ -879,12 +902,13 @@ does not. A hierarchical flow must therefore still flatten mz_fetch.
 Commit path of mz_issue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gave 254.8 ps for mz_issue, but ``make synth UNIT=mz_issue`` on the
-RTL before this change (commit 41b5404) met by 54.4 ps only. Its worst paths
-ran from the slot causes in ``mem_res_i`` and from ``ex2_ctrl_data_i`` into
-the compare of the next PC with the address fetch went on to, and on through
-the flush decision to ``redirect_o``. The report shows that compare mapped as
-a chain of six OR gates with the late operands at its far end.
+The first run of ``make synth UNIT=mz_issue`` (commit 3f82b6a) met by
+254.8 ps, but on commit 41b5404, before this change, the unit met by 54.4 ps
+only. Its worst paths ran from the slot causes in ``mem_res_i`` and from
+``ex2_ctrl_data_i`` into the compare of the next PC with the address fetch
+went on to, and on through the flush decision to ``redirect_o``. The report
+shows that compare mapped as a chain of six OR gates with the late operands
+at its far end.
 
 We changed the commit in three steps:
 
@@ -931,11 +955,13 @@ the unit is still short of the margin (Known issues). The second change lost
 structure.
 
 We then split mz_commit into mz_commit, mz_commit_loop and mz_commit_debug
-(Core pipeline, Commit). The logic did not change, and an eqy run on
-mz_commit with both sides flattened proved all 1,572 partitions equal. The
-mapping did change. A run of the design before the split with one register
-renamed gave the figures of the last row exactly, so the runs repeat and the
-difference comes from the netlist that ABC is given.
+(Core pipeline, Commit) in commit 9be6ddc. The logic did not change. An eqy
+run with mz_commit as the top, the mz_commit.sv before the split as gold and
+the three new files as gate, both flattened, with the sat strategy at depth 5,
+proved all 1,572 partitions equal. Its configuration is not in the
+repository. The mapping did change. A run of the design before the split
+with one register renamed gave the figures of the last row exactly, so the
+runs repeat and the difference comes from the netlist that ABC is given.
 
 On top of the split we tried three restructures in which the commit decision
 selected the loop state for fetch last, from its values with and without a
@@ -1010,14 +1036,19 @@ The longest register-to-register path of a unit is the EX1 operand register
 of mz_exu into the first partial-product register of the slot 0 DMAC, at
 1739 ps and 34 cells.
 
-The mz_dmac and mz_lsu rows predate the changes of the EX2 MPU check and the
-DMAC EX2 shift given under Results. The ``acc_i`` path of mz_dmac now starts
-at a flop inside the unit.
+The rows come from the runs of commit 3f82b6a, the first runs of the
+Results table, except mz_issue, which is the run of commit 9be6ddc. The
+mz_lsu row is therefore the first run of that unit, which missed by 32.8 ps,
+because the path spent 1,145 ps inside the unit and the port delays leave
+1,112 ps (Findings). The later mz_lsu runs are given under Address path of
+mz_lsu. The ``acc_i`` path of mz_dmac now starts at a flop inside the unit
+(Accumulate path of mz_dmac).
 
 Findings
 --------
 
-We found one failing path in the units and two thin margins in the top.
+In the runs of commit 3f82b6a we found one failing path in the units and two
+thin margins in the top.
 
 * **mz_lsu, EX1 load address to the DTCM request.** The path ran from
   ``op_i[0].ag`` to ``dtcm_req_o[0].valid`` in 1145 ps and 26 cells. It
@@ -1034,12 +1065,12 @@ We found one failing path in the units and two thin margins in the top.
   drain choice waited for the EX1 load address.
 
   The drain choice now uses registered state only, and the request valids
-  decode the DTCM and DRAM windows straight from the address sum. The mz_lsu
-  row of the Results table is ``make synth UNIT=mz_lsu`` after that change,
-  with the D-cache port in the unit, and its worst path (``op_i[0]`` to
-  ``dtcm_req_o[0].valid``) meets with 109.2 ps. The MPU check later took that
-  slack, and the later changes in mz_lsu brought the unit to 380.8 ps
-  (Address path of mz_lsu).
+  decode the DTCM and DRAM windows straight from the address sum. ``make
+  synth UNIT=mz_lsu`` after that change (commit 5b4f71a), with the D-cache
+  port in the unit, gave 32,803 cells and 2,704 flops, and its worst path
+  (``op_i[0]`` to ``dtcm_req_o[0].valid``) met with 109.2 ps. The MPU check
+  later took that slack, and the later changes in mz_lsu brought the unit to
+  380.8 ps (Address path of mz_lsu), which a run on commit a38e610 repeats.
 * **mz_dsp, retire trace.** The worst paths of the top end at ``trace_o``,
   which carries the retire record without a register. One starts at the EX3
   shift register of the slot 0 DMAC (``u_core.u_exu.g_ex3_slot[0].g_dmac.
@@ -1050,9 +1081,12 @@ We found one failing path in the units and two thin margins in the top.
   ``ag``), passes the LSU address and port choice above, the core bank grant
   of mz_dtcm (``core_bank``, ``sys_blocked``, ``sys_gnt_o``) and the system
   write record ``sys_write_o`` into ``trace_o.sys_write`` (139.6 ps of
-  slack, 38 cells). Both meet before placement, but placement took 736 ps
-  from the worst path of mz_fetch in an earlier layout, so we expected them
-  to fail in layout.
+  slack, 38 cells). Both meet before placement. We expected them to fail in
+  layout, because placement had cost mz_fetch 736 ps. The OpenROAD flow
+  with the configuration of this note, run on mz_fetch of commit 3f82b6a
+  through detailed placement only (there was no ``make pnr`` yet), left
+  229.1 ps of setup slack on the BTB training path, against 965.6 ps in
+  ``make synth UNIT=mz_fetch``.
 
   The trace port of mz_dsp now leaves through a register, which ends both
   paths at a flop. The table above was measured before that change and

@@ -1806,7 +1806,11 @@ unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
 
 The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
 later and run with ``make test TEST=loop_cost`` and ``make test
-TEST=loop_counts``.
+TEST=loop_counts``. The two ``loop_cost`` rows and the ``fir64_dram`` and
+``overlay_playback`` rows were measured again on commit a38e610 with ``make
+test TEST=<test>`` at the seeds of the suite, and ``fir64_dram`` repeated its
+figures.
+
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
 the count arrived (Fetch microarchitecture, Register counts), and that fits in
@@ -1828,7 +1832,7 @@ branch_cost_dram, after two passes    0.50 extra cycles per taken     at most 1
 call_return, after two passes         0.00 extra cycles per taken     at most 1
                                       transfer
 loop_cost, seeds 1 and 2              0.000 extra cycles per back     no bubble at loop end
-                                      edge, 0 at 144 loop exits
+                                      edge, 0 at 164 loop exits
 loop_cost interrupted nests, seeds    0 extra cycles at 1,785 exits   no bubble at loop end
 1 and 2                               after 2,360 entries, every
                                       place and pass covered
@@ -1838,7 +1842,7 @@ loop_counts, seeds 1 and 2            0 extra cycles at every exit    no bubble 
                                       fetch left unknown and after
                                       an MTC in the last bundle
 imdct and imdct_dram kernels          2,177 cycles                    none
-overlay_playback, seeds 1 and 2       0.71% and 0.85% slowdown        at most 5%
+overlay_playback, seeds 1 and 2       0.73% and 0.92% slowdown        at most 5%
 irq_latency, idle, DMAC chain, load   7 cycles in every case          at most 16
 replay, stores, 28 preemption pairs,
 WFI, every host command, its DMA
@@ -2740,11 +2744,21 @@ elab``.
 Proof results
 ~~~~~~~~~~~~~
 
-We measured these with ``make formal`` on the 8-core build host while other
-jobs ran. All properties of the tasks below are full proofs (PASS in prove
-mode) at the sizes given, except in the bounded ``stores`` task of the MSHR
-harness. SymbiYosys runs the tasks of one harness side by side, so the MSHR
-harness uses three cores and the others at most two.
+``formal-prove`` prints one line for each property of each task and ends with
+a count of those lines (``formal: 49 of 49 properties hold``). The eight
+harnesses have 39 properties in twelve tasks. host_fifo and sys_arb check
+their five properties in each of their two tasks, and the three tasks of
+dcache_mshr share its eight properties, so a full run counts 49. In the
+clean-clone CI run of commit e1145b7, ``make formal`` gave 49 of 49, two of
+them bounded (``install_turn`` and ``free_bound`` in the ``stores`` task),
+and ``formal-sim`` ran the eight harnesses clean. ``dv/formal`` has not
+changed since that commit.
+
+We measured the times below with ``make formal`` on the 8-core build host
+while other jobs ran. All properties of the tasks below are full proofs (PASS
+in prove mode) at the sizes given, except in the bounded ``stores`` task of
+the MSHR harness. SymbiYosys runs the tasks of one harness side by side, so
+the MSHR harness uses three cores and the others at most two.
 
 .. list-table::
    :header-rows: 1
