@@ -78,6 +78,11 @@ ifeq ($(DESIGN_NAME),mz_mpu)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50
 endif
+# mz_issue has 6,604 port bits. The die of 40% has 5,312 pin positions at the
+# default spacing of two tracks, so its pins are placed one track apart.
+ifeq ($(DESIGN_NAME),mz_issue)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # REDUCED SIZES
 # With PNR_SIZE=reduced a unit past about 40,000 cells is built with fewer BTB
