@@ -147,8 +147,11 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        refused DRAM code reads it on the                   starts only when two checks in the         misses and prefetches in user and supervisor
        cache AXI master, where another                     I-cache allow both granules of its line.   mode, every demand read at an allowed block
        master's firewall or device sees it,                                                           and every prefetch on an allowed line),
-       and the next-line prefetch can read a                                                          mutation row M55
-       refused line.
+       and the next-line prefetch can read a                                                          ``mpu_bus_prefetch`` (permitted code on the
+       refused line.                                                                                  last words below refused lines, run straight
+                                                                                                      and entered cold, in user and supervisor mode,
+                                                                                                      no AR covering a refused line), mutation row
+                                                                                                      M55
 R-17   A DRAM store miss that needs a new      hang        None needed. A store refused this way      dcache_mshr harness, task progress
        MSHR is refused while an EX2 load of                goes ahead of the loads from the next      (``store_progress``, a full proof with both
        its set may allocate. If it were                    cycle and keeps that place until it is     slots missing in every cycle the install

@@ -490,6 +490,11 @@ only when all of these hold:
   mispredicted path are dropped before EX1, so only fetch runs ahead of the
   program.
 
+``mpu_bus_prefetch`` leaves out the second rule on purpose. Its permitted code
+ends on the last word below each declared range, because a fetch or prefetch
+that the MPU refuses may read nothing (MPU microarchitecture, Fetches and the
+bus), and this test checks that rule.
+
 The lockstep checker also counts MPU traps whose FADDR lies in a declared line
 (cover point ``mpu_fault_refused_line``), so a test can show that its refused
 lines were in fact probed. ``refused_selftest`` declares a line that its
@@ -1058,6 +1063,15 @@ mpu_bus_fetch          user JR and CALLR into 1 KB of DRAM that set 1 does not
                        The 1 KB is declared refused, and ``check.py``
                        compares the trap log with the traps that the MPU rule
                        gives
+mpu_bus_prefetch       user code in DRAM that ends on the last word below 1 KB    R-16
+                       that set 1 refuses to user code, in four lines run
+                       straight below one range and in one line entered cold
+                       below another, and two lines of supervisor code below a
+                       range refused to every access. Each run jumps back to the
+                       ITCM, so fetch runs on into the refused line, and the
+                       demand miss or first prefetched hit of the last line asks
+                       for a prefetch of it. The three ranges are declared
+                       refused, and the prefetch counter must read at least 1
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
