@@ -18,8 +18,9 @@ ID     Failing case                            Severity    Fix                  
 DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when its transfer wrote     ``boot`` (host writes, OVL_COMMIT region=0,
        transfer that never comes. An overlay   corruption  exactly its length, or when OVL_COMMIT     run), test-host boot case, test-host
        whose read fails half way is sealed or              closes a region with no transfer. An       (OVL_LOAD, DMA_ABORT, a commit failing with
-       hangs the commit.                                   error or abort leaves it LOADING and       ABORTED), test-dma (read errors and aborts of
-                                                           fails the commit.                          overlay and chained transfers),
+       hangs the commit.                                   error or abort leaves it LOADING and       ABORTED), test-dma (read errors of chained
+                                                           fails the commit.                          transfers, aborts of overlay and chained
+                                                                                                      transfers),
                                                                                                       ``overlay_playback``, ``dma_overlay`` (an AXI
                                                                                                       error half way, the commit fails with
                                                                                                       TRANSFER), ``dma_abort_commit`` (DMA_ABORT
@@ -83,15 +84,16 @@ R-2    A loop buffer keeps another loop's      data        Each buffer has a val
                                                                                                       spins in it, then the loop is set up again
                                                                                                       at the same start), ``mpu_faults`` (a switch
                                                                                                       under a buffered loop)
-R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, Murphi store-path
-       store to one DTCM word lose one of the  corruption  keeps the system port's bound.             model
+R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, and outside CI the
+       store to one DTCM word lose one of the  corruption  keeps the system port's bound.             store path Murphi model (``make model``)
        two bytes.
 R-4    A failed store-miss fill loses the      data        The fill raises the imprecise bus-error    test-dcache seeds 2 and 3 (interrupt with
-       store silently and leaks its MSHR       corruption  interrupt and frees the MSHR. A failed     the line address, every MSHR free at the end)
-       until the core hangs.                   and hang    load's MSHR is freed when its bundle is
-                                                           abandoned.
+       store silently and leaks its MSHR       corruption  interrupt and frees the MSHR. A failed     the line address, every MSHR free at the end),
+       until the core hangs.                   and hang    load's MSHR is freed when its bundle is    ``dcache_errors`` (a failing store-miss fill
+                                                           abandoned.                                 shown in DC_ERR with its line)
 R-5    A core reset returns converted ways to  data        The way map and region 4's path are in     ``region4`` (code in region 4 runs again
-       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   after a core reset), test-icache
+       the cache while region 4 stays LIVE.    corruption  the system reset domain.                   after a core reset), ``icache_repart``,
+                                                                                                      test-icache
 R-6    The asynchronous assertion of the       data        The assertion is synchronized as well,     ``debug_reset_halted`` (the core halted, AP
        debug reset leaves a partly cleared     corruption  after PREADY is held low and an accepted   writes and a debugger write in flight, an
        request that mz_tcm samples.                        access finishes.                           APB access in the first cycle after),
