@@ -2394,10 +2394,13 @@ execute, the execute leaf units, the LSU, the TCMs and the host, and a later
 draw added four rows for each of the interrupt controller, the I-cache and
 cache master, the D-cache, the DMA, the MPU and the debug unit, half of them
 in control logic. One of those, M50, did not build (the fault turned a
-nonblocking assignment into a comparison) and left the table. Each row names
-the test that must catch it, a unit test target or a lockstep test written as
-``test TEST=<name>``. ``make mutants`` applies each to a copy of the tree and
-runs that test, and ``make mutants-ci`` does the same for the units listed in
+nonblocking assignment into a comparison) and left the table. M55 and M56 were
+not drawn. They were written with the fixes of R-16 and R-15 (Design review),
+and each takes the MPU term out of one line, the I-cache demand allocation and
+the LSU's D-cache load request. Each row names the test that must catch it, a
+unit test target or a lockstep test written as ``test TEST=<name>``.
+``make mutants`` applies each to a copy of the tree and runs that test, and
+``make mutants-ci`` does the same for the units listed in
 ``dv/mutants/ci_units.txt``, which are all twelve.
 
 A row whose test still passes is proved equivalent with
