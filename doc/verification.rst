@@ -493,7 +493,9 @@ only when all of these hold:
 ``mpu_bus_prefetch`` leaves out the second rule on purpose. Its permitted code
 ends on the last word below each declared range, because a fetch or prefetch
 that the MPU refuses may read nothing (MPU microarchitecture, Fetches and the
-bus), and this test checks that rule.
+bus), and this test checks that rule. With mutation row M55 applied to a copy
+of the RTL, it fails at seed 1 on an AR of line 0x8008_0000, the run-ahead
+demand fill above the supervisor code (cycle 3,777).
 
 The lockstep checker also counts MPU traps whose FADDR lies in a declared line
 (cover point ``mpu_fault_refused_line``), so a test can show that its refused
