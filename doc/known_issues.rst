@@ -272,6 +272,14 @@ Weaknesses of verification
   now does, so a withdrawn request is outside it. It leaves R idle, uses write
   IDs with bits 2 and 1 clear, and bounds the wait of a demand read only while
   no write is open.
+- ``straight``, ``straight_dram``, ``branch_cost`` and ``branch_cost_dram``
+  print their rate against the target but fail only on a wrong bundle count.
+  A drop below one bundle per cycle, such as a loss of the same-cycle aligner
+  drain that the review found (Design review), therefore shows only in the
+  notes of the run.
+- ``dv/mutants/run_mutants.py`` reports a row whose copy does not build as
+  ``no-build`` and does not count it as a failure, so ``make mutants`` passes
+  with such a row in the table until the row is taken out.
 
 Weaknesses of the design
 ------------------------
