@@ -10,9 +10,7 @@ LOG = 0x0010_1F00
 # those words are dropped when EX1 redirects, so they trap nothing.
 EXPECTED = [(cause(TRAP, 2, 31), None)]
 
-# The straight run of four lines starts with a demand miss that prefetches the
-# second line, so at least one prefetch is made below the refused lines.
-CODE_LINES = 7
+CODE_LINES = 7  # four user lines run straight, one entered cold, two supervisor lines
 
 
 def check(run):
@@ -32,6 +30,7 @@ def check(run):
     demand, prefetch = counts.get(0x114), counts.get(0x120)
     if demand is None or prefetch is None:
         return False, f"counters read {sorted(hex(a) for a in counts)}, expected 0x114 and 0x120"
+    # The straight run starts with a demand miss that prefetches its second line
     if prefetch < 1:
         return False, "no I-cache prefetch below the refused lines"
     run.notes.append(f"I-cache {demand} demand misses and {prefetch} prefetches over {CODE_LINES} code lines")
