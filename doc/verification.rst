@@ -490,6 +490,13 @@ only when all of these hold:
   mispredicted path are dropped before EX1, so only fetch runs ahead of the
   program.
 
+``mpu_bus_prefetch`` leaves out the second rule on purpose. Its permitted code
+ends on the last word below each declared range, because a fetch or prefetch
+that the MPU refuses may read nothing (MPU microarchitecture, Fetches and the
+bus), and this test checks that rule. With mutation row M55 applied to a copy
+of the RTL, it fails at seed 1 on an AR of line 0x8008_0000, the run-ahead
+demand fill above the supervisor code (cycle 3,777).
+
 The lockstep checker also counts MPU traps whose FADDR lies in a declared line
 (cover point ``mpu_fault_refused_line``), so a test can show that its refused
 lines were in fact probed. ``refused_selftest`` declares a line that its
@@ -1058,6 +1065,15 @@ mpu_bus_fetch          user JR and CALLR into 1 KB of DRAM that set 1 does not
                        The 1 KB is declared refused, and ``check.py``
                        compares the trap log with the traps that the MPU rule
                        gives
+mpu_bus_prefetch       user code in DRAM that ends on the last word below 1 KB    R-16
+                       that set 1 refuses to user code, in four lines run
+                       straight below one range and in one line entered cold
+                       below another, and two lines of supervisor code below a
+                       range refused to every access. Each run jumps back to the
+                       ITCM, so fetch runs on into the refused line, and the
+                       demand miss or first prefetched hit of the last line asks
+                       for a prefetch of it. The three ranges are declared
+                       refused, and the prefetch counter must read at least 1
 debug_halt             halt and two steps of a running loop, DSTATUS, HALTED
                        in CORE_STATUS, data, immediate and control register
                        reads and writes with their dropped bits, reserved and
@@ -2384,10 +2400,13 @@ execute, the execute leaf units, the LSU, the TCMs and the host, and a later
 draw added four rows for each of the interrupt controller, the I-cache and
 cache master, the D-cache, the DMA, the MPU and the debug unit, half of them
 in control logic. One of those, M50, did not build (the fault turned a
-nonblocking assignment into a comparison) and left the table. Each row names
-the test that must catch it, a unit test target or a lockstep test written as
-``test TEST=<name>``. ``make mutants`` applies each to a copy of the tree and
-runs that test, and ``make mutants-ci`` does the same for the units listed in
+nonblocking assignment into a comparison) and left the table. M55 and M56 were
+not drawn. They were written with the fixes of R-16 and R-15 (Design review),
+and each takes the MPU term out of one line, the I-cache demand allocation and
+the LSU's D-cache load request. Each row names the test that must catch it, a
+unit test target or a lockstep test written as ``test TEST=<name>``.
+``make mutants`` applies each to a copy of the tree and runs that test, and
+``make mutants-ci`` does the same for the units listed in
 ``dv/mutants/ci_units.txt``, which are all twelve.
 
 A row whose test still passes is proved equivalent with
