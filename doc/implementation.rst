@@ -1208,16 +1208,18 @@ Die and placement
 ~~~~~~~~~~~~~~~~~
 
 The die is sized for 40% utilization, with 2 um macro halos and a placement
-density of 0.60. Three units have their own settings in ``syn/config.mk``:
+density of 0.60. Four units have their own settings in ``syn/config.mk``:
 
-=======  ====================================  ==========================================
-Unit     Setting                               Reason
-=======  ====================================  ==========================================
-mz_tcm   fixed macro arrays, 426 x 388 um die  48 macros with little logic, see below
-mz_host  30% utilization, density 0.50         routing did not converge at 40%
-mz_mpu   30% utilization, density 0.50         6,894 violations after the first detailed
-                                               routing pass at 40%
-=======  ====================================  ==========================================
+========  ====================================  ==========================================
+Unit      Setting                               Reason
+========  ====================================  ==========================================
+mz_tcm    fixed macro arrays, 426 x 388 um die  48 macros with little logic, see below
+mz_host   30% utilization, density 0.50         routing did not converge at 40%
+mz_mpu    30% utilization, density 0.50         6,894 violations after the first detailed
+                                                routing pass at 40%
+mz_issue  pins one track apart                  6,604 port bits, 5,312 pin positions at
+                                                the default two tracks
+========  ====================================  ==========================================
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~
@@ -1237,6 +1239,7 @@ mz_fetch        47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.
 mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
 mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
 mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
+mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1274,7 +1277,13 @@ mz_icache       8594ca6  4 threads  65       19.5       13,688, 2,301, 1,732, 83
 mz_dcache_mshr  8594ca6  4 threads  36       9.2        9,003, 1,359, 980, 10, 0
 mz_mpu          8594ca6  8 threads  27       8.7        6,378, 978, 687, 25, 4, 4, 0
 mz_btb          8594ca6  4 threads  67       14.4       14,626, 2,422, 1,928, 42, 3, 3, 0
+mz_exu          a96dc4d  6 threads  68       18.4       24,472, 7,412, 6,482, 588, 86, 8, 2, 2, 0
 ==============  =======  =========  =======  =========  ===========================================
+
+mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
+peaked at 18.4 GB. Its worst setup path at WC runs from the EX3 register of
+the slot 1 DMAC (``ex3_three_reg_q``) to ``wb_data_o[72]``, the late
+accumulator result on its way to the write-back.
 
 mz_irq and mz_axi_arb ran side by side, and mz_host beside the mz_mpu run.
 mz_debug, mz_dcache_wb and mz_fetch shared the machine with other builds and
@@ -1317,6 +1326,7 @@ mz_icache       ``icache_split``   pass
 mz_dcache_mshr  ``dram_data``      pass
 mz_mpu          ``mpu_faults``     pass
 mz_host         ``host_bursts``    pass
+mz_exu          ``fir64``          pass
 ==============  =================  ======
 
 Every netlist ran in the RTL top of the commit of its row in the sign-off
@@ -1326,6 +1336,9 @@ Two netlists of the first runs passed as well:
 
 - mz_debug (commit e5ebef5) with ``debug_session``
 - mz_host (commit b12923b) with ``host_bursts``, on the RTL of commit e0d46fe
+
+The mz_exu netlist (commit a96dc4d) took the same 18,755 cycles in ``fir64``
+as the RTL.
 
 The mz_fetch netlist is the reduced unit with 8 BTB entries, in an RTL top
 whose own BTB has 64. The BTB only predicts, so the lockstep results do not

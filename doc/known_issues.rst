@@ -50,9 +50,8 @@ implementation note, Layout).
   paths run from an input to an output port and give the lookup only the
   1,112 ps between the two port budgets, which the BTB inside mz_fetch does
   not have to meet (implementation note, mz_fetch).
-- Layout of mz_dcache, mz_dma, mz_exu and mz_issue. These units are past the
-  40,000 cells that one layout run on this machine holds, and none has a
-  layout run yet, at reduced size or whole, so none meets the target. Of the
+- Layout of mz_dcache, mz_dma and mz_issue. None of these units has a layout
+  run yet, at reduced size or whole, so none meets the target. Of the
   three runs planned for the D-cache (implementation note, Reduced runs),
   mz_dcache_wb and mz_dcache_mshr meet it, and the 8 KB unit without its
   MSHRs and write-back buffer (31,352 cells) has not run. Paths that cross

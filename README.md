@@ -156,6 +156,7 @@ mz_fetch).
 | mz_icache | 37,109 | 12 | 16,781.4 | 40.7 | all 39,415 | 0 | 165.2 | 0.0 | 32.2 | 611.1 | 31.0 | 1,314.0 | 32.2 | 8594ca6 |
 | mz_dcache_mshr | 26,724 | 0 | 3,386.6 | 40.3 | all 27,043 | 0 | 145.2 | 0.0 | 37.4 | 611.9 | 41.1 | 1,602.8 | 37.4 | 8594ca6 |
 | mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
+| mz_exu | 56,120 | 0 | 6,622.4 | 40.5 | all 57,196 | 0 | 239.8 | 0.0 | 35.5 | 792.6 | 36.7 | 1,198.2 | 35.5 | a96dc4d |
 
 Each routed netlist also passes one lockstep test in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
@@ -172,6 +173,7 @@ layout row):
 | mz_dcache_mshr | dram_data |
 | mz_mpu | mpu_faults |
 | mz_host | host_bursts |
+| mz_exu | fir64 |
 
 Three layouts miss, and all three are known issues:
 
@@ -188,8 +190,9 @@ Three layouts miss, and all three are known issues:
 
 Units past 40,000 cells are laid out at a reduced size from the configuration
 struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
-Reduced runs). mz_issue, mz_exu, the reduced mz_dma and the 8 KB mz_dcache
-without its MSHRs and write-back buffer have not been laid out yet.
+Reduced runs). mz_exu is laid out whole. mz_issue, the reduced mz_dma and the
+8 KB mz_dcache without its MSHRs and write-back buffer have not been laid out
+yet.
 
 ## Documents
 
