@@ -230,59 +230,61 @@ module mz_dcache
   end
 
   // EX2 LOOKUP
-  logic   [NumMemSlots-1:0]                 lk_valid_q;
-  addr_t  [NumMemSlots-1:0]                 lk_addr_q;
-  line_t  [NumMemSlots-1:0]                 lk_line;
-  logic   [NumMemSlots-1:0][   NumWays-1:0] lk_way_hit;
-  logic   [NumMemSlots-1:0]                 lk_hit;
-  logic   [NumMemSlots-1:0]                 lk_err;
-  logic   [NumMemSlots-1:0]                 lk_fwd;
-  block_t [NumMemSlots-1:0]                 lk_fwd_row;
+  logic   [NumMemSlots-1:0]                 lookup_valid_q;
+  addr_t  [NumMemSlots-1:0]                 lookup_addr_q;
+  line_t  [NumMemSlots-1:0]                 lookup_line;
+  logic   [NumMemSlots-1:0][   NumWays-1:0] lookup_way_hit;
+  logic   [NumMemSlots-1:0]                 lookup_hit;
+  logic   [NumMemSlots-1:0]                 lookup_err;
+  logic   [NumMemSlots-1:0]                 lookup_forward;
+  block_t [NumMemSlots-1:0]                 lookup_forward_row;
   word_t  [    NumWays-1:0][NumColumns-1:0] ram_rdata;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_lookup
-    set_t lk_set;
+    set_t lookup_set;
 
-    assign lk_line[s] = lk_addr_q[s][AddrWidth-1:LineOffsetWidth];
-    assign lk_set = set_t'(lk_line[s]);
+    assign lookup_line[s] = lookup_addr_q[s][AddrWidth-1:LineOffsetWidth];
+    assign lookup_set = set_t'(lookup_line[s]);
 
     for (genvar w = 0; w < NumWays; w++) begin : g_way
-      assign lk_way_hit[s][w] = valid_q[lk_set][w] && tag_q[lk_set][w] == tag_t'((lk_line[s]) >> SetWidth);
+      assign lookup_way_hit[s][w] = valid_q[lookup_set][w] &&
+          tag_q[lookup_set][w] == tag_t'((lookup_line[s]) >> SetWidth);
     end
 
-    assign lk_hit[s] = |lk_way_hit[s];
+    assign lookup_hit[s] = |lookup_way_hit[s];
 
     always_comb begin
       logic way;
       logic [XlenWidth-1:0] low;
       logic [XlenWidth-1:0] high;
-      way  = lk_way_hit[s][1];
-      low  = ram_rdata[way][{lk_addr_q[s][3], 1'b0}];
-      high = ram_rdata[way][{lk_addr_q[s][3], 1'b1}];
-      if (lk_fwd[s]) begin
-        {high, low} = lk_addr_q[s][3] ? lk_fwd_row[s][127:64] : lk_fwd_row[s][63:0];
+      way  = lookup_way_hit[s][1];
+      low  = ram_rdata[way][{lookup_addr_q[s][3], 1'b0}];
+      high = ram_rdata[way][{lookup_addr_q[s][3], 1'b1}];
+      if (lookup_forward[s]) begin
+        {high, low} = lookup_addr_q[s][3] ? lookup_forward_row[s][127:64] :
+            lookup_forward_row[s][63:0];
       end
       load_rsp_o[s] = '0;
       load_rsp_o[s].gnt = load_gnt[s];
-      load_rsp_o[s].rvalid = lk_valid_q[s];
-      load_rsp_o[s].hit = lk_hit[s] || lk_fwd[s];
-      load_rsp_o[s].err = lk_err[s];
+      load_rsp_o[s].rvalid = lookup_valid_q[s];
+      load_rsp_o[s].hit = lookup_hit[s] || lookup_forward[s];
+      load_rsp_o[s].err = lookup_err[s];
       load_rsp_o[s].rdata = {high, low};
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_valid_q <= '0;
+      lookup_valid_q <= '0;
     end else begin
-      lk_valid_q <= load_gnt;
+      lookup_valid_q <= load_gnt;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NumMemSlots; s++) begin
       if (load_gnt[s]) begin
-        lk_addr_q[s] <= load_req_i[s].addr;
+        lookup_addr_q[s] <= load_req_i[s].addr;
       end
     end
   end
@@ -305,8 +307,8 @@ module mz_dcache
   block_t                              engine_wdata;
 
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_set_ways
-    assign set_valid[s] = valid_q[set_t'(lk_line[s])];
-    assign set_lru[s]   = lru_q[set_t'(lk_line[s])];
+    assign set_valid[s] = valid_q[set_t'(lookup_line[s])];
+    assign set_lru[s]   = lru_q[set_t'(lookup_line[s])];
   end
 
   assign set_valid[NumMemSlots] = valid_q[store_set];
@@ -318,12 +320,12 @@ module mz_dcache
   ) u_mshr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .lookup_i           (lk_valid_q & load_use_i),
-      .lookup_hit_i       (lk_hit),
-      .lookup_addr_i      (lk_addr_q),
-      .lookup_err_o       (lk_err),
-      .lookup_fwd_o       (lk_fwd),
-      .lookup_row_o       (lk_fwd_row),
+      .lookup_i           (lookup_valid_q & load_use_i),
+      .lookup_hit_i       (lookup_hit),
+      .lookup_addr_i      (lookup_addr_q),
+      .lookup_err_o       (lookup_err),
+      .lookup_forward_o   (lookup_forward),
+      .lookup_row_o       (lookup_forward_row),
       .store_i            (store_req_i.valid),
       .store_hit_i        (store_hit),
       .store_line_i       (store_line),
@@ -407,10 +409,10 @@ module mz_dcache
   logic                 engine_way_now;
   logic                 wb_alloc;
   line_t                wb_alloc_line;
-  logic                 cap_q;
-  logic  [ WbWidth-1:0] cap_wb_q;
-  logic  [RowWidth-1:0] cap_row_q;
-  logic                 cap_way_q;
+  logic                 capture_q;
+  logic  [ WbWidth-1:0] capture_wb_q;
+  logic  [RowWidth-1:0] capture_row_q;
+  logic                 capture_way_q;
 
   assign wb_alloc = (install_start && install_dirty) || walk_start;
   assign wb_alloc_line = install_start ? {tag_q[install_set][install_way], install_set} :
@@ -432,15 +434,15 @@ module mz_dcache
       engine_mshr_q <= '0;
       engine_fill_q <= 1'b0;
       engine_wb_q <= '0;
-      cap_q <= 1'b0;
-      cap_wb_q <= '0;
-      cap_row_q <= '0;
-      cap_way_q <= 1'b0;
+      capture_q <= 1'b0;
+      capture_wb_q <= '0;
+      capture_row_q <= '0;
+      capture_way_q <= 1'b0;
     end else begin
-      cap_q <= engine_reading;
-      cap_wb_q <= engine_q == EngineIdle ? wb_free_idx : engine_wb_q;
-      cap_row_q <= engine_row_now;
-      cap_way_q <= engine_way_now;
+      capture_q <= engine_reading;
+      capture_wb_q <= engine_q == EngineIdle ? wb_free_idx : engine_wb_q;
+      capture_row_q <= engine_row_now;
+      capture_way_q <= engine_way_now;
       unique case (engine_q)
         EngineIdle: begin
           engine_row_q <= RowWidth'(1);
@@ -589,11 +591,11 @@ module mz_dcache
   logic   wb_empty;
   logic   wb_err;
   line_t  wb_err_line;
-  block_t cap_data;
+  block_t capture_data;
 
   always_comb begin
     for (int c = 0; c < NumColumns; c++) begin
-      cap_data[c*XlenWidth+:XlenWidth] = ram_rdata[cap_way_q][c];
+      capture_data[c*XlenWidth+:XlenWidth] = ram_rdata[capture_way_q][c];
     end
   end
 
@@ -610,10 +612,10 @@ module mz_dcache
       .free_idx_o    (wb_free_idx),
       .alloc_i       (wb_alloc),
       .alloc_line_i  (wb_alloc_line),
-      .capture_i     (cap_q),
-      .capture_idx_i (cap_wb_q),
-      .capture_row_i (cap_row_q),
-      .capture_data_i(cap_data),
+      .capture_i     (capture_q),
+      .capture_idx_i (capture_wb_q),
+      .capture_row_i (capture_row_q),
+      .capture_data_i(capture_data),
       .query_line_i  (mshr_lines),
       .query_busy_o  (wb_line_busy),
       .empty_o       (wb_empty),
@@ -644,8 +646,8 @@ module mz_dcache
       lru_q   <= '0;
     end else begin
       for (int s = 0; s < NumMemSlots; s++) begin
-        if (lk_valid_q[s] && lk_hit[s]) begin
-          lru_q[set_t'(lk_line[s])] <= !lk_way_hit[s][1];
+        if (lookup_valid_q[s] && lookup_hit[s]) begin
+          lru_q[set_t'(lookup_line[s])] <= !lookup_way_hit[s][1];
         end
       end
       for (int w = 0; w < NumWays; w++) begin
@@ -743,7 +745,7 @@ module mz_dcache
 
   hit_in_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(lk_valid_q[0] && (&lk_way_hit[0])) && !(lk_valid_q[1] && (&lk_way_hit[1])));
+      !(lookup_valid_q[0] && (&lookup_way_hit[0])) && !(lookup_valid_q[1] && (&lookup_way_hit[1])));
 
   install_without_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_busy |-> load_gnt == '0);

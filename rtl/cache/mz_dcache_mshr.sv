@@ -24,7 +24,7 @@ module mz_dcache_mshr
     input  logic          [NumMemSlots-1:0]                lookup_hit_i,
     input  addr_t         [NumMemSlots-1:0]                lookup_addr_i,
     output logic          [NumMemSlots-1:0]                lookup_err_o,
-    output logic          [NumMemSlots-1:0]                lookup_fwd_o,
+    output logic          [NumMemSlots-1:0]                lookup_forward_o,
     output block_t        [NumMemSlots-1:0]                lookup_row_o,
     // Store drains, offered an MSHR before their tag result is known
     input  logic                                           store_i,
@@ -145,7 +145,7 @@ module mz_dcache_mshr
 
     always_comb begin
       lookup_err_o[s] = 1'b0;
-      lookup_fwd_o[s] = 1'b0;
+      lookup_forward_o[s] = 1'b0;
       lookup_row_o[s] = '0;
       for (int m = 0; m < NumMshrs; m++) begin
         if (mshr_q[m].line == lookup_line[s]) begin
@@ -153,14 +153,15 @@ module mz_dcache_mshr
             lookup_err_o[s] = 1'b1;
           end
           if (arrived[m][row]) begin
-            lookup_fwd_o[s] = 1'b1;
+            lookup_forward_o[s] = 1'b1;
             lookup_row_o[s] = data_q[m][row];
           end
         end
       end
     end
 
-    assign lookup_miss[s] = lookup_i[s] && !lookup_hit_i[s] && !lookup_fwd_o[s] && !lookup_err_o[s];
+    assign lookup_miss[s] = lookup_i[s] && !lookup_hit_i[s] && !lookup_forward_o[s] &&
+        !lookup_err_o[s];
   end
 
   // ALLOCATION

@@ -89,7 +89,7 @@ module mz_dcache_mshr_formal
   logic          [NumMemSlots-1:0]              lookup_hit;
   addr_t         [NumMemSlots-1:0]              lookup_addr;
   logic          [NumMemSlots-1:0]              lookup_err;
-  logic          [NumMemSlots-1:0]              lookup_fwd;
+  logic          [NumMemSlots-1:0]              lookup_forward;
   block_t        [NumMemSlots-1:0]              lookup_row;
   logic                                         store;
   line_t                                        store_line;
@@ -298,7 +298,7 @@ module mz_dcache_mshr_formal
       .lookup_hit_i       (lookup_hit),
       .lookup_addr_i      (lookup_addr),
       .lookup_err_o       (lookup_err),
-      .lookup_fwd_o       (lookup_fwd),
+      .lookup_forward_o   (lookup_forward),
       .lookup_row_o       (lookup_row),
       .store_i            (store),
       .store_hit_i        (1'b0),
@@ -500,8 +500,8 @@ module mz_dcache_mshr_formal
       if (watch_q && holder_valid &&
           lookup_addr[s][AddrWidth-1:LineOffsetWidth] == watch_line_q &&
           lookup_addr[s][ByteWidth+:RowWidth] == watch_row_q) begin
-        forward_ok[s] = lookup_fwd[s] == (beat_in_q && !failed_q) &&
-            (!lookup_fwd[s] || lookup_row[s][watch_byte_q*8+:8] == expected_byte);
+        forward_ok[s] = lookup_forward[s] == (beat_in_q && !failed_q) &&
+            (!lookup_forward[s] || lookup_row[s][watch_byte_q*8+:8] == expected_byte);
       end
     end
   end

@@ -78,7 +78,7 @@ module tb_dcache;
   int unsigned forwarded = 0;
 
   always @(posedge clk) begin
-    if (rst_n) forwarded += dut.lk_fwd[0] && dut.lk_valid_q[0];
+    if (rst_n) forwarded += dut.lookup_forward[0] && dut.lookup_valid_q[0];
   end
 
   // MEMORY MODEL
