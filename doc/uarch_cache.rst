@@ -232,7 +232,7 @@ Shared AXI master
 -----------------
 
 mz_axi_arb has two client ports with the types of the master, port 0 for the
-I-cache and port 1 for the D-cache. Its master port ``mst_req_o`` drives
+I-cache and port 1 for the D-cache. Its master port ``master_req_o`` drives
 ``cache_req_o`` of mz_dsp.
 
 ==============  ========  ====================================================

@@ -240,8 +240,8 @@ module mz_dsp
       .itcm_ways_i     (itcm_ways),
       .release_ways_i  (icache_release_ways),
       .release_done_o  (icache_release_done),
-      .r4_req_i        (region4_req),
-      .r4_rdata_o      (region4_rdata),
+      .region4_req_i   (region4_req),
+      .region4_rdata_o (region4_rdata),
       .quiesce_i       (quiesce),
       .idle_o          (icache_idle)
   );
@@ -254,8 +254,8 @@ module mz_dsp
       .rst_ni      (sys_rst_n),
       .client_req_i(cache_client_req),
       .client_rsp_o(cache_client_rsp),
-      .mst_req_o   (cache_req_o),
-      .mst_rsp_i   (cache_rsp_i)
+      .master_req_o(cache_req_o),
+      .master_rsp_i(cache_rsp_i)
   );
 
   // SYSTEM PORT

@@ -15,8 +15,8 @@ module mz_axi_arb
     /* verilator lint_on SYNCASYNCNET */
     input  axi_req_t [NumClients-1:0] client_req_i,
     output axi_rsp_t [NumClients-1:0] client_rsp_o,
-    output axi_req_t                  mst_req_o,
-    input  axi_rsp_t                  mst_rsp_i
+    output axi_req_t                  master_req_o,
+    input  axi_rsp_t                  master_rsp_i
 );
 
   localparam int unsigned ClientIdBit = AxiMstIdWidth - 1;
@@ -86,7 +86,7 @@ module mz_axi_arb
   logic                           ar_grant_valid;
   logic                           ar_grant;
 
-  assign ar_load = !ar_valid_q || mst_rsp_i.ar_ready;
+  assign ar_load = !ar_valid_q || master_rsp_i.ar_ready;
 
   always_comb begin
     icache_read_blocked = aw_take;
@@ -156,7 +156,7 @@ module mz_axi_arb
   // only, and a write granted after it must not reach the port first.
   logic                              icache_read_queued;
 
-  assign aw_load = !aw_valid_q || mst_rsp_i.aw_ready;
+  assign aw_load = !aw_valid_q || master_rsp_i.aw_ready;
   assign icache_read_queued = ar_valid_q && ar_q.id[ClientIdBit] == 1'(IcacheClient);
 
   always_comb begin
@@ -181,7 +181,7 @@ module mz_axi_arb
   logic                      b_fire;
   tracked_t [NumTracked-1:0] track_kept;
 
-  assign b_fire = mst_rsp_i.b_valid && mst_req_o.b_ready;
+  assign b_fire = master_rsp_i.b_valid && master_req_o.b_ready;
 
   always_comb begin
     logic removed;
@@ -190,7 +190,8 @@ module mz_axi_arb
     slot = 0;
     track_kept = '0;
     for (int unsigned index = 0; index < NumTracked; index++) begin
-      if (b_fire && !removed && track_q[index].valid && track_q[index].id == mst_rsp_i.b.id) begin
+      if (b_fire && !removed && track_q[index].valid &&
+          track_q[index].id == master_rsp_i.b.id) begin
         removed = 1'b1;
       end else if (track_q[index].valid) begin
         track_kept[slot] = track_q[index];
@@ -223,7 +224,7 @@ module mz_axi_arb
   end
 
   assign w_head = w_client_q[w_head_q];
-  assign w_pop = w_count_q != '0 && client_req_i[w_head].w_valid && mst_rsp_i.w_ready &&
+  assign w_pop = w_count_q != '0 && client_req_i[w_head].w_valid && master_rsp_i.w_ready &&
       client_req_i[w_head].w.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,15 +247,15 @@ module mz_axi_arb
 
   // MASTER PORT
   always_comb begin
-    mst_req_o = '0;
-    mst_req_o.ar_valid = ar_valid_q;
-    mst_req_o.ar = ar_q;
-    mst_req_o.aw_valid = aw_valid_q;
-    mst_req_o.aw = aw_q;
-    mst_req_o.w_valid = w_count_q != '0 && client_req_i[w_head].w_valid;
-    mst_req_o.w = client_req_i[w_head].w;
-    mst_req_o.r_ready = client_req_i[mst_rsp_i.r.id[ClientIdBit]].r_ready;
-    mst_req_o.b_ready = client_req_i[mst_rsp_i.b.id[ClientIdBit]].b_ready;
+    master_req_o = '0;
+    master_req_o.ar_valid = ar_valid_q;
+    master_req_o.ar = ar_q;
+    master_req_o.aw_valid = aw_valid_q;
+    master_req_o.aw = aw_q;
+    master_req_o.w_valid = w_count_q != '0 && client_req_i[w_head].w_valid;
+    master_req_o.w = client_req_i[w_head].w;
+    master_req_o.r_ready = client_req_i[master_rsp_i.r.id[ClientIdBit]].r_ready;
+    master_req_o.b_ready = client_req_i[master_rsp_i.b.id[ClientIdBit]].b_ready;
   end
 
   // CLIENT PORTS
@@ -263,11 +264,14 @@ module mz_axi_arb
       client_rsp_o[client] = '0;
       client_rsp_o[client].ar_ready = ar_load && ar_grant_valid && ar_grant == 1'(client);
       client_rsp_o[client].aw_ready = aw_take && aw_grant == 1'(client);
-      client_rsp_o[client].w_ready = w_count_q != '0 && w_head == 1'(client) && mst_rsp_i.w_ready;
-      client_rsp_o[client].r = mst_rsp_i.r;
-      client_rsp_o[client].r_valid = mst_rsp_i.r_valid && mst_rsp_i.r.id[ClientIdBit] == 1'(client);
-      client_rsp_o[client].b = mst_rsp_i.b;
-      client_rsp_o[client].b_valid = mst_rsp_i.b_valid && mst_rsp_i.b.id[ClientIdBit] == 1'(client);
+      client_rsp_o[client].w_ready = w_count_q != '0 && w_head == 1'(client) &&
+          master_rsp_i.w_ready;
+      client_rsp_o[client].r = master_rsp_i.r;
+      client_rsp_o[client].r_valid = master_rsp_i.r_valid &&
+          master_rsp_i.r.id[ClientIdBit] == 1'(client);
+      client_rsp_o[client].b = master_rsp_i.b;
+      client_rsp_o[client].b_valid = master_rsp_i.b_valid &&
+          master_rsp_i.b.id[ClientIdBit] == 1'(client);
     end
   end
 
@@ -285,14 +289,14 @@ module mz_axi_arb
 
   ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> mst_req_o.ar_valid && $stable(
-      mst_req_o.ar
+      master_req_o.ar_valid && !master_rsp_i.ar_ready |=> master_req_o.ar_valid && $stable(
+      master_req_o.ar
   ));
 
   aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(
-      mst_req_o.aw
+      master_req_o.aw_valid && !master_rsp_i.aw_ready |=> master_req_o.aw_valid && $stable(
+      master_req_o.aw
   ));
 
   icache_read_before_write :

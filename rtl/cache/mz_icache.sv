@@ -32,8 +32,8 @@ module mz_icache
     input  logic            [        1:0] itcm_ways_i,
     input  logic            [NumWays-1:0] release_ways_i,
     output logic                          release_done_o,
-    input  mz_way_ram_req_t               r4_req_i,
-    output block_t                        r4_rdata_o,
+    input  mz_way_ram_req_t               region4_req_i,
+    output block_t                        region4_rdata_o,
     input  logic                          quiesce_i,
     output logic                          idle_o
 );
@@ -222,7 +222,7 @@ module mz_icache
   // One 256 x 32 macro per way, of which the lower 128 rows hold the tags.
   // The walk goes first, then the tag write of an allocation, then a lookup,
   // then the check of a prefetch.
-  logic                                alloc_wr_q;
+  logic                                alloc_write_q;
   set_t                                alloc_set_q;
   way_t                                alloc_way_q;
   tag_t                                alloc_tag_q;
@@ -234,14 +234,14 @@ module mz_icache
   set_t                                tag_set;
   logic [NumWays-1:0][TagRamWidth-1:0] tag_rdata;
 
-  assign lookup_go = lookup_wanted && !walk_read && !alloc_wr_q && write_go == '0;
+  assign lookup_go = lookup_wanted && !walk_read && !alloc_write_q && write_go == '0;
   assign tag_read  = walk_read || lookup_go || prefetch_read_go;
   assign tag_set   = walk_read ? walk_read_set : (lookup_go ? req_set : prefetch_set);
 
   for (genvar way = 0; way < NumWays; way++) begin : g_tag
     logic tag_we;
 
-    assign tag_we = alloc_wr_q && alloc_way_q == way_t'(way);
+    assign tag_we = alloc_write_q && alloc_way_q == way_t'(way);
 
     mz_ram_sp #(
         .Depth(TagRamDepth),
@@ -265,18 +265,18 @@ module mz_icache
   way_t                    region4_way;
   row_t                    region4_row;
 
-  assign region4_way = way_t'(NumWays - 1) - way_t'(r4_req_i.offset[14:13]);
-  assign region4_row = r4_req_i.offset[12:4];
+  assign region4_way = way_t'(NumWays - 1) - way_t'(region4_req_i.offset[14:13]);
+  assign region4_row = region4_req_i.offset[12:4];
 
   always_comb begin
     for (int unsigned way = 0; way < NumWays; way++) begin
       logic [BufferIdxWidth-1:0] source;
       source = writer[way];
       if (converted[way]) begin
-        ram_req[way] = r4_req_i.valid && region4_way == way_t'(way);
-        ram_we[way] = r4_req_i.we;
+        ram_req[way] = region4_req_i.valid && region4_way == way_t'(way);
+        ram_we[way] = region4_req_i.we;
         ram_addr[way] = region4_row;
-        ram_wdata[way] = r4_req_i.wdata;
+        ram_wdata[way] = region4_req_i.wdata;
       end else begin
         ram_req[way] = lookup_go || write_go[way];
         ram_we[way] = write_go[way];
@@ -307,12 +307,12 @@ module mz_icache
   always_ff @(posedge clk_i or negedge sys_rst_ni) begin
     if (!sys_rst_ni) begin
       region4_way_q <= '0;
-    end else if (r4_req_i.valid) begin
+    end else if (region4_req_i.valid) begin
       region4_way_q <= region4_way;
     end
   end
 
-  assign r4_rdata_o = ram_rdata[region4_way_q];
+  assign region4_rdata_o = ram_rdata[region4_way_q];
 
   // TAG COMPARE
   logic      lookup_valid_q;
@@ -469,7 +469,7 @@ module mz_icache
   assign prefetch_set = prefetch_line_q[SetWidth-1:0];
   assign prefetch_compare_set = prefetch_compare_line_q[SetWidth-1:0];
   assign prefetch_compare_tag = prefetch_compare_line_q[LineWidth-1:SetWidth];
-  assign prefetch_read_go = prefetch_pending_q && !walk_read && !alloc_wr_q && !lookup_go;
+  assign prefetch_read_go = prefetch_pending_q && !walk_read && !alloc_write_q && !lookup_go;
 
   for (genvar grain = 0; grain < LineGrains; grain++) begin : g_prefetch_check
     mz_mpu_check u_check (
@@ -636,15 +636,15 @@ module mz_icache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_wr_q  <= 1'b0;
-      alloc_set_q <= '0;
-      alloc_way_q <= '0;
-      alloc_tag_q <= '0;
+      alloc_write_q <= 1'b0;
+      alloc_set_q   <= '0;
+      alloc_way_q   <= '0;
+      alloc_tag_q   <= '0;
     end else begin
-      alloc_wr_q  <= alloc_any && alloc_victim.found;
-      alloc_set_q <= alloc_set;
-      alloc_way_q <= alloc_victim.way;
-      alloc_tag_q <= alloc_tag;
+      alloc_write_q <= alloc_any && alloc_victim.found;
+      alloc_set_q   <= alloc_set;
+      alloc_way_q   <= alloc_victim.way;
+      alloc_tag_q   <= alloc_tag;
     end
   end
 
@@ -743,7 +743,7 @@ module mz_icache
 
   region4_not_in_cache :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r4_req_i.valid |-> converted[region4_way]);
+      region4_req_i.valid |-> converted[region4_way]);
 `endif
 
 endmodule

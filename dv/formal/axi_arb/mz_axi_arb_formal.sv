@@ -43,8 +43,8 @@ module mz_axi_arb_formal
 
   mz_axi128_req_t [NumClients-1:0] client_req;
   mz_axi128_rsp_t [NumClients-1:0] client_rsp;
-  mz_axi128_req_t                  mst_req;
-  mz_axi128_rsp_t                  mst_rsp;
+  mz_axi128_req_t                  master_req;
+  mz_axi128_rsp_t                  master_rsp;
 
   mz_axi_arb #(
       .axi_req_t  (mz_axi128_req_t),
@@ -56,8 +56,8 @@ module mz_axi_arb_formal
       .rst_ni      (rst_ni),
       .client_req_i(client_req),
       .client_rsp_o(client_rsp),
-      .mst_req_o   (mst_req),
-      .mst_rsp_i   (mst_rsp)
+      .master_req_o(master_req),
+      .master_rsp_i(master_rsp)
   );
 
   // CLIENT REQUESTS
@@ -154,10 +154,10 @@ module mz_axi_arb_formal
   logic                           b_hold_q;
   mz_axi128_b_t                   b_held_q;
   mz_axi128_b_t                   b_new;
-  logic                           mst_ar_fire;
-  logic                           mst_aw_fire;
-  logic                           mst_w_fire;
-  logic                           mst_b_fire;
+  logic                           master_ar_fire;
+  logic                           master_aw_fire;
+  logic                           master_w_fire;
+  logic                           master_b_fire;
 
   function automatic int unsigned write_index(logic [AxiMstIdWidth-1:0] id);
     return int'({id[ClientIdBit], id[0]});
@@ -166,18 +166,18 @@ module mz_axi_arb_formal
   always_comb begin
     b_new = '0;
     b_new.id = {stimulus_i[BBit+1], 2'b00, stimulus_i[BBit]};
-    mst_rsp = '0;
-    mst_rsp.ar_ready = stimulus_i[ReadyBit];
-    mst_rsp.aw_ready = stimulus_i[ReadyBit+1];
-    mst_rsp.w_ready = stimulus_i[ReadyBit+2];
-    mst_rsp.b_valid = b_hold_q ||
+    master_rsp = '0;
+    master_rsp.ar_ready = stimulus_i[ReadyBit];
+    master_rsp.aw_ready = stimulus_i[ReadyBit+1];
+    master_rsp.w_ready = stimulus_i[ReadyBit+2];
+    master_rsp.b_valid = b_hold_q ||
         (stimulus_i[WatchBit-1] && master_open_q[write_index(b_new.id)] != '0);
-    mst_rsp.b = b_hold_q ? b_held_q : b_new;
+    master_rsp.b = b_hold_q ? b_held_q : b_new;
 
-    mst_ar_fire = mst_req.ar_valid && mst_rsp.ar_ready;
-    mst_aw_fire = mst_req.aw_valid && mst_rsp.aw_ready;
-    mst_w_fire = mst_req.w_valid && mst_rsp.w_ready;
-    mst_b_fire = mst_rsp.b_valid && mst_req.b_ready;
+    master_ar_fire = master_req.ar_valid && master_rsp.ar_ready;
+    master_aw_fire = master_req.aw_valid && master_rsp.aw_ready;
+    master_w_fire = master_req.w_valid && master_rsp.w_ready;
+    master_b_fire = master_rsp.b_valid && master_req.b_ready;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,11 +188,11 @@ module mz_axi_arb_formal
     end else begin
       for (int i = 0; i < NumWriteIds; i++) begin
         master_open_q[i] <=
-            master_open_q[i] + open_t'(mst_aw_fire && write_index(mst_req.aw.id) == i) -
-            open_t'(mst_b_fire && write_index(mst_rsp.b.id) == i);
+            master_open_q[i] + open_t'(master_aw_fire && write_index(master_req.aw.id) == i) -
+            open_t'(master_b_fire && write_index(master_rsp.b.id) == i);
       end
-      b_hold_q <= mst_rsp.b_valid && !mst_req.b_ready;
-      b_held_q <= mst_rsp.b;
+      b_hold_q <= master_rsp.b_valid && !master_req.b_ready;
+      b_held_q <= master_rsp.b;
     end
   end
 
@@ -211,8 +211,8 @@ module mz_axi_arb_formal
       ar_expected_q <= '0;
       aw_expected_q <= '0;
     end else begin
-      ar_count_q <= ar_count_q + 2'(ar_fire[0]) + 2'(ar_fire[1]) - 2'(mst_ar_fire);
-      aw_count_q <= aw_count_q + 2'(aw_fire[0]) + 2'(aw_fire[1]) - 2'(mst_aw_fire);
+      ar_count_q <= ar_count_q + 2'(ar_fire[0]) + 2'(ar_fire[1]) - 2'(master_ar_fire);
+      aw_count_q <= aw_count_q + 2'(aw_fire[0]) + 2'(aw_fire[1]) - 2'(master_aw_fire);
       if (ar_fire[1]) ar_expected_q <= client_req[1].ar;
       else if (ar_fire[0]) ar_expected_q <= client_req[0].ar;
       if (aw_fire[1]) aw_expected_q <= client_req[1].aw;
@@ -231,7 +231,7 @@ module mz_axi_arb_formal
   logic owner_pop;
 
   assign owner = owner_q[owner_head_q];
-  assign owner_pop = mst_w_fire && mst_req.w.last;
+  assign owner_pop = master_w_fire && master_req.w.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +277,7 @@ module mz_axi_arb_formal
       for (int i = 0; i < NumWriteIds; i++) begin
         open_q[i] <= open_q[i] + open_t'(aw_fire[0] && write_index(client_req[0].aw.id) == i) +
             open_t'(aw_fire[1] && write_index(client_req[1].aw.id) == i) -
-            open_t'(mst_b_fire && write_index(mst_rsp.b.id) == i);
+            open_t'(master_b_fire && write_index(master_rsp.b.id) == i);
       end
     end
   end
@@ -337,7 +337,7 @@ module mz_axi_arb_formal
 
   assign watch_client = aw_fire[1];
   assign watch_start = stimulus_i[WatchBit] && any_aw_fire && !watched_q;
-  assign watched_b = watched_q && mst_b_fire && mst_rsp.b.id == watched_id_q;
+  assign watched_b = watched_q && master_b_fire && master_rsp.b.id == watched_id_q;
   assign read_line = client_req[IcacheClient].ar.addr[AddrWidth-1:LineOffsetWidth];
   assign read_in_watched = watched_q && read_line >= watched_first_q && read_line <= watched_last_q;
 
@@ -355,7 +355,7 @@ module mz_axi_arb_formal
       watched_last_q <= last_line(client_req[watch_client].aw);
       watched_ahead_q <= open_q[write_index(
           client_req[watch_client].aw.id
-      )] - open_t'(mst_b_fire && mst_rsp.b.id == client_req[watch_client].aw.id);
+      )] - open_t'(master_b_fire && master_rsp.b.id == client_req[watch_client].aw.id);
     end else if (watched_b) begin
       if (watched_ahead_q == '0) begin
         watched_q <= 1'b0;
@@ -372,16 +372,16 @@ module mz_axi_arb_formal
   logic w_ready_ok;
 
   always_comb begin
-    ar_ok = ar_count_q <= 2'd1 && mst_req.ar_valid == (ar_count_q == 2'd1) &&
-        (!mst_req.ar_valid || mst_req.ar == ar_expected_q);
-    aw_ok = aw_count_q <= 2'd1 && mst_req.aw_valid == (aw_count_q == 2'd1) &&
-        (!mst_req.aw_valid || mst_req.aw == aw_expected_q);
-    w_owner_ok = mst_req.w_valid == (owner_count_q != '0 && client_req[owner].w_valid) &&
-        (!mst_req.w_valid || mst_req.w == client_req[owner].w);
+    ar_ok = ar_count_q <= 2'd1 && master_req.ar_valid == (ar_count_q == 2'd1) &&
+        (!master_req.ar_valid || master_req.ar == ar_expected_q);
+    aw_ok = aw_count_q <= 2'd1 && master_req.aw_valid == (aw_count_q == 2'd1) &&
+        (!master_req.aw_valid || master_req.aw == aw_expected_q);
+    w_owner_ok = master_req.w_valid == (owner_count_q != '0 && client_req[owner].w_valid) &&
+        (!master_req.w_valid || master_req.w == client_req[owner].w);
     w_ready_ok = 1'b1;
     for (int c = 0; c < NumClients; c++) begin
       w_ready_ok = w_ready_ok && client_rsp[c].w_ready ==
-          (owner_count_q != '0 && owner == 1'(c) && mst_rsp.w_ready);
+          (owner_count_q != '0 && owner == 1'(c) && master_rsp.w_ready);
     end
   end
 

@@ -28,8 +28,8 @@ module tb_icache;
   mz_fetch_rsp_t              fetch_rsp;
   mz_axi128_req_t [1:0]       client_req;
   mz_axi128_rsp_t [1:0]       client_rsp;
-  mz_axi128_req_t             mst_req;
-  mz_axi128_rsp_t             mst_rsp;
+  mz_axi128_req_t             master_req;
+  mz_axi128_rsp_t             master_rsp;
   mz_creg_req_t               creg_req;
   mz_creg_rsp_t               creg_rsp;
   mz_cache_range_t            seq_inval;
@@ -40,8 +40,8 @@ module tb_icache;
   logic           [      1:0] itcm_ways;
   logic           [NumWays-1:0] release_ways;
   logic                       release_done;
-  mz_way_ram_req_t            r4_req;
-  block_t                     r4_rdata;
+  mz_way_ram_req_t            region4_req;
+  block_t                     region4_rdata;
   logic                       quiesce;
   logic                       idle;
   logic                       fetch_refused = 1'b0;
@@ -69,8 +69,8 @@ module tb_icache;
       .itcm_ways_i     (itcm_ways),
       .release_ways_i  (release_ways),
       .release_done_o  (release_done),
-      .r4_req_i        (r4_req),
-      .r4_rdata_o      (r4_rdata),
+      .region4_req_i   (region4_req),
+      .region4_rdata_o (region4_rdata),
       .quiesce_i       (quiesce),
       .idle_o          (idle)
   );
@@ -80,8 +80,8 @@ module tb_icache;
       .rst_ni      (sys_rst_n),
       .client_req_i(client_req),
       .client_rsp_o(client_rsp),
-      .mst_req_o   (mst_req),
-      .mst_rsp_i   (mst_rsp)
+      .master_req_o(master_req),
+      .master_rsp_i(master_rsp)
   );
 
   // MEMORY IMAGE
@@ -153,7 +153,7 @@ module tb_icache;
 
   always @(posedge clk) begin
     if (!sys_rst_n) begin
-      mst_rsp <= '0;
+      master_rsp <= '0;
       reads.delete();
       writes.delete();
       b_pending.delete();
@@ -161,94 +161,96 @@ module tb_icache;
       ar_waiting = 0;
     end else begin
       // Protocol checks on the master port
-      if (ar_waiting && (!mst_req.ar_valid || mst_req.ar != ar_seen))
+      if (ar_waiting && (!master_req.ar_valid || master_req.ar != ar_seen))
         fail("AR changed before its handshake");
-      ar_waiting = mst_req.ar_valid && !mst_rsp.ar_ready;
-      ar_seen = mst_req.ar;
+      ar_waiting = master_req.ar_valid && !master_rsp.ar_ready;
+      ar_seen = master_req.ar;
 
-      if (mst_req.ar_valid && mst_rsp.ar_ready) begin
-        automatic int unsigned bytes = 1 << mst_req.ar.size;
-        if ((mst_req.ar.addr & 32'hfff) + bytes * (mst_req.ar.len + 1) > 32'h1000 &&
-            mst_req.ar.burst == AxiBurstIncr)
+      if (master_req.ar_valid && master_rsp.ar_ready) begin
+        automatic int unsigned bytes = 1 << master_req.ar.size;
+        if ((master_req.ar.addr & 32'hfff) + bytes * (master_req.ar.len + 1) > 32'h1000 &&
+            master_req.ar.burst == AxiBurstIncr)
           fail("read burst crosses 4 KB");
         // No I-cache read of a line that a write still owes its B response
-        if (mst_req.ar.id[3] == 1'b0) begin
+        if (master_req.ar.id[3] == 1'b0) begin
           foreach (writes[i])
-            if (write_covers(writes[i].ax, mst_req.ar.addr)) fail("I-cache read passes a write");
+            if (write_covers(writes[i].ax, master_req.ar.addr)) fail("I-cache read passes a write");
           foreach (b_pending[i])
-            if (write_covers(b_pending[i].ax, mst_req.ar.addr)) fail("I-cache read passes a write");
+            if (write_covers(b_pending[i].ax, master_req.ar.addr))
+              fail("I-cache read passes a write");
         end
-        if (mst_req.ar.id[3] == 1'b0) begin
-          if (mst_req.ar.len != 3 || mst_req.ar.size != 4 || mst_req.ar.burst != AxiBurstWrap ||
-              mst_req.ar.addr[3:0] != 0 || mst_req.ar.addr < DramBase)
-            fail($sformatf("I-cache read request %p", mst_req.ar));
+        if (master_req.ar.id[3] == 1'b0) begin
+          if (master_req.ar.len != 3 || master_req.ar.size != 4 ||
+              master_req.ar.burst != AxiBurstWrap || master_req.ar.addr[3:0] != 0 ||
+              master_req.ar.addr < DramBase)
+            fail($sformatf("I-cache read request %p", master_req.ar));
         end
         begin
           automatic burst_t burst;
-          burst.ax = mst_req.ar;
+          burst.ax = master_req.ar;
           burst.beat = 0;
           burst.due = cycle + $urandom_range(latency_max);
-          for (int unsigned beat = 0; beat <= mst_req.ar.len && beat < 4; beat++)
-            burst.data[beat] = mem_block(beat_addr(mst_req.ar, beat) & ~32'hf);
+          for (int unsigned beat = 0; beat <= master_req.ar.len && beat < 4; beat++)
+            burst.data[beat] = mem_block(beat_addr(master_req.ar, beat) & ~32'hf);
           reads.push_back(burst);
         end
       end
-      if (mst_req.aw_valid && mst_rsp.aw_ready) begin
+      if (master_req.aw_valid && master_rsp.aw_ready) begin
         begin
           automatic burst_t burst;
-          burst.ax = mst_req.aw;
+          burst.ax = master_req.aw;
           burst.beat = 0;
           burst.due = 0;
           writes.push_back(burst);
         end
       end
-      if (mst_req.w_valid && mst_rsp.w_ready) begin
+      if (master_req.w_valid && master_rsp.w_ready) begin
         if (writes.size() == 0) fail("W beat without a write address");
         else begin
           automatic int unsigned addr = beat_addr(writes[0].ax, writes[0].beat);
-          if (mst_req.w.last != (writes[0].beat == writes[0].ax.len)) fail("WLAST");
+          if (master_req.w.last != (writes[0].beat == writes[0].ax.len)) fail("WLAST");
           if ((addr & ~32'hf) >= CodeBase && (addr & ~32'hf) < CodeBase + (CodeBlocks << 4))
             stale[addr&~32'hf].push_back(mem_block(addr & ~32'hf));
-          mem[addr&~32'hf] = mst_req.w.data;
+          mem[addr&~32'hf] = master_req.w.data;
           if (writes[0].beat == writes[0].ax.len) begin
             b_pending.push_back(writes[0]);
             void'(writes.pop_front());
           end else writes[0].beat++;
         end
       end
-      if (mst_rsp.b_valid && mst_req.b_ready) void'(b_pending.pop_front());
-      if (mst_rsp.r_valid && mst_req.r_ready) begin
+      if (master_rsp.b_valid && master_req.b_ready) void'(b_pending.pop_front());
+      if (master_rsp.r_valid && master_req.r_ready) begin
         if (reads[r_index].beat == reads[r_index].ax.len) begin
           reads.delete(r_index);
           r_index = -1;
         end else reads[r_index].beat++;
       end
 
-      if (ar_pause != 0 && (cycle / ar_pause) % 2 == 0) mst_rsp.ar_ready <= 1'b0;
-      else mst_rsp.ar_ready <= $urandom_range(99) < ready_percent;
-      mst_rsp.aw_ready <= $urandom_range(99) < ready_percent;
+      if (ar_pause != 0 && (cycle / ar_pause) % 2 == 0) master_rsp.ar_ready <= 1'b0;
+      else master_rsp.ar_ready <= $urandom_range(99) < ready_percent;
+      master_rsp.aw_ready <= $urandom_range(99) < ready_percent;
       // Write data is taken only once its address is in
-      mst_rsp.w_ready <= $urandom_range(99) < ready_percent && writes.size() != 0;
-      mst_rsp.b_valid <= b_pending.size() != 0;
-      if (b_pending.size() != 0) mst_rsp.b <= '{id: b_pending[0].ax.id, resp: AxiRespOkay};
+      master_rsp.w_ready <= $urandom_range(99) < ready_percent && writes.size() != 0;
+      master_rsp.b_valid <= b_pending.size() != 0;
+      if (b_pending.size() != 0) master_rsp.b <= '{id: b_pending[0].ax.id, resp: AxiRespOkay};
 
       // A burst once started runs to its end, with random gaps
       if (r_index < 0) r_index = pick_read();
       if (r_index >= 0 && $urandom_range(99) >= r_gap_percent) begin
         automatic int unsigned addr = beat_addr(reads[r_index].ax, reads[r_index].beat) & ~32'hf;
-        mst_rsp.r_valid <= 1'b1;
-        mst_rsp.r.id <= reads[r_index].ax.id;
-        mst_rsp.r.data <= reads[r_index].data[reads[r_index].beat];
-        mst_rsp.r.last <= reads[r_index].beat == reads[r_index].ax.len;
+        master_rsp.r_valid <= 1'b1;
+        master_rsp.r.id <= reads[r_index].ax.id;
+        master_rsp.r.data <= reads[r_index].data[reads[r_index].beat];
+        master_rsp.r.last <= reads[r_index].beat == reads[r_index].ax.len;
         if (bad.exists(addr) && reads[r_index].ax.id[3] == 1'b0) begin
-          mst_rsp.r.resp <= AxiRespSlverr;
-          mst_rsp.r.data <= {4{32'hdead_beef}};
+          master_rsp.r.resp <= AxiRespSlverr;
+          master_rsp.r.data <= {4{32'hdead_beef}};
           error_beats[addr]++;
         end else begin
-          mst_rsp.r.resp <= AxiRespOkay;
+          master_rsp.r.resp <= AxiRespOkay;
         end
       end else begin
-        mst_rsp.r_valid <= 1'b0;
+        master_rsp.r_valid <= 1'b0;
       end
     end
   end
@@ -651,19 +653,19 @@ module tb_icache;
     for (int i = 0; i < n; i++) begin
       int unsigned offset = $urandom_range(ways * 512 - 1) << 4;
       @(negedge clk);
-      r4_req = '0;
-      r4_req.valid = 1'b1;
-      r4_req.offset = offset[14:4];
+      region4_req = '0;
+      region4_req.valid = 1'b1;
+      region4_req.offset = offset[14:4];
       if ($urandom_range(1) == 0 || !region4.exists(offset)) begin
-        r4_req.we = 1'b1;
-        r4_req.wdata = {$urandom, $urandom, $urandom, $urandom};
-        region4[offset] = r4_req.wdata;
+        region4_req.we = 1'b1;
+        region4_req.wdata = {$urandom, $urandom, $urandom, $urandom};
+        region4[offset] = region4_req.wdata;
         @(negedge clk);
-        r4_req = '0;
+        region4_req = '0;
       end else begin
         @(negedge clk);
-        r4_req = '0;
-        if (r4_rdata != region4[offset]) fail($sformatf("region 4 offset %h", offset));
+        region4_req = '0;
+        if (region4_rdata != region4[offset]) fail($sformatf("region 4 offset %h", offset));
       end
     end
   endtask
@@ -705,7 +707,7 @@ module tb_icache;
     seq_inval = '0;
     itcm_ways = '0;
     release_ways = '0;
-    r4_req = '0;
+    region4_req = '0;
     quiesce = 1'b0;
     mpu_set = open_set();
     client_req[1] = '0;
