@@ -233,18 +233,18 @@ module mz_lsu
   // EX2, which enter the buffer at the end of this cycle. Slot 2 of that
   // bundle is the youngest store.
   mask_t  [NumMemSlots-1:0] ex1_cover;
-  dword_t [NumMemSlots-1:0] ex1_fwd_data;
+  dword_t [NumMemSlots-1:0] ex1_forward_data;
   logic   [NumMemSlots-1:0] ex1_full;
   logic   [NumMemSlots-1:0] ex1_partial;
 
   always_comb begin
     for (int s = 0; s < NumMemSlots; s++) begin
       ex1_cover[s] = lookup_hit[s];
-      ex1_fwd_data[s] = lookup_data[s];
+      ex1_forward_data[s] = lookup_data[s];
       for (int x = 0; x < NumMemSlots; x++) begin
         if (ex2_q[x].valid && ex2_q[x].store && ex2_q[x].cause == CauseNone &&
             ex2_q[x].row == ex1[s].row) begin
-          ex1_fwd_data[s] = merge_bytes(ex1_fwd_data[s], ex2_q[x].wdata, ex2_q[x].mask);
+          ex1_forward_data[s] = merge_bytes(ex1_forward_data[s], ex2_q[x].wdata, ex2_q[x].mask);
           ex1_cover[s] |= ex2_q[x].mask;
         end
       end
@@ -367,8 +367,8 @@ module mz_lsu
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_port_data
     assign port_data[s] = merge_bytes(
         ex2_q[s].dram ? dc_load_rsp_i[s].rdata : dtcm_rsp_i[s].rdata,
-        ex2_q[s].fwd_data,
-        ex2_q[s].fwd_mask
+        ex2_q[s].forward_data,
+        ex2_q[s].forward_mask
     );
     assign port_gnt[s] = hold_q ? (ex2_q[s].dram ? dc_load_rsp_i[s].gnt : dtcm_rsp_i[s].gnt) :
         (ex1[s].dram ? dc_load_rsp_i[s].gnt : dtcm_rsp_i[s].gnt);
@@ -402,10 +402,10 @@ module mz_lsu
       // EX1 moves into EX2
       for (int s = 0; s < NumMemSlots; s++) begin
         ex2_d[s] = ex1[s];
-        ex2_d[s].fwd_mask = '0;
+        ex2_d[s].forward_mask = '0;
         ex2_d[s].replay = op_i[s].valid && op_i[s].store && ex1[s].dram &&
             ex1[s].cause == CauseNone && !dram_room_ex1;
-        data_d[s] = ex1_fwd_data[s];
+        data_d[s] = ex1_forward_data[s];
         read_d[s] = 1'b0;
         need_read_d[s] = 1'b0;
         drain_wait_d[s] = 1'b0;
@@ -415,8 +415,8 @@ module mz_lsu
           if (ex1_partial[s]) begin
             drain_wait_d[s] = 1'b1;
           end else if (!ex1_full[s]) begin
-            ex2_d[s].fwd_mask = ex1_cover[s];
-            ex2_d[s].fwd_data = ex1_fwd_data[s];
+            ex2_d[s].forward_mask = ex1_cover[s];
+            ex2_d[s].forward_data = ex1_forward_data[s];
             read_d[s] = port_gnt[s];
             need_read_d[s] = !port_gnt[s];
           end

@@ -30,8 +30,8 @@ package mz_lsu_pkg;
     row_t               row;
     mask_t              mask;
     dword_t             wdata;
-    mask_t              fwd_mask;
-    dword_t             fwd_data;
+    mask_t              forward_mask;
+    dword_t             forward_data;
   } slot_t;
 
   function automatic dword_t merge_bytes(input dword_t old_data, input dword_t new_data,
