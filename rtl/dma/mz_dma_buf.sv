@@ -57,7 +57,7 @@ module mz_dma_buf
   localparam int unsigned TagPtrWidth = $clog2(TagDepth);
   localparam int unsigned RowLsb = $clog2(BlockBytes);
   localparam int unsigned NumCandidates = BufSlots + 1;
-  localparam int unsigned CandWidth = $clog2(NumCandidates);
+  localparam int unsigned CandidateWidth = $clog2(NumCandidates);
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [BeatsWidth-1:0] beats_t;
@@ -146,16 +146,16 @@ module mz_dma_buf
   // SYSTEM-PORT REQUEST
   // The request register holds until granted, and counters advance when a
   // request is loaded, so the next choice already sees it.
-  logic                       req_valid_q;
-  logic                       req_we_q;
-  addr_t                      req_addr_q;
-  block_t                     req_wdata_q;
-  tag_t                       req_tag_q;
-  logic                       req_load;
-  logic   [NumCandidates-1:0] candidate;
-  logic   [    CandWidth-1:0] rr_q;
-  logic   [    CandWidth-1:0] choice;
-  logic                       choice_valid;
+  logic                        req_valid_q;
+  logic                        req_we_q;
+  addr_t                       req_addr_q;
+  block_t                      req_wdata_q;
+  tag_t                        req_tag_q;
+  logic                        req_load;
+  logic   [ NumCandidates-1:0] candidate;
+  logic   [CandidateWidth-1:0] round_robin_q;
+  logic   [CandidateWidth-1:0] choice;
+  logic                        choice_valid;
 
   always_comb begin
     for (int s = 0; s < BufSlots; s++) begin
@@ -168,19 +168,19 @@ module mz_dma_buf
     choice = '0;
     choice_valid = 1'b0;
     for (int k = NumCandidates - 1; k >= 0; k--) begin
-      automatic int unsigned index = int'(rr_q) + k;
+      automatic int unsigned index = int'(round_robin_q) + k;
       if (index >= NumCandidates) begin
         index -= NumCandidates;
       end
       if (candidate[index]) begin
-        choice = CandWidth'(index);
+        choice = CandidateWidth'(index);
         choice_valid = 1'b1;
       end
     end
   end
 
   assign req_load   = choice_valid && (!req_valid_q || sys_rsp_i.gnt);
-  assign desc_ack_o = req_load && (choice == CandWidth'(BufSlots));
+  assign desc_ack_o = req_load && (choice == CandidateWidth'(BufSlots));
 
   slot_t choice_slot;
   assign choice_slot = slot_t'(choice);
@@ -192,15 +192,16 @@ module mz_dma_buf
       req_addr_q <= '0;
       req_wdata_q <= '0;
       req_tag_q <= '0;
-      rr_q <= '0;
+      round_robin_q <= '0;
     end else begin
       if (sys_rsp_i.gnt) begin
         req_valid_q <= 1'b0;
       end
       if (req_load) begin
         req_valid_q <= 1'b1;
-        rr_q <= (choice == CandWidth'(NumCandidates - 1)) ? '0 : choice + CandWidth'(1);
-        if (choice == CandWidth'(BufSlots)) begin
+        round_robin_q <= (choice == CandidateWidth'(NumCandidates - 1)) ? '0 :
+            choice + CandidateWidth'(1);
+        if (choice == CandidateWidth'(BufSlots)) begin
           req_we_q <= 1'b0;
           req_addr_q <= desc_addr_i;
           req_wdata_q <= '0;
@@ -495,7 +496,7 @@ module mz_dma_buf
         end
       end
 
-      if (req_load && choice != CandWidth'(BufSlots)) begin
+      if (req_load && choice != CandidateWidth'(BufSlots)) begin
         placed_q[choice_slot] <= placed_q[choice_slot] + beats_t'(1);
       end
 

@@ -75,8 +75,8 @@ module mz_dma_chan
   // DESCRIPTOR FIELDS
   addr_t              src_row_q;
   addr_t              dst_row_q;
-  addr_t              src_cur_q;
-  addr_t              dst_cur_q;
+  addr_t              src_current_q;
+  addr_t              dst_current_q;
   logic        [15:0] row_bytes_q;
   logic        [15:0] row_left_q;
   logic        [15:0] rows_left_q;
@@ -124,14 +124,14 @@ module mz_dma_chan
   // BURST CUT
   // A burst ends at the row end, at a 4 KB page of its DRAM address and at
   // the slot size.
-  addr_t                      dram_cur;
+  addr_t                      dram_current;
   logic  [PageBeatsWidth-1:0] page_beats;
   logic  [              11:0] row_beats;
   logic  [    BeatsWidth-1:0] beats;
 
-  assign dram_cur = write_q ? dst_cur_q : src_cur_q;
+  assign dram_current = write_q ? dst_current_q : src_current_q;
   assign page_beats = PageBeatsWidth'(1 << (PageLsb - RowLsb)) -
-      PageBeatsWidth'(dram_cur[PageLsb-1:RowLsb]);
+      PageBeatsWidth'(dram_current[PageLsb-1:RowLsb]);
   assign row_beats = row_left_q[15:RowLsb];
 
   always_comb begin
@@ -145,15 +145,15 @@ module mz_dma_chan
   logic row_end;
   logic [15:0] burst_bytes;
 
-  assign dram_bad = dram_cur < DramBase;
+  assign dram_bad = dram_current < DramBase;
   assign burst_bytes = 16'(beats) << RowLsb;
   assign row_end = row_left_q == burst_bytes;
   assign last_burst = row_end && (rows_left_q == 16'd1);
 
   assign burst_valid_o = (state_q == ChRun) && !dram_bad;
   assign burst_write_o = write_q;
-  assign burst_dram_o = dram_cur;
-  assign burst_tcm_o = write_q ? src_cur_q : dst_cur_q;
+  assign burst_dram_o = dram_current;
+  assign burst_tcm_o = write_q ? src_current_q : dst_current_q;
   assign burst_beats_o = beats;
 
   // DESCRIPTOR ROWS
@@ -264,8 +264,8 @@ module mz_dma_chan
     if (!rst_ni) begin
       src_row_q <= '0;
       dst_row_q <= '0;
-      src_cur_q <= '0;
-      dst_cur_q <= '0;
+      src_current_q <= '0;
+      dst_current_q <= '0;
       row_bytes_q <= '0;
       row_left_q <= '0;
       rows_left_q <= '0;
@@ -307,24 +307,24 @@ module mz_dma_chan
       end
 
       if (state_q == ChCheck) begin
-        src_cur_q <= src_row_q;
-        dst_cur_q <= dst_row_q;
+        src_current_q <= src_row_q;
+        dst_current_q <= dst_row_q;
         row_left_q <= row_bytes_q;
         write_q <= dir_write;
       end
 
       if (state_q == ChRun && burst_ack_i) begin
         if (row_end) begin
-          src_row_q   <= src_row_q + addr_t'(signed'(src_stride_q));
-          dst_row_q   <= dst_row_q + addr_t'(signed'(dst_stride_q));
-          src_cur_q   <= src_row_q + addr_t'(signed'(src_stride_q));
-          dst_cur_q   <= dst_row_q + addr_t'(signed'(dst_stride_q));
-          row_left_q  <= row_bytes_q;
-          rows_left_q <= rows_left_q - 16'd1;
+          src_row_q     <= src_row_q + addr_t'(signed'(src_stride_q));
+          dst_row_q     <= dst_row_q + addr_t'(signed'(dst_stride_q));
+          src_current_q <= src_row_q + addr_t'(signed'(src_stride_q));
+          dst_current_q <= dst_row_q + addr_t'(signed'(dst_stride_q));
+          row_left_q    <= row_bytes_q;
+          rows_left_q   <= rows_left_q - 16'd1;
         end else begin
-          src_cur_q  <= src_cur_q + addr_t'(burst_bytes);
-          dst_cur_q  <= dst_cur_q + addr_t'(burst_bytes);
-          row_left_q <= row_left_q - burst_bytes;
+          src_current_q <= src_current_q + addr_t'(burst_bytes);
+          dst_current_q <= dst_current_q + addr_t'(burst_bytes);
+          row_left_q    <= row_left_q - burst_bytes;
         end
       end
     end
@@ -412,7 +412,7 @@ module mz_dma_chan
 
   burst_inside_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_o |-> 13'(dram_cur[PageLsb-1:0]) + 13'(burst_bytes) <= 13'(1 << PageLsb));
+      burst_valid_o |-> 13'(dram_current[PageLsb-1:0]) + 13'(burst_bytes) <= 13'(1 << PageLsb));
 
   descriptor_request_when_fetching :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_ack_i |-> desc_req_o);
