@@ -128,11 +128,11 @@ module mz_debug
 
   // STATE
   logic halt_q;
-  logic bkpt_en_q;
+  logic breakpoint_enable_q;
   logic step_q;
   logic monitor_irq_q;  // DCTRL.IRQ or a watchpoint set to interrupt
   mz_dbg_cause_e cause_q;
-  logic [7:0] regsel_q;
+  logic [7:0] register_select_q;
   mz_dbg_bp_t [NumBreakpoints-1:0] bp_q;
   mz_dbg_wp_t [NumWatchpoints-1:0] wp_q;
   addr_t mem_addr_q;
@@ -145,23 +145,23 @@ module mz_debug
   // REGISTER SELECT
   // REGSEL numbers data registers from 0, immediate registers from 32 and
   // control registers from 64.
-  logic regsel_ok;
-  mz_dbg_reg_kind_e regsel_kind;
-  logic [CrIdxWidth-1:0] regsel_idx;
+  logic register_select_ok;
+  mz_dbg_reg_kind_e register_select_kind;
+  logic [CrIdxWidth-1:0] register_select_idx;
 
   always_comb begin
-    regsel_ok   = 1'b1;
-    regsel_kind = DbgRegData;
-    regsel_idx  = regsel_q[CrIdxWidth-1:0];
-    if (regsel_q < 8'd32) begin
-      regsel_kind = DbgRegData;
-    end else if (regsel_q < 8'd36) begin
-      regsel_kind = DbgRegImm;
-      regsel_idx  = CrIdxWidth'(regsel_q[1:0]);
-    end else if (regsel_q >= 8'd64 && regsel_q < 8'd128) begin
-      regsel_kind = DbgRegCr;
+    register_select_ok   = 1'b1;
+    register_select_kind = DbgRegData;
+    register_select_idx  = register_select_q[CrIdxWidth-1:0];
+    if (register_select_q < 8'd32) begin
+      register_select_kind = DbgRegData;
+    end else if (register_select_q < 8'd36) begin
+      register_select_kind = DbgRegImm;
+      register_select_idx  = CrIdxWidth'(register_select_q[1:0]);
+    end else if (register_select_q >= 8'd64 && register_select_q < 8'd128) begin
+      register_select_kind = DbgRegCr;
     end else begin
-      regsel_ok = 1'b0;
+      register_select_ok = 1'b0;
     end
   end
 
@@ -186,7 +186,7 @@ module mz_debug
 
   assign is_core_reg = (offset == RegRegdata) || (offset == RegDpc && apb_req_i.pwrite);
   assign core_start = access && is_core_reg && (core_state_q == CoreIdle) && core_i.halted &&
-      (offset == RegDpc || regsel_ok) && (!apb_req_i.pwrite || apb_req_i.pstrb == 4'hF);
+      (offset == RegDpc || register_select_ok) && (!apb_req_i.pwrite || apb_req_i.pstrb == 4'hF);
 
   // TCM ACCESS
   typedef enum logic [1:0] {
@@ -226,7 +226,7 @@ module mz_debug
     end else if (!err && is_core_reg) begin
       if (!core_i.halted && core_state_q != CoreDone) begin
         err = 1'b1;
-      end else if (offset == RegRegdata && !regsel_ok) begin
+      end else if (offset == RegRegdata && !register_select_ok) begin
         err = 1'b1;
       end else begin
         ready = core_state_q == CoreDone;
@@ -249,10 +249,10 @@ module mz_debug
       rdata = perf_q[perf_index];
     end else begin
       unique case (offset)
-        RegDctrl: rdata = {23'b0, bkpt_en_q, 8'b0};
+        RegDctrl: rdata = {23'b0, breakpoint_enable_q, 8'b0};
         RegDstatus: rdata = {25'b0, cause_q, 1'b0, mem_err_q, core_i.running, core_i.halted};
         RegDpc: rdata = core_i.pc;
-        RegRegsel: rdata = {24'b0, regsel_q};
+        RegRegsel: rdata = {24'b0, register_select_q};
         RegRegdata: rdata = core_rdata_q;
         RegMemAddr: rdata = mem_addr_q;
         RegMemData: rdata = mem_rdata_q;
@@ -287,11 +287,11 @@ module mz_debug
   always_ff @(posedge clk_i or negedge internal_reset_nq) begin
     if (!internal_reset_nq) begin
       halt_q <= 1'b0;
-      bkpt_en_q <= 1'b0;
+      breakpoint_enable_q <= 1'b0;
       step_q <= 1'b0;
       monitor_irq_q <= 1'b0;
       cause_q <= DbgCauseNone;
-      regsel_q <= '0;
+      register_select_q <= '0;
       bp_q <= '0;
       wp_q <= '0;
       mem_err_q <= 1'b0;
@@ -303,7 +303,7 @@ module mz_debug
         cause_q <= core_i.event_cause;
       end
       if (write && write_to(RegDctrl)) begin
-        bkpt_en_q <= wdata[8];
+        breakpoint_enable_q <= wdata[8];
         if (wdata[0]) begin
           halt_q <= 1'b1;
         end else if (wdata[1]) begin
@@ -314,7 +314,7 @@ module mz_debug
       monitor_irq_q <= (write && write_to(RegDctrl) && wdata[3]) || core_i.wp_irq;
       if (write && write_to(RegDstatus) && wdata[2]) mem_err_q <= 1'b0;
       if (mem_state_q == MemDone && done && mem_fail_q) mem_err_q <= 1'b1;
-      if (write && write_to(RegRegsel)) regsel_q <= wdata[7:0];
+      if (write && write_to(RegRegsel)) register_select_q <= wdata[7:0];
       if (write && is_bp) bp_q[bp_index] <= '{enable: wdata[0], addr: wdata[AddrWidth-1:2]};
       if (write && is_wp) begin
         unique case (offset[3:2])
@@ -347,8 +347,8 @@ module mz_debug
           if (core_start) begin
             core_state_q <= CoreBusy;
             core_req_we <= apb_req_i.pwrite;
-            core_req_kind <= (offset == RegDpc) ? DbgRegPc : regsel_kind;
-            core_req_idx <= regsel_idx;
+            core_req_kind <= (offset == RegDpc) ? DbgRegPc : register_select_kind;
+            core_req_idx <= register_select_idx;
             core_req_wdata <= wdata;
           end
         end
@@ -473,7 +473,7 @@ module mz_debug
     if (open_port) begin
       core_o.halt = halt_q;
       core_o.step = step_q;
-      core_o.bkpt_en = bkpt_en_q;
+      core_o.bkpt_en = breakpoint_enable_q;
       core_o.bp = bp_q;
       core_o.wp = wp_q;
       core_o.reg_valid = core_state_q == CoreBusy;
