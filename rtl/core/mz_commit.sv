@@ -333,13 +333,13 @@ module mz_commit
   logic dbg_cr;
   logic dbg_cr_legal;
   logic dbg_cr_we;
-  logic [CrIdxWidth-1:0] cr_sel;
+  logic [CrIdxWidth-1:0] cr_select;
   word_t cr_src;
 
   assign dbg_cr = dbg_halted && dbg_i.reg_valid && (dbg_i.reg_kind == DbgRegCr);
   assign dbg_cr_legal = (dbg_i.reg_idx <= CrIlevel) || (dbg_i.reg_idx >= CrAgFirst);
   assign dbg_cr_we = dbg_cr && dbg_i.reg_we && dbg_cr_legal && (dbg_i.reg_idx != CrIlevel);
-  assign cr_sel = dbg_cr ? dbg_i.reg_idx : ctrl.cr;
+  assign cr_select = dbg_cr ? dbg_i.reg_idx : ctrl.cr;
   assign cr_src = dbg_cr ? dbg_i.reg_wdata : ex2_ctrl_data_i;
 
   // MTC
@@ -348,7 +348,7 @@ module mz_commit
   logic  cr_we;
 
   always_comb begin
-    unique case (cr_sel)
+    unique case (cr_select)
       CrStatus, CrTstatus: mtc_data = cr_src & StatusMask;
       CrEpc, CrLs0, CrLe0, CrLs1, CrLe1: mtc_data = cr_src & WordAlignMask;
       CrCause: mtc_data = cr_src & CauseMask;
@@ -359,9 +359,9 @@ module mz_commit
   end
 
   assign cr_we = (commit_o && is_mtc) || dbg_cr_we;
-  assign own_cr = (cr_sel < CrAgBrev);
+  assign own_cr = (cr_select < CrAgBrev);
   assign lsu_cr_we_o = cr_we && !own_cr;
-  assign lsu_cr_idx_o = cr_sel;
+  assign lsu_cr_idx_o = cr_select;
   assign lsu_cr_wdata_o = mtc_data;
 
   // CONTROL REGISTER UPDATE
@@ -390,7 +390,7 @@ module mz_commit
     end else if (commit_o && reti_pop) begin
       status_q <= irq_req_i.ret_status;
     end else if (own_we) begin
-      unique case (cr_sel)
+      unique case (cr_select)
         CrStatus: status_q <= mtc_data[1:0];
         CrEpc: epc_q <= mtc_data;
         CrCause: cause_q <= mtc_data;
@@ -421,7 +421,7 @@ module mz_commit
       .commit_i         (commit_o),
       .flush_i          (flush_o),
       .cr_we_i          (own_we),
-      .cr_sel_i         (cr_sel),
+      .cr_select_i      (cr_select),
       .cr_data_i        (mtc_data),
       .cr_src_i         (cr_src),
       .skip_o           (loop_skip),
@@ -439,10 +439,10 @@ module mz_commit
 
   // MFC READ
   // MFC needs no drain, because the older bundles have committed when it reads in EX2.
-  assign lsu_cr_rd_idx_o = cr_sel;
+  assign lsu_cr_rd_idx_o = cr_select;
 
   always_comb begin
-    unique case (cr_sel)
+    unique case (cr_select)
       CrStatus: mfc_data_o = {30'b0, status_q};
       CrEpc: mfc_data_o = epc_q;
       CrCause: mfc_data_o = cause_q;

@@ -32,9 +32,9 @@ module mz_commit_loop
     input  logic           flush_i,
 
     // Control register write
-    input logic                  cr_we_i,    // a register of the commit point
-    input logic [CrIdxWidth-1:0] cr_sel_i,
-    input word_t                 cr_data_i,  // masked MTC data
+    input logic                  cr_we_i,      // a register of the commit point
+    input logic [CrIdxWidth-1:0] cr_select_i,
+    input word_t                 cr_data_i,    // masked MTC data
     input word_t                 cr_src_i,
 
     // Next PC without a transfer
@@ -194,9 +194,9 @@ module mz_commit_loop
       loop_end_next[n] = loop_end_q[n];
       loop_count_next[n] = loop_count_q[n];
       if (cr_we_i && !stepped[n]) begin
-        if (cr_sel_i == CrLs0 + CrIdxWidth'(3 * n)) loop_start_next[n] = cr_data_i;
-        if (cr_sel_i == CrLe0 + CrIdxWidth'(3 * n)) loop_end_next[n] = cr_data_i;
-        if (cr_sel_i == CrLc0 + CrIdxWidth'(3 * n)) loop_count_next[n] = cr_data_i;
+        if (cr_select_i == CrLs0 + CrIdxWidth'(3 * n)) loop_start_next[n] = cr_data_i;
+        if (cr_select_i == CrLe0 + CrIdxWidth'(3 * n)) loop_end_next[n] = cr_data_i;
+        if (cr_select_i == CrLc0 + CrIdxWidth'(3 * n)) loop_count_next[n] = cr_data_i;
       end
       if (stepped[n]) begin
         loop_count_next[n] = loop_count_q[n] - 32'd1;
@@ -276,7 +276,7 @@ module mz_commit_loop
         fetch_loop_o.count[n] = op_fetch;
       end else if (stepped[n]) begin
         fetch_loop_o.count[n] = step_fetch_q[n];
-      end else if (cr_we_i && (cr_sel_i == CrLc0 + CrIdxWidth'(3 * n))) begin
+      end else if (cr_we_i && (cr_select_i == CrLc0 + CrIdxWidth'(3 * n))) begin
         fetch_loop_o.count[n] = mtc_fetch;
       end else begin
         fetch_loop_o.count[n] = count_fetch_q[n];

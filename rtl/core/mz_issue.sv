@@ -147,22 +147,22 @@ module mz_issue
 
   // IMMEDIATE REGISTERS
   localparam word_t ImmRegMask = 32'hFFFF_F000;
-  word_t [NumImmRegs-1:0] irf_q;
+  word_t [NumImmRegs-1:0] imm_regs_q;
   logic dbg_imm_we;
-  word_t [NumImmRegs-1:0] irf_forwarded;
+  word_t [NumImmRegs-1:0] imm_regs_forwarded;
 
   // Fused operands read the youngest older write, which is still in EX1 or EX2
   always_comb begin
     for (int k = 0; k < NumImmRegs; k++) begin
-      irf_forwarded[k] = irf_q[k];
+      imm_regs_forwarded[k] = imm_regs_q[k];
       for (int s = 0; s < NumSlots; s++) begin
         if (ex_valid_q[Ex2] && ex_op_q[Ex2][s].imm_we && (ex_op_q[Ex2][s].imm_idx == k[1:0])) begin
-          irf_forwarded[k] = ex2_imm_data_i[s];
+          imm_regs_forwarded[k] = ex2_imm_data_i[s];
         end
       end
       for (int s = 0; s < NumSlots; s++) begin
         if (ex_valid_q[Ex1] && ex_op_q[Ex1][s].imm_we && (ex_op_q[Ex1][s].imm_idx == k[1:0])) begin
-          irf_forwarded[k] = ex1_imm_data_i[s];
+          imm_regs_forwarded[k] = ex1_imm_data_i[s];
         end
       end
     end
@@ -170,15 +170,15 @@ module mz_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irf_q <= '0;
+      imm_regs_q <= '0;
     end else if (commit) begin
       for (int s = 0; s < NumSlots; s++) begin
         if (ex_op_q[Ex2][s].imm_we) begin
-          irf_q[ex_op_q[Ex2][s].imm_idx] <= ex2_imm_data_i[s];
+          imm_regs_q[ex_op_q[Ex2][s].imm_idx] <= ex2_imm_data_i[s];
         end
       end
     end else if (dbg_imm_we) begin
-      irf_q[dbg_i.reg_idx[1:0]] <= dbg_i.reg_wdata & ImmRegMask;
+      imm_regs_q[dbg_i.reg_idx[1:0]] <= dbg_i.reg_wdata & ImmRegMask;
     end
   end
 
@@ -197,7 +197,7 @@ module mz_issue
         .word_i       (de_bundle_q.slot[s]),
         .pc_i         (de_bundle_q.pc),
         .fallthrough_i(de_fallthrough),
-        .irf_i        (irf_forwarded),
+        .irf_i        (imm_regs_forwarded),
         .op_o         (slot_op[s]),
         .illegal_o    (slot_illegal[s])
     );
@@ -207,7 +207,7 @@ module mz_issue
   logic double_rd;
   logic double_imm;
   logic same_ag;
-  logic mtc_ag;
+  logic mtc_ag_clash;
   logic fetch_fault;
   logic bundle_illegal;
   logic decoded_ok;
@@ -242,8 +242,9 @@ module mz_issue
   // Memory operations sit in slots 1 and 2, MTC only in slot 2
   assign same_ag = slot_op[1].mem && slot_op[1].use_ag && slot_op[2].mem && slot_op[2].use_ag
       && (slot_op[1].ag == slot_op[2].ag);
-  assign mtc_ag = slot_op[2].sys && (slot_op[2].sys_fn == SysMtc) && (slot_op[2].cr >= CrAgFirst)
-      && slot_op[1].mem && slot_op[1].use_ag && (slot_op[2].cr[4:2] == slot_op[1].ag);
+  assign mtc_ag_clash = slot_op[2].sys && (slot_op[2].sys_fn == SysMtc)
+      && (slot_op[2].cr >= CrAgFirst) && slot_op[1].mem && slot_op[1].use_ag
+      && (slot_op[2].cr[4:2] == slot_op[1].ag);
 
   // RETI waits until the older stores have left the store buffer, because the W1C
   // that a handler writes to its source must land before the level drops.
@@ -265,7 +266,7 @@ module mz_issue
 
   assign fetch_fault = (de_bundle_q.fetch_cause != CauseNone);
   assign bundle_illegal = !fetch_fault && (de_bundle_q.illegal || (|slot_illegal) || double_rd
-      || double_imm || same_ag || mtc_ag);
+      || double_imm || same_ag || mtc_ag_clash);
   assign decoded_ok = !fetch_fault && !bundle_illegal;
 
   // A faulting or illegal bundle issues with its operations cleared to avoid writes and forwards
@@ -558,7 +559,8 @@ module mz_issue
     if (dbg_local) begin
       dbg_o.reg_ready = 1'b1;
       if (dbg_i.reg_kind == DbgRegImm) begin
-        dbg_o.reg_rdata = dbg_i.reg_we ? (dbg_i.reg_wdata & ImmRegMask) : irf_q[dbg_i.reg_idx[1:0]];
+        dbg_o.reg_rdata = dbg_i.reg_we ? (dbg_i.reg_wdata & ImmRegMask) :
+            imm_regs_q[dbg_i.reg_idx[1:0]];
       end else begin
         dbg_o.reg_rdata = dbg_i.reg_we ? dbg_i.reg_wdata : rd_data[0][XlenWidth-1:0];
       end
