@@ -159,11 +159,12 @@ module mz_irq
   // CANDIDATE CHECK
   // The candidate is two cycles old, so it is checked against this cycle's
   // pending and enable bits and the running level before it may be taken.
-  logic [IrqLevelWidth:0] ilevel_q;
+  logic [IrqLevelWidth:0] interrupt_level_q;
   logic candidate_live;
 
   assign candidate_live = |(candidate_onehot & pending & enable_q);
-  assign irq_pending_o = candidate_valid && candidate_live && ({1'b0, candidate_level} < ilevel_q);
+  assign irq_pending_o = candidate_valid && candidate_live &&
+      ({1'b0, candidate_level} < interrupt_level_q);
 
   assign entry_clear = irq_ack_i.enter ? candidate_onehot[EdgeFirst+:NumEdge] : '0;
 
@@ -171,26 +172,26 @@ module mz_irq
   addr_t [NumLevels-1:0] saved_pc_q;
   logic [NumLevels-1:0][1:0] saved_status_q;
   logic [NumLevels-1:0] active_d;
-  logic [IrqLevelWidth:0] ilevel_d;
+  logic [IrqLevelWidth:0] interrupt_level_d;
   level_t running;
 
-  assign running = ilevel_q[IrqLevelWidth-1:0];
+  assign running = interrupt_level_q[IrqLevelWidth-1:0];
 
   always_comb begin
     active_d = active_q;
     if (irq_ack_i.enter) begin
       active_d[candidate_level] = 1'b1;
-    end else if (irq_ack_i.reti && ilevel_q != LevelNone) begin
+    end else if (irq_ack_i.reti && interrupt_level_q != LevelNone) begin
       active_d[running] = 1'b0;
     end
   end
 
   // The running level is the most urgent active one
   always_comb begin
-    ilevel_d = LevelNone;
+    interrupt_level_d = LevelNone;
     for (int p = NumLevels - 1; p >= 0; p--) begin
       if (active_d[p]) begin
-        ilevel_d = (IrqLevelWidth + 1)'(p);
+        interrupt_level_d = (IrqLevelWidth + 1)'(p);
       end
     end
   end
@@ -198,12 +199,12 @@ module mz_irq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
-      ilevel_q <= LevelNone;
+      interrupt_level_q <= LevelNone;
       saved_pc_q <= '0;
       saved_status_q <= '0;
     end else begin
       active_q <= active_d;
-      ilevel_q <= ilevel_d;
+      interrupt_level_q <= interrupt_level_d;
       if (irq_ack_i.enter) begin
         saved_pc_q[candidate_level] <= {irq_ack_i.pc[31:2], 2'b00};
         saved_status_q[candidate_level] <= irq_ack_i.status;
@@ -213,7 +214,7 @@ module mz_irq
 
   always_comb begin
     irq_req_o.source = candidate_source;
-    irq_req_o.ilevel = ilevel_q;
+    irq_req_o.ilevel = interrupt_level_q;
     irq_req_o.ret_pc = saved_pc_q[running];
     irq_req_o.ret_status = saved_status_q[running];
   end
@@ -231,11 +232,12 @@ module mz_irq
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_i.enter && irq_ack_i.reti));
 
   reti_needs_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i.reti |-> ilevel_q != LevelNone);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_ack_i.reti |-> interrupt_level_q != LevelNone);
 
   running_is_most_urgent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ilevel_q == LevelNone) ? (active_q == '0) : (active_q[running]
+      (interrupt_level_q == LevelNone) ? (active_q == '0) : (active_q[running]
       && ((active_q & ((NumLevels'(1) << running) - 1)) == '0)));
 
   request_known :
