@@ -598,7 +598,7 @@ module mz_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex_valid_q[Ex3] |-> retire_o.valid && !retire_o.trap);
 
-  for (genvar k = 0; k < NumImmRegs; k++) begin : g_irf_check
+  for (genvar k = 0; k < NumImmRegs; k++) begin : g_imm_regs_check
     logic [NumSlots-1:0] writes;
     for (genvar s = 0; s < NumSlots; s++) begin : g_slot
       assign writes[s] = ex_op_q[Ex2][s].imm_we && (ex_op_q[Ex2][s].imm_idx == k);
