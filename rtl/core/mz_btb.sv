@@ -54,64 +54,124 @@ module mz_btb #(
   // before the entry point is not on this path. A hit must also lie within
   // the span, because a loop buffer group can end before the block does or
   // reach into the next block.
+  // Every entry is compared with the lookup address, and the set decode only
+  // selects among finished results. Reading the set first put the set mux
+  // ahead of the tag compare, which missed setup into target_o in layout.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
-  entry_t [Ways-1:0] lookup_entry;
+  logic [Sets-1:0] lookup_set;  // one-hot
+  logic [Sets-1:0][Ways-1:0] tag_match;
+  logic [Sets-1:0][Ways-1:0] lookup_candidate;
+  logic [Sets-1:0] lookup_set_way;  // way each set would give
   logic [Ways-1:0] lookup_hit;
-  logic lookup_way;
 
   assign lookup_index = lookup_word_addr_i[2+:IndexWidth];
   assign lookup_tag   = lookup_word_addr_i[WordAddrWidth-1-:TagWidth];
-  assign lookup_entry = entry_q[lookup_index];
 
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      lookup_hit[way] = valid_q[lookup_index][way] && (lookup_entry[way].tag == lookup_tag)
-          && (lookup_entry[way].offset >= lookup_word_addr_i[1:0]) && lookup_entry[way].counter[1]
-          && (3'(lookup_entry[way].offset - lookup_word_addr_i[1:0]) < lookup_span_i);
+    for (int unsigned set = 0; set < Sets; set++) begin
+      lookup_set[set] = lookup_index == IndexWidth'(set);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        tag_match[set][way] = entry_q[set][way].tag == lookup_tag;
+        lookup_candidate[set][way] = valid_q[set][way] && tag_match[set][way]
+            && (entry_q[set][way].offset >= lookup_word_addr_i[1:0]) && entry_q[set][way].counter[1]
+            && (3'(entry_q[set][way].offset - lookup_word_addr_i[1:0]) < lookup_span_i);
+      end
+      lookup_set_way[set] = lookup_candidate[set][1] && (!lookup_candidate[set][0]
+          || (entry_q[set][1].offset < entry_q[set][0].offset));
     end
   end
 
-  assign lookup_way = lookup_hit[1]
-      && (!lookup_hit[0] || (lookup_entry[1].offset < lookup_entry[0].offset));
+  always_comb begin
+    lookup_hit = '0;
+    for (int unsigned set = 0; set < Sets; set++) begin
+      lookup_hit = lookup_hit | (lookup_candidate[set] & {Ways{lookup_set[set]}});
+    end
+  end
 
   // NEXT BLOCK LOOKUP
   // A hit here counts only when the first block has none. The next block of
-  // the last set lies in set 0 under the next tag.
-  logic [WordAddrWidth-3:0] next_block;
-  logic [IndexWidth-1:0] next_index;
-  logic [TagWidth-1:0] next_tag;
+  // every set but the last has the lookup tag. That of the last set lies in
+  // set 0 under the next tag, so only set 0 compares with the incremented tag.
+  logic [Sets-1:0] next_set;  // one-hot
+  logic [TagWidth-1:0] wrap_tag;
   logic [2:0] next_words;
-  entry_t [Ways-1:0] next_entry;
+  logic next_reach;
+  logic [Sets-1:0][Ways-1:0] next_candidate;
+  logic [Sets-1:0] next_set_way;
   logic [Ways-1:0] next_hit;
-  logic next_way;
 
-  assign next_block = lookup_word_addr_i[WordAddrWidth-1:2] + (WordAddrWidth - 2)'(1);
-  assign next_index = next_block[IndexWidth-1:0];
-  assign next_tag   = next_block[WordAddrWidth-3-:TagWidth];
+  assign next_set   = {lookup_set[Sets-2:0], lookup_set[Sets-1]};
+  assign wrap_tag   = lookup_tag + TagWidth'(1);
   assign next_words = lookup_span_i - (BlockWords - 3'(lookup_word_addr_i[1:0]));
-  assign next_entry = entry_q[next_index];
+  assign next_reach = lookup_span_i > BlockWords - 3'(lookup_word_addr_i[1:0]);
 
   always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      next_hit[way] = valid_q[next_index][way] && (next_entry[way].tag == next_tag)
-          && next_entry[way].counter[1]
-          && (lookup_span_i > BlockWords - 3'(lookup_word_addr_i[1:0]))
-          && (3'(next_entry[way].offset) < next_words);
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        next_candidate[set][way] = valid_q[set][way] && entry_q[set][way].counter[1] && next_reach
+            && ((set == 0) ? (entry_q[set][way].tag == wrap_tag) : tag_match[set][way])
+            && (3'(entry_q[set][way].offset) < next_words);
+      end
+      next_set_way[set] = next_candidate[set][1] && (!next_candidate[set][0]
+          || (entry_q[set][1].offset < entry_q[set][0].offset));
     end
   end
 
-  assign next_way = next_hit[1] && (!next_hit[0] || (next_entry[1].offset < next_entry[0].offset));
+  always_comb begin
+    next_hit = '0;
+    for (int unsigned set = 0; set < Sets; set++) begin
+      next_hit = next_hit | (next_candidate[set] & {Ways{next_set[set]}});
+    end
+  end
 
   // RESULT
+  // Each set picks its way, and an AND-OR with the one-hot set then takes one
+  // set. Without a hit the next block gives way 0 of its set.
+  typedef struct packed {
+    logic [1:0]               offset;
+    logic                     call;
+    logic                     ret;
+    logic [WordAddrWidth-1:0] target;
+  } prediction_t;
+
+  prediction_t [Sets-1:0][Ways-1:0] prediction;
+  prediction_t lookup_result;
+  prediction_t next_result;
+  prediction_t result;
   logic first;
 
-  assign first = |lookup_hit;
-  assign hit_o = first || (|next_hit);
-  assign hit_offset_o = first ? lookup_entry[lookup_way].offset : next_entry[next_way].offset;
-  assign target_o = first ? lookup_entry[lookup_way].target : next_entry[next_way].target;
-  assign call_o = first ? lookup_entry[lookup_way].call : next_entry[next_way].call;
-  assign return_o = first ? lookup_entry[lookup_way].ret : next_entry[next_way].ret;
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        prediction[set][way] = '{
+            offset: entry_q[set][way].offset,
+            call: entry_q[set][way].call,
+            ret: entry_q[set][way].ret,
+            target: entry_q[set][way].target
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    lookup_result = '0;
+    next_result   = '0;
+    for (int unsigned set = 0; set < Sets; set++) begin
+      lookup_result = lookup_result
+          | (prediction[set][lookup_set_way[set]] & {$bits(prediction_t){lookup_set[set]}});
+      next_result = next_result
+          | (prediction[set][next_set_way[set]] & {$bits(prediction_t){next_set[set]}});
+    end
+  end
+
+  assign first        = |lookup_hit;
+  assign hit_o        = first || (|next_hit);
+  assign result       = first ? lookup_result : next_result;
+  assign hit_offset_o = result.offset;
+  assign target_o     = result.target;
+  assign call_o       = result.call;
+  assign return_o     = result.ret;
 
   // TRAINING
   logic [IndexWidth-1:0] update_index;
@@ -258,7 +318,8 @@ module mz_btb #(
   hit_is_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup_hit[0] && lookup_hit[1]
-      |-> hit_offset_o <= lookup_entry[0].offset && hit_offset_o <= lookup_entry[1].offset);
+      |-> hit_offset_o <= entry_q[lookup_index][0].offset
+      && hit_offset_o <= entry_q[lookup_index][1].offset);
 
   hit_is_one_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> !(call_o && return_o));
@@ -269,8 +330,8 @@ module mz_btb #(
   ways_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       &valid_q[lookup_index]
-      |-> lookup_entry[0].tag != lookup_entry[1].tag
-      || lookup_entry[0].offset != lookup_entry[1].offset);
+      |-> entry_q[lookup_index][0].tag != entry_q[lookup_index][1].tag
+      || entry_q[lookup_index][0].offset != entry_q[lookup_index][1].offset);
 
   region_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !(|(valid_q & $past(
