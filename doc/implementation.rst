@@ -1503,6 +1503,67 @@ while in mz_fetch the lookup starts at the F1 address register and ends in
 the next-address select. The reduced mz_fetch keeps the same lookup at
 8 entries and meets. The miss is listed in the known issues.
 
+The failing path of that run spends 1,150 ps between the two budgets, read
+from the path report of the flow's final step:
+
+==============================================  =========
+Stage                                           Time (ps)
+==============================================  =========
+Input buffer and fanout of the set index        170
+Set read mux of the tag bits                    335
+Tag compare and hit                             308
+Buffers on the hit                              88
+Way and block select into ``target_o``          211
+Output buffer                                   38
+==============================================  =========
+
+About 108 ps of it is wire, and 264 ps sits in seven buffers. The flow put
+``lookup_word_addr_i`` on the right edge of the die and ``target_o`` on the
+left, 121 um apart. The set index was the slowest input because the set mux
+stood ahead of the tag compare.
+
+For a second run the lookup has been restructured. Every entry now compares
+its own tag with the lookup tag and checks its own offset and counter, and
+each set picks its way from those results. The set index only drives a
+one-hot decode, and an AND-OR over the 32 sets gives the target, offset, call
+and return bits. The next block of every set but the last has the lookup tag,
+so the next-block lookup reuses the same compares and only set 0 compares
+with the incremented tag. The entries and their encoding are unchanged. A
+Yosys equivalence check of the new mz_btb against that of commit a96dc4d
+(``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` in a
+scratch script) proved all 4,533 outputs and register inputs equal, so no
+prediction changes. The lockstep tests ``fir64``, ``straight``,
+``loop_cost`` and ``random`` at seeds 1 and 2, ``branch_cost`` and
+``call_return`` took the same cycle counts as before, and ``make test-fetch``
+passes.
+
+``make synth UNIT=mz_btb`` gives, before and after the change:
+
+=====================================  =======  =======
+Figure                                 a96dc4d  608ff31
+=====================================  =======  =======
+Cells                                  45,938   42,240
+Area (um2)                             5,522.8  5,292.2
+Worst in-to-out slack (ps)             182.5    296.0
+Logic depth of that path               21       17
+From ``lookup_word_addr_i[2]`` (ps)    182.5    523.7
+From ``lookup_word_addr_i[7]`` (ps)    355.1    296.0
+=====================================  =======  =======
+
+The slowest input is now the lowest tag bit, which fans out to 66 compares.
+The last two rows come from the timing script of that step (``syn/sta.tcl``)
+run again on the same netlists with
+``MZ_PORTS="lookup_word_addr_i[2] lookup_word_addr_i[7]"``. The first run
+lost 220 ps between synthesis and layout on its worst path, so the second is
+expected to meet by about 75 ps if the loss is the same. The new worst path
+carries the tag bits to every entry of the die, so its loss may be larger.
+The unit has not been laid out again on this RTL.
+
+We left the pins to the flow. The lookup reaches entries all over the die and
+gathers their results, so putting the input and output pins side by side on
+one edge would not shorten the average trip and would lengthen the one to the
+far corner.
+
 A first run of ``make pnr UNIT=mz_dcache_wb`` (5,935 cells at synthesis, on
 one core) was stopped in detailed routing to free memory for mz_lsu. The
 second (commit 6542f0f) meets all sign-off figures (table above) and
