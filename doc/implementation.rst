@@ -1555,8 +1555,10 @@ The last two rows come from the timing script of that step (``syn/sta.tcl``)
 run again on the same netlists with
 ``MZ_PORTS="lookup_word_addr_i[2] lookup_word_addr_i[7]"``. The first run
 lost 220 ps between synthesis and layout on its worst path, so the second is
-expected to meet by about 75 ps if the loss is the same. The new worst path
-carries the tag bits to every entry of the die, so its loss may be larger.
+expected to meet by about 75 ps if the loss is the same. The old path
+crossed the array twice, to gather the tag bits of the set and then the
+target bits under the hit. The new one crosses it once, but it carries every
+tag bit to all 64 entries, so its loss can differ.
 The unit has not been laid out again on this RTL.
 
 We left the pins to the flow. The lookup reaches entries all over the die and
