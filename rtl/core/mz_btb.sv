@@ -55,8 +55,8 @@ module mz_btb #(
   // the span, because a loop buffer group can end before the block does or
   // reach into the next block.
   // Every entry is compared with the lookup address, and the set decode only
-  // selects among finished results. Reading the set first put the set mux
-  // ahead of the tag compare, which missed setup into target_o in layout.
+  // selects among finished results, to keep a set read mux off the path from
+  // lookup_word_addr_i to target_o.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
   logic [Sets-1:0] lookup_set;  // one-hot
@@ -127,7 +127,7 @@ module mz_btb #(
 
   // RESULT
   // Each set picks its way, and an AND-OR with the one-hot set then takes one
-  // set. Without a hit the next block gives way 0 of its set.
+  // set.
   typedef struct packed {
     logic [1:0]               offset;
     logic                     call;
