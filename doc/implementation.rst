@@ -1532,7 +1532,8 @@ with the incremented tag. The entries and their encoding are unchanged. A
 Yosys equivalence check of the new mz_btb against that of commit a96dc4d
 (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` in a
 scratch script) proved all 4,533 outputs and register inputs equal, so no
-prediction changes. The lockstep tests ``fir64``, ``straight``,
+prediction changes. The same check at 8 entries, the size of the reduced
+mz_fetch, proved all 1,137. The lockstep tests ``fir64``, ``straight``,
 ``loop_cost`` and ``random`` at seeds 1 and 2, ``branch_cost`` and
 ``call_return`` took the same cycle counts as before, and ``make test-fetch``
 passes.
