@@ -1240,6 +1240,7 @@ mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.
 mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
 mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
 mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
+mz_dma          29,080  0       3,589.4     41.3  all 29,329   0    675.9     0.0       43.0      914.9     35.2      1,401.0   46.3      a96dc4d
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1248,7 +1249,9 @@ slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
 every row is timed with the port clock reference (Port clock, above). The
 mz_fetch row is the reduced unit with 8 BTB entries (``make pnr UNIT=mz_fetch
-PNR_SIZE=reduced``, Reduced runs).
+PNR_SIZE=reduced``, Reduced runs), and the mz_dma row the reduced unit
+with 2 channels and 2 buffer slots (``make pnr UNIT=mz_dma
+PNR_SIZE=reduced``).
 
 Since those commits the RTL has changed as follows:
 
@@ -1278,6 +1281,7 @@ mz_dcache_mshr  8594ca6  4 threads  36       9.2        9,003, 1,359, 980, 10, 0
 mz_mpu          8594ca6  8 threads  27       8.7        6,378, 978, 687, 25, 4, 4, 0
 mz_btb          8594ca6  4 threads  67       14.4       14,626, 2,422, 1,928, 42, 3, 3, 0
 mz_exu          a96dc4d  6 threads  68       18.4       24,472, 7,412, 6,482, 588, 86, 8, 2, 2, 0
+mz_dma          a96dc4d  6 threads  27       10.1       7,027, 742, 482, 9, 0
 ==============  =======  =========  =======  =========  ===========================================
 
 mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
@@ -1327,6 +1331,7 @@ mz_dcache_mshr  ``dram_data``      pass
 mz_mpu          ``mpu_faults``     pass
 mz_host         ``host_bursts``    pass
 mz_exu          ``fir64``          pass
+mz_dma          ``tb_dma``         pass
 ==============  =================  ======
 
 Every netlist ran in the RTL top of the commit of its row in the sign-off
@@ -1339,6 +1344,12 @@ Two netlists of the first runs passed as well:
 
 The mz_exu netlist (commit a96dc4d) took the same 18,755 cycles in ``fir64``
 as the RTL.
+
+The reduced mz_dma netlist has 2 channels and 2 buffer slots and cannot take
+the place of the 8-channel mz_dma in the lockstep top. It runs instead in the
+unit testbench tb_dma at its own size, with the cell models of the platform
+(``make gls-dma-reduced BUILD=<build of the layout>``), and passes at seeds 1,
+2 and 3 with 80 rounds each, as ``make test-dma-reduced`` runs the RTL.
 
 The mz_fetch netlist is the reduced unit with 8 BTB entries, in an RTL top
 whose own BTB has 64. The BTB only predicts, so the lockstep results do not
@@ -1772,9 +1783,9 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   mz_issue the worst path runs from ``mem_res_i`` through mz_commit to
   ``redirect_o.loop``. Runs of mz_alu, mz_dmac, mz_exu_operand, mz_decode,
   mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
-  budgets. Both units are therefore to be laid out whole, each alone on four
-  cores while the flat synthesis of the top is not running (55,985 and 52,035
-  cells, about 17 GB and 15 GB, two hours or more each).
+  budgets. Both units are therefore laid out whole. mz_exu took 68 minutes on
+  six threads beside the flat synthesis of the top, with 18.4 GB at the peak
+  of detailed routing.
 * **mz_dma.** Its channel count is the struct field ``dma_channels``
   (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not
   shrink with the channel count. In ``make synth UNIT=mz_dma`` 2 channels
@@ -1782,8 +1793,11 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   ``BufSlots`` at 2 give 28,759 cells (DMA note, Channel count).
   ``PNR_SIZE=reduced`` takes the second form. It keeps the descriptor walk,
   address and burst logic of one channel and the AXI side at full length,
-  and shortens the channel arbiters and the slot select of the buffer. No
-  layout of mz_dma has been run.
+  and shortens the channel arbiters and the slot select of the buffer. The
+  reduced unit meets every sign-off figure (29,080 cells, 675.9 ps of setup
+  slack at WC). Its worst setup path is the channel register read from
+  ``creg_req_i`` to ``creg_rsp_o``, whose read mux has two inputs here and
+  eight in the full unit.
 
 D-cache cut
 ^^^^^^^^^^^

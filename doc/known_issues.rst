@@ -50,8 +50,10 @@ implementation note, Layout).
   paths run from an input to an output port and give the lookup only the
   1,112 ps between the two port budgets, which the BTB inside mz_fetch does
   not have to meet (implementation note, mz_fetch).
-- Layout of mz_dcache, mz_dma and mz_issue. None of these units has a layout
-  run yet, at reduced size or whole, so none meets the target. Of the
+- Layout of mz_dcache and mz_issue. Neither unit has a finished layout run
+  yet, at reduced size or whole, so neither meets the target. The first run of
+  mz_issue stopped in pin placement, because its 6,604 port bits did not fit
+  the die edge at the default pin spacing. Of the
   three runs planned for the D-cache (implementation note, Reduced runs),
   mz_dcache_wb and mz_dcache_mshr meet it, and the 8 KB unit without its
   MSHRs and write-back buffer (31,352 cells) has not run. Paths that cross

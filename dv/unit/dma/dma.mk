@@ -58,3 +58,35 @@ lint-dma:
 	slang -q $(DMA_RTL) --top mz_dma
 	slang -q $(DMA_RTL) --top mz_dma -G Cfg=mz_pkg::MzDmaLayoutCfg
 	@echo "lint-dma: verilator and slang clean"
+
+# GATE LEVEL
+# The routed netlist of make pnr UNIT=mz_dma PNR_SIZE=reduced has 2 channels
+# and 2 buffer slots, so it cannot replace the 8-channel mz_dma of the lockstep
+# top. It runs in tb_dma at its own size instead, with the platform's cell
+# models. The netlist keeps the ports of the RTL but none of its parameters.
+DMA_GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/mz_dma/base/6_final.v
+DMA_GLS_BUILD := $(DMA_BUILD)/gls
+DMA_GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gls-dma-reduced
+
+gls-dma-reduced:
+	@test -f $(DMA_GLS_NETLIST) || { echo "gls-dma-reduced: no netlist $(DMA_GLS_NETLIST)"; exit 1; }
+	@test -n "$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)" || \
+	  { echo "gls-dma-reduced: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(DMA_GLS_BUILD)
+	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -MAKEFLAGS "-s" \
+	  --Mdir $(DMA_GLS_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
+	  -GChannels=2 -GBufSlots=2 rtl/mz_pkg.sv $(DMA_GLS_NETLIST) $(DMA_GLS_CELLS) dv/unit/dma/tb_dma.sv \
+	  > $(DMA_GLS_BUILD)/build.log 2>&1 || (tail -30 $(DMA_GLS_BUILD)/build.log; exit 1)
+	@status=0; \
+	for seed in $(DMA_SEEDS); do \
+	  log=$(DMA_GLS_BUILD)/seed$$seed.log; \
+	  $(DMA_GLS_BUILD)/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	  grep "^tb_dma\|ERROR\|%Error\|%Fatal" $$log | head -20; \
+	  grep -q "^tb_dma: PASSED" $$log || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gls-dma-reduced: FAILED, logs in $(DMA_GLS_BUILD)"; exit 1; fi; \
+	echo "gls-dma-reduced: the routed netlist passed tb_dma on seeds $(DMA_SEEDS) with 2 channels and 2 slots"

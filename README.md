@@ -143,7 +143,8 @@ the port clock reference and meets every sign-off figure (every net routed,
 no router violation, no negative setup, hold, recovery or removal slack at
 either corner). The mz_fetch row is the reduced unit with 8 BTB entries
 (`PNR_SIZE=reduced`), whose RTL has changed since (doc/implementation.rst,
-mz_fetch).
+mz_fetch), and the mz_dma row the reduced unit with 2 channels and 2 buffer
+slots.
 
 | Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -157,6 +158,7 @@ mz_fetch).
 | mz_dcache_mshr | 26,724 | 0 | 3,386.6 | 40.3 | all 27,043 | 0 | 145.2 | 0.0 | 37.4 | 611.9 | 41.1 | 1,602.8 | 37.4 | 8594ca6 |
 | mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
 | mz_exu | 56,120 | 0 | 6,622.4 | 40.5 | all 57,196 | 0 | 239.8 | 0.0 | 35.5 | 792.6 | 36.7 | 1,198.2 | 35.5 | a96dc4d |
+| mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
 
 Each routed netlist also passes one lockstep test in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
@@ -174,6 +176,7 @@ layout row):
 | mz_mpu | mpu_faults |
 | mz_host | host_bursts |
 | mz_exu | fir64 |
+| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) |
 
 Three layouts miss, and all three are known issues:
 
@@ -190,9 +193,9 @@ Three layouts miss, and all three are known issues:
 
 Units past 40,000 cells are laid out at a reduced size from the configuration
 struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
-Reduced runs). mz_exu is laid out whole. mz_issue, the reduced mz_dma and the
-8 KB mz_dcache without its MSHRs and write-back buffer have not been laid out
-yet.
+Reduced runs). mz_exu is laid out whole, and mz_dma with 2 channels and 2
+buffer slots. mz_issue and the 8 KB mz_dcache without its MSHRs and
+write-back buffer have not been laid out yet.
 
 ## Documents
 
