@@ -49,7 +49,10 @@ implementation note, Layout).
   from ``lookup_word_addr_i[2]`` to ``target_o[2]``, against 0 ps. The failing
   paths run from an input to an output port and give the lookup only the
   1,112 ps between the two port budgets, which the BTB inside mz_fetch does
-  not have to meet (implementation note, mz_fetch).
+  not have to meet (implementation note, mz_fetch). The lookup has since
+  been restructured so that every entry compares its own tag, which raises
+  the worst input-to-output slack of ``make synth UNIT=mz_btb`` from 182.5 ps
+  to 296.0 ps, and the unit has not been laid out again.
 - Layout of mz_dcache and mz_issue. Neither unit has a finished layout run
   yet, at reduced size or whole, so neither meets the target. The first run of
   mz_issue stopped in pin placement, because its 6,604 port bits did not fit
