@@ -168,18 +168,26 @@ def main():
             results[ident] = result
 
     bad = 0
+    unbuilt = []
     for row in rows:
         result = results[row["id"]]
         note = ""
         if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif result in ("survived", "timeout", "line-gone", "not-proven"):
+        elif result in ("survived", "timeout", "line-gone", "not-proven", "no-build"):
             bad += 1
+        if result == "no-build":
+            unbuilt.append(row["id"])
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {result}{note}")
     counts = {key: sum(1 for v in results.values() if v == key)
               for key in ("killed", "equivalent", "survived", "no-build", "timeout",
                           "line-gone", "not-proven")}
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
+
+    # A mutant that does not build tests nothing, and its row must be taken out of the table
+    for ident in unbuilt:
+        print(f"mutants: {ident} does not build, see {work / ident / 'lint.log'}. "
+              "A row that does not build leaves the table.", file=sys.stderr)
     sys.exit(1 if bad else 0)
 
 
