@@ -8,6 +8,7 @@ import fir64  # noqa: E402
 from fixed import read_dump, signed32, write_image  # noqa: E402
 
 MACS = fir64.TAPS * fir64.OUTPUTS
+RATE_TARGET = 2.5     # MACs per cycle
 CYCLE_TARGET = 26215
 
 
@@ -33,6 +34,15 @@ def check(run):
         seen = signed32(dump.get(address, 0))
         if seen != expected[n]:
             return False, f"y[{n}] at {address:08x} expected {expected[n]} seen {seen}"
+
+    # The rate is checked as well as the count, because 26,215 cycles give only 2.4999 MACs per cycle
+    if "cycles" not in run.measure:
+        return False, "no kernel window was measured"
+    cycles = run.measure["cycles"]
+    if cycles > CYCLE_TARGET:
+        return False, f"field=KERNEL_CYCLES expected<={CYCLE_TARGET} seen={cycles}"
+    if MACS / cycles < RATE_TARGET:
+        return False, f"field=MAC_RATE expected>={RATE_TARGET} seen={MACS / cycles:.4f}"
     return True, ""
 
 
@@ -40,5 +50,5 @@ def report(run):
     if "cycles" in run.measure:
         cycles = run.measure["cycles"]
         rate = MACS / cycles
-        verdict = "meets" if cycles <= CYCLE_TARGET else "MISSES"
-        run.notes.append(f"cycles={cycles} MACs/cycle={rate:.2f} ({verdict} target 2.5)")
+        verdict = "meets" if cycles <= CYCLE_TARGET and rate >= RATE_TARGET else "MISSES"
+        run.notes.append(f"cycles={cycles} MACs/cycle={rate:.2f} ({verdict} target {RATE_TARGET})")

@@ -5,6 +5,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "..", "ge
 import mzgen  # noqa: E402
 
 BUNDLES = 2000
+RATE_TARGET = 1.0   # bundles per cycle
 KERNEL = 0x8000_1000
 
 
@@ -31,16 +32,24 @@ def prepare(run):
         f.write("\n".join(text) + "\n")
 
 
+def rate(run):
+    """Bundles per cycle as the run prints it, to three places."""
+    return round(run.measure["bundles"] / run.measure["cycles"], 3)
+
+
 def check(run):
-    if "bundles" in run.measure and run.measure["bundles"] != BUNDLES:
+    if "cycles" not in run.measure:
+        return False, "no kernel window was measured"
+    if run.measure["bundles"] != BUNDLES:
         return False, f"kernel window held {run.measure['bundles']} bundles, expected {BUNDLES}"
+    if rate(run) < RATE_TARGET:
+        return False, f"field=BUNDLE_RATE expected>={RATE_TARGET:.3f} seen={rate(run):.3f}"
     return True, ""
 
 
 def report(run):
     if "cycles" in run.measure:
         cycles = run.measure["cycles"]
-        rate = run.measure["bundles"] / cycles
-        verdict = "meets" if rate >= 1.0 else "MISSES"
-        run.notes.append(f"bundles={run.measure['bundles']} cycles={cycles} bundles/cycle={rate:.3f} "
-                         f"({verdict} target 1.0, warm I-cache)")
+        verdict = "meets" if rate(run) >= RATE_TARGET else "MISSES"
+        run.notes.append(f"bundles={run.measure['bundles']} cycles={cycles} bundles/cycle={rate(run):.3f} "
+                         f"({verdict} target {RATE_TARGET:.3f}, warm I-cache)")
