@@ -249,6 +249,11 @@ Weaknesses of verification
   and the 55 mutation rows of ``make mutants-ci``, and the formal harnesses run
   one after another. The deliberate-fault targets ``make test-faults`` and
   ``make axi-selftest`` are not part of CI.
+- The mutation run counts any failing exit of a row's test as a kill.
+  ``make test-debug`` and ``make test-mpu`` start with Verilator lint at
+  -Wall, so a mutant of mz_debug or mz_mpu that only raises a lint warning
+  would count as killed. So would a copy that passes the lint of the run but
+  whose testbench does not build.
 - The store progress proof of the MSHR harness (task ``progress``) ties the
   tag hit of the store low, so a store whose line is installed while it waits
   is outside it. In the store pressure phase of ``make test-dcache`` the loads
@@ -274,14 +279,11 @@ Weaknesses of verification
   now does, so a withdrawn request is outside it. It leaves R idle, uses write
   IDs with bits 2 and 1 clear, and bounds the wait of a demand read only while
   no write is open.
-- ``straight``, ``straight_dram``, ``branch_cost`` and ``branch_cost_dram``
-  print their rate against the target but fail only on a wrong bundle count.
-  A drop below one bundle per cycle, such as a loss of the same-cycle aligner
-  drain that the review found (Design review), therefore shows only in the
-  notes of the run.
-- ``dv/mutants/run_mutants.py`` reports a row whose copy does not build as
-  ``no-build`` and does not count it as a failure, so ``make mutants`` passes
-  with such a row in the table until the row is taken out.
+- ``branch_cost`` and ``branch_cost_dram`` bound the average of the extra
+  cycles over the taken branches of the window, so one branch that costs two
+  cycles passes where others cost none. ``straight`` and ``straight_dram``
+  compare the rate as printed to three places, so a single lost cycle in the
+  2,000-bundle window (0.9995) still passes.
 
 Weaknesses of the design
 ------------------------

@@ -1125,13 +1125,17 @@ debug_perf_events      a straight ALU section in new DRAM code lines, then
                        cache master by ARID, and counter 4 must lie within
                        its bounds
 straight               2,000 random bundles of every slot pattern, crossing
-                       blocks and lines, timed
+                       blocks and lines, fails below one bundle per cycle with
+                       the rate rounded to three places as printed
 branch_cost            three-bundle loop closed by a taken branch whose target
-                       crosses a block, extra cycles per taken branch timed
+                       crosses a block, fails when a predicted taken branch
+                       costs more than one cycle on average
 straight_dram          the straight kernel placed in DRAM and run twice, the
-                       second pass timed from a warm I-cache
+                       second pass timed from a warm I-cache against the rate
+                       of straight
 branch_cost_dram       the branch_cost loop placed in DRAM at the same block
-                       offset, timed after two passes
+                       offset, timed after two passes against the bound of
+                       branch_cost
 call_return            calls from two sites into one function, fails when a
                        predicted call or return costs more than one cycle
 loop_cost              nested LOOP0 and LOOP1 bodies of 1 to 6 bundles at every   DR-8
@@ -1157,7 +1161,8 @@ loop_counts            register counts of 1023, 1024 and 2000 in short, long
                        Fails on a late exit where no repair is listed
 random                 constrained random programs of about 600 bundles with
                        branches, counted backward loops, calls, AGs and traps
-fir64                  the FIR kernel, timed and checked against NumPy
+fir64                  the FIR kernel, checked against NumPy, fails when the
+                       kernel misses its target in cycles or in MACs per cycle
 imdct                  a 64-point IMDCT by direct sums with nested loops,
                        checked against NumPy
 dram_data              every load and store size on DRAM lines, dirty victims
@@ -2420,6 +2425,12 @@ package and the file of every module in the compared module's hierarchy,
 each with its comments and white space left out. CI proves the row again only
 when that fingerprint has changed, and otherwise reports the recorded proof.
 An edit of comments alone therefore does not make CI prove a row again.
+
+A row fails the run when it survives without a proof or a waiver, when its
+proof fails, when its line cannot be found, when its test or proof runs out of
+time, and when its copy does not pass Verilator lint. A copy that does not
+build tests nothing, so the run names each such row and exits with an error,
+and the row must leave the table, as M50 did.
 
 The first 30 rows gave 27 killed and 3 proved equivalent (M04, M05 and M18,
 loop bounds moved one past the end of an array). The draw for the new units
