@@ -1830,7 +1830,10 @@ later and run with ``make test TEST=loop_cost`` and ``make test
 TEST=loop_counts``. The two ``loop_cost`` rows and the ``fir64_dram`` and
 ``overlay_playback`` rows were measured again on commit a38e610 with ``make
 test TEST=<test>`` at the seeds of the suite, and ``fir64_dram`` repeated its
-figures.
+figures. The ``straight``, ``straight_dram``, ``branch_cost``,
+``branch_cost_dram`` and ``fir64`` rows were measured again in the same way on
+commit e70680e, where each of these tests fails when it misses its target, and
+repeated their figures.
 
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
