@@ -184,7 +184,7 @@ def main():
                           "line-gone", "not-proven")}
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
 
-    # A mutant that does not build tests nothing, and its row must be taken out of the table
+    # Rows whose copy did not build
     for ident in unbuilt:
         print(f"mutants: {ident} does not build, see {work / ident / 'lint.log'}. "
               "A row that does not build leaves the table.", file=sys.stderr)
