@@ -255,9 +255,9 @@ Weaknesses of verification
   ``make axi-selftest`` are not part of CI.
 - The six mutation rows recorded as equivalent are proved by a script of the
   Yosys equivalence passes (``equiv_make``, ``equiv_simple`` and
-  ``equiv_induct``) in ``dv/mutants/equiv_mutant.py``, not by eqy or mcy.
-  The proofs are by induction, but the tool is not the one the mutation rule
-  of the requirements names.
+  ``equiv_induct``) in ``dv/mutants/equiv_mutant.py``. The proofs are by
+  induction, but they do not run in eqy or mcy, the equivalence checkers of
+  the formal tool set (verification note, Mutation).
 - The mutation run counts any failing exit of a row's test as a kill.
   ``make test-debug`` and ``make test-mpu`` start with Verilator lint at
   -Wall, so a mutant of mz_debug or mz_mpu that only raises a lint warning
