@@ -1241,6 +1241,7 @@ mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.
 mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
 mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
 mz_dma          29,080  0       3,589.4     41.3  all 29,329   0    675.9     0.0       43.0      914.9     35.2      1,401.0   46.3      a96dc4d
+mz_issue        59,949  0       6,863.3     44.0  all 61,179   0    21.5      0.0       51.3      560.4     24.7      1,197.2   64.1      d8c4b5a
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1282,12 +1283,23 @@ mz_mpu          8594ca6  8 threads  27       8.7        6,378, 978, 687, 25, 4, 
 mz_btb          8594ca6  4 threads  67       14.4       14,626, 2,422, 1,928, 42, 3, 3, 0
 mz_exu          a96dc4d  6 threads  68       18.4       24,472, 7,412, 6,482, 588, 86, 8, 2, 2, 0
 mz_dma          a96dc4d  6 threads  27       10.1       7,027, 742, 482, 9, 0
+mz_issue        d8c4b5a  6 threads  77       19.1       25,239, 5,106, 4,115, 211, 16, 0
 ==============  =======  =========  =======  =========  ===========================================
 
 mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
 peaked at 18.4 GB. Its worst setup path at WC runs from the EX3 register of
 the slot 1 DMAC (``ex3_three_reg_q``) to ``wb_data_o[72]``, the late
 accumulator result on its way to the write-back.
+
+mz_issue is laid out whole as well. Its first run (commit a96dc4d) stopped in
+pin placement, because the 6,604 port bits of the unit did not fit the 5,312
+pin positions that the die edge gives at the default spacing of two tracks.
+The second places the pins one track apart (Die and placement, above) and
+meets every figure, with 59,949 cells at 44.0% and 19.1 GB at the peak of
+detailed routing. Its worst setup path at WC, 21.5 ps, runs from ``dbg_i`` to
+``dbg_o``, an input-to-output path that has only the 1,112 ps between the
+two port budgets. The worst hold path at BC (24.7 ps) runs between two bits
+of the ``ex_op_o`` register.
 
 mz_irq and mz_axi_arb ran side by side, and mz_host beside the mz_mpu run.
 mz_debug, mz_dcache_wb and mz_fetch shared the machine with other builds and
@@ -1783,9 +1795,9 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   mz_issue the worst path runs from ``mem_res_i`` through mz_commit to
   ``redirect_o.loop``. Runs of mz_alu, mz_dmac, mz_exu_operand, mz_decode,
   mz_scoreboard, mz_regfile and mz_commit alone would end those paths at port
-  budgets. Both units are therefore laid out whole. mz_exu took 68 minutes on
-  six threads beside the flat synthesis of the top, with 18.4 GB at the peak
-  of detailed routing.
+  budgets. Both units are therefore laid out whole, each alone beside the
+  flat synthesis of the top, on six threads (68 and 77 minutes, 18.4 and
+  19.1 GB at the peak of detailed routing).
 * **mz_dma.** Its channel count is the struct field ``dma_channels``
   (``mz_pkg::MzDmaLayoutCfg`` has 2 channels). The burst buffer does not
   shrink with the channel count. In ``make synth UNIT=mz_dma`` 2 channels

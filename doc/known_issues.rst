@@ -53,15 +53,12 @@ implementation note, Layout).
   been restructured so that every entry compares its own tag, which raises
   the worst input-to-output slack of ``make synth UNIT=mz_btb`` from 182.5 ps
   to 296.0 ps, and the unit has not been laid out again.
-- Layout of mz_dcache and mz_issue. Neither unit has a finished layout run
-  yet, at reduced size or whole, so neither meets the target. The first run of
-  mz_issue stopped in pin placement, because its 6,604 port bits did not fit
-  the die edge at the default pin spacing. Of the
-  three runs planned for the D-cache (implementation note, Reduced runs),
-  mz_dcache_wb and mz_dcache_mshr meet it, and the 8 KB unit without its
-  MSHRs and write-back buffer (31,352 cells) has not run. Paths that cross
-  the cut, such as the tag compare into the MSHR allocation, are signed off
-  by none of the three runs.
+- Layout of mz_dcache. Of the three runs planned for the D-cache
+  (implementation note, Reduced runs), mz_dcache_wb and mz_dcache_mshr meet
+  the target, and the 8 KB unit without its MSHRs and write-back buffer
+  (31,352 cells) has no finished run. Paths that cross the cut, such as the
+  tag compare into the MSHR allocation, are signed off by none of the three
+  runs.
 - Layout of the reduced mz_fetch (8 BTB entries). It met the target on commit
   41b5404 with 10.7 ps of setup slack at WC on the loop state path. Its RTL
   has changed since, and it has not been laid out again.

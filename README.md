@@ -160,6 +160,7 @@ slots.
 | mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
 | mz_exu | 56,120 | 0 | 6,622.4 | 40.5 | all 57,196 | 0 | 239.8 | 0.0 | 35.5 | 792.6 | 36.7 | 1,198.2 | 35.5 | a96dc4d |
 | mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
+| mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
 
 Each routed netlist also passes one lockstep test in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
@@ -194,9 +195,9 @@ Three layouts miss, and all three are known issues:
 
 Units past 40,000 cells are laid out at a reduced size from the configuration
 struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
-Reduced runs). mz_exu is laid out whole, and mz_dma with 2 channels and 2
-buffer slots. mz_issue and the 8 KB mz_dcache without its MSHRs and
-write-back buffer have not been laid out yet.
+Reduced runs). mz_exu and mz_issue are laid out whole, and mz_dma with 2
+channels and 2 buffer slots. The 8 KB mz_dcache without its MSHRs and
+write-back buffer has not been laid out yet.
 
 ## Documents
 
