@@ -693,6 +693,36 @@ mz_fetch). The D-cache has also gained the hit store rule (design review,
 R-18), which adds two flags, a column register and one term of each load
 grant.
 
+A fifth flat ``make synth`` of the top ran on commit a96dc4d, with the
+splits of mz_commit and mz_loop_predict and the hit store rule. Synthesis took
+2 hours 39 minutes on one shared core and the timing script 34 minutes,
+beside the layout runs of mz_exu, mz_dma and mz_issue:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  486,843 with 76 macros, 175,081.6 um2
+flops                  45,464
+worst setup slack      372.2 ps at WC, no failing endpoint, from
+                       ``dma_rsp_i[143]`` into the ``bytes_o`` register
+                       of DMA channel 2 (32 cells)
+worst hold slack       31.1 ps, no failing endpoint
+other groups           register to register 610.8 ps (the decoded bundle
+                       register of mz_issue to a performance counter of
+                       mz_debug, 42 cells), register to out 1,449.8 ps,
+                       in to out 630.2 ps
+latches                none
+=====================  ==================================================
+
+The twenty worst endpoints are again ``bytes_o`` bits of the DMA channels and
+three bits of the memory address register of mz_debug, from 372.2 to
+530.1 ps. The flops per unit are those of the fourth run, except that the
+D-cache has 9,483, six more, which the flags and the column register of the
+hit store rule add. Since this run, signals of several
+units have been renamed (the token streams are otherwise equal), and the BTB
+lookup of mz_fetch compares every entry with the lookup tag (mz_fetch,
+below), which a Yosys equivalence check proved equal to the lookup before it.
+
 A hierarchical run on the RTL of the second flat run (commit f6f6a43)
 finished in 52 minutes. It is ``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,

@@ -111,13 +111,12 @@ unless the row names a commit.
 | formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit e1145b7 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
-| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 289.0 ps, no failing endpoint, 494,413 cells, 45,458 flops, at commit 8594ca6 | `make synth` |
+| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 372.2 ps, no failing endpoint, 486,843 cells, 45,464 flops, at commit a96dc4d | `make synth` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit 8e01a0d | `make gls` |
 
-Since the flat run of commit 8594ca6, mz_commit and mz_loop_predict have been
-split and proved equal by equivalence checks outside the make targets
-(doc/implementation.rst, Top-level runs), and the D-cache has gained the hit
-store rule. The lockstep half of `make gls` on the whole-top netlist was
+Since the flat run of commit a96dc4d, signals of several units have been
+renamed and the BTB lookup has been restructured and proved equal to the one
+before it. The lockstep half of `make gls` on the whole-top netlist was
 stopped before its build finished.
 
 ### Units before layout
