@@ -1291,7 +1291,9 @@ Since those commits the RTL has changed as follows:
   command register of the sequencer now takes its width from the command type
   and is 8 bits as before)
 - mz_dcache_mshr by an assertion, which synthesis leaves out
-- mz_fetch in the loop state (mz_fetch, below)
+- mz_fetch in the loop state and in the BTB lookup (mz_fetch, below)
+- mz_issue, mz_dma, mz_icache, mz_dcache_mshr, mz_debug and mz_irq in signal
+  names since commit a96dc4d, with the token streams otherwise equal
 
 The runs of the rows above, and the run of mz_btb alone (mz_fetch, below),
 took the times below. Peak is the memory of detailed routing where it was
@@ -1374,6 +1376,8 @@ mz_mpu          ``mpu_faults``     pass
 mz_host         ``host_bursts``    pass
 mz_exu          ``fir64``          pass
 mz_dma          ``tb_dma``         pass
+mz_issue        ``fir64``          fail
+mz_issue        ``random``         fail
 ==============  =================  ======
 
 Every netlist ran in the RTL top of the commit of its row in the sign-off
@@ -1386,6 +1390,10 @@ Two netlists of the first runs passed as well:
 
 The mz_exu netlist (commit a96dc4d) took the same 18,755 cycles in ``fir64``
 as the RTL.
+
+The mz_issue netlist (commit d8c4b5a) fails ``fir64`` and ``random`` at seed
+1 with wrong register write data, while the RTL of the same commit passes
+both. The failures are listed in the known issues (Failing tests).
 
 The reduced mz_dma netlist has 2 channels and 2 buffer slots and cannot take
 the place of the 8-channel mz_dma in the lockstep top. It runs instead in the
@@ -2009,3 +2017,6 @@ Verilator build after 52 minutes, all of it in the front end of Verilator
 before any C++ of the netlist was compiled, and we stopped it. A whole-top
 lockstep run needs a machine to itself for longer than that. Until one is
 made, the routed netlists of the units inside the RTL top take its place.
+
+The Icarus check also passed on the netlist of the fifth flat run (commit
+a96dc4d). Its lockstep half was stopped in the Verilator build as before.

@@ -15,6 +15,23 @@ Failing tests
 
 No test of the suite is known to fail.
 
+Two gate-level runs fail. The routed netlist of mz_issue (``make pnr
+UNIT=mz_issue`` on commit d8c4b5a) fails both lockstep tests it was given in
+place of its RTL inside the RTL top of the same commit (``make gls
+UNIT=mz_issue GLS_TEST=<test>``), while the RTL passes both:
+
+=======  ====  ======  =====  ============  ==========  ==========
+Test     Seed  Cycle   PC     Field         Expected    Seen
+=======  ====  ======  =====  ============  ==========  ==========
+fir64    1     1,566   0x38   RD_DATA[1]    0x00000000  0x9d47dff9
+random   1     8,951   0x644  RD_DATA[0]    0x000efff1  0x0000f000
+random   1     8,951   0x644  RD_DATA[1]    0x80007fff  0x0000f000
+=======  ====  ======  =====  ============  ==========  ==========
+
+The cause has not been found. The mz_exu netlist, from the same flow and run
+in the same way, passes ``fir64`` (implementation note, Layout), so the
+set-up of the gate-level run is not the first suspect.
+
 Missed targets
 --------------
 

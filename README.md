@@ -112,7 +112,7 @@ unless the row names a commit.
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 372.2 ps, no failing endpoint, 486,843 cells, 45,464 flops, at commit a96dc4d | `make synth` |
-| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit 8e01a0d | `make gls` |
+| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit a96dc4d | `make gls` |
 
 Since the flat run of commit a96dc4d, signals of several units have been
 renamed and the BTB lookup has been restructured and proved equal to the one
@@ -161,9 +161,11 @@ slots.
 | mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
 | mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
 
-Each routed netlist also passes one lockstep test in place of its RTL inside
-the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
-layout row):
+Each routed netlist below except that of mz_issue passes one lockstep test
+in place of its RTL inside the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`,
+with the netlist of its layout row). The mz_issue netlist fails `fir64` and
+`random` with wrong register data, while the RTL passes both (doc/known_issues.rst,
+Failing tests).
 
 | Unit | Test |
 |---|---|
@@ -178,6 +180,7 @@ layout row):
 | mz_host | host_bursts |
 | mz_exu | fir64 |
 | mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) |
+| mz_issue | fir64 and random fail |
 
 Three layouts miss, and all three are known issues:
 
