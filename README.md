@@ -186,7 +186,8 @@ Three layouts miss, and all three are known issues:
 
 - mz_btb alone at 64 entries (commit 8594ca6) routes every net without a
   router violation but misses setup at WC by 38.0 ps on an input-to-output
-  path.
+  path. Its lookup has since been restructured (296.0 ps instead of 182.5 ps
+  in `make synth UNIT=mz_btb`) and not laid out again.
 - mz_tcm did not finish in three runs. The third, with its clock tree built
   again by `syn/cts_paths.tcl` and timed with placement parasitics, had
   -1,600.4 ps of setup slack at WC.
