@@ -1376,8 +1376,8 @@ mz_mpu          ``mpu_faults``     pass
 mz_host         ``host_bursts``    pass
 mz_exu          ``fir64``          pass
 mz_dma          ``tb_dma``         pass
-mz_issue        ``fir64``          fail
-mz_issue        ``random``         fail
+mz_issue        ``fir64``          pass
+mz_issue        ``random``         pass
 ==============  =================  ======
 
 Every netlist ran in the RTL top of the commit of its row in the sign-off
@@ -1391,9 +1391,18 @@ Two netlists of the first runs passed as well:
 The mz_exu netlist (commit a96dc4d) took the same 18,755 cycles in ``fir64``
 as the RTL.
 
-The mz_issue netlist (commit d8c4b5a) fails ``fir64`` and ``random`` at seed
-1 with wrong register write data, while the RTL of the same commit passes
-both. The failures are listed in the known issues (Failing tests).
+The mz_issue netlist (commit d8c4b5a) first failed ``fir64`` and ``random``
+at seed 1 with wrong register write data, while the RTL passed both. The
+ASAP7 flop models are UDP tables, which Verilator 5.052 evaluates as blocking
+updates, and it removes the buffers between two flops. The EX3 copy of the
+operation register of mz_issue, fed from its EX2 copy through inverters
+alone, therefore took the EX2 value of the same edge. The lockstep half of
+``make gls`` now replaces the sequential cell file of the platform with
+``dv/gls/asap7_seq.v``, in which the two flops that the netlists use update
+with nonblocking assignments, and a netlist with any other sequential cell
+does not build. With it the mz_issue netlist passes both tests (``fir64`` in
+18,755 cycles), and the reduced mz_dma passes tb_dma. The other rows were run
+with the platform models before the change (known issues).
 
 The reduced mz_dma netlist has 2 channels and 2 buffer slots and cannot take
 the place of the 8-channel mz_dma in the lockstep top. It runs instead in the

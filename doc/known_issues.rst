@@ -15,23 +15,6 @@ Failing tests
 
 No test of the suite is known to fail.
 
-Two gate-level runs fail. The routed netlist of mz_issue (``make pnr
-UNIT=mz_issue`` on commit d8c4b5a) fails both lockstep tests it was given in
-place of its RTL inside the RTL top of the same commit (``make gls
-UNIT=mz_issue GLS_TEST=<test>``), while the RTL passes both:
-
-=======  ====  ======  =====  ============  ==========  ==========
-Test     Seed  Cycle   PC     Field         Expected    Seen
-=======  ====  ======  =====  ============  ==========  ==========
-fir64    1     1,566   0x38   RD_DATA[1]    0x00000000  0x9d47dff9
-random   1     8,951   0x644  RD_DATA[0]    0x000efff1  0x0000f000
-random   1     8,951   0x644  RD_DATA[1]    0x80007fff  0x0000f000
-=======  ====  ======  =====  ============  ==========  ==========
-
-The cause has not been found. The mz_exu netlist, from the same flow and run
-in the same way, passes ``fir64`` (implementation note, Layout), so the
-set-up of the gate-level run is not the first suspect.
-
 Missed targets
 --------------
 
@@ -272,6 +255,13 @@ Weaknesses of verification
   ``equiv_induct``) in ``dv/mutants/equiv_mutant.py``. The proofs are by
   induction, but they do not run in eqy or mcy, the equivalence checkers of
   the formal tool set (verification note, Mutation).
+- Verilator simulates the UDP flop models of the platform with blocking
+  updates, so a flop fed by another flop through buffers alone can take that
+  flop's new value in the same edge. The lockstep half of ``make gls`` now
+  builds with the flop models of ``dv/gls/asap7_seq.v`` instead. The
+  gate-level passes of the units laid out before that change (every row of
+  the gate-level table of the implementation note except mz_issue and
+  mz_dma) were made with the platform models and have not been run again.
 - The mutation run counts any failing exit of a row's test as a kill.
   ``make test-debug`` and ``make test-mpu`` start with Verilator lint at
   -Wall, so a mutant of mz_debug or mz_mpu that only raises a lint warning

@@ -20,12 +20,19 @@ def fail(message):
     sys.exit(1)
 
 
-def cell_models():
+def cell_models(verilator=False):
+    """Platform cell models. For Verilator the sequential file is replaced by dv/gls/asap7_seq.v,
+    so a netlist with any other sequential cell does not build."""
     flow = os.environ.get("FLOW_HOME", "")
     folder = os.path.join(flow, "platforms", "asap7", "verilog", "stdcell")
     models = sorted(glob.glob(os.path.join(folder, "*RVT*.v")))
     if not flow or not models:
         fail(f"no ASAP7 cell models in {folder}")
+    if verilator:
+        sequential = [path for path in models if "_SEQ_" in os.path.basename(path)]
+        if len(sequential) != 1:
+            fail(f"expected one sequential cell file in {folder}, found {len(sequential)}")
+        models = [path for path in models if path not in sequential] + [os.path.join(HERE, "asap7_seq.v")]
     return models + [os.path.join(folder, "empty.v")]
 
 
@@ -134,7 +141,7 @@ def lockstep(build, netlist, unit, test, seed):
     with open(file_list, "w") as handle:
         for path in keep:
             handle.write(os.path.join(ROOT, path) + "\n")
-        for path in [netlist] + models + cell_models():
+        for path in [netlist] + models + cell_models(verilator=True):
             handle.write(path + "\n")
     # The netlist keeps the ports of the RTL module but none of its parameters.
     env = dict(os.environ, BUILD=build, MZ_VERILATOR_FLAGS="-Wno-PINNOTFOUND")

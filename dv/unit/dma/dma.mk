@@ -63,11 +63,12 @@ lint-dma:
 # The routed netlist of make pnr UNIT=mz_dma PNR_SIZE=reduced has 2 channels
 # and 2 buffer slots, so it cannot replace the 8-channel mz_dma of the lockstep
 # top. It runs in tb_dma at its own size instead, with the platform's cell
-# models. The netlist keeps the ports of the RTL but none of its parameters.
+# models and the flop models of dv/gls/asap7_seq.v in place of the sequential
+# file. The netlist keeps the ports of the RTL but none of its parameters.
 DMA_GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/mz_dma/base/6_final.v
 DMA_GLS_BUILD := $(DMA_BUILD)/gls
-DMA_GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+DMA_GLS_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))) \
+  dv/gls/asap7_seq.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: gls-dma-reduced
 

@@ -161,11 +161,11 @@ slots.
 | mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
 | mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
 
-Each routed netlist below except that of mz_issue passes one lockstep test
-in place of its RTL inside the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`,
-with the netlist of its layout row). The mz_issue netlist fails `fir64` and
-`random` with wrong register data, while the RTL passes both (doc/known_issues.rst,
-Failing tests).
+Each routed netlist below passes one lockstep test in place of its RTL inside
+the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
+layout row). The rows before mz_issue and mz_dma were run with the flop models
+of the platform, which Verilator evaluates with blocking updates
+(doc/known_issues.rst).
 
 | Unit | Test |
 |---|---|
@@ -180,7 +180,7 @@ Failing tests).
 | mz_host | host_bursts |
 | mz_exu | fir64 |
 | mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) |
-| mz_issue | fir64 and random fail |
+| mz_issue | fir64, random |
 
 Three layouts miss, and all three are known issues:
 
