@@ -1316,12 +1316,22 @@ mz_btb          8594ca6  4 threads  67       14.4       14,626, 2,422, 1,928, 42
 mz_exu          a96dc4d  6 threads  68       18.4       24,472, 7,412, 6,482, 588, 86, 8, 2, 2, 0
 mz_dma          a96dc4d  6 threads  27       10.1       7,027, 742, 482, 9, 0
 mz_issue        d8c4b5a  6 threads  77       19.1       25,239, 5,106, 4,115, 211, 16, 0
+mz_dcache       7d034d4  6 threads  67       14.3       21,201, 5,838, 5,335, 232, 10, 1, 1, 0
 ==============  =======  =========  =======  =========  ===========================================
 
 mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
 peaked at 18.4 GB. Its worst setup path at WC runs from the EX3 register of
 the slot 1 DMAC (``ex3_three_reg_q``) to ``wb_data_o[72]``, the late
 accumulator result on its way to the write-back.
+
+The reduced mz_dcache, the 8 KB unit without u_mshr and u_wb
+(``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, commit 7d034d4), routed every
+net (31,501) without a router violation and meets hold, recovery and removal
+and setup at BC (543.6 ps), with 30,185 cells and 8 macros. It misses setup
+at WC by 20.7 ps on one endpoint, the combinational store grant from
+``store_req_i[78]`` to ``store_gnt_o``, an input-to-output path that has only
+the 1,112 ps between the two port budgets. It is therefore not in the table
+above, and the miss is listed in the known issues.
 
 mz_issue is laid out whole as well. Its first run (commit a96dc4d) stopped in
 pin placement, because the 6,604 port bits of the unit did not fit the 5,312

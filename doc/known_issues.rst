@@ -55,9 +55,13 @@ implementation note, Layout).
   to 296.0 ps, and the unit has not been laid out again.
 - Layout of mz_dcache. Of the three runs planned for the D-cache
   (implementation note, Reduced runs), mz_dcache_wb and mz_dcache_mshr meet
-  the target, and the 8 KB unit without its MSHRs and write-back buffer
-  (31,352 cells) has no finished run. Paths that cross the cut, such as the
-  tag compare into the MSHR allocation, are signed off by none of the three
+  the target. The first run of the 8 KB unit without its MSHRs and
+  write-back buffer (commit 7d034d4) routed every net without a router
+  violation and met hold, recovery and removal, but missed setup at WC by
+  20.7 ps (TNS -20.7 ps) from ``store_req_i[78]`` to ``store_gnt_o``, against
+  0 ps. The failing path runs from an input to an output port through the
+  combinational store grant. Paths that cross the cut, such as the tag
+  compare into the MSHR allocation, are signed off by none of the three
   runs.
 - Layout of the reduced mz_fetch (8 BTB entries). It met the target on commit
   41b5404 with 10.7 ps of setup slack at WC on the loop state path. Its RTL

@@ -182,12 +182,15 @@ of the platform, which Verilator evaluates with blocking updates
 | mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) |
 | mz_issue | fir64, random |
 
-Three layouts miss, and all three are known issues:
+Four layouts miss, and all four are known issues:
 
 - mz_btb alone at 64 entries (commit 8594ca6) routes every net without a
   router violation but misses setup at WC by 38.0 ps on an input-to-output
   path. Its lookup has since been restructured (296.0 ps instead of 182.5 ps
   in `make synth UNIT=mz_btb`) and not laid out again.
+- the 8 KB mz_dcache without its MSHRs and write-back buffer (commit
+  7d034d4) routes every net without a router violation but misses setup at
+  WC by 20.7 ps from `store_req_i` to `store_gnt_o`.
 - mz_tcm did not finish in three runs. The third, with its clock tree built
   again by `syn/cts_paths.tcl` and timed with placement parasitics, had
   -1,600.4 ps of setup slack at WC.
@@ -199,8 +202,7 @@ Three layouts miss, and all three are known issues:
 Units past 40,000 cells are laid out at a reduced size from the configuration
 struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
 Reduced runs). mz_exu and mz_issue are laid out whole, and mz_dma with 2
-channels and 2 buffer slots. The 8 KB mz_dcache without its MSHRs and
-write-back buffer has not been laid out yet.
+channels and 2 buffer slots.
 
 ## Documents
 
