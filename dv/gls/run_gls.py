@@ -161,13 +161,20 @@ def lockstep(build, netlist, unit, test, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--netlist")
     parser.add_argument("--unit", default="mz_dsp")
     parser.add_argument("--test", default="fir64")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default=os.path.join("build", "gls"))
+    parser.add_argument("--cell-models", action="store_true",
+                        help="print the cell model files of a Verilator run, one per line, and stop")
     args = parser.parse_args()
 
+    if args.cell_models:
+        print("\n".join(cell_models(verilator=True)))
+        return
+    if not args.netlist:
+        fail("no --netlist given")
     netlist = os.path.abspath(args.netlist)
     if not os.path.isfile(netlist):
         fail(f"no netlist {netlist}")

@@ -62,24 +62,21 @@ lint-dma:
 # GATE LEVEL
 # The routed netlist of make pnr UNIT=mz_dma PNR_SIZE=reduced has 2 channels
 # and 2 buffer slots, so it cannot replace the 8-channel mz_dma of the lockstep
-# top. It runs in tb_dma at its own size instead, with the platform's cell
-# models and the flop models of dv/gls/asap7_seq.v in place of the sequential
-# file. The netlist keeps the ports of the RTL but none of its parameters.
+# top. It runs in tb_dma at its own size instead, with the cell models that
+# dv/gls/run_gls.py gives a Verilator run. The netlist keeps the ports of the
+# RTL but none of its parameters.
 DMA_GLS_NETLIST ?= $(BUILD)/pnr/results/asap7/mz_dma/base/6_final.v
 DMA_GLS_BUILD := $(DMA_BUILD)/gls
-DMA_GLS_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))) \
-  dv/gls/asap7_seq.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: gls-dma-reduced
 
 gls-dma-reduced:
 	@test -f $(DMA_GLS_NETLIST) || { echo "gls-dma-reduced: no netlist $(DMA_GLS_NETLIST)"; exit 1; }
-	@test -n "$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)" || \
-	  { echo "gls-dma-reduced: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	mkdir -p $(DMA_GLS_BUILD)
+	$(PYTHON) dv/gls/run_gls.py --cell-models > $(DMA_GLS_BUILD)/cells.f || { cat $(DMA_GLS_BUILD)/cells.f; exit 1; }
 	verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -MAKEFLAGS "-s" \
 	  --Mdir $(DMA_GLS_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
-	  -GChannels=2 -GBufSlots=2 rtl/mz_pkg.sv $(DMA_GLS_NETLIST) $(DMA_GLS_CELLS) dv/unit/dma/tb_dma.sv \
+	  -GChannels=2 -GBufSlots=2 rtl/mz_pkg.sv $(DMA_GLS_NETLIST) -f $(DMA_GLS_BUILD)/cells.f dv/unit/dma/tb_dma.sv \
 	  > $(DMA_GLS_BUILD)/build.log 2>&1 || (tail -30 $(DMA_GLS_BUILD)/build.log; exit 1)
 	@status=0; \
 	for seed in $(DMA_SEEDS); do \
