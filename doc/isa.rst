@@ -66,7 +66,7 @@ cross a 16-byte fetch block and a 64-byte line.
 Examples, with ``.`` for an omitted NOP:
 
 ==============================  ===========  ========
-Words (P, E)                    Slots         Length
+Words (P, E)                    Slots        Length
 ==============================  ===========  ========
 (0,1)                           A . .        1
 (1,1)                           . A .        1
@@ -133,7 +133,7 @@ Format   24:20    19:15    14:10    9:5      4:0
 =======  =======  =======  =======  =======  ==================================
 R        rd       ra       rb       fn[9:5]  fn[4:0]
 R4       rd       ra       rb       rc       fn5
-I        rd       ra                          fz in 14:12, imm12 in 11:0
+I        rd       ra                         fz in 14:12, imm12 in 11:0
 =======  =======  =======  =======  =======  ==================================
 
 The other formats are given with their operations.
@@ -523,9 +523,9 @@ Bits     Field     Meaning
 =======  ========  =======================================================
 
 ====  ================  ========================================  ============
-Code  Name              Event                                      FADDR
+Code  Name              Event                                     FADDR
 ====  ================  ========================================  ============
-1     ILLEGAL           illegal bundle, or RETI with no running    bundle PC
+1     ILLEGAL           illegal bundle, or RETI with no running   bundle PC
                         level (slot 2)
 2     FETCH_REGION      a bundle word in an ITCM region that is   word address
                         not LIVE
