@@ -283,7 +283,7 @@ ITCM, 128 KB DTCM, four I-cache ways, a 16 KB D-cache and eight channels).
 Core-local blocks
 -----------------
 
-Beside the host registers the core-local window holds four blocks, at 0x1000
+Besides the host registers, the core-local window holds four blocks, at 0x1000
 (interrupts), 0x2000 (MPU), 0x3000 (cache control) and 0x4000 (DMA channels).
 
 Interrupt registers
@@ -549,7 +549,7 @@ STATUS, DESC, BYTES or COUNT sees it as follows.
   that software clears.
 - At the end of a run, DESC holds the last descriptor read, COUNT the
   descriptors completed and BYTES the landed bytes of the current descriptor
-  as DMA unit microarchitecture gives them (Abort, Errors). For a chain that
+  as DMA microarchitecture gives them (Abort, Errors). For a chain that
   ends with DONE, BYTES is the size of the LAST descriptor.
 - While BUSY reads 1, a load of COUNT never returns less than an earlier load of
   the same run, and BYTES is a multiple of 16 no larger than the largest

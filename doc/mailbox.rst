@@ -61,7 +61,7 @@ The checks come in this order:
 ==========================================================  ==============
 Case                                                        ERR
 ==========================================================  ==============
-region out of range, ``src`` or ``len`` not a multiple of    BAD_ARG
+region out of range, ``src`` or ``len`` not a multiple of   BAD_ARG
 16, ``len`` above the region size
 the committed PC lies in the region                         REGION_IN_USE
 channel OVL_CH is busy, or any overlay transfer is open     BUSY
@@ -74,8 +74,8 @@ queue, F2 and loop buffer entries that came from it, and no bundle of the old
 image runs afterwards. It then starts channel OVL_CH on one row of ``len``
 bytes from ``src`` to the base of the region and ends with OK once the channel
 has taken the start. Where a core START took the channel first, the command
-ends with BUSY and the region stays LOADING. A ``len`` of 0 moves nothing and seals the region
-at once.
+ends with BUSY and the region stays LOADING. A ``len`` of 0 moves nothing and
+seals the region at once.
 
 The transfer stays open until the channel ends. The region becomes SEALED when
 the transfer has written exactly ``len`` bytes without error, which is the
