@@ -290,7 +290,7 @@ Known issues
 
 - A back edge that fetch did not predict, and a loop exit that it did, are
   repaired from EX2 at about five cycles. The cases in which fetch still lacks
-  a register count are listed in Known issues (Weaknesses).
+  a register count are listed in Known issues (Weaknesses of the design).
 
 Verification
 ------------

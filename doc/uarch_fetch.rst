@@ -6,50 +6,25 @@ cuts them into bundles for decode. It has two fetch stages (F1 and F2), an
 8-word queue with a one-block register in front of it, and the aligner (AL),
 which reads the head of the queue. A branch target buffer, a return stack and
 a fetch-side copy of the two zero-overhead loops steer F1 along the predicted
-path. The unit is split into these modules:
+path.
 
-- mz_fetch holds F1, the next-address mux and the flush control
-- mz_fetch_f2 holds F2, the block register and queue acceptance
-- mz_fetch_al holds the AL stage with the queue, the aligner, the aligner
-  loop copy and the bundle PC
-- mz_fetch_queue and mz_fetch_align are the queue and the aligner
-- mz_btb and mz_return_stack predict branches
-- mz_loop_predict, mz_loop_align and mz_loop_buffer hold the two loop copies
-  and the loop buffers, and mz_loop_predecode within mz_loop_predict holds the
-  F2 predecode of loop set-ups
-
-mz_fetch_pkg holds the types that the stages share.
-
-Ports
------
-
-==================  =====  ===================================================
-Port                Dir    Use
-==================  =====  ===================================================
-redirect_i          in     redirect of any kind, with the loop state to restore
-itcm_req_o          out    ITCM request
-itcm_rsp_i          in     ITCM response
-icache_req_o        out    I-cache request
-icache_rsp_i        in     I-cache response
-bp_update_i         in     branch outcome from EX1, trains the BTB and the
-                           resolved return stack
-flush_region_i      in     region flush from OVL_COMMIT and region state
-                           changes
-flush_region_idx_i  in     region of the flush
-inval_i             in     range invalidate (mz_fetch_inval_t)
-loop_count_i        in     register count of a committed LOOP
-                           (mz_loop_reg_count_t)
-bundle_o            out    bundle to decode, with the fetch loop counts before it
-bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
-mpu_region_i        in     active MPU set (mz_mpu_set_t) for the execute check
-user_i              in     privilege of the execute check (STATUS.USER)
-icache_mpu_fault_o  out    the I-cache request of the last cycle was refused by
-                           the MPU, from the F2 flop
-==================  =====  ===================================================
-
-A new fetch input belongs beside ``inval_i``. All flushes and restarts must
-enter through ``flush`` in mz_fetch, because that drops F2, the block
-register, the queue and the loop copies together.
+=================  ==========================================================
+Module             Contents
+=================  ==========================================================
+mz_fetch           F1, the next-address mux and the flush control
+mz_fetch_f2        F2, the block register and queue acceptance
+mz_fetch_al        the AL stage with the queue, the aligner, the aligner loop
+                   copy and the bundle PC
+mz_fetch_queue     the queue
+mz_fetch_align     the aligner
+mz_btb             branch target buffer
+mz_return_stack    return stack
+mz_loop_predict    the F1 loop copy, and mz_loop_predecode inside it for the
+                   F2 predecode of loop set-ups
+mz_loop_align      the aligner loop copy
+mz_loop_buffer     the loop buffers
+mz_fetch_pkg       the types that the stages share
+=================  ==========================================================
 
 Stages
 ------
@@ -247,14 +222,13 @@ reaches into the next block is also looked up there by a second read, which
 counts only when the first block has no hit. The block after the last set is
 read in set 0 and compared with the next tag. A hit that goes out with a
 request makes the target the next F1 address, below redirect, restart and
-replay in the next-address mux. F2 then writes the block only up
-to the branch word and marks that word with the target and the call and
-return bits.
+replay in the next-address mux. F2 then writes the block only up to the
+branch word and marks that word with the target and the call and return bits.
 
 Training uses ``bp_update_i`` in EX1. The entry is found by the last word of
 the bundle. A taken transfer that matches counts up and refreshes the target,
-and one that misses takes an empty way, or else the way whose turn it is (one bit
-per set), with the counter at 2. A not-taken transfer that matches counts
+and one that misses takes an empty way, or else the way whose turn it is
+(one bit per set), with the counter at 2. A not-taken transfer that matches counts
 down. An update in the cycle of a region flush is dropped.
 
 A marked word must end a bundle on all paths into the block. A word with E
@@ -339,8 +313,8 @@ confirms the back edge or repairs it (Core pipeline, Commit).
 Loop set-up is predecoded. A word with E and major opcode 29 is taken as a
 LOOP, because LOOP sits in slot 2 and therefore ends its bundle. It writes the
 copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the
-count from the immediate. A register count is unknown to fetch. A word that only looks
-like a LOOP costs a wrong prediction and nothing else. Words that come from
+count from the immediate. A register count is unknown to fetch. A word that
+only looks like a LOOP costs a wrong prediction and nothing else. Words that come from
 memory are predecoded in F2, and words that F1 reads from a loop buffer are
 predecoded in F1, because they are already in flops. mz_loop_predecode holds
 the F2 predecode, the stale check and the self mark described below. It has no
@@ -503,8 +477,39 @@ jumps after their first, all predicted at no cost (``make test
 TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
 
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
-happens at the exit of a loop whose count fetch does not know (see Known
-issues), and at a back edge of a loop that fetch holds as left.
+happens at the exit of a loop whose count fetch does not know (Known issues,
+Weaknesses of the design), and at a back edge of a loop that fetch holds as left.
+
+Ports
+-----
+
+==================  =====  ===================================================
+Port                Dir    Use
+==================  =====  ===================================================
+redirect_i          in     redirect of any kind, with the loop state to restore
+itcm_req_o          out    ITCM request
+itcm_rsp_i          in     ITCM response
+icache_req_o        out    I-cache request
+icache_rsp_i        in     I-cache response
+bp_update_i         in     branch outcome from EX1, trains the BTB and the
+                           resolved return stack
+flush_region_i      in     region flush from OVL_COMMIT and region state
+                           changes
+flush_region_idx_i  in     region of the flush
+inval_i             in     range invalidate (mz_fetch_inval_t)
+loop_count_i        in     register count of a committed LOOP
+                           (mz_loop_reg_count_t)
+bundle_o            out    bundle to decode, with the fetch loop counts before it
+bundle_ready_i      in     decode takes ``bundle_o`` in this cycle
+mpu_region_i        in     active MPU set (mz_mpu_set_t) for the execute check
+user_i              in     privilege of the execute check (STATUS.USER)
+icache_mpu_fault_o  out    the I-cache request of the last cycle was refused by
+                           the MPU, from the F2 flop
+==================  =====  ===================================================
+
+A new fetch input belongs beside ``inval_i``. All flushes and restarts must
+enter through ``flush`` in mz_fetch, because that drops F2, the block
+register, the queue and the loop copies together.
 
 Assertions
 ----------
@@ -645,7 +650,7 @@ EX1 restore in two cases:
 - a LOOP of the same loop at another address was read from memory since the
   last redirect, which may have put its start and end in the fetch copy
 
-Both cases are listed in Known issues. The runs report how many loop ends
+Both cases are listed in Known issues (Weaknesses of the design). The runs report how many loop ends
 were checked and how many were left out. Two quiet runs
 (``+drop_after_count``) also drop each response in the cycle after a
 register count arrives, which is where a dropped block restores a checkpoint
