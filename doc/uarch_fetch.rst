@@ -225,11 +225,11 @@ request makes the target the next F1 address, below redirect, restart and
 replay in the next-address mux. F2 then writes the block only up to the
 branch word and marks that word with the target and the call and return bits.
 
-Training uses ``bp_update_i`` in EX1. The entry is found by the last word of
-the bundle. A taken transfer that matches counts up and refreshes the target,
-and one that misses takes an empty way, or else the way whose turn it is
-(one bit per set), with the counter at 2. A not-taken transfer that matches counts
-down. An update in the cycle of a region flush is dropped.
+Training uses ``bp_update_i`` in EX1. The entry is found by the last word of the
+bundle. A taken transfer that matches counts up and refreshes the target, and
+one that misses takes an empty way, or else the way whose turn it is (one bit
+per set), with the counter at 2. A not-taken transfer that matches counts down.
+An update in the cycle of a region flush is dropped.
 
 A marked word must end a bundle on all paths into the block. A word with E
 (or a faulting word, which F2 replaces by a NOP with E) always does, and
@@ -310,16 +310,16 @@ before LEn is marked, the bundle that ends there leaves the aligner with
 ``pred_taken`` set and ``pred_target = LSn``, and F1 continues at LSn. EX2
 confirms the back edge or repairs it (Core pipeline, Commit).
 
-Loop set-up is predecoded. A word with E and major opcode 29 is taken as a
-LOOP, because LOOP sits in slot 2 and therefore ends its bundle. It writes the
-copy of loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the
-count from the immediate. A register count is unknown to fetch. A word that
-only looks like a LOOP costs a wrong prediction and nothing else. Words that come from
-memory are predecoded in F2, and words that F1 reads from a loop buffer are
-predecoded in F1, because they are already in flops. mz_loop_predecode holds
-the F2 predecode, the stale check and the self mark described below. It has no
-flops, and the loop state, the F1 lookup, the F1 predecode and the state update
-stay in mz_loop_predict.
+Loop set-up is predecoded. A word with E and major opcode 29 is taken as a LOOP,
+because LOOP sits in slot 2 and therefore ends its bundle. It writes the copy of
+loop n with ``LSn`` = the next word, ``LEn = LSn + 4 * len`` and the count from
+the immediate. A register count is unknown to fetch. A word that only looks like
+a LOOP costs a wrong prediction and nothing else. Words that come from memory
+are predecoded in F2, and words that F1 reads from a loop buffer are predecoded
+in F1, because they are already in flops. mz_loop_predecode holds the F2
+predecode, the stale check and the self mark described below. It has no flops,
+and the loop state, the F1 lookup, the F1 predecode and the state update stay in
+mz_loop_predict.
 
 F1 looks up the loops with the same rule as the instruction set check:
 
@@ -478,7 +478,8 @@ TEST=loop_cost``). The exits and jumps are found by their labels in the trace.
 
 A wrong prediction costs about five cycles, as a mispredict found in EX2. It
 happens at the exit of a loop whose count fetch does not know (Known issues,
-Weaknesses of the design), and at a back edge of a loop that fetch holds as left.
+Weaknesses of the design), and at a back edge of a loop that fetch holds as
+left.
 
 Ports
 -----
@@ -650,9 +651,9 @@ EX1 restore in two cases:
 - a LOOP of the same loop at another address was read from memory since the
   last redirect, which may have put its start and end in the fetch copy
 
-Both cases are listed in Known issues (Weaknesses of the design). The runs report how many loop ends
-were checked and how many were left out. Two quiet runs
-(``+drop_after_count``) also drop each response in the cycle after a
+Both cases are listed in Known issues (Weaknesses of the design). The runs
+report how many loop ends were checked and how many were left out. Two quiet
+runs (``+drop_after_count``) also drop each response in the cycle after a
 register count arrives, which is where a dropped block restores a checkpoint
 from before the count. We checked that the loop check fails when
 ``loop_count_i`` is tied to zero, and when the commit redirects or the EX1
