@@ -9,50 +9,6 @@ combinational and finish in EX1. The 32x32 multiplier returns its result in
 EX2, and the dual multiply-accumulate returns its result in EX3. Each
 operation behaves as Instruction set defines it.
 
-Each unit takes the configuration parameter ``Cfg`` so that mz_exu can
-instantiate them alike. None of the four has a configurable option.
-
-Interfaces
-----------
-
-=========  ============  =====  =====================================================
-Unit       Port          Dir    Use
-=========  ============  =====  =====================================================
-mz_alu     fn_i          in     ``mz_alu_fn_e``
-           a_i, b_i      in     ra, and rb or the decoded immediate
-           result_o      out    EX1 result
-mz_xshift  op_i          in     ``mz_xsh_op_e``
-           lo_i, hi_i    in     pair ``{hi, lo}``, or ra in ``lo_i``
-           amount_i      in     funnel amount, rb[4:0] or fn[4:0]
-           pos_i, len_i  in     field position 0 to 31 and length 1 to 32
-           old_i         in     rd, read by INS
-           result_o      out    EX1 result
-mz_mul32   valid_i       in     an operation enters EX1
-           fn_i          in     ``mz_mul_fn_e``
-           a_i, b_i      in     EX1 operands
-           advance_i     in     EX1 moves to EX2 at the end of the cycle
-           result_o      out    EX2 result, 64 bits for MULW and MULWU, else
-                                zero-extended
-mz_dmac    valid_i       in     an operation enters EX1
-           form_i        in     ``DmacWrap`` or ``DmacSat``, ignored for DMUL
-           three_reg_i   in     DMUL
-           sh_i          in     shift 0 to 63, 0 to 31 for DMUL
-           x0_i, x1_i    in     rp.even and rp.odd, or ra and rb
-           t_i           in     rt or rc
-           advance_i     in     EX1 moves to EX2 and EX2 to EX3 at the end of
-                                the cycle
-           acc_i         in     EX2 accumulator after the late bypass, registered
-                                in the unit in every cycle
-           result_o      out    EX3 result
-=========  ============  =====  =====================================================
-
-The multi-cycle units have ``clk_i`` and ``rst_ni`` as well. Their valid bits
-and operation fields are reset, and their data registers load only when
-``advance_i`` and the valid bit of the stage are both high. All registers hold while
-``advance_i`` is low, and the EX1 inputs may change freely during a stall. There
-is no flush input. A flushed operation is dropped by mz_exu, which stops looking
-at the result.
-
 ALU
 ---
 
@@ -141,6 +97,50 @@ each cycle, so both operands of the add come from flops.
 - DMACS and DMUL saturate when bits 33 to 31 of the total differ. DMAC takes
   bits 31:0.
 
+Interfaces
+----------
+
+=========  ============  =====  =====================================================
+Unit       Port          Dir    Use
+=========  ============  =====  =====================================================
+mz_alu     fn_i          in     ``mz_alu_fn_e``
+           a_i, b_i      in     ra, and rb or the decoded immediate
+           result_o      out    EX1 result
+mz_xshift  op_i          in     ``mz_xsh_op_e``
+           lo_i, hi_i    in     pair ``{hi, lo}``, or ra in ``lo_i``
+           amount_i      in     funnel amount, rb[4:0] or fn[4:0]
+           pos_i, len_i  in     field position 0 to 31 and length 1 to 32
+           old_i         in     rd, read by INS
+           result_o      out    EX1 result
+mz_mul32   valid_i       in     an operation enters EX1
+           fn_i          in     ``mz_mul_fn_e``
+           a_i, b_i      in     EX1 operands
+           advance_i     in     EX1 moves to EX2 at the end of the cycle
+           result_o      out    EX2 result, 64 bits for MULW and MULWU, else
+                                zero-extended
+mz_dmac    valid_i       in     an operation enters EX1
+           form_i        in     ``DmacWrap`` or ``DmacSat``, ignored for DMUL
+           three_reg_i   in     DMUL
+           sh_i          in     shift 0 to 63, 0 to 31 for DMUL
+           x0_i, x1_i    in     rp.even and rp.odd, or ra and rb
+           t_i           in     rt or rc
+           advance_i     in     EX1 moves to EX2 and EX2 to EX3 at the end of
+                                the cycle
+           acc_i         in     EX2 accumulator after the late bypass, registered
+                                in the unit in every cycle
+           result_o      out    EX3 result
+=========  ============  =====  =====================================================
+
+The multi-cycle units have ``clk_i`` and ``rst_ni`` as well. Their valid bits
+and operation fields are reset, and their data registers load only when
+``advance_i`` and the valid bit of the stage are both high. All registers hold
+while ``advance_i`` is low, and the EX1 inputs may change freely during a stall.
+There is no flush input. A flushed operation is dropped by mz_exu, which stops
+looking at the result.
+
+Each unit takes the configuration parameter ``Cfg`` so that mz_exu can
+instantiate them alike. None of the four has a configurable option.
+
 Timing
 ------
 
@@ -150,12 +150,12 @@ are given in Implementation (Results).
 Verification
 ------------
 
-The testbenches in ``dv/unit/exu`` compare each unit with a Python model
-written from Instruction set on exact integers. The model first checks itself
-against the values that Instruction set states (MULQ of
-0x8000_0000 squared, the full-scale DMAC sum 2\ :sup:`47` and others) and then
-writes directed vectors and at least 100,000 random vectors per unit on fixed
-seeds. The directed vectors include:
+The testbenches in ``dv/unit/exu`` compare each unit with a Python model written
+from Instruction set on exact integers. The model first checks itself against
+the values that Instruction set states (MULQ of 0x8000_0000 squared, the
+full-scale DMAC sum 2\ :sup:`47` and others) and then writes directed vectors
+and at least 100,000 random vectors per unit on fixed seeds. The directed
+vectors include:
 
 - SHB and SHBI for each amount from -32 to 31 on the extreme operands.
 - SAT for each ``u5``, and each ALU function on a table of corner operands.
