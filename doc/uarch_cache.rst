@@ -27,9 +27,8 @@ line buffers    two, each one line with a valid and an error bit per block
 
 A lookup reads the tags and the block of all cache ways in the request cycle,
 and the tags are compared in the next cycle, when the block of the hit way
-goes to fetch through a 4:1 mux. The valid bits are kept in flops. A core
-reset, a walk or a way release clears them at once, and the compare sees
-their present value.
+goes to fetch through a 4:1 mux. A core reset, a walk or a way release clears
+the valid bits at once, and the compare sees their present value.
 
 mz_icache holds the lookup, the RAMs, the allocation and the prefetch check.
 mz_icache_fill holds the two line buffers and drives the AXI read channels.
@@ -87,7 +86,7 @@ the cycle is not taken for a new miss, because its data and error bits are read
 in the next cycle. After the fourth write the valid bit is set and the buffer
 is free. A buffer is not freed before its last beat has arrived.
 
-Victim choice:
+The victim is chosen as follows:
 
 - Only ways that are still cache, not locked and not the victim of the other
   buffer in the same set are candidates.
@@ -255,7 +254,7 @@ D-cache         8 to 15   assigned by the D-cache
   been granted.
 - R and B go to the client named by ID bit 3, with the ready of that client.
 
-Ordering per address:
+The order of accesses to one address is kept as follows:
 
 - An I-cache read of a line that a write still owes its B response waits in
   the arbiter until that response has arrived. The arbiter keeps the line
@@ -368,13 +367,13 @@ We checked that the testbench fails with each of these faults in the RTL:
 no valid bits cleared by the walk, a failed block answered again, no
 poisoning at the walk start, a failed line installed, no hold of an I-cache
 read behind a write, and the AR hold of mz_icache_fill never set (mutation
-row M36, which ``ar_stable`` reports on seeds 1 to 3). With the
-MPU term taken out of the demand allocation (mutation row M55), seeds 1 to 3
-fail with 33, 79 and 45 demand reads of refused blocks. With the MPU term
-taken out of the prefetch allocation, they fail with 1, 2 and 4 prefetches of
-lines that hold a refused granule.
+row M36, which ``ar_stable`` reports on seeds 1 to 3). With the MPU term taken
+out of the demand allocation (mutation row M55), seeds 1 to 3 fail with 33, 79
+and 45 demand reads of refused blocks. With the MPU term taken out of the
+prefetch allocation, they fail with 1, 2 and 4 prefetches of lines that hold a
+refused granule.
 
-Top-level tests:
+The top-level tests give these results:
 
 =====================  ======================================================
 Test                   Result
