@@ -3,9 +3,9 @@ Rules beyond the architecture
 
 The caches, zero-overhead loop buffers, interrupt controller, MPU, DMA and debug
 unit follow the architecture. The rules below settle the cases that the
-architecture leaves open, and the units are built to them. The design review
-names the tests of the cases behind most of these rules (R-1, R-2 and R-4 to
-R-6).
+architecture leaves open, and the units are built to them. The tests of the
+cases behind most of these rules are named in Design review (R-1, R-2 and R-4
+to R-6).
 
 Fetch side
 ----------

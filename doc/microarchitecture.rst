@@ -60,8 +60,8 @@ We keep one note per unit:
 - Fetch microarchitecture
 - Core pipeline
 - Execute leaf units
-- Memory microarchitecture (LSU and TCM)
-- Cache microarchitecture (I-cache, shared AXI master and region 4)
+- Memory microarchitecture, for the LSU and the TCM
+- Cache microarchitecture, for the I-cache, the shared AXI master and region 4
 - D-cache
 - Host port microarchitecture
 - DMA microarchitecture
