@@ -227,7 +227,6 @@ Step      Result
 2         the core waits after WFI, and nothing ran
 -1        model error, out of memory
 -2        model error, interrupt stack overflow
--3        model error, RETI with no level
 -4        model error, interrupt source out of range
 ========  ====================================================================
 

@@ -202,7 +202,8 @@ to ``(4 - w) * 8 KB``, with row ``offset[12:4]`` of its RAM.
 
 REPART runs in the command sequencer as below (Mailbox protocol, REPART):
 
-#. The checks refuse the command (BAD_ARG, REGION_IN_USE).
+#. The checks refuse the command (BAD_ARG, REGION_IN_USE, or BUSY while an
+   OVL_LOAD transfer into region 4 is open).
 #. In CmdRepartRelease the sequencer drives ``release_ways`` with the ways
    that change. The I-cache stops choosing them as victims and hitting in
    them at once, waits until no line buffer has one of them as victim, clears

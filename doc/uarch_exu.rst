@@ -106,7 +106,8 @@ Unit       Port          Dir    Use
 mz_alu     fn_i          in     ``mz_alu_fn_e``
            a_i, b_i      in     ra, and rb or the decoded immediate
            result_o      out    EX1 result
-mz_xshift  op_i          in     ``mz_xsh_op_e``
+mz_xshift  valid_i       in     an operation enters EX1, read by the assertions only
+           op_i          in     ``mz_xsh_op_e``
            lo_i, hi_i    in     pair ``{hi, lo}``, or ra in ``lo_i``
            amount_i      in     funnel amount, rb[4:0] or fn[4:0]
            pos_i, len_i  in     field position 0 to 31 and length 1 to 32
@@ -152,8 +153,9 @@ Verification
 
 The testbenches in ``dv/unit/exu`` compare each unit with a Python model written
 from Instruction set on exact integers. The model first checks itself against
-the values that Instruction set states (MULQ of 0x8000_0000 squared, the
-full-scale DMAC sum 2\ :sup:`47` and others) and then writes directed vectors
+the values that Instruction set states (MULQ of 0x8000_0000 squared, two
+full-scale products that cannot overflow the 49-bit sum, and others) and then
+writes directed vectors
 and at least 100,000 random vectors per unit on fixed seeds. The directed
 vectors include:
 

@@ -699,8 +699,6 @@ program quiet with drops after         no loop end mispredicted, 39 and 679
 register counts, seeds 7 and 8         responses dropped after a count (seed 8
                                        fails without the repeated offer)
 loops, seeds 1 to 3                    no predicted transfer above the bound
-yosys, mz_fetch alone                  49,841 generic cells (6,329 flops), no
-                                       latch, no undriven net
 ``make synth UNIT=mz_fetch``           413.6 ps worst setup slack at the WC
                                        corner (``itcm_rsp_i`` to the loop
                                        count), no failing endpoint, 83,638

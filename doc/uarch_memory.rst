@@ -385,10 +385,6 @@ Timing
 
 The units are synthesized with the project flow (ORFS Yosys, then OpenSTA at the
 WC corner, no placement), with the 30 % port budgets of the project constraints.
-The pair row comes from a single run on a wrapper that registers the pipeline
-inputs and connects mz_lsu to mz_tcm. That wrapper is not in the repository.
-With it, the path from the EX1 operands through the address add, the grant and
-the bank select into the macro inputs is timed as a register path.
 
 ===================  ==========  =====================  ========================
 Block                Cells       Worst reg2reg slack    Worst slack overall
@@ -399,19 +395,13 @@ mz_lsu               38,860      1192 ps                380.8 ps (op_i offset
                                                         port budgets on both
                                                         ends)
 mz_tcm (48 macros)   23,874      1862 ps                446 ps
-mz_lsu with mz_tcm   41,473      1268 ps                456 ps
 ===================  ==========  =====================  ========================
 
-The mz_lsu row comes from ``make synth UNIT=mz_lsu`` on commit a38e610. The
-other two rows were measured on commit 8a0af1f, before these changes to
-mz_lsu:
-
-- the D-cache port
-- the drain choice from registered state
-- the DTCM window tested on the add operands
-- the split into three modules
-- the MPU data checks in EX2 on a registered copy of the active set
-- the AG select copy
+The mz_lsu row comes from ``make synth UNIT=mz_lsu`` on commit a38e610 and
+the mz_tcm row from ``make synth UNIT=mz_tcm`` on commit 8a0af1f. The path
+from the EX1 operands through the address add, the grant and the bank select
+into the macro inputs crosses the two units and is timed only in the flat
+``make synth`` of the top.
 
 The worst mz_lsu path runs from port to port, and both of its ends take 30 % of
 the period.
