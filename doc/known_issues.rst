@@ -407,11 +407,10 @@ Weaknesses of the design
   mz_issue). A later change to the unit can take the path from ``mem_res_i``
   to ``redirect_o.loop.start[0]`` below 278 ps again, so the margin must be
   confirmed when the unit is laid out whole.
-- The whole top meets 2.78 ns before layout by 289.0 ps (flat ``make synth``
-  on commit 8594ca6). Since then mz_commit and mz_loop_predict have been split
-  without a change of logic and the D-cache has gained the hit store rule,
-  but the flat run has not been made again. A flat run takes about three
-  hours on this machine. The whole top has not been laid out.
+- The whole top meets 2.78 ns before layout by 372.2 ps (flat ``make synth``
+  on commit a96dc4d). The whole top has not been laid out, so the paths
+  between units are timed only before placement, and those that cross the
+  cut of a unit layout are signed off by no layout.
 - The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth
   UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
   synth UNIT=mz_fetch``), after the landed set-up register and the split of
