@@ -35,7 +35,6 @@ module mz_alu #(
   end
 
   // ADDER
-  // One 33-bit adder serves add, subtract, the saturating forms, min, max and the ordered compares.
   logic [XlenWidth:0] a_ext;
   logic [XlenWidth:0] b_ext;
   logic [XlenWidth:0] sum;
@@ -66,7 +65,7 @@ module mz_alu #(
   assign shift_left = a_i << shamt;
   assign shift_right = word_t'(shift_source >>> shamt);
 
-  // Bits that differ from the sign bit
+  // Bits unlike the sign bit
   word_t sign_flips;
 
   assign sign_flips = a_i ^ {XlenWidth{a_i[XlenWidth-1]}};

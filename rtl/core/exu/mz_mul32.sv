@@ -31,9 +31,6 @@ module mz_mul32 #(
   // verilator lint_on UNUSEDPARAM
 
   // EX1 OPERAND PIECES
-  // Each operand splits into a high half, signed or unsigned by the function,
-  // and a zero-extended low half, all 17 bits wide. The three products with a
-  // high half are signed 17x17 multiplies, and low by low is unsigned 16x16.
   logic operand_signed;
   logic signed [PieceWidth-1:0] a_high;
   logic signed [PieceWidth-1:0] a_low;
