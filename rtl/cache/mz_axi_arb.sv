@@ -74,8 +74,7 @@ module mz_axi_arb
   assign icache_read_line = client_req_i[IcacheClient].ar.addr[AddrWidth-1:LineOffsetWidth];
 
   // READ ADDRESS
-  // The clients take turns, starting after the last one granted. A prefetch
-  // of the I-cache yields to a D-cache read once and then takes its turn,
+  // An I-cache prefetch yields to a D-cache read once and then takes its turn,
   // because the I-cache holds a demand miss behind a presented prefetch.
   logic                           ar_valid_q;
   mz_axi128_ax_t                  ar_q;
@@ -177,7 +176,7 @@ module mz_axi_arb
       client_req_i[aw_grant].aw.id
   );
 
-  // A B response retires the oldest write of its ID
+  // Retire on B response
   logic                      b_fire;
   tracked_t [NumTracked-1:0] track_kept;
 

@@ -1,4 +1,4 @@
-// D-cache miss status registers, their line buffers and the AXI read channels.
+// D-cache miss status registers and their line buffers.
 module mz_dcache_mshr
   import mz_pkg::*;
 #(
@@ -115,7 +115,6 @@ module mz_dcache_mshr
   block_mask_t [NumMshrs-1:0][RowsPerLine-1:0] mask_q;  // store bytes
 
   // ARRIVED ROWS
-  // Rows of each MSHR whose beats are in and good
   logic        [NumMshrs-1:0][RowsPerLine-1:0] arrived;
 
   always_comb begin
@@ -165,8 +164,6 @@ module mz_dcache_mshr
   end
 
   // ALLOCATION
-  // Each requester joins an MSHR of its line or takes a free one with a victim
-  // way that no other MSHR of the set claims.
   localparam int unsigned StorePort = NumMemSlots;
 
   logic  [NumAllocs-1:0]                want;
@@ -438,8 +435,7 @@ module mz_dcache_mshr
   assign fill_err_line_o = mshr_q[r_mshr].line;
 
   // INSTALL
-  // Ready MSHRs are offered in turn, starting after the last one installed.
-  // A ready MSHR therefore waits for at most NumMshrs - 1 other installs.
+  // Round robin from the last install
   logic [NumMshrs-1:0] ready_mask;
   logic [NumMshrs-1:0] after_last_q;  // above the last MSHR installed
   logic [NumMshrs-1:0] ready_after;

@@ -1,4 +1,4 @@
-// D-cache maintenance registers, walk sequencing and the bus error record.
+// D-cache maintenance registers and range walk.
 module mz_dcache_regs
   import mz_pkg::*;
 #(

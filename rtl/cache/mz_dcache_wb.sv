@@ -28,7 +28,7 @@ module mz_dcache_wb
     input  logic          [  NumMshrs-1:0][LineWidth-1:0] query_line_i,
     output logic          [  NumMshrs-1:0]                query_busy_o,
     output logic                                          empty_o,
-    // Write-backs a finished walk still waits for
+    // Walk write-back marks
     input  logic                                          mark_i,
     output logic                                          marked_o,
     // AXI write channels
@@ -125,7 +125,7 @@ module mz_dcache_wb
   assign marked_o = |marked_q;
 
   // SENDER
-  // One burst is sent at a time, its AW ahead of its W beats.
+  // One burst at a time
   logic                  send_q;
   logic [EntryWidth-1:0] send_idx_q;
   logic                  aw_done_q;

@@ -1,4 +1,4 @@
-// Four-way instruction cache for DRAM code, with two line buffers and next-line prefetch.
+// Four-way instruction cache for DRAM code.
 module mz_icache
   import mz_pkg::*;
 #(
@@ -155,9 +155,7 @@ module mz_icache
   way_mask_t       walk_clear;
 
   // LOOKUP
-  // A request is compared with the line buffers in its own cycle. Otherwise
-  // the tags and the block of every cache way are read, and the tags are
-  // compared in the next cycle, when the block of the hit way is answered.
+  // The line buffers are compared in the request cycle and the tags in the next.
   line_t           req_line;
   set_t            req_set;
   beat_t           req_beat;
@@ -431,10 +429,8 @@ module mz_icache
   );
 
   // PREFETCH
-  // A trigger waits for a cycle in which the tag RAMs are free, and the
-  // tags are compared in the cycle after that read. The line is checked
-  // against the MPU in the read cycle, and it is prefetched only when the
-  // active set allows the fetch of every granule in it.
+  // A line is prefetched only when the active MPU set allows the fetch of
+  // every granule in it.
   logic                         trigger_valid;
   line_t                        trigger_line;
   logic                         prefetch_pending_q;

@@ -161,7 +161,7 @@ module mz_icache_fill
     axi_req_o.b_ready = 1'b1;
   end
 
-  // A prefetch whose request is on the port cannot be withdrawn
+  // Prefetch withdraw
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       withdraw_o[index] = prefetch_wait[index] && ar_idx != BufferIdxWidth'(index);
@@ -259,7 +259,6 @@ module mz_icache_fill
     end
   end
 
-  // Data is qualified by the arrived bits, so it needs no reset
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
       buffer_data_q[r_idx][r_beat] <= axi_rsp_i.r.data;

@@ -1,4 +1,4 @@
-// Victim way of one I-cache set, the first free candidate or else the pseudo-LRU way.
+// Victim way choice for one I-cache set.
 module mz_icache_victim #(
     parameter  int unsigned NumWays     = 4,
     localparam int unsigned WayIdxWidth = $clog2(NumWays)

@@ -74,7 +74,6 @@ module mz_icache_walk
   assign span = req_limit - req_base;
 
   // LINES OF THE SET IN THE RANGE
-  // The tags of a set arrive in the cycle after its read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_q <= 1'b0;
