@@ -49,7 +49,7 @@ module mz_dtcm
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [RowWidth-1:0] row_t;
 
-  // Accessor codes of one bank cycle
+  // Bank users
   typedef enum logic [2:0] {
     UseNone,
     UseWriteBack,
@@ -214,7 +214,7 @@ module mz_dtcm
 
     assign merged = merge_bytes(bank_rdata[b], wb_data_q[b], wb_be_q[b]);
 
-    // Write-back scheduled for the next cycle
+    // Next write-back
     always_comb begin
       wb_valid_d[b] = (bank_use[b] != UseNone) && (bank_use[b] != UseWriteBack) &&
           needs_rmw(access_we, access_be);
@@ -253,7 +253,6 @@ module mz_dtcm
         end
       end
 
-      // The spare bits are tied to zero
       assign macro_wdata = {SpareWidth'(0), half_wdata};
 
       mz_ram_sp #(

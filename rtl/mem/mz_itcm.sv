@@ -1,4 +1,4 @@
-// ITCM of four independent regions and region 4 in converted I-cache ways, with a fetch port.
+// ITCM regions with their fetch and system ports.
 module mz_itcm
   import mz_pkg::*;
 #(
