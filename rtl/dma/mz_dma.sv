@@ -1,4 +1,4 @@
-// Descriptor DMA between DRAM and the TCMs, with Cfg.dma_channels channels.
+// Descriptor DMA between DRAM and the TCMs.
 module mz_dma
   import mz_pkg::*;
 #(
@@ -181,7 +181,6 @@ module mz_dma
   end
 
   // BURST ARBITER
-  // One burst per cycle, round robin from the channel after the last one taken
   logic                        slot_free;
   logic                        ar_free;
   logic         [Channels-1:0] burst_ready;

@@ -330,7 +330,7 @@ module mz_dma_buf
   logic          aw_load;
   slot_t         aw_choice;
 
-  // Round robin from the slot after the last AW, so no buffered burst waits forever
+  // AW round robin
   slot_t         aw_next_q;
 
   always_comb begin
@@ -362,7 +362,7 @@ module mz_dma_buf
     end
   end
 
-  // W follows AW order through a queue of slots whose AW was accepted
+  // W beats in AW order
   slot_t                        w_order_q [BufSlots];
   logic         [SlotWidth-1:0] w_wr_q;
   logic         [SlotWidth-1:0] w_rd_q;
