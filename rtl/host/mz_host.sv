@@ -166,8 +166,7 @@ module mz_host #(
   );
 
   // SYSTEM PORT
-  // Both sides share one request queue. The tag queue holds every request
-  // not yet answered, and its depth bounds what is in flight.
+  // The tag queue depth bounds the requests in flight.
   logic sys_tag_valid;
   logic sys_tag_ready;
   logic sys_queue_ready;

@@ -223,8 +223,7 @@ module mz_host_axi_wr #(
   assign reg_valid_o  = decode_fire && (decode_target_q == TgtCreg) && !reg_err_i;
 
   // COMPLETION RING
-  // One entry per beat or merged pair, in burst order. Local results are done
-  // on entry and system-port writes when their response returns.
+  // One entry per beat or merged pair
   typedef struct packed {
     logic                     last;
     logic [AxiSlvIdWidth-1:0] id;
