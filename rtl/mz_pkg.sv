@@ -90,7 +90,7 @@ package mz_pkg;
     TgtNone   = 3'd4
   } mz_target_e;
 
-  // Region index of an ITCM address, or NumRegions when none.
+  // ITCM region index, NumRegions when none
   function automatic logic [RegionIdxWidth-1:0] itcm_region(input addr_t addr);
     if (addr < ItcmBytes) return RegionIdxWidth'(addr[16:15]);
     if (addr < Region4Base + Region4MaxBytes) return RegionIdxWidth'(4);

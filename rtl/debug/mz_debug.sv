@@ -210,8 +210,6 @@ module mz_debug
   assign mem_quiet = (mem_state_q == MemIdle) || (mem_state_q == MemDone);
 
   // APB RESPONSE
-  // Plain registers answer in the access cycle. TCM and core register
-  // accesses hold PREADY low until their answer is in.
   logic  ready;
   logic  err;
   word_t rdata;

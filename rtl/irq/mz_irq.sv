@@ -186,7 +186,7 @@ module mz_irq
     end
   end
 
-  // The running level is the most urgent active one
+  // Most urgent active level
   always_comb begin
     interrupt_level_d = LevelNone;
     for (int p = NumLevels - 1; p >= 0; p--) begin

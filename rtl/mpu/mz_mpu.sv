@@ -105,8 +105,8 @@ module mz_mpu
   endfunction
 
   // WRITE PORTS
-  // Slot 0 is the core, slots 1 and 2 the host lanes. A later slot wins on
-  // one register, so a host write beats a core write of the same cycle.
+  // A later slot wins on one register, so a host write beats a core write
+  // of the same cycle.
   logic    [MpuWriteSlots-1:0] write_hit;
   offset_t [MpuWriteSlots-1:0] write_offset;
   word_t   [MpuWriteSlots-1:0] write_data;
