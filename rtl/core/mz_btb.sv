@@ -49,13 +49,10 @@ module mz_btb #(
   logic [Sets-1:0] victim_q;  // way replaced next
 
   // LOOKUP
-  // A block can hold two predicted branches. The first one at or after the
-  // entry point that is predicted taken wins, and an entry whose branch lies
-  // before the entry point is not on this path. A hit must also lie within
-  // the span, because a loop buffer group can end before the block does or
-  // reach into the next block.
-  // Every entry is compared with the lookup address, and the set decode only
-  // selects among finished results, to keep a set read mux off the path from
+  // A hit must lie within the span, because a loop buffer group can end
+  // before the block does or reach into the next block. Every entry is
+  // compared with the lookup address and the set decode only selects among
+  // finished results, to keep a set read mux off the path from
   // lookup_word_addr_i to target_o.
   logic [IndexWidth-1:0] lookup_index;
   logic [TagWidth-1:0] lookup_tag;
@@ -126,8 +123,6 @@ module mz_btb #(
   end
 
   // RESULT
-  // Each set picks its way, and an AND-OR with the one-hot set then takes one
-  // set.
   typedef struct packed {
     logic [1:0]               offset;
     logic                     call;
@@ -193,8 +188,7 @@ module mz_btb #(
     end
   end
 
-  // A taken branch that misses takes an empty way, or else the way whose
-  // turn it is.
+  // Replacement way
   always_comb begin
     if (|update_match) begin
       update_way = update_match[1];
@@ -209,7 +203,6 @@ module mz_btb #(
 
   // INVALIDATE
   // The range is registered first to start the compare over all entries from flops.
-  // Training is blocked in the cycle the entries are dropped.
   logic inval_q;
   logic [WordAddrWidth-1:0] inval_base_q;
   logic [WordAddrWidth-1:0] inval_limit_q;
@@ -241,6 +234,8 @@ module mz_btb #(
   end
 
   // ENTRY UPDATE
+  // Training is blocked in a cycle that drops entries, because a written
+  // entry would survive the drop.
   always_comb begin
     write_entry = update_entry[update_way];
     write = 1'b0;
@@ -269,9 +264,6 @@ module mz_btb #(
   end
 
   // ENTRY STORAGE
-  // A region flush drops the entries of branches in that region and blocks
-  // training in its cycle. Only valid bits and the victim choice are reset,
-  // because the other fields are read only under a valid bit.
   logic [Sets-1:0][Ways-1:0] clear_match;
 
   always_comb begin

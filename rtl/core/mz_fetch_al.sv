@@ -109,8 +109,7 @@ module mz_fetch_al
       .length_o(align_length)
   );
 
-  // The bundle that decode takes moves the aligner copies of the stack pointer
-  // and the loop counts.
+  // ALIGNER STACK COPY
   assign align_last   = (align_length == 2'd0) ? 2'd2 : align_length - 2'd1;
 
   assign align_push_o = pop_count_o != 2'd0 && bundle_o.pred_taken && queue_head[align_last].call;

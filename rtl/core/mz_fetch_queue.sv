@@ -65,7 +65,6 @@ module mz_fetch_queue #(
   end
 
   // WORD STORAGE
-  // Data words are not reset because the count says which ones hold a word.
   for (genvar slot = 0; slot < Depth; slot++) begin : g_entry
     logic [PtrWidth-1:0] offset;
     logic [PtrWidth-1:0] distance;  // from the head, kept to the pointer width

@@ -65,7 +65,6 @@ module mz_loop_buffer #(
   logic [NumLoops-1:0][BufferWords-1:0] present_q;
 
   // BODY SIZE
-  // Only bodies of at most eight words run from the buffer.
   logic [NumLoops-1:0][SlotWidth:0] body_words;
   logic [NumLoops-1:0] short_body;
 

@@ -58,8 +58,8 @@ module mz_return_stack #(
   end
 
   // ALIGNER POINTER
-  // Follows the bundles that decode takes, which lets a region restart drop
-  // the updates of the blocks still held in fetch.
+  // This pointer follows the bundles that decode takes, so a region restart
+  // can drop the updates of blocks still held in fetch.
   always_comb begin
     align_ptr_d = align_ptr_q;
     if (restore_resolved_i) begin
