@@ -247,9 +247,8 @@ module mz_commit
   assign fetch_differs = !ex2_taken_i && (loop_skip ? plan_skip_redirect : plan_loop_redirect);
 
   // MPU SET SWITCH
-  // The switch follows the bundle leaving EX2 in this cycle, or is taken at
-  // once when EX2 is empty. Either way the younger bundles are fetched again
-  // and checked against the new set.
+  // The younger bundles are fetched again after the switch, so they are
+  // checked against the new set.
   assign mpu_switch_o  = mpu_switch_req_i && !take && (fire || (!ex2_valid_i && !hold_i));
 
   // REFETCH REQUEST
@@ -306,7 +305,6 @@ module mz_commit
   assign dbg_step_o = dbg_step;
 
   // COMMIT AND FLUSH
-  // A squashed bundle leaves no trace and runs again from its PC.
   assign commit_o   = fire && !stopped;
   assign replay_o   = fire && replay;
 

@@ -360,8 +360,6 @@ module mz_exu
 
   // A predicted bundle without a taken transfer is left to EX2 where it may be
   // a loop back edge, which only the committed loop registers can confirm.
-  // That applies to a bundle without a branch, and to one whose branch
-  // target differs from the prediction.
   logic loop_guess;
 
   assign first_cycle = ex_valid_i[Ex1] && !held_q;

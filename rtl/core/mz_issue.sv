@@ -289,7 +289,7 @@ module mz_issue
     de_info.pred_target = de_bundle_q.pred_target;
     de_info.tag = tag_q;
     de_info.loop = de_bundle_q.loop;
-    de_commit.word = fetch_fault ? '0 : de_bundle_q.word;  // words of a faulting fetch are not reported
+    de_commit.word = fetch_fault ? '0 : de_bundle_q.word;
     de_commit.fetch_cause = de_bundle_q.fetch_cause;
     de_commit.fetch_faddr = de_bundle_q.fetch_faddr;
     de_commit.illegal = bundle_illegal;
