@@ -198,8 +198,6 @@ module mz_lsu_port
   end
 
   // D-CACHE LOADS
-  // A DRAM load asks in EX1 like a DTCM load, and a held EX2 asks again
-  // while refused.
   for (genvar s = 0; s < NumMemSlots; s++) begin : g_dc_load
     always_comb begin
       dc_load_req_o[s] = '0;
@@ -211,9 +209,8 @@ module mz_lsu_port
   end
 
   // D-CACHE STORE DRAIN
-  // The oldest entry, or entry 1 behind a DTCM store. Stores to DRAM and
-  // DTCM never share an address, and a DRAM store never passes a register
-  // write.
+  // Entry 1 may drain behind a DTCM store, because stores to DRAM and DTCM
+  // never share an address. A DRAM store never passes a register write.
   always_comb begin
     dc_store_head  = !(head_valid_i[0] && head_dram_i[0]);
     dc_store_req_o = '0;
