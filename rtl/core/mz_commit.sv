@@ -478,7 +478,6 @@ module mz_commit
   assign wfi_o = wfi_q;
 
   // COMMITTED PC
-  // A debugger write of DPC lands here, and resume and step start from it.
   logic dbg_pc_we;
 
   assign dbg_pc_we = dbg_halted && dbg_i.reg_valid && dbg_i.reg_we && (dbg_i.reg_kind == DbgRegPc);

@@ -73,10 +73,8 @@ module mz_commit_debug
       && dbg_i.bkpt_en;
 
   // HALT DECISION
-  // A breakpoint stops the EX2 bundle before it runs. Every other event
-  // stops after the bundle leaving EX2, or at once when EX2 is empty. An
-  // interrupt entry wins over a halt at the same boundary, and a step waits
-  // for its bundle to run again after a D-cache replay.
+  // An interrupt entry wins over a halt at the same boundary, and a step
+  // waits for its bundle to run again after a D-cache replay.
   assign stop_before_o = ex2_valid_i && !hold_i && running_i && !halted_q && !skip_bp_q
       && bp_hit && !take_i;
   assign stop_after_o = fire_i && ((step_q && !replay_i) || dbg_i.halt ||
