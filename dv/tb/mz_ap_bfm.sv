@@ -1,4 +1,4 @@
-// AP master on the 64-bit AXI4 slave port, with bursts of any type, random gaps and checked responses.
+// AP master on the 64-bit AXI4 slave port.
 module mz_ap_bfm
   import mz_pkg::*;
   import mz_tb_pkg::*;
@@ -47,7 +47,7 @@ module mz_ap_bfm
     r_ready_q = 1'b0;
   end
 
-  // Valids drop as soon as the system reset is seen, as AXI requires of a master.
+  // Drives drop at reset
   always @(negedge rst_ni) begin
     aw_valid_q <= 1'b0;
     ar_valid_q <= 1'b0;
@@ -127,7 +127,7 @@ module mz_ap_bfm
     return lanes;
   endfunction
 
-  // AXI forbids an INCR burst across a 4 KB boundary, so a script that asks for one is wrong.
+  // Script burst legality
   function automatic void check_legal(int unsigned addr, int unsigned len, int unsigned size,
                                       mz_axi_burst_e burst);
     int unsigned last = beat_addr(addr, size, len, burst, len);

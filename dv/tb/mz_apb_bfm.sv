@@ -74,7 +74,7 @@ module mz_apb_bfm
     req_o = '0;
   endtask
 
-  // PREADY during the debug reset
+  // PREADY DURING THE DEBUG RESET
   // The reset passes a synchronizer, so the first two cycles after dbg_rst_ni
   // falls are not checked.
   int unsigned reset_cycles = 0;

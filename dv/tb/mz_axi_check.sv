@@ -59,7 +59,7 @@ module mz_axi_check
                        Name, ax.addr, ax.id, line));
   endfunction
 
-  // Valids stay up with a stable payload until the handshake.
+  // Stable valid and payload
   always @(negedge clk_i) begin
     if (!rst_ni) last_valid = 0;
     else begin
@@ -82,7 +82,7 @@ module mz_axi_check
     end
   end
 
-  // Every response must belong to an outstanding request of its ID.
+  // Responses against open requests
   int unsigned reads_open[int unsigned];
   int unsigned writes_open[int unsigned];
 

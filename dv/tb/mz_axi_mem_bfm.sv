@@ -1,4 +1,4 @@
-// DRAM behind a 128-bit AXI4 master, with random latency, reordering across IDs and error injection.
+// DRAM model behind a 128-bit AXI4 master port.
 module mz_axi_mem_bfm
   import mz_pkg::*;
   import mz_tb_pkg::*;
@@ -345,7 +345,7 @@ module mz_axi_mem_bfm
         end else r_beat++;
       end
 
-      // Next drives. A response once shown stays until it is taken.
+      // Next drives
       rsp_q.aw_ready <= $urandom_range(99) < ready_percent;
       rsp_q.w_ready <= $urandom_range(99) < ready_percent;
       rsp_q.ar_ready <= $urandom_range(99) < ready_percent;

@@ -46,7 +46,7 @@ package mz_dma_model_pkg;
     ChIdle,
     ChRun,
     ChWait,                           // WAIT set and FRAME still set
-    ChStop                            // aborted or failed, whatever is left may or may not land
+    ChStop                            // aborted or failed, and the rest may or may not land
   } channel_state_e;
 
   // A row the channel will write into a TCM, in transfer order

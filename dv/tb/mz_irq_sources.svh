@@ -241,7 +241,7 @@
       if (cache_rsp.b_valid && cache_req.b_ready && cache_rsp.b.id inside {12, 13} && cache_rsp.b.resp != AxiRespOkay)
         dcache_errors++;
 
-      // Core DESC and START of a channel, START with ABORT being an abort
+      // Core writes of DESC, START and ABORT
       if (trace.retire.valid && !trace.retire.trap) begin
         for (int m = 0; m < 2; m++) begin
           int unsigned offset;

@@ -40,7 +40,6 @@ module mz_lockstep
   int unsigned watch_pc[$];
   longint unsigned watch_prev = 0;
 
-  // Starts a program run on the model from its own reset state.
   function automatic void start(int unsigned boot_pc);
     mzm_reset(boot_pc);
     enabled = 1;

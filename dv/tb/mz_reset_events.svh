@@ -142,7 +142,7 @@
         bus_end("dma_write", dma_rsp.b.id);
       end
 
-      // Host slave, bursts with a beat taken and the last still to come. W beats carry no ID.
+      // Host slave bursts from the first beat to the last. W beats carry no ID.
       if (host_req.w_valid && host_rsp.w_ready) begin
         if (host_req.w.last) begin
           if (host_write_beats != 0) bus_end("ap_write", 0);

@@ -412,7 +412,7 @@ module mz_tb
     end
   endfunction
 
-  // Response of one beat by the address map and the region states, for memory targets
+  // Expected response of one beat
   function automatic mz_axi_resp_e map_resp(int unsigned addr, bit write);
     if (addr < ItcmBytes)
       return write && region_state[addr[16:15]] != RegionLoading ? AxiRespSlverr : AxiRespOkay;
@@ -1341,7 +1341,7 @@ module mz_tb
     finish();
   end
 
-  // Hung runs end here as failures
+  // CYCLE WATCHDOG
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
       fail($sformatf("field=WATCHDOG expected=script done seen=running at %0d cycles (%s)", max_cycles,

@@ -13,7 +13,6 @@ package mz_tb_pkg;
   // Bytes whose value the AP knows, written by the AP BFM and not since by the core
   byte unsigned shadow[int unsigned];
 
-  // Addresses with a known expected value for the AP
   function automatic bit shadow_known(int unsigned addr);
     return shadow.exists(addr);
   endfunction
