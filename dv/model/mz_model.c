@@ -1579,7 +1579,7 @@ static int step_bundle(void) {
     return MZM_STEP_TRAP;
   }
 
-  /* execute, every read sees the state before the bundle */
+  /* execute against the state before the bundle */
   result_t res[3];
   memset(res, 0, sizeof res);
   for (int s = 0; s < 3; s++) {
