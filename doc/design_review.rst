@@ -6,8 +6,14 @@ the first design notes alone. The review worked concrete cases through the
 notes and reported the faults it could show. A later second reading of the
 notes and the requirements added the cases marked R. R-7 and the later R cases
 were found in the RTL and hold for it. The other findings hold for the design
-as it was written at the time. The table gives the fix of each finding and the
-tests or runs that check it.
+as it was written at the time.
+
+The table gives the fix of each finding and the tests or runs that check it.
+The lockstep tests named are all in ``dv/tests/suite.txt``, and the unit
+testbenches run in ``make test``. The harness tasks and ``formal-sim`` run in
+``make formal``, and the mutation rows in ``make mutants-ci``. All of these are
+part of CI. The one check outside CI is the store path Murphi model of R-3,
+which runs with ``make model``.
 
 Findings
 --------
@@ -25,12 +31,12 @@ DR-1   A boot commit waits forever for a DMA   hang, data  A region seals when i
                                                                                                       error half way, the commit fails with
                                                                                                       TRANSFER), ``dma_abort_commit`` (DMA_ABORT
                                                                                                       during a waiting commit)
-DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         Data side: test-dcache (LOAD_BUS after the
-       replays and misses forever, and a                   replayed load traps. Fetched words from a  replay, at most 40 replays, the MSHR freed
-       failing fetch beat is executed.                     failing fill trap precisely.               when the bundle is abandoned),
-                                                                                                      ``dcache_errors``. Fetch side:
-                                                                                                      ``icache_errors`` (one FETCH_BUS, a clean
-                                                                                                      replay, a failing prefetch dropped)
+DR-2   A load whose fill returns SLVERR        hang        The MSHR records the error and the         test-dcache (LOAD_BUS after the replay, at
+       replays and misses forever, and a                   replayed load traps. Fetched words from a  most 40 replays, the MSHR freed when the
+       failing fetch beat is executed.                     failing fill trap precisely.               bundle is abandoned) and ``dcache_errors``
+                                                                                                      for loads, ``icache_errors`` (one FETCH_BUS,
+                                                                                                      a clean replay, a failing prefetch dropped)
+                                                                                                      for fetch
 DR-3   REPART removes region 4 under code      hang        REPART is refused while the committed PC   ``icache_repart`` (PC in region 4) and
        running from it.                                    is in region 4 or a transfer into it is    ``dma_abort_commit`` (transfer into region 4
                                                            open.                                      open), test-host (the argument checks)
@@ -38,18 +44,18 @@ DR-4   A core reset drops DRAM stores held in  data        The sequence blocks n
        the store buffer, and cuts a prefetch   corruption  the store buffer, cleans the D-cache,      with TCM stores, test-dcache for the clean
        started after the idle check.                       waits for AXI idle, then resets.           (DRAM equal to every store once the D-cache
                                                                                                       is idle), ``dcache_reset`` for DRAM traffic
-                                                                                                      at a core reset in lockstep. The cut
-                                                                                                      prefetch: ``reset_core_dram`` (straight DRAM
+                                                                                                      at a core reset in lockstep. For the cut
+                                                                                                      prefetch ``reset_core_dram`` (straight DRAM
                                                                                                       code, so demand fills and next-line
                                                                                                       prefetches run when the reset comes) and
                                                                                                       ``reset_core_events`` (resets timed on an
-                                                                                                      open I-cache fill), with no read open on the
-                                                                                                      cache master once the core is held
+                                                                                                      open I-cache fill) check that no read is open
+                                                                                                      on the cache master once the core is held
 DR-5   Eight DRAM store misses fill the store  target      Missed store data moves into its MSHR,     test-mem (DRAM store bursts fill the 6 DRAM
-       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  entries while TCM stores among them commit).
-       first TCM store cannot commit.                      stores, register accesses wait only for    The interrupt: ``irq_latency`` (a handler
-                                                           older TCM and register stores.             whose first bundle stores to the DTCM,
-                                                                                                      entered behind DRAM store misses in 7
+       buffer, so the interrupt handler's      missed      two entries are kept for TCM and register  entries while TCM stores among them commit),
+       first TCM store cannot commit.                      stores, register accesses wait only for    and for the interrupt ``irq_latency`` (a
+                                                           older TCM and register stores.             handler whose first bundle stores to the
+                                                                                                      DTCM, entered behind DRAM store misses in 7
                                                                                                       cycles)
 DR-6   A load right after a store to the same  data        The load is compared in EX1 against the    ``dr6_store_load``, ``isa_ldst``, test-mem
        address reads the bank before the       corruption  store buffer and the EX2 bundle's stores.
@@ -72,7 +78,7 @@ DR-12  Two full-scale products sum to 2^47,    data        The sum is kept to 49
        which wraps a 48-bit sum.               corruption
 R-1    A D-cache clean walk passes a line      data        Walks wait for the covered MSHRs and hold  test-dcache (walks during traffic, lines
        still in an MSHR, so a core reset       corruption  new misses in the range.                   invalidated after DRAM changed behind them),
-       loses a committed store, and an                                                                ``dcache_walk``. The interrupt case:
+       loses a committed store, and an                                                                ``dcache_walk``, and for the interrupt
        invalidate lets an old fill install.                                                           ``dcache_r1`` (a squashed load's line
                                                                                                       rewritten by the AXI memory or the DMA,
                                                                                                       invalidated and read by the handler)
@@ -84,9 +90,9 @@ R-2    A loop buffer keeps another loop's      data        Each buffer has a val
                                                                                                       spins in it, then the loop is set up again
                                                                                                       at the same start), ``mpu_faults`` (a switch
                                                                                                       under a buffered loop)
-R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, and outside CI the
-       store to one DTCM word lose one of the  corruption  keeps the system port's bound.             store path Murphi model (``make model``)
-       two bytes.
+R-3    A host byte write and a core byte       data        The DTCM read-modify-write is atomic and   ``dtcm_rmw``, test-mem, and the store path
+       store to one DTCM word lose one of the  corruption  keeps the system port's bound.             Murphi model (``make model``), which is not
+       two bytes.                                                                                     part of CI
 R-4    A failed store-miss fill loses the      data        The fill raises the imprecise bus-error    test-dcache seeds 2 and 3 (interrupt with
        store silently and leaks its MSHR       corruption  interrupt and frees the MSHR. A failed     the line address, every MSHR free at the end),
        until the core hangs.                   and hang    load's MSHR is freed when its bundle is    ``dcache_errors`` (a failing store-miss fill
@@ -128,20 +134,20 @@ R-13   A loop buffer group that starts in the  target      The second BTB read o
        the next block, which is never looked               every word a buffer replays is looked      299 predicted jumps with no extra cycle)
        up, so the branch mispredicts on every              up.
        buffered pass.
-R-14   Store misses to new lines refill MSHRs  hang        Ready MSHRs are installed in turn from     dcache_mshr harness, task stores
+R-14   Store misses to new lines refill MSHRs  hang        Ready MSHRs are installed in turn from     task stores of the dcache_mshr harness
        0 to 2 as soon as they are freed, and               the one after the last installed, so a     (``install_turn`` and ``free_bound``, bounded
        the installer always takes the                      ready MSHR waits for at most three other   at depth 64) and ``formal-sim`` at the design
-       lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, test-dcache
-       waits with its fill complete without
+       lowest-numbered ready MSHR, so MSHR 3               installs.                                  sizes, both in ``make formal``, and
+       waits with its fill complete without                                                           test-dcache
        bound.
 R-15   A load that the MPU refuses, to a       protection  The LSU sets ``dc_load_use_o`` only for a  ``mpu_bus_load`` (refused loads of uncached
        DRAM line that misses the D-cache,                  load that its EX2 check allows, so a       DRAM lines in both slots and beside an
-       allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that
-       on the cache AXI master before its                  and starts no fill or write-back. A        covers a refused line), ``random_mpu``
-       bundle traps, and the line is                       refused store never enters the store       (faulting probes to uncached DRAM lines),
-       installed.                                          buffer.                                    test-dcache (refused loads alone and beside
-                                                                                                      allowed ones, no AR or AW to their lines),
-                                                                                                      mutation row M56
+       allocates an MSHR and reads the line                refused load allocates and joins no MSHR   allowed miss in one bundle, no AR that covers
+       on the cache AXI master before its                  and starts no fill or write-back. A        a refused line), ``random_mpu`` (faulting
+       bundle traps, and the line is                       refused store never enters the store       probes to uncached DRAM lines), test-dcache
+       installed.                                          buffer.                                    (refused loads alone and beside allowed ones,
+                                                                                                      no AR or AW to their lines), mutation row M56
+                                                                                                      in ``make mutants-ci``
 R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F1 check into F2, and  ``mpu_bus_fetch`` (branches to refused DRAM
        I-cache demand fill, because the                    the I-cache starts no fill for a miss      lines that are not cached, no AR covering
        request does not wait for the check. A              whose F2 flop is set. F2 takes a refused   one), ``random_mpu`` (faulting probes to
@@ -151,15 +157,16 @@ R-16   A fetch that the MPU refuses starts an  protection  Fetch registers its F
        master's firewall or device sees it,                                                           and every prefetch on an allowed line),
        and the next-line prefetch can read a                                                          ``mpu_bus_prefetch`` (permitted code on the
        refused line.                                                                                  last words below refused lines, run straight
-                                                                                                      and entered cold, in user and supervisor mode,
-                                                                                                      no AR covering a refused line), mutation row
-                                                                                                      M55
-R-17   A DRAM store miss that needs a new      hang        None needed. A store refused this way      dcache_mshr harness, task progress
+                                                                                                      and entered cold, in user and supervisor
+                                                                                                      mode, no AR covering a refused line),
+                                                                                                      mutation row M55 in ``make mutants-ci``
+R-17   A DRAM store miss that needs a new      hang        None needed. A store refused this way      task progress of the dcache_mshr harness
        MSHR is refused while an EX2 load of                goes ahead of the loads from the next      (``store_progress``, a full proof with both
        its set may allocate. If it were                    cycle and keeps that place until it is     slots missing in every cycle the install
-       refused again whenever loads of its                 taken, so it takes the first MSHR that is  engine allows), ``formal-sim``, the assertion
-       set arrive, it would stall the store                free for it (D-cache note, Stores).        ``store_taken_when_free`` of mz_dcache_mshr,
-       buffer and the core behind it.                                                                 test-dcache (store pressure phase)
+       refused again whenever loads of its                 taken, so it takes the first MSHR that is  engine allows) and ``formal-sim``, both in
+       set arrive, it would stall the store                free for it (D-cache, Stores).             ``make formal``, the assertion
+       buffer and the core behind it.                                                                 ``store_taken_when_free`` of mz_dcache_mshr,
+                                                                                                      test-dcache (store pressure phase)
 R-18   A DRAM store that hits is refused in    hang        A hit store refused for a load on its      test-dcache (hit store phase, both slots
        every cycle in which a granted EX1                  columns arms ``store_clashed_q``, and a    reading the head store's row in most cycles,
        load uses one of its columns, and                   second such refusal sets                   no refused hit store passed over in a second
@@ -167,11 +174,11 @@ R-18   A DRAM store that hits is refused in    hang        A hit store refused f
        loop reading those columns in every                 loads on those columns are then refused    ``hit_store_taken_when_free`` of mz_dcache
        cycle holds the store and the store                 until it is taken, so it is taken by the
        buffer behind it until the loop ends.               second cycle with room after its first
-                                                           refusal (D-cache note, Stores).
+                                                           refusal (D-cache, Stores).
 =====  ======================================  ==========  =========================================  =============================================
 
 The review also found that the queue rule sustains 3-word bundles only
 because it uses the drain of the aligner in the same cycle. This is the one
 same-cycle path in the pipeline. ``straight`` measures the rate (``make test
-TEST=straight``), and the path is described in Fetch microarchitecture
-(Queue and block register).
+TEST=straight``), and the path is described in Fetch microarchitecture, Queue
+and block register.
