@@ -21,16 +21,18 @@ debug reset, and it holds these models:
 ===================  ==========================================================
 Model                Job
 ===================  ==========================================================
-``mz_ap_bfm``        AP master on the 64-bit slave: INCR, WRAP and FIXED bursts
-                     of every size, random gaps before valids, random BREADY
-                     and RREADY, ID, RLAST and unexpected-response checks
-``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, valid and
-                     latency from the seed, reordering across IDs, W ahead of
-                     AW, errors and delays on chosen addresses, burst shapes
-                     and IDs of its master, store order per byte
-``mz_axi_check``     AXI rules on both masters: valid held with a stable
+``mz_ap_bfm``        AP master on the 64-bit slave, with INCR, WRAP and FIXED
+                     bursts of every size, random gaps before valids, random
+                     BREADY and RREADY, and checks of ID, RLAST and unexpected
+                     responses
+``mz_axi_mem_bfm``   DRAM behind each 128-bit master, with random ready, valid
+                     and latency from the seed, reordering across IDs, W ahead
+                     of AW, and errors and delays on chosen addresses. It
+                     checks the burst shapes and IDs of its master and the
+                     store order per byte.
+``mz_axi_check``     AXI rules on both masters (valid held with a stable
                      payload, no INCR burst across 4 KB, WRAP lengths, sizes,
-                     ID ranges, DRAM addresses only
+                     ID ranges, DRAM addresses only)
 ``mz_apb_bfm``       debug host on APB, with the PREADY check of the debug reset
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ``mz_dma_model``     transaction-level model of the DMA channels, which
@@ -46,13 +48,17 @@ and the caches see the writes of the other side. A byte not yet written reads
 as a hash of its address, and the reference model uses the same hash, so the
 two agree without loading DRAM first.
 
-The cache model also checks the rules of the cache master: fills are 64-byte
-WRAP bursts, write-backs 64-byte INCR bursts from the line base with every
-strobe, the D-cache keeps one transaction per ID, and no read overlaps a write
-that still waits for its B response. A second I-cache read of a line while the
-first is out fails, unless the first returned an error beat or a range
-invalidate or OVL_COMMIT has started since it was accepted, because its buffer
-then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
+The memory model of the cache master also checks the rules of that master:
+
+- Fills are 64-byte WRAP bursts, and write-backs are 64-byte INCR bursts from
+  the line base with every strobe set.
+- The D-cache keeps one transaction per ID.
+- No read overlaps a write that still waits for its B response.
+- A second I-cache read of a line while the first is out fails, unless the
+  first returned an error beat or a range invalidate or OVL_COMMIT has started
+  since it was accepted, because its buffer then answers no fetch.
+
+The memory model of the DMA master checks INCR bursts of at most 8 beats,
 every strobe and at most four bursts open.
 
 Monitors sample at the falling edge and drivers change one time unit after
@@ -302,11 +308,11 @@ in order, then each DMA write. A byte that the cache master writes must match
 an entry at or after the last one it matched. A write-back of stale data after
 newer data therefore fails the run, as does a write of a value that was not
 stored. A byte that the core has not stored may only be written with its
-current DRAM value. At the end of each run each DRAM byte the core did not
-store must equal the model,
-and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
-D-cache) compares every byte. Bytes of a write that got an error response are
-left out, because the D-cache reports and drops them.
+current DRAM value. At the end of each run every DRAM byte that the core did
+not store must equal the model, and ``dram_compare`` after a clean (the
+core-reset sequence cleans the whole D-cache) compares every byte. Bytes of a
+write that got an error response are left out, because the D-cache reports and
+drops them.
 
 A D-cache fill that ends with an error installs nothing and drops the store
 bytes its MSHR held, which then read from DRAM again. A store still in the
