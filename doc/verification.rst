@@ -539,7 +539,7 @@ The table gives the first failure of each row in a run of ``make
 axi-selftest`` at seed 1 on the current testbench, in which all 28 rules fired
 and the four control runs passed. An earlier run with the same first failures
 took 2 min 37 s of wall time, most of it the build, while other jobs kept the 8
-cores busy. The target is not part of CI (known issues, Weaknesses of
+cores busy. The target is not part of CI (Known issues, Weaknesses of
 verification).
 
 .. list-table::
@@ -783,7 +783,7 @@ Command                                               Action
 ``wait_read PORT ADDR``                               waits until a new read of the line is accepted
 ``line_reads PORT ADDR N``                            checks that the line was read at least N times
 ``dcache_reads N``                                    checks that the D-cache had N fills open at once
-``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
+``wait_pc ADDR``                                      waits for the next retire record of a bundle at ADDR
 ``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
                                                       whose loads may see each AP write or not
 ``order_poke ADDR DATA``                              changes the newest value a DRAM byte may take
@@ -811,7 +811,6 @@ Command                                               Action
 ``expect_edges source=S count=N``                     checks the rising inputs of edge source S (16 to 31)
                                                       in ``trace_o.irq`` since the system reset
 ``latency_case NAME``                                 labels the latency lines that follow
-``wait_pc ADDR``                                      waits for the next retire of ADDR
 ``wait N random=M``                                   idles N plus up to M cycles
 ``wait_ap_irq``                                       waits for ap_irq_o
 ``OVL_COMMIT ... irq=SRC irq_delay=N``                raises SRC N cycles after the CMD write
@@ -1255,11 +1254,12 @@ overlay_playback       a playback kernel on ping-pong DMA frames, run alone and 
                        fails above 5 % slowdown or on differing checksums
 =====================  =========================================================  ========
 
-The findings are those of the design review. DTCM RMW, loop buffer and debug
-reset are the later cases on read-modify-write atomicity, loop buffers restored
-by software and the assertion of the debug reset. reset_debug shows only what
-RTL simulation can show of the last one, because a reset edge just before a
-clock edge with a request in flight needs gate-level timing.
+The Findings column refers to the table of Design review. DTCM RMW, loop
+buffer and debug reset are the later cases on read-modify-write atomicity, loop
+buffers restored by software and the assertion of the debug reset.
+``reset_debug`` shows only what RTL simulation can show of the last one,
+because a reset edge just before a clock edge with a request in flight needs
+gate-level timing.
 
 The random programs keep r0 to r23 for data and reserve r24 to r31 for the DTCM
 window base, a zero, the trap resume address, a loop count and the copies of
