@@ -1433,8 +1433,8 @@ activity and last a few cycles. The ``command`` event reaches them by its
 offset only, after an OVL_LOAD, after an OVL_COMMIT of a region sealed by a load
 of no bytes and after an MPU_COMMIT, and the state that the reset met is not
 observed. A core reset is not timed on MPU_COMMIT, because the two were not
-ordered when these tests were written. The mailbox protocol now orders them
-(MPU_COMMIT), and ``mpu_core_reset`` tests that order.
+ordered when these tests were written. They are now ordered (Mailbox
+protocol, MPU_COMMIT), and ``mpu_core_reset`` tests that order.
 
 After each reset the testbench offers an APB read of DSTATUS and an AP read of
 CORE_STATUS together, and counts ``reset_<domain>_then_access``. They are
@@ -1443,13 +1443,13 @@ the APB read waits for its end, and once the core reads held after a core
 reset. The expected outcome of each reset comes from the reset domains of the
 interface specification and from the model:
 
-- System reset: the slave holds its readies low and neither master drives a
-  valid in any cycle of the reset. The first accesses are accepted, DSTATUS and
-  CORE_STATUS read 0, and CMD_STATUS, REGION_STATE, ITCM_WAYS, OVL_CH and
-  MPU_STATUS read their reset values. An AP burst is checked next, and the
+- During a system reset the slave holds its readies low, and neither master
+  drives a valid in any cycle of the reset. The first accesses are accepted,
+  DSTATUS and CORE_STATUS read 0, and CMD_STATUS, REGION_STATE, ITCM_WAYS,
+  OVL_CH and MPU_STATUS read their reset values. An AP burst is checked next, and the
   block boots again. The last boot runs to its end, and DRAM, the DTCM, the DMA
   buffers and the channel 1 copy are compared with the model.
-- Core reset: the sequence waits for all transactions on the cache master, so
+- The core-reset sequence waits for all transactions on the cache master, so
   none may be open when CORE_STATUS first reads held. This is checked after
   each core reset of each test, and a timed reset also names a marked fill
   that is still open then. The host, the DMA and the commands go on. A marked
@@ -1460,11 +1460,10 @@ interface specification and from the model:
   commit of the aborted region), the overlay must match its DRAM source,
   ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset,
   and RUN starts the program again in lockstep.
-- Debug reset: PREADY stays low while the reset is asserted, the APB read is
-  answered once it ends, the AP read is answered meanwhile, and the breakpoint
-  and the counter enable read their reset values. The program stays in
-  lockstep, each command ends with its own result, and the memories are
-  compared at the end.
+- During a debug reset PREADY stays low while the AP read is answered. The
+  APB read is answered once the reset ends, and the breakpoint and the counter
+  enable read their reset values. The program stays in lockstep, each command
+  ends with its own result, and the memories are compared at the end.
 
 A command that is open across a core reset can end inside it, and its edge of
 source 27 is then lost with the interrupt state, as the interface
@@ -1524,7 +1523,7 @@ report were not run on this build.
 Register store order
 ~~~~~~~~~~~~~~~~~~~~
 
-A register store waits in EX2 until older TCM stores have drained (memory
+A register store waits in EX2 until older TCM stores have drained (Memory
 microarchitecture, Core-local registers). The only DTCM store that can still be
 ahead of it in the store buffer is therefore the slot 1 store of its own bundle,
 and the drain rule must keep the register store behind it. ``creg_store_order``
