@@ -1926,14 +1926,14 @@ reset_debug_events, seeds 1 to 8      in lockstep, memories equal     specificat
 
 The latency test takes the issue cycle as the cycle of the handler's first
 record less four (EX1, EX2, EX3 and the trace register), because the trace
-carries no issue time. The idle figure equals the stage count of the
-interrupt controller note. In each command case the request is raised 0 to 6
-cycles after the CMD write, and for the transfer 60 to 400 cycles into the
+carries no issue time. The idle figure equals the stage count given in
+Interrupt controller, Latency. In each command case the request is raised 0 to
+6 cycles after the CMD write, and for the transfer 60 to 400 cycles into the
 commit that waits for it. The load-miss requests are raised in the cycle a
-missing load's fill is accepted on the cache port, and the DR-5 requests in
-the cycle a store-miss fill is accepted while a loop of DRAM store misses runs
-at the rate four MSHRs allow. ``dcache_r1`` fails with RD_DATA when the
-handler's invalidate is left out.
+missing load's fill is accepted on the cache port, and the DR-5 requests in the
+cycle a store-miss fill is accepted while a loop of DRAM store misses runs at
+the rate four MSHRs allow. ``dcache_r1`` fails with RD_DATA when the handler's
+invalidate is left out.
 
 ``loop_overlay`` passed at seed 1. A scratch copy of its script without the
 first OVL_LOAD and OVL_COMMIT, which was not committed, failed at cycle 757
@@ -1960,12 +1960,11 @@ leaves the bit open for a load in the three records after an edge. The
 checker accepts either value of that bit in such a load and compares the rest
 of the word.
 
-The rows of ``random_mpu``,
-``debug_watch_read`` and ``debug_stalls`` come from runs of ``dv/run_tests.py``
-over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
-tests, with ``--jobs 2``, and all runs of the tests as committed passed. The
-whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
-``random_mpu`` also ran once each and passed.
+The rows of ``random_mpu``, ``debug_watch_read`` and ``debug_stalls`` come from
+runs of ``dv/run_tests.py`` over those tests, ``random_mixed``, ``irq_random``,
+the MPU tests and the debug tests, with ``--jobs 2``, and all runs of the tests
+as committed passed. The whole suite and ``make coverage`` were not run on that
+build. Seeds 7 to 12 of ``random_mpu`` also ran once each and passed.
 
 Seeds 4 to 9 of ``random_edges`` also ran once each when the test still asked
 for an entry of each source. All kept lockstep, but at seed 5 source 16
@@ -2105,7 +2104,7 @@ model's newest, in ``dma_overlay``, ``host_cmd_errors``, ``host_dma_view``
 (seeds 1 and 2), ``icache_repart``, ``irq_latency`` (two loads),
 ``ovl_commit_stale`` and ``dcache_errors`` (seeds 1 and 2). In
 ``dcache_errors`` the load after the failed store-miss fill read the DRAM
-bytes, so the design dropped the store as the D-cache note describes.
+bytes, so the design dropped the store (D-cache, Errors).
 ``dcache_errors`` and ``irq_sources`` left 16 bytes open in all.
 
 Each check was made to fail once on a deliberate fault. The scratch testbench
@@ -2129,11 +2128,12 @@ DPC read               scratch testbench applying a DPC write at its    ``debug_
                        trace record only                                expected=0000000c seen=00000018``
 =====================  ===============================================  ==================================================
 
-The DPC read was the one case where model and design disagreed. The debug
-unit note gives one outcome, since RESUME starts at the PC that a DPC write
-sets. The model took the write only when ``trace_o.dbg`` reported it, two
-cycles after the core took it, so a read right after the write found the old
-PC in the model. The model was fixed, and the design was left as it is.
+The DPC read was the one case where model and design disagreed. Debug unit
+microarchitecture (Run control) gives one outcome, since RESUME starts at the
+PC that a DPC write sets. The model took the write only when ``trace_o.dbg``
+reported it, two cycles after the core took it, so a read right after the write
+found the old PC in the model. The model was fixed, and the design was left as
+it is.
 
 Status-load runs
 ~~~~~~~~~~~~~~~~
@@ -2213,22 +2213,22 @@ random_mpu        5     21,659  as seed 1                   AR 8006_0090, ID 8 (
 random_mpu        6     21,525  as seed 1                   AR 8006_0230, ID 8 (D-cache fill)
 ================  ====  ======  ==========================  =========================================
 
-To see each case of the directed tests on its own, we ran copies of them
-(not committed) that declare one line at a time. Each refused load read its
-line: slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
+To see each case of the directed tests on its own, we ran copies of them (not
+committed) that declare one line at a time. Each refused load read its line:
+slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
 (8004_0040 and 8004_0080), slot 1 beside an allowed miss (8004_00C0), slot 2
-behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and
-8004_0180, IDs 8 and 9) and the load after the allowed fills (8004_03C0). The
-refused store reads nothing, as the MPU note says. On the fetch side the JR,
-the CALLR and the JR taken in EX1 in a trapping bundle each start a demand
-fill (ID 0) of their line. The next line is read as well, by a prefetch
-(ID 5) after each JR and by fetch running on past the CALLR target (ID 1).
-The predicted fetch of the last case would find its line already filled by
+behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and 8004_0180,
+IDs 8 and 9) and the load after the allowed fills (8004_03C0). The refused
+store reads nothing (MPU microarchitecture, Data accesses on the bus). On the
+fetch side the JR, the CALLR and the JR taken in EX1 in a trapping bundle each
+start a demand fill (ID 0) of their line. The next line is read as well, by a
+prefetch (ID 5) after each JR and by fetch running on past the CALLR target (ID
+1). The predicted fetch of the last case would find its line already filled by
 the case before, so in one more copy the first fill of that line was answered
 with SLVERR, which keeps a line out of the I-cache. The line was then read
-twice at seeds 100 and 101 and once at seed 102, and only once at seeds 200
-and 201 with the predicted case left out, so a fetch that the BTB predicts
-into a refused line reaches the bus too.
+twice at seeds 100 and 101 and once at seed 102, and only once at seeds 200 and
+201 with the predicted case left out, so a fetch that the BTB predicts into a
+refused line reaches the bus too.
 
 The check was also run where it must stay silent:
 
