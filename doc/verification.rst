@@ -2306,12 +2306,13 @@ arms of each ``if``, ``case`` and ``?:`` together with the statement blocks
 that share a line with them. A module with several instances counts once, with
 the hits of all instances added. Verilator marks a block as hit whenever it
 runs, so a combinational block that is evaluated in each cycle counts all of
-its lines whatever values it saw. Expression and toggle coverage are not measured.
+its lines whatever values it saw. Expression and toggle coverage are not
+measured.
 
 The targets are:
 
 - 90% of the lines and 90% of the branches in total, after exclusions
-- each cover point of this note hit at least once in the suite
+- each cover point of Cover points hit at least once in the suite
 
 Exclusions and misses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2329,13 +2330,12 @@ below.
 
 A figure below its target is printed as ``MISSED``. The target still passes
 when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
-figure it must not fall below and the reason) and named in the "Missed
-targets" list of the known issues, as "line coverage", "branch coverage" or
-the name of the cover point. A cover point is listed as ``cover:<point>`` with
-``-`` in place of the figure. The target fails when a tool is missing, a run
-fails or leaves no coverage data, the data or the cover point counts cannot
-be read, a figure falls below its listed floor, or a miss is not listed in
-both places.
+figure it must not fall below and the reason) and named in Known issues, Missed
+targets, as "line coverage", "branch coverage" or the name of the cover point.
+A cover point is listed as ``cover:<point>`` with ``-`` in place of the figure.
+The target fails when a tool is missing, a run fails or leaves no coverage
+data, the data or the cover point counts cannot be read, a figure falls below
+its listed floor, or a miss is not listed in both places.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -2361,9 +2361,9 @@ top        24 of 24, 100%          4 of 4, 100%
 total      5,382 of 5,404, 99.6%   2,502 of 2,522, 99.2%
 =========  ======================  ======================
 
-All 162 cover points were hit. The 18 exclusions remove 122 points: the
-assertion code of nine files, seven case defaults whose case already names
-all states, and two arms of the write tracking of the cache master that need an
+All 162 cover points were hit. The 18 exclusions remove 122 points in the
+assertion code of nine files, seven case defaults whose case already names all
+states, and two arms of the write tracking of the cache master that need an
 I-cache write or a WRAP write, neither of which the clients make.
 
 ``irq_nest8``, ``host_cmd_errors``, ``dma_errors``, ``debug_dpc``,
@@ -2544,13 +2544,13 @@ that run passed, so the row names ``host_bursts`` since.
 Formal proofs
 -------------
 
-``make formal`` proves properties of eight blocks with SymbiYosys and then
-runs the same properties in Verilator. The blocks are those whose faults random
-simulation reaches rarely: order, an entry lost or duplicated, ownership of a
-shared port or a line, a stack that must return what it saved and a bound on
-waiting. Each block sits in a harness in ``dv/formal/<name>``, which holds the
-block, a shadow of what the unit note says must happen and the assertions that
-compare the two.
+``make formal`` proves properties of eight blocks with SymbiYosys and then runs
+the same properties in Verilator. The blocks are those whose faults random
+simulation reaches rarely, such as order, an entry lost or duplicated,
+ownership of a shared port or a line, a stack that must return what it saved
+and a bound on waiting. Each block sits in a harness in ``dv/formal/<name>``,
+which holds the block, a shadow of what the unit note says must happen and the
+assertions that compare the two.
 
 - The harness takes the clock, the reset and a vector of free stimulus bits,
   and masks the bits into legal traffic. Valids are held with their payload
@@ -2713,12 +2713,12 @@ The properties are these.
    * - dcache_mshr
      - ``free_bound``
      - an MSHR whose fill is complete and good is free again within 48
-       cycles. The worst fair wait is 43 cycles: a dirty install under way,
+       cycles. The worst fair wait is 43 cycles, for a dirty install under way,
        three dirty installs ahead of it and its own, each delayed once by a
        read-modify-write.
    * - dcache_mshr
      - ``store_progress``
-     - a store miss that was refused while it had room (D-cache note,
+     - a store miss that was refused while it had room (D-cache,
        Stores) is granted in the next cycle in which it has room again, for
        as long as its line stays on the port. The harness works the room out
        from the states, lines and ways of the MSHRs and the walk range.
@@ -2894,17 +2894,18 @@ second                                                     about 13        10 mi
 after small changes to the interrupt and drain stimulus    about 10        8 min 59 s
 =========================================================  ==============  ===========
 
-The two dcache_mshr rows were measured
-again after review case R-14 was fixed, with ``formal-prove`` of that harness
-alone (``python3 dv/formal/run_formal.py prove --harness dcache_mshr``) at a
-load of about 9. The progress row comes from the same command on three
-cores at a load of about 10, where the harness took 206 s. Its first two tasks
-alone took 152 s on the same day, so the progress task adds about a minute to
-``make formal`` and 212 s of CPU time.
+The two dcache_mshr rows were measured again after design review case R-14 was
+fixed, with ``formal-prove`` of that harness alone (``python3
+dv/formal/run_formal.py prove --harness dcache_mshr``) at a load of about 9.
+The progress row comes from the same command on three cores at a load of about
+10, where the harness took 206 s. Its first two tasks alone took 152 s on the
+same day, so the progress task adds about a minute to ``make formal`` and 212 s
+of CPU time.
 
 At the design sizes of the arbiter (a W queue of 4 and 4 tracked writes)
 neither a proof nor a useful bound finished. ``abc pdr`` was stopped after
-150 s, and ``abc bmc3`` needed 268 s for its tenth step, so those sizes run in ``formal-sim`` only.
+150 s, and ``abc bmc3`` needed 268 s for its tenth step, so those sizes run in
+``formal-sim`` only.
 
 The MSHR harness stands for the design at its small sizes for these reasons.
 
@@ -2919,8 +2920,8 @@ The MSHR harness stands for the design at its small sizes for these reasons.
   row of a fill is free, so row 2 arrives as the first, second, third or
   fourth beat, and every row and byte goes through the same loop body of the
   line buffer. ``formal-sim`` watches free positions at the design sizes.
-- The ``stores`` task keeps only the traffic that refills MSHRs as fast as
-  they are freed, which is the case that starved MSHR 3 before review case
+- The ``stores`` task keeps only the traffic that refills MSHRs as fast as they
+  are freed, which is the case that starved MSHR 3 before design review case
   R-14 was fixed. A counterexample there is one of the full harness, whose
   traffic includes it. With the whole traffic, ``abc pdr`` gave no result for
   the two wait properties in 600 s, so they are checked in this bounded task
@@ -2979,32 +2980,54 @@ held five harnesses. Each harness now draws other random bits, so those
 cycles would differ today.
 
 Twelve further faults were run through ``formal-prove`` only, and each failed
-the properties named:
+the properties in its row.
 
-- host_fifo, ready set with the FIFO full: ``ready_has_space`` and
-  ``ready_matches_count`` at 8 entries, ``head_is_watched`` at 2.
-- store_buffer, entry 0 shifted out when entry 1 leaves alone:
-  ``count_matches`` and ``heads_match``.
-- axi_arb, the D-cache always wins a tie of demand reads: ``demand_wait``.
-- axi_arb, the W order queue pops on every beat instead of the last:
-  ``w_owner``.
-- irq_arb, a kill leaves stage 2 valid: ``kill_clears`` and
-  ``onehot_source``.
-- sys_arb, round robin restarts at port 0 after each grant: ``starvation``.
-- sys_arb, responses routed by the write pointer of the order queue:
-  ``response_routed``.
-- irq, the take check also lets a candidate at the running level in:
-  ``take_exact`` at depth 6.
-- dcache_mshr, a miss joins only an MSHR that is already filling, so a second
-  miss to a line waiting for its read takes another MSHR: ``one_owner`` at
-  depth 4.
-- dcache_mshr, the installer always takes the lowest-numbered ready MSHR, as
-  before review case R-14 was fixed: ``install_turn`` at depth 29 and
-  ``free_bound`` at depth 63 (task stores).
-- lsu_drain, a DRAM store in entry 1 drains past a register store in entry 0:
-  ``entry1_passes`` at depth 3.
-- lsu_drain, a DTCM drain sends the data of entry 0 on either port:
-  ``writes_exact`` at depth 3.
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Fault in the scratch copy
+     - Properties that failed
+   * - host_fifo
+     - ready set with the FIFO full
+     - ``ready_has_space`` and ``ready_matches_count`` at 8 entries,
+       ``head_is_watched`` at 2
+   * - store_buffer
+     - entry 0 shifted out when entry 1 leaves alone
+     - ``count_matches`` and ``heads_match``
+   * - axi_arb
+     - the D-cache always wins a tie of demand reads
+     - ``demand_wait``
+   * - axi_arb
+     - the W order queue pops on every beat instead of the last
+     - ``w_owner``
+   * - irq_arb
+     - a kill leaves stage 2 valid
+     - ``kill_clears`` and ``onehot_source``
+   * - sys_arb
+     - round robin restarts at port 0 after each grant
+     - ``starvation``
+   * - sys_arb
+     - responses routed by the write pointer of the order queue
+     - ``response_routed``
+   * - irq
+     - the take check also lets a candidate at the running level in
+     - ``take_exact`` at depth 6
+   * - dcache_mshr
+     - a miss joins only an MSHR that is already filling, so a second miss to a
+       line waiting for its read takes another MSHR
+     - ``one_owner`` at depth 4
+   * - dcache_mshr
+     - the installer always takes the lowest-numbered ready MSHR, as before
+       design review case R-14 was fixed
+     - ``install_turn`` at depth 29 and ``free_bound`` at depth 63 (task
+       stores)
+   * - lsu_drain
+     - a DRAM store in entry 1 drains past a register store in entry 0
+     - ``entry1_passes`` at depth 3
+   * - lsu_drain
+     - a DTCM drain sends the data of entry 0 on either port
+     - ``writes_exact`` at depth 3
 
 Two faults of the store grant were put into scratch copies of
 mz_dcache_mshr. Each fails the task progress, and the concurrent forms of the
