@@ -1647,18 +1647,17 @@ test-mpu       mz_mpu and three mz_mpu_check instances against a model that walk
                writes to the active set dropped, reserved offsets, partial host
                strobes, switches with and without a running core, and the trace
                events. Seeds 1 to 4, 20,000 cycles each
-test-debug     the APB side of mz_debug with a TCM responder and a core stand-in:
-               every register against a model, PSLVERR on reserved offsets,
+test-debug     the APB side of mz_debug with a TCM responder and a core stand-in,
+               with every register against a model, PSLVERR on reserved offsets,
                partial strobes and register access while running, TCM reads and
                writes with random grant and response delays and SLVERR rows,
                MEM_ADDR increment, counters against an independent count, an
                overflow and its interrupt, irq_o in every cycle against the DCTRL
-               writes with IRQ set (halted, running, with RESUME, partial
-               strobe) and the watchpoint hits of the core stand-in, back to
-               back included, and the debug reset
-               falling at 12 offsets into a TCM write (the write lands whole or
-               the access was never issued, PREADY stays low, the registers
-               read their reset values). Seeds 1 to 3
+               writes with IRQ set (halted, running, with RESUME, partial strobe)
+               and the watchpoint hits of the core stand-in, back to back included,
+               and the debug reset falling at 12 offsets into a TCM write (the write
+               lands whole or the access was never issued, PREADY stays low, the
+               registers read their reset values). Seeds 1 to 3
 =============  =====================================================================
 
 Cases that waited for their units
