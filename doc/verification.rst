@@ -21,16 +21,18 @@ debug reset, and it holds these models:
 ===================  ==========================================================
 Model                Job
 ===================  ==========================================================
-``mz_ap_bfm``        AP master on the 64-bit slave: INCR, WRAP and FIXED bursts
-                     of every size, random gaps before valids, random BREADY
-                     and RREADY, ID, RLAST and unexpected-response checks
-``mz_axi_mem_bfm``   DRAM behind each 128-bit master: random ready, valid and
-                     latency from the seed, reordering across IDs, W ahead of
-                     AW, errors and delays on chosen addresses, burst shapes
-                     and IDs of its master, store order per byte
-``mz_axi_check``     AXI rules on both masters: valid held with a stable
+``mz_ap_bfm``        AP master on the 64-bit slave, with INCR, WRAP and FIXED
+                     bursts of every size, random gaps before valids, random
+                     BREADY and RREADY, and checks of ID, RLAST and unexpected
+                     responses
+``mz_axi_mem_bfm``   DRAM behind each 128-bit master, with random ready, valid
+                     and latency from the seed, reordering across IDs, W ahead
+                     of AW, and errors and delays on chosen addresses. It
+                     checks the burst shapes and IDs of its master and the
+                     store order per byte.
+``mz_axi_check``     AXI rules on both masters (valid held with a stable
                      payload, no INCR burst across 4 KB, WRAP lengths, sizes,
-                     ID ranges, DRAM addresses only
+                     ID ranges, DRAM addresses only)
 ``mz_apb_bfm``       debug host on APB, with the PREADY check of the debug reset
 ``mz_lockstep``      retire-record checker, kernel timing and cover points
 ``mz_dma_model``     transaction-level model of the DMA channels, which
@@ -46,13 +48,17 @@ and the caches see the writes of the other side. A byte not yet written reads
 as a hash of its address, and the reference model uses the same hash, so the
 two agree without loading DRAM first.
 
-The cache model also checks the rules of the cache master: fills are 64-byte
-WRAP bursts, write-backs 64-byte INCR bursts from the line base with every
-strobe, the D-cache keeps one transaction per ID, and no read overlaps a write
-that still waits for its B response. A second I-cache read of a line while the
-first is out fails, unless the first returned an error beat or a range
-invalidate or OVL_COMMIT has started since it was accepted, because its buffer
-then answers no fetch. The DMA model checks INCR bursts of at most 8 beats,
+The memory model of the cache master also checks the rules of that master:
+
+- Fills are 64-byte WRAP bursts, and write-backs are 64-byte INCR bursts from
+  the line base with every strobe set.
+- The D-cache keeps one transaction per ID.
+- No read overlaps a write that still waits for its B response.
+- A second I-cache read of a line while the first is out fails, unless the
+  first returned an error beat or a range invalidate or OVL_COMMIT has started
+  since it was accepted, because its buffer then answers no fetch.
+
+The memory model of the DMA master checks INCR bursts of at most 8 beats,
 every strobe and at most four bursts open.
 
 Monitors sample at the falling edge and drivers change one time unit after
@@ -302,11 +308,11 @@ in order, then each DMA write. A byte that the cache master writes must match
 an entry at or after the last one it matched. A write-back of stale data after
 newer data therefore fails the run, as does a write of a value that was not
 stored. A byte that the core has not stored may only be written with its
-current DRAM value. At the end of each run each DRAM byte the core did not
-store must equal the model,
-and ``dram_compare`` after a clean (the core-reset sequence cleans the whole
-D-cache) compares every byte. Bytes of a write that got an error response are
-left out, because the D-cache reports and drops them.
+current DRAM value. At the end of each run every DRAM byte that the core did
+not store must equal the model, and ``dram_compare`` after a clean (the
+core-reset sequence cleans the whole D-cache) compares every byte. Bytes of a
+write that got an error response are left out, because the D-cache reports and
+drops them.
 
 A D-cache fill that ends with an error installs nothing and drops the store
 bytes its MSHR held, which then read from DRAM again. A store still in the
@@ -533,7 +539,7 @@ The table gives the first failure of each row in a run of ``make
 axi-selftest`` at seed 1 on the current testbench, in which all 28 rules fired
 and the four control runs passed. An earlier run with the same first failures
 took 2 min 37 s of wall time, most of it the build, while other jobs kept the 8
-cores busy. The target is not part of CI (known issues, Weaknesses of
+cores busy. The target is not part of CI (Known issues, Weaknesses of
 verification).
 
 .. list-table::
@@ -777,7 +783,7 @@ Command                                               Action
 ``wait_read PORT ADDR``                               waits until a new read of the line is accepted
 ``line_reads PORT ADDR N``                            checks that the line was read at least N times
 ``dcache_reads N``                                    checks that the D-cache had N fills open at once
-``wait_pc ADDR``                                      waits for the retire record of a bundle at ADDR
+``wait_pc ADDR``                                      waits for the next retire record of a bundle at ADDR
 ``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
                                                       whose loads may see each AP write or not
 ``order_poke ADDR DATA``                              changes the newest value a DRAM byte may take
@@ -805,7 +811,6 @@ Command                                               Action
 ``expect_edges source=S count=N``                     checks the rising inputs of edge source S (16 to 31)
                                                       in ``trace_o.irq`` since the system reset
 ``latency_case NAME``                                 labels the latency lines that follow
-``wait_pc ADDR``                                      waits for the next retire of ADDR
 ``wait N random=M``                                   idles N plus up to M cycles
 ``wait_ap_irq``                                       waits for ap_irq_o
 ``OVL_COMMIT ... irq=SRC irq_delay=N``                raises SRC N cycles after the CMD write
@@ -1249,11 +1254,12 @@ overlay_playback       a playback kernel on ping-pong DMA frames, run alone and 
                        fails above 5 % slowdown or on differing checksums
 =====================  =========================================================  ========
 
-The findings are those of the design review. DTCM RMW, loop buffer and debug
-reset are the later cases on read-modify-write atomicity, loop buffers restored
-by software and the assertion of the debug reset. reset_debug shows only what
-RTL simulation can show of the last one, because a reset edge just before a
-clock edge with a request in flight needs gate-level timing.
+The Findings column refers to the table of Design review. DTCM RMW, loop
+buffer and debug reset are the later cases on read-modify-write atomicity, loop
+buffers restored by software and the assertion of the debug reset.
+``reset_debug`` shows only what RTL simulation can show of the last one,
+because a reset edge just before a clock edge with a request in flight needs
+gate-level timing.
 
 The random programs keep r0 to r23 for data and reserve r24 to r31 for the DTCM
 window base, a zero, the trap resume address, a loop count and the copies of
@@ -1427,8 +1433,8 @@ activity and last a few cycles. The ``command`` event reaches them by its
 offset only, after an OVL_LOAD, after an OVL_COMMIT of a region sealed by a load
 of no bytes and after an MPU_COMMIT, and the state that the reset met is not
 observed. A core reset is not timed on MPU_COMMIT, because the two were not
-ordered when these tests were written. The mailbox protocol now orders them
-(MPU_COMMIT), and ``mpu_core_reset`` tests that order.
+ordered when these tests were written. They are now ordered (Mailbox
+protocol, MPU_COMMIT), and ``mpu_core_reset`` tests that order.
 
 After each reset the testbench offers an APB read of DSTATUS and an AP read of
 CORE_STATUS together, and counts ``reset_<domain>_then_access``. They are
@@ -1437,13 +1443,13 @@ the APB read waits for its end, and once the core reads held after a core
 reset. The expected outcome of each reset comes from the reset domains of the
 interface specification and from the model:
 
-- System reset: the slave holds its readies low and neither master drives a
-  valid in any cycle of the reset. The first accesses are accepted, DSTATUS and
-  CORE_STATUS read 0, and CMD_STATUS, REGION_STATE, ITCM_WAYS, OVL_CH and
-  MPU_STATUS read their reset values. An AP burst is checked next, and the
+- During a system reset the slave holds its readies low, and neither master
+  drives a valid in any cycle of the reset. The first accesses are accepted,
+  DSTATUS and CORE_STATUS read 0, and CMD_STATUS, REGION_STATE, ITCM_WAYS,
+  OVL_CH and MPU_STATUS read their reset values. An AP burst is checked next, and the
   block boots again. The last boot runs to its end, and DRAM, the DTCM, the DMA
   buffers and the channel 1 copy are compared with the model.
-- Core reset: the sequence waits for all transactions on the cache master, so
+- The core-reset sequence waits for all transactions on the cache master, so
   none may be open when CORE_STATUS first reads held. This is checked after
   each core reset of each test, and a timed reset also names a marked fill
   that is still open then. The host, the DMA and the commands go on. A marked
@@ -1454,11 +1460,10 @@ interface specification and from the model:
   commit of the aborted region), the overlay must match its DRAM source,
   ITCM_WAYS shows the REPART, DRAM is compared after the clean of the reset,
   and RUN starts the program again in lockstep.
-- Debug reset: PREADY stays low while the reset is asserted, the APB read is
-  answered once it ends, the AP read is answered meanwhile, and the breakpoint
-  and the counter enable read their reset values. The program stays in
-  lockstep, each command ends with its own result, and the memories are
-  compared at the end.
+- During a debug reset PREADY stays low while the AP read is answered. The
+  APB read is answered once the reset ends, and the breakpoint and the counter
+  enable read their reset values. The program stays in lockstep, each command
+  ends with its own result, and the memories are compared at the end.
 
 A command that is open across a core reset can end inside it, and its edge of
 source 27 is then lost with the interrupt state, as the interface
@@ -1518,7 +1523,7 @@ report were not run on this build.
 Register store order
 ~~~~~~~~~~~~~~~~~~~~
 
-A register store waits in EX2 until older TCM stores have drained (memory
+A register store waits in EX2 until older TCM stores have drained (Memory
 microarchitecture, Core-local registers). The only DTCM store that can still be
 ahead of it in the store buffer is therefore the slot 1 store of its own bundle,
 and the drain rule must keep the register store behind it. ``creg_store_order``
@@ -1642,18 +1647,17 @@ test-mpu       mz_mpu and three mz_mpu_check instances against a model that walk
                writes to the active set dropped, reserved offsets, partial host
                strobes, switches with and without a running core, and the trace
                events. Seeds 1 to 4, 20,000 cycles each
-test-debug     the APB side of mz_debug with a TCM responder and a core stand-in:
-               every register against a model, PSLVERR on reserved offsets,
+test-debug     the APB side of mz_debug with a TCM responder and a core stand-in,
+               with every register against a model, PSLVERR on reserved offsets,
                partial strobes and register access while running, TCM reads and
                writes with random grant and response delays and SLVERR rows,
                MEM_ADDR increment, counters against an independent count, an
                overflow and its interrupt, irq_o in every cycle against the DCTRL
-               writes with IRQ set (halted, running, with RESUME, partial
-               strobe) and the watchpoint hits of the core stand-in, back to
-               back included, and the debug reset
-               falling at 12 offsets into a TCM write (the write lands whole or
-               the access was never issued, PREADY stays low, the registers
-               read their reset values). Seeds 1 to 3
+               writes with IRQ set (halted, running, with RESUME, partial strobe)
+               and the watchpoint hits of the core stand-in, back to back included,
+               and the debug reset falling at 12 offsets into a TCM write (the write
+               lands whole or the access was never issued, PREADY stays low, the
+               registers read their reset values). Seeds 1 to 3
 =============  =====================================================================
 
 Cases that waited for their units
@@ -1921,14 +1925,14 @@ reset_debug_events, seeds 1 to 8      in lockstep, memories equal     specificat
 
 The latency test takes the issue cycle as the cycle of the handler's first
 record less four (EX1, EX2, EX3 and the trace register), because the trace
-carries no issue time. The idle figure equals the stage count of the
-interrupt controller note. In each command case the request is raised 0 to 6
-cycles after the CMD write, and for the transfer 60 to 400 cycles into the
+carries no issue time. The idle figure equals the stage count given in
+Interrupt controller, Latency. In each command case the request is raised 0 to
+6 cycles after the CMD write, and for the transfer 60 to 400 cycles into the
 commit that waits for it. The load-miss requests are raised in the cycle a
-missing load's fill is accepted on the cache port, and the DR-5 requests in
-the cycle a store-miss fill is accepted while a loop of DRAM store misses runs
-at the rate four MSHRs allow. ``dcache_r1`` fails with RD_DATA when the
-handler's invalidate is left out.
+missing load's fill is accepted on the cache port, and the DR-5 requests in the
+cycle a store-miss fill is accepted while a loop of DRAM store misses runs at
+the rate four MSHRs allow. ``dcache_r1`` fails with RD_DATA when the handler's
+invalidate is left out.
 
 ``loop_overlay`` passed at seed 1. A scratch copy of its script without the
 first OVL_LOAD and OVL_COMMIT, which was not committed, failed at cycle 757
@@ -1955,12 +1959,11 @@ leaves the bit open for a load in the three records after an edge. The
 checker accepts either value of that bit in such a load and compares the rest
 of the word.
 
-The rows of ``random_mpu``,
-``debug_watch_read`` and ``debug_stalls`` come from runs of ``dv/run_tests.py``
-over those tests, ``random_mixed``, ``irq_random``, the MPU tests and the debug
-tests, with ``--jobs 2``, and all runs of the tests as committed passed. The
-whole suite and ``make coverage`` were not run on that build. Seeds 7 to 12 of
-``random_mpu`` also ran once each and passed.
+The rows of ``random_mpu``, ``debug_watch_read`` and ``debug_stalls`` come from
+runs of ``dv/run_tests.py`` over those tests, ``random_mixed``, ``irq_random``,
+the MPU tests and the debug tests, with ``--jobs 2``, and all runs of the tests
+as committed passed. The whole suite and ``make coverage`` were not run on that
+build. Seeds 7 to 12 of ``random_mpu`` also ran once each and passed.
 
 Seeds 4 to 9 of ``random_edges`` also ran once each when the test still asked
 for an entry of each source. All kept lockstep, but at seed 5 source 16
@@ -2100,7 +2103,7 @@ model's newest, in ``dma_overlay``, ``host_cmd_errors``, ``host_dma_view``
 (seeds 1 and 2), ``icache_repart``, ``irq_latency`` (two loads),
 ``ovl_commit_stale`` and ``dcache_errors`` (seeds 1 and 2). In
 ``dcache_errors`` the load after the failed store-miss fill read the DRAM
-bytes, so the design dropped the store as the D-cache note describes.
+bytes, so the design dropped the store (D-cache, Errors).
 ``dcache_errors`` and ``irq_sources`` left 16 bytes open in all.
 
 Each check was made to fail once on a deliberate fault. The scratch testbench
@@ -2124,11 +2127,12 @@ DPC read               scratch testbench applying a DPC write at its    ``debug_
                        trace record only                                expected=0000000c seen=00000018``
 =====================  ===============================================  ==================================================
 
-The DPC read was the one case where model and design disagreed. The debug
-unit note gives one outcome, since RESUME starts at the PC that a DPC write
-sets. The model took the write only when ``trace_o.dbg`` reported it, two
-cycles after the core took it, so a read right after the write found the old
-PC in the model. The model was fixed, and the design was left as it is.
+The DPC read was the one case where model and design disagreed. Debug unit
+microarchitecture (Run control) gives one outcome, since RESUME starts at the
+PC that a DPC write sets. The model took the write only when ``trace_o.dbg``
+reported it, two cycles after the core took it, so a read right after the write
+found the old PC in the model. The model was fixed, and the design was left as
+it is.
 
 Status-load runs
 ~~~~~~~~~~~~~~~~
@@ -2208,22 +2212,22 @@ random_mpu        5     21,659  as seed 1                   AR 8006_0090, ID 8 (
 random_mpu        6     21,525  as seed 1                   AR 8006_0230, ID 8 (D-cache fill)
 ================  ====  ======  ==========================  =========================================
 
-To see each case of the directed tests on its own, we ran copies of them
-(not committed) that declare one line at a time. Each refused load read its
-line: slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
+To see each case of the directed tests on its own, we ran copies of them (not
+committed) that declare one line at a time. Each refused load read its line:
+slot 1 alone (line 8004_0000, ID 8), slot 2 alone and behind a DTCM load
 (8004_0040 and 8004_0080), slot 1 beside an allowed miss (8004_00C0), slot 2
-behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and
-8004_0180, IDs 8 and 9) and the load after the allowed fills (8004_03C0). The
-refused store reads nothing, as the MPU note says. On the fetch side the JR,
-the CALLR and the JR taken in EX1 in a trapping bundle each start a demand
-fill (ID 0) of their line. The next line is read as well, by a prefetch
-(ID 5) after each JR and by fetch running on past the CALLR target (ID 1).
-The predicted fetch of the last case would find its line already filled by
+behind an allowed miss (8004_0100, ID 11), both slots (8004_0140 and 8004_0180,
+IDs 8 and 9) and the load after the allowed fills (8004_03C0). The refused
+store reads nothing (MPU microarchitecture, Data accesses on the bus). On the
+fetch side the JR, the CALLR and the JR taken in EX1 in a trapping bundle each
+start a demand fill (ID 0) of their line. The next line is read as well, by a
+prefetch (ID 5) after each JR and by fetch running on past the CALLR target (ID
+1). The predicted fetch of the last case would find its line already filled by
 the case before, so in one more copy the first fill of that line was answered
 with SLVERR, which keeps a line out of the I-cache. The line was then read
-twice at seeds 100 and 101 and once at seed 102, and only once at seeds 200
-and 201 with the predicted case left out, so a fetch that the BTB predicts
-into a refused line reaches the bus too.
+twice at seeds 100 and 101 and once at seed 102, and only once at seeds 200 and
+201 with the predicted case left out, so a fetch that the BTB predicts into a
+refused line reaches the bus too.
 
 The check was also run where it must stay silent:
 
@@ -2301,12 +2305,13 @@ arms of each ``if``, ``case`` and ``?:`` together with the statement blocks
 that share a line with them. A module with several instances counts once, with
 the hits of all instances added. Verilator marks a block as hit whenever it
 runs, so a combinational block that is evaluated in each cycle counts all of
-its lines whatever values it saw. Expression and toggle coverage are not measured.
+its lines whatever values it saw. Expression and toggle coverage are not
+measured.
 
 The targets are:
 
 - 90% of the lines and 90% of the branches in total, after exclusions
-- each cover point of this note hit at least once in the suite
+- each cover point of Cover points hit at least once in the suite
 
 Exclusions and misses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2324,13 +2329,12 @@ below.
 
 A figure below its target is printed as ``MISSED``. The target still passes
 when the miss is listed in ``dv/coverage/known_misses.txt`` (the metric, the
-figure it must not fall below and the reason) and named in the "Missed
-targets" list of the known issues, as "line coverage", "branch coverage" or
-the name of the cover point. A cover point is listed as ``cover:<point>`` with
-``-`` in place of the figure. The target fails when a tool is missing, a run
-fails or leaves no coverage data, the data or the cover point counts cannot
-be read, a figure falls below its listed floor, or a miss is not listed in
-both places.
+figure it must not fall below and the reason) and named in Known issues, Missed
+targets, as "line coverage", "branch coverage" or the name of the cover point.
+A cover point is listed as ``cover:<point>`` with ``-`` in place of the figure.
+The target fails when a tool is missing, a run fails or leaves no coverage
+data, the data or the cover point counts cannot be read, a figure falls below
+its listed floor, or a miss is not listed in both places.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -2356,9 +2360,9 @@ top        24 of 24, 100%          4 of 4, 100%
 total      5,382 of 5,404, 99.6%   2,502 of 2,522, 99.2%
 =========  ======================  ======================
 
-All 162 cover points were hit. The 18 exclusions remove 122 points: the
-assertion code of nine files, seven case defaults whose case already names
-all states, and two arms of the write tracking of the cache master that need an
+All 162 cover points were hit. The 18 exclusions remove 122 points in the
+assertion code of nine files, seven case defaults whose case already names all
+states, and two arms of the write tracking of the cache master that need an
 I-cache write or a WRAP write, neither of which the clients make.
 
 ``irq_nest8``, ``host_cmd_errors``, ``dma_errors``, ``debug_dpc``,
@@ -2539,13 +2543,13 @@ that run passed, so the row names ``host_bursts`` since.
 Formal proofs
 -------------
 
-``make formal`` proves properties of eight blocks with SymbiYosys and then
-runs the same properties in Verilator. The blocks are those whose faults random
-simulation reaches rarely: order, an entry lost or duplicated, ownership of a
-shared port or a line, a stack that must return what it saved and a bound on
-waiting. Each block sits in a harness in ``dv/formal/<name>``, which holds the
-block, a shadow of what the unit note says must happen and the assertions that
-compare the two.
+``make formal`` proves properties of eight blocks with SymbiYosys and then runs
+the same properties in Verilator. The blocks are those whose faults random
+simulation reaches rarely, such as order, an entry lost or duplicated,
+ownership of a shared port or a line, a stack that must return what it saved
+and a bound on waiting. Each block sits in a harness in ``dv/formal/<name>``,
+which holds the block, a shadow of what the unit note says must happen and the
+assertions that compare the two.
 
 - The harness takes the clock, the reset and a vector of free stimulus bits,
   and masks the bits into legal traffic. Valids are held with their payload
@@ -2708,12 +2712,12 @@ The properties are these.
    * - dcache_mshr
      - ``free_bound``
      - an MSHR whose fill is complete and good is free again within 48
-       cycles. The worst fair wait is 43 cycles: a dirty install under way,
+       cycles. The worst fair wait is 43 cycles, for a dirty install under way,
        three dirty installs ahead of it and its own, each delayed once by a
        read-modify-write.
    * - dcache_mshr
      - ``store_progress``
-     - a store miss that was refused while it had room (D-cache note,
+     - a store miss that was refused while it had room (D-cache,
        Stores) is granted in the next cycle in which it has room again, for
        as long as its line stays on the port. The harness works the room out
        from the states, lines and ways of the MSHRs and the walk range.
@@ -2889,17 +2893,18 @@ second                                                     about 13        10 mi
 after small changes to the interrupt and drain stimulus    about 10        8 min 59 s
 =========================================================  ==============  ===========
 
-The two dcache_mshr rows were measured
-again after review case R-14 was fixed, with ``formal-prove`` of that harness
-alone (``python3 dv/formal/run_formal.py prove --harness dcache_mshr``) at a
-load of about 9. The progress row comes from the same command on three
-cores at a load of about 10, where the harness took 206 s. Its first two tasks
-alone took 152 s on the same day, so the progress task adds about a minute to
-``make formal`` and 212 s of CPU time.
+The two dcache_mshr rows were measured again after design review case R-14 was
+fixed, with ``formal-prove`` of that harness alone (``python3
+dv/formal/run_formal.py prove --harness dcache_mshr``) at a load of about 9.
+The progress row comes from the same command on three cores at a load of about
+10, where the harness took 206 s. Its first two tasks alone took 152 s on the
+same day, so the progress task adds about a minute to ``make formal`` and 212 s
+of CPU time.
 
 At the design sizes of the arbiter (a W queue of 4 and 4 tracked writes)
 neither a proof nor a useful bound finished. ``abc pdr`` was stopped after
-150 s, and ``abc bmc3`` needed 268 s for its tenth step, so those sizes run in ``formal-sim`` only.
+150 s, and ``abc bmc3`` needed 268 s for its tenth step, so those sizes run in
+``formal-sim`` only.
 
 The MSHR harness stands for the design at its small sizes for these reasons.
 
@@ -2914,8 +2919,8 @@ The MSHR harness stands for the design at its small sizes for these reasons.
   row of a fill is free, so row 2 arrives as the first, second, third or
   fourth beat, and every row and byte goes through the same loop body of the
   line buffer. ``formal-sim`` watches free positions at the design sizes.
-- The ``stores`` task keeps only the traffic that refills MSHRs as fast as
-  they are freed, which is the case that starved MSHR 3 before review case
+- The ``stores`` task keeps only the traffic that refills MSHRs as fast as they
+  are freed, which is the case that starved MSHR 3 before design review case
   R-14 was fixed. A counterexample there is one of the full harness, whose
   traffic includes it. With the whole traffic, ``abc pdr`` gave no result for
   the two wait properties in 600 s, so they are checked in this bounded task
@@ -2974,32 +2979,54 @@ held five harnesses. Each harness now draws other random bits, so those
 cycles would differ today.
 
 Twelve further faults were run through ``formal-prove`` only, and each failed
-the properties named:
+the properties in its row.
 
-- host_fifo, ready set with the FIFO full: ``ready_has_space`` and
-  ``ready_matches_count`` at 8 entries, ``head_is_watched`` at 2.
-- store_buffer, entry 0 shifted out when entry 1 leaves alone:
-  ``count_matches`` and ``heads_match``.
-- axi_arb, the D-cache always wins a tie of demand reads: ``demand_wait``.
-- axi_arb, the W order queue pops on every beat instead of the last:
-  ``w_owner``.
-- irq_arb, a kill leaves stage 2 valid: ``kill_clears`` and
-  ``onehot_source``.
-- sys_arb, round robin restarts at port 0 after each grant: ``starvation``.
-- sys_arb, responses routed by the write pointer of the order queue:
-  ``response_routed``.
-- irq, the take check also lets a candidate at the running level in:
-  ``take_exact`` at depth 6.
-- dcache_mshr, a miss joins only an MSHR that is already filling, so a second
-  miss to a line waiting for its read takes another MSHR: ``one_owner`` at
-  depth 4.
-- dcache_mshr, the installer always takes the lowest-numbered ready MSHR, as
-  before review case R-14 was fixed: ``install_turn`` at depth 29 and
-  ``free_bound`` at depth 63 (task stores).
-- lsu_drain, a DRAM store in entry 1 drains past a register store in entry 0:
-  ``entry1_passes`` at depth 3.
-- lsu_drain, a DTCM drain sends the data of entry 0 on either port:
-  ``writes_exact`` at depth 3.
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Fault in the scratch copy
+     - Properties that failed
+   * - host_fifo
+     - ready set with the FIFO full
+     - ``ready_has_space`` and ``ready_matches_count`` at 8 entries,
+       ``head_is_watched`` at 2
+   * - store_buffer
+     - entry 0 shifted out when entry 1 leaves alone
+     - ``count_matches`` and ``heads_match``
+   * - axi_arb
+     - the D-cache always wins a tie of demand reads
+     - ``demand_wait``
+   * - axi_arb
+     - the W order queue pops on every beat instead of the last
+     - ``w_owner``
+   * - irq_arb
+     - a kill leaves stage 2 valid
+     - ``kill_clears`` and ``onehot_source``
+   * - sys_arb
+     - round robin restarts at port 0 after each grant
+     - ``starvation``
+   * - sys_arb
+     - responses routed by the write pointer of the order queue
+     - ``response_routed``
+   * - irq
+     - the take check also lets a candidate at the running level in
+     - ``take_exact`` at depth 6
+   * - dcache_mshr
+     - a miss joins only an MSHR that is already filling, so a second miss to a
+       line waiting for its read takes another MSHR
+     - ``one_owner`` at depth 4
+   * - dcache_mshr
+     - the installer always takes the lowest-numbered ready MSHR, as before
+       design review case R-14 was fixed
+     - ``install_turn`` at depth 29 and ``free_bound`` at depth 63 (task
+       stores)
+   * - lsu_drain
+     - a DRAM store in entry 1 drains past a register store in entry 0
+     - ``entry1_passes`` at depth 3
+   * - lsu_drain
+     - a DTCM drain sends the data of entry 0 on either port
+     - ``writes_exact`` at depth 3
 
 Two faults of the store grant were put into scratch copies of
 mz_dcache_mshr. Each fails the task progress, and the concurrent forms of the
