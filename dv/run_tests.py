@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "asm"))
 import mzasm  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
-LIBRARY = os.path.join(CASES, "lib")  # programs that several tests load
+LIBRARY = os.path.join(CASES, "lib")  # programs and check modules that several tests load
 SUITE = os.path.join(ROOT, "dv", "tests", "suite.txt")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_fail.txt")
 RTL_LIST = os.path.join(ROOT, "rtl", "mz_dsp.f")
