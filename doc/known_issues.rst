@@ -296,11 +296,10 @@ Weaknesses of verification
   now does, so a withdrawn request is outside it. It leaves R idle, uses write
   IDs with bits 2 and 1 clear, and bounds the wait of a demand read only while
   no write is open.
-- ``branch_cost`` and ``branch_cost_dram`` bound the average of the extra
-  cycles over the taken branches of the window, so one branch that costs two
-  cycles passes where others cost none. ``straight`` and ``straight_dram``
-  compare the rate as printed to three places, so a single lost cycle in the
-  2,000-bundle window (0.9995) still passes.
+- ``call_return`` bounds the average of the extra cycles over the calls,
+  returns and back edges of its window, so one transfer that costs two cycles
+  passes where others cost none. ``branch_cost`` and ``branch_cost_dram``
+  bound each taken branch.
 
 Weaknesses of the design
 ------------------------

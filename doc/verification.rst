@@ -1125,14 +1125,16 @@ debug_perf_events      a straight ALU section in new DRAM code lines, then
                        cache master by ARID, and counter 4 must lie within
                        its bounds
 straight               2,000 random bundles of every slot pattern, crossing
-                       blocks and lines, fails below one bundle per cycle with
-                       the rate rounded to three places as printed
+                       blocks and lines, fails on any cycle of the window
+                       beyond one per bundle
 branch_cost            three-bundle loop closed by a taken branch whose target
-                       crosses a block, fails when a predicted taken branch
-                       costs more than one cycle on average
+                       crosses a block, fails when any predicted taken branch
+                       costs more than one cycle, counted from its retire to
+                       that of the next branch, or when the first timed pass
+                       loses a cycle
 straight_dram          the straight kernel placed in DRAM and run twice, the
-                       second pass timed from a warm I-cache against the rate
-                       of straight
+                       second pass timed from a warm I-cache against the cycle
+                       count of straight
 branch_cost_dram       the branch_cost loop placed in DRAM at the same block
                        offset, timed after two passes against the bound of
                        branch_cost
