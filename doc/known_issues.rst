@@ -165,10 +165,13 @@ Weaknesses of verification
   not hold the line, or where no bundle of the line retires before an
   invalidate of it ends.
 - The commit-stage refetch of a core range invalidate (IC_INV_CTRL) is checked
-  as a handshake in ``test-icache`` only. ``ic_inv_stale`` runs the path at
-  the top without ISYNC, but it also passes on the design without the refetch,
-  because the branch on the BUSY load waits in decode and the fetch invalidate
-  drops all younger words.
+  at the top in one sequence only. In ``ic_inv_refetch`` the two bundles that
+  decode took from the old line wait in EX1 and DE behind a held BUSY load, and
+  the refetch is taken when that load commits. On a scratch copy of mz_commit
+  that answers every refetch at once without a redirect, seeds 1 to 3 fail on
+  the first of them. ``ic_inv_stale`` still passes on that copy, because the
+  branch on its BUSY load waits in decode and the fetch invalidate drops all
+  younger words. ``ovl_commit_stale`` fails on it as well.
 - The store-order check works per byte. A second write-back of a byte with the
   same value passes, so "exactly once" is checked as order and final value.
 - A FETCH_BUS or LOAD_BUS trap is accepted anywhere the cache port has answered

@@ -1194,6 +1194,13 @@ ic_inv_stale           a routine in DRAM starts a core range invalidate of its  
                        DRAM store misses, and it runs on from the range
                        without ISYNC after BUSY reads 0. The new word of its
                        last bundle must retire
+ic_inv_refetch         a routine in DRAM is rewritten by the core through the     R-11
+                       D-cache and cleaned, then called again from its old
+                       line. It starts a core range invalidate, and its BUSY
+                       load waits behind DRAM store misses while the next two
+                       bundles, both rewritten, sit in EX1 and decode. The
+                       first of them reads BUSY 0, and both must retire new
+                       without ISYNC
 loop_overlay           a 7-word loop body in DRAM runs from its loop buffer and   R-2
                        spins on a DTCM flag in its second pass while the AP
                        rewrites one bundle of it in DRAM and sends OVL_LOAD and
