@@ -1218,6 +1218,29 @@ dcache_r1              a DRAM load misses, and while its fill is out the AXI    
                        return
 dcache_reset           core reset with dirty lines, store misses and a load       DR-4
                        miss in flight, DRAM compared, run and reset again
+dcache_store_columns   loops of hit stores of every size whose bundles and the    R-18
+                       next ones load the same 32-bit columns, at the stored
+                       address and at other rows. Then four rounds of two hit
+                       stores on columns 0 and 1 with a DTCM flag behind them
+                       and 1,500 cycles of loads of those columns. The AP
+                       reads the flag 300 cycles into the loop and must find
+                       it drained, which needs both stores taken
+dcache_store_merge     40 rounds of store misses to one to six new lines,
+                       several to a line, some behind a load miss of the line
+                       and some to three lines of one set, each address read
+                       back at once with every load size while the fills are
+                       out (latency 40 to 160 cycles)
+dcache_store_walk      CLEAN, CLEAN_INVALIDATE and INVALIDATE walks over 9 to     R-1
+                       128 lines, with stores and loads in the walked sets,
+                       inside and outside the range, while the walk runs and
+                       in every DC_STATUS poll, and a walk written while the
+                       store-miss fills of its range are out. INVALIDATE
+                       covers only lines the program never stores
+dcache_store_bytes     back-to-back stores of every size and offset to both       DR-9
+                       halves of a row, partial stores in a row on one
+                       column and two stores of one bundle on one column, on
+                       resident and on new lines, then DRAM stores past the
+                       six entries they may hold, beside DTCM stores
 dma_pingpong           eight 1,920-byte frames from DRAM into two DTCM
                        buffers by linked descriptors with FRAME and WAIT,
                        each frame summed, the channel aborted in WAIT
