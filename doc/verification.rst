@@ -1241,6 +1241,10 @@ dcache_store_bytes     back-to-back stores of every size and offset to both     
                        column and two stores of one bundle on one column, on
                        resident and on new lines, then DRAM stores past the
                        six entries they may hold, beside DTCM stores
+dcache_store_random    random mixes of stores and loads on three lines in
+                       each of six sets, mostly on the columns of the last
+                       stores, with short loops and CLEAN or CLEAN_INVALIDATE
+                       walks polled to their end
 dma_pingpong           eight 1,920-byte frames from DRAM into two DTCM
                        buffers by linked descriptors with FRAME and WAIT,
                        each frame summed, the channel aborted in WAIT
