@@ -163,7 +163,8 @@ def columns_program(seed):
             lines.append(f"        . | ld r14, [r{first[0]}+{first[1] + row + 8}] | ld r16, [r{second[0]}+{second[1] + row}]")
 
     # Two hit stores on columns 0 and 1, a DTCM flag behind them, then a load of those columns in every
-    # cycle. The flag can only drain once both stores are taken, and the AP reads it during the loop.
+    # cycle from the next bundle on, the loop set-up included. The flag can only drain once both stores
+    # are taken, and the AP reads it during the loop.
     lines.append("; Bound rounds, the AP reads each flag while the loop runs")
     mzgen.constant(lines, 9, HAMMER, "i2")
     for round_number in range(BOUND_ROUNDS):
@@ -174,8 +175,8 @@ def columns_program(seed):
             row = rng.choice([0, 2, 3]) * 16
             operations.append(store(rng, kind, base, line + row + aligned(rng, SIZE[kind], 0, 8)))
         lines.append(f"        {step_values(rng)} | {operations[0]} | {operations[1]}")
-        lines.append(f"        addi r9, r9, 1 | sw r2, [r{FLAG_BASE}+{8 * round_number}]")
-        lines.append(f"        loop0 r9, hammer{round_number}_end")
+        lines.append(f"        addi r9, r9, 1 | ld r10, [r1+16] | sw r2, [r{FLAG_BASE}+{8 * round_number}]")
+        lines.append(f"        . | ld r12, [r1+16] | loop0 r9, hammer{round_number}_end")
         lines.append(f"hammer{round_number}: . | ld r10, [r1+16]")
         lines.append(f"hammer{round_number}_end:")
         lines.append(f"        . | lw r13, [r{FLAG_BASE}+{8 * round_number}] | ld r14, [r1+0]")
