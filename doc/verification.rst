@@ -1221,10 +1221,11 @@ dcache_reset           core reset with dirty lines, store misses and a load     
 dcache_store_columns   loops of hit stores of every size whose bundles and the    R-18
                        next ones load the same 32-bit columns, at the stored
                        address and at other rows. Then four rounds of two hit
-                       stores on columns 0 and 1 with a DTCM flag behind them
-                       and 1,500 cycles of loads of those columns. The AP
-                       reads the flag 300 cycles into the loop and must find
-                       it drained, which needs both stores taken
+                       stores on columns 0 and 1 with a DTCM flag behind them,
+                       and a load of those columns in every bundle after them
+                       for 1,500 cycles. The AP reads the flag 300 cycles into
+                       the loop and must find it drained, which needs both
+                       stores taken
 dcache_store_merge     40 rounds of store misses to one to six new lines,
                        several to a line, some behind a load miss of the line
                        and some to three lines of one set, each address read
