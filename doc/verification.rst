@@ -1235,8 +1235,11 @@ dcache_store_walk      CLEAN, CLEAN_INVALIDATE and INVALIDATE walks over 9 to   
                        128 lines, with stores and loads in the walked sets,
                        inside and outside the range, while the walk runs and
                        in every DC_STATUS poll, and a walk written while the
-                       store-miss fills of its range are out. INVALIDATE
-                       covers only lines the program never stores
+                       store-miss fills of its range are out. In two rounds a
+                       CLEAN_INVALIDATE walk over 128 clean lines meets a
+                       stream of hit stores that moves through the sets at
+                       half its pace. INVALIDATE covers only lines the
+                       program never stores
 dcache_store_bytes     back-to-back stores of every size and offset to both       DR-9
                        halves of a row, partial stores in a row on one
                        column and two stores of one bundle on one column, on

@@ -282,8 +282,10 @@ WALK_OTHER = WALK_BASE + WAY_SPAN   # B, stored, in the sets of A
 WALK_CLEAN = WALK_BASE + 0x800      # C, loaded only, invalidated
 WALK_BESIDE = WALK_CLEAN + WAY_SPAN  # D, stored, in the sets of C
 WALK_FRESH = WALK_BASE + 0x1000     # E, first touched by store misses just before a walk
+WALK_SWEEP = 0x8032_0000            # one clean line in every set, stored while the walk passes
 WALK_LINES = 32
-A, B, C, D, E = 1, 22, 23, 26, 27
+SWEEP_STORES = 120
+A, B, C, D, E, SWEEP = 1, 22, 23, 26, 27, 28
 
 
 def walk_program(seed):
@@ -322,7 +324,7 @@ def walk_program(seed):
         n = rng.choice(walked)
         return store(rng, kind, rng.choice(stored), n * LINE + aligned(rng, SIZE[kind]))
 
-    rounds = [("clean", 1), ("clean_invalidate", 3), ("invalidate", 2), ("fresh", 1), ("whole", 3)]
+    rounds = [("clean", 1), ("clean_invalidate", 3), ("invalidate", 2), ("fresh", 1), ("whole", 3), ("crossing", 3)]
     rounds += rng.sample(rounds, len(rounds))
     for round_number, (name, command) in enumerate(rounds):
         first = rng.randrange(0, WALK_LINES // 2)
@@ -333,6 +335,23 @@ def walk_program(seed):
             walk(lines, WALK_CLEAN + first * LINE, WALK_CLEAN + last * LINE + LINE - 1, command)
             traffic(rng.randrange(6, 14), [D], walked_lines, [C, D])
             poll(lines, f"poll{round_number}", poll_store([D], walked_lines))
+            continue
+        if name == "crossing":
+            # Stores that move through the sets at half the pace of the walk, from a set ahead of it,
+            # so the walk meets one of them on its set in some cycle.
+            mzgen.constant(lines, SWEEP, WALK_SWEEP, "i2")
+            for _ in range(0, WAY_SPAN // LINE, 2):
+                lines.append(f"        addi r{SWEEP}, r{SWEEP}, 128 | ld r10, [r{SWEEP}+0] | ld r12, [r{SWEEP}+64]")
+            lead = rng.randrange(12, 31)
+            mzgen.constant(lines, SWEEP, WALK_SWEEP + lead * LINE, "i2")
+            walk(lines, WALK_SWEEP, WALK_SWEEP + WAY_SPAN - 1, command)
+            for position in range(SWEEP_STORES):
+                step = f"addi r{SWEEP}, r{SWEEP}, 64" if position % 2 else step_values(rng)
+                lines.append(f"        {step} | sw r{2 + position % 6}, [r{SWEEP}+{4 * (position % 2)}]")
+            poll(lines, f"poll{round_number}")
+            mzgen.constant(lines, SWEEP, WALK_SWEEP + lead * LINE, "i2")
+            for _ in range(SWEEP_STORES // 2):
+                lines.append(f"        addi r{SWEEP}, r{SWEEP}, 64 | ld r10, [r{SWEEP}+0]")
             continue
         if name == "fresh":
             # store misses whose fills are still out when the walk is written, so the walk waits for them
