@@ -324,6 +324,15 @@ Weaknesses of verification
   cycles passes where others cost none. ``straight`` and ``straight_dram``
   compare the rate as printed to three places, so a single lost cycle in the
   2,000-bundle window (0.9995) still passes.
+- No lockstep test fails when a hit store is granted while a walk decides
+  its set, or when a store miss gets an MSHR inside the range of a running
+  walk. Scratch copies of mz_dcache and mz_dcache_mshr with either check
+  removed pass ``dcache_store_walk`` (seeds 1 to 6 and 1 to 4) and the other
+  ``dcache_store_*`` tests at seed 1, although ``dcache_store_walk`` runs
+  CLEAN_INVALIDATE walks against a stream of hit stores that must meet the
+  walk on one set. Either the faults lose no data in these programs or the
+  meeting does not fall in the deciding cycle. We have not looked inside
+  the design to tell which.
 
 Weaknesses of the design
 ------------------------

@@ -1225,12 +1225,18 @@ dcache_store_columns   loops of hit stores of every size whose bundles and the  
                        and a load of those columns in every bundle after them
                        for 1,500 cycles. The AP reads the flag 300 cycles into
                        the loop and must find it drained, which needs both
-                       stores taken
+                       stores taken. Copies of the RTL that grant a hit store
+                       beside a load on its columns, or never let a refused
+                       hit store go ahead of the loads, fail it at seed 1
+                       (RD_DATA at cycle 887, the first flag at cycle 7,184)
 dcache_store_merge     40 rounds of store misses to one to six new lines,
                        several to a line, some behind a load miss of the line
                        and some to three lines of one set, each address read
                        back at once with every load size while the fills are
-                       out (latency 40 to 160 cycles)
+                       out (latency 40 to 160 cycles). Copies whose fill beats
+                       overwrite the store bytes of the line buffer, or that
+                       let a store join an MSHR while it installs, fail it at
+                       seed 1 (RD_DATA at cycles 1,447 and 1,812)
 dcache_store_walk      CLEAN, CLEAN_INVALIDATE and INVALIDATE walks over 9 to     R-1
                        128 lines, with stores and loads in the walked sets,
                        inside and outside the range, while the walk runs and
@@ -1239,16 +1245,24 @@ dcache_store_walk      CLEAN, CLEAN_INVALIDATE and INVALIDATE walks over 9 to   
                        CLEAN_INVALIDATE walk over 128 clean lines meets a
                        stream of hit stores that moves through the sets at
                        half its pace. INVALIDATE covers only lines the
-                       program never stores
+                       program never stores. Copies that grant a hit store
+                       while the walk decides its set, or give a store miss
+                       in the range of a running walk an MSHR, pass it (seeds
+                       1 to 6 and 1 to 4)
 dcache_store_bytes     back-to-back stores of every size and offset to both       DR-9
                        halves of a row, partial stores in a row on one
                        column and two stores of one bundle on one column, on
                        resident and on new lines, then DRAM stores past the
-                       six entries they may hold, beside DTCM stores
+                       six entries they may hold, beside DTCM stores. Copies
+                       that grant a store in the write cycle of a
+                       read-modify-write, or while a line is installed, fail
+                       it at seed 1 (RD_DATA at cycles 931 and 1,112)
 dcache_store_random    random mixes of stores and loads on three lines in
                        each of six sets, mostly on the columns of the last
                        stores, with short loops and CLEAN or CLEAN_INVALIDATE
-                       walks polled to their end
+                       walks polled to their end. The copies above that fail
+                       other tests fail it at seed 1 too, except the one
+                       whose refused hit store never goes ahead
 dma_pingpong           eight 1,920-byte frames from DRAM into two DTCM
                        buffers by linked descriptors with FRAME and WAIT,
                        each frame summed, the channel aborted in WAIT
