@@ -125,7 +125,7 @@ def columns_program(seed):
                 base, line, offset = pick(SIZE[kind])
                 reader = rng.choice(LOADS)
                 if rng.random() < 0.3:
-                    read = offset - offset % SIZE[reader] if SIZE[reader] <= SIZE[kind] else offset & ~(SIZE[reader] - 1)
+                    read = offset & ~(SIZE[reader] - 1)
                 else:
                     read = same_column(rng, offset - line, max(SIZE[kind], SIZE[reader])) + line
                     read &= ~(SIZE[reader] - 1)
@@ -158,9 +158,9 @@ def columns_program(seed):
     lines.append("; Every line read back")
     for index in range(0, HIT_LINES, 2):
         for row in range(0, LINE, 16):
-            first, second = address(index), address(index + 1)
-            lines.append(f"        . | ld r10, [r{first[0]}+{first[1] + row}] | ld r12, [r{second[0]}+{second[1] + row + 8}]")
-            lines.append(f"        . | ld r14, [r{first[0]}+{first[1] + row + 8}] | ld r16, [r{second[0]}+{second[1] + row}]")
+            (first, one), (second, other) = address(index), address(index + 1)
+            lines.append(f"        . | ld r10, [r{first}+{one + row}] | ld r12, [r{second}+{other + row + 8}]")
+            lines.append(f"        . | ld r14, [r{first}+{one + row + 8}] | ld r16, [r{second}+{other + row}]")
 
     # Two hit stores on columns 0 and 1, a DTCM flag behind them, then a load of those columns in every
     # cycle from the next bundle on, the loop set-up included. The flag can only drain once both stores
@@ -575,13 +575,14 @@ def random_program(seed):
     for base in bases:
         for line_set in sets:
             for row in range(0, LINE, 16):
-                lines.append(f"        . | ld r10, [r{base}+{line_set * LINE + row}] | ld r12, [r{base}+{line_set * LINE + row + 8}]")
+                offset = line_set * LINE + row
+                lines.append(f"        . | ld r10, [r{base}+{offset}] | ld r12, [r{base}+{offset + 8}]")
     return finish(lines)
 
 
 def random_script():
     return "\n".join([
-        "# Random store and load mixes on three lines of each of six sets, with walks, DRAM compared after the reset clean",
+        "# Random store and load mixes on three lines of six sets with walks, DRAM compared after the reset clean",
         "axi cache latency_min=5 latency=100",
         "load dcache_store_random.s",
         "OVL_COMMIT region=0",
