@@ -1260,11 +1260,11 @@ No layout, netlist or log is committed.
 Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
                                             (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-mz_irq          5,567   0       703.1       43.7  all 5,672    0    453.6     0.0       33.4      801.1     36.8      1,486.3   43.4      40e6ffb
-mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    175.7     0.0       44.8      684.1     38.5      1,613.0   44.8      40e6ffb
-mz_debug        7,544   0       898.9       44.6  all 7,767    0    322.6     0.0       24.5      727.2     35.8      1,918.4   24.5      8594ca6
+mz_irq          5,566   0       702.4       43.7  all 5,673    0    453.0     0.0       31.2      800.6     38.5      1,486.6   46.1      4e9eb47
+mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    174.2     0.0       49.8      682.8     38.4      1,610.8   48.1      4e9eb47
+mz_debug        7,548   0       898.9       44.6  all 7,772    0    317.9     0.0       24.8      756.5     34.7      1,918.0   24.8      4e9eb47
 mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
-mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      6542f0f
+mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      4e9eb47
 mz_fetch        47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
 mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
 mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
@@ -1303,11 +1303,11 @@ routing pass.
 ==============  =======  =========  =======  =========  ===========================================
 Unit            Commit   Run on     Minutes  Peak (GB)  Violations after each detailed routing pass
 ==============  =======  =========  =======  =========  ===========================================
-mz_irq          40e6ffb  3 threads  32                  1,564, 181, 99, 0
-mz_axi_arb      40e6ffb  3 threads  29                  1,344, 187, 90, 0
-mz_debug        8594ca6  2 cores    60                  2,119, 169, 94, 0
+mz_irq          4e9eb47  3 threads  10       2.7        1,564, 151, 85, 0
+mz_axi_arb      4e9eb47  3 threads  9        2.5        1,278, 140, 171, 7, 0
+mz_debug        4e9eb47  3 threads  12       3.2        1,901, 205, 137, 1, 0
 mz_host         8594ca6  4 threads  29                  5,464, 477, 207, 10, 0
-mz_dcache_wb    6542f0f  2 cores    30                  947, 43, 19, 0
+mz_dcache_wb    4e9eb47  3 threads  9        2.9        947, 43, 19, 0
 mz_fetch        41b5404  6 threads  208      15.6       15,095, 2,269, 1,853, 49, 4, 4, 0
 mz_icache       8594ca6  4 threads  65       19.5       13,688, 2,301, 1,732, 83, 11, 11, 0
 mz_dcache_mshr  8594ca6  4 threads  36       9.2        9,003, 1,359, 980, 10, 0
@@ -1343,9 +1343,10 @@ detailed routing. Its worst setup path at WC, 21.5 ps, runs from ``dbg_i`` to
 two port budgets. The worst hold path at BC (24.7 ps) runs between two bits
 of the ``ex_op_o`` register.
 
-mz_irq and mz_axi_arb ran side by side, and mz_host beside the mz_mpu run.
-mz_debug, mz_dcache_wb and mz_fetch shared the machine with other builds and
-simulations, and mz_mpu ran on a machine with room to spare. mz_icache needs
+mz_irq and mz_axi_arb ran side by side on three threads each, and then
+mz_debug and mz_dcache_wb. mz_host ran beside the mz_mpu run, mz_fetch shared
+the machine with other builds and simulations, and mz_mpu ran on a machine
+with room to spare. mz_icache needs
 the most memory of any unit so far and must run alone.
 
 mz_irq, mz_axi_arb, mz_debug and mz_host were first laid out against the
