@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the design with a Yosys equivalence check."""
+"""Prove a surviving mutant equivalent to the design with eqy."""
 
 import argparse
 import csv
@@ -7,6 +7,7 @@ import hashlib
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 
@@ -15,32 +16,41 @@ TABLE = ROOT / "dv" / "mutants" / "table.csv"
 FILE_LIST = ROOT / "rtl" / "mz_dsp.f"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.txt"
 
-SCRIPT = """
+# Gold and gate are read and flattened alike. Each partition is tried with
+# sat temporal induction first and with sby k-induction where sat is undecided,
+# so a partition passes only with an unbounded proof. The bits of a net are
+# joined into one partition, because one partition per bit gave mz_fetch over
+# 6,000 of them and the yosys start-up of each dominated the run. Registers
+# (the _q nets) stay split, since the joined BTB table of mz_fetch made a sat
+# problem of 1.8 million variables that ran out of memory. They are left out
+# by the pattern because nojoin has no effect in this eqy.
+CONFIG = """
+[gold]
 read_slang -D SYNTHESIS {blackbox} {gold} --top {top}
 hierarchy -top {top}
 proc
 memory_map
-async2sync
 flatten
-opt_clean
-rename {top} gold
-design -stash gold
+
+[gate]
 read_slang -D SYNTHESIS {blackbox} {gate} --top {top}
 hierarchy -top {top}
 proc
 memory_map
-async2sync
 flatten
-opt_clean
-rename {top} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq {depth}
-equiv_induct -seq {depth}
-equiv_status -assert
+
+[collect *]
+join /(?!.*_q$).*/
+
+[strategy sat]
+use sat
+depth {depth}
+timeout 300
+
+[strategy sby]
+use sby
+engine smtbmc yices
+depth {depth}
 """
 
 
@@ -70,7 +80,7 @@ def fingerprint(row, top, depth, blackbox=()):
         hierarchy.add(module)
         pending.extend(instances[module])
     digest = hashlib.sha256()
-    digest.update(f"{row['file']}|{row['old']}|{row['new']}|{top}|{depth}|{SCRIPT}".encode())
+    digest.update(f"{row['file']}|{row['old']}|{row['new']}|{top}|{depth}|{CONFIG}".encode())
     digest.update(" ".join(blackbox).encode())
     for name in sorted(set(packages) | {declared[module] for module in hierarchy}):
         digest.update(name.encode() + b"\0" + code_text(ROOT / name).encode())
@@ -105,15 +115,65 @@ def record_proof(ident, digest):
     PROOFS.write_text("\n".join(lines) + "\n")
 
 
+def run_eqy(config, workdir, log, jobs, timeout):
+    """Return code of eqy, or None when it ran out of time."""
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(workdir), str(config)]
+    with log.open("w") as handle:
+        # eqy runs make, yosys and sby below it, so it gets a session of its
+        # own and the whole group is stopped on a time-out
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return None
+
+
+def partition_results(workdir):
+    """Final status of each partition, and the strategy that decided it."""
+    targets = workdir / "summary_targets.list"
+    if not targets.exists():
+        return {}
+    results = {}
+    for target in targets.read_text().split():
+        partition = pathlib.PurePosixPath(target).parts[1]
+        status, strategy = "MISSING", None
+        for name in ("sat", "sby"):
+            path = workdir / "strategies" / partition / name / "status"
+            if not path.exists():
+                continue
+            words = path.read_text().split()
+            status = words[0] if words else "MISSING"
+            if "(cached)" not in words:
+                strategy = name
+        results[partition] = (status, strategy)
+    return results
+
+
+def counterexample(workdir, partition):
+    traces = sorted((workdir / "strategies" / partition).rglob("*.vcd"))
+    return str(traces[0]) if traces else "no trace"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row", help="mutation row, for example M04")
     parser.add_argument("--top", required=True, help="module whose ports are compared")
-    parser.add_argument("--depth", type=int, default=2)
+    parser.add_argument("--depth", type=int, default=2,
+                        help="induction depth of both eqy strategies")
     parser.add_argument("--blackbox", nargs="*", default=[],
                         help="modules left as black boxes, such as the RAM wrapper, so that their"
                              " ports are compared as nets")
     parser.add_argument("--build", default="build/mutants/equiv")
+    parser.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
+    parser.add_argument("--timeout", type=int, default=2100,
+                        help="seconds of wall time before eqy is stopped and the row is not proved")
     parser.add_argument("--record", action="store_true",
                         help="write the fingerprint of a passing proof to proofs.txt")
     args = parser.parse_args()
@@ -146,19 +206,47 @@ def main():
     mutated = work / pathlib.Path(row["file"]).name
     mutated.write_text("".join(source))
 
+    # EQY CONFIGURATION
     files = rtl_files()
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(mutated) if f == row["file"] else str(ROOT / f) for f in files)
-    script = work / "equiv.ys"
     blackbox = " ".join(f"--blackboxed-module {name}" for name in args.blackbox)
-    script.write_text(SCRIPT.format(gold=gold, gate=gate, top=args.top, depth=args.depth,
+    config = work / f"{args.row}.eqy"
+    config.write_text(CONFIG.format(gold=gold, gate=gate, top=args.top, depth=args.depth,
                                     blackbox=blackbox))
-    log = work / "equiv.log"
-    status = subprocess.run(["yosys", "-q", "-l", str(log), str(script)],
-                            env=dict(os.environ, TMPDIR="/tmp")).returncode
-    proven = status == 0 and "Equivalence successfully proven" in log.read_text()
-    print(f"{args.row} {row['file']}:{row['line']} top {args.top}: "
-          f"{'equivalent' if proven else 'NOT proven'} (log {log})")
+
+    # PROOF
+    workdir = work / "eqy"
+    log = work / "eqy.log"
+    status = run_eqy(config, workdir, log, args.jobs, args.timeout)
+    results = partition_results(workdir)
+    failed = [name for name, (result, _) in results.items() if result == "FAIL"]
+    open_parts = [name for name, (result, _) in results.items() if result not in ("PASS", "FAIL")]
+    by_strategy = {name: sum(1 for _, used in results.values() if used == name)
+                   for name in ("sat", "sby")}
+
+    # Only a clean exit with every partition passed is a proof. A missing
+    # partition list or status file means that eqy stopped early.
+    proven = (status == 0 and (workdir / "PASS").exists() and bool(results)
+              and not failed and not open_parts)
+    place = f"{args.row} {row['file']}:{row['line']} top {args.top}"
+    if proven:
+        print(f"{place}: equivalent, {len(results)} partitions proved by induction "
+              f"(sat {by_strategy['sat']}, sby {by_strategy['sby']}, depth {args.depth}, log {log})")
+    elif status is None:
+        print(f"{place}: NOT proven, eqy stopped after {args.timeout} s (log {log})")
+    elif not results:
+        print(f"{place}: NOT proven, eqy ended with code {status} before its partitions ran "
+              f"(log {log})")
+    else:
+        print(f"{place}: NOT proven, eqy code {status}, {len(failed)} of {len(results)} partitions "
+              f"not equivalent, {len(open_parts)} undecided or not run (log {log})")
+        listing = [f"FAIL {name}: {counterexample(workdir, name)}" for name in failed]
+        listing += [f"{results[name][0]} {name}" for name in open_parts]
+        for line in listing[:20]:
+            print(f"  {line}")
+        if len(listing) > 20:
+            print(f"  and {len(listing) - 20} more in {workdir / 'logfile.txt'}")
     if proven and args.record:
         record_proof(args.row, digest)
     sys.exit(0 if proven else 1)

@@ -17,7 +17,7 @@ WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 COPY_ITEMS = ["Makefile", "rtl", "dv", "syn", "include"]
 TIMEOUT = 900
-PROOF_TIMEOUT = 2400  # a proof of mz_fetch takes about 10 CPU minutes
+PROOF_TIMEOUT = 2400  # above the 2,100 s after which equiv_mutant.py stops its own eqy run
 
 
 def listed(path):
