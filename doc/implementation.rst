@@ -873,7 +873,8 @@ mz_loop_predict into mz_loop_predecode (commit 9baf944), and the loop state,
 its landed register and its next state became one packed struct per loop
 (commit 717b00a). Each step was checked with a Yosys script of
 ``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2``, written
-like ``dv/mutants/equiv_mutant.py`` but not kept in the repository, with
+like the proof script that ``dv/mutants/equiv_mutant.py`` then ran but not
+kept in the repository, with
 mz_loop_predict of the commit before as gold and the flattened new version as
 gate. It proved all 1,916 matched signals of the split and all 3,441 of the
 struct, every output and flop among them. For the struct the script added a

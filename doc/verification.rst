@@ -2418,16 +2418,72 @@ unit test target or a lockstep test written as ``test TEST=<name>``.
 ``dv/mutants/ci_units.txt``, which are all twelve.
 
 A row whose test still passes is proved equivalent with
-``dv/mutants/equiv_mutant.py`` (a Yosys equivalence check of the enclosing
-module, RAM wrappers left as black boxes where named) and listed in
-``dv/mutants/equivalent.txt``, or waived with its reason in
-``dv/mutants/waived.txt``. A proof is deterministic in what it reads, so
-``equiv_mutant.py --record`` writes a SHA-256 fingerprint of its sources to
-``dv/mutants/proofs.txt``: the row, the proof script, the black boxes, every
-package and the file of every module in the compared module's hierarchy,
-each with its comments and white space left out. CI proves the row again only
-when that fingerprint has changed, and otherwise reports the recorded proof.
-An edit of comments alone therefore does not make CI prove a row again.
+``dv/mutants/equiv_mutant.py`` and listed in ``dv/mutants/equivalent.txt``,
+with the module whose ports are compared and any RAM wrapper left as a black
+box, or it is waived with its reason in ``dv/mutants/waived.txt``.
+
+The script writes an eqy configuration for the row and runs eqy on it. The gold
+design is the listed module as the repository holds it, and the gate is the
+same module with the row's line changed in a copy of its file. Both are read
+with ``read_slang -D SYNTHESIS`` from the whole of ``rtl/mz_dsp.f``, with the
+same black boxes, and then flattened. eqy matches the nets of the two by name
+and cuts the design into partitions at the matched nets, so every output and
+every matched register of the module is compared. The bits of each net are
+joined into one partition, except for registers (the ``_q`` nets), which keep
+the partitions eqy forms for them. Without the join mz_fetch has 6,386
+partitions, and with the registers joined the sat run of the BTB table, at 1.8
+million variables, was killed.
+
+Each partition is tried with two strategies in turn:
+
+- ``sat``, temporal induction of at most 2 steps, 300 s per solver call
+- ``sby``, ``smtbmc yices`` in prove mode at depth 2, for a partition that
+  ``sat`` leaves undecided
+
+A pass of either strategy is an induction proof, so it holds for any number
+of cycles and not only up to the depth. A proof is recorded only when eqy ends
+with PASS and the status of every partition is PASS. A failing or undecided
+partition, a missing status, a crash of eqy or a run longer than 2,100 s is
+no proof. The script then lists the partitions and the counterexample trace of
+each failing one, and it exits 1.
+
+A proof is deterministic in what it reads, so ``equiv_mutant.py --record``
+writes a SHA-256 fingerprint of its sources to ``dv/mutants/proofs.txt``. The
+fingerprint covers the row, the eqy configuration with its strategies, the
+black boxes, every package and the file of every module in the compared
+module's hierarchy, each with its comments and white space left out. CI proves
+the row again only when that fingerprint has changed, and otherwise reports
+the recorded proof. An edit of comments alone therefore does not make CI prove
+a row again. A row is proved again on its own with the command that
+``equiv_mutant.py`` takes, for example
+``python3 dv/mutants/equiv_mutant.py M41 --top mz_dcache --blackbox mz_ram_sp
+--record --jobs 2``.
+
+The proofs now in ``proofs.txt`` were recorded with eqy, one row at a time
+with ``--jobs 2``, on cores shared with a layout run. Every partition of
+these rows was proved by ``sat``, and none needed ``sby``.
+
+====  ==========  =========  ==========  =============================
+Row   Module      Black box  Partitions  Result (wall time)
+====  ==========  =========  ==========  =============================
+M33   mz_irq_arb  none       34          equivalent (17 s)
+M45   mz_dma_buf  none       139         equivalent (186 s)
+M18   mz_lsu      none       459         equivalent (413 s)
+M41   mz_dcache   mz_ram_sp  414         no proof, see below
+M04   mz_fetch    none       1,414       no proof, see below
+M05   mz_fetch    none       not run     no proof, see below
+====  ==========  =========  ==========  =============================
+
+We have no eqy proof of M04, M05 and M41 yet. The run of M41 was stopped
+unfinished for lack of time, after 81 of its 414 partitions had passed and none
+had failed. The one run of M04 stopped after 405 of its 1,414 partitions had
+passed, when the kernel killed the sat run of a BTB partition
+(``u_btb.entry_q[1061:1039]``, about a million variables) for memory while the
+layout run held most of the machine. M05 was not run. The fingerprints of the
+three rows in ``proofs.txt`` still belong to the equivalence script used before
+eqy, so they are stale, and ``make mutants-ci`` proves the rows again and fails
+each one that eqy does not pass within 2,100 s. All three must be recorded with
+``equiv_mutant.py`` for ``make mutants-ci`` to pass.
 
 A row fails the run when it survives without a proof or a waiver, when its
 proof fails, when its line cannot be found, when its test or proof runs out of
