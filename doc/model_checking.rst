@@ -32,10 +32,10 @@ is missing, when a verifier reports an error and when a run does not finish
 within 600 s. It is not part of CI. The rumur package is installed with
 ``apt-get install rumur``.
 
-Rumur has no command-line switch for undefining idle fields. The models do it
-with the ``undefine`` statement wherever an entry is freed, so that a free
-entry has one representation. A read of an undefined field is an error in the
-verifier, so a model that uses a stale field also fails.
+Rumur has no command-line switch for undefining idle fields. The models
+undefine each entry where it is freed, to give a free entry one
+representation. Because the verifier stops on a read of an undefined field, a
+model that uses a stale field also fails.
 
 We measured the following with ``make model`` on the 8-thread build host,
 which took 2 min 2 s in all. Other runs of the store path verifier on the same
@@ -115,10 +115,10 @@ time.
 To stay inside the time limit the model starts in one of two scenarios, which
 share all rules:
 
-* DRAM: two stores to A0, one to A1, one DMA write to B0, all loads,
-  maintenance and the core reset.
-* bank: two stores to T0, one to RG, one system-port write to T1 and one store
-  to A0, with the same loads, maintenance and core reset.
+* The DRAM scenario has two stores to A0, one to A1 and one DMA write to B0,
+  with all loads, maintenance and the core reset.
+* The bank scenario has two stores to T0, one to RG, one system-port write to
+  T1 and one store to A0, with the same loads, maintenance and core reset.
 
 Checks
 ~~~~~~
@@ -154,10 +154,10 @@ Left out
 * Two stores per cycle, the second DTCM bank of a 128-bit system access, and
   bank conflicts between the two core slots. A core load to the row is
   represented only as contention in the bank cycle.
-* Write-back errors. B always returns OKAY, so the imprecise interrupt is
+* Write-back errors. B always returns OKAY, and the imprecise interrupt is
   raised only for failed fills that held store data.
 * MPU faults, the slot and size of a trap, and the load-miss latency budget.
-* More than one set, so set-by-set walking and its ordering with fills to
+* More than one set. Set-by-set walking and its ordering with fills to
   other sets are not covered.
 
 Fetch model
@@ -207,16 +207,17 @@ each region carries a version that a code write, host write, overlay transfer
 or REPART raises, and each block in flight carries the version it was read
 with.
 
-The two start scenarios are these:
+The model starts in one of two scenarios:
 
-* fill: region 0 is LIVE after boot. Fetch runs from DRAM and region 0 through
-  fills, one code write to L1, range invalidates of L1, loop set-up at D2,
-  loop-state writes to R0 and one REPART. Redirects go to D1 (the straddle,
-  with L0 missed at its second beat and L1 prefetched) and to D3 (a demand
-  miss into L1 at its second beat).
-* region: everything starts from reset with both regions LOADING. Fetch runs
-  from R0 and R4 through host writes, OVL_LOAD, OVL_COMMIT, DMA beats that
-  may fail, REPART in both directions and loop-state writes to R0.
+* In the fill scenario region 0 is LIVE after boot. Fetch runs from DRAM and
+  region 0 through fills, one code write to L1, range invalidates of L1, loop
+  set-up at D2, loop-state writes to R0 and one REPART. Redirects go to D1
+  (the straddle, with L0 missed at its second beat and L1 prefetched) and to
+  D3 (a demand miss into L1 at its second beat).
+* In the region scenario everything starts from reset with both regions
+  LOADING. Fetch runs from R0 and R4 through host writes, OVL_LOAD,
+  OVL_COMMIT, DMA beats that may fail, REPART in both directions and
+  loop-state writes to R0.
 
 Checks
 ~~~~~~
@@ -248,8 +249,8 @@ Left out
   prefetch. A failed prefetch is checked only for not being forwarded or
   installed.
 * In the fill scenario region 4 does not become LIVE, and the region scenario
-  has no DRAM fetch, so fills aimed at a converting way are checked only
-  with one REPART.
+  has no DRAM fetch. Fills aimed at a converting way are therefore checked
+  only with one REPART.
 
 Specification rules
 -------------------
@@ -548,7 +549,7 @@ another and inject SLVERR on a chosen beat.
   then send OVL_COMMIT. Expect it to fail with TRANSFER and fetches from the
   region to trap. The model also fails a second OVL_COMMIT, but the sequencer
   clears the mark at the first (mailbox protocol, OVL_LOAD and OVL_COMMIT), so
-  on the design a second OVL_COMMIT seals the region and sets it LIVE (known
+  on the design a second OVL_COMMIT seals the region and sets it LIVE (Known
   issues).
 * Invalidate over a straddling bundle. Place a bundle across the end of line
   L0 into line L1, fetch L0 so that the fill of L1 is in flight, rewrite L1 in
