@@ -7,23 +7,22 @@ import hashlib
 import os
 import pathlib
 import re
+import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 FILE_LIST = ROOT / "rtl" / "mz_dsp.f"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 
-# Gold and gate are read and flattened alike. Each partition is tried with
-# sat temporal induction first and with sby k-induction where sat is undecided,
-# so a partition passes only with an unbounded proof. The bits of a net are
-# joined into one partition, because one partition per bit gave mz_fetch over
-# 6,000 of them and the yosys start-up of each dominated the run. Registers
-# (the _q nets) stay split, since the joined BTB table of mz_fetch made a sat
-# problem of 1.8 million variables that ran out of memory. They are left out
-# by the pattern because nojoin has no effect in this eqy.
+# A partition passes only on an induction proof of sat or sby, so a bounded
+# depth is never taken as a proof. The bits of a net are joined into one
+# partition except for the _q registers, because a joined BTB table made a sat
+# problem that ran out of memory (nojoin has no effect in this eqy).
 CONFIG = """
 [gold]
 read_slang -D SYNTHESIS {blackbox} {gold} --top {top}
@@ -38,7 +37,7 @@ hierarchy -top {top}
 proc
 memory_map
 flatten
-
+{gate_undef}
 [collect *]
 join /(?!.*_q$).*/
 
@@ -53,14 +52,20 @@ engine smtbmc yices
 depth {depth}
 """
 
+# eqy gives an X of the gate any value. The gate of these rows reads X as 0,
+# because the mutant reads a word past the end in an if condition, which
+# SystemVerilog takes as false for X.
+ZERO_X_ROWS = {"M05"}
+GATE_ZERO_X = "setundef -zero\n"
+
 
 def rtl_files():
     return [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
 
 
 def fingerprint(row, top, depth, blackbox=()):
-    """Hash of every source the proof reads: the row, the script, the packages and
-    the file of each module in the compared top's hierarchy. Comments and white
+    """Hash of every source the proof reads: the row, the eqy configuration, the
+    packages and the file of each module in the compared top's hierarchy. Comments and white
     space are left out, because they cannot change the proof."""
     declared, instances, packages = {}, {}, []
     for name in rtl_files():
@@ -81,6 +86,8 @@ def fingerprint(row, top, depth, blackbox=()):
         pending.extend(instances[module])
     digest = hashlib.sha256()
     digest.update(f"{row['file']}|{row['old']}|{row['new']}|{top}|{depth}|{CONFIG}".encode())
+    if row["id"] in ZERO_X_ROWS:
+        digest.update(GATE_ZERO_X.encode())
     digest.update(" ".join(blackbox).encode())
     for name in sorted(set(packages) | {declared[module] for module in hierarchy}):
         digest.update(name.encode() + b"\0" + code_text(ROOT / name).encode())
@@ -93,6 +100,19 @@ def code_text(path):
     pattern = r'("(?:\\.|[^"\\])*")|/\*.*?\*/|//[^\n]*'
     text = re.sub(pattern, lambda match: match.group(1) or " ", text, flags=re.S)
     return " ".join(text.split())
+
+
+def listed_setup(ident):
+    """Compared module and black boxes of a row in equivalent.txt, or None."""
+    for line in EQUIVALENT.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) >= 2 and words[0] == ident:
+            return words[1], words[2:]
+    return None
+
+
+def declared_modules(path):
+    return re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M)
 
 
 def recorded_proofs():
@@ -164,7 +184,8 @@ def counterexample(workdir, partition):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row", help="mutation row, for example M04")
-    parser.add_argument("--top", required=True, help="module whose ports are compared")
+    parser.add_argument("--top", help="module whose ports are compared, by default the one that"
+                                       " equivalent.txt gives with its black boxes")
     parser.add_argument("--depth", type=int, default=2,
                         help="induction depth of both eqy strategies")
     parser.add_argument("--blackbox", nargs="*", default=[],
@@ -180,7 +201,21 @@ def main():
 
     with TABLE.open() as handle:
         rows = {row["id"]: row for row in csv.DictReader(handle)}
+    if args.row not in rows:
+        sys.exit(f"equiv: no row {args.row} in {TABLE.name}")
     row = rows[args.row]
+    if args.top is None:
+        setup = listed_setup(args.row)
+        if setup is None:
+            sys.exit(f"equiv: {args.row} is not in {EQUIVALENT.name}, give --top")
+        args.top = setup[0]
+        args.blackbox = args.blackbox or setup[1]
+
+    # A black box of the mutated module would hide the mutant from the proof
+    hidden = set(args.blackbox) & set(declared_modules(ROOT / row["file"]))
+    if hidden:
+        sys.exit(f"equiv: {' '.join(sorted(hidden))} is declared in {row['file']}, "
+                 "which the row changes, so it cannot be a black box")
     work = (ROOT / args.build / args.row).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
@@ -212,13 +247,18 @@ def main():
     gate = " ".join(str(mutated) if f == row["file"] else str(ROOT / f) for f in files)
     blackbox = " ".join(f"--blackboxed-module {name}" for name in args.blackbox)
     config = work / f"{args.row}.eqy"
+    gate_undef = GATE_ZERO_X if args.row in ZERO_X_ROWS else ""
     config.write_text(CONFIG.format(gold=gold, gate=gate, top=args.top, depth=args.depth,
-                                    blackbox=blackbox))
+                                    blackbox=blackbox, gate_undef=gate_undef))
 
     # PROOF
+    if shutil.which("eqy") is None:
+        sys.exit(f"equiv: {args.row} not proven, eqy is not installed")
     workdir = work / "eqy"
     log = work / "eqy.log"
+    start = time.monotonic()
     status = run_eqy(config, workdir, log, args.jobs, args.timeout)
+    seconds = round(time.monotonic() - start)
     results = partition_results(workdir)
     failed = [name for name, (result, _) in results.items() if result == "FAIL"]
     open_parts = [name for name, (result, _) in results.items() if result not in ("PASS", "FAIL")]
@@ -231,7 +271,7 @@ def main():
               and not failed and not open_parts)
     place = f"{args.row} {row['file']}:{row['line']} top {args.top}"
     if proven:
-        print(f"{place}: equivalent, {len(results)} partitions proved by induction "
+        print(f"{place}: equivalent, {len(results)} partitions proved by induction in {seconds} s "
               f"(sat {by_strategy['sat']}, sby {by_strategy['sby']}, depth {args.depth}, log {log})")
     elif status is None:
         print(f"{place}: NOT proven, eqy stopped after {args.timeout} s (log {log})")
@@ -239,8 +279,9 @@ def main():
         print(f"{place}: NOT proven, eqy ended with code {status} before its partitions ran "
               f"(log {log})")
     else:
-        print(f"{place}: NOT proven, eqy code {status}, {len(failed)} of {len(results)} partitions "
-              f"not equivalent, {len(open_parts)} undecided or not run (log {log})")
+        print(f"{place}: NOT proven, eqy code {status} after {seconds} s, {len(failed)} of "
+              f"{len(results)} partitions not equivalent, {len(open_parts)} undecided or not run "
+              f"(log {log})")
         listing = [f"FAIL {name}: {counterexample(workdir, name)}" for name in failed]
         listing += [f"{results[name][0]} {name}" for name in open_parts]
         for line in listing[:20]:
