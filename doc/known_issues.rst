@@ -254,11 +254,17 @@ Weaknesses of verification
   and the 55 mutation rows of ``make mutants-ci``, and the formal harnesses run
   one after another. The deliberate-fault targets ``make test-faults`` and
   ``make axi-selftest`` are not part of CI.
-- The six mutation rows recorded as equivalent are proved by a script of the
-  Yosys equivalence passes (``equiv_make``, ``equiv_simple`` and
-  ``equiv_induct``) in ``dv/mutants/equiv_mutant.py``. The proofs are by
-  induction, but they do not run in eqy or mcy, the equivalence checkers of
-  the formal tool set (verification note, Mutation).
+- Mutation row M41 has no eqy proof yet, so ``make mutants-ci`` proves it
+  again and fails it at the time limit until a proof is recorded. The proof
+  of mz_dcache did not finish in time, neither with its tag, valid and dirty
+  arrays split into 512 partitions nor with each array joined into one
+  (verification note, Mutation). The other five rows are eqy proofs.
+- The eqy proof of mutation row M05 reads every X of its gate as 0. The
+  mutant reads a queue word past the end in an ``if`` condition, which
+  SystemVerilog takes as false for X, but eqy gives a free X any value and
+  then fails the row at ``region_match_o``. A synthesis tool may also give
+  that X any value, and M05 is proved only under the SystemVerilog reading of
+  it. The other rows are proved with the X of the gate free.
 - Verilator simulates the UDP flop models of the platform with blocking
   updates, so a flop fed by another flop through buffers alone can take that
   flop's new value in the same edge. The lockstep half of ``make gls`` now

@@ -2418,21 +2418,21 @@ unit test target or a lockstep test written as ``test TEST=<name>``.
 ``dv/mutants/ci_units.txt``, which are all twelve.
 
 A row whose test still passes is proved equivalent with
-``dv/mutants/equiv_mutant.py`` and listed in ``dv/mutants/equivalent.txt``,
-with the module whose ports are compared and any RAM wrapper left as a black
-box, or it is waived with its reason in ``dv/mutants/waived.txt``.
+``dv/mutants/equiv_mutant.py`` and listed in ``dv/mutants/equivalent.txt``
+with the module whose ports are compared and the modules left as black boxes,
+or it is waived with its reason in ``dv/mutants/waived.txt``.
 
 The script writes an eqy configuration for the row and runs eqy on it. The gold
 design is the listed module as the repository holds it, and the gate is the
 same module with the row's line changed in a copy of its file. Both are read
 with ``read_slang -D SYNTHESIS`` from the whole of ``rtl/mz_dsp.f``, with the
 same black boxes, and then flattened. eqy matches the nets of the two by name
-and cuts the design into partitions at the matched nets, so every output and
-every matched register of the module is compared. The bits of each net are
-joined into one partition, except for registers (the ``_q`` nets), which keep
-the partitions eqy forms for them. Without the join mz_fetch has 6,386
-partitions, and with the registers joined the sat run of the BTB table, at 1.8
-million variables, was killed.
+and cuts the design into partitions at the matched nets, so every output,
+every matched register and every input of a black box is compared. The bits of
+a net are joined into one partition, except for the registers (the ``_q``
+nets), which eqy splits into many small partitions. With the registers
+joined, the BTB table of mz_fetch made a sat problem of 1.8 million variables
+that ran out of memory.
 
 Each partition is tried with two strategies in turn:
 
@@ -2443,47 +2443,88 @@ Each partition is tried with two strategies in turn:
 A pass of either strategy is an induction proof, so it holds for any number
 of cycles and not only up to the depth. A proof is recorded only when eqy ends
 with PASS and the status of every partition is PASS. A failing or undecided
-partition, a missing status, a crash of eqy or a run longer than 2,100 s is
-no proof. The script then lists the partitions and the counterexample trace of
-each failing one, and it exits 1.
+partition, a missing status, a crash of eqy, a missing eqy or a run longer
+than 2,100 s is no proof. The script then lists the partitions and the
+counterexample trace of each failing one, and it exits 1.
+
+Each proof compares a module below mz_dsp, often with some of its sub-modules
+left as black boxes. We take it as a proof for the whole design because of the
+following:
+
+- eqy drives the inputs of the compared module freely, so a pass holds for
+  every input sequence, and therefore for every sequence that the rest of
+  mz_dsp can produce. The rest of mz_dsp is the same in both designs.
+- Each compared module is elaborated with the parameter values that mz_dsp
+  gives it (``MzDefaultCfg`` and the default types and sizes). The proofs
+  cover this configuration, not the reduced ones of the layouts.
+- A black box is never declared in the row's file, and the script refuses one
+  that is, so it is the same module in gold and gate. eqy compares its inputs
+  as it does the outputs of the top. Both copies therefore see the same input
+  sequence and, from the same state, give the same outputs.
+
+read_slang cannot leave a module with a type parameter as a black box, so
+mz_fetch_f2, mz_fetch_queue, mz_lsu_port and mz_dcache_regs are compared in
+full.
+
+eqy treats an X of the gold as a don't-care and lets an X of the gate take any
+value in every cycle. The extra iteration of M05 reads ``queue_valid`` and
+``queue_entry`` one word past the end, in the condition of the ``if`` that
+sets ``region_match_o``. SystemVerilog takes an X condition as false, but with
+a free X eqy fails the ``region_match_o`` partition with a trace in which the
+word past the end is a valid match. The gate of M05 is therefore read with
+every X set to 0 (``setundef -zero``), which gives that condition the value
+SystemVerilog gives it. The gate of every other row keeps its X free.
 
 A proof is deterministic in what it reads, so ``equiv_mutant.py --record``
 writes a SHA-256 fingerprint of its sources to ``dv/mutants/proofs.txt``. The
-fingerprint covers the row, the eqy configuration with its strategies, the
-black boxes, every package and the file of every module in the compared
-module's hierarchy, each with its comments and white space left out. CI proves
-the row again only when that fingerprint has changed, and otherwise reports
-the recorded proof. An edit of comments alone therefore does not make CI prove
-a row again. A row is proved again on its own with the command that
-``equiv_mutant.py`` takes, for example
-``python3 dv/mutants/equiv_mutant.py M41 --top mz_dcache --blackbox mz_ram_sp
---record --jobs 2``.
+fingerprint covers the row, the eqy configuration with its strategies and the
+reading of X, the black boxes, every package and the file of every module in
+the compared module's hierarchy, each with its comments and white space left
+out. CI proves the row again only when that fingerprint has changed, and
+otherwise reports the recorded proof. An edit of comments alone therefore
+does not make CI prove a row again. A row is proved and recorded with
+``python3 dv/mutants/equiv_mutant.py <row> --record --jobs 2``, which takes the
+module and black boxes from ``equivalent.txt``.
 
-The proofs now in ``proofs.txt`` were recorded with eqy, one row at a time
-with ``--jobs 2``, on cores shared with a layout run. Every partition of
-these rows was proved by ``sat``, and none needed ``sby``.
+We recorded five of the proofs one row at a time with that command and
+``--timeout 7200``, on two cores shared with a layout run and the jobs of
+other branches, which stretched the wall time to two to five times the CPU
+time. Every partition was proved by ``sat``. The wall time and peak memory
+are those of ``/usr/bin/time -v``, whose peak is that of the largest process,
+and the CPU time is the sum of its user and system time.
 
-====  ==========  =========  ==========  =============================
-Row   Module      Black box  Partitions  Result (wall time)
-====  ==========  =========  ==========  =============================
-M33   mz_irq_arb  none       34          equivalent (17 s)
-M45   mz_dma_buf  none       139         equivalent (186 s)
-M18   mz_lsu      none       459         equivalent (413 s)
-M41   mz_dcache   mz_ram_sp  414         no proof, see below
-M04   mz_fetch    none       1,414       no proof, see below
-M05   mz_fetch    none       not run     no proof, see below
-====  ==========  =========  ==========  =============================
+====  ==========  ===========  ==========  =========  ========  ===========
+Row   Module      Black boxes  Partitions  Wall time  CPU time  Peak memory
+====  ==========  ===========  ==========  =========  ========  ===========
+M33   mz_irq_arb  0            34          25 s       5 s       115 MiB
+M45   mz_dma_buf  0            139         791 s      193 s     837 MiB
+M05   mz_fetch    7            451         333 s      105 s     435 MiB
+M04   mz_fetch    7            451         188 s      76 s      434 MiB
+M18   mz_lsu      3            306         1,204 s    476 s     1,564 MiB
+M41   mz_dcache   3            785         no proof
+====  ==========  ===========  ==========  =========  ========  ===========
 
-We have no eqy proof of M04, M05 and M41 yet. The run of M41 was stopped
-unfinished for lack of time, after 81 of its 414 partitions had passed and none
-had failed. The one run of M04 stopped after 405 of its 1,414 partitions had
-passed, when the kernel killed the sat run of a BTB partition
-(``u_btb.entry_q[1061:1039]``, about a million variables) for memory while the
-layout run held most of the machine. M05 was not run. The fingerprints of the
-three rows in ``proofs.txt`` still belong to the equivalence script used before
-eqy, so they are stale, and ``make mutants-ci`` proves the rows again and fails
-each one that eqy does not pass within 2,100 s. All three must be recorded with
-``equiv_mutant.py`` for ``make mutants-ci`` to pass.
+M41 has no eqy proof yet, and its line in ``proofs.txt`` still holds the
+fingerprint of the Yosys script used before eqy. With the registers split,
+mz_dcache forms 785 partitions, and 512 of them are slices of the tag, valid
+and dirty arrays, which took about 5 s of CPU time each. That run
+was stopped after 881 s with 154 partitions passed and none failed. The array
+entries alone would need about 45 minutes of CPU time, more than the time
+limit. With every net joined instead, mz_dcache forms 275 partitions, but
+``sat`` had not finished the induction step of the whole dirty array (685,000
+variables) after 145 s of CPU time, nor that of the tag array (2.3 million
+variables). ``abc pdr`` in sby proved the joined dirty array in 7 s of CPU
+time, and it had not finished the tag array (3,086 flops) after about five
+minutes.
+
+``make mutants-ci`` runs each listed row through ``equiv_mutant.py`` with one
+eqy job, and the rows run two at a time on a 2-core machine. The script stops
+eqy after 2,100 s, and ``run_mutants.py`` stops the row after 2,400 s. A row
+with a current fingerprint adds no time. A stale row is proved again and adds
+about its CPU time, since eqy then works on one partition at a time. All five
+recorded rows stale at once would add about 860 s of CPU time, or about 8
+minutes of wall time on two cores, since M18 alone takes 476 s. M41 fails
+the run until it is recorded.
 
 A row fails the run when it survives without a proof or a waiver, when its
 proof fails, when its line cannot be found, when its test or proof runs out of
@@ -2498,8 +2539,9 @@ first left six alive:
 - M33 and M45 are loop bounds past the end of an array and are proved
   equivalent. In M45 the extra iteration writes an element that the next
   statement overwrites.
-- M41 is a loop bound past the end of the D-cache RAM request arrays and is
-  proved equivalent with the RAM wrapper left as a black box.
+- M41 is a loop bound past the end of the D-cache RAM request arrays. It was
+  proved equivalent by the Yosys script used before eqy, with the RAM wrapper
+  as a black box, and has no eqy proof yet.
 - M36 removes the hold of the I-cache's AR index while its request waits at
   the arbiter. It was waived while the I-cache itself still changed that
   request before its handshake. Since that was repaired, the ``ar_stable``
