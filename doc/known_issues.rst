@@ -280,11 +280,12 @@ Weaknesses of verification
   and the 55 mutation rows of ``make mutants-ci``, and the formal harnesses run
   one after another. The deliberate-fault targets ``make test-faults`` and
   ``make axi-selftest`` are not part of CI.
-- Mutation row M41 has no eqy proof yet, so ``make mutants-ci`` proves it
-  again and fails it at the time limit until a proof is recorded. The proof
-  of mz_dcache did not finish in time, neither with its tag, valid and dirty
-  arrays split into 512 partitions nor with each array joined into one
-  (verification note, Mutation). The other five rows are eqy proofs.
+- Mutation row M41 is waived, not proved. Its extra loop pass writes the
+  RAM request arrays of mz_dcache one column past their end, which changes
+  nothing, but eqy did not prove mz_dcache in time, neither with its tag,
+  valid and dirty arrays split into 512 partitions nor with each array joined
+  into one (verification note, Mutation). The other five equivalent rows are
+  eqy proofs.
 - The eqy proof of mutation row M05 reads every X of its gate as 0. The
   mutant reads a queue word past the end in an ``if`` condition, which
   SystemVerilog takes as false for X, but eqy gives a free X any value and

@@ -2562,18 +2562,18 @@ M18   mz_lsu      3            306         1,204 s    476 s     1,564 MiB
 M41   mz_dcache   3            785         no proof
 ====  ==========  ===========  ==========  =========  ========  ===========
 
-M41 has no eqy proof yet, and its line in ``proofs.txt`` still holds the
-fingerprint of the Yosys script used before eqy. With the registers split,
-mz_dcache forms 785 partitions, and 512 of them are slices of the tag, valid
-and dirty arrays, which took about 5 s of CPU time each. That run
-was stopped after 881 s with 154 partitions passed and none failed. The array
-entries alone would need about 45 minutes of CPU time, more than the time
-limit. With every net joined instead, mz_dcache forms 275 partitions, but
-``sat`` had not finished the induction step of the whole dirty array (685,000
-variables) after 145 s of CPU time, nor that of the tag array (2.3 million
-variables). ``abc pdr`` in sby proved the joined dirty array in 7 s of CPU
-time, and it had not finished the tag array (3,086 flops) after about five
-minutes.
+M41 has no eqy proof and is waived (``dv/mutants/waived.txt``), so ``make
+mutants-ci`` runs ``make test-dcache`` on it and accepts its survival. With the
+registers split, mz_dcache forms 785 partitions, and 512 of them are slices of
+the tag, valid and dirty arrays, which took about 5 s of CPU time each. That
+run was stopped after 881 s with 154 partitions passed and none failed. The
+array entries alone would need about 45 minutes of CPU time, more than the
+time limit. With every net joined instead, mz_dcache forms 275 partitions,
+but ``sat`` had not finished the induction step of the whole dirty array
+(685,000 variables) after 145 s of CPU time, nor that of the tag array (2.3
+million variables). ``abc pdr`` in sby proved the joined dirty array in 7 s
+of CPU time, and it had not finished the tag array (3,086 flops) after about
+five minutes.
 
 ``make mutants-ci`` runs each listed row through ``equiv_mutant.py`` with one
 eqy job, and the rows run two at a time on a 2-core machine. The script stops
@@ -2581,8 +2581,7 @@ eqy after 2,100 s, and ``run_mutants.py`` stops the row after 2,400 s. A row
 with a current fingerprint adds no time. A stale row is proved again and adds
 about its CPU time, since eqy then works on one partition at a time. All five
 recorded rows stale at once would add about 860 s of CPU time, or about 8
-minutes of wall time on two cores, since M18 alone takes 476 s. M41 fails
-the run until it is recorded.
+minutes of wall time on two cores, since M18 alone takes 476 s.
 
 A row fails the run when it survives without a proof or a waiver, when its
 proof fails, when its line cannot be found, when its test or proof runs out of
@@ -2599,7 +2598,8 @@ first left six alive:
   statement overwrites.
 - M41 is a loop bound past the end of the D-cache RAM request arrays. It was
   proved equivalent by the Yosys script used before eqy, with the RAM wrapper
-  as a black box, and has no eqy proof yet.
+  as a black box. It has no eqy proof and is one of the two waivers that the
+  table allows.
 - M36 removes the hold of the I-cache's AR index while its request waits at
   the arbiter. It was waived while the I-cache itself still changed that
   request before its handshake. Since that was repaired, the ``ar_stable``
