@@ -157,8 +157,13 @@ module mz_dcache
       !(load_gnt[0] && (load_cols[0] & load_cols[1]) != '0 && load_addr[0] != load_addr[1]);
 
   // STORE LOOKUP
+  // Every entry compares its own tag with the store address, and the set
+  // index only drives a one-hot AND-OR of the results. A set mux ahead of the
+  // compare was too slow for the path from store_req_i to store_gnt_o, which
+  // has only the time between the two port budgets.
   line_t                     store_line;
   set_t                      store_set;
+  tag_t                      store_tag;
   columns_t                  store_cols;
   ram_addr_t                 store_addr;
   logic        [NumWays-1:0] store_way_hit;
@@ -173,6 +178,10 @@ module mz_dcache
   block_t                    store_block;
   block_mask_t               store_block_mask;
 
+  // Per-entry results
+  logic [NumSets-1:0]              store_set_select;  // one-hot
+  logic [NumSets-1:0][NumWays-1:0] store_entry_hit;
+
   assign store_line = store_req_i.addr[AddrWidth-1:LineOffsetWidth];
   assign store_set = set_t'(store_line);
   assign store_cols = row_columns(store_req_i.addr[3], store_req_i.be);
@@ -181,9 +190,17 @@ module mz_dcache
       {64'd0, store_req_i.wdata};
   assign store_block_mask = store_req_i.addr[3] ? {store_req_i.be, 8'd0} : {8'd0, store_req_i.be};
 
-  for (genvar w = 0; w < NumWays; w++) begin : g_store_hit
-    assign store_way_hit[w] = valid_q[store_set][w] &&
-        tag_q[store_set][w] == tag_t'((store_line) >> SetWidth);
+  assign store_tag = tag_t'(store_line >> SetWidth);
+
+  always_comb begin
+    store_way_hit = '0;
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      store_set_select[set] = store_set == set_t'(set);
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        store_entry_hit[set][way] = valid_q[set][way] && tag_q[set][way] == store_tag;
+      end
+      store_way_hit = store_way_hit | (store_entry_hit[set] & {NumWays{store_set_select[set]}});
+    end
   end
 
   assign store_hit = |store_way_hit;
@@ -368,9 +385,9 @@ module mz_dcache
       .r_valid_i          (axi_rsp_i.r_valid)
   );
 
-  // The tag hit selects the grant last. The array enables and the tag
-  // updates take the hit of each way, so the grant does not wait behind their
-  // buffer tree.
+  // The tag hit selects the grant last. The array enables take the hit of
+  // each way and the tag updates that of each entry, so the grant does not
+  // wait behind their buffer tree.
   assign store_gnt_o = store_hit ? store_free : store_merged;
 
   // ENGINE START
@@ -650,10 +667,14 @@ module mz_dcache
           lru_q[set_t'(lookup_line[s])] <= !lookup_way_hit[s][1];
         end
       end
-      for (int w = 0; w < NumWays; w++) begin
-        if (store_way_ok[w]) begin
-          dirty_q[store_set][w] <= 1'b1;
-          lru_q[store_set] <= !w[0];
+
+      // Each entry takes its own hit, to keep these enables off store_hit
+      for (int set = 0; set < NumSets; set++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          if (store_free && store_set_select[set] && store_entry_hit[set][w]) begin
+            dirty_q[set][w] <= 1'b1;
+            lru_q[set] <= !w[0];
+          end
         end
       end
 
