@@ -142,12 +142,12 @@ and ``fir64_dram`` then loses no cycle. The flags only remove load grants and
 hold no store address bit, so the path from ``store_req_i`` to
 ``store_gnt_o`` is unchanged.
 
-The store lookup compares the store tag with every entry of every set, and the
-set index of the store only selects among these results through a one-hot
-AND-OR. No tag mux therefore lies on the path from ``store_req_i`` to
-``store_gnt_o``, which is the compare, the AND-OR and the grant mux on
-``store_hit``. The EX2 lookups keep a set mux ahead of their compare, because
-their addresses come from flops.
+The store port compares its tag with every entry, and its set index then
+selects among the results through a one-hot AND-OR. The path from
+``store_req_i`` to ``store_gnt_o`` thus holds no tag mux, which matters because
+it has only the time between the two port budgets. A granted store sets the
+dirty and LRU bits from the result of their own entry. The EX2 lookups keep a
+set mux ahead of the compare, because their addresses come from flops.
 
 The store grant does not wait for the EX2 tag compare of the loads. The MSHRs
 decide it on their registered state, the store address, the walk range and

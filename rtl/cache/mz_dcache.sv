@@ -668,7 +668,7 @@ module mz_dcache
         end
       end
 
-      // Each entry takes its own hit, to keep these enables off store_hit
+      // Store hit of each entry
       for (int set = 0; set < NumSets; set++) begin
         for (int w = 0; w < NumWays; w++) begin
           if (store_free && store_set_select[set] && store_entry_hit[set][w]) begin
