@@ -142,6 +142,13 @@ and ``fir64_dram`` then loses no cycle. The flags only remove load grants and
 hold no store address bit, so the path from ``store_req_i`` to
 ``store_gnt_o`` is unchanged.
 
+The store port compares its tag with every entry, and its set index then
+selects among the results through a one-hot AND-OR. The path from
+``store_req_i`` to ``store_gnt_o`` thus holds no tag mux, which matters because
+it has only the time between the two port budgets. A granted store sets the
+dirty and LRU bits from the result of their own entry. The EX2 lookups keep a
+set mux ahead of the compare, because their addresses come from flops.
+
 The store grant does not wait for the EX2 tag compare of the loads. The MSHRs
 decide it on their registered state, the store address, the walk range and
 the EX2 addresses, so a store that needs a new MSHR is refused in a cycle in
