@@ -6,6 +6,9 @@ from its own TCMs, and caches serve code and data in DRAM. A host processor
 (the AP) loads and controls the block through a 64-bit AXI4 slave, and a DMA
 moves audio frames between DRAM and the DTCM.
 
+This is release 1.0. The ID register reads 0x4D5A_0100 (doc/interface.rst,
+Host registers).
+
 ```
   irq_i[31:0]      APB debug                     64-bit AXI4 slave (AP)
        |               |                                  |
@@ -46,8 +49,8 @@ unit notes.
 | mz_issue | 32 data registers with nine read and three write ports, four immediate registers fused into their consumers, full bypass, and precise bundle-atomic traps at the end of EX2 | isa_alu, isa_sys, isa_traps, random |
 | mz_lsu | Two loads or stores of up to 64 bits per cycle, eight address generators (linear, modulo, bit-reversed) and an 8-entry store buffer with forwarding, in which DRAM stores may hold six entries | isa_ldst, dr6_store_load, dr7_ag_branch, test-mem |
 | mz_tcm | 128 KB ITCM in four regions with LOADING, SEALED and LIVE states, and 128 KB DTCM in eight banks with bank-conflict replay and a four-cycle starvation bound for the system port | boot, bank_conflict, dtcm_rmw, host_itcm_offsets, test-mem |
-| mz_icache | A 32 KB four-way I-cache with critical-block-first fills, next-line prefetch, way locking and range invalidate. REPART converts up to three of its ways into ITCM region 4 | straight_dram, icache_repart, icache_errors, ic_inv_stale, region4, test-icache |
-| mz_dcache | A 16 KB two-way write-back D-cache with four MSHRs, hit under miss, a two-line write-back buffer and range clean and invalidate. A load miss squashes its bundle, which runs again once the beat it needs is in. Both caches share one 128-bit AXI4 master | dram_smoke, dram_data, dcache_walk, dcache_r1, dcache_errors, test-dcache |
+| mz_icache | A 32 KB four-way I-cache with critical-block-first fills, next-line prefetch, way locking and range invalidate. REPART converts up to three of its ways into ITCM region 4 | straight_dram, icache_repart, icache_errors, ic_inv_stale, ic_inv_refetch, region4, test-icache |
+| mz_dcache | A 16 KB two-way write-back D-cache with four MSHRs, hit under miss, a two-line write-back buffer and range clean and invalidate. A load miss squashes its bundle, which runs again once the beat it needs is in. Both caches share one 128-bit AXI4 master | dram_smoke, dram_data, dcache_walk, dcache_r1, dcache_errors, dcache_store_columns, dcache_store_merge, test-dcache |
 | mz_dma | Eight channels with linked 2D descriptors, ping-pong frames, four bursts outstanding on a second 128-bit AXI4 master, and abort per channel | dma_pingpong, dma_abort_bank, dma_errors, dma_overlay, test-dma |
 | mz_irq | 64 sources and eight nesting levels. PC and STATUS are saved per level in hardware, the vectored entry is taken precisely at commit, and RETI and WFI are supported | irq_latency, irq_nest8, irq_wfi, irq_reti, irq_random, test-irq |
 | mz_mpu | Two sets of 16 regions, which check fetch, next-line prefetch and both data slots and switch at a bundle boundary. A refused fetch or load starts no read on the cache master | mpu_faults, mpu_random, mpu_bus_load, mpu_bus_fetch, random_mpu, test-mpu |
@@ -96,10 +99,10 @@ unless the row names a commit.
 |---|---|---|---|
 | 64-tap FIR, 1,024 samples, DTCM buffers | >= 2.5 MACs/cycle, <= 26,215 cycles | 3.49 MACs/cycle, 18,755 cycles | `make test TEST=fir64` |
 | 64-tap FIR, DRAM buffers, second pass | none | 3.37 and 3.40 MACs/cycle, 19,424 and 19,296 cycles at seeds 1 and 2 | `make test TEST=fir64_dram` |
-| straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight` |
-| straight-line compressed code from DRAM, warm I-cache | 1 bundle/cycle | 1.000 bundles/cycle | `make test TEST=straight_dram` |
-| correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost` |
-| correctly predicted taken branch from DRAM | <= 1 cycle | 0.50 cycles on average | `make test TEST=branch_cost_dram` |
+| straight-line compressed code from ITCM | 1 bundle/cycle | 1.000 bundles/cycle, no cycle lost in 2,000 | `make test TEST=straight` |
+| straight-line compressed code from DRAM, warm I-cache | 1 bundle/cycle | 1.000 bundles/cycle, no cycle lost in 2,000 | `make test TEST=straight_dram` |
+| correctly predicted taken branch | <= 1 cycle | 0.50 cycles on average, 1 at most at any of 197 branches | `make test TEST=branch_cost` |
+| correctly predicted taken branch from DRAM | <= 1 cycle | 0.50 cycles on average, 1 at most at any of 197 branches | `make test TEST=branch_cost_dram` |
 | call and return from two call sites | <= 1 cycle | 0.00 cycles | `make test TEST=call_return` |
 | loop back edge, bodies of 1 to 6 bundles, nested | no bubble | 0.000 cycles | `make test TEST=loop_cost` |
 | loop exit after register counts and EX1 mispredicts | no bubble | 0 cycles at 164 exits | `make test TEST=loop_cost` |
