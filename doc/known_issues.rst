@@ -38,6 +38,50 @@ Failing tests
   after its end passes, because the longer image moves the boot by a few
   cycles.
 
+- ``dcache_store_merge`` fails at seeds 12 and 27 on commit 33bf34c, and both
+  seeds were added to the suite. Of seeds 1 to 280 it stopped at 12, 27, 49,
+  50, 53, 87, 96, 98, 99, 114, 156, 162, 171, 177, 205, 216, 227, 241 and 266
+  in the way of the ``dcache_store_random`` hang, with no bundle retired for
+  20,000 cycles. Each time the stuck bundle holds a load that a byte,
+  halfword or word store of one of the three bundles before covers in part.
+  The hang starts 3 to 10 cycles after the retire of a load miss that waited
+  36 to 167 cycles for DRAM.
+
+  - At seed 12 the bundle at 0x7c8 (``sd r6, [r8+8]`` and ``lw r17, [r8+8]``,
+    with r8 at 0x8020_6e80) has not retired from cycle 2,892 on. The
+    ``sb r6, [r8+11]`` of the bundle before covers one byte of its load.
+  - At seed 27 the bundle at 0x568 (``sd r6, [r8+8]`` and ``ld r14, [r8+24]``,
+    with r8 at 0x8020_7ac0) has not retired from cycle 1,605 on, behind the
+    ``sb r5, [r8+31]`` of the bundle before.
+
+- ``dcache_store_columns`` hangs in the same way at seed 248, without a fill
+  nearby. No bundle waited on DRAM in the 1,681 cycles before it. The bundle
+  at 0x680 (``sb r5, [r1+59]`` and ``ld r16, [r1+8]``, with r1 at
+  0x8010_0000) has not retired from cycle 2,610 on, in the first pass of the
+  loop set up by ``loop0 39`` at 0x660. Its load is partly covered by the
+  ``sb r6, [r1+8]`` of the bundle before.
+
+- ``dcache_store_columns`` at seed 41, ``random_mpu`` at seed 74 and
+  ``random_edges`` at seed 276 fire the assertion
+  ``hit_store_taken_when_free`` of mz_dcache, like ``dcache_store_random`` at
+  seed 3. The three seeds, and seed 248 of ``dcache_store_columns``, were
+  added to the suite.
+
+  - In ``dcache_store_columns`` it fires at 13,771 ns (about cycle 4,953), in
+    the fourth pass of the four-bundle loop from 0x77c to 0x79c (``loop0 69``,
+    r1 at 0x8010_0000). Two of its bundles store ``sd r6, [r1+8]``, and the
+    other slots load from [r1+8] or [r1+24]. The last bundle retired is the one
+    at 0x790 (``sd r6, [r1+8]`` and ``ld r18, [r1+24]``) in cycle 4,952.
+  - In ``random_mpu`` it fires at 87,118 ns (about cycle 31,338), in the
+    one-bundle loop at 0x8001_0d8c (``loop0 7``), which runs from the I-cache.
+    The bundle stores ``sb r18, [r22+1054]`` to 0x8008_041e and loads
+    ``ld r20, ag3``, which steps by 8 through the 128 bytes from 0x8009_0c00.
+  - In ``random_edges`` it fires at 68,042 ns (about cycle 24,476), in the
+    third pass of the three-bundle loop from 0x8001_0664 to 0x8001_0674
+    (``loop0 4``). Its last bundle stores ``sh r0, [r22+1518]`` to
+    0x8008_05ee and loads ``lbu r2, [r22+1484]`` from 0x8008_05cc, in the same
+    line.
+
 Missed targets
 --------------
 
