@@ -82,6 +82,25 @@ Failing tests
     0x8008_05ee and loads ``lbu r2, [r22+1484]`` from 0x8008_05cc, in the same
     line.
 
+- ``random`` fails at seed 26, where the assertion ``step_only_halted`` of
+  mz_debug fires at the first clock edge (1.39 ns), before any command of the
+  script. The failure follows the random initial state and not the program.
+  The runner hands the test seed to Verilator as the seed of that state, and
+  ``random_dram`` with the test seed 26 and the Verilator seed 1 passes, while
+  the test seed 1 with the Verilator seed 26 fails. Every random test failed
+  in this way at seeds 26, 75, 81, 92, 180, 189, 222, 273 and 279, wherever we
+  ran it at those seeds.
+
+  A scratch copy of the testbench that prints the ports of mz_debug shows that
+  at that edge the debug reset request (``dbg_req_ni``) has been low since
+  0.2 ns, while ``core_o.step`` still holds its random start value of 1 and
+  ``core_i.halted`` is 0. The debug unit note (Debug reset) asks for the step
+  pulse to be driven to zero while the request is low. The core is held in its
+  own reset at that point, so we expect no bundle to be stepped. We have not
+  looked inside mz_debug to tell whether the flop or the assertion should
+  change. The seed was added to ``random`` alone, because the other tests add
+  nothing to it.
+
 Missed targets
 --------------
 
