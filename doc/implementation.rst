@@ -1266,7 +1266,7 @@ mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    174.2     0.
 mz_debug        7,548   0       898.9       44.6  all 7,772    0    317.9     0.0       24.8      756.5     34.7      1,918.0   24.8      4e9eb47
 mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
 mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      4e9eb47
-mz_fetch        47,597  0       5,585.9     40.8  all 48,951   0    10.7      0.0       53.0      1,043.9   32.4      1,323.2   55.7      41b5404
+mz_fetch        46,081  0       5,534.6     40.8  all 47,426   0    34.6      0.0       46.5      1,114.0   33.2      1,274.8   46.5      75231de
 mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
 mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
 mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
@@ -1292,9 +1292,9 @@ Since those commits the RTL has changed as follows:
   command register of the sequencer now takes its width from the command type
   and is 8 bits as before)
 - mz_dcache_mshr by an assertion, which synthesis leaves out
-- mz_fetch in the loop state and in the BTB lookup (mz_fetch, below)
 - mz_issue, mz_dma, mz_icache, mz_dcache_mshr, mz_debug and mz_irq in signal
   names since commit a96dc4d, with the token streams otherwise equal
+- most units in comments since commit 4e9eb47, with equal token streams
 
 The runs of the rows above, and the run of mz_btb alone (mz_fetch, below),
 took the times below. Peak is the memory of detailed routing where it was
@@ -1309,7 +1309,7 @@ mz_axi_arb      4e9eb47  3 threads  9        2.5        1,278, 140, 171, 7, 0
 mz_debug        4e9eb47  3 threads  12       3.2        1,901, 205, 137, 1, 0
 mz_host         8594ca6  4 threads  29                  5,464, 477, 207, 10, 0
 mz_dcache_wb    4e9eb47  3 threads  9        2.9        947, 43, 19, 0
-mz_fetch        41b5404  6 threads  208      15.6       15,095, 2,269, 1,853, 49, 4, 4, 0
+mz_fetch        75231de  6 threads  49       14.8       15,083, 2,585, 1,766, 48, 1, 0
 mz_icache       8594ca6  4 threads  65       19.5       13,688, 2,301, 1,732, 83, 11, 11, 0
 mz_dcache_mshr  8594ca6  4 threads  36       9.2        9,003, 1,359, 980, 10, 0
 mz_mpu          8594ca6  8 threads  27       8.7        6,378, 978, 687, 25, 4, 4, 0
@@ -1318,6 +1318,8 @@ mz_exu          a96dc4d  6 threads  68       18.4       24,472, 7,412, 6,482, 58
 mz_dma          a96dc4d  6 threads  27       10.1       7,027, 742, 482, 9, 0
 mz_issue        d8c4b5a  6 threads  77       19.1       25,239, 5,106, 4,115, 211, 16, 0
 mz_dcache       7d034d4  6 threads  67       14.3       21,201, 5,838, 5,335, 232, 10, 1, 1, 0
+mz_btb          4e9eb47  6 threads  66       14.3       15,447, 3,045, 2,326, 73, 8, 8, 0
+mz_dcache       22f9492  6 threads  60       15.0       19,095, 4,374, 3,980, 110, 1, 0
 ==============  =======  =========  =======  =========  ===========================================
 
 mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
@@ -1333,6 +1335,19 @@ at WC by 20.7 ps on one endpoint, the combinational store grant from
 ``store_req_i[78]`` to ``store_gnt_o``, an input-to-output path that has only
 the 1,112 ps between the two port budgets. It is therefore not in the table
 above, and the miss is listed in the known issues.
+
+Both units were laid out a second time. mz_btb on commit 4e9eb47, with every
+entry comparing its own tag, has 40,251 cells, routes every net without a
+router violation and meets hold (37.3 ps at WC, 39.0 ps at BC), recovery and
+removal, but misses setup at WC by 11.4 ps (TNS -26.4 ps) from
+``lookup_word_addr_i[9]`` to ``target_o[7]``. The cut mz_dcache on commit
+22f9492, with a store compare for every tag, has 32,952 cells and routes
+cleanly, but misses setup at WC by 30.5 ps (TNS -105.1 ps) from
+``u_mshr_ready_set_o[0]`` to ``u_wb_alloc_line_i[22]``, a path between the
+two cut instances, and its BC hold is 13.1 ps. Both misses are on
+input-to-output paths and are listed with their best figures in the known
+issues. The reduced mz_fetch on commit 75231de meets every figure, with
+34.6 ps at WC on the path from ``f1_addr_q`` to the landed loop state.
 
 mz_issue is laid out whole as well. Its first run (commit a96dc4d) stopped in
 pin placement, because the 6,604 port bits of the unit did not fit the 5,312

@@ -82,25 +82,6 @@ Failing tests
     0x8008_05ee and loads ``lbu r2, [r22+1484]`` from 0x8008_05cc, in the same
     line.
 
-- ``random`` fails at seed 26, where the assertion ``step_only_halted`` of
-  mz_debug fires at the first clock edge (1.39 ns), before any command of the
-  script. The failure follows the random initial state and not the program.
-  The runner hands the test seed to Verilator as the seed of that state, and
-  ``random_dram`` with the test seed 26 and the Verilator seed 1 passes, while
-  the test seed 1 with the Verilator seed 26 fails. Every random test failed
-  in this way at seeds 26, 75, 81, 92, 180, 189, 222, 273 and 279, wherever we
-  ran it at those seeds.
-
-  A scratch copy of the testbench that prints the ports of mz_debug shows that
-  at that edge the debug reset request (``dbg_req_ni``) has been low since
-  0.2 ns, while ``core_o.step`` still holds its random start value of 1 and
-  ``core_i.halted`` is 0. The debug unit note (Debug reset) asks for the step
-  pulse to be driven to zero while the request is low. The core is held in its
-  own reset at that point, so we expect no bundle to be stepped. We have not
-  looked inside mz_debug to tell whether the flop or the assertion should
-  change. The seed was added to ``random`` alone, because the other tests add
-  nothing to it.
-
 Missed targets
 --------------
 
@@ -129,29 +110,27 @@ implementation note, Layout).
   detailed routing passes, against none. The unit needs a lower utilization,
   and it has not been laid out since the AG number was taken off the ``op_i``
   paths (Weaknesses of the design).
-- Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. The run
-  on commit 8594ca6 routed every net without a router violation and met hold,
-  recovery and removal, but missed setup at WC by 38.0 ps (TNS -225.4 ps)
-  from ``lookup_word_addr_i[2]`` to ``target_o[2]``, against 0 ps. The failing
-  paths run from an input to an output port and give the lookup only the
-  1,112 ps between the two port budgets, which the BTB inside mz_fetch does
-  not have to meet (implementation note, mz_fetch). The lookup has since
-  been restructured so that every entry compares its own tag, which raises
-  the worst input-to-output slack of ``make synth UNIT=mz_btb`` from 182.5 ps
-  to 296.0 ps, and the unit has not been laid out again.
+- Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. Both
+  runs routed every net without a router violation and met hold, recovery
+  and removal, but missed setup at WC on paths from an input to an output
+  port, which have only the 1,112 ps between the two port budgets and which
+  the BTB inside mz_fetch does not have to meet (implementation note,
+  mz_fetch). The first run (commit 8594ca6) missed by 38.0 ps. The second,
+  after the lookup was restructured so that every entry compares its own tag
+  (commit 4e9eb47), is the best figure, -11.4 ps (TNS -26.4 ps) from
+  ``lookup_word_addr_i[9]`` to ``target_o[7]``, against 0 ps.
 - Layout of mz_dcache. Of the three runs planned for the D-cache
   (implementation note, Reduced runs), mz_dcache_wb and mz_dcache_mshr meet
-  the target. The first run of the 8 KB unit without its MSHRs and
-  write-back buffer (commit 7d034d4) routed every net without a router
-  violation and met hold, recovery and removal, but missed setup at WC by
-  20.7 ps (TNS -20.7 ps) from ``store_req_i[78]`` to ``store_gnt_o``, against
-  0 ps. The failing path runs from an input to an output port through the
-  combinational store grant. Paths that cross the cut, such as the tag
-  compare into the MSHR allocation, are signed off by none of the three
-  runs.
-- Layout of the reduced mz_fetch (8 BTB entries). It met the target on commit
-  41b5404 with 10.7 ps of setup slack at WC on the loop state path. Its RTL
-  has changed since, and it has not been laid out again.
+  the target. The 8 KB unit without its MSHRs and write-back buffer missed
+  setup at WC in both of its runs, on paths from an input to an output port
+  that have only the 1,112 ps between the two port budgets. The best figure
+  is that of the first run (commit 7d034d4), -20.7 ps (TNS -20.7 ps) from
+  ``store_req_i[78]`` to ``store_gnt_o``, against 0 ps. The second run, after
+  every tag was given its own store compare (commit 22f9492), missed by
+  30.5 ps (TNS -105.1 ps) from ``u_mshr_ready_set_o[0]`` to
+  ``u_wb_alloc_line_i[22]``, a path between the two cut instances. Paths that
+  cross the cut are signed off by none of the three runs, and the flat
+  ``make synth`` times them as register paths.
 
 Weaknesses of verification
 --------------------------

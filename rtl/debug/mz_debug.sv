@@ -521,8 +521,11 @@ module mz_debug
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       $fell(internal_reset_nq) |-> $past(mem_quiet));
 
+  // Reset held from time 0 gives the flops no reset edge before the first
+  // clock, so the check also waits for rst_ni.
   step_only_halted :
-  assert property (@(posedge clk_i) disable iff (!internal_reset_nq) core_o.step |-> core_i.halted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !internal_reset_nq)
+      core_o.step |-> core_i.halted);
 
   // Watchpoint hits in back-to-back bundles may hold the output high
   monitor_irq_single :

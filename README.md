@@ -145,18 +145,17 @@ copies the table of doc/implementation.rst, Layout. Every row is timed with
 the port clock reference and meets every sign-off figure (every net routed,
 no router violation, no negative setup, hold, recovery or removal slack at
 either corner). The mz_fetch row is the reduced unit with 8 BTB entries
-(`PNR_SIZE=reduced`), whose RTL has changed since (doc/implementation.rst,
-mz_fetch), and the mz_dma row the reduced unit with 2 channels and 2 buffer
+(`PNR_SIZE=reduced`), and the mz_dma row the reduced unit with 2 channels and 2 buffer
 slots.
 
 | Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mz_irq | 5,567 | 0 | 703.1 | 43.7 | all 5,672 | 0 | 453.6 | 0.0 | 33.4 | 801.1 | 36.8 | 1,486.3 | 43.4 | 40e6ffb |
-| mz_axi_arb | 4,282 | 0 | 507.7 | 44.3 | all 4,939 | 0 | 175.7 | 0.0 | 44.8 | 684.1 | 38.5 | 1,613.0 | 44.8 | 40e6ffb |
-| mz_debug | 7,544 | 0 | 898.9 | 44.6 | all 7,767 | 0 | 322.6 | 0.0 | 24.5 | 727.2 | 35.8 | 1,918.4 | 24.5 | 8594ca6 |
+| mz_irq | 5,566 | 0 | 702.4 | 43.7 | all 5,673 | 0 | 453.0 | 0.0 | 31.2 | 800.6 | 38.5 | 1,486.6 | 46.1 | 4e9eb47 |
+| mz_axi_arb | 4,282 | 0 | 507.7 | 44.3 | all 4,939 | 0 | 174.2 | 0.0 | 49.8 | 682.8 | 38.4 | 1,610.8 | 48.1 | 4e9eb47 |
+| mz_debug | 7,548 | 0 | 898.9 | 44.6 | all 7,772 | 0 | 317.9 | 0.0 | 24.8 | 756.5 | 34.7 | 1,918.0 | 24.8 | 4e9eb47 |
 | mz_host | 26,453 | 0 | 3,385.0 | 32.2 | all 27,264 | 0 | 291.1 | 0.0 | 56.7 | 687.1 | 36.0 | 1,379.7 | 56.7 | 8594ca6 |
-| mz_dcache_wb | 6,121 | 0 | 876.9 | 42.4 | all 6,344 | 0 | 819.0 | 0.0 | 41.2 | 974.8 | 46.0 | 1,909.3 | 41.2 | 6542f0f |
-| mz_fetch | 47,597 | 0 | 5,585.9 | 40.8 | all 48,951 | 0 | 10.7 | 0.0 | 53.0 | 1,043.9 | 32.4 | 1,323.2 | 55.7 | 41b5404 |
+| mz_dcache_wb | 6,121 | 0 | 876.9 | 42.4 | all 6,344 | 0 | 819.0 | 0.0 | 41.2 | 974.8 | 46.0 | 1,909.3 | 41.2 | 4e9eb47 |
+| mz_fetch | 46,081 | 0 | 5,534.6 | 40.8 | all 47,426 | 0 | 34.6 | 0.0 | 46.5 | 1,114.0 | 33.2 | 1,274.8 | 46.5 | 75231de |
 | mz_icache | 37,109 | 12 | 16,781.4 | 40.7 | all 39,415 | 0 | 165.2 | 0.0 | 32.2 | 611.1 | 31.0 | 1,314.0 | 32.2 | 8594ca6 |
 | mz_dcache_mshr | 26,724 | 0 | 3,386.6 | 40.3 | all 27,043 | 0 | 145.2 | 0.0 | 37.4 | 611.9 | 41.1 | 1,602.8 | 37.4 | 8594ca6 |
 | mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
@@ -187,13 +186,13 @@ of the platform, which Verilator evaluates with blocking updates
 
 Four layouts miss, and all four are known issues:
 
-- mz_btb alone at 64 entries (commit 8594ca6) routes every net without a
-  router violation but misses setup at WC by 38.0 ps on an input-to-output
-  path. Its lookup has since been restructured (296.0 ps instead of 182.5 ps
-  in `make synth UNIT=mz_btb`) and not laid out again.
-- the 8 KB mz_dcache without its MSHRs and write-back buffer (commit
-  7d034d4) routes every net without a router violation but misses setup at
-  WC by 20.7 ps from `store_req_i` to `store_gnt_o`.
+- mz_btb alone at 64 entries routes every net without a router violation
+  but misses setup at WC on an input-to-output path in both runs, by 11.4 ps
+  at best (commit 4e9eb47, after its lookup was restructured).
+- the 8 KB mz_dcache without its MSHRs and write-back buffer routes every net
+  without a router violation but misses setup at WC on input-to-output paths
+  in both runs, by 20.7 ps at best (commit 7d034d4, `store_req_i` to
+  `store_gnt_o`).
 - mz_tcm did not finish in three runs. The third, with its clock tree built
   again by `syn/cts_paths.tcl` and timed with placement parasitics, had
   -1,600.4 ps of setup slack at WC.
