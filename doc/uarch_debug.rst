@@ -25,9 +25,9 @@ host sees.
 
 - RESUME drops the halt request. The core redirects fetch to DPC and issues
   again. Where HALT and RESUME are written together, HALT wins.
-- STEP, while halted, lets exactly one bundle issue from DPC. The core halts
-  again after that bundle commits or traps. A step thus retires one bundle, or
-  takes its trap and then stops at the trap vector.
+- STEP, while halted, lets one bundle issue from DPC. The core halts again
+  after that bundle commits or traps. A step retires one bundle, or takes its
+  trap and stops at the trap vector.
 - No interrupt is taken while the core is halted or while a step runs. A
   pending interrupt is taken after RESUME, at the first bundle boundary.
 - A halt ends a WFI wait. After RESUME the core runs on from the bundle after
@@ -160,8 +160,8 @@ c      Counts one per cycle of
 =====  =========================================================================
 
 A fetch that finds its line in a line buffer, whether a prefetch filled it or
-is still filling it, is no miss. A line of straight code is thus counted once,
-in counter 5 or in counter 8. A prefetch that is withdrawn before its read
+is still filling it, is no miss. A line of straight code is counted once, in
+counter 5 or in counter 8. A prefetch that is withdrawn before its read
 goes out counts nowhere, and the demand miss that takes its buffer counts in
 counter 5. The D-cache has no prefetch, and all reads it makes on the cache
 master are demand fills.
@@ -178,11 +178,11 @@ Debug reset
 dbg_presetn_i passes mz_reset_sync, whose output is a request and not yet the
 reset. While the request is low, mz_debug:
 
-1. holds PREADY low and accepts no new APB transfer,
-2. lets an accepted system-port access finish, and waits for its response,
+1. holds PREADY low and accepts no new APB transfer
+2. lets an accepted system-port access finish and waits for its response
 3. drives its system-port request, its halt request and its step pulse to
-   zero,
-4. asserts its internal reset from a flop in the next cycle.
+   zero
+4. asserts its internal reset from a flop in the next cycle
 
 The internal reset is released by the same flop when the request rises, and
 the first APB transfer after the reset is accepted normally. A transfer still

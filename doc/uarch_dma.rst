@@ -12,7 +12,7 @@ neither side waits on the other within a burst.
 Module              Contents
 ==================  ================================================================
 mz_dma              channel registers, burst arbiter, overlay and abort requests
-mz_dma_chan         one channel: descriptor fetch, row and burst walk, status
+mz_dma_chan         one channel, with descriptor fetch, row and burst walk, status
 mz_dma_buf          burst slots, data buffer, AXI master, system-port requests
 ==================  ================================================================
 
@@ -58,8 +58,8 @@ specification (DMA master). Requests of one channel, and the data they carry,
 stay in transfer order.
 
 The buffer has four slots of eight beats. A burst takes a free slot when it is
-issued and holds it until it is done. At most four bursts are thus in flight,
-reads and writes together, and R data does not wait for space.
+issued and holds it until it is done. At most four bursts, reads and writes
+together, are in flight, and R data does not wait for space.
 
 - A read burst issues AR at once. Beats go into the slot as they arrive and
   leave as system-port writes in order, and DRAM latency overlaps the TCM
@@ -90,7 +90,7 @@ At 360 MHz, eight channels of 480-sample frames of 32-bit samples at 48 kHz move
 rows per 3.6 million cycles, under 0.03 % of the system port, and 960 beats in
 120 bursts on the AXI master, under 0.03 % of its data bus. Four bursts of
 eight beats in flight give 32 beats per DRAM round trip. At a DRAM latency of
-100 cycles a 1,920-byte frame therefore needs about 400 cycles.
+100 cycles a 1,920-byte frame needs about 400 cycles.
 
 Abort
 -----

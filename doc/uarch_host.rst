@@ -123,7 +123,7 @@ System port
 The two sides share a two-entry request queue with a registered ready. When
 both have a request in the same cycle they alternate. Each queued request
 pushes a tag (read or write, ring index) into an eight-entry tag queue, popped
-by each response. At most eight requests are thus in flight, and a response
+by each response. At most eight requests are in flight, and a response
 finds its ring entry without a search. sys_req_o is driven from the queue
 head and holds until gnt.
 
@@ -169,8 +169,8 @@ outside Held is ignored. When RUN and RESET are written together, RESET wins.
 CORE_STATUS.RUNNING and WFI are signals of the core, and RESETTING is
 Quiesce or Reset. HALTED comes from the core (core_halted_i) and means a
 debugger halt only. A core in Held therefore reads 0 in all CORE_STATUS bits.
-The core reset is held for four cycles rather than one, which costs nothing and
-leaves margin for the reset tree of the core domain.
+We hold the core reset for four cycles rather than one, which costs nothing
+and leaves margin for the reset tree of the core domain.
 
 Command sequencer
 -----------------

@@ -73,8 +73,8 @@ priorities the lowest source number wins. The choice is registered twice:
 The stages do not look at the running level. The best request has the lowest
 priority number of all, and when it cannot be taken, no other request can.
 
-A candidate is two cycles old, and the take check is therefore made against
-the current state:
+Because a candidate is two cycles old, the take check is made against the
+state of the current cycle:
 
 - The one-hot source of the candidate ANDed with the pending and enable bits
   of this cycle is not zero. A source cleared or disabled in the meantime is
@@ -129,7 +129,7 @@ pops the level at the same edge.
 DE holds a RETI bundle while EX1 or EX2 holds a bundle with a store or the
 store buffer is not empty. A W1C store of the handler leaves the buffer and
 clears its pending bit at one edge, and RETI issues in the next cycle at the
-earliest. The level is therefore popped at least three cycles after the clear,
+earliest. The level is popped at least three cycles after the clear,
 and because the candidate check reads the pending bits of this cycle, the
 cleared source is not taken again. The wait is at DE and not in EX2, to avoid a
 commit-stage hold that the issue stage would not see. An entry still flushes
@@ -217,7 +217,7 @@ the copy of mz_irq in the model (Verification, Interrupts).
 Synthesis
 ---------
 
-mz_irq was synthesized alone with ``make synth UNIT=mz_irq`` (ASAP7, slow
+We synthesized mz_irq alone with ``make synth UNIT=mz_irq`` (ASAP7, slow
 corner, ports at 30% of the period). Setup and hold are met and no latch is
 inferred.
 
@@ -236,5 +236,5 @@ Known issues
 ------------
 
 - RETI waits for all stores in the buffer, not only for stores to the
-  core-local block. A handler that ends with DRAM stores therefore returns
-  later than it needs to.
+  core-local block. A handler that ends with DRAM stores returns later than
+  it needs to.

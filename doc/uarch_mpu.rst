@@ -4,7 +4,7 @@ MPU microarchitecture
 The memory protection unit checks the instruction fetches and data accesses of
 the core against a table of 16 regions. It holds two tables, the active set
 and the shadow set. The checks read the active set, and only the shadow set
-can be written. A new table can thus be built while the old one stays in
+can be written, so a new table can be built while the old one stays in
 force. ``MPU_COMMIT set=N`` makes set N active at one bundle boundary.
 
 mz_mpu holds the registers, takes writes from the core and the host, and
@@ -65,7 +65,7 @@ Both sets can be read at any time. A write to a register of the active set is
 dropped. A core store sees this like a write to any read-only register, and
 the host gets OKAY. The check is made when the write reaches mz_mpu. A core
 store that is still in the store buffer when MPU_COMMIT makes its set active
-is therefore dropped as well. Software must finish its writes before it asks
+is dropped as well. Software must finish its writes before it asks
 the AP for the commit.
 
 Set switch
@@ -119,8 +119,8 @@ slot 2    as slot 1                                         as slot 1
 
 A 16-byte fetch block lies inside one 32-byte granule, and one fetch check
 covers the whole block. Words from a loop buffer are checked on their F1
-address like words from the ITCM. A buffered body is thus checked against the
-set that is active when it is fetched, not against an older one.
+address like words from the ITCM. A buffered body is checked against the set
+that is active when it is fetched, not against an older one.
 
 The fetch result replaces only the cause of a word that has no FETCH_UNMAPPED
 cause. In F2 the order of causes for one word is FETCH_UNMAPPED, FETCH_MPU,
@@ -161,7 +161,7 @@ request a refused miss again. The rule also holds on wrong paths. A branch or
 a wrong-path prediction into refused code reads nothing.
 
 The check is made on the access, and a fill always reads a whole 64-byte line
-of two granules. The fill for a permitted fetch therefore also reads the other
+of two granules. The fill for a permitted fetch also reads the other
 granule of its line, even when the set refuses it. Those words then sit in the
 cache, but a fetch of them is still refused, because each fetch is checked on
 its address. A prefetch does not read a refused granule. Software that must
@@ -258,8 +258,8 @@ EX2 tag compare.
 The compares are kept off the EX1 address sum, because there each address bit
 would drive 32 loads, and the buffer chains of that net would delay the DTCM
 request in the same cycle. The LSU reads a registered copy of the active set,
-and no path runs from ``region_o`` through the compares to the commit point. The fetch check starts
-at a flop. Neither check adds a cycle. Loads keep their latency of two, and
+and no path runs from ``region_o`` through the compares to the commit point.
+The fetch check starts at a flop. Neither check adds a cycle. Loads keep their latency of two, and
 fetch keeps one bundle per cycle.
 
 The I-cache reads the fetch result only from the F2 flop and registers the
