@@ -1369,37 +1369,62 @@ In the second run of mz_debug the port delays are referred to a sink at
 mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
-Each routed netlist also ran one lockstep test in place of its RTL inside the
-RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level):
+Each routed netlist also runs one lockstep test in place of its RTL inside the
+RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level). The runs
+below use the flop models of ``dv/gls/asap7_seq.v`` and seed 1. Netlist gives
+the commit of the layout and RTL top the commit of the top it ran in. Cycles
+is the length of the test as the testbench reports it.
 
-==============  =================  ======
-Unit            Test               Result
-==============  =================  ======
-mz_irq          ``irq_latency``    pass
-mz_axi_arb      ``dram_data``      pass
-mz_debug        ``debug_session``  pass
-mz_dcache_wb    ``dram_smoke``     pass
-mz_fetch        ``fir64``          pass
-mz_icache       ``icache_split``   pass
-mz_dcache_mshr  ``dram_data``      pass
-mz_mpu          ``mpu_faults``     pass
-mz_host         ``host_bursts``    pass
-mz_exu          ``fir64``          pass
-mz_dma          ``tb_dma``         pass
-mz_issue        ``fir64``          pass
-mz_issue        ``random``         pass
-==============  =================  ======
+==============  =======  =======  =================  ======  ======
+Unit            Netlist  RTL top  Test               Cycles  Result
+==============  =======  =======  =================  ======  ======
+mz_host         8594ca6  4e9eb47  ``host_bursts``    1,458   pass
+mz_mpu          8594ca6  4e9eb47  ``mpu_faults``     4,364   pass
+mz_exu          a96dc4d  4e9eb47  ``fir64``          22,517  pass
+mz_icache       8594ca6  8594ca6  ``icache_split``   250     pass
+mz_dcache_mshr  8594ca6  8594ca6  ``dram_data``      24,570  pass
+mz_btb          4e9eb47  4e9eb47  ``fir64``          22,517  pass
+mz_irq          4e9eb47  4e9eb47  ``irq_latency``            fail
+mz_axi_arb      4e9eb47  4e9eb47  ``dram_data``      24,570  pass
+mz_debug        4e9eb47  4e9eb47  ``debug_session``  6,078   pass
+mz_dcache_wb    4e9eb47  4e9eb47  ``dram_smoke``     22,646  pass
+mz_issue        d8c4b5a  d8c4b5a  ``fir64``          22,517  pass
+mz_issue        d8c4b5a  d8c4b5a  ``random``         11,183  pass
+mz_dma          a96dc4d  none     ``tb_dma``                 pass
+==============  =======  =======  =================  ======  ======
 
-Every netlist ran in the RTL top of the commit of its row in the sign-off
-table, except that of mz_debug, which ran in an RTL top that had not changed
-since commit 8594ca6. The same mz_debug netlist also passes ``debug_halt``.
-Two netlists of the first runs passed as well:
+The netlists of commit 4e9eb47 come from new layouts that are not in the
+sign-off table. mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb met every
+figure there. mz_btb, the full unit with 64 entries, routed every net without
+a violation but misses setup at WC by 11.4 ps (TNS -26.4 ps). For lack of time the netlists of
+mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb ran together in one testbench build, with
+the file list of ``make gls`` and all four units replaced, and not in four
+``make gls`` runs. ``irq_latency`` failed there at cycle 187,010 (pc
+0x22a4), where the load of the slot 2 register of DMA channel 0 after the
+abort of the streaming chain returned 7 and the model allowed only 8. We did
+not isolate the netlist. The test ran to its last phase with every
+interrupt latency at 7 cycles, and the read is one whose value depends on
+DRAM timing, so the mismatch may lie in the testbench model of the abort
+window as well as in a netlist. ``dram_data`` and ``dram_smoke`` took 24,570
+and 22,646 cycles, against 24,201 and 22,421 for the RTL of commit 4e9eb47.
 
-- mz_debug (commit e5ebef5) with ``debug_session``
-- mz_host (commit b12923b) with ``host_bursts``, on the RTL of commit e0d46fe
+The testbench is built with ``-Wno-PINNOTFOUND`` (Gate level), so a port that
+was renamed since the layout is left unconnected without an error. Before
+each run we lint the RTL unit of the top with its ports wired to nets of the
+widths of the netlist ports, with the pin and width warnings on. The netlists
+of mz_host, mz_mpu and mz_exu fit the RTL top of commit 4e9eb47. Those of
+mz_icache (``r4_req_i`` and ``r4_rdata_o``, now ``region4_req_i`` and
+``region4_rdata_o``) and mz_dcache_mshr (``lookup_fwd_o``, now
+``lookup_forward_o``) do not, and they ran in a worktree of commit 8594ca6
+with the current ``dv/gls`` files copied in.
 
-The mz_exu netlist (commit a96dc4d) took the same 18,755 cycles in ``fir64``
-as the RTL.
+The RTL of commit 4e9eb47 took the same number of cycles as the netlists in
+``host_bursts``, ``mpu_faults`` and ``fir64`` (18,755 kernel cycles in
+``fir64``), in the CI run of ``make test`` on commit 52b5ff6, which has the
+same RTL, tests and testbench. We have no RTL run of ``icache_split`` and
+``dram_data`` on commit 8594ca6. On commit 4e9eb47 the RTL takes 236 and
+24,201 cycles in them, and since commit 8594ca6 the loop state and the BTB
+lookup of mz_fetch have changed.
 
 The mz_issue netlist (commit d8c4b5a) first failed ``fir64`` and ``random``
 at seed 1 with wrong register write data, while the RTL passed both. The
@@ -1410,20 +1435,31 @@ alone, therefore took the EX2 value of the same edge. The lockstep half of
 ``make gls`` now replaces the sequential cell file of the platform with
 ``dv/gls/asap7_seq.v``, in which the two flops that the netlists use update
 with nonblocking assignments, and a netlist with any other sequential cell
-does not build. With it the mz_issue netlist passes both tests (``fir64`` in
-18,755 cycles), and the reduced mz_dma passes tb_dma. The other rows were run
-with the platform models before the change (known issues).
+does not build.
 
 The reduced mz_dma netlist has 2 channels and 2 buffer slots and cannot take
 the place of the 8-channel mz_dma in the lockstep top. It runs instead in the
-unit testbench tb_dma at its own size, with the cell models of the platform
-(``make gls-dma-reduced BUILD=<build of the layout>``), and passes at seeds 1,
-2 and 3 with 80 rounds each, as ``make test-dma-reduced`` runs the RTL.
+unit testbench tb_dma at its own size, with the Verilator cell models of
+``make gls`` (``make gls-dma-reduced BUILD=<build of the layout>``), and
+passes at seeds 1, 2 and 3 with 80 rounds each, as ``make test-dma-reduced``
+runs the RTL.
 
-The mz_fetch netlist is the reduced unit with 8 BTB entries, in an RTL top
-whose own BTB has 64. The BTB only predicts, so the lockstep results do not
-depend on its size, and ``fir64`` took the same 18,755 cycles as with the
-RTL.
+The passes below were made with the platform flop models, before
+``dv/gls/asap7_seq.v``, and have not been run again:
+
+- the reduced mz_fetch with 8 BTB entries (commit 41b5404) with ``fir64``, in
+  an RTL top whose own BTB has 64. Its netlist was not available for the
+  runs above, and the unit has not been laid out again. The mz_btb row above stands in for the BTB part of it.
+- mz_irq and mz_axi_arb (commit 40e6ffb), mz_debug (commit 8594ca6, also
+  with ``debug_halt``) and mz_dcache_wb (commit 6542f0f), the layouts of the
+  sign-off table. Their netlists were not available, and the rows above are new
+  layouts of the same units.
+- the first layouts of mz_debug (commit e5ebef5) with ``debug_session`` and
+  of mz_host (commit b12923b) with ``host_bursts``, on the RTL of commit
+  e0d46fe
+
+The cut mz_dcache has the pins of u_mshr and u_wb as ports and is built at
+8 KB, so it cannot stand in for the unit in ``make gls`` (Reduced runs, below).
 
 mz_tcm
 ~~~~~~

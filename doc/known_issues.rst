@@ -261,11 +261,17 @@ Weaknesses of verification
   the formal tool set (verification note, Mutation).
 - Verilator simulates the UDP flop models of the platform with blocking
   updates, so a flop fed by another flop through buffers alone can take that
-  flop's new value in the same edge. The lockstep half of ``make gls`` now
-  builds with the flop models of ``dv/gls/asap7_seq.v`` instead. The
-  gate-level passes of the units laid out before that change (every row of
-  the gate-level table of the implementation note except mz_issue and
-  mz_dma) were made with the platform models and have not been run again.
+  flop's new value in the same edge. The lockstep half of ``make gls`` builds
+  with the flop models of ``dv/gls/asap7_seq.v`` instead. The netlists of
+  mz_host, mz_mpu, mz_exu, mz_icache, mz_dcache_mshr and mz_btb pass their
+  tests with them (gate-level table of the implementation note). The passes
+  of the reduced mz_fetch and of the mz_irq, mz_axi_arb, mz_debug and
+  mz_dcache_wb layouts of the sign-off table were made with the platform
+  models only. New layouts of those four units ran together in one build, in
+  which ``irq_latency`` fails at seed 1 on a DMA register read after an abort
+  (7 read, 8 expected), and the netlist or model at fault has not been found.
+  ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
+  netlist of the whole top.
 - The mutation run counts any failing exit of a row's test as a kill.
   ``make test-debug`` and ``make test-mpu`` start with Verilator lint at
   -Wall, so a mutant of mz_debug or mz_mpu that only raises a lint warning
