@@ -163,26 +163,26 @@ slots.
 | mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
 | mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
 
-Each routed netlist below passes one lockstep test in place of its RTL inside
+Each routed netlist below ran one lockstep test in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
-layout row). The rows before mz_issue and mz_dma were run with the flop models
-of the platform, which Verilator evaluates with blocking updates
-(doc/known_issues.rst).
+layout), with the nonblocking flop models of dv/gls/asap7_seq.v. The netlists
+of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb on commit 4e9eb47 ran
+together in one build. The reduced mz_fetch netlist of the table above has not
+run at gate level, and the mz_btb netlist (second run) stands in for its BTB
+(doc/implementation.rst, Sign-off figures).
 
-| Unit | Test |
-|---|---|
-| mz_irq | irq_latency |
-| mz_axi_arb | dram_data |
-| mz_debug | debug_session |
-| mz_dcache_wb | dram_smoke |
-| mz_fetch | fir64 |
-| mz_icache | icache_split |
-| mz_dcache_mshr | dram_data |
-| mz_mpu | mpu_faults |
-| mz_host | host_bursts |
-| mz_exu | fir64 |
-| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) |
-| mz_issue | fir64, random |
+| Unit | Test | Result |
+|---|---|---|
+| mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | dram_data, debug_session, dram_smoke | pass |
+| mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | irq_latency | fails at cycle 187,010 (doc/known_issues.rst) |
+| mz_btb | fir64 | pass |
+| mz_icache | icache_split | pass |
+| mz_dcache_mshr | dram_data | pass |
+| mz_mpu | mpu_faults | pass |
+| mz_host | host_bursts | pass |
+| mz_exu | fir64 | pass |
+| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) | pass |
+| mz_issue | fir64, random | pass |
 
 Four layouts miss, and all four are known issues:
 
