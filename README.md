@@ -6,9 +6,6 @@ from its own TCMs, and caches serve code and data in DRAM. A host processor
 (the AP) loads and controls the block through a 64-bit AXI4 slave, and a DMA
 moves audio frames between DRAM and the DTCM.
 
-This is release 1.0. The ID register reads 0x4D5A_0100 (doc/interface.rst,
-Host registers).
-
 ```
   irq_i[31:0]      APB debug                     64-bit AXI4 slave (AP)
        |               |                                  |
