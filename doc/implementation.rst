@@ -723,6 +723,14 @@ units have been renamed (the token streams are otherwise equal), and the BTB
 lookup of mz_fetch compares every entry with the lookup tag (mz_fetch,
 below), which a Yosys equivalence check proved equal to the lookup before it.
 
+A sixth flat ``make synth`` of the top ran on commit 4e9eb47, after the BTB
+lookup was restructured. It gave 484,472 cells, 175,099.3 um2, 45,464 flops,
+76 macros and no latch, with 326.4 ps of setup slack at WC (``dma_rsp_i[143]``
+into ``bytes_o`` of DMA channel 2, 36 cells deep), 591.6 ps from register to
+register, 519.5 ps from input to output, 1,339.0 ps from register to output
+and 31.1 ps of hold slack. Synthesis and the timing script took 4 hours 7
+minutes beside layout runs and simulations.
+
 A hierarchical run on the RTL of the second flat run (commit f6f6a43)
 finished in 52 minutes. It is ``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,

@@ -496,8 +496,8 @@ Weaknesses of the design
   mz_issue). A later change to the unit can take the path from ``mem_res_i``
   to ``redirect_o.loop.start[0]`` below 278 ps again, so the margin must be
   confirmed when the unit is laid out whole.
-- The whole top meets 2.78 ns before layout by 372.2 ps (flat ``make synth``
-  on commit a96dc4d). The whole top has not been laid out, so the paths
+- The whole top meets 2.78 ns before layout by 326.4 ps (flat ``make synth``
+  on commit 4e9eb47). The whole top has not been laid out, so the paths
   between units are timed only before placement, and those that cross the
   cut of a unit layout are signed off by no layout.
 - The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth

@@ -111,12 +111,12 @@ unless the row names a commit.
 | formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit e1145b7 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
-| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 372.2 ps, no failing endpoint, 486,843 cells, 45,464 flops, at commit a96dc4d | `make synth` |
+| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 326.4 ps, no failing endpoint, 484,472 cells, 45,464 flops, 76 macros, at commit 4e9eb47 | `make synth` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit a96dc4d | `make gls` |
 
-Since the flat run of commit a96dc4d, signals of several units have been
-renamed and the BTB lookup has been restructured and proved equal to the one
-before it. The lockstep half of `make gls` on the whole-top netlist was
+Since the flat run of commit 4e9eb47, the D-cache store lookup compares
+every tag before the set select (proved equal to the one before it), the
+debug step assertion waits for the system reset, and comments have changed. The lockstep half of `make gls` on the whole-top netlist was
 stopped before its build finished.
 
 ### Units before layout
