@@ -126,7 +126,10 @@ stores (Design review, DR-5). The EX1 check counts the DRAM entries in use and
 the DRAM stores of the bundles in EX1 and EX2. A bundle whose DRAM stores do not
 fit is not held, because the entries it waits for may wait for DRAM. Its store
 slot is marked for replay, the bundle is squashed at commit, and issue waits
-until a DRAM entry has left the buffer.
+until a DRAM entry has left the buffer since the check in EX1. A bundle held in
+EX2, for example by a partial overlap, may see entries leave before it is
+squashed. It then issues again at once, because the buffer may hold no DRAM
+entry whose drain could end the wait.
 
 Forwarding and partial overlap
 ------------------------------

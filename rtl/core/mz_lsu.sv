@@ -493,17 +493,32 @@ module mz_lsu
   assign ex2_hold_o = hold_q;
 
   // REPLAY WAIT
+  // A squashed bundle waits only when no DRAM entry has left since its EX1
+  // room check. An entry that left while the bundle was held in EX2 has
+  // already made the room, and the buffer may then hold no DRAM entry whose
+  // grant could end the wait.
   logic store_wait_q;
+  logic store_left_q;  // a DRAM entry left since the room check of the EX2 bundle
   logic store_replayed;
 
   assign store_replayed = replay_i && ex2_store_replay;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      store_left_q <= 1'b0;
+    end else if (!hold_q) begin
+      store_left_q <= dc_store_gnt_i;
+    end else if (dc_store_gnt_i) begin
+      store_left_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       store_wait_q <= 1'b0;
     end else if (dc_store_gnt_i || (flush_i && !replay_i)) begin
       store_wait_q <= 1'b0;
-    end else if (store_replayed) begin
+    end else if (store_replayed && !store_left_q) begin
       store_wait_q <= 1'b1;
     end
   end
