@@ -431,6 +431,13 @@ loads that ignore ``store_ahead_q``                     assertion               
 The hit store phase also fails at all three seeds on the RTL without
 ``store_ahead_q`` (longest waits of 106 to 157 cycles).
 
+The assertion ``hit_store_taken_when_free`` follows a refused hit store in
+two flops of the simulation-only section, one set at the refusal and one at
+the first later cycle with room. Verilator 5.052 matches a ``[*0:$]``
+repetition even where its operand is false, and the earlier form of the
+check with two such repetitions fired in ``dcache_store_random`` on stores
+that were taken in time.
+
 In the lockstep suite ``dram_smoke`` stores over 28 KB of DRAM and reads it
 back with two loads per bundle. Lines are thus evicted dirty and filled again.
 Each load is compared with the reference model. The test does not use the
@@ -489,6 +496,9 @@ Limits
   The two kept entries let the first TCM stores of the handler commit, but
   not drain.
 - A load partly covered by a buffered DRAM store waits for that store to
-  drain, which may wait for an MSHR and thus for DRAM.
+  drain, which may wait for an MSHR and thus for DRAM. When a DRAM store of
+  the same bundle found no room in EX1, the bundle is squashed once the load
+  is free, and it issues again without waiting for a further drain (Memory
+  microarchitecture, Store buffer).
 - When a failed fill and a failed write-back end in one cycle, DC_ERR_ADDR
   keeps the line of the fill.

@@ -734,14 +734,36 @@ module mz_dcache
       store_gnt_o && store_hit |-> !(load_gnt[0] && (load_cols[0] & store_cols) != '0));
 
   // A hit store refused for a load on its columns is taken by the second
-  // later cycle with room, as long as it is offered and still hits
+  // later cycle with room, as long as it is offered and still hits. The wait
+  // is tracked in flops because Verilator matches a [*0:$] repetition even
+  // where its operand is false, which fired the check on stores taken in time.
+  logic       check_refused_q;  // refused for a load on its columns
+  logic       check_passed_q;  // then passed over in a cycle with room
+  store_req_t check_store_q;
+  logic       check_waiting;
+
+  assign check_waiting = store_req_i.valid && store_hit && !store_gnt_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_refused_q <= 1'b0;
+      check_passed_q <= 1'b0;
+    end else begin
+      check_refused_q <= check_waiting &&
+          (store_clash || (check_refused_q && store_req_i == check_store_q));
+      check_passed_q <= check_waiting && check_refused_q && store_req_i == check_store_q &&
+          (check_passed_q || store_room);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_store_q <= store_req_i;
+  end
+
   hit_store_taken_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_req_i.valid && store_hit && store_clash ##1
-      (store_req_i.valid && store_hit && !store_room && $stable(store_req_i)) [*0:$] ##1
-      (store_req_i.valid && store_hit && store_room && !store_gnt_o && $stable(store_req_i)) ##1
-      (store_req_i.valid && store_hit && !store_room && $stable(store_req_i)) [*0:$] ##1
-      store_req_i.valid && store_hit && store_room && $stable(store_req_i) |-> store_gnt_o);
+      check_passed_q && store_req_i == check_store_q && store_req_i.valid && store_hit &&
+      store_room |-> store_gnt_o);
 
   hit_in_one_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
