@@ -13,30 +13,7 @@ No feature of the requirements is known to be missing.
 Failing tests
 -------------
 
-- ``dcache_store_random`` fails at seeds 3 and 5 of the suite on commit
-  4e9eb47. Of seeds 1 to 12 it failed at 3, 5, 6, 8 and 11, in two ways.
-
-  - At seeds 3, 6 and 11 the assertion ``hit_store_taken_when_free`` of
-    mz_dcache fires, at seed 3 at 8,180 ns (about cycle 2,940). A hit store
-    refused for a load on its columns was thus not taken in its second later
-    cycle with room, which the D-cache note (Stores) and Design review R-18
-    require.
-  - At seeds 5 and 8 no bundle retires for 20,000 cycles. At seed 5 the
-    bundle at 0x1a94 (``sw r2, [r23+1284]`` and ``ld r10, [r1+1656]``) has not
-    retired from cycle 15,405 on, and its load is partly covered by the
-    ``sh r3, [r1+1662]`` of the bundle before. At seed 8 the bundle at 0x181c
-    stops in the same way, with an ``lhu`` partly covered by an ``sb`` two
-    bundles before. Such a load waits until the store drains (D-cache note,
-    Limits), which must happen in the end.
-
-  We also ran the generator without walks, where 11 of seeds 1 to 12 failed.
-  Without walks, with two lines per set (so no line is evicted after the
-  first fills) and with only 32-bit and 64-bit stores, 4 of seeds 1 to 6
-  still failed on the assertion. Walks, evictions and read-modify-writes are
-  thus not needed. The hang depends on the exact timing. The seed 5 program
-  without walks hangs at 0x734, and the same program with one more bundle
-  after its end passes, because the longer image moves the boot by a few
-  cycles.
+No test of the suite is known to fail.
 
 Missed targets
 --------------
@@ -304,6 +281,12 @@ Weaknesses of verification
   taken at the end of an install with no load in EX2. A refused store there
   seldom waits past the next cycle (at most 5 cycles in the three seeds), so
   only the proof checks the longer wait for a freed MSHR.
+- The assertion ``store_taken_when_free`` of mz_dcache_mshr is written with
+  ``[*0:$]`` repetitions. Verilator 5.052 matches such a repetition where its
+  operand is false and misses the case of zero repetitions, so in simulation
+  the assertion can both fire on a store taken in time and miss a store
+  passed over in the next cycle with room. Only the proof of task
+  ``progress`` and the bound of the store pressure phase check that rule.
 - mz_dcache has no formal harness, so the bound on a hit store refused for a
   load on its columns (Design review, R-18) is checked only in simulation, by
   the hit store phase of ``make test-dcache`` and the assertion
