@@ -13,74 +13,7 @@ No feature of the requirements is known to be missing.
 Failing tests
 -------------
 
-- ``dcache_store_random`` fails at seeds 3 and 5 of the suite on commit
-  4e9eb47. Of seeds 1 to 12 it failed at 3, 5, 6, 8 and 11, in two ways.
-
-  - At seeds 3, 6 and 11 the assertion ``hit_store_taken_when_free`` of
-    mz_dcache fires, at seed 3 at 8,180 ns (about cycle 2,940). A hit store
-    refused for a load on its columns was thus not taken in its second later
-    cycle with room, which the D-cache note (Stores) and Design review R-18
-    require.
-  - At seeds 5 and 8 no bundle retires for 20,000 cycles. At seed 5 the
-    bundle at 0x1a94 (``sw r2, [r23+1284]`` and ``ld r10, [r1+1656]``) has not
-    retired from cycle 15,405 on, and its load is partly covered by the
-    ``sh r3, [r1+1662]`` of the bundle before. At seed 8 the bundle at 0x181c
-    stops in the same way, with an ``lhu`` partly covered by an ``sb`` two
-    bundles before. Such a load waits until the store drains (D-cache note,
-    Limits), which must happen in the end.
-
-  We also ran the generator without walks, where 11 of seeds 1 to 12 failed.
-  Without walks, with two lines per set (so no line is evicted after the
-  first fills) and with only 32-bit and 64-bit stores, 4 of seeds 1 to 6
-  still failed on the assertion. Walks, evictions and read-modify-writes are
-  thus not needed. The hang depends on the exact timing. The seed 5 program
-  without walks hangs at 0x734, and the same program with one more bundle
-  after its end passes, because the longer image moves the boot by a few
-  cycles.
-
-- ``dcache_store_merge`` fails at seeds 12 and 27 on commit 33bf34c, and both
-  seeds were added to the suite. Of seeds 1 to 280 it stopped at 12, 27, 49,
-  50, 53, 87, 96, 98, 99, 114, 156, 162, 171, 177, 205, 216, 227, 241 and 266
-  in the way of the ``dcache_store_random`` hang, with no bundle retired for
-  20,000 cycles. Each time the stuck bundle holds a load that a byte,
-  halfword or word store of one of the three bundles before covers in part.
-  The hang starts 3 to 10 cycles after the retire of a load miss that waited
-  36 to 167 cycles for DRAM.
-
-  - At seed 12 the bundle at 0x7c8 (``sd r6, [r8+8]`` and ``lw r17, [r8+8]``,
-    with r8 at 0x8020_6e80) has not retired from cycle 2,892 on. The
-    ``sb r6, [r8+11]`` of the bundle before covers one byte of its load.
-  - At seed 27 the bundle at 0x568 (``sd r6, [r8+8]`` and ``ld r14, [r8+24]``,
-    with r8 at 0x8020_7ac0) has not retired from cycle 1,605 on, behind the
-    ``sb r5, [r8+31]`` of the bundle before.
-
-- ``dcache_store_columns`` hangs in the same way at seed 248, without a fill
-  nearby. No bundle waited on DRAM in the 1,681 cycles before it. The bundle
-  at 0x680 (``sb r5, [r1+59]`` and ``ld r16, [r1+8]``, with r1 at
-  0x8010_0000) has not retired from cycle 2,610 on, in the first pass of the
-  loop set up by ``loop0 39`` at 0x660. Its load is partly covered by the
-  ``sb r6, [r1+8]`` of the bundle before.
-
-- ``dcache_store_columns`` at seed 41, ``random_mpu`` at seed 74 and
-  ``random_edges`` at seed 276 fire the assertion
-  ``hit_store_taken_when_free`` of mz_dcache, like ``dcache_store_random`` at
-  seed 3. The three seeds, and seed 248 of ``dcache_store_columns``, were
-  added to the suite.
-
-  - In ``dcache_store_columns`` it fires at 13,771 ns (about cycle 4,953), in
-    the fourth pass of the four-bundle loop from 0x77c to 0x79c (``loop0 69``,
-    r1 at 0x8010_0000). Two of its bundles store ``sd r6, [r1+8]``, and the
-    other slots load from [r1+8] or [r1+24]. The last bundle retired is the one
-    at 0x790 (``sd r6, [r1+8]`` and ``ld r18, [r1+24]``) in cycle 4,952.
-  - In ``random_mpu`` it fires at 87,118 ns (about cycle 31,338), in the
-    one-bundle loop at 0x8001_0d8c (``loop0 7``), which runs from the I-cache.
-    The bundle stores ``sb r18, [r22+1054]`` to 0x8008_041e and loads
-    ``ld r20, ag3``, which steps by 8 through the 128 bytes from 0x8009_0c00.
-  - In ``random_edges`` it fires at 68,042 ns (about cycle 24,476), in the
-    third pass of the three-bundle loop from 0x8001_0664 to 0x8001_0674
-    (``loop0 4``). Its last bundle stores ``sh r0, [r22+1518]`` to
-    0x8008_05ee and loads ``lbu r2, [r22+1484]`` from 0x8008_05cc, in the same
-    line.
+No test of the suite is known to fail.
 
 Missed targets
 --------------
@@ -359,6 +292,12 @@ Weaknesses of verification
   taken at the end of an install with no load in EX2. A refused store there
   seldom waits past the next cycle (at most 5 cycles in the three seeds), so
   only the proof checks the longer wait for a freed MSHR.
+- The assertion ``store_taken_when_free`` of mz_dcache_mshr is written with
+  ``[*0:$]`` repetitions. Verilator 5.052 matches such a repetition where its
+  operand is false and misses the case of zero repetitions, so in simulation
+  the assertion can both fire on a store taken in time and miss a store
+  passed over in the next cycle with room. Only the proof of task
+  ``progress`` and the bound of the store pressure phase check that rule.
 - mz_dcache has no formal harness, so the bound on a hit store refused for a
   load on its columns (Design review, R-18) is checked only in simulation, by
   the hit store phase of ``make test-dcache`` and the assertion
