@@ -758,10 +758,9 @@ module mz_dcache
   // later cycle with room, as long as it is offered and still hits. The wait
   // is tracked in flops because Verilator matches a [*0:$] repetition even
   // where its operand is false, which fired the check on stores taken in time.
-  logic       check_refused_q;  // refused for a load on its columns
-  logic       check_passed_q;  // then passed over in a cycle with room
-  store_req_t check_store_q;
-  logic       check_waiting;
+  logic check_refused_q;  // refused for a load on its columns
+  logic check_passed_q;  // then passed over in a cycle with room
+  logic check_waiting;
 
   assign check_waiting = store_req_i.valid && store_hit && !store_gnt_o;
 
@@ -771,19 +770,15 @@ module mz_dcache
       check_passed_q <= 1'b0;
     end else begin
       check_refused_q <= check_waiting &&
-          (store_clash || (check_refused_q && store_req_i == check_store_q));
-      check_passed_q <= check_waiting && check_refused_q && store_req_i == check_store_q &&
+          (store_clash || (check_refused_q && $stable(store_req_i)));
+      check_passed_q <= check_waiting && check_refused_q && $stable(store_req_i) &&
           (check_passed_q || store_room);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    check_store_q <= store_req_i;
-  end
-
   hit_store_taken_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_passed_q && store_req_i == check_store_q && store_req_i.valid && store_hit &&
+      check_passed_q && $stable(store_req_i) && store_req_i.valid && store_hit &&
       store_room |-> store_gnt_o);
 
   hit_in_one_way :
