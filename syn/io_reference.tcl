@@ -10,14 +10,15 @@ set sdc_path [file join [file dirname [file normalize [info script]]] constraint
 set sdc_file [open $sdc_path]
 set sdc_text [read $sdc_file]
 close $sdc_file
-foreach name {clk_period io_max_pct io_min_delay} {
-  if { ![regexp "\nset $name +(\[0-9.\]+)" $sdc_text -> value] } {
+foreach name {clk_period io_max_pct io_min_delay io_min_output} {
+  if { ![regexp "\nset $name +(-?\[0-9.\]+)" $sdc_text -> value] } {
     error "io_reference: no value of $name in $sdc_path"
   }
   set budget($name) $value
 }
 set io_max_delay [expr {$budget(clk_period) * $budget(io_max_pct)}]
 set io_min_delay $budget(io_min_delay)
+set io_min_output $budget(io_min_output)
 
 set sinks {}
 foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock == 1"] {
@@ -38,7 +39,7 @@ set outputs [all_outputs]
 set_input_delay -max $io_max_delay -clock $clock -reference_pin $reference $inputs
 set_input_delay -min $io_min_delay -clock $clock -reference_pin $reference $inputs
 set_output_delay -max $io_max_delay -clock $clock -reference_pin $reference $outputs
-set_output_delay -min $io_min_delay -clock $clock -reference_pin $reference $outputs
+set_output_delay -min $io_min_output -clock $clock -reference_pin $reference $outputs
 
 # REPAIR
 # The flow's own repair after the tree is switched off (SKIP_CTS_REPAIR_TIMING),
