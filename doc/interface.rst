@@ -33,9 +33,11 @@ trace_o          out    mz_trace_t          retire records and trace events
 trace_o carries one retire record per committed or trapped bundle and per
 interrupt entry, each system-port write into the DTCM and each system-port
 write into the ITCM, and the trace events given below. All pass through one
-register, so a record appears in the cycle after its bundle commits, a DTCM
-write in the cycle after it reaches the bank and an ITCM write in the cycle
-after its grant. It feeds the testbench and can also feed a trace encoder.
+output register. A retire record is also registered at commit, so it appears
+two cycles after the cycle in which its bundle commits, which is four cycles
+after the bundle issues. A DTCM write appears in the cycle after it reaches the
+bank and an ITCM write in the cycle after its grant. trace_o feeds the
+testbench and can also feed a trace encoder.
 
 The ITCM write record (mz_itcm_write_t) gives the source (SysSrcHost,
 SysSrcDma or SysSrcDebug), the 16-byte aligned address, the data and the byte
@@ -50,7 +52,8 @@ traps, and for every interrupt entry.
 
 - pc, len and next_pc give the address of the bundle, its length in words and
   the address of the next bundle to run, after loop back edges. word holds the
-  raw words of the bundle.
+  raw words of the bundle, and is zero for a bundle that traps on a fetch
+  cause.
 - A trapped bundle has all write enables clear, trap set, cause and faddr as the
   trap sets them, and next_pc equal to ``VBASE + 0x400``.
 - slot[s] gives the data register write of slot s. A 32-bit write has rd_pair
@@ -62,7 +65,8 @@ traps, and for every interrupt entry.
 - ag[m] gives the new INDEX of the generator that memory slot m used.
 - cr_we, cr_idx and cr_data give an MTC write, after bits shown as zero are
   dropped. loop[n] is set when a LOOP or a back edge changes loop n, and
-  carries all three loop registers after the bundle.
+  carries all three loop registers after the bundle. An MTC to LSn, LEn or LCn
+  leaves loop[n] clear and shows in cr_we.
 - An interrupt entry has a record of its own, with irq set and irq_source the
   source taken. Its pc is the interrupted PC that entry pushes, len and word are
   zero, trap and all write enables are clear, and next_pc is
@@ -147,6 +151,8 @@ unmapped                                  DECERR        DECERR
 
 A register is 32 bits. A 64-bit beat to the register block reaches the two
 registers of its two lanes, and a lane whose strobes are all zero is left alone.
+A 64-bit beat that writes CMD and ARG0 starts the command with the ARG0 of that
+beat.
 
 Two writes to one ITCM row (16 bytes) from the two halves of an aligned beat
 pair in one INCR or WRAP burst are merged into one row write. Any other write
@@ -217,8 +223,11 @@ a read-only register is dropped, and D2A_SET reads as zero. ``ap_irq_o`` is
 high while ``D2A_PENDING & D2A_IRQ_EN`` is not zero. All other offsets below
 0x1000 are reserved.
 
-Host writes to a read-only register are ignored and answered OKAY, W1S
-registers read as zero, and CMD, OVL_CH and BOOT_PC keep bits 7:0, 2:0 and 31:2.
+For the host, an offset marked -- in the Host column and every offset from
+0x1000 up other than the MPU block (`MPU registers`_) are reserved register
+offsets, answered SLVERR. Host writes to a read-only register are ignored and
+answered OKAY, W1S registers read as zero, and CMD, OVL_CH, BOOT_PC and
+D2A_IRQ_EN keep bits 7:0, 2:0, 31:2 and 15:0 (one bit per doorbell).
 A set and a clear of one doorbell in the same cycle leave it set. HALTED reads 1
 only while a debugger halts the core, so a core held after reset reads zero in
 CORE_STATUS.
@@ -245,8 +254,9 @@ is held again. The sequence runs these steps:
 #. wait for all outstanding transactions on the cache master
 #. reset the core domain for four cycles
 
-RUN then starts the core again. Where RUN and RESET are written together, RESET
-wins.
+A write-back that fails in the clean is not reported, because DC_ERR and
+interrupt source 26 are reset with the core. RUN then starts the core again.
+Where RUN and RESET are written together, RESET wins.
 
 CMD_STATUS
 ~~~~~~~~~~
@@ -592,6 +602,8 @@ consecutive. The direction follows from the first addresses:
 - anything else is a bad descriptor
 
 A descriptor with ROWS or ROW_BYTES zero moves nothing and completes at once.
+It is not checked for the alignment of SRC, DST, ROW_BYTES and the strides, or
+for its direction.
 
 When a descriptor has completed, the channel adds one to COUNT and sets FRAME
 if IRQ is set. With LAST set the chain ends and the channel goes idle with
@@ -631,11 +643,12 @@ core                  the core-reset sequence         fetch, issue, execute, LSU
 debug                 dbg_presetn_i low               mz_debug registers and requests   everything else
 ====================  ==============================  ================================  ==============================
 
-Each reset is asserted and released synchronously to clk_i inside the block.
 rst_ni and dbg_presetn_i may change at any time, and each is first passed
-through mz_reset_sync. The debug reset is applied in steps so that the rest of
-the block does not see a partly reset request (Debug unit microarchitecture,
-Debug reset).
+through mz_reset_sync. rst_ni low asserts the system reset at once, and its
+release takes effect at the second rising edge of clk_i after rst_ni rises. The
+core and debug resets are asserted and released synchronously to clk_i. The
+debug reset is applied in steps so that the rest of the block does not see a
+partly reset request (Debug unit microarchitecture, Debug reset).
 
 No port accepts a transfer while the logic behind it is in reset. During the
 system reset the slave holds AWREADY, WREADY and ARREADY low and the masters drive

@@ -135,10 +135,10 @@ Registers
 ---------
 
 The registers are given in Interface specification (Host registers),
-including the read-only and W1S behaviour, the bits that BOOT_PC, OVL_CH and
-CMD keep, and a doorbell set and cleared in one cycle. A 64-bit beat writes the
-register of each lane that has strobes. The core-side bus is combinational and
-sees only the registers the core column allows.
+including the read-only and W1S behaviour, the bits that BOOT_PC, OVL_CH, CMD
+and D2A_IRQ_EN keep, and a doorbell set and cleared in one cycle. A 64-bit
+beat writes the register of each lane that has strobes. The core-side bus is
+combinational and sees only the registers the core column allows.
 
 The host port adds these rules:
 
