@@ -33,7 +33,7 @@ OVL_COMMIT  2     region              --                  --          all covere
                                                                       retire, and the region is LIVE
 REPART      3     itcm_ways (0 to 3)  --                  --          the new split is in force
 MPU_COMMIT  4     set (0 or 1)        --                  --          the set is active
-DMA_ABORT   5     ch (0 to 7)         --                  --          the channel is idle
+DMA_ABORT   5     ch (< CONFIG.DMA)   --                  --          the channel is idle
 ==========  ====  ==================  ==================  ==========  =====================================
 
 Error codes
@@ -73,9 +73,10 @@ failure record of the region. It sets the region LOADING and drops the fetch
 queue, F2 and loop buffer entries that came from it, and no bundle of the old
 image runs afterwards. It then starts channel OVL_CH on one row of ``len``
 bytes from ``src`` to the base of the region and ends with OK once the channel
-has taken the start. Where a core START took the channel first, the command
-ends with BUSY and the region stays LOADING. A ``len`` of 0 moves nothing and
-seals the region at once.
+has taken the start. The command ends with BUSY and the region stays LOADING
+where a core START took the channel first, and where OVL_CH names a channel at
+or above CONFIG.DMA, which never takes the start. A ``len`` of 0 moves nothing
+and seals the region at once.
 
 The transfer stays open until the channel ends. The region becomes SEALED when
 the transfer has written exactly ``len`` bytes without error, which is the
@@ -96,7 +97,7 @@ The steps are:
    wait is taken. It aborts the channel in ARG0, leaves REFUSED clear and CMD at
    OVL_COMMIT, and the commit goes on waiting. Where that channel carried the
    transfer of the region, the transfer ends ABORTED and the commit fails with
-   ABORTED. A channel number above 7 is ignored.
+   ABORTED. A channel at or above CONFIG.DMA is ignored.
 2. Fail with TRANSFER or ABORTED where the last transfer of the region failed,
    leaving it LOADING.
 3. A LOADING region with no transfer open is closed, which makes it SEALED. A
@@ -167,8 +168,9 @@ afterwards.
 DMA_ABORT
 ~~~~~~~~~
 
-DMA_ABORT fails with BAD_ARG for a channel above 7. Otherwise it aborts the
-channel and ends with OK when the channel is idle, at once for an idle channel.
+DMA_ABORT fails with BAD_ARG for a channel at or above CONFIG.DMA. Otherwise it
+aborts the channel and ends with OK when the channel is idle, at once for an
+idle channel.
 The channel fetches no more descriptors and issues no new burst, drops the R
 data that still arrives, sends in full only the write bursts whose AW has gone
 out, and waits for its B and system-port responses. The other channels go on.
