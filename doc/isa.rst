@@ -308,8 +308,8 @@ fn[9:7]  Name   Result
 1        FSL    bits 63:32 of ``{ra+1, ra} << rb[4:0]``, fn[6:0] zero
 2        FSRI   bits 31:0 of ``{ra+1, ra} >> fn[4:0]``, rb and fn[6:5] zero
 3        FSLI   bits 63:32 of ``{ra+1, ra} << fn[4:0]``, rb and fn[6:5] zero
-4        CLS    number of bits below bit 31 of ra that equal bit 31, 0 to 31,
-                rb and fn[6:0] zero
+4        CLS    number of consecutive bits of ra from bit 30 down that equal
+                bit 31, 0 to 31, rb and fn[6:0] zero
 5        EXTS   ``ra[pos+len-1:pos]`` sign-extended, fn[6:5] zero
 6        EXTU   ``ra[pos+len-1:pos]`` zero-extended, fn[6:5] zero
 7        INS    rd with bits ``pos+len-1:pos`` replaced by ``ra[len-1:0]``,
