@@ -27,7 +27,12 @@ host sees.
   again. Where HALT and RESUME are written together, HALT wins.
 - STEP, while halted, lets one bundle issue from DPC. The core halts again
   after that bundle commits or traps. A step retires one bundle, or takes its
-  trap and stops at the trap vector.
+  trap and stops at the trap vector. STEP written together with HALT or RESUME
+  is ignored, and the other bit acts alone.
+- HALT, STEP and RESUME written while a step runs are ignored, and the core
+  halts after the stepped bundle. The exception is a RESUME written in the
+  cycle in which that bundle commits or traps, which resumes the core in the
+  cycle after the halt.
 - No interrupt is taken while the core is halted or while a step runs. A
   pending interrupt is taken after RESUME, at the first bundle boundary.
 - A halt ends a WFI wait. After RESUME the core runs on from the bundle after
@@ -96,7 +101,8 @@ Offset      Name         RW    Contents
 0x100+4c    PERF_CNT[c]  RW    c = 0 to 8, counter value
 ==========  ===========  ====  ===============================================================
 
-DSTATUS.CAUSE keeps the cause of the last halt until the next one.
+DSTATUS.RUNNING reads as CORE_STATUS.RUNNING, so it is 1 while the core is
+halted. DSTATUS.CAUSE keeps the cause of the last halt until the next one.
 
 =====  =============
 CAUSE  Last halt
@@ -114,9 +120,10 @@ only then. Other accesses to them get PSLVERR. RESUME and STEP start at the
 committed PC, which a DPC write sets. Data and immediate registers are reached
 through the ports of slot 0 once EX1 to EX3 are empty, and control registers
 through the MTC and MFC paths of the commit stage, which EX2 leaves free while
-the core is halted. A control register write keeps the bits an MTC keeps. A
-REGSEL that names no register (36 to 63, 128 and up, a reserved control
-register) and a write of ILEVEL get PSLVERR.
+the core is halted. A control register write keeps the bits an MTC keeps.
+REGSEL keeps any value of bits 7:0. A REGDATA access while REGSEL names no
+register (36 to 63, 128 and up, a reserved control register), and a REGDATA
+write of ILEVEL, get PSLVERR.
 
 MEM_DATA holds PREADY low until the system port answers. An address outside
 the ITCM and DTCM, and a write that the TCM refuses (an ITCM region that is
