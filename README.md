@@ -116,7 +116,12 @@ unless the row names a commit.
 
 Since the flat run of commit 4e9eb47, the D-cache store lookup compares
 every tag before the set select (proved equal to the one before it), the
-debug step assertion waits for the system reset, and comments have changed. The lockstep half of `make gls` on the whole-top netlist was
+replay store wait of mz_lsu is skipped by a squashed bundle when a DRAM entry
+left after its room check (commit 4ab8b1b, the `store_left_q` flop), the
+debug step assertion waits for the system reset, the D-cache check
+`hit_store_taken_when_free` follows the wait of a refused store in flops, and
+comments have changed. No synthesis, timing or gate-level run has covered the
+change of mz_lsu. The lockstep half of `make gls` on the whole-top netlist was
 stopped before its build finished.
 
 ### Units before layout
