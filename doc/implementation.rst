@@ -70,17 +70,21 @@ Constraints
 ==========================  ==================================
 Constraint                  Value
 ==========================  ==================================
-clock ``clk`` on ``clk_i``  2780 ps (360 MHz)
-input delay, maximum        834 ps (30% of the period)
+clock ``clk`` on ``clk_i``  2777 ps (360 MHz)
+input delay, maximum        833.1 ps (30% of the period)
 input delay, minimum        50 ps
-output delay, maximum       834 ps
-output delay, minimum       50 ps
+output delay, maximum       833.1 ps
+output delay, minimum       -50 ps
 ==========================  ==================================
 
 Every input except the clock and every output carries both delays, relative
-to ``clk``. The minimum stands for the clock-to-output time of one flop
-outside the block. The port delays leave 1112 ps for a path that enters and
-leaves a unit without passing a flop. Most such paths get more than that in
+to ``clk``. The minimum input delay stands for the clock-to-output time of one
+flop outside the block, so an input may change 50 ps after the edge at the
+earliest. The minimum output delay of -50 ps asks every output to hold its
+value for the same 50 ps after the edge, so the hold budget of a port between
+two units is checked on the driving side as well as on the receiving side.
+The port delays leave 1,110.8 ps for a path that enters and leaves a unit
+without passing a flop. Most such paths get more than that in
 the top, so a failing in-to-out path of a unit is checked again in the
 top-level run before it is called a finding.
 
@@ -88,7 +92,7 @@ ABC maps without the port delays. It trades the speed of a path from or to a
 port for area as long as the path looks shorter than the flop-to-flop paths
 of the unit, and it often leaves a late input at the far end of a long chain.
 Slack on such paths therefore moves by tens of picoseconds for small changes
-of structure. We keep 278 ps of setup slack (10% of the period) in ``make
+of structure. We keep 277.7 ps of setup slack (10% of the period) in ``make
 synth`` as a margin for placement.
 
 A unit without a clock port (mz_alu, mz_xshift) is timed against a virtual
@@ -1221,7 +1225,7 @@ We therefore switch off the repair of the flow after the tree
 ``POST_CTS_TCL`` hook. The hook sets the same port delays again with
 ``-reference_pin`` on the clock pin of the unit register whose insertion delay
 is the median at WC, and then runs the repair and legalization that the flow
-would have run. The budgets (834 ps maximum, 50 ps minimum) are unchanged, and
+would have run. The budgets (833.1 ps maximum, 50 ps minimum on inputs and -50 ps on outputs) are unchanged, and
 the steps after the tree (global routing repair, final report and
 ``syn/signoff.tcl``) read the referred constraints. A port path then sees the
 skew of the tree rather than its insertion delay, as it will in the top. The
