@@ -94,8 +94,9 @@ The victim is chosen as follows:
   candidate, else the next candidate above it.
 - When no way is a candidate (all ways of the set are locked or converted),
   the line is fetched into the buffer and served from there, but not
-  installed. The buffer keeps answering until a later miss takes it. Code in
-  such a set runs from DRAM one line at a time.
+  installed. The buffer keeps answering until a later miss takes it, unless
+  one of its beats failed. Code in such a set runs from DRAM one line at a
+  time.
 
 Next-line prefetch
 ~~~~~~~~~~~~~~~~~~
@@ -135,10 +136,12 @@ buffer, and a line with an error is not installed.
   four words. Fetch marks them FETCH_BUS, and the bundle that reaches the
   word traps precisely with its address. Blocks of the line that arrived
   without error are answered normally.
-- Once a failed block has been answered, the buffer answers no further fetch
-  and is freed after its last beat. The fetch after the handler therefore
-  misses and reads DRAM again instead of finding the old error (Design
-  review, DR-2).
+- Once a failed block has been answered, the buffer answers no further fetch.
+- A buffer that holds a failed block is freed after its last beat, even when
+  fetch has not taken that block, and answers no later fetch. Two fills of one
+  line can both fail before the trap, and neither keeps its error. The fetch
+  after the handler therefore misses and reads DRAM again instead of finding
+  the old error (Design review, DR-2).
 - An error on a prefetch is dropped. The buffer stops answering at once and
   is freed after its last beat, and a later demand fetch of the line reads it
   again.
@@ -336,43 +339,45 @@ registered fetch result of each request, and lets fetch run on past a refused
 block, as fetch does until the trap redirects it. The assertions of the
 design run throughout. Among them, ``ar_stable`` in mz_icache_fill requires
 that a read request on the I-cache client port keeps its valid and payload
-until its handshake.
+until its handshake, and ``failed_line_not_answered_after_end`` that a buffer
+holding a failed block answers no fetch after the cycle in which its last beat
+shows.
 
 =========================  ==================================================
 Run                        Result
 =========================  ==================================================
-test-icache, seed 1        8,701 answers (4,741 from the ways), 33 error
-                           answers, 774 prefetches (5 withdrawn), 52
-                           invalidates, 12,120 D-cache beats, 152 refused
-                           fetches, 140 refused misses, 9 refused
-                           prefetches, 516 reads checked against the MPU
-test-icache, seed 2        8,939 answers (4,820 from the ways), 18 error
-                           answers, 819 prefetches (2 withdrawn), 52
-                           invalidates, 11,926 D-cache beats, 384 refused
-                           fetches, 369 refused misses, 9 refused
-                           prefetches, 508 reads checked against the MPU
-test-icache, seed 3        8,793 answers (4,599 from the ways), 58 error
-                           answers, 805 prefetches (5 withdrawn), 52
-                           invalidates, 11,971 D-cache beats, 95 refused
-                           fetches, 81 refused misses, 8 refused
-                           prefetches, 533 reads checked against the MPU
+test-icache, seed 1        8,850 answers (4,690 from the ways), 15 error
+                           answers, 797 prefetches (10 withdrawn), 52
+                           invalidates, 11,550 D-cache beats, 227 refused
+                           fetches, 239 refused misses, 6 refused
+                           prefetches, 524 reads checked against the MPU
+test-icache, seed 2        9,146 answers (5,007 from the ways), 30 error
+                           answers, 839 prefetches (11 withdrawn), 52
+                           invalidates, 12,180 D-cache beats, 106 refused
+                           fetches, 95 refused misses, 3 refused
+                           prefetches, 518 reads checked against the MPU
+test-icache, seed 3        8,877 answers (4,583 from the ways), 23 error
+                           answers, 829 prefetches (4 withdrawn), 52
+                           invalidates, 12,149 D-cache beats, 122 refused
+                           fetches, 115 refused misses, 4 refused
+                           prefetches, 534 reads checked against the MPU
 =========================  ==================================================
 
-With the MPU phase, ``ICACHE_SEEDS`` of 4 to 10 also pass, with 80 to 237
-refused misses and 1 to 11 refused prefetches per seed. The 40-seed run of
-seeds 1 to 40 was made before the MPU phase was added, and it passed with 2
-to 11 prefetches withdrawn and 12 to 58 error answers per seed. It has not
-been repeated since.
+``ICACHE_SEEDS`` of 1 to 40 also pass, with 2 to 11 prefetches withdrawn, 14
+to 52 error answers, 81 to 300 refused misses and 2 to 11 refused prefetches
+per seed.
 
 We checked that the testbench fails with each of these faults in the RTL:
 no valid bits cleared by the walk, a failed block answered again, no
 poisoning at the walk start, a failed line installed, no hold of an I-cache
 read behind a write, and the AR hold of mz_icache_fill never set (mutation
-row M36, which ``ar_stable`` reports on seeds 1 to 3). With the MPU term taken
-out of the demand allocation (mutation row M55), seeds 1 to 3 fail with 33, 79
-and 45 demand reads of refused blocks. With the MPU term taken out of the
-prefetch allocation, they fail with 1, 2 and 4 prefetches of lines that hold a
-refused granule.
+row M36, which ``ar_stable`` reports on seeds 1 to 3). A failed line that
+stays in its buffer after its last beat, because fetch never took its failed
+block, is reported by ``failed_line_not_answered_after_end`` on seeds 1 to 3.
+With the MPU term taken out of the demand allocation (mutation row M55), seeds
+1 to 3 fail with 59, 24 and 39 demand reads of refused blocks. With the MPU
+term taken out of the prefetch allocation, they fail with 3, 1 and 3
+prefetches of lines that hold a refused granule.
 
 The top-level tests give these results:
 

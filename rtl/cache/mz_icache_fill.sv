@@ -188,8 +188,10 @@ module mz_icache_fill
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buffer_complete[index] = buffer_valid_q[index] && buffer_alloc_q[index] &&
           buffer_written_q[index] == '1;
-      buffer_release[index] = buffer_complete[index] ||
-          (buffer_valid_q[index] && buffer_done[index] && !buffer_answer_q[index]);
+      // A failed line is freed after its last beat even when fetch never took
+      // its failed block, so a later fetch reads DRAM again instead of the old error.
+      buffer_release[index] = buffer_complete[index] || (buffer_valid_q[index] &&
+          buffer_done[index] && (!buffer_answer_q[index] || buffer_err_q[index] != '0));
       buffer_poison[index] = poison_i && buffer_valid_q[index] &&
           buffer_line_q[index] >= poison_base_i && buffer_line_q[index] <= poison_limit_i;
     end
@@ -321,6 +323,13 @@ module mz_icache_fill
       buffer_valid_q[0] && buffer_valid_q[1] && buffer_alloc_q[0] && buffer_alloc_q[1] &&
       buffer_line_q[0][SetWidth-1:0] == buffer_line_q[1][SetWidth-1:0] |->
       buffer_way_q[0] != buffer_way_q[1]);
+
+  for (genvar index = 0; index < NumBuffers; index++) begin : g_buffer_checks
+    failed_line_not_answered_after_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        answer_i && answer_idx_i == BufferIdxWidth'(index) && buffer_err_q[index] != '0 &&
+        buffer_done[index] |-> $rose(buffer_done[index]));
+  end
 `endif
 
 endmodule
