@@ -782,6 +782,8 @@ Command                                               Action
                                                       N cycles), for N transactions or all
 ``wait_read PORT ADDR``                               waits until a new read of the line is accepted
 ``line_reads PORT ADDR N``                            checks that the line was read at least N times
+``read_errors PORT ADDR N``                           checks that at least N read beats of the 16-byte
+                                                      block were taken with an error response
 ``dcache_reads N``                                    checks that the D-cache had N fills open at once
 ``wait_pc ADDR``                                      waits for the next retire record of a bundle at ADDR
 ``sync_word ADDR``                                    a DTCM word the AP writes while the core polls it,
@@ -1192,6 +1194,11 @@ icache_repart          REPART to one way while fills into every way are in      
 icache_errors          a failing demand block traps FETCH_BUS precisely once      DR-2
                        and its replay runs, a failing prefetch is dropped and
                        the line fetched again without a trap
+icache_error_refetch   a routine in DRAM is held in EX2 behind delayed D-cache    DR-2
+                       fills while both demand fills of its line fail on one
+                       block, which then traps FETCH_BUS. The call after the
+                       handler and 600 idle cycles must read the line again
+                       and run without a second trap
 ovl_commit_stale       a routine in DRAM runs through the I-cache, is rewritten   R-11
                        in DRAM, and its first bundle waits in decode behind a
                        3,000-cycle load miss while OVL_COMMIT invalidates its

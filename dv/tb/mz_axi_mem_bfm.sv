@@ -86,6 +86,7 @@ module mz_axi_mem_bfm
   int unsigned reads_open_max = 0;
   int unsigned dcache_reads_open_max = 0;  // since the last clear, IDs 8 and up
   int unsigned ar_line_count[int unsigned];  // accepted reads by 64-byte line, for scripts to wait on
+  int unsigned error_beats[int unsigned];    // read beats taken with an error response, by 16-byte block
 
   function automatic int unsigned beat_addr(mz_axi128_ax_t ax, int unsigned beat);
     int unsigned bytes = 1 << ax.size;
@@ -330,7 +331,12 @@ module mz_axi_mem_bfm
         b_index = -1;
       end
       if (rsp_q.r_valid && req_i.r_ready) begin
+        automatic int unsigned block = beat_addr(r_pending[r_index].ax, r_beat) & ~32'hf;
         r_shown = 0;
+        if (rsp_q.r.resp != AxiRespOkay) begin
+          if (error_beats.exists(block)) error_beats[block]++;
+          else error_beats[block] = 1;
+        end
         if (Name == "dma")
           mz_dma_model_pkg::read_beat(r_pending[r_index].handle, rsp_q.r.data, rsp_q.r.resp,
                                       r_beat == r_pending[r_index].ax.len);

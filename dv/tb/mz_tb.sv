@@ -1242,8 +1242,8 @@ module mz_tb
         join_none
       end
       "dram_fill", "dram_write", "dram_compare", "axi", "axi_error", "wait_read", "wait_pc",
-          "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "sync_word",
-          "order_poke", "predict_flip":
+          "wait_cmd", "expect_copy", "dram_dump", "dcache_reads", "line_reads", "read_errors",
+          "sync_word", "order_poke", "predict_flip":
         memory_command(command);
       "expect_model_cr": begin
         if (mzm_get_cr(int'(number(words[1]))) != 32'(number(words[2])))

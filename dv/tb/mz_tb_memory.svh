@@ -46,6 +46,12 @@
     return u_dma_mem.ar_line_count.exists(line) ? u_dma_mem.ar_line_count[line] : 0;
   endfunction
 
+  function automatic int unsigned error_beats_of_block(string port, int unsigned addr);
+    int unsigned block = addr & ~32'hf;
+    if (port == "cache") return u_cache_mem.error_beats.exists(block) ? u_cache_mem.error_beats[block] : 0;
+    return u_dma_mem.error_beats.exists(block) ? u_dma_mem.error_beats[block] : 0;
+  endfunction
+
   // MAILBOX COMMANDS IN FLIGHT
   string open_command = "";
   int unsigned open_code = 0;
@@ -96,6 +102,11 @@
         if (reads_of_line(words[1], int'(number(words[2]))) < number(words[3]))
           fail($sformatf("port=%s addr=%08h field=LINE_READS expected>=%0d seen=%0d", words[1], number(words[2]),
                          number(words[3]), reads_of_line(words[1], int'(number(words[2])))));
+      end
+      "read_errors": begin
+        if (error_beats_of_block(words[1], int'(number(words[2]))) < number(words[3]))
+          fail($sformatf("port=%s addr=%08h field=READ_ERRORS expected>=%0d seen=%0d", words[1], number(words[2]),
+                         number(words[3]), error_beats_of_block(words[1], int'(number(words[2])))));
       end
       "dcache_reads": begin
         if (u_cache_mem.dcache_reads_open_max < number(words[1]))
