@@ -27,7 +27,8 @@ host sees.
   again. Where HALT and RESUME are written together, HALT wins.
 - STEP, while halted, lets one bundle issue from DPC. The core halts again
   after that bundle commits or traps. A step retires one bundle, or takes its
-  trap and stops at the trap vector.
+  trap and stops at the trap vector. A bundle squashed to wait for a D-cache
+  fill runs again within the same step.
 - No interrupt is taken while the core is halted or while a step runs. A
   pending interrupt is taken after RESUME, at the first bundle boundary.
 - A halt ends a WFI wait. After RESUME the core runs on from the bundle after
@@ -58,7 +59,8 @@ BKPT               BKPT_EN set                          the bundle commits with 
 =================  ===================================  ==================================
 
 The first bundle after RESUME or STEP is not stopped by a breakpoint on its
-PC, and a debugger can leave a breakpoint without clearing it. A watchpoint
+PC, also when it is squashed for a D-cache replay and runs again, and a
+debugger can leave a breakpoint without clearing it. A watchpoint
 compares the data address of the access, and a bundle that traps sets off no
 watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as Instruction set
 defines it.

@@ -73,11 +73,12 @@ module mz_commit_debug
       && dbg_i.bkpt_en;
 
   // HALT DECISION
-  // An interrupt entry wins over a halt at the same boundary, and a step
-  // waits for its bundle to run again after a D-cache replay.
+  // An interrupt entry wins over a halt at the same boundary. A step waits for
+  // its bundle to run again after a D-cache replay, and the halt request,
+  // which mz_debug holds through the step, waits with it.
   assign stop_before_o = ex2_valid_i && !hold_i && running_i && !halted_q && !skip_bp_q
       && bp_hit && !take_i;
-  assign stop_after_o = fire_i && ((step_q && !replay_i) || dbg_i.halt ||
+  assign stop_after_o = fire_i && ((step_q ? !replay_i : dbg_i.halt) ||
       (commit_i && (wp_hit_o || bkpt_o)));
   assign stop_idle_o = dbg_i.halt && running_i && !halted_q && !step_q && !ex2_valid_i
       && !hold_i && !take_i;
@@ -108,7 +109,7 @@ module mz_commit_debug
       end
       if (resume_o) begin
         skip_bp_q <= 1'b1;
-      end else if (fire_i) begin
+      end else if (fire_i && !replay_i) begin
         skip_bp_q <= 1'b0;
       end
     end
@@ -121,6 +122,15 @@ module mz_commit_debug
 `ifndef SYNTHESIS
   step_blocks_halt_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_q |-> !halted_q);
+
+  // A squashed bundle neither commits nor traps, so a step runs it again
+  step_waits_for_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_q && fire_i && replay_i |-> !take_o ##1 step_q);
+
+  breakpoint_skip_kept_over_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skip_bp_q && fire_i && replay_i |=> skip_bp_q);
 `endif
 
 endmodule
