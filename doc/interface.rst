@@ -740,5 +740,10 @@ debugger halt against a bundle in EX2         the bundle commits or traps, then 
 breakpoint and another debug event on one     the breakpoint wins and the bundle does not run
 bundle
 debug reset while the core is halted          the halt request clears and the core resumes
-debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts
+debug reset while a step runs                 the step ends after its bundle, and the core
+                                              runs on
+debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts.
+                                              The transfer is answered once after the reset
+                                              and not taken again, without an error only if
+                                              it is a write that landed
 ============================================  ===================================================

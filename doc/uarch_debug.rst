@@ -186,13 +186,28 @@ reset. While the request is low, mz_debug:
    zero
 4. asserts its internal reset from a flop in the next cycle
 
-The internal reset is released by the same flop when the request rises, and
-the first APB transfer after the reset is accepted normally. A transfer still
-open when the reset asserts is not completed before it. The requester sees it
-answered after the reset as a new transfer, with the registers at their reset
-values. The reset clears the halt request, the breakpoints and the
-watchpoints. A core halted by the debugger therefore resumes at DPC when the
-debug reset asserts.
+The internal reset is released by the same flop when the request rises. A
+transfer offered after the port has closed waits, and it is accepted after the
+reset as a new transfer, with the registers at their reset values.
+
+A transfer still open when the port closes is not completed before the reset
+and is never taken again, because MEM_ADDR and the other registers no longer
+hold the values it was written against. mz_debug notes it in a flop that only
+the system reset clears and answers it in the first cycle after the reset:
+
+- a write that was performed before the reset (MEM_DATA, DPC or REGDATA)
+  without an error gets PREADY without PSLVERR
+- any other transfer, including every read, gets PSLVERR
+
+This answer changes no register. A write therefore lands once, at the address
+it named, or the debugger sees an error.
+
+The reset clears the halt request, the breakpoints and the watchpoints. A core
+halted by the debugger therefore resumes at DPC when the debug reset asserts.
+A step keeps running through the reset and still halts the core after its
+bundle. mz_debug counts the end of a step as a debug event only if it sent
+that step after its last reset, so the halt request stays clear and the core
+resumes in the next cycle.
 
 Lockstep model
 --------------

@@ -73,6 +73,8 @@ module mz_debug
   /* verilator lint_on SYNCASYNCNET */
   logic mem_quiet;
   logic open_port;
+  logic stale_q;  // transfer open when the port closed, not yet answered
+  logic stale_ok_q;  // that transfer is a write that landed before the reset
 
   always_comb begin
     rst_state_d = rst_state_q;
@@ -109,7 +111,7 @@ module mz_debug
   logic known;
 
   assign offset = {apb_req_i.paddr[11:2], 2'b00};
-  assign access = open_port && apb_req_i.psel && apb_req_i.penable;
+  assign access = open_port && !stale_q && apb_req_i.psel && apb_req_i.penable;
   assign is_bp = offset[11:4] == RegBpFirst[11:4];
   assign is_wp = (offset[11:5] == RegWpFirst[11:5]) && (offset[3:2] != 2'd3);
   assign is_perf = (offset >= RegPerfFirst) && (offset < RegPerfFirst + PerfBytes);
@@ -130,6 +132,7 @@ module mz_debug
   logic halt_q;
   logic breakpoint_enable_q;
   logic step_q;
+  logic step_pending_q;  // a step sent from here has not ended
   logic monitor_irq_q;  // DCTRL.IRQ or a watchpoint set to interrupt
   mz_dbg_cause_e cause_q;
   logic [7:0] register_select_q;
@@ -214,6 +217,7 @@ module mz_debug
   logic  err;
   word_t rdata;
   logic  done;
+  logic  stale_answer;
 
   always_comb begin
     ready = 1'b1;
@@ -263,20 +267,54 @@ module mz_debug
   end
 
   assign done = access && ready;
+  assign stale_answer = open_port && stale_q && apb_req_i.psel && apb_req_i.penable;
 
   always_comb begin
     apb_rsp_o = '0;
-    apb_rsp_o.pready = open_port && ready;
+    apb_rsp_o.pready = open_port && (stale_q || ready);
     apb_rsp_o.prdata = (done && !apb_req_i.pwrite) ? rdata : '0;
-    apb_rsp_o.pslverr = done && err;
+    apb_rsp_o.pslverr = (done && err) || (stale_answer && !stale_ok_q);
+  end
+
+  // TRANSFER OPEN ACROSS THE RESET
+  // A transfer still open when the port closes is answered once after the
+  // reset and never taken again, because MEM_ADDR and the other registers are
+  // then at their reset values. Only a write that landed before the reset is
+  // answered without an error. These flops take the system reset only.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+      stale_ok_q <= 1'b0;
+    end else begin
+      unique case (rst_state_q)
+        RstRun: begin
+          stale_q <= rst_state_d == RstDrain && apb_req_i.psel
+              && !(apb_req_i.penable && apb_rsp_o.pready);
+        end
+        RstDrain: begin
+          stale_q <= stale_q && apb_req_i.psel && apb_req_i.penable;
+          stale_ok_q <= apb_req_i.pwrite && (
+              (offset == RegMemData && mem_state_q == MemDone && !mem_fail_q) ||
+              (is_core_reg && core_state_q == CoreDone && !core_err_q));
+        end
+        default: stale_q <= stale_q && apb_req_i.psel && apb_req_i.penable;
+      endcase
+    end
   end
 
   // REGISTER WRITES
   logic  write;
   word_t wdata;
+  logic  event_taken;
 
   assign write = done && !err && apb_req_i.pwrite;
   assign wdata = apb_req_i.pwdata;
+
+  // The core keeps its step through the debug reset. The end of a step sent
+  // before the reset must not set the cleared halt request again, or the core
+  // stays halted with nobody left to resume it.
+  assign event_taken = core_i.event_valid && (halt_q || step_pending_q ||
+      core_i.event_cause != DbgCauseStep);
 
   function automatic logic write_to(input logic [11:0] target);
     return offset == target;
@@ -287,6 +325,7 @@ module mz_debug
       halt_q <= 1'b0;
       breakpoint_enable_q <= 1'b0;
       step_q <= 1'b0;
+      step_pending_q <= 1'b0;
       monitor_irq_q <= 1'b0;
       cause_q <= DbgCauseNone;
       register_select_q <= '0;
@@ -296,7 +335,9 @@ module mz_debug
       perf_irq_en_q <= '0;
     end else begin
       step_q <= 1'b0;
-      if (core_i.event_valid) begin
+      if (core_o.step) step_pending_q <= 1'b1;
+      else if (core_i.event_valid) step_pending_q <= 1'b0;
+      if (event_taken) begin
         halt_q  <= 1'b1;
         cause_q <= core_i.event_cause;
       end
@@ -531,6 +572,24 @@ module mz_debug
   monitor_irq_single :
   assert property (@(posedge clk_i) disable iff (!internal_reset_nq)
       irq_o && !core_i.wp_irq |=> !irq_o);
+
+  // The end of a step sent before the last debug reset sets no halt request
+  halt_set_by_write_or_own_event :
+  assert property (@(posedge clk_i) disable iff (!internal_reset_nq)
+      $rose(halt_q) |-> $past(write && offset == RegDctrl && wdata[0])
+      || $past(core_i.event_valid && (step_pending_q || core_i.event_cause != DbgCauseStep)));
+
+  open_transfer_from_before_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(stale_q) |-> $past(open_port) && !open_port);
+
+  open_transfer_never_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stale_q |-> !mem_start && !core_start && !write && !done);
+
+  open_transfer_answered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stale_answer |-> apb_rsp_o.pready ##1 !stale_q);
 `endif
 
 endmodule

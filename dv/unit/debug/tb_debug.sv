@@ -123,6 +123,10 @@ module tb_debug;
   bit [NumPerfCounters-1:0] events;
   bit wp_events_on = 0;
   bit wp_irq_q = 0;  // a committed bundle hit watchpoint 0 with IRQ set
+  bit core_manual = 0;  // a task drives the halt state and the events itself
+  bit manual_halted = 0;
+  bit manual_event = 0;
+  mz_dbg_cause_e manual_cause = DbgCauseNone;
 
   always @(posedge clk) begin
     wp_irq_q <= wp_events_on && core_req.wp[0].irq && $urandom_range(0, 3) == 0;
@@ -148,6 +152,11 @@ module tb_debug;
     core_rsp.pc = core_pc;
     core_rsp.event_valid = !core_halted && core_req.halt && halt_delay == 0;
     core_rsp.event_cause = DbgCauseHalt;
+    if (core_manual) begin
+      core_rsp.halted = manual_halted;
+      core_rsp.event_valid = manual_event;
+      core_rsp.event_cause = manual_cause;
+    end
     if (core_req.reg_valid && core_halted) begin
       core_rsp.reg_ready = 1'b1;
       core_rsp.reg_err = core_req.reg_kind == DbgRegCr && core_req.reg_idx == 6'd20;
@@ -567,6 +576,129 @@ module tb_debug;
     end
   endtask
 
+  int unsigned open_writes = 0;
+
+  // A MEM_DATA transfer stays open across the reset. The request falls from
+  // the setup cycle on. The transfer gets one answer after the reset, a write
+  // lands once at its own address, and a read returns its word or PSLVERR.
+  task automatic reset_open_transfer(bit write, int offset, int unsigned length);
+    bit [31:0] addr = 32'h0010_0c00 + 32'($urandom_range(0, 63) * 4);
+    bit [31:0] data = $urandom();
+    bit [31:0] old_word = mem_word(addr);
+    bit [31:0] rdata;
+    bit slverr;
+    int unsigned writes_before;
+    int unsigned answers = 0;
+    write_reg(12'h080, addr);
+    writes_before = sys_writes;
+    @(posedge clk);
+    #1;
+    apb_req = '0;
+    apb_req.psel = 1'b1;
+    apb_req.pwrite = write;
+    apb_req.paddr = 12'h084;
+    apb_req.pwdata = data;
+    apb_req.pstrb = write ? 4'hf : 4'h0;
+    if (offset < 0) dbg_req_n = 1'b0;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    fork
+      // The requester ends the transfer after its first PREADY
+      for (int c = 0; c < 60; c++) begin
+        @(negedge clk);
+        if (apb_req.penable && apb_rsp.pready) begin
+          answers++;
+          rdata  = apb_rsp.prdata;
+          slverr = apb_rsp.pslverr;
+          @(posedge clk);
+          #1;
+          apb_req = '0;
+        end
+      end
+      begin
+        repeat (offset < 0 ? 0 : offset) @(posedge clk);
+        #1;
+        dbg_req_n = 1'b0;
+        repeat (length) @(posedge clk);
+        wait (!dut.internal_reset_nq);
+        @(posedge clk);
+        #1;
+        dbg_req_n = 1'b1;
+      end
+    join
+    wait (!sys_busy);
+    if (answers != 1) fail($sformatf("offset %0d: open MEM_DATA transfer answered %0d times", offset, answers));
+    if (sys_writes - writes_before > 1)
+      fail($sformatf("offset %0d: %0d TCM writes for one MEM_DATA write", offset,
+                     sys_writes - writes_before));
+    if (memory.exists(32'h0)) fail($sformatf("offset %0d: a TCM write at the reset MEM_ADDR", offset));
+    if (write && !slverr && (sys_writes == writes_before || mem_word(addr) != data))
+      fail($sformatf("offset %0d: MEM_DATA write answered without error but not in memory", offset));
+    if (write && slverr && mem_word(addr) != old_word && mem_word(addr) != data)
+      fail($sformatf("offset %0d: MEM_DATA write left a foreign value", offset));
+    if (!write && !slverr && rdata != mem_word(addr))
+      fail($sformatf("offset %0d: MEM_DATA read %08h, word at %08h is %08h", offset, rdata, addr,
+                     mem_word(addr)));
+    if (write && offset >= 0 && slverr)
+      fail($sformatf("offset %0d: an accepted MEM_DATA write answered with PSLVERR", offset));
+    if (write && !slverr) open_writes++;
+    reset_model();
+    check_reg(12'h080, 32'h0);
+  endtask
+
+  // A step sent before a debug reset ends after it. Its end must not halt the
+  // core again, while a RESUME written during a step is still overridden.
+  task automatic pulse_event(mz_dbg_cause_e cause);
+    @(posedge clk);
+    #1;
+    manual_event = 1'b1;
+    manual_cause = cause;
+    @(posedge clk);
+    #1;
+    manual_event  = 1'b0;
+    manual_halted = 1'b1;
+  endtask
+
+  task automatic step_across_reset(int unsigned delay, int unsigned length);
+    core_manual = 1;
+    manual_halted = 0;
+    write_reg(12'h000, 32'h1);
+    pulse_event(DbgCauseHalt);
+    // Own step, RESUME written while it runs
+    write_reg(12'h000, 32'h4);
+    if (!core_req.halt) fail("halt request dropped by STEP");
+    @(posedge clk);
+    #1;
+    manual_halted = 0;
+    write_reg(12'h000, 32'h2);
+    pulse_event(DbgCauseStep);
+    #1;
+    if (!core_req.halt) fail("a RESUME written during a step ended the halt");
+    check_reg(12'h004, 32'h21, 32'h71);
+    // Step, then a debug reset before it ends
+    write_reg(12'h000, 32'h4);
+    @(posedge clk);
+    #1;
+    manual_halted = 0;
+    repeat (delay) @(posedge clk);
+    #1;
+    dbg_req_n = 1'b0;
+    repeat (length) @(posedge clk);
+    #1;
+    dbg_req_n = 1'b1;
+    reset_model();
+    repeat (delay) @(posedge clk);
+    pulse_event(DbgCauseStep);
+    repeat (2) @(posedge clk);
+    #1;
+    if (core_req.halt) fail($sformatf("end of a step from before a debug reset set the halt request (delay %0d)", delay));
+    check_reg(12'h004, 32'h0, 32'h70);
+    manual_halted = 0;
+    core_manual = 0;
+    repeat (3) @(posedge clk);
+  endtask
+
   // PREADY while the reset is pending, checked every cycle
   always @(negedge clk) begin
     if (rst_n && dut.rst_state_q != dut.RstRun && apb_rsp.pready)
@@ -598,13 +730,18 @@ module tb_debug;
     for (int i = 0; i < int'(transfers); i++) random_transfer();
     check_core_outputs();
     reset_phases();
+    for (int offset = -1; offset < 5; offset++) begin
+      reset_open_transfer(1, offset, $urandom_range(1, 6));
+      reset_open_transfer(0, offset, $urandom_range(1, 6));
+    end
+    for (int delay = 0; delay < 4; delay++) step_across_reset(delay, $urandom_range(1, 4));
 
     $display(
         "tb_debug: seed %0d, %0d TCM writes, %0d TCM reads, %0d trace events, %0d resets with a write in flight, %0d monitor interrupt cycles from %0d DCTRL writes and %0d watchpoint hits",
         seed, sys_writes, sys_reads, trace_events, issued_phases, monitor_seen, monitor_writes,
         monitor_watch);
     if (sys_writes == 0 || sys_reads == 0 || trace_events == 0 || issued_phases == 0 ||
-        monitor_writes < 10)
+        monitor_writes < 10 || open_writes == 0)
       fail("traffic missed a case class");
     if (errors == 0) $display("PASSED");
     else $display("FAILED with %0d errors", errors);
