@@ -142,7 +142,8 @@ The predictions come from three places.
   the read-modify-write of the row and must equal the model.
 - The debugger. A MEM_DATA write over APB to a TCM word the map answers OKAY
   becomes one word write at MEM_ADDR, and a PSLVERR withdraws it. The write
-  that ``reset debug_busy`` leaves in flight may land or not.
+  that ``reset debug_busy`` leaves in flight may land or not, while a write
+  held open across the reset by ``reset_into`` must land exactly once.
 - The DMA model (``dv/tb/mz_dma_model_pkg.sv``), described below.
 
 The writes of the AP are kept in order, as are those of the debugger and of
@@ -830,6 +831,13 @@ Command                                               Action
                                                       PERF_CTRL.EN and checks counters 1, 4, 5, 6 and 8
 ``perf_poke C N``                                     adds N, which may be negative, to what counter C must
                                                       read (checker self-test only)
+``apb ... reset_into=N [reset_cycles=L]``             dbg_presetn_i falls N cycles after the setup cycle
+                                                      begins and stays low for L cycles (default 8),
+                                                      while the requester holds the transfer open until
+                                                      PREADY. A read that ends in PSLVERR is not checked
+                                                      against ``expect``
+``apb ... reset_after=N [reset_cycles=L]``            dbg_presetn_i falls N cycles after the transfer
+                                                      ends and stays low for L cycles
 ====================================================  ====================================================
 
 Expected responses of a burst follow the interface specification. Writes to a
@@ -1100,6 +1108,22 @@ debug_reset_halted     debug reset with the core halted, AP traffic on and a
                        MEM_DATA write in flight, DSTATUS read in the first
                        cycle after. The word must hold its old or its new
                        value and the window must match the model
+debug_reset_step       a debug reset 0 to 3 cycles after a STEP write, held for
+                       1 to 4 cycles, each pair once from a halt at a random
+                       bundle. The core must run on with no RESUME, DSTATUS
+                       and CORE_STATUS must show it not halted, and the loop
+                       must keep retiring. Seeds 1 to 3
+debug_reset_mem_data   MEM_DATA transfers held open while the debug reset
+                       falls 1 to 3 cycles into them for 2 to 7 cycles. Each
+                       write to 0x0010_5000 must land once with no PSLVERR and
+                       leave DSTATUS.MEM_ERR clear, with region 0 LOADING and
+                       LIVE, and no other TCM byte may change. Each read must
+                       return its own word or PSLVERR
+debug_step_dram_load   a STEP of a bundle whose load misses in the D-cache
+                       (400 cycles of latency), reached by steps from the loop
+                       head and by a halt taken while the load waits for its
+                       fill. The step must retire the load and DPC must move
+                       past it
 debug_dpc              a halted spin loop left by a debugger write of DPC, the
                        program must go on at the new PC. REGDATA refused while
                        the core runs, a reserved APB offset, MEM_DATA outside

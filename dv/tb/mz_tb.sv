@@ -709,11 +709,14 @@ module mz_tb
   endfunction
 
   // DEBUGGER
+  bit debug_hold_pending = 0;         // the checker's hold ends at the next record
+  longint unsigned debug_hold_records = 0;
   int unsigned debug_regsel = 0;
   int unsigned debug_mem_addr = 0;
   word_t debug_watch[2][3];
 
   function automatic void debug_forget();
+    debug_hold_pending = 0;
     debug_regsel = 0;
     debug_mem_addr = 0;
     debug_watch = '{default: '0};
@@ -735,7 +738,10 @@ module mz_tb
   endfunction
 
   // error_expected is 0 or 1 where the script names PSLVERR, and -1 where it does not.
-  task automatic debugger_access(bit write, logic [11:0] addr, string value, int error_expected, word_t mask);
+  // With reset_into at 0 or more, dbg_presetn_i falls that many cycles after the setup
+  // cycle begins and the transfer is held open across the reset.
+  task automatic debugger_access(bit write, logic [11:0] addr, string value, int error_expected, word_t mask,
+                                 int reset_into = -1, int unsigned reset_length = 8);
     word_t wdata = write || value != "model" && value != "-" ? 32'(number(value)) : '0;
     word_t expected;
     word_t rdata;
@@ -758,7 +764,14 @@ module mz_tb
         (is_dtcm(debug_mem_addr) || is_itcm(debug_mem_addr)))
       mz_sys_predict_pkg::debug_word(debug_mem_addr & ~32'h3, wdata, 0);
 
-    u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
+    if (reset_into >= 0) begin
+      @(posedge clk);
+      #1;
+      fork
+        u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
+        debug_reset_pulse(reset_into, reset_length);
+      join
+    end else u_apb.transfer(write, addr, wdata, rdata, slverr, ok, wait_cycles);
     if (write && ok && !slverr) perf_register_write(addr, wdata);
     if (u_lockstep.print_records)
       $display("APB cycle=%0d %s addr=%03h data=%08h slverr=%0d", cycle, write ? "write" : "read", addr,
@@ -778,7 +791,8 @@ module mz_tb
     end
     if (error_expected >= 0 && slverr != error_expected[0])
       fail($sformatf("port=apb addr=%03h field=PSLVERR expected=%0d seen=%0d", addr, error_expected, slverr));
-    if (!write && value != "-" && (rdata & mask) != (expected & mask))
+    // A read held across a debug reset may end in an error, which carries no data
+    if (!write && value != "-" && !(slverr && reset_into >= 0) && (rdata & mask) != (expected & mask))
       fail($sformatf("port=apb addr=%03h field=PRDATA expected=%08h seen=%08h mask=%08h", addr, expected, rdata, mask));
     if (addr == 12'h084) begin
       if (write && slverr) mz_sys_predict_pkg::debug_refused(debug_mem_addr);
@@ -794,6 +808,7 @@ module mz_tb
 
     case (addr) inside
       12'h000: begin
+        debug_hold_pending = 0;
         // A core waiting in WFI halts with no bundle in EX2, so no record reports it
         if (wdata[0]) begin
           u_lockstep.debug_hold = 1;
@@ -919,6 +934,38 @@ module mz_tb
       fail($sformatf("port=apb field=PREADY expected=0 seen=1 after %0d of %0d reset cycles", wait_cycles,
                      length));
   endtask
+
+  // dbg_presetn_i falls delay cycles after the caller's edge and stays low for length cycles.
+  task automatic debug_reset_pulse(int unsigned delay, int unsigned length);
+    repeat (delay) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b0;
+    repeat (length) @(posedge clk);
+    #1;
+    dbg_rst_n = 1'b1;
+  endtask
+
+  // A debug reset timed on the end of the last APB transfer. A halt or step asked
+  // for before it may still stop the core after the bundle in flight, so the hold
+  // on the checker lasts until that bundle's record.
+  task automatic debug_reset_after(int unsigned delay, int unsigned length, longint unsigned records_before);
+    bit held = u_lockstep.debug_hold;
+    debug_reset_pulse(delay, length);
+    debug_forget();
+    if (held && u_lockstep.bundles == records_before) begin
+      u_lockstep.debug_hold = 1;
+      debug_hold_records = records_before;
+      debug_hold_pending = 1;
+    end
+  endtask
+
+  // The record was checked at the falling edge before this one
+  always @(posedge clk) begin
+    if (debug_hold_pending && u_lockstep.bundles != debug_hold_records) begin
+      debug_hold_pending = 0;
+      u_lockstep.debug_hold = 0;
+    end
+  end
 
   // A MEM_DATA write is in flight when dbg_presetn_i falls, and the debugger,
   // reset along with the port, drops it. The first transfer after the reset is
@@ -1157,9 +1204,17 @@ module mz_tb
         if (ap_irq !== 1'(number(words[1])))
           fail($sformatf("field=ap_irq_o expected=%0d seen=%0d", number(words[1]), ap_irq));
       end
-      "apb": debugger_access(words[1] == "write", 12'(number(words[2])),
-                             words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
-                             options.exists("err") ? int'(option("err", 0)) : -1, 32'(option("mask", 32'hffff_ffff)));
+      "apb": begin
+        longint unsigned records = u_lockstep.bundles;
+        debugger_access(words[1] == "write", 12'(number(words[2])),
+                        words.size() > 3 ? words[3] : options.exists("expect") ? options["expect"] : "-",
+                        options.exists("err") ? int'(option("err", 0)) : -1, 32'(option("mask", 32'hffff_ffff)),
+                        options.exists("reset_into") ? int'(option("reset_into", 0)) : -1,
+                        int'(option("reset_cycles", 8)));
+        if (options.exists("reset_into")) debug_forget();
+        else if (options.exists("reset_after"))
+          debug_reset_after(int'(option("reset_after", 0)), int'(option("reset_cycles", 8)), records);
+      end
       "model_poke": mzm_write8(int'(number(words[1])), 8'(number(words[2])));
       "model_irq_lines": mzm_set_irq_lines(32'(number(words[1])));
       "model_edge_mask": u_lockstep.edge_hidden = 16'(number(words[1]));
