@@ -519,7 +519,8 @@ ERR  Name        Cause
 ===  ==========  ================================================================
 1    DESCRIPTOR  descriptor outside the DTCM, a field not aligned as given
                  under `DMA descriptors`_, a direction not listed there, or a
-                 DRAM-side burst below 0x8000_0000
+                 DRAM-side row that does not lie within 0x8000_0000 to
+                 0xFFFF_FFFF, with the row addresses counted without wrap
 2    READ        an AXI read beat was not OKAY
 3    WRITE       an AXI write response was not OKAY
 4    TCM         a system-port response was not OKAY (a region not LOADING, an
@@ -578,7 +579,8 @@ Offset  Name      Contents
 0x08    SIZE      bits 15:0 ROW_BYTES, a multiple of 16, bits 31:16 ROWS
 0x0C    STRIDE    bits 15:0 SRC_STRIDE, bits 31:16 DST_STRIDE, signed bytes, bits
                   3:0 of each zero
-0x10    NEXT      address of the next descriptor, bits 4:0 zero
+0x10    NEXT      address of the next descriptor, bits 4:0 zero, ignored
+                  with LAST
 0x14    CTRL      bit 0 IRQ, bit 1 LAST, bit 2 WAIT
 0x18    --        ignored
 ======  ========  ==============================================================
@@ -591,7 +593,8 @@ consecutive. The direction follows from the first addresses:
 - SRC in the DTCM and DST in DRAM is a write transfer
 - anything else is a bad descriptor
 
-A descriptor with ROWS or ROW_BYTES zero moves nothing and completes at once.
+A descriptor with ROWS or ROW_BYTES zero moves nothing and completes at once,
+and only its NEXT is checked.
 
 When a descriptor has completed, the channel adds one to COUNT and sets FRAME
 if IRQ is set. With LAST set the chain ends and the channel goes idle with
@@ -674,6 +677,8 @@ DMA_ABORT during an OVL_COMMIT wait           the channel is aborted, the commit
                                               and ends with ABORTED if it was its transfer
 core START and OVL_LOAD on channel OVL_CH     the first to reach the channel runs, the
                                               other is ignored or ends with BUSY
+core START and DMA_ABORT of the idle channel  the START is taken and the abort stops the
+in one cycle                                  run a cycle later, so it ends with ABORTED
 DMA and fetch on one ITCM region              a DMA write goes only to a LOADING region,
                                               which fetch never reads
 two loads of one bundle on one D-cache        slot 1 is served, slot 2 a cycle later, unless both

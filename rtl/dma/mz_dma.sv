@@ -93,7 +93,8 @@ module mz_dma
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
       automatic logic hit = reg_write && (reg_channel == channel_t'(c));
-      start[c] = hit && (reg_offset == DmaRegCtrl) && creg_req_i.wdata[0];
+      // START with ABORT is an abort, which leaves an idle channel idle
+      start[c] = hit && (reg_offset == DmaRegCtrl) && creg_req_i.wdata[0] && !creg_req_i.wdata[1];
       abort_pulse[c] = (hit && (reg_offset == DmaRegCtrl) && creg_req_i.wdata[1]) ||
           (cmd_i.abort_request && (cmd_i.abort_channel == dma_channel_t'(c)));
       desc_write[c] = hit && (reg_offset == DmaRegDesc);
@@ -314,6 +315,10 @@ module mz_dma
   overlay_start_only_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_o.ovl_taken |=> |($past(ovl_start) & busy));
+
+  overlay_start_needs_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_i.ovl_start && 32'(cmd_i.ovl_channel) >= Channels |-> !state_o.ovl_taken);
 
   register_access_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) creg_req_i.valid |-> !$isunknown(

@@ -89,6 +89,7 @@ module mz_dma_chan
   logic               write_q;
   logic        [ 1:0] desc_rows_q;
   logic               desc_bad_q;
+  logic               abort_held_q;  // host abort that met the START
 
   // STATUS
   addr_t              desc_q;
@@ -118,6 +119,56 @@ module mz_dma_chan
       (row_bytes_q[3:0] != '0) || (src_stride_q[3:0] != '0) || (dst_stride_q[3:0] != '0);
   assign empty = (row_bytes_q == '0) || (rows_left_q == '0);
 
+  // NEXT is checked for an empty descriptor too, so DESC never takes a
+  // misaligned address. A LAST descriptor has no NEXT.
+  logic next_misaligned;
+  assign next_misaligned = !ctrl_last_q && (next_q[4:0] != '0);
+
+  // DRAM ROWS
+  // The row addresses of one side form an affine sequence, so all rows lie in
+  // DRAM when the first and the last do, counted without wrap. The span of the
+  // last row is registered from the descriptor fields, which settle at least a
+  // cycle before ChCheck.
+  localparam int unsigned UnitWidth = 16 - RowLsb;
+  localparam int unsigned SpanWidth = 16 + UnitWidth;
+
+  logic                  dram_src;
+  addr_t                 dram_first;
+  logic  [UnitWidth-1:0] dram_stride;
+  logic                  stride_negative;
+  logic  [UnitWidth-1:0] stride_units;
+  logic  [SpanWidth-1:0] span_units;
+  logic  [SpanWidth-1:0] span_units_q;
+  logic                  stride_negative_q;
+  logic  [AddrWidth+1:0] dram_span;
+  logic  [AddrWidth+1:0] dram_last;
+  logic  [  AddrWidth:0] first_end;
+  logic  [AddrWidth+1:0] last_end;
+  logic                  dram_outside;
+
+  assign dram_src = src_row_q[AddrWidth-1];
+  assign dram_first = dram_src ? src_row_q : dst_row_q;
+  assign dram_stride = dram_src ? src_stride_q[15:RowLsb] : dst_stride_q[15:RowLsb];
+
+  // An unsigned product of ROWS - 1 and the stride in 16-byte units, with the
+  // sign applied after the register. Bits 3:0 of the stride are zero or the
+  // descriptor fails on its alignment.
+  assign stride_negative = dram_stride[UnitWidth-1];
+  assign stride_units = stride_negative ? -dram_stride : dram_stride;
+  assign span_units = {UnitWidth'(0), rows_left_q - 16'd1} * {16'd0, stride_units};
+
+  assign dram_span = (AddrWidth + 2)'({span_units_q, RowLsb'(0)});
+  assign dram_last = stride_negative_q ? {2'b00, dram_first} - dram_span :
+      {2'b00, dram_first} + dram_span;
+  assign first_end = {1'b0, dram_first} + (AddrWidth + 1)'(row_bytes_q);
+  assign last_end = dram_last + (AddrWidth + 2)'(row_bytes_q);
+  assign dram_outside = (dram_first < DramBase) || (first_end > {1'b1, AddrWidth'(0)}) ||
+      (dram_last[AddrWidth+1:AddrWidth-1] != 3'b001) || (last_end > {2'b01, AddrWidth'(0)});
+
+  logic check_bad;
+  assign check_bad = next_misaligned ||
+      (!empty && (misaligned || !(dir_read || dir_write) || dram_outside));
+
   logic desc_addr_bad;
   assign desc_addr_bad = (addr_target(desc_q) != TgtDtcm) || (desc_q[4:0] != '0);
 
@@ -140,17 +191,15 @@ module mz_dma_chan
     if (page_beats < PageBeatsWidth'(beats)) beats = BeatsWidth'(page_beats);
   end
 
-  logic dram_bad;
   logic last_burst;
   logic row_end;
   logic [15:0] burst_bytes;
 
-  assign dram_bad = dram_current < DramBase;
   assign burst_bytes = 16'(beats) << RowLsb;
   assign row_end = row_left_q == burst_bytes;
   assign last_burst = row_end && (rows_left_q == 16'd1);
 
-  assign burst_valid_o = (state_q == ChRun) && !dram_bad;
+  assign burst_valid_o = state_q == ChRun;
   assign burst_write_o = write_q;
   assign burst_dram_o = dram_current;
   assign burst_tcm_o = write_q ? src_current_q : dst_current_q;
@@ -164,9 +213,14 @@ module mz_dma_chan
   logic stop_now;
   logic complete;
   logic frame_set;
+  logic start_held;
 
-  assign stop_now  = (state_q != ChIdle) && (state_q != ChStop) && (abort_i || error_i);
-  assign complete  = (state_q == ChDrain) && !inflight_i && !abort_i && !error_i;
+  // A host abort that meets a START of the idle channel stops the run a
+  // cycle later. The START is never lost, and the run ends with ABORTED.
+  assign start_held = (state_q == ChIdle) && !ovl_start_i && start_i && abort_i;
+  assign stop_now = (state_q != ChIdle) && (state_q != ChStop) &&
+      (abort_i || abort_held_q || error_i);
+  assign complete = (state_q == ChDrain) && !inflight_i && !abort_i && !error_i;
   assign frame_set = complete && ctrl_irq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,14 +228,17 @@ module mz_dma_chan
       state_q <= ChIdle;
       desc_rows_q <= '0;
       desc_bad_q <= 1'b0;
+      abort_held_q <= 1'b0;
       stop_error_q <= 1'b0;
       stop_code_q <= DmaErrNone;
     end else begin
+      abort_held_q <= start_held;
+
       unique case (state_q)
         ChIdle: begin
           if (ovl_start_i) begin
             state_q <= ChCheck;
-          end else if (start_i && !abort_i) begin
+          end else if (start_i) begin
             state_q <= ChFetch;
             desc_rows_q <= '0;
             desc_bad_q <= 1'b0;
@@ -207,25 +264,17 @@ module mz_dma_chan
           end
         end
         ChCheck: begin
-          if (empty) begin
-            state_q <= ChDrain;
-          end else if (misaligned || !(dir_read || dir_write)) begin
+          if (check_bad) begin
             state_q <= ChStop;
             stop_error_q <= 1'b1;
             stop_code_q <= DmaErrDescriptor;
+          end else if (empty) begin
+            state_q <= ChDrain;
           end else begin
             state_q <= ChRun;
           end
         end
-        ChRun: begin
-          if (dram_bad) begin
-            state_q <= ChStop;
-            stop_error_q <= 1'b1;
-            stop_code_q <= DmaErrDescriptor;
-          end else if (burst_ack_i && last_burst) begin
-            state_q <= ChDrain;
-          end
-        end
+        ChRun:   if (burst_ack_i && last_burst) state_q <= ChDrain;
         ChDrain: begin
           if (!inflight_i) begin
             if (ctrl_last_q) begin
@@ -276,8 +325,16 @@ module mz_dma_chan
       ctrl_last_q <= 1'b0;
       ctrl_wait_q <= 1'b0;
       write_q <= 1'b0;
+      span_units_q <= '0;
+      stride_negative_q <= 1'b0;
     end else begin
+      span_units_q <= span_units;
+      stride_negative_q <= stride_negative;
+
+      // The overlay descriptor has one row
       if (state_q == ChIdle && ovl_start_i) begin
+        span_units_q <= '0;
+        stride_negative_q <= 1'b0;
         src_row_q <= ovl_src_i;
         dst_row_q <= ovl_dst_i;
         row_bytes_q <= ovl_len_i[15:0];
@@ -333,7 +390,7 @@ module mz_dma_chan
   // STATUS REGISTERS
   logic start_taken;
 
-  assign start_taken = (state_q == ChIdle) && (ovl_start_i || (start_i && !abort_i));
+  assign start_taken = (state_q == ChIdle) && (ovl_start_i || start_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,6 +473,27 @@ module mz_dma_chan
 
   descriptor_request_when_fetching :
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_ack_i |-> desc_req_o);
+
+  check_span_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ChCheck && !empty |-> span_units_q == span_units &&
+      stride_negative_q == stride_negative);
+
+  bad_descriptor_has_no_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ChCheck && check_bad |=> state_q == ChStop);
+
+  burst_inside_dram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_o |-> dram_current >= DramBase &&
+      {1'b0, dram_current} + (AddrWidth + 1)'(burst_bytes) <= {1'b1, AddrWidth'(0)});
+
+  desc_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_q[4:0] == '0);
+
+  start_never_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ChIdle && (start_i || ovl_start_i) |=> busy_o);
 `endif
 
 endmodule

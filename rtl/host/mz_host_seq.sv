@@ -580,7 +580,8 @@ module mz_host_seq #(
 
   overlay_start_refused_only_when_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_state_q == CmdLoadStart && !dma_state_i.ovl_taken |-> dma_state_i.busy[ovl_channel_q]);
+      cmd_state_q == CmdLoadStart && !dma_state_i.ovl_taken |->
+      dma_state_i.busy[ovl_channel_q] || 32'(ovl_channel_q) >= Cfg.dma_channels);
 
   ended_with_done_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ended_o == $rose(done_q));
