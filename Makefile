@@ -12,7 +12,7 @@ SLANG_LINT     := slang -q -f $(RTL_F) --top $(TOP)
 
 .PHONY: all lint test test-top test-core test-faults test-unit test-model elab model synth pnr pnr-table gls mutants mutants-ci \
 	mutants-draw clean
-.PHONY: coverage test-suite axi-selftest
+.PHONY: coverage test-suite axi-selftest test-fewer-channels
 .PHONY: formal formal-prove formal-sim
 
 all: lint test elab
@@ -44,7 +44,7 @@ test: test-top
 endif
 
 test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dma-reduced test-dcache test-irq \
-	test-mpu test-debug
+	test-mpu test-debug test-fewer-channels
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests
@@ -61,6 +61,11 @@ test-faults:
 # Lockstep subset for the mutants of the core pipeline
 test-core:
 	BUILD=$(abspath $(BUILD)) $(PYTHON) dv/run_tests.py --suite dv/tests/core_smoke.txt
+
+# Lockstep cases on a build with two DMA channels, in a build folder of its own
+test-fewer-channels:
+	BUILD=$(abspath $(BUILD))/fewer_channels MZ_VERILATOR_FLAGS="-GBuiltChannels=2" \
+	  $(PYTHON) dv/run_tests.py --suite dv/tests/fewer_channels.txt --jobs 2
 
 # COVERAGE
 # The whole suite runs once, on a testbench built with line coverage, and its

@@ -13,7 +13,19 @@ No feature of the requirements is known to be missing.
 Failing tests
 -------------
 
-No test of the suite is known to fail.
+- ``dma_desc_checks`` and ``dma_errors``. A channel checks the DRAM range
+  burst by burst and leaves NEXT out of the descriptor check, so a descriptor
+  with a later DRAM row outside DRAM, or with NEXT bits 4:0 set, sends bursts
+  before it ends with ERR 1. ``make test-dma-checks`` fails on the same
+  descriptors in ``tb_dma``.
+- ``make test-dma-checks``. A core START that reaches an idle channel in the
+  cycle of a DMA_ABORT from the command sequencer is lost, and STATUS reads
+  zero after it.
+- ``dma_fewer_channels``. With two DMA channels, OVL_LOAD on the reset OVL_CH
+  of 7 stops the simulation with the assertion
+  ``overlay_start_refused_only_when_busy`` of mz_host_seq.
+
+``make test-dma-checks`` is not yet part of ``make test``.
 
 Missed targets
 --------------

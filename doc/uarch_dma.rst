@@ -250,6 +250,9 @@ source, and each row can only read back as old or new. Each seed runs:
   testbench acting as the kernel, while channel 5 runs a chain
 - overlay starts of 32 KB and 0 bytes, a refused second start, and an overlay
   aborted after a random delay
+- four legal descriptors at the edges of DRAM, read and write, whose rows
+  reach down to 0x8000_0000 with a negative stride or up to 0xFFFF_FFFF, all
+  with LAST and a NEXT outside the DTCM
 
 After each round the testbench checks STATUS, COUNT and BYTES of all channels
 and all destination rows. Completed descriptors must have landed in full and
@@ -261,16 +264,27 @@ range, INCR of 16-byte beats with full strobes, WLAST, at most four bursts
 outstanding, no W before its AW, and no pause in W once the AW of a burst is
 taken. The last check holds only if the burst was buffered in full.
 
-``make test-dma`` runs seeds 1 to 3.
+``make test-dma`` runs seeds 1 to 3. ``make test-dma-checks`` runs both builds
+with ``+directed=1``, which adds two directed checks before the rounds:
+
+- bad descriptors, read and write, with a later DRAM row below 0x8000_0000 or
+  past 0xFFFF_FFFF, or with NEXT bits 4:0 set with or without LAST. Each must
+  end within 200 cycles with STATUS 0x104, COUNT 0, BYTES 0 and DESC at the
+  descriptor, with no AR or AW of the channel and no row of its TCM window
+  read or written
+- a core START and the next STATUS load against a command-port abort of the
+  same idle channel, with the abort from four cycles before to four cycles
+  after the START. STATUS must read BUSY at that load, and the run must end
+  with DONE or ABORTED and pass the checks of a round
 
 ==========================================  =======================================
 Result (seeds 1 to 3)                       Value
 ==========================================  =======================================
-channels ended DONE, ABORTED                217 to 232, 34 to 41 per seed
-channels ended with ERROR READ, WRITE,      12 to 20, 5 to 9, 12 to 17, 12 to 26
+channels ended DONE, ABORTED                220 to 235, 26 to 36 per seed
+channels ended with ERROR READ, WRITE,      13 to 22, 5 to 9, 15 to 17, 23 to 26
 TCM, DESCRIPTOR                             per seed
-destination rows checked                    28,211 to 30,184 per seed
-AXI bursts, read and write                  2,471 to 2,860 and 1,027 to 1,135
+destination rows checked                    28,293 to 30,021 per seed
+AXI bursts, read and write                  2,539 to 2,624 and 1,100 to 1,206
 bursts outstanding, largest                 4
 W pauses inside a burst                     0
 ==========================================  =======================================
@@ -298,14 +312,14 @@ throughout.
 =====================================  ======================  ======================
 Result per seed (seeds 1 to 3)         4 slots                 2 slots
 =====================================  ======================  ======================
-channels ended DONE, ABORTED           103 to 115, 19 to 28    102 to 115, 19 to 25
-channels ended with ERROR READ         6 to 7                  7 to 13
-channels ended with ERROR WRITE        1 to 6                  1 to 7
-channels ended with ERROR TCM          9 to 11                 3 to 7
-channels ended with ERROR DESCRIPTOR   8 to 9                  7 to 16
-destination rows checked               15,502 to 16,984        16,241 to 17,178
-AXI read bursts                        1,391 to 1,491          1,338 to 1,480
-AXI write bursts                       502 to 557              470 to 623
+channels ended DONE, ABORTED           113 to 120, 24          105 to 119, 24 to 28
+channels ended with ERROR READ         4 to 5                  4 to 12
+channels ended with ERROR WRITE        5 to 6                  3 to 6
+channels ended with ERROR TCM          4 to 8                  3 to 7
+channels ended with ERROR DESCRIPTOR   6 to 10                 7 to 9
+destination rows checked               16,136 to 17,421        15,600 to 16,638
+AXI read bursts                        1,467 to 1,556          1,387 to 1,499
+AXI write bursts                       565 to 619              466 to 533
 bursts outstanding, largest            4                       2
 W pauses inside a burst                0                       0
 =====================================  ======================  ======================

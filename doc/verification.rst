@@ -711,6 +711,15 @@ at the end of each run. The runner also takes these options:
   a test is written.
 - ``--filelist`` names another design file list.
 
+``make test-fewer-channels`` builds the testbench with two DMA channels
+(``MZ_VERILATOR_FLAGS=-GBuiltChannels=2``, in ``$BUILD/fewer_channels``) and
+runs the suite ``dv/tests/fewer_channels.txt``. Its case
+``dma_fewer_channels`` reads CONFIG to make sure of the build, sends OVL_LOAD
+while OVL_CH still names channel 7, which must end with BUSY and leave region
+1 LOADING, and DMA_ABORT for channels 2 to 8, which must end with BAD_ARG. A
+load and commit on channel 1 follow. It runs with assertions on, like every
+lockstep build.
+
 A test is a folder under ``dv/tests/cases`` with a command script
 ``test.mbx``, its programs and an optional ``check.py`` holding
 ``prepare(run)`` and ``check(run)``. A test without a script gets the default
@@ -1296,6 +1305,13 @@ dma_errors             one channel started on a descriptor outside the DTCM, a
                        without ways as destination, and a DRAM write answered
                        SLVERR. STATUS and COUNT of each are read back against
                        the error codes
+dma_desc_checks        read and write descriptors whose later DRAM rows fall
+                       below 0x8000_0000 or wrap past 0xFFFF_FFFF, and ones
+                       with NEXT bits 4:0 set, with and without LAST, must end
+                       with ERR 1 before any burst. Rows that reach exactly
+                       the DRAM base and a LAST descriptor whose NEXT lies
+                       outside the DTCM must run. STATUS, COUNT, BYTES and
+                       DESC of each are read back
 host_dma_view          the AP aborts one of three channels and reads DMA_STATUS   R-7
                        and DMA_BYTES of all eight. BYTES of the aborted channel
                        must equal the landed prefix found in the DTCM, a channel

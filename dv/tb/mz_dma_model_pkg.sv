@@ -199,14 +199,15 @@ package mz_dma_model_pkg;
       if (longint'(current[n].rows) * current[n].row_bytes > longint'(bytes_limit[n]))
         bytes_limit[n] = current[n].rows * current[n].row_bytes;
       state[n] = ChRun;
-      if (current[n].dram_fail_row == 0) begin
+      // Every DRAM row is checked with the descriptor, so one outside DRAM stops it before its first burst
+      if (current[n].dram_fail_row >= 0) begin
         state[n] = ChIdle;
         ends[n] = EndOutOfDram;
         edge_causes[n]++;
         return;
       end
-      if (current[n].dram_fail_row > 0 || current[n].tcm_fail_row >= 0) begin
-        ends[n] = (current[n].dram_fail_row > 0 ? EndOutOfDram : 0) | (current[n].tcm_fail_row >= 0 ? EndTcm : 0);
+      if (current[n].tcm_fail_row >= 0) begin
+        ends[n] = EndTcm;
         stop(n, 1);
       end
       if (current[n].rows != 0 && current[n].row_bytes != 0) return;

@@ -6,7 +6,9 @@ module mz_tb
   import mz_dram_pkg::*;
   import mz_dma_model_pkg::region_state;     // shared with the DMA model
   import mz_dma_model_pkg::converted_ways;
-;
+#(
+    parameter int unsigned BuiltChannels = DmaChannels  // DMA channels of the build
+);
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -31,7 +33,7 @@ module mz_tb
   mz_trace_t      trace;
 
   mz_dsp #(
-      .Cfg(MzDefaultCfg),
+      .Cfg(cfg_with_dma_channels(MzDefaultCfg, BuiltChannels)),
       .axi_slv_req_t(mz_axi64_req_t),
       .axi_slv_rsp_t(mz_axi64_rsp_t),
       .axi_mst_req_t(mz_axi128_req_t),

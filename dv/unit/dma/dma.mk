@@ -12,7 +12,7 @@ DMA_REDUCED_SLOTS ?= 4
 DMA_REDUCED_ROUNDS ?= 80
 DMA_REDUCED_BUILD := $(DMA_BUILD)/reduced_$(DMA_REDUCED_CHANNELS)ch_$(DMA_REDUCED_SLOTS)slots
 
-.PHONY: test-dma test-dma-reduced lint-dma
+.PHONY: test-dma test-dma-reduced test-dma-checks lint-dma
 
 test-dma: $(DMA_BUILD)/Vtb_dma
 	@status=0; \
@@ -52,6 +52,24 @@ $(DMA_REDUCED_BUILD)/Vtb_dma: $(DMA_RTL) dv/unit/dma/tb_dma.sv
 	  --Mdir $(DMA_REDUCED_BUILD)/obj -o ../Vtb_dma --top-module tb_dma \
 	  -GChannels=$(DMA_REDUCED_CHANNELS) -GBufSlots=$(DMA_REDUCED_SLOTS) $(DMA_RTL) dv/unit/dma/tb_dma.sv \
 	  > $(DMA_REDUCED_BUILD)/build.log 2>&1 || (tail -30 $(DMA_REDUCED_BUILD)/build.log; exit 1)
+
+# The directed checks (bad descriptors found before any burst, and a core
+# START that meets an abort of the command port) run in both builds with
+# +directed=1, ahead of the random rounds.
+test-dma-checks: $(DMA_BUILD)/Vtb_dma $(DMA_REDUCED_BUILD)/Vtb_dma
+	@status=0; \
+	for run in $(DMA_BUILD):$(DMA_ROUNDS) $(DMA_REDUCED_BUILD):$(DMA_REDUCED_ROUNDS); do \
+	  build=$${run%:*}; \
+	  for seed in $(DMA_SEEDS); do \
+	    log=$$build/checks_seed$$seed.log; \
+	    $$build/Vtb_dma +seed=$$seed +rounds=$${run##*:} +directed=1 +verilator+rand+reset+2 \
+	      +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	    grep "^tb_dma: FAILED\|ERROR\|%Error\|%Fatal" $$log | head -20; \
+	    grep -q "^tb_dma: PASSED" $$log || status=1; \
+	  done; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "test-dma-checks: FAILED, logs checks_seed*.log in $(DMA_BUILD) and $(DMA_REDUCED_BUILD)"; exit 1; fi; \
+	echo "test-dma-checks: passed on seeds $(DMA_SEEDS) with 8 and $(DMA_REDUCED_CHANNELS) channels"
 
 lint-dma:
 	verilator --lint-only -Wall rtl/lint.vlt $(DMA_RTL) --top-module mz_dma

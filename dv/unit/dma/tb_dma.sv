@@ -101,6 +101,8 @@ module tb_dma
   longint unsigned abort_cycle[Channels];
   int unsigned writes_after_abort[Channels];
   bit abort_noted[Channels];
+  int unsigned window_writes[Channels];  // system-port rows into each channel window
+  int unsigned window_reads[Channels];
 
   // Channel whose TCM window holds an address, or -1
   function automatic int window_channel(int unsigned addr);
@@ -132,6 +134,7 @@ module tb_dma
       if (sys_req.we) begin
         automatic int owner = window_channel(sys_req.addr);
         sys_writes++;
+        if (owner >= 0) window_writes[owner]++;
         if (owner >= 0 && abort_noted[owner] && cycle > abort_cycle[owner])
           writes_after_abort[owner]++;
         if (sys_req.be != '1) fail("sys port: DMA write without full strobes");
@@ -139,6 +142,7 @@ module tb_dma
           for (int i = 0; i < 16; i++) tcm[sys_req.addr+i] = sys_req.wdata[8*i+:8];
       end else begin
         sys_reads++;
+        if (window_channel(sys_req.addr) >= 0) window_reads[window_channel(sys_req.addr)]++;
         for (int i = 0; i < 16; i++) data[8*i+:8] = tcm_get(sys_req.addr + i);
       end
       rsp_valid_q <= 1'b1;
@@ -170,6 +174,8 @@ module tb_dma
   int unsigned b_errors = 0;
   int unsigned bursts_read = 0;
   int unsigned bursts_written = 0;
+  int unsigned channel_reads[DmaChannels];  // AR and AW handshakes of each channel
+  int unsigned channel_writes[DmaChannels];
   bit aw_taken_last = 0;
 
   function automatic int pick(ref burst_t list[$]);
@@ -221,12 +227,14 @@ module tb_dma
         ar_list.push_back('{ax: axi_req.ar, due: cycle + $urandom_range(latency_max)});
         outstanding++;
         bursts_read++;
+        channel_reads[axi_req.ar.id % DmaChannels]++;
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         check_ax(axi_req.aw, "AW");
         aw_list.push_back('{ax: axi_req.aw, due: 0});
         outstanding++;
         bursts_written++;
+        channel_writes[axi_req.aw.id % DmaChannels]++;
       end
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       if (outstanding > BufSlots) fail($sformatf("AXI: %0d bursts outstanding", outstanding));
@@ -849,12 +857,161 @@ module tb_dma
     end
   endtask
 
+  // DESCRIPTORS NEAR THE CHECK LIMITS
+  function automatic desc_t edge_desc(bit to_dram, int unsigned dram, int dram_stride, int unsigned rows);
+    desc_t d;
+    int unsigned tcm = DtcmBase + CheckChannel * TcmWindow;
+    d.row_bytes = 64;
+    d.rows = rows;
+    d.irq = 0;
+    d.wait_frame = 0;
+    d.fault = FaultNone;
+    d.src = to_dram ? tcm : dram;
+    d.dst = to_dram ? dram : tcm;
+    d.src_stride = to_dram ? 64 : dram_stride;
+    d.dst_stride = to_dram ? dram_stride : 64;
+    return d;
+  endfunction
+
+  // A legal descriptor at the edge of DRAM must run as usual
+  task automatic edge_good(string label, desc_t d, word_t next, bit last);
+    int unsigned address = DescBase + 32'h100 * CheckChannel;
+    chain[CheckChannel].delete();
+    chain[CheckChannel].push_back(d);
+    write_desc(address, d, next, last);
+    snapshot(CheckChannel);
+    aborted_by_tb[CheckChannel] = 0;
+    abort_noted[CheckChannel] = 0;
+    reg_write(CheckChannel, DmaRegDesc, address);
+    reg_write(CheckChannel, DmaRegCtrl, 32'h1);
+    wait_idle(5000);
+    $display("tb_dma: legal descriptor, %s", label);
+    check_channel(CheckChannel);
+  endtask
+
+  task automatic legal_descriptors();
+    edge_good("read rows down to the DRAM base", edge_desc(0, 32'h8000_0200, -32'sh100, 3),
+              32'hffff_ffe0, 1);
+    edge_good("read rows up to the top of DRAM", edge_desc(0, 32'hffff_fdc0, 32'sh100, 3),
+              32'h0000_0000, 1);
+    edge_good("write rows down to the DRAM base", edge_desc(1, 32'h8000_0200, -32'sh100, 3),
+              32'h8000_0000, 1);
+    edge_good("write rows up to the top of DRAM", edge_desc(1, 32'hffff_fdc0, 32'sh100, 3),
+              32'hffff_ffe0, 1);
+  endtask
+
+  // A bad descriptor ends with ERR 1 before any burst or row of its own
+  task automatic edge_bad(string label, desc_t d, word_t next, bit last);
+    int unsigned address = DescBase + 32'h100 * CheckChannel;
+    int unsigned reads = channel_reads[CheckChannel];
+    int unsigned writes = channel_writes[CheckChannel];
+    int unsigned rows_in = window_writes[CheckChannel];
+    int unsigned rows_out = window_reads[CheckChannel];
+    longint unsigned start;
+    word_t status;
+    word_t count;
+    word_t bytes;
+    word_t desc;
+    write_desc(address, d, next, last);
+    reg_write(CheckChannel, DmaRegDesc, address);
+    reg_write(CheckChannel, DmaRegCtrl, 32'h1);
+    start = cycle;
+    wait_idle(200);
+    reg_read(CheckChannel, DmaRegStatus, status);
+    reg_read(CheckChannel, DmaRegCount, count);
+    reg_read(CheckChannel, DmaRegBytes, bytes);
+    reg_read(CheckChannel, DmaRegDesc, desc);
+    if (status != (32'h4 | (DmaErrDescriptor << 8)) || count != 0 || bytes != 0 || desc != address)
+      fail($sformatf("bad descriptor, %s: expected STATUS 00000104 COUNT 0 BYTES 0 DESC %08h, seen %08h %0d %0d %08h",
+                     label, address, status, count, bytes, desc));
+    if (channel_reads[CheckChannel] != reads || channel_writes[CheckChannel] != writes)
+      fail($sformatf("bad descriptor, %s: expected no burst, seen %0d AR and %0d AW after START at cycle %0d",
+                     label, channel_reads[CheckChannel] - reads, channel_writes[CheckChannel] - writes, start));
+    if (window_writes[CheckChannel] != rows_in || window_reads[CheckChannel] != rows_out)
+      fail($sformatf("bad descriptor, %s: expected no TCM row, seen %0d written and %0d read",
+                     label, window_writes[CheckChannel] - rows_in, window_reads[CheckChannel] - rows_out));
+    reg_write(CheckChannel, DmaRegStatus, 32'h1e);
+  endtask
+
+  task automatic descriptor_checks();
+    int unsigned misaligned = DescBase + 32'h100 * CheckChannel + 32'h48;
+    // A legal run first, so that COUNT and BYTES have something to clear
+    edge_good("read before the bad ones", edge_desc(0, 32'h8000_0400, 32'sh100, 2), 32'h0, 1);
+    edge_bad("read rows below DRAM", edge_desc(0, 32'h8000_0100, -32'sh100, 3), 32'h0, 1);
+    edge_bad("read rows past 0xffffffff", edge_desc(0, 32'hffff_ff00, 32'sh100, 3), 32'h0, 1);
+    edge_bad("write rows below DRAM", edge_desc(1, 32'h8000_0100, -32'sh100, 3), 32'h0, 1);
+    edge_bad("write rows past 0xffffffff", edge_desc(1, 32'hffff_ff00, 32'sh100, 3), 32'h0, 1);
+    edge_good("write before the misaligned NEXT", edge_desc(1, 32'h8000_0400, 32'sh100, 2), 32'h0, 1);
+    edge_bad("read with NEXT bits 4:0 set", edge_desc(0, 32'h8000_0400, 32'sh100, 2), misaligned, 0);
+    edge_bad("write with NEXT bits 4:0 set", edge_desc(1, 32'h8000_0400, 32'sh100, 2), misaligned, 0);
+    // NEXT is a field with bits 4:0 zero even where LAST leaves it unused
+    edge_good("read before the LAST one", edge_desc(0, 32'h8000_0400, 32'sh100, 2), 32'h0, 1);
+    edge_bad("LAST read with NEXT bits 4:0 set", edge_desc(0, 32'h8000_0400, 32'sh100, 2), misaligned, 1);
+  endtask
+
+  // START MEETS A COMMAND ABORT
+  // The core START and the abort of the command port are offset by a few
+  // cycles both ways, so that one step meets at the channel whatever the two
+  // paths take inside the block.
+  task automatic start_meets_abort(int offset);
+    int unsigned channel = CheckChannel;
+    int unsigned address = DescBase + 32'h100 * channel;
+    desc_t d;
+    word_t status = '0;
+    d = edge_desc(0, DramBase + 32'h0500_0000 + 32'h1000 * (offset + 8), 0, 1);
+    d.row_bytes = 16 * $urandom_range(4, 16);
+    chain[channel].delete();
+    chain[channel].push_back(d);
+    write_desc(address, d, address + 32'h20, 1);
+    snapshot(channel);
+    aborted_by_tb[channel] = 1;
+    abort_noted[channel] = 1;
+    abort_cycle[channel] = '1;
+    writes_after_abort[channel] = 0;
+    reg_write(channel, DmaRegDesc, address);
+
+    for (int step = -4; step <= 4; step++) begin
+      @(negedge clk);
+      creg_req = '0;
+      cmd.abort_request = 1'b0;
+      if (step == 0) begin
+        creg_req.valid = 1'b1;
+        creg_req.we = 1'b1;
+        creg_req.offset = 16'(RegDmaBase) + 16'(32 * channel) + 16'(DmaRegCtrl);
+        creg_req.wdata = 32'h1;
+      end
+      if (step == 1) begin
+        creg_req.valid = 1'b1;
+        creg_req.offset = 16'(RegDmaBase) + 16'(32 * channel) + 16'(DmaRegStatus);
+      end
+      if (step == offset) begin
+        cmd.abort_request = 1'b1;
+        cmd.abort_channel = dma_channel_t'(channel);
+        abort_cycle[channel] = cycle + 2;
+      end
+      #1;
+      if (step == 1) status = creg_rsp.rdata;
+    end
+    @(negedge clk);
+    creg_req = '0;
+    cmd.abort_request = 1'b0;
+
+    if (!status[0])
+      fail($sformatf("START with an abort at offset %0d: STATUS %08h at the load after START, BUSY expected",
+                     offset, status));
+    wait_idle(5000);
+    $display("tb_dma: START with an abort at offset %0d", offset);
+    check_channel(channel);
+  endtask
+
   // MAIN
   int unsigned rounds = 40;
+  bit directed = 0;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("directed=%d", directed));
     void'($urandom(seed));
     creg_req = '0;
     cmd = '0;
@@ -863,6 +1020,11 @@ module tb_dma
     repeat (2) @(posedge clk);
 
     register_checks();
+    legal_descriptors();
+    if (directed) begin
+      descriptor_checks();
+      for (int offset = -4; offset <= 4; offset++) start_meets_abort(offset);
+    end
     for (int unsigned round = 0; round < rounds; round++) begin
       grant_percent = $urandom_range(20, 100);
       ready_percent = $urandom_range(30, 100);

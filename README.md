@@ -48,7 +48,7 @@ unit notes.
 | mz_tcm | 128 KB ITCM in four regions with LOADING, SEALED and LIVE states, and 128 KB DTCM in eight banks with bank-conflict replay and a four-cycle starvation bound for the system port | boot, bank_conflict, dtcm_rmw, host_itcm_offsets, test-mem |
 | mz_icache | A 32 KB four-way I-cache with critical-block-first fills, next-line prefetch, way locking and range invalidate. REPART converts up to three of its ways into ITCM region 4 | straight_dram, icache_repart, icache_errors, ic_inv_stale, ic_inv_refetch, region4, test-icache |
 | mz_dcache | A 16 KB two-way write-back D-cache with four MSHRs, hit under miss, a two-line write-back buffer and range clean and invalidate. A load miss squashes its bundle, which runs again once the beat it needs is in. Both caches share one 128-bit AXI4 master | dram_smoke, dram_data, dcache_walk, dcache_r1, dcache_errors, dcache_store_columns, dcache_store_merge, test-dcache |
-| mz_dma | Eight channels with linked 2D descriptors, ping-pong frames, four bursts outstanding on a second 128-bit AXI4 master, and abort per channel | dma_pingpong, dma_abort_bank, dma_errors, dma_overlay, test-dma |
+| mz_dma | Eight channels with linked 2D descriptors, ping-pong frames, four bursts outstanding on a second 128-bit AXI4 master, and abort per channel | dma_pingpong, dma_abort_bank, dma_errors, dma_desc_checks, dma_overlay, test-dma |
 | mz_irq | 64 sources and eight nesting levels. PC and STATUS are saved per level in hardware, the vectored entry is taken precisely at commit, and RETI and WFI are supported | irq_latency, irq_nest8, irq_wfi, irq_reti, irq_random, test-irq |
 | mz_mpu | Two sets of 16 regions, which check fetch, next-line prefetch and both data slots and switch at a bundle boundary. A refused fetch or load starts no read on the cache master | mpu_faults, mpu_random, mpu_bus_load, mpu_bus_fetch, random_mpu, test-mpu |
 | mz_debug | An APB port with halt, resume, single step, four breakpoints, two watchpoints, register and TCM access and nine performance counters, which count demand misses of each cache and I-cache prefetches apart. DCTRL.IRQ or a watchpoint can interrupt the core instead of halting it | debug_halt, debug_break, debug_session, debug_watch_read, debug_perf_miss, irq_sources, test-debug |
