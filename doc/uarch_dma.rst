@@ -281,10 +281,10 @@ taken. The last check holds only if the burst was buffered in full.
 with ``+directed=1``, which adds two directed checks before the rounds:
 
 - bad descriptors, read and write, with a later DRAM row below 0x8000_0000 or
-  past 0xFFFF_FFFF, or with NEXT bits 4:0 set with or without LAST. Each must
-  end within 200 cycles with STATUS 0x104, COUNT 0, BYTES 0 and DESC at the
+  past 0xFFFF_FFFF, or with NEXT bits 4:0 set and LAST clear. Each must end
+  within 200 cycles with STATUS 0x104, COUNT 0, BYTES 0 and DESC at the
   descriptor, with no AR or AW of the channel and no row of its TCM window
-  read or written
+  read or written. A LAST descriptor with the same NEXT must run
 - a core START and the next STATUS load against a command-port abort of the
   same idle channel, with the abort from four cycles before to four cycles
   after the START. STATUS must read BUSY at that load, and the run must end

@@ -1307,11 +1307,11 @@ dma_errors             one channel started on a descriptor outside the DTCM, a
                        the error codes
 dma_desc_checks        read and write descriptors whose later DRAM rows fall
                        below 0x8000_0000 or wrap past 0xFFFF_FFFF, and ones
-                       with NEXT bits 4:0 set, with and without LAST, must end
-                       with ERR 1 before any burst. Rows that reach exactly
-                       the DRAM base and a LAST descriptor whose NEXT lies
-                       outside the DTCM must run. STATUS, COUNT, BYTES and
-                       DESC of each are read back
+                       with NEXT bits 4:0 set and LAST clear, must end with
+                       ERR 1 before any burst. Rows that reach exactly the
+                       DRAM base and LAST descriptors whose NEXT lies outside
+                       the DTCM or has bits 4:0 set must run. STATUS, COUNT,
+                       BYTES and DESC of each are read back
 host_dma_view          the AP aborts one of three channels and reads DMA_STATUS   R-7
                        and DMA_BYTES of all eight. BYTES of the aborted channel
                        must equal the landed prefix found in the DTCM, a channel

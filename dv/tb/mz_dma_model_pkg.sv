@@ -166,9 +166,11 @@ package mz_dma_model_pkg;
     d.last = control[1];
     d.wait_frame = control[2];
     d.read = d.source >= DramBase && (is_dtcm(d.target) || is_itcm(d.target));
-    d.bad = !is_dtcm(address) || address[4:0] != 0 || d.source[3:0] != 0 || d.target[3:0] != 0 ||
-        size[3:0] != 0 || stride[3:0] != 0 || stride[19:16] != 0 || d.next[4:0] != 0 ||
-        !(d.read || is_dtcm(d.source) && d.target >= DramBase);
+    // NEXT is checked only without LAST, and it is all that an empty descriptor checks
+    d.bad = !is_dtcm(address) || address[4:0] != 0 || !d.last && d.next[4:0] != 0;
+    if (d.rows != 0 && d.row_bytes != 0)
+      d.bad |= d.source[3:0] != 0 || d.target[3:0] != 0 || size[3:0] != 0 || stride[3:0] != 0 ||
+          stride[19:16] != 0 || !(d.read || is_dtcm(d.source) && d.target >= DramBase);
     if (!d.bad) check_rows(d);
     return d;
   endfunction

@@ -231,7 +231,7 @@ wait7:  . | lw r10, [r20+4]
         . | sw r13, [r7+8] | sw r14, [r7+12]
         addi r7, r7, 16
 
-; LAST read, NEXT with bits 4:0 set
+; LAST read, NEXT with bits 4:0 set and unchecked
         lih i3, hi(0x80200400)
         movi r1, i3:lo(0x80200400)
         lih i3, hi(0x00112000)
