@@ -84,9 +84,9 @@ earliest. The minimum output delay of -50 ps asks every output to hold its
 value for the same 50 ps after the edge, so the hold budget of a port between
 two units is checked on the driving side as well as on the receiving side.
 The port delays leave 1,110.8 ps for a path that enters and leaves a unit
-without passing a flop. Most such paths get more than that in
-the top, so a failing in-to-out path of a unit is checked again in the
-top-level run before it is called a finding.
+without passing a flop. Most such paths get more than that in the top, so a
+failing in-to-out path of a unit is checked again in the top-level run before
+it is called a finding.
 
 ABC maps without the port delays. It trades the speed of a path from or to a
 port for area as long as the path looks shorter than the flop-to-flop paths
@@ -1225,12 +1225,12 @@ We therefore switch off the repair of the flow after the tree
 ``POST_CTS_TCL`` hook. The hook sets the same port delays again with
 ``-reference_pin`` on the clock pin of the unit register whose insertion delay
 is the median at WC, and then runs the repair and legalization that the flow
-would have run. The budgets (833.1 ps maximum, 50 ps minimum on inputs and -50 ps on outputs) are unchanged, and
-the steps after the tree (global routing repair, final report and
-``syn/signoff.tcl``) read the referred constraints. A port path then sees the
-skew of the tree rather than its insertion delay, as it will in the top. The
-reference makes in-to-reg setup harder by the insertion delay and reg-to-out
-setup easier by the same amount.
+would have run. The budgets (833.1 ps maximum, a minimum of 50 ps on inputs
+and of -50 ps on outputs) are unchanged, and the steps after the tree (global
+routing repair, final report and ``syn/signoff.tcl``) read the referred
+constraints. A port path then sees the skew of the tree rather than its
+insertion delay, as it will in the top. The reference makes in-to-reg setup
+harder by the insertion delay and reg-to-out setup easier by the same amount.
 
 To try the hook, we built the tree again on the placed mz_mpu of the ``make
 pnr UNIT=mz_mpu`` run on commit 1311bee (sinks from 234.2 to 250.3 ps at WC)

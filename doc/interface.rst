@@ -604,8 +604,8 @@ consecutive. The direction follows from the first addresses:
 - anything else is a bad descriptor
 
 A descriptor with ROWS or ROW_BYTES zero moves nothing and completes at once.
-Only its NEXT is checked, not the alignment of SRC, DST, ROW_BYTES and the
-strides or its direction.
+Of its fields only NEXT is checked, so SRC, DST, ROW_BYTES, the strides and
+the direction may hold any value.
 
 When a descriptor has completed, the channel adds one to COUNT and sets FRAME
 if IRQ is set. With LAST set the chain ends and the channel goes idle with
@@ -759,8 +759,8 @@ bundle
 debug reset while the core is halted          the halt request clears and the core resumes
 debug reset while a step runs                 the step ends after its bundle, and the core
                                               runs on
-debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts.
-                                              The transfer is answered once after the reset
-                                              and not taken again, without an error only if
-                                              it is a write that landed
+debug reset with a MEM_DATA access accepted   the access finishes before the reset asserts,
+                                              and the transfer is answered once after the
+                                              reset (Debug unit microarchitecture, Debug
+                                              reset)
 ============================================  ===================================================

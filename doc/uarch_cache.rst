@@ -138,10 +138,10 @@ buffer, and a line with an error is not installed.
   without error are answered normally.
 - Once a failed block has been answered, the buffer answers no further fetch.
 - A buffer that holds a failed block is freed after its last beat, even when
-  fetch has not taken that block, and answers no later fetch. Two fills of one
-  line can both fail before the trap, and neither keeps its error. The fetch
-  after the handler therefore misses and reads DRAM again instead of finding
-  the old error (Design review, DR-2).
+  fetch has not taken that block. Two fills of one line can both fail before
+  the trap, and neither keeps its error. The fetch after the handler therefore
+  misses and reads DRAM again instead of finding the old error (Design review,
+  DR-2).
 - An error on a prefetch is dropped. The buffer stops answering at once and
   is freed after its last beat, and a later demand fetch of the line reads it
   again.

@@ -64,9 +64,9 @@ BKPT               BKPT_EN set                          the bundle commits with 
 =================  ===================================  ==================================
 
 The first bundle after RESUME or STEP is not stopped by a breakpoint on its
-PC, also when it is squashed for a D-cache replay and runs again, and a
-debugger can leave a breakpoint without clearing it. A watchpoint
-compares the data address of the access, and a bundle that traps sets off no
+PC, even when it is squashed for a D-cache replay and runs again. A debugger
+can therefore leave a breakpoint without clearing it. A watchpoint compares
+the data address of the access, and a bundle that traps sets off no
 watchpoint. With BKPT_EN clear, BKPT traps with BREAKPOINT as Instruction set
 defines it.
 

@@ -46,17 +46,14 @@ Descriptors and registers
 The descriptor format, the channel registers and the error codes are given in
 Interface specification (DMA channel registers). A channel reads its
 descriptor as two system-port rows into its registers and checks it before it
-issues any burst. The check covers the alignment of every field, the direction
-and every DRAM-side row. NEXT is checked only when LAST is clear, and it is the
-only field checked in an empty descriptor, so DESC never holds a misaligned
-address.
+issues any burst. A bad descriptor therefore moves no data, and DESC never
+holds a misaligned address.
 
-The DRAM-side row addresses form an affine sequence, so all rows lie in DRAM
+The DRAM-side row addresses form an affine sequence, so every row lies in DRAM
 when the first and the last row do. We form the last row address, base +
-(ROWS - 1) x STRIDE, in 34 bits, so a wrap past 0xFFFF_FFFF or below 0 shows
-as an address outside DRAM. Both rows must start at 0x8000_0000 or above and
-end at 0xFFFF_FFFF or below. ROWS - 1 times the stride magnitude in 16-byte
-units is a 16 by 12 bit unsigned product. It is registered from the
+(ROWS - 1) x STRIDE, in 34 bits, so that a wrap past 0xFFFF_FFFF or below 0
+shows as an address outside DRAM. ROWS - 1 times the stride magnitude in
+16-byte units is a 16 by 12 bit unsigned product. It is registered from the
 descriptor registers, which settle at least a cycle before the check, and the
 sign of the stride is applied in the add after the register. The check
 therefore adds no cycle, and a burst needs no range test of its own.

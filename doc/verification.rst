@@ -1758,7 +1758,13 @@ test-debug     the APB side of mz_debug with a TCM responder and a core stand-in
                and the watchpoint hits of the core stand-in, back to back included,
                and the debug reset falling at 12 offsets into a TCM write (the write
                lands whole or the access was never issued, PREADY stays low, the
-               registers read their reset values). Seeds 1 to 3
+               registers read their reset values). A MEM_DATA transfer held open
+               while the reset falls from its setup cycle to four cycles later
+               must get one answer. A write must land once without PSLVERR unless
+               the reset fell in its setup cycle, and a read must return its word
+               or PSLVERR. The end of a step sent before a debug reset must not
+               set the halt request, and a RESUME written during a step is still
+               overridden. Seeds 1 to 3
 =============  =====================================================================
 
 Cases that waited for their units

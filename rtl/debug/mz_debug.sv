@@ -132,7 +132,7 @@ module mz_debug
   logic halt_q;
   logic breakpoint_enable_q;
   logic step_q;
-  logic step_pending_q;  // a step sent from here has not ended
+  logic step_pending_q;  // step sent since the last debug reset, not yet ended
   logic monitor_irq_q;  // DCTRL.IRQ or a watchpoint set to interrupt
   mz_dbg_cause_e cause_q;
   logic [7:0] register_select_q;
@@ -277,10 +277,10 @@ module mz_debug
   end
 
   // TRANSFER OPEN ACROSS THE RESET
-  // A transfer still open when the port closes is answered once after the
-  // reset and never taken again, because MEM_ADDR and the other registers are
-  // then at their reset values. Only a write that landed before the reset is
-  // answered without an error. These flops take the system reset only.
+  // Never take a transfer that was open when the port closed, because the
+  // registers it was written against are reset. Answer it once after the reset,
+  // without PSLVERR only for a write that landed. These flops take the system
+  // reset only, so that they keep the transfer through the debug reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
@@ -310,9 +310,9 @@ module mz_debug
   assign write = done && !err && apb_req_i.pwrite;
   assign wdata = apb_req_i.pwdata;
 
-  // The core keeps its step through the debug reset. The end of a step sent
-  // before the reset must not set the cleared halt request again, or the core
-  // stays halted with nobody left to resume it.
+  // The core keeps a running step through the debug reset. Ignore the end of
+  // a step sent before the reset, or it sets the cleared halt request again
+  // and the core stays halted.
   assign event_taken = core_i.event_valid && (halt_q || step_pending_q ||
       core_i.event_cause != DbgCauseStep);
 

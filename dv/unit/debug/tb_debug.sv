@@ -578,9 +578,7 @@ module tb_debug;
 
   int unsigned open_writes = 0;
 
-  // A MEM_DATA transfer stays open across the reset. The request falls from
-  // the setup cycle on. The transfer gets one answer after the reset, a write
-  // lands once at its own address, and a read returns its word or PSLVERR.
+  // MEM_DATA transfer held open across a debug reset
   task automatic reset_open_transfer(bit write, int offset, int unsigned length);
     bit [31:0] addr = 32'h0010_0c00 + 32'($urandom_range(0, 63) * 4);
     bit [31:0] data = $urandom();
@@ -647,8 +645,7 @@ module tb_debug;
     check_reg(12'h080, 32'h0);
   endtask
 
-  // A step sent before a debug reset ends after it. Its end must not halt the
-  // core again, while a RESUME written during a step is still overridden.
+  // STEP ACROSS A DEBUG RESET
   task automatic pulse_event(mz_dbg_cause_e cause);
     @(posedge clk);
     #1;

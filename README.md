@@ -1,7 +1,7 @@
 # manzanita-dsp
 
 manzanita-dsp is a three-issue VLIW audio DSP subsystem for an always-on audio
-island, written in SystemVerilog for 360 MHz (2.78 ns) on ASAP7. The core runs
+island, written in SystemVerilog for 360 MHz (2.777 ns) on ASAP7. The core runs
 from its own TCMs, and caches serve code and data in DRAM. A host processor
 (the AP) loads and controls the block through a 64-bit AXI4 slave, and a DMA
 moves audio frames between DRAM and the DTCM.
@@ -114,15 +114,28 @@ unless the row names a commit.
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 326.4 ps, no failing endpoint, 484,472 cells, 45,464 flops, 76 macros, at commit 4e9eb47 | `make synth` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit a96dc4d | `make gls` |
 
-Since the flat run of commit 4e9eb47, the D-cache store lookup compares
-every tag before the set select (proved equal to the one before it), the
-replay store wait of mz_lsu is skipped by a squashed bundle when a DRAM entry
-left after its room check (commit 4ab8b1b, the `store_left_q` flop), the
-debug step assertion waits for the system reset, the D-cache check
-`hit_store_taken_when_free` follows the wait of a refused store in flops, and
-comments have changed. No synthesis, timing or gate-level run has covered the
-change of mz_lsu. The lockstep half of `make gls` on the whole-top netlist was
-stopped before its build finished.
+The RTL has changed in these places since the flat run of commit 4e9eb47:
+
+- The D-cache store lookup compares every tag before the set select, which
+  is proved equal to the lookup before it.
+- A squashed bundle skips the replay store wait of mz_lsu when a DRAM entry
+  left after its room check (commit 4ab8b1b, the `store_left_q` flop).
+- mz_debug answers a transfer open across its reset once and ignores the end
+  of a step sent before the reset, and mz_commit_debug lets a step wait for a
+  bundle squashed for a D-cache replay.
+- mz_dma_chan checks every DRAM row and NEXT of a descriptor before its first
+  burst, with a registered 16 by 12 bit product. mz_dma and mz_dma_chan keep
+  a START that meets a host abort.
+- mz_icache_fill frees a failed line buffer after its last beat.
+- The debug step assertion waits for the system reset, the D-cache check
+  `hit_store_taken_when_free` follows the wait of a refused store in flops,
+  the overlay assertions of mz_host_seq and mz_dma allow a channel that the
+  build lacks, and comments have changed.
+
+No synthesis, timing or gate-level run has covered the logic changes of
+mz_lsu, mz_debug, mz_commit_debug, mz_dma, mz_dma_chan and mz_icache_fill. The
+lockstep half of `make gls` on the whole-top netlist was stopped before its
+build finished.
 
 ### Units before layout
 
