@@ -181,15 +181,13 @@ module mz_icache_fill
 
   // LINE BUFFERS
   logic [NumBuffers-1:0] buffer_complete;
-  logic [NumBuffers-1:0] buffer_release;
+  logic [NumBuffers-1:0] buffer_release;  // also a failed line after its last beat
   logic [NumBuffers-1:0] buffer_poison;
 
   always_comb begin
     for (int unsigned index = 0; index < NumBuffers; index++) begin
       buffer_complete[index] = buffer_valid_q[index] && buffer_alloc_q[index] &&
           buffer_written_q[index] == '1;
-      // A failed line is freed after its last beat even when fetch never took
-      // its failed block, so a later fetch reads DRAM again instead of the old error.
       buffer_release[index] = buffer_complete[index] || (buffer_valid_q[index] &&
           buffer_done[index] && (!buffer_answer_q[index] || buffer_err_q[index] != '0));
       buffer_poison[index] = poison_i && buffer_valid_q[index] &&
