@@ -1135,6 +1135,15 @@ debug_step_dram_load   a STEP of a bundle whose load misses in the D-cache
                        head and by a halt taken while the load waits for its
                        fill. The step must retire the load and DPC must move
                        past it
+debug_break_replay     a breakpoint on a bundle whose load misses in the D-cache
+                       (400 cycles of latency), left once by RESUME and once by
+                       STEP. The load is pointed at a new line while halted, so
+                       its fill follows the halt and the bundle is replayed.
+                       The bundle must retire once and not stop again on its
+                       own breakpoint. RESUME must run on to a breakpoint two
+                       bundles on and STEP must halt with cause step after the
+                       bundle, with counters 1 and 6, the loaded word and the
+                       address register checked. Seeds 1 to 3
 debug_dpc              a halted spin loop left by a debugger write of DPC, the
                        program must go on at the new PC. REGDATA refused while
                        the core runs, a reserved APB offset, MEM_DATA outside
