@@ -262,7 +262,8 @@ source, and each row can only read back as old or new. Each seed runs:
   aborted after a random delay
 - four legal descriptors at the edges of DRAM, read and write, whose rows
   reach down to 0x8000_0000 with a negative stride or up to 0xFFFF_FFFF, all
-  with LAST and a NEXT outside the DTCM
+  with LAST and a NEXT outside the DTCM. DESC must still hold the descriptor
+  at the end
 
 After each round the testbench checks STATUS, COUNT and BYTES of all channels
 and all destination rows. Completed descriptors must have landed in full and
@@ -275,13 +276,24 @@ outstanding, no W before its AW, and no pause in W once the AW of a burst is
 taken. The last check holds only if the burst was buffered in full.
 
 ``make test-dma`` runs seeds 1 to 3. ``make test-dma-checks`` runs both builds
-with ``+directed=1``, which adds two directed checks before the rounds:
+with ``+directed=1``, which adds these directed checks before the rounds:
 
 - bad descriptors, read and write, with a later DRAM row below 0x8000_0000 or
-  past 0xFFFF_FFFF, or with NEXT bits 4:0 set and LAST clear. Each must end
-  within 200 cycles with STATUS 0x104, COUNT 0, BYTES 0 and DESC at the
+  past 0xFFFF_FFFF, a row that starts in DRAM and ends past 0xFFFF_FFFF
+  (0xFFFF_FFC0 with 128 bytes, 0xFFFF_FFF0 with 32), a stride of -0x8000 or
+  0x7FF0 whose row 255 or 65,534 misses DRAM by 16 bytes, or NEXT bits 4:0 set
+  and LAST clear, also on a descriptor with ROWS or ROW_BYTES zero. Each must
+  end within 200 cycles with STATUS 0x104, COUNT 0, BYTES 0 and DESC at the
   descriptor, with no AR or AW of the channel and no row of its TCM window
-  read or written. A LAST descriptor with the same NEXT must run
+  read or written
+- their legal neighbours, which must run and pass the checks of a round with
+  DESC at the last descriptor. These are rows that end exactly at 0xFFFF_FFFF,
+  the extreme strides with the last row exactly at 0x8000_0000 or
+  0xFFFF_FFF0, single rows whose stride would leave DRAM, a LAST descriptor
+  with NEXT bits 4:0 set, and empty descriptors whose SRC, DST, direction and
+  NEXT are out of range, alone with LAST or ahead of a legal LAST descriptor.
+  The 65,535-row runs are writes from one DTCM row, with a memory that answers
+  at once
 - a core START and the next STATUS load against a command-port abort of the
   same idle channel, with the abort from four cycles before to four cycles
   after the START. STATUS must read BUSY at that load, and the run must end

@@ -1346,12 +1346,18 @@ dma_errors             one channel started on a descriptor outside the DTCM, a
                        SLVERR. STATUS and COUNT of each are read back against
                        the error codes
 dma_desc_checks        read and write descriptors whose later DRAM rows fall
-                       below 0x8000_0000 or wrap past 0xFFFF_FFFF, and ones
-                       with NEXT bits 4:0 set and LAST clear, must end with
-                       ERR 1 before any burst. Rows that reach exactly the
-                       DRAM base and LAST descriptors whose NEXT lies outside
-                       the DTCM or has bits 4:0 set must run. STATUS, COUNT,
-                       BYTES and DESC of each are read back
+                       below 0x8000_0000 or wrap past 0xFFFF_FFFF, whose last
+                       row ends past 0xFFFF_FFFF, whose stride of -0x8000 or
+                       0x7FF0 takes row 255 or 65,534 out of DRAM, and ones
+                       with NEXT bits 4:0 set and LAST clear, empty ones
+                       included, must end with ERR 1 before any burst. Rows
+                       that reach exactly the DRAM base or 0xFFFF_FFFF, also
+                       with the extreme strides, single rows with such
+                       strides, LAST descriptors whose NEXT lies outside the
+                       DTCM or has bits 4:0 set, and empty descriptors with a
+                       misaligned SRC or DST or a bad direction, with LAST or
+                       ahead of a legal one, must run. STATUS, COUNT, BYTES
+                       and DESC of each are read back
 host_dma_view          the AP aborts one of three channels and reads DMA_STATUS   R-7
                        and DMA_BYTES of all eight. BYTES of the aborted channel
                        must equal the landed prefix found in the DTCM, a channel

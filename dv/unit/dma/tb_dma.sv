@@ -873,9 +873,19 @@ module tb_dma
     return d;
   endfunction
 
+  function automatic desc_t sized_desc(bit to_dram, int unsigned dram, int dram_stride,
+                                       int unsigned rows, int unsigned row_bytes, int tcm_stride);
+    desc_t d = edge_desc(to_dram, dram, dram_stride, rows);
+    d.row_bytes = row_bytes;
+    if (to_dram) d.src_stride = tcm_stride;
+    else d.dst_stride = tcm_stride;
+    return d;
+  endfunction
+
   // A legal descriptor at the edge of DRAM must run as usual
-  task automatic edge_good(string label, desc_t d, word_t next, bit last);
+  task automatic edge_good(string label, desc_t d, word_t next, bit last, int unsigned limit = 5000);
     int unsigned address = DescBase + 32'h100 * CheckChannel;
+    word_t desc;
     chain[CheckChannel].delete();
     chain[CheckChannel].push_back(d);
     write_desc(address, d, next, last);
@@ -884,8 +894,32 @@ module tb_dma
     abort_noted[CheckChannel] = 0;
     reg_write(CheckChannel, DmaRegDesc, address);
     reg_write(CheckChannel, DmaRegCtrl, 32'h1);
-    wait_idle(5000);
+    wait_idle(limit);
     $display("tb_dma: legal descriptor, %s", label);
+    reg_read(CheckChannel, DmaRegDesc, desc);
+    if (desc != address) fail($sformatf("legal descriptor, %s: DESC %08h, expected %08h", label, desc, address));
+    check_channel(CheckChannel);
+  endtask
+
+  // An empty descriptor ahead of a legal LAST one, which must both complete
+  task automatic empty_then_good(string label, desc_t empty, desc_t d);
+    int unsigned address = DescBase + 32'h100 * CheckChannel;
+    word_t desc;
+    chain[CheckChannel].delete();
+    chain[CheckChannel].push_back(empty);
+    chain[CheckChannel].push_back(d);
+    write_desc(address, empty, address + 32, 0);
+    write_desc(address + 32, d, 32'h0000_0013, 1);
+    snapshot(CheckChannel);
+    aborted_by_tb[CheckChannel] = 0;
+    abort_noted[CheckChannel] = 0;
+    reg_write(CheckChannel, DmaRegDesc, address);
+    reg_write(CheckChannel, DmaRegCtrl, 32'h1);
+    wait_idle(5000);
+    $display("tb_dma: legal chain, %s", label);
+    reg_read(CheckChannel, DmaRegDesc, desc);
+    if (desc != address + 32)
+      fail($sformatf("legal chain, %s: DESC %08h, expected %08h", label, desc, address + 32));
     check_channel(CheckChannel);
   endtask
 
@@ -946,6 +980,107 @@ module tb_dma
     edge_bad("write with NEXT bits 4:0 set", edge_desc(1, 32'h8000_0400, 32'sh100, 2), misaligned, 0);
     // LAST leaves NEXT unchecked
     edge_good("LAST read with NEXT bits 4:0 set", edge_desc(0, 32'h8000_0400, 32'sh100, 2), misaligned, 1);
+  endtask
+
+  // ROWS THAT END PAST THE TOP, STRIDE EXTREMES, EMPTY DESCRIPTORS
+  task automatic range_checks();
+    int unsigned misaligned = DescBase + 32'h100 * CheckChannel + 32'h48;
+    int unsigned long_run = 8 * 32'hffff;
+    int unsigned saved_latency = latency_max;
+    int unsigned saved_ready = ready_percent;
+    int unsigned saved_grant = grant_percent;
+    desc_t empty;
+    desc_t d;
+
+    // Last byte of a DRAM row past 0xFFFF_FFFF, and neighbours that end on it
+    for (int to_dram = 0; to_dram < 2; to_dram++) begin
+      string kind = to_dram ? "write" : "read";
+      edge_bad({kind, " with the last row from 0xffffffc0 past the top"},
+               sized_desc(to_dram, 32'hffff_ff40, 32'sh80, 2, 32'h80, 32'sh80), 32'h0, 1);
+      edge_bad({kind, " with one row from 0xfffffff0 past the top"},
+               sized_desc(to_dram, 32'hffff_fff0, 32'sh80, 1, 32'h20, 32'sh20), 32'h0, 1);
+      edge_good({kind, " with the last row ending at 0xffffffff"},
+                sized_desc(to_dram, 32'hffff_ff00, 32'sh80, 2, 32'h80, 32'sh80), 32'h0, 1);
+      edge_good({kind, " with one row ending at 0xffffffff"},
+                sized_desc(to_dram, 32'hffff_ffe0, 32'sh80, 1, 32'h20, 32'sh20), 32'h0, 1);
+    end
+
+    // Stride -0x8000 with 65535 and 256 rows
+    edge_bad("read, stride -0x8000, row 65534 at 0x7ffffff0",
+             sized_desc(0, 32'hfffe_fff0, -32'sh8000, 32'hffff, 16, 0), 32'h0, 1);
+    edge_bad("write, stride -0x8000, row 65534 at 0x7ffffff0",
+             sized_desc(1, 32'hfffe_fff0, -32'sh8000, 32'hffff, 16, 0), 32'h0, 1);
+    edge_bad("read, stride -0x8000, row 255 at 0x7ffffff0",
+             sized_desc(0, 32'h807f_7ff0, -32'sh8000, 256, 16, 16), 32'h0, 1);
+    edge_good("read, stride -0x8000, row 255 at 0x80000000",
+              sized_desc(0, 32'h807f_8000, -32'sh8000, 256, 16, 16), 32'h0, 1);
+    // One TCM row feeds all 65535 DRAM rows. The memory answers at once for
+    // this run and its neighbour below, or each would take half a million cycles.
+    latency_max = 0;
+    ready_percent = 100;
+    grant_percent = 100;
+    edge_good("write, stride -0x8000, row 65534 at 0x80000000",
+              sized_desc(1, 32'hffff_0000, -32'sh8000, 32'hffff, 16, 0), 32'h0, 1, long_run);
+    latency_max = saved_latency;
+    ready_percent = saved_ready;
+    grant_percent = saved_grant;
+
+    // Stride 0x7ff0 with 65535 and 256 rows
+    edge_bad("read, stride 0x7ff0, row 65534 at 0x100000000",
+             sized_desc(0, 32'h8010_ffe0, 32'sh7ff0, 32'hffff, 16, 0), 32'h0, 1);
+    edge_bad("write, stride 0x7ff0, row 65534 at 0x100000000",
+             sized_desc(1, 32'h8010_ffe0, 32'sh7ff0, 32'hffff, 16, 0), 32'h0, 1);
+    edge_bad("read, stride 0x7ff0, row 65534 from 0xfffffff0 past the top",
+             sized_desc(0, 32'h8010_ffd0, 32'sh7ff0, 32'hffff, 32, 0), 32'h0, 1);
+    edge_bad("read, stride 0x7ff0, row 255 at 0x100000000",
+             sized_desc(0, 32'hff80_8ff0, 32'sh7ff0, 256, 16, 16), 32'h0, 1);
+    edge_good("read, stride 0x7ff0, row 255 at 0xfffffff0",
+              sized_desc(0, 32'hff80_8fe0, 32'sh7ff0, 256, 16, 16), 32'h0, 1);
+    latency_max = 0;
+    ready_percent = 100;
+    grant_percent = 100;
+    edge_good("write, stride 0x7ff0, row 65534 at 0xfffffff0",
+              sized_desc(1, 32'h8010_ffd0, 32'sh7ff0, 32'hffff, 16, 0), 32'h0, 1, long_run);
+    latency_max = saved_latency;
+    ready_percent = saved_ready;
+    grant_percent = saved_grant;
+
+    // A single row never reaches its stride
+    edge_good("read, one row at 0xffffff00, stride 0x7ff0",
+              sized_desc(0, 32'hffff_ff00, 32'sh7ff0, 1, 32'h100, 0), 32'h0, 1);
+    edge_good("write, one row at 0xffffff00, stride 0x7ff0",
+              sized_desc(1, 32'hffff_ff00, 32'sh7ff0, 1, 32'h100, 0), 32'h0, 1);
+    edge_good("read, one row at 0x80000000, stride -0x8000",
+              sized_desc(0, 32'h8000_0000, -32'sh8000, 1, 32'h100, 0), 32'h0, 1);
+    edge_good("write, one row at 0x80000000, stride -0x8000",
+              sized_desc(1, 32'h8000_0000, -32'sh8000, 1, 32'h100, 0), 32'h0, 1);
+
+    // Empty descriptors check NEXT and nothing else
+    empty = edge_desc(0, 32'h8000_0400, 32'sh100, 0);
+    edge_bad("ROWS 0 with NEXT bits 4:0 set", empty, misaligned, 0);
+    empty.rows = 3;
+    empty.row_bytes = 0;
+    edge_bad("ROW_BYTES 0 with NEXT bits 4:0 set", empty, misaligned, 0);
+    empty = edge_desc(0, 32'h8000_0408, 32'sh100, 0);
+    edge_good("LAST, ROWS 0, SRC bits 3:0 set", empty, 32'h0, 1);
+    empty = edge_desc(1, 32'h8000_0404, 32'sh100, 2);
+    empty.row_bytes = 0;
+    edge_good("LAST, ROW_BYTES 0, DST bits 3:0 set", empty, misaligned, 1);
+    // Every field but NEXT is out of range here
+    empty.src = 32'h9000_0008;
+    empty.dst = 32'ha000_0004;
+    empty.rows = 0;
+    empty.row_bytes = 32'h18;
+    empty.src_stride = 32'sh7;
+    empty.dst_stride = -32'sh3;
+    edge_good("LAST, ROWS 0, bad direction, fields and NEXT", empty, 32'hffff_ffff, 1);
+    d = sized_desc(0, 32'h8000_0800, 32'sh100, 2, 64, 64);
+    empty = edge_desc(0, 32'h8000_0408, 32'sh100, 0);
+    empty_then_good("ROWS 0 with SRC bits 3:0 set, then a read", empty, d);
+    empty = edge_desc(1, 32'h8000_0404, 32'sh100, 2);
+    empty.row_bytes = 0;
+    d = sized_desc(1, 32'h8000_0800, 32'sh100, 2, 64, 64);
+    empty_then_good("ROW_BYTES 0 with DST bits 3:0 set, then a write", empty, d);
   endtask
 
   // START MEETS A COMMAND ABORT
@@ -1022,6 +1157,7 @@ module tb_dma
     legal_descriptors();
     if (directed) begin
       descriptor_checks();
+      range_checks();
       for (int offset = -4; offset <= 4; offset++) start_meets_abort(offset);
     end
     for (int unsigned round = 0; round < rounds; round++) begin
