@@ -124,9 +124,13 @@ pnr-table:
 
 # GATE LEVEL (outside CI)
 # Without UNIT the netlist of make synth runs as the whole top. With UNIT the
-# netlist of make pnr runs in place of that unit inside the RTL top.
+# netlist of make pnr runs in place of that unit inside the RTL top. UNIT may
+# name several units, separated by commas, which then run in one build.
 GLS_TEST ?= fir64
-GLS_NETLIST ?= $(if $(UNIT),$(BUILD)/pnr/results/asap7/$(UNIT)/base/6_final.v,$(BUILD)/synth/results/asap7/mz_dsp/base/1_2_yosys.v)
+comma := ,
+space := $(subst ,, )
+GLS_UNIT_NETLISTS = $(foreach unit,$(subst $(comma),$(space),$(UNIT)),$(BUILD)/pnr/results/asap7/$(unit)/base/6_final.v)
+GLS_NETLIST ?= $(if $(UNIT),$(subst $(space),$(comma),$(strip $(GLS_UNIT_NETLISTS))),$(BUILD)/synth/results/asap7/mz_dsp/base/1_2_yosys.v)
 
 gls:
 	$(PYTHON) dv/gls/run_gls.py --unit $(or $(UNIT),mz_dsp) --netlist $(GLS_NETLIST) --test $(GLS_TEST) \

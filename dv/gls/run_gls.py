@@ -124,24 +124,26 @@ def xcheck(build, netlist, ports):
 
 
 # LOCKSTEP
-def lockstep(build, netlist, unit, test, seed):
-    """One lockstep test with the netlist as mz_dsp, or as one unit inside the RTL top."""
+def lockstep(build, netlists, units, test, seed):
+    """One lockstep test with the netlist as mz_dsp, or with unit netlists inside the RTL top."""
     file_list = os.path.join(build, "gls.f")
     with open(os.path.join(ROOT, "rtl", "mz_dsp.f")) as handle:
         rtl = [line.split("//")[0].strip() for line in handle]
     rtl = [path for path in rtl if path]
-    if unit == "mz_dsp":
+    if units == ["mz_dsp"]:
         keep = [path for path in rtl if path.endswith("_pkg.sv")]
     else:
-        own = [path for path in rtl if os.path.basename(path) == f"{unit}.sv"]
-        if len(own) != 1:
-            fail(f"no RTL file for {unit} in rtl/mz_dsp.f")
-        keep = [path for path in rtl if path != own[0]]
+        keep = rtl
+        for unit in units:
+            own = [path for path in keep if os.path.basename(path) == f"{unit}.sv"]
+            if len(own) != 1:
+                fail(f"no RTL file for {unit} in rtl/mz_dsp.f")
+            keep = [path for path in keep if path != own[0]]
     models = [os.path.join(HERE, name) for name in MACRO_MODELS]
     with open(file_list, "w") as handle:
         for path in keep:
             handle.write(os.path.join(ROOT, path) + "\n")
-        for path in [netlist] + models + cell_models(verilator=True):
+        for path in netlists + models + cell_models(verilator=True):
             handle.write(path + "\n")
     # The netlist keeps the ports of the RTL module but none of its parameters.
     env = dict(os.environ, BUILD=build, MZ_VERILATOR_FLAGS="-Wno-PINNOTFOUND")
@@ -161,8 +163,8 @@ def lockstep(build, netlist, unit, test, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist")
-    parser.add_argument("--unit", default="mz_dsp")
+    parser.add_argument("--netlist", help="netlist files, comma separated, one per unit")
+    parser.add_argument("--unit", default="mz_dsp", help="units, comma separated, replaced by their netlists")
     parser.add_argument("--test", default="fir64")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default=os.path.join("build", "gls"))
@@ -175,15 +177,21 @@ def main():
         return
     if not args.netlist:
         fail("no --netlist given")
-    netlist = os.path.abspath(args.netlist)
-    if not os.path.isfile(netlist):
-        fail(f"no netlist {netlist}")
-    build = os.path.abspath(os.path.join(args.build, args.unit))
+    units = args.unit.split(",")
+    netlists = [os.path.abspath(path) for path in args.netlist.split(",")]
+    if len(units) != len(netlists):
+        fail(f"{len(units)} units but {len(netlists)} netlists")
+    if "mz_dsp" in units and len(units) > 1:
+        fail("the netlist of mz_dsp runs alone")
+    for netlist in netlists:
+        if not os.path.isfile(netlist):
+            fail(f"no netlist {netlist}")
+    build = os.path.abspath(os.path.join(args.build, "_".join(units)))
     os.makedirs(build, exist_ok=True)
 
-    if args.unit == "mz_dsp":
-        xcheck(build, netlist, read_ports(build))
-    lockstep(build, netlist, args.unit, args.test, args.seed)
+    if units == ["mz_dsp"]:
+        xcheck(build, netlists[0], read_ports(build))
+    lockstep(build, netlists, units, args.test, args.seed)
     print(f"gls: {args.unit} netlist passed")
 
 
