@@ -329,6 +329,28 @@ Weaknesses of verification
   walk on one set. Either the faults lose no data in these programs or the
   meeting does not fall in the deciding cycle. We have not looked inside
   the design to tell which.
+- A core START that meets a DMA_ABORT of the idle channel from the command
+  sequencer is tested only in ``make test-dma-checks``, where the testbench
+  drives the abort of mz_dma directly. No lockstep test sends the CMD write
+  through the host port, because the testbench's DMA model takes a host
+  DMA_ABORT when the script issues it. The sweep of ``tb_dma`` accepts DONE
+  as well as ABORTED, because it cannot tell which of its offsets puts both
+  requests into one cycle at the channel.
+- In ``debug_reset_mem_data`` a MEM_DATA read held open across the debug
+  reset may end with PSLVERR, and it then has no read data to compare. Most
+  such reads end that way, so the case of a read that returns its own word
+  is reached rarely.
+- The ``step_across_reset`` check of ``make test-debug`` does not wait for
+  the end of the debug reset before the end of the step, so with its shortest
+  delays the step may end inside the reset. ``debug_reset_step`` covers the
+  case at the top.
+- The dbg field of ``trace_o`` gives REGSEL as the index of a DPC write. The
+  Interface specification does not define the index of kind 3, and the
+  testbench expects 0, so the tests write REGSEL 0 before each DPC write.
+- For a DRAM row outside DRAM the lockstep DMA model accepts ERR 1, 2 or 3.
+  ``dma_desc_checks`` reads STATUS back and pins ERR 1.
+- The two legal descriptors of 65,535 rows in ``make test-dma-checks`` run
+  against a memory that answers at once, to keep the run short.
 
 Weaknesses of the design
 ------------------------
