@@ -2462,24 +2462,24 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These are the figures of ``make test`` (its ``test-suite`` step, the same as
-``make coverage``) in a clean-clone ``.ci/run`` of commit e1145b7, over the
-192 runs of the suite, all of which passed.
+``make coverage``) in a clean-clone ``.ci/run`` of commit e0b5b38, over the
+237 runs of the suite, all of which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
-cache      1,148 of 1,154, 99.5%   512 of 516, 99.2%
+cache      1,169 of 1,171, 99.8%   519 of 521, 99.6%
 common     24 of 24, 100%          15 of 15, 100%
-core       2,276 of 2,291, 99.3%   1,124 of 1,130, 99.5%
+core       2,311 of 2,326, 99.4%   1,127 of 1,133, 99.5%
 core/exu   141 of 141, 100%        55 of 55, 100%
-debug      219 of 219, 100%        83 of 84, 98.8%
-dma        496 of 497, 99.8%       221 of 223, 99.1%
+debug      235 of 235, 100%        87 of 88, 98.9%
+dma        504 of 505, 99.8%       230 of 232, 99.1%
 host       570 of 570, 100%        295 of 301, 98.0%
 irq        102 of 102, 100%        46 of 46, 100%
 mem        285 of 285, 100%        109 of 110, 99.1%
 mpu        97 of 97, 100%          38 of 38, 100%
 top        24 of 24, 100%          4 of 4, 100%
-total      5,382 of 5,404, 99.6%   2,502 of 2,522, 99.2%
+total      5,462 of 5,480, 99.7%   2,525 of 2,543, 99.3%
 =========  ======================  ======================
 
 All 162 cover points were hit. The 18 exclusions remove 122 points in the
@@ -3006,7 +3006,7 @@ a count of those lines (``formal: 49 of 49 properties hold``). The eight
 harnesses have 39 properties in twelve tasks. host_fifo and sys_arb check
 their five properties in each of their two tasks, and the three tasks of
 dcache_mshr share its eight properties, so a full run counts 49. In the
-clean-clone CI run of commit e1145b7, ``make formal`` gave 49 of 49, two of
+clean-clone CI run of commit e0b5b38, ``make formal`` gave 49 of 49, two of
 them bounded (``install_turn`` and ``free_bound`` in the ``stores`` task),
 and ``formal-sim`` ran the eight harnesses clean. ``dv/formal`` has not
 changed since that commit.
