@@ -275,9 +275,13 @@ Weaknesses of verification
   tests with them (gate-level table of the implementation note). The passes
   of the reduced mz_fetch and of the mz_irq, mz_axi_arb, mz_debug and
   mz_dcache_wb layouts of the sign-off table were made with the platform
-  models only. New layouts of those four units ran together in one build, in
-  which ``irq_latency`` fails at seed 1 on a DMA register read after an abort
-  (7 read, 8 expected), and the netlist or model at fault has not been found.
+  models only. New layouts of those four units ran together in one build.
+  With the mz_axi_arb or the mz_debug netlist ``irq_latency`` at seed 1 takes
+  other cycles from an OVL_COMMIT at cycle 66469 on, the same for both, and
+  why has not been found. The later COUNT failure after the abort of the
+  ping-pong chain came from the DMA model, which did not allow an abort to win
+  over the end of a descriptor (Verification, Cache and DMA registers). The
+  RTL showed it at seed 11.
   ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
   netlist of the whole top.
 - The mutation run counts any failing exit of a row's test as a kill.

@@ -366,6 +366,14 @@ BUSY 0 closes:
   multiple of 16 below the next power of two above the largest descriptor.
   BYTES is checked by the loose-bit check, since that set is too large to list.
   Outside a window all four registers are exact.
+- The DMA model ends a descriptor when its last row lands, but the channel
+  ends it only when the last system-port response is back, and the ABORT store
+  reaches the channel a cycle before its retire record. An ABORT that retires
+  within 4 cycles of a descriptor end may therefore have won (DMA
+  microarchitecture, Abort), so the run may also end with COUNT one less, BYTES
+  the full size and DESC the address of that descriptor, and FRAME either way
+  where that descriptor has IRQ. The first load after the window of COUNT, BYTES
+  or DESC that tells the two ends apart fixes one of them.
 
 A W1C of DONE, ERROR or ABORTED, or an ABORT, inside a window leaves that bit
 free until the next START, because the write may reach the channel before or
@@ -462,7 +470,8 @@ their two values. Its bytes then hold what the design read.
      - how far the chain had gone
      - inside the window BYTES with bits 3:0 and those above the largest
        descriptor clear, COUNT from the last read to the model's, DESC any
-       address since START, and the model's value outside it
+       address since START, and the model's value outside it, or the end one
+       descriptor short after an ABORT at a descriptor end
      - scratch models that add 16 to BYTES, 1 to COUNT or 0x20 to DESC, or
        divide the largest descriptor by 16
 

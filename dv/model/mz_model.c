@@ -981,6 +981,7 @@ static void open_load(uint32_t rd, uint32_t addr, int size, int sign) {
 #define DMA_BYTES 0x0Cu
 #define DMA_END_BITS 0x70Eu /* DONE, ERROR, ABORTED and ERR */
 #define BEFORE_WORDS 8
+enum { DMA_SHORT_NONE, DMA_SHORT_EITHER, DMA_SHORT_TAKEN };
 
 static int icinv_open;
 
@@ -1020,6 +1021,9 @@ static struct {
   int before_count;
   uint32_t before_runs;         /* COUNT before that */
   uint32_t before_bytes;
+  int short_end;                /* DMA_SHORT_*, an abort that may have beaten the last completion */
+  uint32_t short_bytes, short_desc; /* BYTES and DESC of the end one descriptor short */
+  int short_irq;                /* that descriptor has IRQ, so FRAME may read either way */
 } dma[DMA_CHANNELS];
 
 static void status_reset_caches(void) {
@@ -1072,6 +1076,16 @@ static void dma_new_run(int n) {
   dma[n].desc_seen[0] = dma[n].desc_seen[dma[n].desc_count - 1];
   dma[n].desc_count = 1;
   dma[n].before_start = 0;
+  dma[n].short_end = DMA_SHORT_NONE;
+}
+
+/* A load read the end one descriptor short, which holds until the next START. */
+static void dma_take_short(int n) {
+  dma[n].short_end = DMA_SHORT_TAKEN;
+  dma[n].count--;
+  dma[n].bytes = dma[n].short_bytes;
+  dma[n].desc = dma[n].short_desc;
+  desc_note(n, dma[n].desc);
 }
 
 static void status_write(uint32_t off, uint32_t v) {
@@ -1192,10 +1206,11 @@ static uint32_t status_load(uint32_t rd, uint32_t off) {
           choice_add(rd, dma[n].before_words[i] | 1u << 4);
         }
       } else {
-        dma_status_ends(rd, n, 1u << dma[n].frame);
+        dma_status_ends(rd, n, dma[n].short_end && dma[n].short_irq ? 3u : 1u << dma[n].frame);
       }
     } else if (d == DMA_DESC) {
       for (int i = dma[n].desc_count - 1; i >= 0; i--) choice_add(rd, dma[n].desc_seen[i]);
+      if (dma[n].short_end == DMA_SHORT_EITHER) choice_add(rd, dma[n].short_desc);
     } else if (d == DMA_BYTES) {
       if (dma[n].open) {
         uint32_t limit = dma[n].bytes_limit;
@@ -1207,8 +1222,10 @@ static uint32_t status_load(uint32_t rd, uint32_t off) {
         return dma[n].bytes;
       }
       choice_add(rd, dma[n].bytes);
+      if (dma[n].short_end == DMA_SHORT_EITHER) choice_add(rd, dma[n].short_bytes);
     } else {
       choice_add(rd, dma[n].count);
+      if (dma[n].short_end == DMA_SHORT_EITHER) choice_add(rd, dma[n].count - 1u);
       if (dma[n].open && dma[n].before_start) choice_add(rd, dma[n].before_runs);
       if (dma[n].open)
         for (uint32_t c = dma[n].count_low; c < dma[n].count && load_choice_count[rd] >= 0; c++) choice_add(rd, c);
@@ -1237,6 +1254,16 @@ static void status_take(uint32_t off, uint32_t v) {
   int d = dma_offset(off);
   if (d < 0) return;
   int n = (int)((off - DMA_FIRST) / DMA_CHANNEL_BYTES);
+  if (dma[n].short_end == DMA_SHORT_EITHER) {
+    uint32_t normal = d == (int)DMA_COUNT ? dma[n].count : d == (int)DMA_BYTES ? dma[n].bytes : dma[n].desc;
+    uint32_t short_value = d == (int)DMA_COUNT ? dma[n].count - 1u : d == (int)DMA_BYTES ? dma[n].short_bytes
+                                                                                          : dma[n].short_desc;
+    int settles = !dma[n].open && (d == (int)DMA_COUNT || d == (int)DMA_BYTES || d == (int)DMA_DESC);
+    if (settles && normal != short_value) {
+      if (v == short_value) dma_take_short(n);
+      else if (v == normal) dma[n].short_end = DMA_SHORT_NONE;
+    }
+  }
   if (d == (int)DMA_STATUS && (v & 1u)) dma[n].before_start = 0;
   if (d == (int)DMA_STATUS && !(v & 1u) && dma[n].before_start) {
     for (int i = 0; i < dma[n].before_count; i++)
@@ -1945,7 +1972,20 @@ void mzm_dma_state(int n, int started, int phase, unsigned int ends, unsigned in
   dma[n].bytes_limit = bytes_limit;
   dma[n].count = count;
   dma[n].desc = desc;
-  desc_note(n, desc);
+  if (dma[n].short_end == DMA_SHORT_TAKEN) {
+    dma[n].count = count - 1u;
+    dma[n].bytes = dma[n].short_bytes;
+    dma[n].desc = dma[n].short_desc;
+  }
+  desc_note(n, dma[n].desc);
+}
+
+void mzm_dma_short(int n, unsigned int bytes, unsigned int desc, int irq) {
+  if (n < 0 || n >= (int)DMA_CHANNELS || !dma[n].open || dma[n].count == 0) return;
+  dma[n].short_end = DMA_SHORT_EITHER;
+  dma[n].short_bytes = bytes;
+  dma[n].short_desc = desc;
+  dma[n].short_irq = irq;
 }
 
 /* INTERRUPT CONTROLLER */

@@ -142,6 +142,7 @@ enum { MZM_DMA_END_DONE = 1, MZM_DMA_END_ABORTED = 2, MZM_DMA_END_ERROR = 4 }; /
 void mzm_dcache_error(int writeback, unsigned int line); /* a D-cache fill or write-back failed there */
 void mzm_dma_state(int n, int started, int phase, unsigned int ends, unsigned int frame, unsigned int bytes,
                    unsigned int bytes_limit, unsigned int count, unsigned int desc); /* channel n as the DMA model has it */
+void mzm_dma_short(int n, unsigned int bytes, unsigned int desc, int irq); /* the run may end one descriptor short */
 
 /* INTERRUPT CONTROLLER */
 void mzm_set_irq_lines(unsigned int lines);  /* irq_i, sources 32 to 63 */

@@ -10,6 +10,7 @@ package mz_dma_model_pkg;
   localparam int unsigned Channels = 8;
   localparam int unsigned MaxBeats = 8;
   localparam int unsigned EdgeGrace = 16;   // cycles from a channel edge to its cause in the model
+  localparam int unsigned AbortGrace = 4;   // cycles from a descriptor end to an abort that may still beat it
 
   // TCM SIDE OF THE ADDRESS MAP
   // Kept by the testbench as the AP sees region states and the way split.
@@ -89,6 +90,12 @@ package mz_dma_model_pkg;
   int unsigned bytes_limit[Channels]; // largest descriptor of the run
   int unsigned completed[Channels];
   bit overlay[Channels];              // OVL_LOAD run, which the sequencer starts some cycles later
+
+  // LAST DESCRIPTOR END
+  longint unsigned ended_at[Channels];  // 0 for none in this run
+  word_t ended_desc[Channels];
+  int unsigned ended_bytes[Channels];
+  bit ended_irq[Channels];
 
   localparam int unsigned EndRead = MzmDmaEndError << 1;
   localparam int unsigned EndWrite = MzmDmaEndError << 2;
@@ -245,6 +252,10 @@ package mz_dma_model_pkg;
 
   function automatic void check_complete(int unsigned n);
     if (state[n] != ChRun || next_row[n] < current[n].rows || open_bursts[n] != 0 || tcm_rows[n].size() != 0) return;
+    ended_at[n] = cycle;
+    ended_desc[n] = desc_register[n];
+    ended_bytes[n] = landed[n];
+    ended_irq[n] = current[n].irq;
     if (finish_descriptor(n)) load(n, current[n].next);
   endfunction
 
@@ -285,6 +296,7 @@ package mz_dma_model_pkg;
     completed[n] = 0;
     bytes_limit[n] = 0;
     overlay[n] = 0;
+    ended_at[n] = 0;
     cover_hit("dma_model_start");
     load(n, address);
     publish(n, MzmDmaCoreStart);
@@ -325,6 +337,14 @@ package mz_dma_model_pkg;
     if (state[n] == ChRun && current[n].read) abort_cover(n);
     if (state[n] == ChWait) state[n] = ChIdle;
     else if (state[n] == ChRun) stop(n, 0);
+
+    // The model ends a descriptor at the trace of its last row and takes the abort at its retire
+    // record. The channel ends it only when the last system-port response is back, and an abort
+    // that reaches it before then wins, so the run may end one short with BYTES full.
+    if (ended_at[n] != 0 && cycle <= ended_at[n] + AbortGrace) begin
+      mzm_dma_short(int'(n), ended_bytes[n], ended_desc[n], int'(ended_irq[n]));
+      cover_hit("dma_model_abort_at_end");
+    end
     publish(n);
   endfunction
 
@@ -360,6 +380,7 @@ package mz_dma_model_pkg;
     completed[n] = bytes == 0;
     bytes_limit[n] = bytes;
     overlay[n] = 1;
+    ended_at[n] = 0;
     d.address = '1;
     d.source = source;
     d.target = target;
@@ -566,6 +587,7 @@ package mz_dma_model_pkg;
       bytes_limit[n] = 0;
       completed[n] = 0;
       overlay[n] = 0;
+      ended_at[n] = 0;
       publish(n);
     end
     bursts.delete();

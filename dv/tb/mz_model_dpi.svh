@@ -40,6 +40,7 @@ import "DPI-C" function void mzm_dma_state(input int n, input int started, input
                                            input int unsigned frame, input int unsigned bytes,
                                            input int unsigned bytes_limit, input int unsigned count,
                                            input int unsigned desc);
+import "DPI-C" function void mzm_dma_short(input int n, input int unsigned bytes, input int unsigned desc, input int irq);
 
 // INTERRUPT CONTROLLER
 import "DPI-C" function void mzm_set_irq_lines(input int unsigned lines);

@@ -60,9 +60,9 @@ package mz_tb_pkg;
         "mpu_fault_slot_1", "mpu_fault_slot_2", "mpu_fault_fused", "mpu_fetch_after_switch", "mpu_fault_after_irq",
         "mpu_fault_refused_line", "load_loose_bits_differ", "load_choice_other_value", "status_load_window",
         "status_load_exact", "dcache_fill_error_open_byte",
-        "sys_write_pair", "dma_model_start", "dma_model_overlay", "dma_model_abort", "dma_model_wait_frame",
-        "dma_model_read_done", "dma_model_write_done", "dma_model_read_error", "dma_model_write_error",
-        "dma_model_tcm_error", "dma_model_bad_descriptor", "dma_abort_beside_bank_burst",
+        "sys_write_pair", "dma_model_start", "dma_model_overlay", "dma_model_abort", "dma_model_abort_at_end",
+        "dma_model_wait_frame", "dma_model_read_done", "dma_model_write_done", "dma_model_read_error",
+        "dma_model_write_error", "dma_model_tcm_error", "dma_model_bad_descriptor", "dma_abort_beside_bank_burst",
         "split_bundle_refetched_line", "repart_during_icache_fill"};
     string domains[$] = '{"system", "core", "debug"};
     string reset_events[$] = '{

@@ -459,6 +459,7 @@ class StatusLoadTest(unittest.TestCase):
         self.lib.mzm_take_load.argtypes = [ctypes.c_int, ctypes.c_uint, ctypes.c_uint]
         self.lib.mzm_dcache_error.argtypes = [ctypes.c_int, ctypes.c_uint]
         self.lib.mzm_dma_state.argtypes = [ctypes.c_int] * 3 + [ctypes.c_uint] * 6
+        self.lib.mzm_dma_short.argtypes = [ctypes.c_int, ctypes.c_uint, ctypes.c_uint, ctypes.c_int]
 
     def choices(self, r):
         count = self.lib.mzm_choice_count(r)
@@ -657,6 +658,38 @@ class StatusLoadTest(unittest.TestCase):
         self.channel(phase=self.IDLE, ends=self.DONE)
         self.run_to(model, 2)
         self.assertEqual(self.choices(3), [0x01, 0x02, 0x08, 0x11, 0x12, 0x18])
+
+    def abort_at_an_end(self, count, landed, desc):
+        model = Model(load_const(1, self.DMA) + load_const(2, 1) + load_const(10, 2) + """
+            sw r2, [r1+0]
+            sw r10, [r1+0]
+            lw r3, [r1+4]
+            lw r4, [r1+0x10]
+            lw r5, [r1+0xC]
+            lw r6, [r1+8]
+            trap 31
+        """)
+        self.run_to(model, 7)
+        self.channel(started=1, phase=self.RUN, desc=0x1000, limit=0x100)
+        self.channel(phase=self.RUN, limit=0x100, count=2, desc=0x1020)
+        model.step()
+        self.lib.mzm_dma_short(0, 0x100, 0x1000, 0)
+        self.channel(phase=self.ENDING, ends=self.ABORTED, limit=0x100, count=2, desc=0x1020)
+        model.step()
+        self.lib.mzm_take_load(3, 0x08, 0)
+        model.step()
+        self.assertEqual(self.choices(4), [1, 2])
+        self.lib.mzm_take_load(4, count, 0)
+        model.step()
+        self.assertEqual(self.choices(5), [landed])
+        model.step()
+        self.assertEqual(self.choices(6), [desc])
+
+    def test_abort_at_a_descriptor_end_may_end_one_short(self):
+        self.abort_at_an_end(1, 0x100, 0x1000)
+
+    def test_abort_after_a_descriptor_end_may_end_in_full(self):
+        self.abort_at_an_end(2, 0, 0x1020)
 
 
 def ag_setup(g, base, length, stride, index):
