@@ -275,13 +275,10 @@ Weaknesses of verification
   tests with them (gate-level table of the implementation note). The passes
   of the reduced mz_fetch and of the mz_irq, mz_axi_arb, mz_debug and
   mz_dcache_wb layouts of the sign-off table were made with the platform
-  models only. New layouts of those four units ran together in one build.
-  With the mz_axi_arb or the mz_debug netlist ``irq_latency`` at seed 1 takes
-  other cycles from an OVL_COMMIT at cycle 66469 on, the same for both, and
-  why has not been found. The later COUNT failure after the abort of the
-  ping-pong chain came from the DMA model, which did not allow an abort to win
-  over the end of a descriptor (Verification, Cache and DMA registers). The
-  RTL showed it at seed 11.
+  models only. With the mz_axi_arb or the mz_debug netlist in place,
+  ``irq_latency`` at seed 1 takes other cycles than the RTL from an
+  OVL_COMMIT at cycle 66469 on, the same for both netlists, and the cause has
+  not been found.
   ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
   netlist of the whole top.
 - The mutation run counts any failing exit of a row's test as a kill.
@@ -414,8 +411,8 @@ Weaknesses of the design
   mz_debug (``make elab``). The layout of mz_debug meets recovery and removal
   on its tree (implementation note, Layout). The trees of the system and core
   resets across the top will be timed only in a layout of the top.
-- mz_lsu meets 2.78 ns alone by 380.8 ps (``make synth UNIT=mz_lsu``), which
-  is 102.8 ps above the 278 ps margin kept for placement. A logically equal
+- mz_lsu meets the earlier 2,780 ps clock alone by 380.8 ps (``make synth UNIT=mz_lsu``), which
+  is 102.8 ps above the 10% margin kept for placement. A logically equal
   edit has moved the figure about as much in earlier runs (implementation
   note, Results). The worst path runs from bit 0 of ``op_i[1].offset``
   through the address add to bit 31 of ``dc_load_req_o[1].addr``, and that
@@ -452,20 +449,20 @@ Weaknesses of the design
   ``ex1_info_i.fallthrough`` is the PC plus four times the length. The
   assertions ``result_ctrl_follows_op``, ``unit_ctrl_follows_op`` and
   ``last_word_is_sum`` check this in simulation, and a change of either field
-  in mz_issue must revisit them. With the copies mz_exu meets 2.78 ns alone by
+  in mz_issue must revisit them. With the copies mz_exu meets the earlier 2,780 ps clock alone by
   471.4 ps (``make synth UNIT=mz_exu``), up from 271.1 ps.
-- mz_issue meets 2.78 ns alone by 332.8 ps (``make synth UNIT=mz_issue``),
-  above the 278 ps margin, only because ABC maps the netlist differently
+- mz_issue meets the earlier 2,780 ps clock alone by 332.8 ps (``make synth UNIT=mz_issue``),
+  above the 10% margin, only because ABC maps the netlist differently
   since mz_commit was split into three modules. Before the split it met by
   225.9 ps with the same logic (implementation note, Commit path of
   mz_issue). A later change to the unit can take the path from ``mem_res_i``
-  to ``redirect_o.loop.start[0]`` below 278 ps again, so the margin must be
+  to ``redirect_o.loop.start[0]`` below that margin again, so the margin must be
   confirmed when the unit is laid out whole.
-- The whole top meets 2.78 ns before layout by 326.4 ps (flat ``make synth``
+- The whole top meets the earlier 2,780 ps clock before layout by 326.4 ps (flat ``make synth``
   on commit 4e9eb47). The whole top has not been laid out, so the paths
   between units are timed only before placement, and those that cross the
   cut of a unit layout are signed off by no layout.
-- The reduced mz_fetch meets 2.78 ns before layout by 571.7 ps (``make synth
+- The reduced mz_fetch meets the earlier 2,780 ps clock before layout by 571.7 ps (``make synth
   UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
   synth UNIT=mz_fetch``), after the landed set-up register and the split of
   the loop predecode (implementation note, Loop state path of mz_fetch). The
