@@ -735,6 +735,36 @@ register, 519.5 ps from input to output, 1,339.0 ps from register to output
 and 31.1 ps of hold slack. Synthesis and the timing script took 4 hours 7
 minutes beside layout runs and simulations.
 
+A seventh flat ``make synth`` of the top ran on commit ae52184, with the
+constraints of this note (2777 ps, minimum output delay -50 ps), the repairs
+of mz_debug, mz_commit_debug, mz_dma_chan and mz_icache_fill, the descriptor
+check of mz_dma_chan and the replay store wait of mz_lsu. The RTL of the
+current commit differs from ae52184 in comments only. Synthesis took 2 hours
+3 minutes and the timing script 35 minutes, beside layout runs and
+simulations:
+
+=====================  ==================================================
+Item                   Result
+=====================  ==================================================
+cells                  501,852 with 76 macros, 177,126.6 um2
+flops                  45,708
+worst setup slack      374.4 ps at WC, no failing endpoint, from
+                       ``dma_rsp_i[142]`` into the ``bytes_o`` register
+                       of DMA channel 3 (34 cells)
+worst hold slack       15.8 ps, no failing endpoint
+other groups           register to register 522.6 ps (``f1_addr_q`` of
+                       mz_fetch to the landed loop state of
+                       mz_loop_predict, 43 cells), register to out
+                       1,446.9 ps, in to out 611.1 ps
+latches                none
+=====================  ==================================================
+
+The twenty worst endpoints are ``bytes_o`` bits of the DMA channels and three
+bits of the memory address register of mz_debug, from 374.4 to 508.9 ps.
+Against the sixth run the top has 244 flops more: 30 in each DMA channel
+(the registered span of the descriptor check and the held host abort), three
+in mz_debug and the ``store_left_q`` flop of mz_lsu.
+
 A hierarchical run on the RTL of the second flat run (commit f6f6a43)
 finished in 52 minutes. It is ``make synth`` with
 ``SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000`` in the environment,
@@ -1269,22 +1299,21 @@ Sign-off figures
 
 No layout, netlist or log is committed.
 
+The units below are laid out with the constraints of this note (2777 ps,
+minimum output delay -50 ps) and meet every figure.
+
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
                                             (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-mz_irq          5,566   0       702.4       43.7  all 5,673    0    453.0     0.0       31.2      800.6     38.5      1,486.6   46.1      4e9eb47
-mz_axi_arb      4,282   0       507.7       44.3  all 4,939    0    174.2     0.0       49.8      682.8     38.4      1,610.8   48.1      4e9eb47
-mz_debug        7,548   0       898.9       44.6  all 7,772    0    317.9     0.0       24.8      756.5     34.7      1,918.0   24.8      4e9eb47
-mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
-mz_dcache_wb    6,121   0       876.9       42.4  all 6,344    0    819.0     0.0       41.2      974.8     46.0      1,909.3   41.2      4e9eb47
-mz_fetch        46,081  0       5,534.6     40.8  all 47,426   0    34.6      0.0       46.5      1,114.0   33.2      1,274.8   46.5      75231de
-mz_icache       37,109  12      16,781.4    40.7  all 39,415   0    165.2     0.0       32.2      611.1     31.0      1,314.0   32.2      8594ca6
-mz_dcache_mshr  26,724  0       3,386.6     40.3  all 27,043   0    145.2     0.0       37.4      611.9     41.1      1,602.8   37.4      8594ca6
-mz_mpu          22,701  0       2,633.8     31.9  all 22,720   0    227.1     0.0       44.5      633.4     46.9      1,254.7   44.5      8594ca6
-mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
-mz_dma          29,080  0       3,589.4     41.3  all 29,329   0    675.9     0.0       43.0      914.9     35.2      1,401.0   46.3      a96dc4d
-mz_issue        59,949  0       6,863.3     44.0  all 61,179   0    21.5      0.0       51.3      560.4     24.7      1,197.2   64.1      d8c4b5a
+mz_irq          5,563   0       701.9       43.7  all 5,670    0    450.1     0.0       35.2      809.9     3.3       1,471.1   45.4      ad759a2
+mz_axi_arb      4,281   0       507.8       44.3  all 4,939    0    178.3     0.0       0.0       683.6     0.0       1,446.0   42.2      ad759a2
+mz_debug        7,521   0       912.6       44.2  all 7,747    0    365.5     0.0       32.3      753.4     4.3       1,906.1   32.3      ae52184
+mz_dcache_wb    6,112   0       875.8       42.3  all 6,340    0    825.9     0.0       42.5      977.2     8.4       1,906.8   42.5      ad759a2
+mz_icache       37,331  12      16,815.6    40.6  all 39,634   0    167.9     0.0       27.4      616.2     5.2       1,140.4   27.4      ae52184
+mz_dcache_mshr  26,736  0       3,386.3     40.3  all 27,053   0    180.7     0.0       37.6      594.2     9.0       1,625.9   37.6      ad759a2
+mz_mpu          22,693  0       2,632.9     31.9  all 22,715   0    212.5     0.0       44.4      623.8     1.2       1,215.2   44.4      ad759a2
+mz_dma          33,210  0       4,072.4     41.2  all 33,450   0    612.6     0.0       28.3      888.2     7.3       1,232.4   40.0      ae52184
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1292,20 +1321,40 @@ Area counts their area with the macros. Recovery and Removal give the worst
 slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
 every row is timed with the port clock reference (Port clock, above). The
-mz_fetch row is the reduced unit with 8 BTB entries (``make pnr UNIT=mz_fetch
-PNR_SIZE=reduced``, Reduced runs), and the mz_dma row the reduced unit
-with 2 channels and 2 buffer slots (``make pnr UNIT=mz_dma
-PNR_SIZE=reduced``).
+mz_dma row is the reduced unit with 2 channels and 2 buffer slots (``make pnr
+UNIT=mz_dma PNR_SIZE=reduced``). The RTL of mz_irq, mz_axi_arb, mz_dcache_wb,
+mz_dcache_mshr and mz_mpu is the same on the current commit as on ad759a2, and
+that of mz_debug, mz_icache and mz_dma differs from ae52184 in comments only.
 
-Since those commits the RTL has changed as follows:
+The minimum output delay of -50 ps gives every output a hold requirement of
+50 ps after the clock edge, and the repair after clock tree synthesis buffers
+the outputs that a flop drives directly up to that figure. The hold slack at
+BC is therefore a few picoseconds in most rows, where the earlier layouts with
+a minimum output delay of +50 ps had 25 to 47 ps.
 
-- mz_dcache_wb in comments and blank lines only
-- mz_host, mz_debug, mz_icache and mz_dcache_mshr in signal names (the
-  command register of the sequencer now takes its width from the command type
-  and is 8 bits as before)
-- mz_dcache_mshr by an assertion, which synthesis leaves out
-- mz_issue, mz_dma, mz_icache, mz_dcache_mshr, mz_debug and mz_irq in signal
-  names since commit a96dc4d, with the token streams otherwise equal
+The units below have not been laid out with these constraints. Their last
+layouts were timed at 2780 ps with a minimum output delay of +50 ps, which
+does not check the hold of an output, and the commits are those of those
+runs. The mz_fetch row is the reduced unit with 8 BTB entries (``make pnr
+UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs).
+
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
+                                            (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
+mz_fetch        46,081  0       5,534.6     40.8  all 47,426   0    34.6      0.0       46.5      1,114.0   33.2      1,274.8   46.5      75231de
+mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
+mz_issue        59,949  0       6,863.3     44.0  all 61,179   0    21.5      0.0       51.3      560.4     24.7      1,197.2   64.1      d8c4b5a
+==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+
+Since those commits the RTL of these units has changed as follows:
+
+- mz_host in signal names (the command register of the sequencer takes its
+  width from the command type and is 8 bits as before), and in an assertion
+  of mz_host_seq, which synthesis leaves out
+- mz_issue in signal names, and in mz_commit_debug, where a step waits for a
+  bundle squashed for a D-cache replay and a replay keeps the breakpoint skip
 - most units in comments since commit 4e9eb47, with equal token streams
 
 The runs of the rows above, and the run of mz_btb alone (mz_fetch, below),
@@ -1332,7 +1381,18 @@ mz_issue        d8c4b5a  6 threads  77       19.1       25,239, 5,106, 4,115, 21
 mz_dcache       7d034d4  6 threads  67       14.3       21,201, 5,838, 5,335, 232, 10, 1, 1, 0
 mz_btb          4e9eb47  6 threads  66       14.3       15,447, 3,045, 2,326, 73, 8, 8, 0
 mz_dcache       22f9492  6 threads  60       15.0       19,095, 4,374, 3,980, 110, 1, 0
+mz_irq          ad759a2  2 threads  18       2.3        1,414, 154, 109, 1, 0
+mz_axi_arb      ad759a2  2 threads  12       1.9        1,286, 187, 100, 0
+mz_dcache_wb    ad759a2  2 threads  14       3.3        1,020, 56, 16, 2, 2, 0
+mz_mpu          ad759a2  4 threads  36       8.2        6,232, 997, 541, 7, 0
+mz_dcache_mshr  ad759a2  4 threads  53       8.8        8,454, 1,407, 980, 5, 0
+mz_debug        ae52184  3 threads  17       3.1        2,104, 196, 175, 0
+mz_dma          ae52184  3 threads  62       10.2       7,447, 856, 551, 9, 0
+mz_icache       ae52184  8 threads  65       16.3       13,316, 2,508, 1,972, 90, 3, 3, 0
 ==============  =======  =========  =======  =========  ===========================================
+
+The runs on ad759a2 and ae52184 shared the machine with each other, with the
+flat synthesis of the top and with simulations, two to three at a time.
 
 mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
 peaked at 18.4 GB. Its worst setup path at WC runs from the EX3 register of
@@ -1398,44 +1458,54 @@ In the second run of mz_debug the port delays are referred to a sink at
 mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
-Each routed netlist also runs one lockstep test in place of its RTL inside the
+Each routed netlist also runs lockstep tests in place of its RTL inside the
 RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level). The runs
 below use the flop models of ``dv/gls/asap7_seq.v`` and seed 1. Netlist gives
-the commit of the layout and RTL top the commit of the top it ran in. Cycles
-is the length of the test as the testbench reports it.
+the commit of the layout and RTL top the commit of the top it ran in.
 
-==============  =======  =======  =================  ======  ======
-Unit            Netlist  RTL top  Test               Cycles  Result
-==============  =======  =======  =================  ======  ======
-mz_host         8594ca6  4e9eb47  ``host_bursts``    1,458   pass
-mz_mpu          8594ca6  4e9eb47  ``mpu_faults``     4,364   pass
-mz_exu          a96dc4d  4e9eb47  ``fir64``          22,517  pass
-mz_icache       8594ca6  8594ca6  ``icache_split``   250     pass
-mz_dcache_mshr  8594ca6  8594ca6  ``dram_data``      24,570  pass
-mz_btb          4e9eb47  4e9eb47  ``fir64``          22,517  pass
-mz_irq          4e9eb47  4e9eb47  ``irq_latency``            fail
-mz_axi_arb      4e9eb47  4e9eb47  ``dram_data``      24,570  pass
-mz_debug        4e9eb47  4e9eb47  ``debug_session``  6,078   pass
-mz_dcache_wb    4e9eb47  4e9eb47  ``dram_smoke``     22,646  pass
-mz_issue        d8c4b5a  d8c4b5a  ``fir64``          22,517  pass
-mz_issue        d8c4b5a  d8c4b5a  ``random``         11,183  pass
-mz_dma          a96dc4d  none     ``tb_dma``                 pass
-==============  =======  =======  =================  ======  ======
+==============  =======  =======  ================================  ======
+Unit            Netlist  RTL top  Test                              Result
+==============  =======  =======  ================================  ======
+mz_irq          ad759a2  ea62e86  ``irq_latency``                   pass
+mz_axi_arb      ad759a2  9de74a1  ``dram_data``                     pass
+mz_axi_arb      ad759a2  4b6d1f6  ``irq_latency``                   pass
+mz_debug        ae52184  e0b5b38  ``debug_session``                 pass
+mz_debug        ae52184  7f7373a  ``debug_reset_mem_data``          pass
+mz_debug        ae52184  4b6d1f6  ``irq_latency``                   pass
+mz_dcache_wb    ad759a2  9de74a1  ``dram_smoke``, ``irq_latency``   pass
+mz_dcache_mshr  ad759a2  98d853a  ``dram_data``                     pass
+mz_mpu          ad759a2  9de74a1  ``mpu_faults``                    pass
+mz_icache       ae52184  ea62e86  ``icache_split``                  pass
+mz_host         8594ca6  4e9eb47  ``host_bursts``                   pass
+mz_exu          a96dc4d  4e9eb47  ``fir64``                         pass
+mz_btb          4e9eb47  4e9eb47  ``fir64``                         pass
+mz_issue        d8c4b5a  d8c4b5a  ``fir64``, ``random``             pass
+==============  =======  =======  ================================  ======
 
-The netlists of commit 4e9eb47 come from new layouts that are not in the
-sign-off table. mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb met every
-figure there. mz_btb, the full unit with 64 entries, routed every net without
-a violation but misses setup at WC by 11.4 ps (TNS -26.4 ps). For lack of time the netlists of
-mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb ran together in one testbench build, with
-the file list of ``make gls`` and all four units replaced, and not in four
-``make gls`` runs. ``irq_latency`` failed there at cycle 187,010 (pc
-0x22a4), where the load of the slot 2 register of DMA channel 0 after the
-abort of the streaming chain returned 7 and the model allowed only 8. We did
-not isolate the netlist. The test ran to its last phase with every
-interrupt latency at 7 cycles, and the read is one whose value depends on
-DRAM timing, so the mismatch may lie in the testbench model of the abort
-window as well as in a netlist. ``dram_data`` and ``dram_smoke`` took 24,570
-and 22,646 cycles, against 24,201 and 22,421 for the RTL of commit 4e9eb47.
+The RTL of the tops from 9de74a1 on is that of ae52184 but for comments. The
+netlists of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb also ran together
+in one build on the top of commit 7f7373a (``make gls
+UNIT=mz_irq,mz_axi_arb,mz_debug,mz_dcache_wb``), where ``dram_data``,
+``debug_session`` and ``dram_smoke`` pass, and on the top of 4b6d1f6, where
+``irq_latency`` passes.
+
+``irq_latency`` first failed with the mz_axi_arb netlist alone, the mz_debug
+netlist alone and the four together, at cycle 187,010 (pc 0x22a4), where the
+load of COUNT of DMA channel 0 after the abort of the ping-pong chain read 7
+and the testbench allowed only 8. The abort had reached the channel while it
+waited for the last system-port response of its eighth descriptor, so the
+run ended one descriptor short, which the DMA microarchitecture (Abort)
+allows. The DMA model of the testbench did not allow it, and the RTL showed
+the same failure at seed 11. With the model corrected (commit 4b6d1f6) the
+test passes on the RTL at seeds 1 to 12 and on these netlists. Both
+netlists take other cycles than the RTL from an OVL_COMMIT at cycle 66,469
+on, the same for both, which has not been explained (known issues).
+
+The reduced mz_dma netlist of commit ae52184 passes ``make gls-dma-reduced``
+(tb_dma at 2 channels and 2 buffer slots, seeds 1 to 3) and the same
+testbench with the directed checks of ``make test-dma-checks``
+(``+directed=1``, seeds 1 to 3). The netlists of mz_host, mz_exu, mz_btb and
+mz_issue are those of the earlier layouts (Sign-off figures).
 
 The testbench is built with ``-Wno-PINNOTFOUND`` (Gate level), so a port that
 was renamed since the layout is left unconnected without an error. Before

@@ -19,8 +19,18 @@ Missed targets
 --------------
 
 The layout target of a unit is every net routed, no router violation and no
-negative slack at either corner at 2.78 ns (``make pnr UNIT=<unit>``,
-implementation note, Layout).
+negative slack at either corner at 2777 ps, with a minimum output delay of
+-50 ps (``make pnr UNIT=<unit>``, implementation note, Layout).
+
+- Layouts at the current constraints. mz_irq, mz_axi_arb, mz_debug,
+  mz_dcache_wb, mz_icache, mz_dcache_mshr, mz_mpu and the reduced mz_dma meet
+  the target. mz_host, the reduced mz_fetch, mz_exu, mz_issue, mz_btb, the
+  reduced mz_dcache, mz_tcm and mz_lsu have not been laid out at 2777 ps with
+  the minimum output delay of -50 ps. Their last layouts (implementation note,
+  Sign-off figures, and the items below) were timed at 2780 ps with a minimum
+  output delay of +50 ps, which does not check the hold of an output. The
+  RTL of mz_issue has changed since its layout (mz_commit_debug), and the
+  gate-level runs of those netlists are on earlier tops.
 
 - Layout of mz_tcm. None of the three runs of ``make pnr UNIT=mz_tcm``
   finished (implementation note, mz_tcm). The best figures come from the
@@ -270,15 +280,12 @@ Weaknesses of verification
 - Verilator simulates the UDP flop models of the platform with blocking
   updates, so a flop fed by another flop through buffers alone can take that
   flop's new value in the same edge. The lockstep half of ``make gls`` builds
-  with the flop models of ``dv/gls/asap7_seq.v`` instead. The netlists of
-  mz_host, mz_mpu, mz_exu, mz_icache, mz_dcache_mshr and mz_btb pass their
-  tests with them (gate-level table of the implementation note). The passes
-  of the reduced mz_fetch and of the mz_irq, mz_axi_arb, mz_debug and
-  mz_dcache_wb layouts of the sign-off table were made with the platform
-  models only. With the mz_axi_arb or the mz_debug netlist in place,
-  ``irq_latency`` at seed 1 takes other cycles than the RTL from an
-  OVL_COMMIT at cycle 66469 on, the same for both netlists, and the cause has
-  not been found.
+  with the flop models of ``dv/gls/asap7_seq.v`` instead, and every netlist
+  of the gate-level table of the implementation note passes its tests with
+  them. The reduced mz_fetch netlist has not run at gate level. With the
+  mz_axi_arb or the mz_debug netlist in place, ``irq_latency`` at seed 1
+  takes other cycles than the RTL from an OVL_COMMIT at cycle 66,469 on, the
+  same for both netlists, and the cause has not been found.
   ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
   netlist of the whole top.
 - The mutation run counts any failing exit of a row's test as a kill.
@@ -458,8 +465,8 @@ Weaknesses of the design
   mz_issue). A later change to the unit can take the path from ``mem_res_i``
   to ``redirect_o.loop.start[0]`` below that margin again, so the margin must be
   confirmed when the unit is laid out whole.
-- The whole top meets the earlier 2,780 ps clock before layout by 326.4 ps (flat ``make synth``
-  on commit 4e9eb47). The whole top has not been laid out, so the paths
+- The whole top meets 2777 ps before layout by 374.4 ps (flat ``make
+  synth`` on commit ae52184). The whole top has not been laid out, so the paths
   between units are timed only before placement, and those that cross the
   cut of a unit layout are signed off by no layout.
 - The reduced mz_fetch meets the earlier 2,780 ps clock before layout by 571.7 ps (``make synth

@@ -111,37 +111,18 @@ unless the row names a commit.
 | formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit e0b5b38 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
-| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2.78 ns | 326.4 ps, no failing endpoint, 484,472 cells, 45,464 flops, 76 macros, at commit 4e9eb47 | `make synth` |
+| worst setup slack at the slow corner, whole top, before layout | >= 0 at 2777 ps | 374.4 ps, no failing endpoint, 501,852 cells, 45,708 flops, 76 macros, at commit ae52184 | `make synth` |
 | whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit a96dc4d | `make gls` |
 
-The RTL has changed in these places since the flat run of commit 4e9eb47:
-
-- The D-cache store lookup compares every tag before the set select, which
-  is proved equal to the lookup before it.
-- A squashed bundle skips the replay store wait of mz_lsu when a DRAM entry
-  left after its room check (commit 4ab8b1b, the `store_left_q` flop).
-- mz_debug answers a transfer open across its reset once and ignores the end
-  of a step sent before the reset, and mz_commit_debug lets a step wait for a
-  bundle squashed for a D-cache replay.
-- mz_dma_chan checks every DRAM row and NEXT of a descriptor before its first
-  burst, with a registered 16 by 12 bit product. mz_dma and mz_dma_chan keep
-  a START that meets a host abort.
-- mz_icache_fill frees a failed line buffer after its last beat.
-- The debug step assertion waits for the system reset, the D-cache check
-  `hit_store_taken_when_free` follows the wait of a refused store in flops,
-  the overlay assertions of mz_host_seq and mz_dma allow a channel that the
-  build lacks, and comments have changed.
-
-No synthesis, timing or gate-level run has covered the logic changes of
-mz_lsu, mz_debug, mz_commit_debug, mz_dma, mz_dma_chan and mz_icache_fill. The
-lockstep half of `make gls` on the whole-top netlist was stopped before its
-build finished.
+The RTL of the current commit differs from that of the flat run (commit
+ae52184) in comments only.
 
 ### Units before layout
 
-Worst setup slack at the slow corner of each unit alone, against >= 0 at
-2.78 ns, with `make synth UNIT=<unit>` (doc/implementation.rst, Results and
-Reduced runs).
+Worst setup slack at the slow corner of each unit alone with
+`make synth UNIT=<unit>` (doc/implementation.rst, Results and Reduced runs).
+These runs were timed at 2780 ps, the clock of the constraints before the
+current ones.
 
 | Unit | Slack (ps) |
 |---|---|
@@ -154,52 +135,67 @@ Reduced runs).
 
 ### Layout
 
+The units are laid out at 2777 ps with a minimum output delay of -50 ps.
 Each row comes from `make pnr UNIT=<unit>` followed by
 `make pnr-table PNR_UNITS=<unit>` on the commit in its last column, and
-copies the table of doc/implementation.rst, Layout. Every row is timed with
-the port clock reference and meets every sign-off figure (every net routed,
-no router violation, no negative setup, hold, recovery or removal slack at
-either corner). The mz_fetch row is the reduced unit with 8 BTB entries
-(`PNR_SIZE=reduced`), and the mz_dma row the reduced unit with 2 channels and 2 buffer
-slots.
+copies the table of doc/implementation.rst, Sign-off figures. Every row is
+timed with the port clock reference and meets every sign-off figure (every
+net routed, no router violation, no negative setup, hold, recovery or removal
+slack at either corner). The RTL of each unit on the current commit is the
+same as on the commit of its row, but for comments. The mz_dma row is the
+reduced unit with 2 channels and 2 buffer slots (`PNR_SIZE=reduced`).
 
 | Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mz_irq | 5,566 | 0 | 702.4 | 43.7 | all 5,673 | 0 | 453.0 | 0.0 | 31.2 | 800.6 | 38.5 | 1,486.6 | 46.1 | 4e9eb47 |
-| mz_axi_arb | 4,282 | 0 | 507.7 | 44.3 | all 4,939 | 0 | 174.2 | 0.0 | 49.8 | 682.8 | 38.4 | 1,610.8 | 48.1 | 4e9eb47 |
-| mz_debug | 7,548 | 0 | 898.9 | 44.6 | all 7,772 | 0 | 317.9 | 0.0 | 24.8 | 756.5 | 34.7 | 1,918.0 | 24.8 | 4e9eb47 |
+| mz_irq | 5,563 | 0 | 701.9 | 43.7 | all 5,670 | 0 | 450.1 | 0.0 | 35.2 | 809.9 | 3.3 | 1,471.1 | 45.4 | ad759a2 |
+| mz_axi_arb | 4,281 | 0 | 507.8 | 44.3 | all 4,939 | 0 | 178.3 | 0.0 | 0.0 | 683.6 | 0.0 | 1,446.0 | 42.2 | ad759a2 |
+| mz_debug | 7,521 | 0 | 912.6 | 44.2 | all 7,747 | 0 | 365.5 | 0.0 | 32.3 | 753.4 | 4.3 | 1,906.1 | 32.3 | ae52184 |
+| mz_dcache_wb | 6,112 | 0 | 875.8 | 42.3 | all 6,340 | 0 | 825.9 | 0.0 | 42.5 | 977.2 | 8.4 | 1,906.8 | 42.5 | ad759a2 |
+| mz_icache | 37,331 | 12 | 16,815.6 | 40.6 | all 39,634 | 0 | 167.9 | 0.0 | 27.4 | 616.2 | 5.2 | 1,140.4 | 27.4 | ae52184 |
+| mz_dcache_mshr | 26,736 | 0 | 3,386.3 | 40.3 | all 27,053 | 0 | 180.7 | 0.0 | 37.6 | 594.2 | 9.0 | 1,625.9 | 37.6 | ad759a2 |
+| mz_mpu | 22,693 | 0 | 2,632.9 | 31.9 | all 22,715 | 0 | 212.5 | 0.0 | 44.4 | 623.8 | 1.2 | 1,215.2 | 44.4 | ad759a2 |
+| mz_dma | 33,210 | 0 | 4,072.4 | 41.2 | all 33,450 | 0 | 612.6 | 0.0 | 28.3 | 888.2 | 7.3 | 1,232.4 | 40.0 | ae52184 |
+
+The units below have not yet been laid out at these constraints. Their last
+layouts, on the commits given, were timed at 2780 ps with a minimum output
+delay of +50 ps, and they are listed in doc/known_issues.rst. The mz_fetch
+row is the reduced unit with 8 BTB entries (`PNR_SIZE=reduced`).
+
+| Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mz_host | 26,453 | 0 | 3,385.0 | 32.2 | all 27,264 | 0 | 291.1 | 0.0 | 56.7 | 687.1 | 36.0 | 1,379.7 | 56.7 | 8594ca6 |
-| mz_dcache_wb | 6,121 | 0 | 876.9 | 42.4 | all 6,344 | 0 | 819.0 | 0.0 | 41.2 | 974.8 | 46.0 | 1,909.3 | 41.2 | 4e9eb47 |
 | mz_fetch | 46,081 | 0 | 5,534.6 | 40.8 | all 47,426 | 0 | 34.6 | 0.0 | 46.5 | 1,114.0 | 33.2 | 1,274.8 | 46.5 | 75231de |
-| mz_icache | 37,109 | 12 | 16,781.4 | 40.7 | all 39,415 | 0 | 165.2 | 0.0 | 32.2 | 611.1 | 31.0 | 1,314.0 | 32.2 | 8594ca6 |
-| mz_dcache_mshr | 26,724 | 0 | 3,386.6 | 40.3 | all 27,043 | 0 | 145.2 | 0.0 | 37.4 | 611.9 | 41.1 | 1,602.8 | 37.4 | 8594ca6 |
-| mz_mpu | 22,701 | 0 | 2,633.8 | 31.9 | all 22,720 | 0 | 227.1 | 0.0 | 44.5 | 633.4 | 46.9 | 1,254.7 | 44.5 | 8594ca6 |
 | mz_exu | 56,120 | 0 | 6,622.4 | 40.5 | all 57,196 | 0 | 239.8 | 0.0 | 35.5 | 792.6 | 36.7 | 1,198.2 | 35.5 | a96dc4d |
-| mz_dma | 29,080 | 0 | 3,589.4 | 41.3 | all 29,329 | 0 | 675.9 | 0.0 | 43.0 | 914.9 | 35.2 | 1,401.0 | 46.3 | a96dc4d |
 | mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
 
-Each routed netlist below ran one lockstep test in place of its RTL inside
+Each routed netlist below ran lockstep tests in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
-layout), with the nonblocking flop models of dv/gls/asap7_seq.v. The netlists
-of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb on commit 4e9eb47 ran
-together in one build. The reduced mz_fetch netlist of the table above has not
-run at gate level, and the mz_btb netlist (second run) stands in for its BTB
-(doc/implementation.rst, Sign-off figures).
+layout), with the nonblocking flop models of dv/gls/asap7_seq.v. The first
+rows are the netlists of the layouts at 2777 ps above, in the top of the
+current RTL. The netlists of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb
+also ran together in one build. The reduced mz_dma netlist runs in its unit
+testbench instead (`make gls-dma-reduced`).
 
 | Unit | Test | Result |
 |---|---|---|
-| mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | dram_data, debug_session, dram_smoke | pass |
-| mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | irq_latency | fails at cycle 187,010 (doc/known_issues.rst) |
-| mz_btb | fir64 | pass |
-| mz_icache | icache_split | pass |
+| mz_irq | irq_latency | pass |
+| mz_axi_arb | dram_data, irq_latency | pass |
+| mz_debug | debug_session, debug_reset_mem_data, irq_latency | pass |
+| mz_dcache_wb | dram_smoke, irq_latency | pass |
+| mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | irq_latency, dram_data, debug_session, dram_smoke | pass |
 | mz_dcache_mshr | dram_data | pass |
 | mz_mpu | mpu_faults | pass |
-| mz_host | host_bursts | pass |
-| mz_exu | fir64 | pass |
-| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots (`make gls-dma-reduced`) | pass |
-| mz_issue | fir64, random | pass |
+| mz_icache | icache_split | pass |
+| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots, also with the directed checks (`+directed=1`) | pass |
 
-Four layouts miss, and all four are known issues:
+The netlists of the units that have not been laid out again ran on earlier
+commits (doc/implementation.rst, Gate level runs): mz_btb (standing in for
+the BTB of the reduced mz_fetch, whose netlist has not run at gate level) and
+mz_exu with fir64, mz_host with host_bursts and mz_issue with fir64 and
+random, all passing.
+
+Four layouts miss, and all four are known issues. They were timed at 2780 ps
+with a minimum output delay of +50 ps and have not been laid out again:
 
 - mz_btb alone at 64 entries routes every net without a router violation
   but misses setup at WC on an input-to-output path in both runs, by 11.4 ps
