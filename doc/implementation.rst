@@ -119,6 +119,10 @@ the DTCM). The mz_dcache row is the cut unit at 8 KB without its MSHRs and
 write-back buffer (``PNR_SIZE=reduced``, Reduced runs), and its area includes
 8 macros. No run inferred a latch.
 
+Every run of this section but the seventh flat run of the top (Top-level
+runs) was timed with the earlier clock of 2780 ps and a minimum output delay
+of +50 ps.
+
 ===============  =======  ==========  ======  ==========  =======  ============  =======
 Unit             Cells    Area (um2)  Flops   Slack (ps)  Failing  reg2reg (ps)  Commit
 ===============  =======  ==========  ======  ==========  =======  ============  =======
