@@ -112,10 +112,12 @@ unless the row names a commit.
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2777 ps | 374.4 ps, no failing endpoint, 501,852 cells, 45,708 flops, 76 macros, at commit ae52184 | `make synth` |
-| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit a96dc4d | `make gls` |
+| whole-top netlist of `make synth` from unknown values in Icarus | every control output known after reset | known for the 400 cycles after reset, netlist of commit ae52184 | `make gls` |
 
 The RTL of the current commit differs from that of the flat run (commit
-ae52184) in comments only.
+ae52184) in comments only. The lockstep half of `make gls` on the
+whole-top netlist has not finished: its Verilator build of the netlist
+takes longer than the runs so far allowed.
 
 ### Units before layout
 
