@@ -2180,4 +2180,4 @@ The Icarus check also passed on the netlist of the fifth flat run (commit
 a96dc4d). Its lockstep half was stopped in the Verilator build as before.
 On the netlist of the seventh flat run (commit ae52184, 2777 ps) the Icarus
 check passed again, with every control bit of the outputs known for the 400
-cycles after reset, in ``make gls`` on the top of commit c7b6ed5.
+cycles after reset, in ``make gls`` on commit ea62e86.
