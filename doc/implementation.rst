@@ -1480,6 +1480,7 @@ mz_dcache_wb    ad759a2  9de74a1  ``dram_smoke``, ``irq_latency``   pass
 mz_dcache_mshr  ad759a2  98d853a  ``dram_data``                     pass
 mz_mpu          ad759a2  9de74a1  ``mpu_faults``                    pass
 mz_icache       ae52184  ea62e86  ``icache_split``                  pass
+mz_icache       ae52184  ea62e86  ``icache_error_refetch``          pass
 mz_host         8594ca6  4e9eb47  ``host_bursts``                   pass
 mz_exu          a96dc4d  4e9eb47  ``fir64``                         pass
 mz_btb          4e9eb47  4e9eb47  ``fir64``                         pass

@@ -187,7 +187,7 @@ testbench instead (`make gls-dma-reduced`).
 | mz_irq, mz_axi_arb, mz_debug, mz_dcache_wb together | irq_latency, dram_data, debug_session, dram_smoke | pass |
 | mz_dcache_mshr | dram_data | pass |
 | mz_mpu | mpu_faults | pass |
-| mz_icache | icache_split | pass |
+| mz_icache | icache_split, icache_error_refetch | pass |
 | mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots, also with the directed checks (`+directed=1`) | pass |
 
 The netlists of the units that have not been laid out again ran on earlier
