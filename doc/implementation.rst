@@ -1470,7 +1470,7 @@ the commit of the layout and RTL top the commit of the top it ran in.
 ==============  =======  =======  ================================  ======
 Unit            Netlist  RTL top  Test                              Result
 ==============  =======  =======  ================================  ======
-mz_irq          ad759a2  ea62e86  ``irq_latency``                   pass
+mz_irq          ad759a2  cdfa90e  ``irq_latency``                   pass
 mz_axi_arb      ad759a2  9de74a1  ``dram_data``                     pass
 mz_axi_arb      ad759a2  4b6d1f6  ``irq_latency``                   pass
 mz_debug        ae52184  e0b5b38  ``debug_session``                 pass
@@ -1479,6 +1479,7 @@ mz_debug        ae52184  4b6d1f6  ``irq_latency``                   pass
 mz_dcache_wb    ad759a2  9de74a1  ``dram_smoke``, ``irq_latency``   pass
 mz_dcache_mshr  ad759a2  98d853a  ``dram_data``                     pass
 mz_mpu          ad759a2  9de74a1  ``mpu_faults``                    pass
+mz_mpu          ad759a2  cdfa90e  ``irq_latency``                   pass
 mz_icache       ae52184  ea62e86  ``icache_split``                  pass
 mz_icache       ae52184  ea62e86  ``icache_error_refetch``          pass
 mz_host         8594ca6  4e9eb47  ``host_bursts``                   pass

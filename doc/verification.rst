@@ -2471,8 +2471,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These are the figures of ``make test`` (its ``test-suite`` step, the same as
-``make coverage``) in a clean-clone ``.ci/run`` of commit e0b5b38, over the
-237 runs of the suite, all of which passed.
+``make coverage``) in a clean-clone ``.ci/run`` of commit ea62e86, over the
+240 runs of the suite, all of which passed.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
@@ -3015,7 +3015,7 @@ a count of those lines (``formal: 49 of 49 properties hold``). The eight
 harnesses have 39 properties in twelve tasks. host_fifo and sys_arb check
 their five properties in each of their two tasks, and the three tasks of
 dcache_mshr share its eight properties, so a full run counts 49. In the
-clean-clone CI run of commit e0b5b38, ``make formal`` gave 49 of 49, two of
+clean-clone CI run of commit ea62e86, ``make formal`` gave 49 of 49, two of
 them bounded (``install_turn`` and ``free_bound`` in the ``stores`` task),
 and ``formal-sim`` ran the eight harnesses clean. ``dv/formal`` has not
 changed since that commit.
