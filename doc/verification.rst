@@ -2491,7 +2491,7 @@ top        24 of 24, 100%          4 of 4, 100%
 total      5,462 of 5,480, 99.7%   2,525 of 2,543, 99.3%
 =========  ======================  ======================
 
-All 162 cover points were hit. The 18 exclusions remove 122 points in the
+All 163 cover points were hit. The 18 exclusions remove 122 points in the
 assertion code of nine files, seven case defaults whose case already names all
 states, and two arms of the write tracking of the cache master that need an
 I-cache write or a WRAP write, neither of which the clients make.

@@ -107,7 +107,7 @@ unless the row names a commit.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.73% at seed 1, 0.92% at seed 2 | `make test TEST=overlay_playback` |
-| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.3% of branches, 162 of 162 cover points, 240 lockstep runs, all passing, at commit ea62e86 | `make test` (or `make coverage`) |
+| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.3% of branches, 163 of 163 cover points, 240 lockstep runs, all passing, at commit ea62e86 | `make test` (or `make coverage`) |
 | formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit ea62e86 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
