@@ -982,13 +982,24 @@ module tb_dma
     edge_good("LAST read with NEXT bits 4:0 set", edge_desc(0, 32'h8000_0400, 32'sh100, 2), misaligned, 1);
   endtask
 
-  // ROWS THAT END PAST THE TOP, STRIDE EXTREMES, EMPTY DESCRIPTORS
-  task automatic range_checks();
-    int unsigned misaligned = DescBase + 32'h100 * CheckChannel + 32'h48;
-    int unsigned long_run = 8 * 32'hffff;
+  // A legal LAST descriptor of 65535 DRAM rows fed by one TCM row. The memory
+  // answers at once for it, or the run would take half a million cycles.
+  task automatic edge_good_long(string label, desc_t d);
     int unsigned saved_latency = latency_max;
     int unsigned saved_ready = ready_percent;
     int unsigned saved_grant = grant_percent;
+    latency_max = 0;
+    ready_percent = 100;
+    grant_percent = 100;
+    edge_good(label, d, 32'h0, 1, 8 * 32'hffff);
+    latency_max = saved_latency;
+    ready_percent = saved_ready;
+    grant_percent = saved_grant;
+  endtask
+
+  // ROWS THAT END PAST THE TOP, STRIDE EXTREMES, EMPTY DESCRIPTORS
+  task automatic range_checks();
+    int unsigned misaligned = DescBase + 32'h100 * CheckChannel + 32'h48;
     desc_t empty;
     desc_t d;
 
@@ -1014,16 +1025,8 @@ module tb_dma
              sized_desc(0, 32'h807f_7ff0, -32'sh8000, 256, 16, 16), 32'h0, 1);
     edge_good("read, stride -0x8000, row 255 at 0x80000000",
               sized_desc(0, 32'h807f_8000, -32'sh8000, 256, 16, 16), 32'h0, 1);
-    // One TCM row feeds all 65535 DRAM rows. The memory answers at once for
-    // this run and its neighbour below, or each would take half a million cycles.
-    latency_max = 0;
-    ready_percent = 100;
-    grant_percent = 100;
-    edge_good("write, stride -0x8000, row 65534 at 0x80000000",
-              sized_desc(1, 32'hffff_0000, -32'sh8000, 32'hffff, 16, 0), 32'h0, 1, long_run);
-    latency_max = saved_latency;
-    ready_percent = saved_ready;
-    grant_percent = saved_grant;
+    edge_good_long("write, stride -0x8000, row 65534 at 0x80000000",
+                   sized_desc(1, 32'hffff_0000, -32'sh8000, 32'hffff, 16, 0));
 
     // Stride 0x7ff0 with 65535 and 256 rows
     edge_bad("read, stride 0x7ff0, row 65534 at 0x100000000",
@@ -1036,14 +1039,8 @@ module tb_dma
              sized_desc(0, 32'hff80_8ff0, 32'sh7ff0, 256, 16, 16), 32'h0, 1);
     edge_good("read, stride 0x7ff0, row 255 at 0xfffffff0",
               sized_desc(0, 32'hff80_8fe0, 32'sh7ff0, 256, 16, 16), 32'h0, 1);
-    latency_max = 0;
-    ready_percent = 100;
-    grant_percent = 100;
-    edge_good("write, stride 0x7ff0, row 65534 at 0xfffffff0",
-              sized_desc(1, 32'h8010_ffd0, 32'sh7ff0, 32'hffff, 16, 0), 32'h0, 1, long_run);
-    latency_max = saved_latency;
-    ready_percent = saved_ready;
-    grant_percent = saved_grant;
+    edge_good_long("write, stride 0x7ff0, row 65534 at 0xfffffff0",
+                   sized_desc(1, 32'h8010_ffd0, 32'sh7ff0, 32'hffff, 16, 0));
 
     // A single row never reaches its stride
     edge_good("read, one row at 0xffffff00, stride 0x7ff0",
