@@ -72,6 +72,12 @@ ifeq ($(DESIGN_NAME),mz_host)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50
 endif
+# mz_lsu left 2,044 violations after three detailed routing passes at 40%,
+# on a die of 113 um, mostly shorts on M2 and M4, so it gets them as well.
+ifeq ($(DESIGN_NAME),mz_lsu)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY    = 0.50
+endif
 # mz_mpu left 6,894 violations after the first detailed routing pass at 40%,
 # on a die of 83 um, so it gets the settings of mz_host.
 ifeq ($(DESIGN_NAME),mz_mpu)
