@@ -1204,9 +1204,11 @@ thin margins in the top.
   them in ``build/elab/yosys.log``, before synthesis removes constant bits).
   It asserts and releases synchronously to ``clk_i``, so its buffer tree must
   meet recovery and removal within one cycle at each flop, like the trees of
-  ``sys_rst_n`` and ``core_rst_n``. No layout has timed these trees yet.
+  ``sys_rst_n`` and ``core_rst_n``. Each unit layout times recovery and
+  removal on its own part of these trees (Sign-off figures). No layout of the
+  top has timed a whole tree.
 
-The top has 494,413 cells in the flat ``make synth`` of commit 8594ca6, so
+The top has 501,852 cells in the flat ``make synth`` of commit ae52184, so
 ``make pnr`` has to run unit by unit.
 
 Layout
@@ -1507,10 +1509,10 @@ test passes on the RTL at seeds 1 to 12 and on these netlists. Both
 netlists take other cycles than the RTL from an OVL_COMMIT at cycle 66,469
 on, the same for both, which has not been explained (known issues).
 
-The reduced mz_dma netlist of commit ae52184 passes ``make gls-dma-reduced``
-(tb_dma at 2 channels and 2 buffer slots, seeds 1 to 3) and the same
-testbench with the directed checks of ``make test-dma-checks``
-(``+directed=1``, seeds 1 to 3). The netlists of mz_host, mz_exu, mz_btb and
+The reduced mz_dma netlist of commit ae52184 passes ``make gls-dma-reduced``,
+which runs tb_dma at 2 channels and 2 buffer slots on seeds 1 to 3, once
+with the random rounds alone and once with the directed checks of ``make
+test-dma-checks`` (``+directed=1``) ahead of them. The netlists of mz_host, mz_exu, mz_btb and
 mz_issue are those of the earlier layouts (Sign-off figures).
 
 The testbench is built with ``-Wno-PINNOTFOUND`` (Gate level), so a port that
@@ -2149,10 +2151,12 @@ figure (Sign-off figures, above), and the cut unit has not been laid out:
 Gate level
 ----------
 
-``make gls`` runs two checks on the netlist of ``make synth``, with the cell
-models of the platform (``platforms/asap7/verilog/stdcell``) and the models of
-the three SRAM macros in ``dv/gls``. The macro models of the platform OR the
-write data into the old word and cannot be used.
+``make gls`` runs two checks on the netlist of ``make synth``, with the models
+of the three SRAM macros in ``dv/gls``. The Icarus check uses the cell models
+of the platform (``platforms/asap7/verilog/stdcell``). The lockstep half uses
+them too, but for the flops, which come from ``dv/gls/asap7_seq.v`` (Sign-off
+figures). The macro models of the platform OR the write data into the old
+word and cannot be used.
 
 * Icarus Verilog starts the netlist from X, holds both resets for eight
   cycles, releases them with all inputs idle, and then checks for 400 cycles
@@ -2168,7 +2172,7 @@ write data into the old word and cannot be used.
 under Layout, Sign-off figures). The netlist keeps the ports of the unit but
 not its parameters, so the testbench is built with ``-Wno-PINNOTFOUND``.
 
-On the netlist of the flat ``make synth`` of commit 8e01a0d (Results), the
+On the netlist of the flat ``make synth`` of commit 8e01a0d (Top-level runs), the
 Icarus check of ``make gls`` passed, and every control bit of the outputs was
 known for the 400 cycles after the reset sequence. Icarus compiled the 68 MB
 netlist with the cell and macro models in about a minute, and the 400 cycles

@@ -233,8 +233,8 @@ Weaknesses of verification
 - The faults of ``make axi-selftest`` are applied between the master ports of
   the design and the memory models of a scratch testbench, and the two
   response ID rules see the fault on the checker input only. The target is
-  not part of CI, because CI already runs longer than the half hour it is
-  meant to take.
+  not part of CI, to keep CI near its aim of half an hour on 8 cores
+  (verification note, CI run time).
 - ``creg_store_order`` checks that a core-register store leaves the store
   buffer after the DTCM store in slot 1 of its own bundle. Stores of older
   bundles have drained before a register store commits, so the test never has
@@ -367,8 +367,9 @@ Weaknesses of the design
   interrupt is taken while issue waits, so the latency bound holds.
 - While a D-cache line is installed, DRAM loads are refused for up to 8 cycles,
   and two loads of one bundle meet on a D-cache column more often than on DTCM
-  banks. The FIR over DRAM buffers (``make test TEST=fir64_dram``) takes 4%
-  more cycles than over the DTCM (``make test TEST=fir64``).
+  banks. The FIR over DRAM buffers (``make test TEST=fir64_dram``) takes 3.6%
+  and 2.9% more cycles at seeds 1 and 2 (19,424 and 19,296) than over the
+  DTCM (18,755 in ``make test TEST=fir64``).
 - A DRAM store miss that needs a new MSHR is refused while an EX2 load of its
   set may allocate, or while the EX2 loads may take every free MSHR, because
   the grant does not wait for the EX2 tag compare. The store then goes ahead
@@ -433,7 +434,7 @@ Weaknesses of the design
   mz_lsu registers in each cycle. Its result joins the cause of the slot in
   ``res_o``, which the commit point reads in the same cycle, so the compares
   now lie in front of the commit decision at the top, where the flat run of
-  commit 8e01a0d meets with them. The copy is correct only because a set switch
+  commit ae52184 meets with them. The copy is correct only because a set switch
   flushes EX1, which the assertion ``mpu_copy_current`` checks in simulation.
   A change of MPU_COMMIT that lets a bundle survive the switch in EX1 must
   revisit it.
@@ -445,8 +446,9 @@ Weaknesses of the design
   grant now sees ``load_use_i`` only through the set compare and count that
   refuse a store beside an EX2 load (D-cache note, Stores), with 869.4 ps from
   ``lookup_i`` in ``make synth UNIT=mz_dcache_mshr``. The path has not been
-  summed again. In the flat top (commit 8e01a0d) it is a register-to-register
-  path and meets by at least 559.8 ps before layout. It crosses the cut of the
+  summed again. In the flat top it is a register-to-register path, and the
+  worst register-to-register slack of the flat run of commit ae52184 is
+  522.6 ps before layout. It crosses the cut of the
   D-cache layout, so no unit layout times it whole.
 - mz_exu keeps copies of the EX1 fields that select data (the ALU function,
   the result select, the shifter fields and ``dmac_three``) and loads them

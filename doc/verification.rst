@@ -1905,6 +1905,8 @@ irq_on_last_bundle                    an entry whose interrupted bundle is the l
 trap_fetch_mpu, _load_mpu,            an MPU fault of each kind
 _store_mpu
 mpu_switch                            a set switch in the trace
+mpu_switch_after_core_reset           an MPU_COMMIT written during the core-reset
+                                      sequence switched the model after the reset
 dbg_halt_request, _bkpt,              a halt after a request or step, a BKPT, a
 _watchpoint, dbg_register_write       watchpoint, and a debugger register write
 reset_debug_with_write                a debug reset with a MEM_DATA write in flight
@@ -1936,6 +1938,9 @@ dma_model_start, _overlay, _abort,    the DMA model started a chain or an overla
 _wait_frame                           aborted a running channel, or held a chain for
                                       FRAME
 dma_model_read_done, _write_done      a descriptor completed in the model
+dma_model_abort_at_end                an abort met a descriptor that had ended in the
+                                      model but whose last response was still out, so
+                                      the run may end one descriptor short
 dma_model_read_error, _write_error,   the model stopped a channel on an error response,
 _tcm_error, _bad_descriptor           a refused TCM row or a bad descriptor
 dma_abort_beside_bank_burst           a channel reading into the DTCM is aborted while
@@ -1953,22 +1958,11 @@ repart_during_icache_fill             a REPART that changes the split, written w
 Results
 -------
 
-The table gives the numbers of ``make test`` on the 8-core build host with
-every unit in the top. They were measured before the loop checkpoint repair,
-when the lockstep suite ended with 118 passed, 0 failed and one listed known
-issue (``random_mixed`` seed 2, the loop checkpoint), and every unit test
-passed. After the repair ``random_mixed`` seeds 1 to 5, 11 and 19, the fetch
-unit test and the loop tests passed. ``dv/tests/known_fail.txt`` is now empty.
-
-The interrupted nests of ``loop_cost`` and the ``loop_counts`` test were added
-later and run with ``make test TEST=loop_cost`` and ``make test
-TEST=loop_counts``. The two ``loop_cost`` rows and the ``fir64_dram`` and
-``overlay_playback`` rows were measured again on commit a38e610 with ``make
-test TEST=<test>`` at the seeds of the suite, and ``fir64_dram`` repeated its
-figures. The ``straight``, ``straight_dram``, ``branch_cost``,
-``branch_cost_dram`` and ``fir64`` rows were measured again in the same way on
-commit e70680e, where each of these tests fails when it misses its target, and
-repeated their figures.
+The table gives the numbers of ``make test`` with every unit in the top. The
+clean-clone run of ``.ci/run`` on commit ea62e86 (240 lockstep runs, all
+passing) printed every figure of the table again. The ``straight``,
+``branch_cost``, ``fir64``, ``irq_latency`` and ``overlay_playback`` tests
+fail when they miss their target. ``dv/tests/known_fail.txt`` is empty.
 
 A register count of 1024 cost nothing at the exits of the 1-bundle and 4-bundle
 bodies, because fetch keeps the count less the back edges it predicted before
@@ -3339,3 +3333,10 @@ compiler cache started empty, while two layout runs, the synthesis and timing
 analysis of the flat top and a gate-level run used the other five. It passed with 175
 lockstep runs, 99.6% of lines, 99.1% of branches, 154 of 154 cover points, 49
 mutants killed and 6 proved equivalent.
+
+The clean-clone run of commit ea62e86, with an empty home folder, used all 8
+cores beside two layout runs. It passed with 240 lockstep runs, 163 of 163
+cover points, 49 mutants killed, 5 proved equivalent and M41 waived, in
+26 min 46 s (lint 8 s, ``make test`` 380 s, ``make elab`` 18 s, ``make
+formal`` 397 s, ``make mutants-ci`` 803 s). The CI service ran the suite of
+commit 9be261c in 944 s.

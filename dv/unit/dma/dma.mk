@@ -97,12 +97,14 @@ gls-dma-reduced:
 	  -GChannels=2 -GBufSlots=2 rtl/mz_pkg.sv $(DMA_GLS_NETLIST) -f $(DMA_GLS_BUILD)/cells.f dv/unit/dma/tb_dma.sv \
 	  > $(DMA_GLS_BUILD)/build.log 2>&1 || (tail -30 $(DMA_GLS_BUILD)/build.log; exit 1)
 	@status=0; \
-	for seed in $(DMA_SEEDS); do \
-	  log=$(DMA_GLS_BUILD)/seed$$seed.log; \
-	  $(DMA_GLS_BUILD)/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
-	  grep "^tb_dma\|ERROR\|%Error\|%Fatal" $$log | head -20; \
-	  grep -q "^tb_dma: PASSED" $$log || status=1; \
+	for directed in 0 1; do \
+	  for seed in $(DMA_SEEDS); do \
+	    log=$(DMA_GLS_BUILD)/seed$$seed.directed$$directed.log; \
+	    $(DMA_GLS_BUILD)/Vtb_dma +seed=$$seed +rounds=$(DMA_REDUCED_ROUNDS) +directed=$$directed \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	    grep "^tb_dma: FAILED\|^tb_dma: PASSED\|ERROR\|%Error\|%Fatal" $$log | head -20; \
+	    grep -q "^tb_dma: PASSED" $$log || status=1; \
+	  done; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "gls-dma-reduced: FAILED, logs in $(DMA_GLS_BUILD)"; exit 1; fi; \
-	echo "gls-dma-reduced: the routed netlist passed tb_dma on seeds $(DMA_SEEDS) with 2 channels and 2 slots"
+	echo "gls-dma-reduced: the routed netlist passed tb_dma on seeds $(DMA_SEEDS) with 2 channels and 2 slots, without and with the directed checks"

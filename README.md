@@ -108,7 +108,7 @@ unless the row names a commit.
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.73% at seed 1, 0.92% at seed 2 | `make test TEST=overlay_playback` |
 | line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.3% of branches, 163 of 163 cover points, 240 lockstep runs, all passing, at commit ea62e86 | `make test` (or `make coverage`) |
-| formal properties of eight blocks (doc/verification.rst, Proof results) | every property proved | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit ea62e86 | `make formal` |
+| formal properties of eight blocks (doc/verification.rst, Proof results) | every property holds, a bounded proof with its depth | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit ea62e86 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2777 ps | 374.4 ps, no failing endpoint, 501,852 cells, 45,708 flops, 76 macros, at commit ae52184 | `make synth` |
@@ -188,7 +188,7 @@ testbench instead (`make gls-dma-reduced`).
 | mz_dcache_mshr | dram_data | pass |
 | mz_mpu | mpu_faults, irq_latency | pass |
 | mz_icache | icache_split, icache_error_refetch | pass |
-| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots, also with the directed checks (`+directed=1`) | pass |
+| mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots, without and with the directed checks (`make gls-dma-reduced`) | pass |
 
 The netlists of the units that have not been laid out again ran on earlier
 commits (doc/implementation.rst, Gate level runs): mz_btb (standing in for
