@@ -59,8 +59,10 @@ doc/known_issues.rst.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys, Python 3 with NumPy and a C
-compiler. The test command is
+The tools are Verilator 5.052, slang, Yosys with SymbiYosys, Yices and eqy,
+Python 3 with NumPy and a C compiler. `make gls` also needs Icarus Verilog,
+and `make synth` and `make pnr` need OpenROAD-flow-scripts (`FLOW_HOME`). The
+test command is
 
     make test
 
