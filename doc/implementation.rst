@@ -1503,9 +1503,23 @@ waited for the last system-port response of its eighth descriptor, so the
 run ended one descriptor short, which the DMA microarchitecture (Abort)
 allows. The DMA model of the testbench did not allow it, and the RTL showed
 the same failure at seed 11. With the model corrected (commit 4b6d1f6) the
-test passes on the RTL at seeds 1 to 12 and on these netlists. Both
-netlists take other cycles than the RTL from an OVL_COMMIT at cycle 66,469
-on, the same for both, which has not been explained (known issues).
+test passes on the RTL at seeds 1 to 12 and on these netlists.
+
+Both netlists then took other cycles than the RTL from an OVL_COMMIT at cycle
+66,469 on, the same for both. The cause was in the testbench. Its two memory
+models drew their ready, valid and latency choices from the one ``$urandom``
+stream of Verilator in two always blocks of their own, and in the builds with
+either netlist Verilator ran the block of the DMA model before that of the
+cache model. From the first cycle after reset each model therefore got the
+numbers the other model had in the RTL run. Both ports were idle until the
+first DMA bursts of the test, and the first port of the design that differed
+was ``dma_req_o`` at cycle 66,262, where ARVALID of the second read burst
+stayed high one cycle longer than on the RTL because ARREADY came in other
+cycles. The builds with the mz_irq, mz_mpu and mz_dcache_wb netlists kept the
+order of the RTL build. Both models now take the edge in one block of the
+testbench, cache model first (verification note, Testbench), which keeps the
+stimulus of the RTL runs. ``irq_latency`` at seed 1 then gives the same log
+with either netlist as on the RTL.
 
 The reduced mz_dma netlist of commit ae52184 passes ``make gls-dma-reduced``
 (tb_dma at 2 channels and 2 buffer slots, seeds 1 to 3) and the same
@@ -2167,6 +2181,10 @@ write data into the old word and cannot be used.
 ``make pnr UNIT=<unit>`` in place of that unit inside the RTL top (results
 under Layout, Sign-off figures). The netlist keeps the ports of the unit but
 not its parameters, so the testbench is built with ``-Wno-PINNOTFOUND``.
+The same test and seed then run on the RTL top, and the log of the netlist
+run must match the RTL log line for line, apart from the messages of
+Verilator itself, because a routed unit must take exactly the cycles of its
+RTL.
 
 On the netlist of the flat ``make synth`` of commit 8e01a0d (Results), the
 Icarus check of ``make gls`` passed, and every control bit of the outputs was

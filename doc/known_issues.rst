@@ -282,12 +282,14 @@ Weaknesses of verification
   flop's new value in the same edge. The lockstep half of ``make gls`` builds
   with the flop models of ``dv/gls/asap7_seq.v`` instead, and every netlist
   of the gate-level table of the implementation note passes its tests with
-  them. The reduced mz_fetch netlist has not run at gate level. With the
-  mz_axi_arb or the mz_debug netlist in place, ``irq_latency`` at seed 1
-  takes other cycles than the RTL from an OVL_COMMIT at cycle 66,469 on, the
-  same for both netlists, and the cause has not been found.
+  them. The reduced mz_fetch netlist has not run at gate level.
   ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
   netlist of the whole top.
+- The random draws of the AP model and of the script still share the one
+  ``$urandom`` stream of Verilator. They run in the processes of the script,
+  and with the mz_axi_arb or the mz_debug netlist they drew the same numbers
+  as on the RTL, but only the line-for-line comparison of ``make gls
+  UNIT=<unit>`` would show a build that changes their order.
 - The mutation run counts any failing exit of a row's test as a kill.
   ``make test-debug`` and ``make test-mpu`` start with Verilator lint at
   -Wall, so a mutant of mz_debug or mz_mpu that only raises a lint warning

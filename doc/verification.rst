@@ -48,6 +48,13 @@ and the caches see the writes of the other side. A byte not yet written reads
 as a hash of its address, and the reference model uses the same hash, so the
 two agree without loading DRAM first.
 
+Both memory models take the rising edge in one block of ``mz_tb``, the cache
+model first. Verilator gives ``$urandom`` one stream for the whole model, and
+as two blocks of their own the models ran in an order that Verilator chose for
+each build. A unit netlist in the top could swap that order and hand each model
+the other's numbers. The fixed order also decides which model sees a DRAM
+write of the other in the same edge.
+
 The memory model of the cache master also checks the rules of that master:
 
 - Fills are 64-byte WRAP bursts, and write-backs are 64-byte INCR bursts from

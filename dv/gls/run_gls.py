@@ -159,6 +159,44 @@ def lockstep(build, netlists, units, test, seed):
             print(f"gls: lockstep: {line}")
     if result.returncode != 0 or not re.search(rf"^PASS\s+{test} ", text, re.M):
         fail(f"lockstep test {test} did not pass on the netlist, see {log}")
+    compare_rtl(build, test, seed)
+
+
+# RTL COMPARISON
+def sim_lines(path):
+    """The lines of a run's log without the messages of Verilator itself."""
+    if not os.path.isfile(path):
+        fail(f"no simulation log {path}")
+    with open(path) as handle:
+        return [line.rstrip("\n") for line in handle if not line.startswith("- ")]
+
+
+def compare_rtl(build, test, seed):
+    """The same test and seed on the RTL top, whose log the netlist run must match line for line."""
+    rtl_build = os.path.join(build, "rtl")
+    env = dict(os.environ, BUILD=rtl_build)
+    env.pop("MZ_VERILATOR_FLAGS", None)
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--test", test, "--seed", str(seed),
+               "--jobs", "1"]
+    log = os.path.join(build, "rtl.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        text = handle.read()
+    if result.returncode != 0 or not re.search(rf"^PASS\s+{test} ", text, re.M):
+        fail(f"lockstep test {test} did not pass on the RTL top, see {log}")
+
+    run = os.path.join("tb", "run", f"{test}_{seed}", "sim.log")
+    gate = sim_lines(os.path.join(build, run))
+    rtl = sim_lines(os.path.join(rtl_build, run))
+    for number, (gate_line, rtl_line) in enumerate(zip(gate, rtl), 1):
+        if gate_line != rtl_line:
+            print(f"gls: netlist: {gate_line}")
+            print(f"gls: RTL:     {rtl_line}")
+            fail(f"the netlist run leaves the RTL run at line {number} of {run}")
+    if len(gate) != len(rtl):
+        fail(f"the netlist run has {len(gate)} lines in {run} and the RTL run {len(rtl)}")
+    print(f"gls: lockstep: same {len(gate)} lines of {run} as on the RTL top")
 
 
 def main():

@@ -265,120 +265,124 @@ module mz_axi_mem_bfm
 
   initial rsp_q = '0;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-      aw_queue.delete();
-      b_pending.delete();
-      r_pending.delete();
-      w_beats.delete();
-      w_beat = 0;
-      r_index = -1;
-      r_beat = 0;
-      b_index = -1;
-      r_shown = 0;
-    end else begin
-      // Handshakes of this edge
-      if (req_i.aw_valid && rsp_q.aw_ready) begin
-        automatic pending_t write = accept_write(req_i.aw);
-        check_shape("AW", req_i.aw);
-        if (Name == "dma") write.handle = mz_dma_model_pkg::burst_seen(1, req_i.aw);
-        aw_queue.push_back(write);
-        writes_seen++;
-      end
-      if (req_i.w_valid && rsp_q.w_ready) w_beats.push_back(req_i.w);
-      while (aw_queue.size() != 0 && w_beats.size() != 0) begin
-        write_beat(aw_queue[0], w_beat, w_beats.pop_front());
-        if (w_beat == aw_queue[0].ax.len) begin
-          automatic pending_t done = aw_queue.pop_front();
-          done.due = cycle + latency() + done.due;
-          b_pending.push_back(done);
-          w_beat = 0;
-        end else w_beat++;
-      end
-      if (req_i.ar_valid && rsp_q.ar_ready) begin
-        if (read_after_write_check) begin
-          foreach (aw_queue[i])
-            if (overlaps(aw_queue[i].ax, req_i.ar))
-              fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
-                             req_i.ar.addr, aw_queue[i].ax.addr));
-          foreach (b_pending[i])
-            if (overlaps(b_pending[i].ax, req_i.ar))
-              fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
-                             req_i.ar.addr, b_pending[i].ax.addr));
-        end
-        check_shape("AR", req_i.ar);
-        note_icache_read(req_i.ar);
-        r_pending.push_back(accept_read(req_i.ar));
-        if (Name == "dma") r_pending[$].handle = mz_dma_model_pkg::burst_seen(0, req_i.ar);
-        reads_seen++;
-        if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
-        else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
-        if (r_pending.size() > reads_open_max) reads_open_max = r_pending.size();
-        begin
-          automatic int unsigned dcache_reads = 0;
-          foreach (r_pending[i]) if (r_pending[i].ax.id >= 8) dcache_reads++;
-          if (dcache_reads > dcache_reads_open_max) dcache_reads_open_max = dcache_reads;
-        end
-      end
-      if (bursts_allowed != 0 && r_pending.size() + aw_queue.size() + b_pending.size() > bursts_allowed)
-        fail($sformatf("port=%s field=BURSTS_OUTSTANDING expected<=%0d seen=%0d", Name, bursts_allowed,
-                       r_pending.size() + aw_queue.size() + b_pending.size()));
-      if (rsp_q.b_valid && req_i.b_ready) begin
-        if (Name == "dma") mz_dma_model_pkg::write_done(b_pending[b_index].handle, b_pending[b_index].resp);
-        if (Name == "cache" && b_pending[b_index].resp != AxiRespOkay) mzm_dcache_error(1, b_pending[b_index].ax.addr);
-        b_pending.delete(b_index);
-        b_index = -1;
-      end
-      if (rsp_q.r_valid && req_i.r_ready) begin
-        automatic int unsigned block = beat_addr(r_pending[r_index].ax, r_beat) & ~32'hf;
-        r_shown = 0;
-        if (rsp_q.r.resp != AxiRespOkay) begin
-          if (error_beats.exists(block)) error_beats[block]++;
-          else error_beats[block] = 1;
-        end
-        if (Name == "dma")
-          mz_dma_model_pkg::read_beat(r_pending[r_index].handle, rsp_q.r.data, rsp_q.r.resp,
-                                      r_beat == r_pending[r_index].ax.len);
-        if (Name == "cache" && r_pending[r_index].ax.id >= 8 && r_beat == r_pending[r_index].ax.len &&
-            r_pending[r_index].error)
-          dram_fill_failed(r_pending[r_index].ax.addr & ~32'h3f);
-        if (r_beat == r_pending[r_index].ax.len) begin
-          note_icache_fill_end(r_pending[r_index]);
-          r_pending.delete(r_index);
-          r_index = -1;
-          r_beat = 0;
-        end else r_beat++;
-      end
+  // EDGES
+  // The testbench runs these for both memory models from one block, the cache model first.
+  // Both draw from the one $urandom stream of Verilator, and two blocks of their own would take
+  // the edge in an order that Verilator picks for each build.
+  task automatic reset_edge();
+    rsp_q <= '0;
+    aw_queue.delete();
+    b_pending.delete();
+    r_pending.delete();
+    w_beats.delete();
+    w_beat = 0;
+    r_index = -1;
+    r_beat = 0;
+    b_index = -1;
+    r_shown = 0;
+  endtask
 
-      // Next drives
-      rsp_q.aw_ready <= $urandom_range(99) < ready_percent;
-      rsp_q.w_ready <= $urandom_range(99) < ready_percent;
-      rsp_q.ar_ready <= $urandom_range(99) < ready_percent;
-      if (b_index < 0 && $urandom_range(99) < valid_percent) b_index = pick(b_pending);
-      rsp_q.b_valid <= b_index >= 0;
-      if (b_index >= 0) begin
-        rsp_q.b.id <= b_pending[b_index].ax.id;
-        rsp_q.b.resp <= b_pending[b_index].resp;
-      end
-      if (r_index < 0 && $urandom_range(99) < valid_percent) r_index = pick(r_pending);
-      if (r_index >= 0 && !r_shown) begin
-        automatic int unsigned addr = beat_addr(r_pending[r_index].ax, r_beat);
-        block_t data;
-        for (int unsigned lane = 0; lane < 16; lane++) begin
-          if (r_pending[r_index].data.size() != 0) data[8*lane+:8] = r_pending[r_index].data[16*r_beat+lane];
-          else data[8*lane+:8] = dram_read((addr & ~32'hf) + lane);
-        end
-        rsp_q.r_valid <= 1'b1;
-        rsp_q.r.id <= r_pending[r_index].ax.id;
-        rsp_q.r.data <= data;
-        rsp_q.r.resp <= r_pending[r_index].beat_resp[r_beat];
-        if (Name == "cache" && r_pending[r_index].beat_resp[r_beat] != AxiRespOkay) read_error_blocks[addr&~32'hf] = 1;
-        rsp_q.r.last <= r_beat == r_pending[r_index].ax.len;
-        r_shown = 1;
-      end else if (r_index < 0) rsp_q.r_valid <= 1'b0;
+  task automatic clock_edge();
+    // Handshakes of this edge
+    if (req_i.aw_valid && rsp_q.aw_ready) begin
+      automatic pending_t write = accept_write(req_i.aw);
+      check_shape("AW", req_i.aw);
+      if (Name == "dma") write.handle = mz_dma_model_pkg::burst_seen(1, req_i.aw);
+      aw_queue.push_back(write);
+      writes_seen++;
     end
-  end
+    if (req_i.w_valid && rsp_q.w_ready) w_beats.push_back(req_i.w);
+    while (aw_queue.size() != 0 && w_beats.size() != 0) begin
+      write_beat(aw_queue[0], w_beat, w_beats.pop_front());
+      if (w_beat == aw_queue[0].ax.len) begin
+        automatic pending_t done = aw_queue.pop_front();
+        done.due = cycle + latency() + done.due;
+        b_pending.push_back(done);
+        w_beat = 0;
+      end else w_beat++;
+    end
+    if (req_i.ar_valid && rsp_q.ar_ready) begin
+      if (read_after_write_check) begin
+        foreach (aw_queue[i])
+          if (overlaps(aw_queue[i].ax, req_i.ar))
+            fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
+                           req_i.ar.addr, aw_queue[i].ax.addr));
+        foreach (b_pending[i])
+          if (overlaps(b_pending[i].ax, req_i.ar))
+            fail($sformatf("port=%s addr=%08h field=AR expected=after B of write %08h seen=read", Name,
+                           req_i.ar.addr, b_pending[i].ax.addr));
+      end
+      check_shape("AR", req_i.ar);
+      note_icache_read(req_i.ar);
+      r_pending.push_back(accept_read(req_i.ar));
+      if (Name == "dma") r_pending[$].handle = mz_dma_model_pkg::burst_seen(0, req_i.ar);
+      reads_seen++;
+      if (ar_line_count.exists(req_i.ar.addr & ~32'h3f)) ar_line_count[req_i.ar.addr&~32'h3f]++;
+      else ar_line_count[req_i.ar.addr&~32'h3f] = 1;
+      if (r_pending.size() > reads_open_max) reads_open_max = r_pending.size();
+      begin
+        automatic int unsigned dcache_reads = 0;
+        foreach (r_pending[i]) if (r_pending[i].ax.id >= 8) dcache_reads++;
+        if (dcache_reads > dcache_reads_open_max) dcache_reads_open_max = dcache_reads;
+      end
+    end
+    if (bursts_allowed != 0 && r_pending.size() + aw_queue.size() + b_pending.size() > bursts_allowed)
+      fail($sformatf("port=%s field=BURSTS_OUTSTANDING expected<=%0d seen=%0d", Name, bursts_allowed,
+                     r_pending.size() + aw_queue.size() + b_pending.size()));
+    if (rsp_q.b_valid && req_i.b_ready) begin
+      if (Name == "dma") mz_dma_model_pkg::write_done(b_pending[b_index].handle, b_pending[b_index].resp);
+      if (Name == "cache" && b_pending[b_index].resp != AxiRespOkay) mzm_dcache_error(1, b_pending[b_index].ax.addr);
+      b_pending.delete(b_index);
+      b_index = -1;
+    end
+    if (rsp_q.r_valid && req_i.r_ready) begin
+      automatic int unsigned block = beat_addr(r_pending[r_index].ax, r_beat) & ~32'hf;
+      r_shown = 0;
+      if (rsp_q.r.resp != AxiRespOkay) begin
+        if (error_beats.exists(block)) error_beats[block]++;
+        else error_beats[block] = 1;
+      end
+      if (Name == "dma")
+        mz_dma_model_pkg::read_beat(r_pending[r_index].handle, rsp_q.r.data, rsp_q.r.resp,
+                                    r_beat == r_pending[r_index].ax.len);
+      if (Name == "cache" && r_pending[r_index].ax.id >= 8 && r_beat == r_pending[r_index].ax.len &&
+          r_pending[r_index].error)
+        dram_fill_failed(r_pending[r_index].ax.addr & ~32'h3f);
+      if (r_beat == r_pending[r_index].ax.len) begin
+        note_icache_fill_end(r_pending[r_index]);
+        r_pending.delete(r_index);
+        r_index = -1;
+        r_beat = 0;
+      end else r_beat++;
+    end
+
+    // Next drives
+    rsp_q.aw_ready <= $urandom_range(99) < ready_percent;
+    rsp_q.w_ready <= $urandom_range(99) < ready_percent;
+    rsp_q.ar_ready <= $urandom_range(99) < ready_percent;
+    if (b_index < 0 && $urandom_range(99) < valid_percent) b_index = pick(b_pending);
+    rsp_q.b_valid <= b_index >= 0;
+    if (b_index >= 0) begin
+      rsp_q.b.id <= b_pending[b_index].ax.id;
+      rsp_q.b.resp <= b_pending[b_index].resp;
+    end
+    if (r_index < 0 && $urandom_range(99) < valid_percent) r_index = pick(r_pending);
+    if (r_index >= 0 && !r_shown) begin
+      automatic int unsigned addr = beat_addr(r_pending[r_index].ax, r_beat);
+      block_t data;
+      for (int unsigned lane = 0; lane < 16; lane++) begin
+        if (r_pending[r_index].data.size() != 0) data[8*lane+:8] = r_pending[r_index].data[16*r_beat+lane];
+        else data[8*lane+:8] = dram_read((addr & ~32'hf) + lane);
+      end
+      rsp_q.r_valid <= 1'b1;
+      rsp_q.r.id <= r_pending[r_index].ax.id;
+      rsp_q.r.data <= data;
+      rsp_q.r.resp <= r_pending[r_index].beat_resp[r_beat];
+      if (Name == "cache" && r_pending[r_index].beat_resp[r_beat] != AxiRespOkay) read_error_blocks[addr&~32'hf] = 1;
+      rsp_q.r.last <= r_beat == r_pending[r_index].ax.len;
+      r_shown = 1;
+    end else if (r_index < 0) rsp_q.r_valid <= 1'b0;
+  endtask
 
   // CHECKS
   always @(negedge clk_i) begin

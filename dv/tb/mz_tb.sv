@@ -87,6 +87,18 @@ module mz_tb
       .rsp_o(dma_rsp)
   );
 
+  // One block steps both memory models, the cache model first, so that each draws the same
+  // numbers from the $urandom stream in every build.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_cache_mem.reset_edge();
+      u_dma_mem.reset_edge();
+    end else begin
+      u_cache_mem.clock_edge();
+      u_dma_mem.clock_edge();
+    end
+  end
+
   mz_apb_bfm u_apb (
       .clk_i(clk),
       .dbg_rst_ni(dbg_rst_n),

@@ -84,7 +84,7 @@ built with line coverage, and checks the coverage figures at the end.
 | `make pnr UNIT=<module>` | layout of one unit with the OpenROAD flow on ASAP7 |
 | `make pnr-table PNR_UNITS="..."` | the sign-off rows of the units laid out so far |
 | `make gls` | the netlist of `make synth` from unknown values in Icarus, then a lockstep test on it |
-| `make gls UNIT=<module>[,<module>...] GLS_TEST=<test>` | a lockstep test (fir64 by default) with the routed netlists of one or more units in place of their RTL, in one build |
+| `make gls UNIT=<module>[,<module>...] GLS_TEST=<test>` | a lockstep test (fir64 by default) with the routed netlists of one or more units in place of their RTL, in one build, whose log must match the same test on the RTL line for line |
 | `make gls-dma-reduced` | tb_dma at 2 channels and 2 slots with the routed netlist of the reduced mz_dma |
 
 ## Results
