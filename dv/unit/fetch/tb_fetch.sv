@@ -1,11 +1,29 @@
 // Unit testbench of mz_fetch against the bundle table of the reference model.
-module tb_fetch;
+//
+// BtbEntries=8 builds the reduced layout's configuration, mz_layout_cfg(8,16384).
+// The reference model predicts no BTB hit, so its tables hold for any size,
+// and the loops mode floors (40 predicted back edges of each size and offset,
+// 500 predicted returns) hold at 8 entries too: 598 to 782 returns on seeds 1
+// to 12, against 920 on seeds 1 to 3 at 64.
+// With MZ_GLS defined the DUT is a netlist: the internal events that the RTL
+// run counts are not visible, and neither are the checks on them.
+module tb_fetch #(
+    parameter int unsigned BtbEntries = mz_pkg::MzDefaultCfg.btb_entries
+);
 
   import mz_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200;
   localparam int unsigned EndMarginWords = 64;
-  localparam mz_cfg_t Cfg = MzDefaultCfg;
+  localparam mz_cfg_t Cfg = mz_layout_cfg(BtbEntries, MzDefaultCfg.dcache_bytes);
+  // Whether the internal events of the DUT can be counted
+`ifdef MZ_GLS
+  localparam bit Internal = 1'b0;
+  localparam string DutKind = "netlist";
+`else
+  localparam bit Internal = 1'b1;
+  localparam string DutKind = "RTL";
+`endif
 
   typedef struct {
     int unsigned len;
@@ -66,7 +84,10 @@ module tb_fetch;
     mpu_open[0] = '{enable: 1'b1, user: 3'b111, supervisor: 3'b111, base: '0, limit: '1};
   end
 
-  mz_fetch u_dut (
+  // A netlist has no parameters, and Verilator then warns PINNOTFOUND.
+  mz_fetch #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .redirect_i        (redirect),
@@ -774,6 +795,7 @@ module tb_fetch;
     expect_t entry;
     bit squashed;
 
+`ifndef MZ_GLS
     if ($test$plusargs("trace_cycles"))
       $display(
           "cycle %0d: redirect %0d %0d %08h bundle %0d %08h len %0d pred %0d %08h ready %0d upd %0d f1 %08h f2 %0d %08h q %0d pc %08h stream %08h push %0d marked %0d valid %b head %0d",
@@ -799,6 +821,23 @@ module tb_fetch;
           u_dut.u_al.queue_valid,
           u_dut.u_al.u_queue.head_q
       );
+`else
+    if ($test$plusargs("trace_cycles"))
+      $display(
+          "cycle %0d: redirect %0d %0d %08h bundle %0d %08h len %0d pred %0d %08h ready %0d upd %0d",
+          cycle,
+          redirect.valid,
+          redirect.kind,
+          redirect.pc,
+          bundle.valid,
+          bundle.pc,
+          bundle.len,
+          bundle.pred_taken,
+          bundle.pred_target,
+          bundle_ready,
+          bp_update.valid
+      );
+`endif
 
     squashed = redirect.valid;
     if (core_mode) begin
@@ -951,10 +990,12 @@ module tb_fetch;
     if (flush_region) flushes++;
 
     // Internal events, counted to show the random run reaches them
+`ifndef MZ_GLS
     if (u_dut.restart) restarts++;
     if (u_dut.f2_unpredict) unpredicts++;
     if (u_dut.hold_load) hold_loads++;
     if (u_dut.queue_count == 4'(Cfg.fetch_queue_words)) queue_full++;
+`endif
     if (bundle.valid && bundle_ready && bundle.pc[3:2] + 2'(bundle.len - 1) < bundle.pc[3:2])
       straddles++;
 
@@ -1054,9 +1095,10 @@ module tb_fetch;
 
     load_image(dir);
     if (core_mode) load_trace(dir);
-    $display("tb_fetch: mode %s seed %0d, %0d reference entries, regions live %0d%0d%0d%0d%0d",
-             mode, seed, expected.num(), region_live[0], region_live[1], region_live[2],
-             region_live[3], region_live[4]);
+    $display(
+        "tb_fetch: mode %s seed %0d, %0d reference entries, regions live %0d%0d%0d%0d%0d, %0d BTB entries, %s DUT",
+        mode, seed, expected.num(), region_live[0], region_live[1], region_live[2],
+        region_live[3], region_live[4], Cfg.btb_entries, DutKind);
 
     redirect = '0;
     bp_update = '0;
@@ -1103,13 +1145,24 @@ module tb_fetch;
         "tb_fetch: %0d bundles checked (len 1/2/3: %0d/%0d/%0d, illegal %0d, fetch fault %0d) in %0d cycles",
         bundles_checked, length_seen[1], length_seen[2], length_seen[3], illegal_seen, faults_seen,
         cycle);
-    $display(
-        "tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes (%0d restarts), %0d invalidates",
-        redirects, drops, flushes, restarts, invals);
+    if (Internal) begin
+      $display(
+          "tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes (%0d restarts), %0d invalidates",
+          redirects, drops, flushes, restarts, invals);
+    end else begin
+      $display("tb_fetch: %0d redirects, %0d dropped responses, %0d region flushes, %0d invalidates",
+               redirects, drops, flushes, invals);
+      $display(
+          "tb_fetch: netlist DUT, so restarts, block register loads, cycles with the queue full and hits dropped for a word without E are not counted");
+    end
     if (!core_mode) $display("tb_fetch: %0d loop back edges predicted", loop_predictions);
-    $display(
-        "tb_fetch: %0d block register loads, %0d cycles with the queue full, %0d bundles across blocks",
-        hold_loads, queue_full, straddles);
+    if (Internal) begin
+      $display(
+          "tb_fetch: %0d block register loads, %0d cycles with the queue full, %0d bundles across blocks",
+          hold_loads, queue_full, straddles);
+    end else begin
+      $display("tb_fetch: %0d bundles across blocks", straddles);
+    end
     if (core_mode) begin
       $display(
           "tb_fetch: %0d of %0d trace bundles resolved, %0d wrong-path bundles (%0d outside the image)",
@@ -1118,8 +1171,10 @@ module tb_fetch;
           "tb_fetch: %0d mispredicts, %0d EX2 flushes, %0d of %0d taken transfers and %0d of %0d returns predicted (%0d to a wrong address)",
           mispredicts, commit_flushes, taken_predicted, taken_seen, returns_predicted,
           returns_seen, returns_wrong_target);
-      $display("tb_fetch: %0d stale training updates, %0d hits dropped for a word without E",
-               stale_updates, unpredicts);
+      if (Internal)
+        $display("tb_fetch: %0d stale training updates, %0d hits dropped for a word without E",
+                 stale_updates, unpredicts);
+      else $display("tb_fetch: %0d stale training updates", stale_updates);
       if (taken_predicted == 0) fail("no taken transfer was predicted");
       $display("tb_fetch: %0d of %0d loop back edges and skips predicted", loop_edges_predicted,
                loop_edges_seen);
@@ -1138,7 +1193,7 @@ module tb_fetch;
         if (count_drops == 0) fail("no response was dropped after a register count");
       end
       if (loop_strict && loop_ends_checked == 0) fail("no loop end was checked");
-      if (stale_rate != 0 && unpredicts == 0) fail("no hit was dropped for a word without E");
+      if (Internal && stale_rate != 0 && unpredicts == 0) fail("no hit was dropped for a word without E");
     end
     if (mode == "loops") report_loops();
     if (throughput_mode) begin
