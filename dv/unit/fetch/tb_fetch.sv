@@ -1,13 +1,6 @@
 // Unit testbench of mz_fetch against the bundle table of the reference model.
-//
-// BtbEntries=8 builds the reduced layout's configuration, mz_layout_cfg(8,16384).
-// The reference model predicts no BTB hit, so its tables hold for any size,
-// and the loops mode floors (40 predicted back edges of each size and offset,
-// 500 predicted returns) hold at 8 entries too: 598 to 782 returns on seeds 1
-// to 12, against 920 on seeds 1 to 3 at 64.
-// With MZ_GLS defined the DUT is a netlist: the internal events that the RTL
-// run counts are not visible, and neither are the checks on them.
 module tb_fetch #(
+    // 8 for the reduced layout. The model predicts no BTB hit, so its tables hold at any size.
     parameter int unsigned BtbEntries = mz_pkg::MzDefaultCfg.btb_entries
 );
 
@@ -16,7 +9,7 @@ module tb_fetch #(
   localparam int unsigned WatchdogCycles = 200;
   localparam int unsigned EndMarginWords = 64;
   localparam mz_cfg_t Cfg = mz_layout_cfg(BtbEntries, MzDefaultCfg.dcache_bytes);
-  // Whether the internal events of the DUT can be counted
+  // A netlist DUT (MZ_GLS) hides the internal events that the RTL run counts and checks
 `ifdef MZ_GLS
   localparam bit Internal = 1'b0;
   localparam string DutKind = "netlist";
