@@ -43,8 +43,8 @@ else
 test: test-top
 endif
 
-test-unit: test-model test-exu test-mem test-host test-fetch test-icache test-dma test-dma-reduced test-dcache test-irq \
-	test-mpu test-debug test-fewer-channels test-dma-checks
+test-unit: test-model test-exu test-mem test-host test-fetch test-fetch-reduced test-icache test-dma test-dma-reduced test-dcache \
+	test-irq test-mpu test-debug test-fewer-channels test-dma-checks
 
 test-model:
 	MZ_MODEL_BUILD=$(abspath $(BUILD))/model $(PYTHON) -m unittest discover -s dv/model/tests

@@ -89,7 +89,7 @@ built with line coverage, and checks the coverage figures at the end.
 | `make gls UNIT=<module>[,<module>...] GLS_TEST=<test>` | a lockstep test (fir64 by default) with the routed netlists of one or more units in place of their RTL, in one build, whose log must match the same test on the RTL line for line |
 | `make gls-dma-reduced` | tb_dma at 2 channels and 2 slots with the routed netlist of the reduced mz_dma |
 | `make gls-fetch-reduced [FETCH_GLS_NETLIST=<netlist>]` | tb_fetch at 8 BTB entries with the routed netlist of the reduced mz_fetch, every mode on seeds 1 to 3 |
-| `make test-fetch-reduced` | tb_fetch at 8 BTB entries with the RTL, the seeds and modes of test-fetch |
+| `make test-fetch-reduced` | tb_fetch at 8 BTB entries with the RTL, the seeds and modes of test-fetch (part of `make test`) |
 
 ## Results
 
