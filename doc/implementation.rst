@@ -1793,7 +1793,7 @@ mz_mpu     20,822   2,481.9     2,079  675.3
 mz_icache  32,507   16,017.5    2,318  517.5
 =========  =======  ==========  =====  ==========
 
-mz_mpu has had four runs of ``make pnr UNIT=mz_mpu``:
+mz_mpu has had five runs of ``make pnr UNIT=mz_mpu``:
 
 - The run on commit b12923b, at 40% on a die of 83 um, went through clock
   tree synthesis and global routing, which had no overflow and used 21% of
@@ -1815,17 +1815,21 @@ mz_mpu has had four runs of ``make pnr UNIT=mz_mpu``:
   because it shared the machine with the detailed routing of mz_lsu and the
   flat synthesis of the top, and the three left less than 500 MB of the
   24 GB free.
-- The run on commit 8594ca6, with the same settings, meets every sign-off
-  figure (Sign-off figures, above). Its worst setup path at WC runs from
-  ``creg_req_i[41]`` to ``creg_rsp_o[27]`` (227.1 ps).
+- The run on commit 8594ca6, with the same settings, met every sign-off
+  figure at 2780 ps. Its worst setup path at WC ran from ``creg_req_i[41]``
+  to ``creg_rsp_o[27]`` (227.1 ps).
+- The run on commit ad759a2, at the constraints of this note, is the row of
+  Sign-off figures (212.5 ps at WC).
 
 The runs on commits b12923b and d3e30d1 thus stopped in detailed routing for
 the machine and not for the design.
 
-mz_icache was laid out whole on commit 8594ca6 at 40% and meets every sign-off
-figure (Sign-off figures, above). Its twelve tag and data macros set a die of
-207 um. The worst setup path at WC (165.2 ps) runs from ``release_ways_i[1]``
-through the way release of the lookup into ``fetch_rsp_o[15]``.
+mz_icache is laid out whole at 40%. Its twelve tag and data macros set a die
+of 207 um. The layout on commit 8594ca6 met every sign-off figure at 2780 ps,
+with its worst setup path at WC (165.2 ps) from ``release_ways_i[1]`` through
+the way release of the lookup into ``fetch_rsp_o[15]``. The row of Sign-off
+figures is the layout on commit ae52184 at the constraints of this note
+(167.9 ps).
 
 mz_fetch
 ~~~~~~~~
@@ -1916,8 +1920,9 @@ lost 220 ps between synthesis and layout on its worst path, so the second is
 expected to meet by about 75 ps if the loss is the same. The old path
 crossed the array twice, to gather the tag bits of the set and then the
 target bits under the hit. The new one crosses it once, but it carries every
-tag bit to all 64 entries, so its loss can differ.
-The unit has not been laid out again on this RTL.
+tag bit to all 64 entries, so its loss can differ. The second layout (commit
+4e9eb47) missed by 11.4 ps (Sign-off figures), so placement and wires took
+about 307 ps from this path rather than 220 ps.
 
 We left the pins to the flow. The lookup reaches entries all over the die and
 gathers their results, so putting the input and output pins side by side on
@@ -2020,10 +2025,11 @@ mz_dcache_wb    not reduced, alone          5,935   1,089  912.9       the same
   ``PNR_SIZE=reduced`` takes the second form. It keeps the descriptor walk,
   address and burst logic of one channel and the AXI side at full length,
   and shortens the channel arbiters and the slot select of the buffer. The
-  reduced unit meets every sign-off figure (29,080 cells, 675.9 ps of setup
-  slack at WC). Its worst setup path is the channel register read from
-  ``creg_req_i`` to ``creg_rsp_o``, whose read mux has two inputs here and
-  eight in the full unit.
+  reduced unit meets every sign-off figure on commit ae52184 (33,210 cells,
+  612.6 ps of setup slack at WC). In its first layout (29,080 cells, 675.9 ps)
+  the worst setup path was the channel register read from ``creg_req_i`` to
+  ``creg_rsp_o``, whose read mux has two inputs there and eight in the full
+  unit.
 
 D-cache cut
 ^^^^^^^^^^^
@@ -2151,16 +2157,17 @@ commit c67abeb, so about 800 ps remain at 16 KB.
 
 The cut netlist has the pins of u_mshr and u_wb as ports, so it cannot stand
 in for the unit in ``make gls UNIT=mz_dcache``. Of the three runs,
-mz_dcache_wb and mz_dcache_mshr have been laid out and meet every sign-off
-figure (Sign-off figures, above), and the cut unit has not been laid out:
+mz_dcache_wb and mz_dcache_mshr meet every sign-off figure on commit ad759a2
+(Sign-off figures, above), and the cut unit misses setup at WC in both of its
+layouts (Sign-off figures, and the known issues):
 
-- mz_dcache_mshr was laid out on commit 8594ca6 at 40% (a die of 96 um). Its
-  worst setup path at WC is the forwarding compare of the synthesis run, from
-  ``lookup_addr_i[37]`` to ``lookup_row_o[196]``, which placement and wires
-  took from 562.7 ps to 145.2 ps.
+- mz_dcache_mshr was first laid out on commit 8594ca6 at 40% (a die of
+  96 um). Its worst setup path at WC was the forwarding compare of the
+  synthesis run, from ``lookup_addr_i[37]`` to ``lookup_row_o[196]``, which
+  placement and wires took from 562.7 ps to 145.2 ps.
 - A first run of ``make pnr UNIT=mz_dcache_wb``, on one core, was stopped in
-  detailed routing to free memory for mz_lsu. The second (commit 6542f0f) is
-  the row of the table.
+  detailed routing to free memory for mz_lsu. The second (commit 6542f0f)
+  met every figure at 2780 ps.
 
 Gate level
 ----------
