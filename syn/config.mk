@@ -42,6 +42,17 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(MZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# TIMING REPAIR
+# On the outputs of mz_issue, detailed routing took up to 3.2 ps of hold slack
+# from the estimate that the repair after global routing had seen, so every
+# repair aims 10 ps past zero hold slack. mz_issue also aims 20 ps past zero
+# setup slack, because its input-to-output path from dbg_i to dbg_o ended at
+# 0.5 ps.
+export HOLD_SLACK_MARGIN = 10
+ifeq ($(DESIGN_NAME),mz_issue)
+  export SETUP_SLACK_MARGIN = 20
+endif
+
 # CLOCK TREE
 # Once the tree is built, syn/io_reference.tcl refers the port delays to the
 # clock pin of a unit register and runs the repair that the flow would run.
