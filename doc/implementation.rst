@@ -1287,7 +1287,7 @@ Die and placement
 ~~~~~~~~~~~~~~~~~
 
 The die is sized for 40% utilization, with 2 um macro halos and a placement
-density of 0.60. Four units have their own settings in ``syn/config.mk``:
+density of 0.60. Five units have their own settings in ``syn/config.mk``:
 
 ========  ====================================  ==========================================
 Unit      Setting                               Reason
@@ -1298,6 +1298,8 @@ mz_mpu    30% utilization, density 0.50         6,894 violations after the first
                                                 routing pass at 40%
 mz_issue  pins one track apart                  6,604 port bits, 5,312 pin positions at
                                                 the default two tracks
+mz_lsu    30% utilization, density 0.50         2,044 violations after the third detailed
+                                                routing pass at 40%
 ========  ====================================  ==========================================
 
 Sign-off figures
@@ -1320,6 +1322,11 @@ mz_icache       37,331  12      16,815.6    40.6  all 39,634   0    167.9     0.
 mz_dcache_mshr  26,736  0       3,386.3     40.3  all 27,053   0    180.7     0.0       37.6      594.2     9.0       1,625.9   37.6      ad759a2
 mz_mpu          22,693  0       2,632.9     31.9  all 22,715   0    212.5     0.0       44.4      623.8     1.2       1,215.2   44.4      ad759a2
 mz_dma          33,210  0       4,072.4     41.2  all 33,450   0    612.6     0.0       28.3      888.2     7.3       1,232.4   40.0      ae52184
+mz_host         26,478  0       3,383.3     32.2  all 27,287   0    318.8     0.0       48.7      702.7     5.9       1,254.1   48.7      cdbedf3
+mz_exu          56,310  0       6,637.4     40.6  all 57,384   0    246.4     0.0       4.6       789.3     2.7       1,256.7   41.0      cdbedf3
+mz_issue        60,485  0       6,964.7     44.1  all 61,717   0    22.1      0.0       31.5      571.3     5.2       1,142.3   31.5      cdbedf3
+mz_fetch        46,064  0       5,530.5     40.7  all 47,406   0    34.5      0.0       47.8      1,117.7   16.2      1,374.1   47.8      cdbedf3
+mz_lsu          39,354  0       4,953.3     31.5  all 40,724   0    65.2      0.0       33.6      661.8     17.6      1,219.4   47.4      cdbedf3
 ==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
 
 Cells counts the standard cells after layout without fill and tap cells, and
@@ -1328,45 +1335,89 @@ slack over both corners. Each row comes from ``make pnr UNIT=<unit>`` followed
 by ``make pnr-table PNR_UNITS=<unit>`` on the commit in the last column, and
 every row is timed with the port clock reference (Port clock, above). The
 mz_dma row is the reduced unit with 2 channels and 2 buffer slots (``make pnr
-UNIT=mz_dma PNR_SIZE=reduced``). The RTL of mz_irq, mz_axi_arb, mz_dcache_wb,
-mz_dcache_mshr and mz_mpu is the same on the current commit as on ad759a2, and
-that of mz_debug, mz_icache and mz_dma differs from ae52184 in comments only.
+UNIT=mz_dma PNR_SIZE=reduced``), and the mz_fetch row the reduced unit with 8
+BTB entries (``make pnr UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs). The
+RTL of mz_irq, mz_axi_arb, mz_dcache_wb, mz_dcache_mshr and mz_mpu is the
+same on the current commit as on ad759a2, and that of every other unit of the
+table differs from its commit in comments only.
 
 The minimum output delay of -50 ps gives every output a hold requirement of
 50 ps after the clock edge, and the repair after clock tree synthesis buffers
 the outputs that a flop drives directly up to that figure. The hold slack at
-BC is therefore a few picoseconds in most rows, where the earlier layouts with
-a minimum output delay of +50 ps had 25 to 47 ps.
+BC is therefore a few picoseconds in most rows. The repair after global
+routing sees estimated parasitics, and detailed routing can take a few
+picoseconds from a path that it left just above zero. Since commit cdbedf3
+every repair therefore aims 10 ps past zero hold slack
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the repairs of mz_issue
+also aim 20 ps past zero setup slack (``SETUP_SLACK_MARGIN``). The rows on
+commits ad759a2 and ae52184 were laid out without these margins.
 
-The units below have not been laid out with these constraints. Their last
-layouts were timed at 2780 ps with a minimum output delay of +50 ps, which
-does not check the hold of an output, and the commits are those of those
-runs. The mz_fetch row is the reduced unit with 8 BTB entries (``make pnr
-UNIT=mz_fetch PNR_SIZE=reduced``, Reduced runs).
+The first layouts of mz_issue and mz_exu at these constraints, without the
+margins, routed every net without a router violation but missed hold at BC
+on outputs:
 
-==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-Unit            Cells   Macros  Area (um2)  Util  Nets routed  DRC  WC setup  WC TNS    WC hold   BC setup  BC hold   Recovery  Removal   Commit
-                                            (%)                     (ps)      (ps)      (ps)      (ps)      (ps)      (ps)      (ps)
-==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
-mz_host         26,453  0       3,385.0     32.2  all 27,264   0    291.1     0.0       56.7      687.1     36.0      1,379.7   56.7      8594ca6
-mz_fetch        46,081  0       5,534.6     40.8  all 47,426   0    34.6      0.0       46.5      1,114.0   33.2      1,274.8   46.5      75231de
-mz_exu          56,120  0       6,622.4     40.5  all 57,196   0    239.8     0.0       35.5      792.6     36.7      1,198.2   35.5      a96dc4d
-mz_issue        59,949  0       6,863.3     44.0  all 61,179   0    21.5      0.0       51.3      560.4     24.7      1,197.2   64.1      d8c4b5a
-==============  ======  ======  ==========  ====  ===========  ===  ========  ========  ========  ========  ========  ========  ========  =======
+==========  =======  ======  ========  ============  ======================
+Unit        Commit   Cells   WC setup  BC hold (ps)  Worst hold endpoints
+                             (ps)
+==========  =======  ======  ========  ============  ======================
+mz_issue    9be261c  60,053  0.5       -3.2          ``retire_o`` bits
+                                       (TNS -37.1)
+mz_exu      565b88b  56,118  246.4     -0.9          ``ex2_imm_data_o`` bits
+                                       (TNS -1.4)
+==========  =======  ======  ========  ============  ======================
 
-Since those commits the RTL of these units has changed as follows:
+The worst setup path of that mz_issue run, 0.5 ps at WC, ran from
+``dbg_i[39]`` to ``dbg_o[15]``. The RTL of both units is the same on 9be261c,
+565b88b and cdbedf3 but for comments, so the rows of cdbedf3 are the second
+layouts of the same logic with the margins.
 
-- mz_host in signal names (the command register of the sequencer takes its
-  width from the command type and is 8 bits as before), and in an assertion
-  of mz_host_seq, which synthesis leaves out
-- mz_issue in signal names, and in mz_commit_debug, where a step waits for a
-  bundle squashed for a D-cache replay and a replay keeps the breakpoint skip
-- most units in comments since commit 4e9eb47, with equal token streams
+mz_issue is laid out whole, 60,485 cells at 44.1%, with its pins one track
+apart (Die and placement, above). Its worst setup path at WC, 22.1 ps, runs
+from ``dbg_i[39]`` to ``dbg_o[27]``, an input-to-output path that has only the
+1,110.8 ps between the two port budgets. Its worst hold path at BC (5.2 ps)
+ends at ``ex_op_o[1724]``.
 
-The runs of the rows above, and the run of mz_btb alone (mz_fetch, below),
-took the times below. Peak is the memory of detailed routing where it was
-recorded, and the last column gives the violations left after each detailed
-routing pass.
+mz_exu is laid out whole, 56,310 cells at 40.6%. Its worst setup path at WC
+(246.4 ps) ends at ``wb_data_o[68]``, the late accumulator result of a DMAC on its way to
+the write-back, and its worst hold path at WC at ``mem_op_o[139]``.
+
+The reduced mz_fetch, with 8 BTB entries, has 46,064 cells at 40.7%. Its
+worst setup path at WC (34.5 ps) runs from ``f1_addr_q[17]`` into
+``u_loop_buffer.present_q[9]``, and its worst hold path at BC (16.2 ps) ends at
+``bundle_o[289]`` (mz_fetch, below).
+
+mz_lsu is laid out at 30% (mz_lsu, below), 39,354 cells. Its worst setup
+path at WC (65.2 ps) runs from ``op_i[69]`` into ``ex2_q[12]``, and its worst
+hold path at BC (17.6 ps) ends at ``ag_retire_o[68]``.
+
+The reduced mz_dcache, the 8 KB unit without u_mshr and u_wb
+(``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, commit 7d034d4), routed every
+net (31,501) without a router violation and meets hold, recovery and removal
+and setup at BC (543.6 ps), with 30,185 cells and 8 macros. It misses setup
+at WC by 20.7 ps on one endpoint, the combinational store grant from
+``store_req_i[78]`` to ``store_gnt_o``, an input-to-output path that has only
+the 1,112 ps between the two port budgets at 2780 ps. It is therefore not in
+the table above, and the miss is listed in the known issues.
+
+mz_btb alone (mz_fetch, below) and the cut mz_dcache were both laid out a
+second time. mz_btb on commit 4e9eb47, with every
+entry comparing its own tag, has 40,251 cells, routes every net without a
+router violation and meets hold (37.3 ps at WC, 39.0 ps at BC), recovery and
+removal, but misses setup at WC by 11.4 ps (TNS -26.4 ps) from
+``lookup_word_addr_i[9]`` to ``target_o[7]``. The cut mz_dcache on commit
+22f9492, with a store compare for every tag, has 32,952 cells and routes
+cleanly, but misses setup at WC by 30.5 ps (TNS -105.1 ps) from
+``u_mshr_ready_set_o[0]`` to ``u_wb_alloc_line_i[22]``, a path between the
+two cut instances, and its BC hold is 13.1 ps. Both misses are on
+input-to-output paths and are listed with their best figures in the known
+issues. These runs, like those of mz_tcm below, were timed at the
+earlier clock of 2780 ps with a minimum output delay of +50 ps, and they have
+not been laid out at the current constraints.
+
+The runs took the times below. Peak is the memory of detailed routing where
+it was recorded, and the last column gives the violations left after each
+detailed routing pass. Runs before ad759a2 were timed at 2780 ps with a
+minimum output delay of +50 ps.
 
 ==============  =======  =========  =======  =========  ===========================================
 Unit            Commit   Run on     Minutes  Peak (GB)  Violations after each detailed routing pass
@@ -1395,53 +1446,32 @@ mz_dcache_mshr  ad759a2  4 threads  53       8.8        8,454, 1,407, 980, 5, 0
 mz_debug        ae52184  3 threads  17       3.1        2,104, 196, 175, 0
 mz_dma          ae52184  3 threads  62       10.2       7,447, 856, 551, 9, 0
 mz_icache       ae52184  8 threads  65       16.3       13,316, 2,508, 1,972, 90, 3, 3, 0
+mz_issue        9be261c  8 threads  68       19.7       22,406, 4,114, 3,522, 179, 22, 1, 0
+mz_exu          565b88b  8 threads  58       19.0       24,518, 7,384, 6,945, 605, 73, 15, 10, 10, 0
+mz_host         cdbedf3  2 threads  43       9.0        5,606, 467, 179, 0
+mz_exu          cdbedf3  8 threads  51       19.4       23,837, 7,539, 6,310, 554, 62, 9, 9, 0
+mz_host         cdbedf3  8 threads  19       11.1       5,606, 467, 179, 0
+mz_issue        cdbedf3  8 threads  57       19.5       22,590, 4,227, 3,548, 165, 18, 0
+mz_issue        cdbedf3  8 threads  50       19.8       22,590, 4,227, 3,548, 165, 18, 0
+mz_fetch        cdbedf3  8 threads  40       15.8       15,476, 2,583, 1,964, 55, 7, 2, 2, 0
+mz_lsu          cdbedf3  8 threads  35       16.1       12,039, 2,075, 1,484, 53, 2, 0
 ==============  =======  =========  =======  =========  ===========================================
 
 The runs on ad759a2 and ae52184 shared the machine with each other, with the
-flat synthesis of the top and with simulations, two to three at a time.
-
-mz_exu is laid out whole, 56,120 cells at 40%, and its detailed routing
-peaked at 18.4 GB. Its worst setup path at WC runs from the EX3 register of
-the slot 1 DMAC (``ex3_three_reg_q``) to ``wb_data_o[72]``, the late
-accumulator result on its way to the write-back.
-
-The reduced mz_dcache, the 8 KB unit without u_mshr and u_wb
-(``make pnr UNIT=mz_dcache PNR_SIZE=reduced``, commit 7d034d4), routed every
-net (31,501) without a router violation and meets hold, recovery and removal
-and setup at BC (543.6 ps), with 30,185 cells and 8 macros. It misses setup
-at WC by 20.7 ps on one endpoint, the combinational store grant from
-``store_req_i[78]`` to ``store_gnt_o``, an input-to-output path that has only
-the 1,112 ps between the two port budgets. It is therefore not in the table
-above, and the miss is listed in the known issues.
-
-Both units were laid out a second time. mz_btb on commit 4e9eb47, with every
-entry comparing its own tag, has 40,251 cells, routes every net without a
-router violation and meets hold (37.3 ps at WC, 39.0 ps at BC), recovery and
-removal, but misses setup at WC by 11.4 ps (TNS -26.4 ps) from
-``lookup_word_addr_i[9]`` to ``target_o[7]``. The cut mz_dcache on commit
-22f9492, with a store compare for every tag, has 32,952 cells and routes
-cleanly, but misses setup at WC by 30.5 ps (TNS -105.1 ps) from
-``u_mshr_ready_set_o[0]`` to ``u_wb_alloc_line_i[22]``, a path between the
-two cut instances, and its BC hold is 13.1 ps. Both misses are on
-input-to-output paths and are listed with their best figures in the known
-issues. The reduced mz_fetch on commit 75231de meets every figure, with
-34.6 ps at WC on the path from ``f1_addr_q`` to the landed loop state.
-
-mz_issue is laid out whole as well. Its first run (commit a96dc4d) stopped in
-pin placement, because the 6,604 port bits of the unit did not fit the 5,312
-pin positions that the die edge gives at the default spacing of two tracks.
-The second places the pins one track apart (Die and placement, above) and
-meets every figure, with 59,949 cells at 44.0% and 19.1 GB at the peak of
-detailed routing. Its worst setup path at WC, 21.5 ps, runs from ``dbg_i`` to
-``dbg_o``, an input-to-output path that has only the 1,112 ps between the
-two port budgets. The worst hold path at BC (24.7 ps) runs between two bits
-of the ``ex_op_o`` register.
-
-mz_irq and mz_axi_arb ran side by side on three threads each, and then
-mz_debug and mz_dcache_wb. mz_host ran beside the mz_mpu run, mz_fetch shared
-the machine with other builds and simulations, and mz_mpu ran on a machine
-with room to spare. mz_icache needs
-the most memory of any unit so far and must run alone.
+flat synthesis of the top and with simulations, two to three at a time. From
+9be261c on, a run routed alone, with at most the steps before detailed
+routing or a gate-level build of another run beside it, on a machine of 8
+cores and 24 GB. A first reduced mz_fetch run on cdbedf3, on six threads,
+was stopped by the out-of-memory killer of the kernel in its first detailed
+routing pass, at 15.2 GB, while the first mz_host run routed beside it, and
+gave no row. The builds of the first mz_issue and mz_host runs on cdbedf3
+were lost with the machine before their netlists ran at gate level, and both
+units were laid out again on the same commit. Each pair gave the same row,
+and the two mz_issue runs the same violation counts. The first mz_exu run on
+cdbedf3 was stopped in clock tree synthesis and taken on from its placement
+by the same make targets. Minutes of the runs on cdbedf3 on eight threads are
+the sum of the steps of the flow, which leaves out the time a run waited for
+another to leave detailed routing, and count both parts of that mz_exu run.
 
 mz_irq, mz_axi_arb, mz_debug and mz_host were first laid out against the
 ideal clock at their ports and have since been laid out again with the
@@ -1465,37 +1495,43 @@ mz_debug, one flop that drives all registers of the unit, meets recovery and
 removal after clock tree synthesis.
 
 Each routed netlist also runs lockstep tests in place of its RTL inside the
-RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level). The runs
-below use the flop models of ``dv/gls/asap7_seq.v`` and seed 1. Netlist gives
-the commit of the layout and RTL top the commit of the top it ran in.
+RTL top (``make gls UNIT=<unit> GLS_TEST=<test>``, Gate level), and the log
+of each run below matched that of the same test on the RTL top line for
+line. The runs use the flop models of ``dv/gls/asap7_seq.v`` and seed 1.
+Netlist gives the commit of the layout and RTL top the commit of the top it
+ran in. The RTL and the testbench of the top are the same on 4e3bb5d, on
+cdbedf3 and on the current commit, and the RTL is that of ae52184 but for
+comments.
 
-==============  =======  =======  ================================  ======
-Unit            Netlist  RTL top  Test                              Result
-==============  =======  =======  ================================  ======
-mz_irq          ad759a2  cdfa90e  ``irq_latency``                   pass
-mz_axi_arb      ad759a2  9de74a1  ``dram_data``                     pass
-mz_axi_arb      ad759a2  4b6d1f6  ``irq_latency``                   pass
-mz_debug        ae52184  e0b5b38  ``debug_session``                 pass
-mz_debug        ae52184  7f7373a  ``debug_reset_mem_data``          pass
-mz_debug        ae52184  4b6d1f6  ``irq_latency``                   pass
-mz_dcache_wb    ad759a2  9de74a1  ``dram_smoke``, ``irq_latency``   pass
-mz_dcache_mshr  ad759a2  98d853a  ``dram_data``                     pass
-mz_mpu          ad759a2  9de74a1  ``mpu_faults``                    pass
-mz_mpu          ad759a2  cdfa90e  ``irq_latency``                   pass
-mz_icache       ae52184  ea62e86  ``icache_split``                  pass
-mz_icache       ae52184  ea62e86  ``icache_error_refetch``          pass
-mz_host         8594ca6  4e9eb47  ``host_bursts``                   pass
-mz_exu          a96dc4d  4e9eb47  ``fir64``                         pass
-mz_btb          4e9eb47  4e9eb47  ``fir64``                         pass
-mz_issue        d8c4b5a  d8c4b5a  ``fir64``, ``random``             pass
-==============  =======  =======  ================================  ======
+==============  =======  =======  ================================================  ======
+Unit            Netlist  RTL top  Test                                              Result
+==============  =======  =======  ================================================  ======
+mz_irq          ad759a2  4e3bb5d  ``irq_latency``                                   pass
+mz_axi_arb      ad759a2  4e3bb5d  ``dram_data``, ``irq_latency``                    pass
+mz_debug        ae52184  4e3bb5d  ``debug_session``, ``debug_reset_mem_data``,      pass
+                                  ``irq_latency``
+mz_dcache_wb    ad759a2  4e3bb5d  ``dram_smoke``, ``irq_latency``                   pass
+mz_dcache_mshr  ad759a2  4e3bb5d  ``dram_data``                                     pass
+mz_mpu          ad759a2  4e3bb5d  ``mpu_faults``, ``irq_latency``                   pass
+mz_icache       ae52184  4e3bb5d  ``icache_split``, ``icache_error_refetch``        pass
+mz_host         cdbedf3  cdbedf3  ``host_bursts``, ``host_cmd_errors``,             pass
+                                  ``irq_latency``
+mz_exu          cdbedf3  cdbedf3  ``fir64``, ``isa_dmac``, ``random``               pass
+mz_issue        cdbedf3  cdbedf3  ``fir64``, ``random``, ``debug_step_dram_load``,  pass
+                                  ``debug_break_replay``, ``debug_reset_step``
+mz_lsu          cdbedf3  cdbedf3  ``fir64``, ``random``, ``dram_data``,             pass
+                                  ``mpu_faults``
+==============  =======  =======  ================================================  ======
 
-The RTL of the tops from 9de74a1 on is that of ae52184 but for comments. The
-netlists of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb also ran together
-in one build on the top of commit 7f7373a (``make gls
-UNIT=mz_irq,mz_axi_arb,mz_debug,mz_dcache_wb``), where ``dram_data``,
-``debug_session`` and ``dram_smoke`` pass, and on the top of 4b6d1f6, where
-``irq_latency`` passes.
+The netlists of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb also ran
+together in one build on the top of 4e3bb5d (``make gls
+UNIT=mz_irq,mz_axi_arb,mz_debug,mz_dcache_wb``), where ``irq_latency``,
+``dram_data``, ``debug_session`` and ``dram_smoke`` pass. Each mz_exu,
+mz_issue, mz_lsu and mz_host run took 4 to 9 minutes, the Verilator builds
+of the netlist top and of the RTL top included. The netlists of cdbedf3 were
+synthesized from the RTL of the top they ran in, and a scratch comparison of
+the port names, directions and widths of the mz_exu, mz_issue, mz_host and
+mz_lsu netlists with those of the RTL units found them the same.
 
 ``irq_latency`` first failed with the mz_axi_arb netlist alone, the mz_debug
 netlist alone and the four together, at cycle 187,010 (pc 0x22a4), where the
@@ -1526,61 +1562,40 @@ with either netlist as on the RTL.
 The reduced mz_dma netlist of commit ae52184 passes ``make gls-dma-reduced``,
 which runs tb_dma at 2 channels and 2 buffer slots on seeds 1 to 3, once
 with the random rounds alone and once with the directed checks of ``make
-test-dma-checks`` (``+directed=1``) ahead of them. The netlists of mz_host, mz_exu, mz_btb and
-mz_issue are those of the earlier layouts (Sign-off figures).
+test-dma-checks`` (``+directed=1``) ahead of them. The reduced mz_fetch
+netlist of commit cdbedf3 passes ``make gls-fetch-reduced``, which runs
+tb_fetch at 8 BTB entries in each of its seven modes on seeds 1 to 3, 21 runs
+in 8 minutes.
 
 The testbench is built with ``-Wno-PINNOTFOUND`` (Gate level), so a port that
-was renamed since the layout is left unconnected without an error. Before
-each run we lint the RTL unit of the top with its ports wired to nets of the
-widths of the netlist ports, with the pin and width warnings on. The netlists
-of mz_host, mz_mpu and mz_exu fit the RTL top of commit 4e9eb47. Those of
-mz_icache (``r4_req_i`` and ``r4_rdata_o``, now ``region4_req_i`` and
-``region4_rdata_o``) and mz_dcache_mshr (``lookup_fwd_o``, now
-``lookup_forward_o``) do not, and they ran in a worktree of commit 8594ca6
-with the current ``dv/gls`` files copied in.
+was renamed since the layout would be left unconnected without an error.
+Before the runs of the ad759a2 and ae52184 netlists we linted the RTL unit of
+the top with its ports wired to nets of the widths of the netlist ports, with
+the pin and width warnings on, and they fit.
 
-The RTL of commit 4e9eb47 took the same number of cycles as the netlists in
-``host_bursts``, ``mpu_faults`` and ``fir64`` (18,755 kernel cycles in
-``fir64``), in the CI run of ``make test`` on commit 52b5ff6, which has the
-same RTL, tests and testbench. We have no RTL run of ``icache_split`` and
-``dram_data`` on commit 8594ca6. On commit 4e9eb47 the RTL takes 236 and
-24,201 cycles in them, and since commit 8594ca6 the loop state and the BTB
-lookup of mz_fetch have changed.
+The mz_issue netlist of an earlier layout first failed ``fir64`` and
+``random`` at seed 1 with wrong register write data, while the RTL passed
+both. The ASAP7 flop models are UDP tables, which Verilator 5.052 evaluates
+as blocking updates, and it removes the buffers between two flops. The EX3
+copy of the operation register of mz_issue, fed from its EX2 copy through
+inverters alone, therefore took the EX2 value of the same edge. The lockstep
+half of ``make gls`` therefore replaces the sequential cell file of the
+platform with ``dv/gls/asap7_seq.v``, in which the two flops that the
+netlists use update with nonblocking assignments, and a netlist with any
+other sequential cell does not build.
 
-The mz_issue netlist (commit d8c4b5a) first failed ``fir64`` and ``random``
-at seed 1 with wrong register write data, while the RTL passed both. The
-ASAP7 flop models are UDP tables, which Verilator 5.052 evaluates as blocking
-updates, and it removes the buffers between two flops. The EX3 copy of the
-operation register of mz_issue, fed from its EX2 copy through inverters
-alone, therefore took the EX2 value of the same edge. The lockstep half of
-``make gls`` now replaces the sequential cell file of the platform with
-``dv/gls/asap7_seq.v``, in which the two flops that the netlists use update
-with nonblocking assignments, and a netlist with any other sequential cell
-does not build.
+The reduced mz_dma and mz_fetch netlists cannot take the place of the full
+units in the lockstep top. They run instead in the unit testbenches tb_dma
+and tb_fetch at their own sizes, with the Verilator cell models of ``make
+gls`` (``make gls-dma-reduced BUILD=<build of the layout>``, ``make
+gls-fetch-reduced FETCH_GLS_NETLIST=<netlist>``), as ``make
+test-dma-reduced`` and ``make test-fetch-reduced`` run the RTL.
 
-The reduced mz_dma netlist has 2 channels and 2 buffer slots and cannot take
-the place of the 8-channel mz_dma in the lockstep top. It runs instead in the
-unit testbench tb_dma at its own size, with the Verilator cell models of
-``make gls`` (``make gls-dma-reduced BUILD=<build of the layout>``), and
-passes at seeds 1, 2 and 3 with 80 rounds each, as ``make test-dma-reduced``
-runs the RTL.
-
-The passes below were made with the platform flop models, before
-``dv/gls/asap7_seq.v``, and have not been run again:
-
-- the reduced mz_fetch with 8 BTB entries (commit 41b5404) with ``fir64``, in
-  an RTL top whose own BTB has 64. Its netlist was not available for the
-  runs above, and the unit has not been laid out again. The mz_btb row above stands in for the BTB part of it.
-- mz_irq and mz_axi_arb (commit 40e6ffb), mz_debug (commit 8594ca6, also
-  with ``debug_halt``) and mz_dcache_wb (commit 6542f0f), the layouts of the
-  sign-off table. Their netlists were not available, and the rows above are new
-  layouts of the same units.
-- the first layouts of mz_debug (commit e5ebef5) with ``debug_session`` and
-  of mz_host (commit b12923b) with ``host_bursts``, on the RTL of commit
-  e0d46fe
-
-The cut mz_dcache has the pins of u_mshr and u_wb as ports and is built at
-8 KB, so it cannot stand in for the unit in ``make gls`` (Reduced runs, below).
+The netlist of mz_btb (commit 4e9eb47), which stands in for the full BTB of
+mz_fetch but misses its layout target, passed ``fir64`` in the top of that
+commit, before ``make gls`` compared the log with the RTL. The cut mz_dcache has the pins of u_mshr and u_wb as ports and is
+built at 8 KB, so it cannot stand in for the unit in ``make gls`` (Reduced
+runs, below).
 
 mz_tcm
 ~~~~~~
@@ -1834,21 +1849,17 @@ figures is the layout on commit ae52184 at the constraints of this note
 mz_fetch
 ~~~~~~~~
 
-The reduced unit (8 BTB entries) was laid out on commit 41b5404 at 40%, on a
-die of 121 um, with the port clock reference. It meets every sign-off figure
-(Sign-off figures, above). After the clock tree (sinks from 299.0 to
-330.7 ps at WC) the flow found no setup or hold violation. Global routing had
-no overflow and used 20.3% of the tracks, and its repair took the worst setup
-slack at WC from -24.3 ps to 3.9 ps with estimated parasitics.
-
-After routing, the worst setup path at WC (10.7 ps) runs from
-``itcm_rsp_i[67]`` through the F2 predecode into
-``u_loop_predict.start_o[29]``. At synthesis the same unit met by 453.9 ps,
-so placement and wires took about 440 ps from that path. Since the run, loop
-set-ups pass through a landed register in mz_loop_predict (Loop state path of
-mz_fetch), which gave the paths into the loop state 150.3 ps more at
-synthesis (``make synth UNIT=mz_fetch PNR_SIZE=reduced``). The reduced unit
-has not been laid out again on that RTL.
+The reduced unit (8 BTB entries) is laid out on commit cdbedf3 at 40%, with
+the port clock reference, and meets every sign-off figure (Sign-off figures,
+above). After the clock tree (sinks from 297.6 to 332.7 ps at WC) the port
+delays refer to a sink at 316.2 ps. Detailed routing ran on eight threads and
+peaked at 15.8 GB. The worst setup path at WC (34.5 ps) runs from
+``f1_addr_q[17]`` into ``u_loop_buffer.present_q[9]``. Loop set-ups pass
+through a landed register in mz_loop_predict (Loop state path of mz_fetch),
+which gave the paths into the loop state 150.3 ps more at synthesis (``make
+synth UNIT=mz_fetch PNR_SIZE=reduced``) than in the earlier layout of commit
+41b5404, whose worst path at WC (10.7 ps at 2780 ps) ran from
+``itcm_rsp_i[67]`` through the F2 predecode into ``u_loop_predict.start_o[29]``.
 
 mz_btb was laid out alone at full size (64 entries) on commit 8594ca6
 (``make pnr UNIT=mz_btb``), at 40% on a die of 122 um. The run has 43,148
@@ -1932,7 +1943,16 @@ far corner.
 mz_lsu
 ~~~~~~
 
-Two runs of ``make pnr UNIT=mz_lsu`` at 40% (a die of 113 um) did not finish:
+The unit is laid out at 30% utilization with a placement density of 0.50
+(Die and placement, above) on commit cdbedf3 and meets every sign-off figure
+(Sign-off figures, above). After the clock tree (sinks from 322.2 to
+352.4 ps at WC) the port delays refer to a sink at 333.7 ps, and the repair
+after global routing left 30.3 ps of setup slack at WC with estimated
+parasitics. Detailed routing ran on eight threads, peaked at 16.1 GB and
+ended after six passes without a violation.
+
+Two earlier runs of ``make pnr UNIT=mz_lsu`` at 40% (a die of 113 um), timed
+at 2780 ps with a minimum output delay of +50 ps, did not finish:
 
 * The first (commit 8e01a0d) stopped in the hold repair after clock tree
   synthesis, at the buffer limit of the resizer (Port clock, above).
@@ -1958,9 +1978,8 @@ The 0.9 ps after global routing is the path of the AG number. ``op_i[s].ag``
 fans out through a tree of buffers (one of them drives 46 loads) before the
 address add and the request logic. With the port clock reference the input
 arrives at 1,103 ps, 834 ps after the clock reaches the reference pin. The AG
-number has since been taken off the ``op_i`` paths (Results), and the unit
-has not been laid out again. A further run needs the lower utilization that
-mz_host took. The miss is listed in the known issues.
+number has since been taken off the ``op_i`` paths (Results), and the run
+on commit cdbedf3 is on that RTL.
 
 Reduced runs
 ~~~~~~~~~~~~

@@ -23,14 +23,12 @@ negative slack at either corner at 2777 ps, with a minimum output delay of
 -50 ps (``make pnr UNIT=<unit>``, implementation note, Layout).
 
 - Layouts at the current constraints. mz_irq, mz_axi_arb, mz_debug,
-  mz_dcache_wb, mz_icache, mz_dcache_mshr, mz_mpu and the reduced mz_dma meet
-  the target. mz_host, the reduced mz_fetch, mz_exu, mz_issue, mz_btb, the
-  reduced mz_dcache, mz_tcm and mz_lsu have not been laid out at 2777 ps with
-  the minimum output delay of -50 ps. Their last layouts (implementation note,
-  Sign-off figures, and the items below) were timed at 2780 ps with a minimum
-  output delay of +50 ps, which does not check the hold of an output. The
-  RTL of mz_issue has changed since its layout (mz_commit_debug), and the
-  gate-level runs of those netlists are on earlier tops.
+  mz_dcache_wb, mz_icache, mz_dcache_mshr, mz_mpu, mz_host, mz_exu, mz_issue,
+  mz_lsu, the reduced mz_dma and the reduced mz_fetch meet the target
+  (implementation note, Sign-off figures). mz_btb, the reduced mz_dcache and
+  mz_tcm missed it in two or more runs at the earlier clock of 2780 ps with a
+  minimum output delay of +50 ps (items below), which does not check the hold
+  of an output, and have not been laid out at the current constraints.
 
 - Layout of mz_tcm. None of the three runs of ``make pnr UNIT=mz_tcm``
   finished (implementation note, mz_tcm). The best figures come from the
@@ -45,14 +43,6 @@ negative slack at either corner at 2777 ps, with a minimum output delay of
   clock tree synthesis only and not routed, has -68.1 ps of setup slack at WC
   on the combinational grant paths from ``sys_req_i`` to ``sys_rsp_o`` and
   -84.5 ps of hold slack at BC, before repair and with referred port delays.
-- Layout of mz_lsu. Neither run of ``make pnr UNIT=mz_lsu`` at 40% finished
-  (implementation note, mz_lsu). The best figures come from the second run
-  (commit d3e30d1), which was stopped in detailed routing. They are 0.9 ps of
-  setup slack at WC after global routing, from ``op_i[275]`` to
-  ``ex2_q[294]``, against 0 ps, and 2,044 router violations after three
-  detailed routing passes, against none. The unit needs a lower utilization,
-  and it has not been laid out since the AG number was taken off the ``op_i``
-  paths (Weaknesses of the design).
 - Layout of mz_btb, the BTB of mz_fetch at full size, laid out alone. Both
   runs routed every net without a router violation and met hold, recovery
   and removal, but missed setup at WC on paths from an input to an output
@@ -282,9 +272,8 @@ Weaknesses of verification
   flop's new value in the same edge. The lockstep half of ``make gls`` builds
   with the flop models of ``dv/gls/asap7_seq.v`` instead, and every netlist
   of the gate-level table of the implementation note passes its tests with
-  them. The reduced mz_fetch netlist has not run at gate level.
-  ``make gls UNIT=<unit>`` has no X check from reset, which runs only on a
-  netlist of the whole top.
+  them. ``make gls UNIT=<unit>`` has no X check from reset, which runs only
+  on a netlist of the whole top.
 - The random draws of the AP model and of the script still share the one
   ``$urandom`` stream of Verilator. They run in the processes of the script,
   and with the mz_axi_arb or the mz_debug netlist they drew the same numbers
@@ -467,8 +456,11 @@ Weaknesses of the design
   since mz_commit was split into three modules. Before the split it met by
   225.9 ps with the same logic (implementation note, Commit path of
   mz_issue). A later change to the unit can take the path from ``mem_res_i``
-  to ``redirect_o.loop.start[0]`` below that margin again, so the margin must be
-  confirmed when the unit is laid out whole.
+  to ``redirect_o.loop.start[0]`` below that margin again. The whole unit
+  laid out at 2777 ps (commit cdbedf3) meets, with 22.1 ps of setup slack at
+  WC on the input-to-output path from ``dbg_i`` to ``dbg_o``, after repairs
+  that aim 20 ps past zero setup slack (implementation note, Sign-off
+  figures).
 - The whole top meets 2777 ps before layout by 374.4 ps (flat ``make
   synth`` on commit ae52184). The whole top has not been laid out, so the paths
   between units are timed only before placement, and those that cross the
@@ -477,7 +469,8 @@ Weaknesses of the design
   UNIT=mz_fetch PNR_SIZE=reduced``) and the full unit by 620.2 ps (``make
   synth UNIT=mz_fetch``), after the landed set-up register and the split of
   the loop predecode (implementation note, Loop state path of mz_fetch). The
-  layout of the reduced unit predates both changes (Missed targets).
+  reduced unit laid out on commit cdbedf3 meets at 2777 ps, with 34.5 ps of
+  setup slack at WC from ``f1_addr_q`` into the loop buffer.
 - A hierarchical flow must flatten mz_fetch, whose worst path crosses several
   of its modules. Kept apart, they failed by 776.5 ps in a hierarchical run of
   ``make synth`` on the top (``SYNTH_HIERARCHICAL=1``), and by 179.8 ps in a
