@@ -111,8 +111,8 @@ unless the row names a commit.
 | 64-point IMDCT kernel | none | 2,177 cycles | `make test TEST=imdct` |
 | interrupt latency, every case of the test, from ITCM | <= 16 cycles | 7 cycles from irq_i, 9 from a doorbell write | `make test TEST=irq_latency` |
 | playback slowdown during a 32 KB overlay load and commit | <= 5% | 0.73% at seed 1, 0.92% at seed 2 | `make test TEST=overlay_playback` |
-| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.3% of branches, 163 of 163 cover points, 240 lockstep runs, all passing, at commit ea62e86 | `make test` (or `make coverage`) |
-| formal properties of eight blocks (doc/verification.rst, Proof results) | every property holds, a bounded proof with its depth | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit ea62e86 | `make formal` |
+| line and branch coverage of the RTL over the lockstep suite, after exclusions | >= 90% each, every cover point hit | 99.7% of lines, 99.3% of branches, 163 of 163 cover points, 240 lockstep runs, all passing, at commit cdbedf3 | `make test` (or `make coverage`) |
+| formal properties of eight blocks (doc/verification.rst, Proof results) | every property holds, a bounded proof with its depth | 49 of 49 hold (39 properties, counted once in each task that checks them), two of them bounded at depth 64, some at reduced sizes, and the same checks clean in Verilator at the design sizes, at commit cdbedf3 | `make formal` |
 | deliberate faults in the lockstep write checks | every row caught | 8 of 8 caught | `make test-faults` |
 | deliberate faults on the AXI masters | every rule fires | 28 of 28 rules fired | `make axi-selftest` |
 | worst setup slack at the slow corner, whole top, before layout | >= 0 at 2777 ps | 374.4 ps, no failing endpoint, 501,852 cells, 45,708 flops, 76 macros, at commit ae52184 | `make synth` |
@@ -148,8 +148,9 @@ copies the table of doc/implementation.rst, Sign-off figures. Every row is
 timed with the port clock reference and meets every sign-off figure (every
 net routed, no router violation, no negative setup, hold, recovery or removal
 slack at either corner). The RTL of each unit on the current commit is the
-same as on the commit of its row, but for comments. The mz_dma row is the
-reduced unit with 2 channels and 2 buffer slots (`PNR_SIZE=reduced`).
+same as on the commit of its row, but for comments. Two rows are units
+built smaller from the configuration struct (`PNR_SIZE=reduced`): mz_fetch
+with 8 BTB entries and mz_dma with 2 channels and 2 buffer slots.
 
 | Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -161,26 +162,19 @@ reduced unit with 2 channels and 2 buffer slots (`PNR_SIZE=reduced`).
 | mz_dcache_mshr | 26,736 | 0 | 3,386.3 | 40.3 | all 27,053 | 0 | 180.7 | 0.0 | 37.6 | 594.2 | 9.0 | 1,625.9 | 37.6 | ad759a2 |
 | mz_mpu | 22,693 | 0 | 2,632.9 | 31.9 | all 22,715 | 0 | 212.5 | 0.0 | 44.4 | 623.8 | 1.2 | 1,215.2 | 44.4 | ad759a2 |
 | mz_dma | 33,210 | 0 | 4,072.4 | 41.2 | all 33,450 | 0 | 612.6 | 0.0 | 28.3 | 888.2 | 7.3 | 1,232.4 | 40.0 | ae52184 |
-
-The units below have not yet been laid out at these constraints. Their last
-layouts, on the commits given, were timed at 2780 ps with a minimum output
-delay of +50 ps, and they are listed in doc/known_issues.rst. The mz_fetch
-row is the reduced unit with 8 BTB entries (`PNR_SIZE=reduced`).
-
-| Unit | Cells | Macros | Area (um2) | Util (%) | Nets routed | DRC | WC setup (ps) | WC TNS (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Recovery (ps) | Removal (ps) | Commit |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mz_host | 26,453 | 0 | 3,385.0 | 32.2 | all 27,264 | 0 | 291.1 | 0.0 | 56.7 | 687.1 | 36.0 | 1,379.7 | 56.7 | 8594ca6 |
-| mz_fetch | 46,081 | 0 | 5,534.6 | 40.8 | all 47,426 | 0 | 34.6 | 0.0 | 46.5 | 1,114.0 | 33.2 | 1,274.8 | 46.5 | 75231de |
-| mz_exu | 56,120 | 0 | 6,622.4 | 40.5 | all 57,196 | 0 | 239.8 | 0.0 | 35.5 | 792.6 | 36.7 | 1,198.2 | 35.5 | a96dc4d |
-| mz_issue | 59,949 | 0 | 6,863.3 | 44.0 | all 61,179 | 0 | 21.5 | 0.0 | 51.3 | 560.4 | 24.7 | 1,197.2 | 64.1 | d8c4b5a |
+| mz_host | 26,478 | 0 | 3,383.3 | 32.2 | all 27,287 | 0 | 318.8 | 0.0 | 48.7 | 702.7 | 5.9 | 1,254.1 | 48.7 | cdbedf3 |
+| mz_exu | 56,310 | 0 | 6,637.4 | 40.6 | all 57,384 | 0 | 246.4 | 0.0 | 4.6 | 789.3 | 2.7 | 1,256.7 | 41.0 | cdbedf3 |
+| mz_issue | 60,485 | 0 | 6,964.7 | 44.1 | all 61,717 | 0 | 22.1 | 0.0 | 31.5 | 571.3 | 5.2 | 1,142.3 | 31.5 | cdbedf3 |
+| mz_fetch | 46,064 | 0 | 5,530.5 | 40.7 | all 47,406 | 0 | 34.5 | 0.0 | 47.8 | 1,117.7 | 16.2 | 1,374.1 | 47.8 | cdbedf3 |
+| mz_lsu | 39,354 | 0 | 4,953.3 | 31.5 | all 40,724 | 0 | 65.2 | 0.0 | 33.6 | 661.8 | 17.6 | 1,219.4 | 47.4 | cdbedf3 |
 
 Each routed netlist below ran lockstep tests in place of its RTL inside
 the RTL top (`make gls UNIT=<unit> GLS_TEST=<test>`, with the netlist of its
-layout), with the nonblocking flop models of dv/gls/asap7_seq.v. The first
-rows are the netlists of the layouts at 2777 ps above, in the top of the
-current RTL. The netlists of mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb
-also ran together in one build. The reduced mz_dma netlist runs in its unit
-testbench instead (`make gls-dma-reduced`).
+layout), with the nonblocking flop models of dv/gls/asap7_seq.v, and its log
+matched that of the same test on the RTL top line for line. The netlists of
+mz_irq, mz_axi_arb, mz_debug and mz_dcache_wb also ran together in one
+build. The reduced mz_dma and mz_fetch netlists run in their unit
+testbenches instead (`make gls-dma-reduced`, `make gls-fetch-reduced`).
 
 | Unit | Test | Result |
 |---|---|---|
@@ -193,15 +187,19 @@ testbench instead (`make gls-dma-reduced`).
 | mz_mpu | mpu_faults, irq_latency | pass |
 | mz_icache | icache_split, icache_error_refetch | pass |
 | mz_dma | tb_dma, seeds 1 to 3, at 2 channels and 2 slots, without and with the directed checks (`make gls-dma-reduced`) | pass |
+| mz_host | host_bursts, host_cmd_errors, irq_latency | pass |
+| mz_exu | fir64, isa_dmac, random | pass |
+| mz_issue | fir64, random, debug_step_dram_load, debug_break_replay, debug_reset_step | pass |
+| mz_lsu | fir64, random, dram_data, mpu_faults | pass |
+| mz_fetch | tb_fetch, every mode on seeds 1 to 3, at 8 BTB entries (`make gls-fetch-reduced`) | pass |
 
-The netlists of the units that have not been laid out again ran on earlier
-commits (doc/implementation.rst, Gate level runs): mz_btb (standing in for
-the BTB of the reduced mz_fetch, whose netlist has not run at gate level) and
-mz_exu with fir64, mz_host with host_bursts and mz_issue with fir64 and
-random, all passing.
+The netlist of mz_btb (commit 4e9eb47), standing in for the BTB of the full
+mz_fetch, passed fir64 in the top of that commit, before the comparison with
+the RTL log was added (doc/implementation.rst, Sign-off figures).
 
-Four layouts miss, and all four are known issues. They were timed at 2780 ps
-with a minimum output delay of +50 ps and have not been laid out again:
+Three layouts miss, and all three are known issues. They were timed at the
+earlier clock of 2780 ps with a minimum output delay of +50 ps and have not
+been laid out at the current constraints:
 
 - mz_btb alone at 64 entries routes every net without a router violation
   but misses setup at WC on an input-to-output path in both runs, by 11.4 ps
@@ -212,16 +210,14 @@ with a minimum output delay of +50 ps and have not been laid out again:
   `store_gnt_o`).
 - mz_tcm did not finish in three runs. The third, with its clock tree built
   again by `syn/cts_paths.tcl` and timed with placement parasitics, had
-  -1,600.4 ps of setup slack at WC.
-- mz_lsu did not finish in two runs. The first stopped in the hold repair
-  after clock tree synthesis, and the second was stopped in detailed routing
-  with 0.9 ps at WC after global routing and 2,044 router violations after
-  its third pass.
+  -1,600.4 ps of setup slack at WC. A fixed floorplan of 426 x 388 um, taken
+  through clock tree synthesis only, has -68.1 ps of setup slack at WC and
+  -84.5 ps of hold slack at BC before repair.
 
 Units past 40,000 cells are laid out at a reduced size from the configuration
 struct (`PNR_SIZE=reduced`) or whole and alone (doc/implementation.rst,
-Reduced runs). mz_exu and mz_issue are laid out whole, and mz_dma with 2
-channels and 2 buffer slots.
+Reduced runs). mz_exu and mz_issue are laid out whole, mz_fetch with 8 BTB
+entries and mz_dma with 2 channels and 2 buffer slots.
 
 ## Documents
 
