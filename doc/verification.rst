@@ -3346,4 +3346,7 @@ cores beside two layout runs. It passed with 240 lockstep runs, 163 of 163
 cover points, 49 mutants killed, 5 proved equivalent and M41 waived, in
 26 min 46 s (lint 8 s, ``make test`` 380 s, ``make elab`` 18 s, ``make
 formal`` 397 s, ``make mutants-ci`` 803 s). The CI service ran the suite of
-commit 9be261c in 944 s.
+commit 9be261c in 944 s. The clean-clone run of commit cdbedf3, with an empty
+home folder on a machine of 8 cores beside gate-level runs, gave the same
+counts, coverage and proofs in 20 min 18 s (lint 6 s, ``make test`` 289 s,
+``make elab`` 16 s, ``make formal`` 283 s, ``make mutants-ci`` 619 s).
