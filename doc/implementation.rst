@@ -1528,10 +1528,7 @@ together in one build on the top of 4e3bb5d (``make gls
 UNIT=mz_irq,mz_axi_arb,mz_debug,mz_dcache_wb``), where ``irq_latency``,
 ``dram_data``, ``debug_session`` and ``dram_smoke`` pass. Each mz_exu,
 mz_issue, mz_lsu and mz_host run took 4 to 9 minutes, the Verilator builds
-of the netlist top and of the RTL top included. The netlists of cdbedf3 were
-synthesized from the RTL of the top they ran in, and a scratch comparison of
-the port names, directions and widths of the mz_exu, mz_issue, mz_host and
-mz_lsu netlists with those of the RTL units found them the same.
+of the netlist top and of the RTL top included.
 
 ``irq_latency`` first failed with the mz_axi_arb netlist alone, the mz_debug
 netlist alone and the four together, at cycle 187,010 (pc 0x22a4), where the
@@ -1565,13 +1562,21 @@ with the random rounds alone and once with the directed checks of ``make
 test-dma-checks`` (``+directed=1``) ahead of them. The reduced mz_fetch
 netlist of commit cdbedf3 passes ``make gls-fetch-reduced``, which runs
 tb_fetch at 8 BTB entries in each of its seven modes on seeds 1 to 3, 21 runs
-in 8 minutes.
+in 8 minutes. Neither reduced netlist can take the place of the full unit in
+the lockstep top, so both run in their unit testbenches at their own sizes
+(``make gls-dma-reduced BUILD=<build of the layout>``, ``make
+gls-fetch-reduced FETCH_GLS_NETLIST=<netlist>``), with the Verilator cell
+models of ``make gls``, as ``make test-dma-reduced`` and ``make
+test-fetch-reduced`` run the RTL.
 
 The testbench is built with ``-Wno-PINNOTFOUND`` (Gate level), so a port that
-was renamed since the layout would be left unconnected without an error.
-Before the runs of the ad759a2 and ae52184 netlists we linted the RTL unit of
-the top with its ports wired to nets of the widths of the netlist ports, with
-the pin and width warnings on, and they fit.
+was renamed since the layout would be left unconnected without an error. The
+netlists of cdbedf3 were synthesized from the RTL of the top they ran in, and
+a scratch comparison of the port names, directions and widths of the mz_exu,
+mz_issue, mz_host and mz_lsu netlists with those of the RTL units found them
+the same. The ports of the ad759a2 and ae52184 netlists were not compared in
+that way, and an unconnected port of theirs would show only where a test
+drives or reads it.
 
 The mz_issue netlist of an earlier layout first failed ``fir64`` and
 ``random`` at seed 1 with wrong register write data, while the RTL passed
@@ -1579,23 +1584,16 @@ both. The ASAP7 flop models are UDP tables, which Verilator 5.052 evaluates
 as blocking updates, and it removes the buffers between two flops. The EX3
 copy of the operation register of mz_issue, fed from its EX2 copy through
 inverters alone, therefore took the EX2 value of the same edge. The lockstep
-half of ``make gls`` therefore replaces the sequential cell file of the
+half of ``make gls`` now replaces the sequential cell file of the
 platform with ``dv/gls/asap7_seq.v``, in which the two flops that the
 netlists use update with nonblocking assignments, and a netlist with any
 other sequential cell does not build.
 
-The reduced mz_dma and mz_fetch netlists cannot take the place of the full
-units in the lockstep top. They run instead in the unit testbenches tb_dma
-and tb_fetch at their own sizes, with the Verilator cell models of ``make
-gls`` (``make gls-dma-reduced BUILD=<build of the layout>``, ``make
-gls-fetch-reduced FETCH_GLS_NETLIST=<netlist>``), as ``make
-test-dma-reduced`` and ``make test-fetch-reduced`` run the RTL.
-
 The netlist of mz_btb (commit 4e9eb47), which stands in for the full BTB of
 mz_fetch but misses its layout target, passed ``fir64`` in the top of that
-commit, before ``make gls`` compared the log with the RTL. The cut mz_dcache has the pins of u_mshr and u_wb as ports and is
-built at 8 KB, so it cannot stand in for the unit in ``make gls`` (Reduced
-runs, below).
+commit, before ``make gls`` compared the log with the RTL. The cut mz_dcache
+has the pins of u_mshr and u_wb as ports and is built at 8 KB, so it cannot
+stand in for the unit in ``make gls`` (Reduced runs, below).
 
 mz_tcm
 ~~~~~~
